@@ -1,0 +1,61 @@
+# Cavite-ISL build, lint and regression
+
+BUILD ?= small
+SEED ?= 7
+OUT ?= build/$(BUILD)
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+
+ifeq ($(BUILD),large)
+NUM_PORTS := 4
+NUM_LANES := 16
+else ifeq ($(BUILD),small)
+NUM_PORTS := 1
+NUM_LANES := 4
+else
+$(error BUILD must be small or large)
+endif
+BUILD_PARAMS := -GNUM_PORTS=$(NUM_PORTS) -GNUM_LANES=$(NUM_LANES)
+SMALL_PARAMS := -GNUM_PORTS=1 -GNUM_LANES=4
+LARGE_PARAMS := -GNUM_PORTS=4 -GNUM_LANES=16
+
+TESTS :=
+TESTS_small :=
+TESTS_large :=
+FORMAL :=
+
+include tools/tools.mk
+include $(wildcard dv/unit/*/test.mk)
+include $(wildcard dv/tb/test.mk dv/tb/sim.mk)
+include $(wildcard dv/formal/*/formal.mk)
+
+.PHONY: all test list-tests lint lint-verilator lint-slang elab formal sim tables
+
+all: lint elab test
+
+test:
+	$(PYTHON) dv/regress.py --build $(BUILD) --seed $(SEED) --out $(OUT) --jobs $(JOBS)
+
+list-tests:
+	@echo $(TESTS) $(TESTS_$(BUILD))
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall -Irtl/include rtl/lint/cvt.vlt -f rtl/cvt.f --top-module cvt_top $(SMALL_PARAMS)
+	verilator --lint-only -Wall -Irtl/include rtl/lint/cvt.vlt -f rtl/cvt.f --top-module cvt_top $(LARGE_PARAMS)
+
+lint-slang:
+	slang -q -Irtl/include -f rtl/cvt.f --top cvt_top $(SMALL_PARAMS)
+	slang -q -Irtl/include -f rtl/cvt.f --top cvt_top $(LARGE_PARAMS)
+
+elab:
+	$(call elab_check,$(SMALL_PARAMS))
+	$(call elab_check,$(LARGE_PARAMS))
+
+formal: $(addprefix formal-,$(FORMAL))
+
+sim: sim-$(TEST)
+
+tables:
+	$(PYTHON) dv/model/gen_code_tables.py --check

@@ -1,0 +1,391 @@
+Cavite-ISL interface specification
+===================================
+
+Cavite-ISL is a multi-port inter-satellite link modem. Each of its ``NUM_PORTS``
+ports has a transmit half, which turns host frames into a continuous stream of
+converter samples, and a receive half, which turns converter samples back into
+decoded frames. The ports share one time base, one LDPC encoder, one layered
+decoder and one register file. Everything runs on ``clk`` (600 MHz in the target
+process), and the converters present one sample on a common strobe every 15
+cycles (40 MS/s). This page describes what is seen at the pins and in the
+registers. The microarchitecture is in the design description.
+
+Builds
+------
+
+================ =========== =========== ======================
+build            NUM_PORTS   NUM_LANES   selected by
+================ =========== =========== ======================
+small            1           4           ``make ... BUILD=small``
+large            4           16          ``make ... BUILD=large``
+================ =========== =========== ======================
+
+Ports
+-----
+
+Per-port buses are flattened: port ``p`` occupies bits ``[p*W +: W]`` of a bus
+of ``NUM_PORTS*W`` bits.
+
+===================== ===== ================ ==========================================================
+signal                dir   width            meaning
+===================== ===== ================ ==========================================================
+clk                   in    1                the only clock
+rst                   in    1                synchronous reset, active high
+adc_strobe            in    1                one-cycle strobe, common to all ports, at least 15 cycles apart
+adc_i, adc_q          in    NUM_PORTS*12     two's complement converter samples, taken on the strobe
+dac_i, dac_q          out   NUM_PORTS*12     two's complement DAC samples, updated by the strobe
+pps_async             in    1                1PPS, asynchronous, rising edge marks the second
+s_axil_*              --    --               AXI4-Lite slave, 12-bit address, 32-bit data
+s_axis_tx_*           in    NUM_PORTS*32     one AXI4-Stream slave per port (tdata, tvalid, tready, tlast)
+m_axis_rx_*           out   32               AXI4-Stream master for decoded packets (tdata, tvalid, tready, tlast, tid)
+m_axis_rx_tid         out   2                port of the packet
+irq                   out   1                level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
+===================== ===== ================ ==========================================================
+
+The AXI4-Lite slave has ``awaddr``, ``awprot``, ``awvalid``, ``awready``,
+``wdata``, ``wstrb``, ``wvalid``, ``wready``, ``bresp``, ``bvalid``, ``bready``,
+``araddr``, ``arprot``, ``arvalid``, ``arready``, ``rdata``, ``rresp``,
+``rvalid`` and ``rready``. ``awprot`` and ``arprot`` are ignored.
+
+Converter timing
+~~~~~~~~~~~~~~~~
+
+The time base counts converter samples. The clock edge that samples
+``adc_strobe`` high ends sample period ``n``:
+
+* ``adc_i`` and ``adc_q`` are sampled on that edge, and that sample has time ``n``;
+* ``dac_i`` and ``dac_q`` change on that edge to DAC sample ``n`` and hold it
+  until the next strobe.
+
+Strobes closer than 15 cycles are a protocol error. The sample is taken, and
+bit STROBE of the ERROR register is set.
+
+Reset
+~~~~~
+
+``rst`` clears every register of the block. While it is asserted, and in the
+cycle in which it is sampled high, no AXI4-Lite or AXI4-Stream transfer is
+accepted (``awready``, ``wready``, ``arready`` and every ``tready`` are low) and
+``m_axis_rx_tvalid``, ``bvalid`` and ``rvalid`` are low. The first transfer can
+be accepted in the first cycle after ``rst`` is sampled low.
+
+Each port's transmit and receive halves have their own enable bit in the port's
+CTRL register. A cleared enable holds that half alone in reset:
+
+* transmit half disabled: ``tready`` of the port is low, the frames it holds
+  (ingest buffer, encoder job, launch queue, armed launch) are discarded and
+  counted in TX_REFUSED, a frame being sent stops at once, the stream ends and
+  the DAC outputs are zero;
+* receive half disabled: the chain from the converter to the demapper is held in
+  reset, a frame being written into an LLR slot is abandoned and its slot freed,
+  and frames already complete are still decoded and delivered.
+
+Setting the enable again starts the half from its reset state. The first frame
+after a transmit enable starts a new stream.
+
+Time base
+---------
+
+The time base is a 64-bit count of converter samples. It increments on every
+strobe. Timestamps are 80 bits, the 64-bit count of the sample and a 16-bit
+fraction of a sample (unsigned, units of 2^-16 samples).
+
+A write to TSET_HI requests a time set with the value of TSET_HI and TSET_LO.
+The set takes effect on the next strobe: that strobe's sample gets the set
+value rather than the previous count plus one. The count never shows a mix of
+old and new halves.
+
+The rising edge of ``pps_async`` captures the time of the last strobe at or
+before the edge into PPS_LO/PPS_HI, corrected for the synchronizer, and sets
+IRQ_STATUS bit PPS. Edges less than 16 cycles apart may be merged.
+
+Frames
+------
+
+Coding
+~~~~~~
+
+A frame carries 175 information bits ``d[0..174]``. The encoder appends 80
+parity bits and one zero bit, giving 256 coded bits ``c[0..255]``:
+``c[i] = d[i]`` for ``i < 175``, ``c[175+j] = p[j]``, ``c[255] = 0``. The code
+is the type-I Euclidean-geometry LDPC(255,175) code of EG(2,2^4) built from
+GF(2^8) with the primitive polynomial x^8+x^4+x^3+x^2+1. Row ``r`` of its cyclic
+parity-check matrix has ones in columns ``(c_j + r) mod 255`` with
+
+``c = 0, 9, 25, 32, 46, 74, 129, 130, 141, 149, 201, 207, 211, 237, 240, 242``
+
+(the line {1 + b·alpha : b in GF(16)}). Every codeword has zero syndrome under
+all 255 rows, and rows 0 to 79 have rank 80.
+
+Whitening
+~~~~~~~~~
+
+Coded bits are whitened before mapping so that any payload, including all
+zeros, has transitions and no DC: ``b[k] = c[k] XOR w[k]`` for k = 0..255, where
+``w[0..8] = 1`` and ``w[k] = w[k-4] XOR w[k-9]`` for k ≥ 9 (the PN9 sequence of
+x^9 + x^5 + 1). The receiver undoes the whitening before decoding.
+
+Symbols
+~~~~~~~
+
+A bit ``b`` maps to the amplitude ``1 - 2b``. A frame is 13 header symbols
+followed by the payload:
+
+=========== ============ ================================== ==============================================
+modulation  MOD code     header symbol k (k = 0..12)        payload symbol m
+=========== ============ ================================== ==============================================
+BPSK        0            I = B[k], Q = 0                    m = 0..255: I = 1 - 2b[m], Q = 0
+QPSK        1            I = Q = B[k]                       m = 0..127: I = 1 - 2b[2m], Q = 1 - 2b[2m+1]
+OQPSK       2            as QPSK                            as QPSK, the Q rail half a symbol late
+=========== ============ ================================== ==============================================
+
+``B = + + + + + - - + + - + - +`` is the 13-symbol Barker code. A frame is 141
+symbols (QPSK, OQPSK) or 269 symbols (BPSK).
+
+An idle frame has the alternate header ``A[k] = (-1)^k B[k]`` and the coded
+bits of an all-zero payload, so its whitened bits are ``w[k]``. Its header
+correlates with the Barker code at most 5 of 13 at any lag. The receiver keeps
+its loops and its frame lock through idle frames and never decodes them.
+
+Rate
+~~~~
+
+The rate factor F = 2^LOG2F (LOG2F = 0..4) is shared by both halves of a port.
+The symbol rate is 10/F Msym/s, four converter samples per symbol at F = 1.
+The transmit filter is a 33-tap root-raised-cosine filter, rolloff 0.35, at
+four samples per symbol, followed by LOG2F halfband interpolators. The receive
+chain is the mirror image.
+
+=============================== ======================= =======================
+quantity                        QPSK, OQPSK             BPSK
+=============================== ======================= =======================
+samples per symbol              4F                      4F
+samples per frame (slot length) 564F                    1076F
+=============================== ======================= =======================
+
+Launch and arrival reference point
+----------------------------------
+
+Launch and arrival times refer to one point of a frame: the peak of the first
+header symbol's in-phase pulse. For a launch it is the DAC sample at which that
+pulse has its centre tap. For an arrival it is the time, in samples of the time
+base with a fraction, at which that peak reaches the ADC pins. Over a plant
+with a delay of D samples and no clock error, a frame launched at L arrives at
+L + D.
+
+Transmit
+--------
+
+Transmit packet
+~~~~~~~~~~~~~~~
+
+A frame is one AXI4-Stream packet of eight 32-bit words on the port's slave:
+
+==== ===========================================================
+word content
+==== ===========================================================
+0    launch time, bits 31:0 (converter samples)
+1    launch time, bits 63:32
+2..7 information bits: d[i] is bit i mod 32 of word 2 + i div 32
+==== ===========================================================
+
+Bits 31:15 of word 7 are padding and must be zero. A packet that ends
+(``tlast``) before or after eight words, or has nonzero padding, is discarded
+and counted in TX_MALFORMED. A packet longer than eight words is discarded as a
+whole up to its ``tlast``.
+
+The port's committed transmit mode (MOD and LOG2F) is captured with each frame
+when its first word is accepted. The frame is sent with that mode whatever is
+committed later.
+
+Launch
+~~~~~~
+
+The launch time L is the DAC sample of the frame's reference point. A stream
+starts with the first frame after the transmit half is enabled, after a mode
+change, or after a stream has ended. That frame is sent so that its reference
+point is DAC sample L exactly. The stream then sends a frame every slot, slot s
+at ``G = L + s * slot length``. A frame with launch L is handled when it reaches
+the head of the port's launch queue:
+
+* no stream running: the frame starts a stream at L;
+* L = G (the next slot): the frame is sent in that slot;
+* L > G and on the grid: idle frames fill the slots before it;
+* L < G, or off the grid: the frame is refused;
+* a mode other than the stream's: the stream ends after the current frame, and
+  the frame starts a new stream at L. Its launch must leave room for the old
+  frame and the flush of the old filter, measured with the new mode's LEAD:
+  ``L - LEAD(new) >= end of the old frame + FLUSH(old)``. Otherwise it is
+  refused.
+
+A slot with no frame due carries an idle frame, so the stream is continuous.
+The stream ends when the transmit half is disabled, on a time set, or when the
+queue is empty and the next frame at the head cannot take a slot. When a stream
+ends, the last frame is sent whole and the DAC then carries the filter's tail
+and zeros.
+
+A frame whose launch is less than LEAD(mode) samples ahead of the time base when
+it is accepted, or that has fallen behind when it reaches the head, is refused.
+Refused frames are counted in TX_REFUSED and set IRQ_STATUS bit REFUSED of the
+port. Their encoder time is not spent where the refusal is known at ingest.
+
+A time set refuses every frame the port has accepted but not started (ingest
+buffer, encoder, launch queue, armed launch). A frame already being sent
+finishes, and the stream ends after it.
+
+LEAD and FLUSH are constants per mode, given in the table below in samples.
+
+.. include:: lead_table.rst
+
+Receive
+-------
+
+The receive half searches for a data or idle header, verifies it by a header of
+either kind exactly one slot later, and then stays locked while each header is
+found in its slot. Three missing headers in a row declare loss of lock
+(RX_LOSS, IRQ_STATUS bit LOSS), and the frame in progress is discarded. Four
+data frames in a row that fail their syndrome check return the port to search,
+and the header position that failed is not accepted again in the next search.
+
+Every data frame received in lock is counted in RX_FRAMES. It takes one of the
+port's two LLR slots. A data header that finds no free slot drops its frame and
+counts RX_OVERFLOW (IRQ_STATUS bit OVERFLOW). Every data header gets the port's
+next 16-bit receive sequence number, dropped frames included, so a gap in the
+numbers shows a drop.
+
+The receive half takes a newly committed mode at the end of a frame, or at once
+when it is not locked.
+
+Decoded packet
+~~~~~~~~~~~~~~
+
+Each decoded data frame leaves as one packet of 12 words on ``m_axis_rx``, with
+``tid`` equal to the port for every word.
+
+==== ==========================================================================
+word content
+==== ==========================================================================
+0    status: bits 1:0 port, 3:2 MOD, 8:4 iterations, 9 SYN_OK, 10 TSET, 31:16 sequence number
+1    arrival time fraction, bits 15:0 (bits 31:16 zero)
+2    arrival time, bits 31:0
+3    arrival time, bits 63:32
+4    EVM error sum
+5    EVM reference sum
+6..11 decoded information bits, in the layout of transmit words 2..7 (padding zero)
+==== ==========================================================================
+
+SYN_OK is set when the decoded word has zero syndrome over the 80 rows.
+TSET is set when the time base was set between the frame's header and the
+extension of its arrival time to 64 bits. The iterations field is the number of
+decoder iterations run (0 when the channel decisions already have a zero
+syndrome and early termination is enabled). The EVM sums are the sum over
+every symbol of the frame of the squared distance from the ideal point and the
+sum of the squared ideal point, in the same units, so that EVM is the square
+root of their ratio.
+
+Packets leave in the order the decoder finishes them. Packets of one port leave
+in the order of their headers. The decoder never waits for the host. A packet
+that finds less than 12 free words in the output buffer when its frame is
+decoded is dropped and counted in DEC_HOSTDROP (IRQ_STATUS bit HOSTDROP). A
+packet is sent whole or not at all, and ``tlast`` marks word 11.
+
+Decoding
+~~~~~~~~
+
+LLRs are 7-bit two's complement numbers with one fractional bit, saturated to
+±31.5 (codes -63..63). A positive LLR favours bit 0. The decoder runs layered
+min-sum, scaled by 0.75, over rows 0 to 79 of the cyclic matrix, for at most the
+port's MAX_ITER iterations. With early termination enabled it stops as soon as
+the hard decisions have zero syndrome, checked on the channel decisions before
+the first iteration and after every iteration. The arithmetic, the schedule and
+the staleness constant K of each build are given in the design description, and
+the decoder is bit-exact to them.
+
+Registers
+---------
+
+All registers are 32 bits at 4-byte aligned addresses. ``wstrb`` is honoured
+per byte on writable fields. An access to an unmapped address, or to a port page
+above NUM_PORTS, returns SLVERR (reads return zero) and changes nothing. Reads
+have no side effects except the capture described for TIME_LO and PPS_LO.
+
+Global page
+~~~~~~~~~~~
+
+======= ============ ====== ============ ===============================================================
+offset  name         access reset        content
+======= ============ ====== ============ ===============================================================
+0x000   ID           RO     0x43565449   identification
+0x004   VERSION      RO     0x00010000   major 31:16, minor 15:0
+0x008   BUILD        RO     build        3:0 NUM_PORTS, 12:8 NUM_LANES
+0x010   TIME_LO      RO     0            time base bits 31:0; a read captures bits 63:32 for TIME_HI
+0x014   TIME_HI      RO     0            time base bits 63:32 as captured by the last TIME_LO read
+0x018   TSET_LO      RW     0            time to set, bits 31:0
+0x01C   TSET_HI      RW     0            time to set, bits 63:32; a write requests the set
+0x020   PPS_LO       RO     0            1PPS capture bits 31:0; a read captures bits 63:32 for PPS_HI
+0x024   PPS_HI       RO     0            1PPS capture bits 63:32 as captured by the last PPS_LO read
+0x028   IRQ_STATUS   W1C    0            event bits, listed below
+0x02C   IRQ_ENABLE   RW     0            one enable per IRQ_STATUS bit
+0x030   ERROR        W1C    0            0 STROBE (strobes closer than 15 cycles), 1 MODE (invalid commit)
+======= ============ ====== ============ ===============================================================
+
+IRQ_STATUS holds four bits per port p at 4p: REFUSED (+0), OVERFLOW (+1),
+HOSTDROP (+2) and LOSS (+3), then PPS (16) and ERROR (17, any ERROR bit newly
+set). Bits of absent ports read zero.
+
+Port page
+~~~~~~~~~
+
+Port p has its page at ``0x100 * (p + 1)``.
+
+======= ================ ====== =========== ===========================================================
+offset  name             access reset       content
+======= ================ ====== =========== ===========================================================
+0x00    MODE             RW     0x00011001  pending: 1:0 MOD, 6:4 LOG2F, 12:8 MAX_ITER (1..16), 16 ET
+0x04    AGC              RW     see below   pending AGC loop gain code, 15:0
+0x08    CFC              RW     see below   pending coarse frequency loop gain code, 15:0
+0x0C    FFC              RW     see below   pending phase loop gains, 15:0 proportional, 31:16 integral
+0x10    TIM              RW     see below   pending timing loop gains, 15:0 proportional, 31:16 integral
+0x14    COMMIT           WO     --          writing 1 to bit 0 commits MODE, AGC, CFC, FFC and TIM at once
+0x18    CTRL             RW     0           0 TX_EN, 1 RX_EN
+0x1C    STATUS           RO     0           1:0 lock state (0 search, 1 verify, 2 locked), 2 transmit stream running
+0x20    TX_SENT          RO     0           data frames launched
+0x24    TX_MALFORMED     RO     0           transmit packets discarded as malformed
+0x28    TX_REFUSED       RO     0           transmit frames refused or discarded
+0x2C    RX_FRAMES        RO     0           data headers received in lock
+0x30    RX_LOSS          RO     0           losses of lock
+0x34    RX_OVERFLOW      RO     0           frames dropped for want of an LLR slot
+0x38    DEC_FRAMES       RO     0           frames decoded
+0x3C    DEC_SYNFAIL      RO     0           frames decoded with a nonzero syndrome after the last iteration
+0x40    DEC_HOSTDROP     RO     0           decoded packets dropped for want of output room
+======= ================ ====== =========== ===========================================================
+
+Counters are 32 bits and saturate at 0xFFFFFFFF. Only reset clears them.
+
+A loop gain code of 16 bits holds a shift s in bits 15:11 and a mantissa m in
+bits 10:0, and stands for the gain ``m * 2^-(10+s)``. The reset values and the
+meaning of each gain in its loop are given in the design description.
+
+A commit copies MODE, AGC, CFC, FFC and TIM into the committed copy that the
+hardware uses. A commit with MOD = 3, LOG2F > 4 or MAX_ITER outside 1..16 is
+ignored and sets ERROR bit MODE. The transmit half captures the committed mode
+with each frame's first word, the receive half takes it at its next frame
+boundary, and the decoder uses the values captured with each frame's header.
+
+Accesses that meet
+~~~~~~~~~~~~~~~~~~
+
+=============================================== =============================================================
+case                                            outcome
+=============================================== =============================================================
+write of 1 to an IRQ_STATUS or ERROR bit in the the event wins: the bit stays set
+cycle of a new event on that bit
+counter read in the cycle of an increment       the read returns the count before the increment
+read and write to one register in one cycle     the read returns the value before the write
+AW and W channels                               accepted in either order or together, B follows both
+several events of one counter in one cycle      all are counted (a flush counts every frame it discards)
+COMMIT while the receive half is in a frame     the receive half takes the new mode at the frame's end
+TSET_HI write while a set is pending            the later value replaces the pending one
+two ports request the encoder in one cycle      round robin, starting after the port last granted
+LLR slots of several ports complete in a cycle  decoded in port order, lowest port first
+=============================================== =============================================================

@@ -1,0 +1,227 @@
+`include "cvt_defs.vh"
+
+// One port's receive chain, from the converter pins to the decoder's LLR slots.
+// The committed configuration is taken at a frame boundary, or at once while the
+// chain is not locked, so a frame is never demodulated under two modes.
+
+module cvt_rx_port (
+    input wire clk,
+    input wire rst,
+    input wire enable,
+    input wire strobe,
+
+    input wire [ `CVT_ADC_W-1:0] adc_i,
+    input wire [ `CVT_ADC_W-1:0] adc_q,
+    input wire [`CVT_TIME_W-1:0] time_now,
+    input wire                   time_set_event,
+    input wire [ `CVT_CFG_W-1:0] cfg,
+    input wire                   cfg_commit,
+    input wire                   dec_fail,
+
+    output wire                        llr_start,
+    output wire [    `CVT_STAMP_W-1:0] llr_stamp,
+    output wire                        llr_tset,
+    output wire [      `CVT_MOD_W-1:0] llr_mod,
+    output wire [     `CVT_ITER_W-1:0] llr_max_iter,
+    output wire                        llr_et,
+    output wire                        llr_valid,
+    output wire [`CVT_LLR_INDEX_W-1:0] llr_index,
+    output wire [      `CVT_LLR_W-1:0] llr_value,
+    output wire                        llr_done,
+    output wire [      `CVT_EVM_W-1:0] llr_evm_err,
+    output wire [      `CVT_EVM_W-1:0] llr_evm_ref,
+    output wire                        llr_abort,
+
+    output wire [`CVT_LOCK_W-1:0] lock_state,
+    output wire                   ev_frame,
+    output wire                   ev_loss
+);
+
+  // Active configuration
+  reg  [`CVT_CFG_W-1:0] active_cfg_reg;
+  reg                   pending_reg;
+  wire                  frame_boundary;
+  wire                  take_cfg;
+
+  assign take_cfg = pending_reg && (frame_boundary || (lock_state != `CVT_LOCK_LOCKED));
+
+  always @(posedge clk) begin
+    if (rst || !enable) begin
+      active_cfg_reg <= cfg;
+      pending_reg    <= 1'b0;
+    end else if (take_cfg) begin
+      active_cfg_reg <= cfg;
+      pending_reg    <= cfg_commit;
+    end else if (cfg_commit) begin
+      pending_reg <= 1'b1;
+    end
+  end
+
+  // Front end
+  wire                     fe_valid;
+  wire [`CVT_SAMPLE_W-1:0] fe_i;
+  wire [`CVT_SAMPLE_W-1:0] fe_q;
+  wire [   `CVT_TAG_W-1:0] fe_tag;
+
+  cvt_rxfe u_rxfe (
+      .clk     (clk),
+      .rst     (rst),
+      .enable  (enable),
+      .strobe  (strobe),
+      .adc_i   (adc_i),
+      .adc_q   (adc_q),
+      .time_now(time_now),
+      .cfg     (active_cfg_reg),
+      .m_valid (fe_valid),
+      .m_i     (fe_i),
+      .m_q     (fe_q),
+      .m_tag   (fe_tag)
+  );
+
+  // Coarse frequency
+  wire                     cfc_valid;
+  wire [`CVT_SAMPLE_W-1:0] cfc_i;
+  wire [`CVT_SAMPLE_W-1:0] cfc_q;
+  wire [   `CVT_TAG_W-1:0] cfc_tag;
+
+  cvt_cfc u_cfc (
+      .clk    (clk),
+      .rst    (rst),
+      .enable (enable),
+      .cfg    (active_cfg_reg),
+      .s_valid(fe_valid),
+      .s_i    (fe_i),
+      .s_q    (fe_q),
+      .s_tag  (fe_tag),
+      .m_valid(cfc_valid),
+      .m_i    (cfc_i),
+      .m_q    (cfc_q),
+      .m_tag  (cfc_tag)
+  );
+
+  // Fine frequency and phase
+  wire                     ffc_valid;
+  wire [`CVT_SAMPLE_W-1:0] ffc_i;
+  wire [`CVT_SAMPLE_W-1:0] ffc_q;
+  wire [   `CVT_TAG_W-1:0] ffc_tag;
+
+  cvt_ffc u_ffc (
+      .clk    (clk),
+      .rst    (rst),
+      .enable (enable),
+      .cfg    (active_cfg_reg),
+      .s_valid(cfc_valid),
+      .s_i    (cfc_i),
+      .s_q    (cfc_q),
+      .s_tag  (cfc_tag),
+      .m_valid(ffc_valid),
+      .m_i    (ffc_i),
+      .m_q    (ffc_q),
+      .m_tag  (ffc_tag)
+  );
+
+  // Symbol timing
+  wire                     tim_valid;
+  wire [`CVT_SAMPLE_W-1:0] tim_i;
+  wire [`CVT_SAMPLE_W-1:0] tim_q;
+  wire [   `CVT_TAG_W-1:0] tim_tag_i;
+  wire [  `CVT_FRAC_W-1:0] tim_frac_i;
+  wire [   `CVT_TAG_W-1:0] tim_tag_q;
+  wire [  `CVT_FRAC_W-1:0] tim_frac_q;
+
+  cvt_tim u_tim (
+      .clk     (clk),
+      .rst     (rst),
+      .enable  (enable),
+      .cfg     (active_cfg_reg),
+      .s_valid (ffc_valid),
+      .s_i     (ffc_i),
+      .s_q     (ffc_q),
+      .s_tag   (ffc_tag),
+      .m_valid (tim_valid),
+      .m_i     (tim_i),
+      .m_q     (tim_q),
+      .m_tag_i (tim_tag_i),
+      .m_frac_i(tim_frac_i),
+      .m_tag_q (tim_tag_q),
+      .m_frac_q(tim_frac_q)
+  );
+
+  // Frame synchronization
+  wire                        sym_valid;
+  wire [   `CVT_SAMPLE_W-1:0] sym_i;
+  wire [   `CVT_SAMPLE_W-1:0] sym_q;
+  wire [`CVT_LLR_INDEX_W-1:0] sym_index;
+  wire                        frame_start;
+  wire [    `CVT_STAMP_W-1:0] frame_stamp;
+  wire                        frame_tset;
+  wire                        frame_end;
+  wire [      `CVT_EVM_W-1:0] frame_evm_err;
+  wire [      `CVT_EVM_W-1:0] frame_evm_ref;
+  wire                        frame_abort;
+
+  cvt_fsync u_fsync (
+      .clk           (clk),
+      .rst           (rst),
+      .enable        (enable),
+      .cfg           (active_cfg_reg),
+      .time_now      (time_now),
+      .time_set_event(time_set_event),
+      .dec_fail      (dec_fail),
+      .s_valid       (tim_valid),
+      .s_i           (tim_i),
+      .s_q           (tim_q),
+      .s_tag_i       (tim_tag_i),
+      .s_frac_i      (tim_frac_i),
+      .s_tag_q       (tim_tag_q),
+      .s_frac_q      (tim_frac_q),
+      .sym_valid     (sym_valid),
+      .sym_i         (sym_i),
+      .sym_q         (sym_q),
+      .sym_index     (sym_index),
+      .frame_start   (frame_start),
+      .frame_stamp   (frame_stamp),
+      .frame_tset    (frame_tset),
+      .frame_end     (frame_end),
+      .frame_evm_err (frame_evm_err),
+      .frame_evm_ref (frame_evm_ref),
+      .frame_abort   (frame_abort),
+      .frame_boundary(frame_boundary),
+      .lock_state    (lock_state),
+      .ev_frame      (ev_frame),
+      .ev_loss       (ev_loss)
+  );
+
+  // Soft demapping
+  cvt_demap u_demap (
+      .clk          (clk),
+      .rst          (rst),
+      .enable       (enable),
+      .cfg          (active_cfg_reg),
+      .sym_valid    (sym_valid),
+      .sym_i        (sym_i),
+      .sym_q        (sym_q),
+      .sym_index    (sym_index),
+      .frame_start  (frame_start),
+      .frame_stamp  (frame_stamp),
+      .frame_tset   (frame_tset),
+      .frame_end    (frame_end),
+      .frame_evm_err(frame_evm_err),
+      .frame_evm_ref(frame_evm_ref),
+      .frame_abort  (frame_abort),
+      .llr_start    (llr_start),
+      .llr_stamp    (llr_stamp),
+      .llr_tset     (llr_tset),
+      .llr_mod      (llr_mod),
+      .llr_max_iter (llr_max_iter),
+      .llr_et       (llr_et),
+      .llr_valid    (llr_valid),
+      .llr_index    (llr_index),
+      .llr_value    (llr_value),
+      .llr_done     (llr_done),
+      .llr_evm_err  (llr_evm_err),
+      .llr_evm_ref  (llr_evm_ref),
+      .llr_abort    (llr_abort)
+  );
+
+endmodule
