@@ -1,0 +1,38 @@
+// Two-port RAM wrapper, one write and one read port, one-cycle read latency
+
+module cvt_ram_1r1w #(
+    parameter WIDTH = 8,
+    parameter DEPTH = 16
+) (
+    input  wire                     clk,
+    input  wire                     we,
+    input  wire [$clog2(DEPTH)-1:0] waddr,
+    input  wire [        WIDTH-1:0] wdata,
+    input  wire                     re,
+    input  wire [$clog2(DEPTH)-1:0] raddr,
+    output wire [        WIDTH-1:0] rdata
+);
+
+  // Storage
+  // Arrays up to MACRO_BITS bits stay as flops. A larger array must be
+  // replaced here by the PDK's register-file macro, because synthesis refuses
+  // flop arrays above that size; the bound checker flags such an instance.
+  reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
+  reg [WIDTH-1:0] rdata_reg;
+
+  always @(posedge clk) begin
+    if (we) begin
+      mem_reg[waddr] <= wdata;
+    end
+  end
+
+  // Read before write: a read of the address being written sees the old word
+  always @(posedge clk) begin
+    if (re) begin
+      rdata_reg <= mem_reg[raddr];
+    end
+  end
+
+  assign rdata = rdata_reg;
+
+endmodule
