@@ -1,0 +1,85 @@
+"""Frame error rate with ideal synchronization, for the bit-exact and the floating-point decoders."""
+
+import numpy as np
+
+import cvt_decoder
+import cvt_model
+
+CODE_RATE = cvt_model.INFO_BITS / cvt_model.FRAME_BITS
+LLR_STEP = 0.5
+
+
+def parse_range(text):
+    """Eb/N0 points from "a", "a,b,c" or "start:step:stop" (stop included)."""
+    if ":" in text:
+        start, step, stop = (float(v) for v in text.split(":"))
+        count = int(round((stop - start) / step)) + 1
+        return [round(start + i * step, 6) for i in range(count)]
+    return [float(v) for v in text.split(",")]
+
+
+def noise_sigma(ebn0_db):
+    """Noise standard deviation per rail for unit-amplitude rails.
+
+    Eb is the energy per information bit, so each coded bit (one rail of one symbol)
+    carries Eb * 175 / 256 and the header is not counted.
+    """
+    ec_n0 = 10 ** (ebn0_db / 10) * CODE_RATE
+    return np.sqrt(1 / (2 * ec_n0))
+
+
+def channel_llr(payloads, ebn0_db, rng, mod=cvt_model.QPSK):
+    """Exact LLRs of the coded bits after an AWGN channel with ideal synchronization."""
+    coded = cvt_model.encode_generator_batch(payloads)
+    bits = cvt_model.whiten(coded)
+    sigma = noise_sigma(ebn0_db)
+    symbols = np.array([cvt_model.payload_symbols(b, mod) for b in bits])
+    noise = sigma * (rng.standard_normal(symbols.shape) + (1j * rng.standard_normal(symbols.shape)
+                                                            if mod != cvt_model.BPSK else 0))
+    received = symbols + noise
+    if mod == cvt_model.BPSK:
+        rails = received.real
+    else:
+        rails = np.empty((len(payloads), cvt_model.FRAME_BITS))
+        rails[:, 0::2] = received.real
+        rails[:, 1::2] = received.imag
+    return cvt_model.dewhiten_llr(2 * rails / sigma ** 2)
+
+
+def quantize_llr(llr, step=LLR_STEP):
+    """7-bit codes of real LLRs, round half away from zero, saturated to -63..63."""
+    scaled = np.asarray(llr) / step
+    return np.clip(np.sign(scaled) * np.floor(np.abs(scaled) + 0.5), -63, 63).astype(np.int64)
+
+
+def fer_point(ebn0_db, frames, max_iter, k, rng, batch=500, decoders=("fixed", "minsum", "bp"),
+              quantizer=quantize_llr):
+    """Frame errors per decoder at one Eb/N0; a frame is in error when any payload bit differs."""
+    errors = {name: 0 for name in decoders}
+    iterations = {name: 0 for name in decoders}
+    done = 0
+    while done < frames:
+        count = min(batch, frames - done)
+        payloads = rng.integers(0, 2, (count, cvt_model.INFO_BITS), dtype=np.uint8)
+        llr = channel_llr(payloads, ebn0_db, rng)
+        for name in decoders:
+            if name == "fixed":
+                bits, its, _ = cvt_decoder.decode_batch(quantizer(llr), max_iter, True, k)
+            else:
+                bits, its, _ = cvt_decoder.decode_float_batch(llr, max_iter, True, name)
+            errors[name] += int((bits != payloads).any(axis=1).sum())
+            iterations[name] += int(its.sum())
+        done += count
+    return {name: {"errors": errors[name], "frames": frames, "fer": errors[name] / frames,
+                   "mean_iterations": iterations[name] / frames} for name in decoders}
+
+
+def fer_bound(errors, frames, z=1.96):
+    """Wilson interval of a frame error rate."""
+    if frames == 0:
+        return 0.0, 1.0
+    p = errors / frames
+    denominator = 1 + z * z / frames
+    centre = (p + z * z / (2 * frames)) / denominator
+    half = z * np.sqrt(p * (1 - p) / frames + z * z / (4 * frames * frames)) / denominator
+    return max(0.0, centre - half), min(1.0, centre + half)
