@@ -13,6 +13,7 @@
 `define CVT_TIME_W 64
 `define CVT_FRAC_W 16
 `define CVT_STAMP_W 80
+`define CVT_CMP_LATENCY 3
 
 // Ports
 `define CVT_PORT_W 2

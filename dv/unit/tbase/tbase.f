@@ -1,0 +1,5 @@
++incdir+rtl/include
+rtl/common/cvt_sync.v
+rtl/tx/cvt_tbase.v
+dv/checkers/cvt_tbase_checker.sv
+dv/unit/tbase/tb_tbase.sv
