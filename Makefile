@@ -59,3 +59,6 @@ sim: sim-$(TEST)
 
 tables:
 	$(PYTHON) dv/model/gen_code_tables.py --check
+
+synth:
+	$(call synth_run,$(OUT)/synth,$(BUILD_PARAMS))
