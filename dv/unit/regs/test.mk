@@ -1,0 +1,9 @@
+# Register file, on the current build's port count
+
+TESTS += regs_random regs_races
+
+run-regs_random:
+	$(call sim,regs_random,dv/unit/regs/regs.f,tb_regs,$(BUILD_PARAMS) +test=random)
+
+run-regs_races:
+	$(call sim,regs_races,dv/unit/regs/regs.f,tb_regs,$(BUILD_PARAMS) +test=races)
