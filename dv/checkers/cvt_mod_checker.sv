@@ -1,0 +1,82 @@
+// Modulator port assertions
+
+module cvt_mod_checker (
+    input logic                  clk,
+    input logic                  rst,
+    input logic                  enable,
+    input logic                  s_frame_valid,
+    input logic                  s_frame_ready,
+    input logic                  cmp_load,
+    input logic                  cmp_clear,
+    input logic                  cmp_fire,
+    input logic [`CVT_DAC_W-1:0] dac_i,
+    input logic [`CVT_DAC_W-1:0] dac_q,
+    input logic                  streaming,
+    input logic                  ev_sent,
+    input logic                  ev_refused
+);
+
+  // Handshake with the launch queue
+  assert property (@(posedge clk) disable iff (rst) s_frame_ready |-> s_frame_valid)
+  else $error("cvt_mod: frame taken from an empty queue");
+
+  assert property (@(posedge clk) disable iff (rst) !enable |-> !s_frame_ready)
+  else $error("cvt_mod: frame taken while disabled");
+
+  // Compare channel
+  assert property (@(posedge clk) disable iff (rst) !(cmp_load && cmp_clear))
+  else $error("cvt_mod: compare loaded and cleared together");
+
+  assert property (@(posedge clk) disable iff (rst) cmp_load |=> !cmp_load)
+  else $error("cvt_mod: compare loaded twice in a row");
+
+  assert property (@(posedge clk) disable iff (rst) !enable |-> cmp_clear && !cmp_load)
+  else $error("cvt_mod: compare left armed while disabled");
+
+  // Events
+  assert property (@(posedge clk) disable iff (rst) !(ev_sent && ev_refused))
+  else $error("cvt_mod: one frame both sent and refused");
+
+  assert property (@(posedge clk) disable iff (rst) !enable |-> !ev_sent && !ev_refused && !streaming)
+  else $error("cvt_mod: activity while disabled");
+
+  assert property (@(posedge clk) disable iff (rst) ev_sent |=> streaming)
+  else $error("cvt_mod: frame sent without a stream");
+
+  // Disabled outputs are zero from the next cycle
+  assert property (@(posedge clk) disable iff (rst) !enable |=> (dac_i == '0) && (dac_q == '0))
+  else $error("cvt_mod: DAC not zero after disable");
+
+  assert property (@(posedge clk) disable iff (rst) !$isunknown(
+      {s_frame_ready, cmp_load, cmp_clear, streaming, ev_sent, ev_refused, dac_i, dac_q}
+  ))
+  else $error("cvt_mod: unknown output");
+
+  // The stream cannot start without a fire
+  logic fired;
+  always_ff @(posedge clk) begin
+    if (rst || !enable) fired <= 1'b0;
+    else if (cmp_fire) fired <= 1'b1;
+    else if (streaming) fired <= 1'b0;
+  end
+
+  assert property (@(posedge clk) disable iff (rst || !enable) $rose(streaming) |-> fired)
+  else $error("cvt_mod: stream started without a compare fire");
+
+endmodule
+
+bind cvt_mod cvt_mod_checker u_cvt_mod_checker (
+    .clk          (clk),
+    .rst          (rst),
+    .enable       (enable),
+    .s_frame_valid(s_frame_valid),
+    .s_frame_ready(s_frame_ready),
+    .cmp_load     (cmp_load),
+    .cmp_clear    (cmp_clear),
+    .cmp_fire     (cmp_fire),
+    .dac_i        (dac_i),
+    .dac_q        (dac_q),
+    .streaming    (streaming),
+    .ev_sent      (ev_sent),
+    .ev_refused   (ev_refused)
+);

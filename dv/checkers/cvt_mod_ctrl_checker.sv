@@ -1,0 +1,58 @@
+// Stream control invariants
+
+module cvt_mod_ctrl_checker (
+    input logic       clk,
+    input logic       rst,
+    input logic [1:0] state_reg,
+    input logic       hold_valid_reg,
+    input logic       hold_successor_reg,
+    input logic       end_pending_reg,
+    input logic       start_pending_reg,
+    input logic       s_frame_ready,
+    input logic       boundary,
+    input logic       load,
+    input logic       start
+);
+
+  localparam logic [1:0] STATE_IDLE = 2'd0;
+  localparam logic [1:0] STATE_ARMED = 2'd1;
+  localparam logic [1:0] STATE_STREAM = 2'd2;
+
+  assert property (@(posedge clk) disable iff (rst) state_reg != 2'd3)
+  else $error("cvt_mod_ctrl: illegal state");
+
+  assert property (@(posedge clk) disable iff (rst) state_reg == STATE_ARMED |-> hold_valid_reg)
+  else $error("cvt_mod_ctrl: armed without a held frame");
+
+  assert property (@(posedge clk) disable iff (rst) hold_successor_reg |-> hold_valid_reg && state_reg != STATE_IDLE)
+  else $error("cvt_mod_ctrl: successor held while idle");
+
+  assert property (@(posedge clk) disable iff (rst) state_reg == STATE_IDLE |-> !hold_valid_reg && !start_pending_reg)
+  else $error("cvt_mod_ctrl: idle with a frame held");
+
+  // No frame taken into the hold while one is held or the stream is ending
+  assert property (@(posedge clk) disable iff (rst) s_frame_ready && state_reg == STATE_STREAM |-> !end_pending_reg)
+  else $error("cvt_mod_ctrl: frame taken while the stream ends");
+
+  // A start is always a load; a boundary load only within a stream
+  assert property (@(posedge clk) disable iff (rst) start |-> load && state_reg == STATE_ARMED)
+  else $error("cvt_mod_ctrl: start outside the armed state");
+
+  assert property (@(posedge clk) disable iff (rst) load && !start |-> boundary)
+  else $error("cvt_mod_ctrl: frame loaded off a slot boundary");
+
+endmodule
+
+bind cvt_mod_ctrl cvt_mod_ctrl_checker u_cvt_mod_ctrl_checker (
+    .clk               (clk),
+    .rst               (rst),
+    .state_reg         (state_reg),
+    .hold_valid_reg    (hold_valid_reg),
+    .hold_successor_reg(hold_successor_reg),
+    .end_pending_reg   (end_pending_reg),
+    .start_pending_reg (start_pending_reg),
+    .s_frame_ready     (s_frame_ready),
+    .boundary          (boundary),
+    .load              (load),
+    .start             (start)
+);

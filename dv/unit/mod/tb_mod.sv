@@ -1,0 +1,655 @@
+// Modulator testbench: launch timing, slot grid, refusals, mode change, time set, disable
+`include "cvt_defs.vh"
+
+module tb_mod;
+
+  localparam int CYCLES_PER_SAMPLE = 15;
+  localparam int MAX_SAMPLES = 1 << 19;
+  localparam int PULSE_MAX = 1024;
+  localparam real AMPLITUDE = 1400.0;
+  localparam int TOLERANCE = 2;
+  localparam longint WATCHDOG_CYCLES = 64'd60_000_000;
+
+  // Clock, reset, strobe
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  logic enable = 1'b0;
+  logic strobe = 1'b0;
+  always #1 clk = ~clk;
+
+  int gap_jitter = 0;
+  int strobe_count = 0;
+  longint cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (strobe_count == 0) begin
+      strobe <= 1'b1;
+      strobe_count <= CYCLES_PER_SAMPLE - 1 + ((gap_jitter != 0) ? $urandom_range(gap_jitter, 0) : 0);
+    end else begin
+      strobe <= 1'b0;
+      strobe_count <= strobe_count - 1;
+    end
+  end
+
+  // Time base model: count, set, compare channel with its fixed latency
+  logic [`CVT_TIME_W-1:0] time_now = '0;
+  longint sample_index = 0;
+  logic set_pending = 1'b0;
+  logic [`CVT_TIME_W-1:0] set_value = '0;
+  logic time_set_event = 1'b0;
+
+  logic cmp_load;
+  logic [`CVT_TIME_W-1:0] cmp_value;
+  logic cmp_clear;
+  logic armed = 1'b0;
+  logic [`CVT_TIME_W-1:0] armed_value = '0;
+  logic [`CVT_CMP_LATENCY-1:0] fire_pipe = '0;
+  logic [`CVT_CMP_LATENCY-1:0] late_pipe = '0;
+  wire cmp_fire = fire_pipe[`CVT_CMP_LATENCY-1];
+  wire cmp_late = late_pipe[`CVT_CMP_LATENCY-1];
+
+  always @(posedge clk) begin
+    logic [`CVT_TIME_W-1:0] count_next;
+    logic fire_now;
+    logic late_now;
+    fire_now = 1'b0;
+    late_now = 1'b0;
+    time_set_event <= 1'b0;
+    if (rst) begin
+      time_now <= '0;
+      sample_index <= 0;
+      armed <= 1'b0;
+      set_pending <= 1'b0;
+    end else begin
+      if (strobe) begin
+        count_next = set_pending ? set_value : time_now + 1;
+        time_now <= count_next;
+        sample_index <= sample_index + 1;
+        set_pending <= 1'b0;
+        time_set_event <= set_pending;
+        if (armed) begin
+          if (armed_value == count_next) fire_now = 1'b1;
+          else if ($signed(armed_value - count_next) < 0) late_now = 1'b1;
+        end
+      end
+      if (cmp_clear) armed <= 1'b0;
+      else if (cmp_load) begin
+        armed <= 1'b1;
+        armed_value <= cmp_value;
+      end else if (fire_now || late_now) armed <= 1'b0;
+    end
+    fire_pipe <= {fire_pipe[`CVT_CMP_LATENCY-2:0], fire_now};
+    late_pipe <= {late_pipe[`CVT_CMP_LATENCY-2:0], late_now};
+  end
+
+  // Frame source: a launch queue head
+  typedef struct {
+    logic [`CVT_FRAME_BITS-1:0] bits;
+    logic [`CVT_TIME_W-1:0] launch;
+    logic [`CVT_MOD_W-1:0] modulation;
+    logic [`CVT_LOG2F_W-1:0] log2f;
+  } frame_t;
+
+  frame_t source[$];
+  logic s_frame_ready;
+  logic s_frame_valid = 1'b0;
+  frame_t head = '{default: '0};
+
+  int sent_count = 0;
+  int refused_count = 0;
+  int popped_count = 0;
+  int clear_count = 0;
+  logic ev_sent;
+  logic ev_refused;
+  logic streaming;
+  logic [`CVT_DAC_W-1:0] dac_i;
+  logic [`CVT_DAC_W-1:0] dac_q;
+  logic cmp_armed_unused = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (s_frame_ready && !s_frame_valid) begin
+        $error("s_frame_ready without a frame at the head");
+      end
+      if (s_frame_ready && s_frame_valid) begin
+        void'(source.pop_front());
+        popped_count++;
+      end
+      s_frame_valid <= (source.size() != 0);
+      head <= (source.size() != 0) ? source[0] : '{default: '0};
+      if (ev_sent) sent_count++;
+      if (ev_refused) refused_count++;
+      if (cmp_clear && enable) clear_count++;
+    end
+  end
+
+  cvt_mod u_dut (
+      .clk           (clk),
+      .rst           (rst),
+      .enable        (enable),
+      .strobe        (strobe),
+      .time_now      (time_now),
+      .time_set_event(time_set_event),
+      .s_frame_valid (s_frame_valid),
+      .s_frame_ready (s_frame_ready),
+      .s_frame_bits  (head.bits),
+      .s_frame_launch(head.launch),
+      .s_frame_mod   (head.modulation),
+      .s_frame_log2f (head.log2f),
+      .cmp_load      (cmp_load),
+      .cmp_value     (cmp_value),
+      .cmp_clear     (cmp_clear),
+      .cmp_armed     (armed),
+      .cmp_fire      (cmp_fire),
+      .cmp_late      (cmp_late),
+      .dac_i         (dac_i),
+      .dac_q         (dac_q),
+      .streaming     (streaming),
+      .ev_sent       (ev_sent),
+      .ev_refused    (ev_refused)
+  );
+
+  // DAC capture: sample n is what the DAC shows after the edge of strobe n
+  shortint captured_i[MAX_SAMPLES];
+  shortint captured_q[MAX_SAMPLES];
+  bit      captured_streaming[MAX_SAMPLES];
+
+  always @(negedge clk) begin
+    if (!rst && (sample_index < MAX_SAMPLES)) begin
+      captured_i[sample_index] = shortint'($signed(dac_i));
+      captured_q[sample_index] = shortint'($signed(dac_q));
+      captured_streaming[sample_index] = streaming;
+    end
+  end
+
+  // Checks
+  longint window_start = 0;
+  int checks = 0;
+  int errors = 0;
+
+  task automatic check(input bit condition, input string what);
+    checks++;
+    if (!condition) begin
+      errors++;
+      if (errors <= 20) $error("%s", what);
+    end
+  endtask
+
+  // Reference pulse: ideal root-raised cosine at four samples per symbol
+  // followed by the halfband stages of the design description, in floating point
+  real pulse[5][PULSE_MAX];
+  int pulse_length[5];
+  int pulse_centre[5];
+
+  function automatic real rrc_ideal(input real t);
+    real beta;
+    real pi;
+    beta = 0.35;
+    pi = 3.14159265358979323846;
+    if (t == 0.0) return 1.0 - beta + 4.0 * beta / pi;
+    if ((4.0 * beta * t == 1.0) || (4.0 * beta * t == -1.0)) begin
+      return beta / $sqrt(2.0) * ((1.0 + 2.0 / pi) * $sin(pi / (4.0 * beta)) + (1.0 - 2.0 / pi) * $cos(pi / (4.0 * beta)));
+    end
+    return ($sin(pi * t * (1.0 - beta)) + 4.0 * beta * t * $cos(pi * t * (1.0 + beta))) / (pi * t * (1.0 - (4.0 * beta * t) ** 2));
+  endfunction
+
+  task automatic build_pulses();
+    real halfband[11];
+    real work[PULSE_MAX];
+    real next[PULSE_MAX];
+    real peak;
+    int length;
+    int centre;
+    halfband = '{33.0, 0.0, -224.0, 0.0, 1215.0, 2048.0, 1215.0, 0.0, -224.0, 0.0, 33.0};
+    peak = rrc_ideal(0.0);
+    for (int n = 0; n < 33; n++) work[n] = rrc_ideal((n - 16) / 4.0) / peak;
+    length = 33;
+    centre = 16;
+    for (int stage = 0; stage <= 4; stage++) begin
+      for (int n = 0; n < length; n++) pulse[stage][n] = work[n];
+      pulse_length[stage] = length;
+      pulse_centre[stage] = centre;
+      if (stage == 4) break;
+      for (int n = 0; n < 2 * length + 10; n++) begin
+        next[n] = 0.0;
+        for (int t = 0; t < 11; t++) begin
+          if (((n - t) >= 0) && ((n - t) % 2 == 0) && ((n - t) / 2 < length)) begin
+            next[n] += halfband[t] / 2048.0 * work[(n-t)/2];
+          end
+        end
+      end
+      length = 2 * length + 10;
+      centre = 2 * centre + 5;
+      for (int n = 0; n < length; n++) work[n] = next[n];
+    end
+  endtask
+
+  // Expected waveform, built from the frames the specification says go out
+  real expected_i[MAX_SAMPLES];
+  real expected_q[MAX_SAMPLES];
+
+  task automatic clear_expected(input longint from, input longint to);
+    for (longint n = from; n < to; n++) begin
+      expected_i[n] = 0.0;
+      expected_q[n] = 0.0;
+    end
+  endtask
+
+  task automatic add_pulse(input longint peak_sample, input int log2f, input int sign, input bit rail_q);
+    longint n;
+    for (int m = 0; m < pulse_length[log2f]; m++) begin
+      n = peak_sample + m - pulse_centre[log2f];
+      if ((n >= 0) && (n < MAX_SAMPLES)) begin
+        if (rail_q) expected_q[n] += sign * AMPLITUDE * pulse[log2f][m];
+        else expected_i[n] += sign * AMPLITUDE * pulse[log2f][m];
+      end
+    end
+  endtask
+
+  localparam logic [12:0] BARKER = `CVT_BARKER;
+
+  // One frame as the specification maps it, reference point at peak_sample
+  task automatic add_frame(input longint peak_sample, input int modulation, input int log2f, input bit idle,
+                           input logic [`CVT_FRAME_BITS-1:0] bits);
+    int factor;
+    int spacing;
+    int symbol_i;
+    int symbol_q;
+    int header_sign;
+    bit whitening[256];
+    bit whitened[256];
+    factor = 1 << log2f;
+    spacing = 4 * factor;
+    for (int k = 0; k < 256; k++) begin
+      whitening[k] = (k < 9) ? 1'b1 : (whitening[k-4] ^ whitening[k-9]);
+      whitened[k] = (idle ? 1'b0 : bits[k]) ^ whitening[k];
+    end
+    for (int k = 0; k < 13; k++) begin
+      header_sign = BARKER[12-k] ? 1 : -1;
+      if (idle && (k % 2 == 1)) header_sign = -header_sign;
+      add_pulse(peak_sample + k * spacing, log2f, header_sign, 1'b0);
+      if (modulation != `CVT_MOD_BPSK) begin
+        add_pulse(peak_sample + k * spacing + ((modulation == `CVT_MOD_OQPSK) ? 2 * factor : 0), log2f, header_sign, 1'b1);
+      end
+    end
+    if (modulation == `CVT_MOD_BPSK) begin
+      for (int m = 0; m < 256; m++) begin
+        add_pulse(peak_sample + (13 + m) * spacing, log2f, whitened[m] ? -1 : 1, 1'b0);
+      end
+    end else begin
+      for (int m = 0; m < 128; m++) begin
+        symbol_i = whitened[2*m] ? -1 : 1;
+        symbol_q = whitened[2*m+1] ? -1 : 1;
+        add_pulse(peak_sample + (13 + m) * spacing, log2f, symbol_i, 1'b0);
+        add_pulse(peak_sample + (13 + m) * spacing + ((modulation == `CVT_MOD_OQPSK) ? 2 * factor : 0), log2f, symbol_q, 1'b1);
+      end
+    end
+  endtask
+
+  function automatic longint slot_samples(input int modulation, input int log2f);
+    return ((modulation == `CVT_MOD_BPSK) ? 1076 : 564) << log2f;
+  endfunction
+
+  function automatic longint lead_samples(input int log2f);
+    return (22 << log2f) - 4;
+  endfunction
+
+  function automatic longint flush_samples(input int modulation, input int log2f);
+    return ((modulation == `CVT_MOD_OQPSK) ? (19 << log2f) : (17 << log2f)) - 5;
+  endfunction
+
+  // Compare the captured DAC samples with the expected waveform
+  task automatic compare_window(input longint from, input longint to, input string label);
+    int bad;
+    int expected_code;
+    bad = 0;
+    if (from < window_start) from = window_start;
+    for (longint n = from; n < to; n++) begin
+      expected_code = $rtoi((expected_i[n] >= 0.0) ? expected_i[n] + 0.5 : expected_i[n] - 0.5);
+      if ((captured_i[n] - expected_code > TOLERANCE) || (expected_code - captured_i[n] > TOLERANCE)) begin
+        bad++;
+        if (bad <= 5) $display("  %s: I sample %0d is %0d, expected %0d", label, n, captured_i[n], expected_code);
+      end
+      expected_code = $rtoi((expected_q[n] >= 0.0) ? expected_q[n] + 0.5 : expected_q[n] - 0.5);
+      if ((captured_q[n] - expected_code > TOLERANCE) || (expected_code - captured_q[n] > TOLERANCE)) begin
+        bad++;
+        if (bad <= 5) $display("  %s: Q sample %0d is %0d, expected %0d", label, n, captured_q[n], expected_code);
+      end
+    end
+    check(bad == 0, $sformatf("%s: %0d DAC samples off the expected waveform in [%0d, %0d)", label, bad, from, to));
+  endtask
+
+  // Reference point: the lag at which the captured I rail best fits the
+  // expected waveform over the header must be zero
+  task automatic check_reference(input longint launch_sample, input int modulation, input int log2f, input bit idle,
+                                 input string label);
+    real score;
+    real best_score;
+    real difference;
+    int best;
+    int factor;
+    longint from;
+    longint to;
+    factor = 1 << log2f;
+    from = launch_sample - pulse_centre[log2f];
+    to = launch_sample + 13 * 4 * factor + pulse_centre[log2f];
+    best = 1 << 30;
+    best_score = 1.0e30;
+    for (int lag = -8 * factor; lag <= 8 * factor; lag++) begin
+      score = 0.0;
+      for (longint n = from; n < to; n++) begin
+        difference = captured_i[n+lag] - expected_i[n];
+        score += difference * difference;
+      end
+      if (score < best_score) begin
+        best_score = score;
+        best = lag;
+      end
+    end
+    check(best == 0, $sformatf("%s: header reference point at DAC sample %0d, programmed %0d (MOD=%0d, idle %0b)", label,
+                               launch_sample + best, launch_sample, modulation, idle));
+  endtask
+
+  // Helpers for the scenarios
+  function automatic logic [`CVT_FRAME_BITS-1:0] random_bits();
+    logic [`CVT_FRAME_BITS-1:0] value;
+    for (int w = 0; w < 8; w++) value[w*32+:32] = $urandom;
+    value[255] = 1'b0;
+    return value;
+  endfunction
+
+  task automatic push_frame(input longint launch, input int modulation, input int log2f,
+                            input logic [`CVT_FRAME_BITS-1:0] bits);
+    frame_t frame;
+    frame.bits = bits;
+    frame.launch = launch;
+    frame.modulation = modulation[`CVT_MOD_W-1:0];
+    frame.log2f = log2f[`CVT_LOG2F_W-1:0];
+    source.push_back(frame);
+  endtask
+
+  task automatic wait_samples(input longint count);
+    repeat (count) @(posedge clk iff strobe);
+  endtask
+
+  task automatic wait_until_sample(input longint target);
+    while (sample_index < target) @(posedge clk);
+  endtask
+
+  // Time base count of sample index n, as long as no set has happened since
+  function automatic longint time_of(input longint n);
+    return n + longint'(time_now) - sample_index;
+  endfunction
+
+  task automatic restart(input string label);
+    @(posedge clk);
+    enable <= 1'b0;
+    source.delete();
+    repeat (3 * CYCLES_PER_SAMPLE) @(posedge clk);
+    check(dac_i == '0 && dac_q == '0 && !streaming, $sformatf("%s: transmit half not quiet while disabled", label));
+    enable <= 1'b1;
+    window_start = sample_index + 1;
+    sent_count = 0;
+    refused_count = 0;
+    popped_count = 0;
+    clear_count = 0;
+  endtask
+
+  // Launch, back to back, idle slots and the idle header for one mode
+  task automatic scenario_launch(input int modulation, input int log2f);
+    longint base;
+    longint slot;
+    longint first;
+    longint stop;
+    logic [`CVT_FRAME_BITS-1:0] bits[3];
+    string label;
+    label = $sformatf("launch MOD=%0d LOG2F=%0d", modulation, log2f);
+    restart(label);
+    slot = slot_samples(modulation, log2f);
+    base = sample_index + 40 + lead_samples(log2f) + $urandom_range(7, 0);
+    for (int k = 0; k < 3; k++) bits[k] = random_bits();
+    // frames in slots 0, 1 and 4; slots 2 and 3 carry idle frames
+    push_frame(time_of(base), modulation, log2f, bits[0]);
+    push_frame(time_of(base + slot), modulation, log2f, bits[1]);
+    push_frame(time_of(base + 4 * slot), modulation, log2f, bits[2]);
+    first = base - pulse_centre[log2f] - 8;
+    stop = base + 6 * slot - lead_samples(log2f);
+    clear_expected(first - 64, base + 8 * slot);
+    add_frame(base, modulation, log2f, 1'b0, bits[0]);
+    add_frame(base + slot, modulation, log2f, 1'b0, bits[1]);
+    add_frame(base + 2 * slot, modulation, log2f, 1'b1, '0);
+    add_frame(base + 3 * slot, modulation, log2f, 1'b1, '0);
+    add_frame(base + 4 * slot, modulation, log2f, 1'b0, bits[2]);
+    add_frame(base + 5 * slot, modulation, log2f, 1'b1, '0);
+    add_frame(base + 6 * slot, modulation, log2f, 1'b1, '0);
+    wait_until_sample(stop);
+    // disable mid-frame: outputs drop to zero at once
+    @(posedge clk);
+    enable <= 1'b0;
+    wait_samples(4);
+    if ($test$plusargs("debug")) begin
+      for (longint n = first - 4; n < first + 120; n++) $display("%0d: %0d %0d | %0.1f %0.1f", n - base, captured_i[n], captured_q[n], expected_i[n], expected_q[n]);
+    end
+    compare_window(first - 64, stop, label);
+    for (longint n = stop + 2; n < stop + 4; n++) begin
+      check(captured_i[n] == 0 && captured_q[n] == 0, $sformatf("%s: DAC sample %0d not zero after disable", label, n));
+    end
+    check_reference(base, modulation, log2f, 1'b0, label);
+    check_reference(base + slot, modulation, log2f, 1'b0, {label, " back to back"});
+    check_reference(base + 2 * slot, modulation, log2f, 1'b1, {label, " idle"});
+    check_reference(base + 4 * slot, modulation, log2f, 1'b0, {label, " after idle"});
+    check(sent_count == 3, $sformatf("%s: %0d frames sent, expected 3", label, sent_count));
+    check(refused_count == 0, $sformatf("%s: %0d frames refused, expected 0", label, refused_count));
+    check(popped_count == 3, $sformatf("%s: %0d frames taken, expected 3", label, popped_count));
+    check(captured_streaming[stop - 1] == 1'b1, $sformatf("%s: not streaming mid-stream", label));
+    check(captured_streaming[stop + 2] == 1'b0, $sformatf("%s: still streaming after disable", label));
+  endtask
+
+  // Off the grid, behind the grid, then a legal frame
+  task automatic scenario_refuse(input int modulation, input int log2f);
+    longint base;
+    longint slot;
+    longint stop;
+    logic [`CVT_FRAME_BITS-1:0] bits[2];
+    string label;
+    label = $sformatf("refuse MOD=%0d LOG2F=%0d", modulation, log2f);
+    restart(label);
+    slot = slot_samples(modulation, log2f);
+    base = sample_index + 40 + lead_samples(log2f);
+    bits[0] = random_bits();
+    bits[1] = random_bits();
+    push_frame(time_of(base), modulation, log2f, bits[0]);
+    // one sample off the grid: waits behind an idle frame, then falls behind G
+    push_frame(time_of(base + slot + 1), modulation, log2f, random_bits());
+    // behind the grid
+    push_frame(time_of(base + slot), modulation, log2f, random_bits());
+    push_frame(time_of(base + 3 * slot), modulation, log2f, bits[1]);
+    stop = base + 4 * slot + slot / 2;
+    clear_expected(base - 2048, base + 6 * slot);
+    add_frame(base, modulation, log2f, 1'b0, bits[0]);
+    add_frame(base + slot, modulation, log2f, 1'b1, '0);
+    add_frame(base + 2 * slot, modulation, log2f, 1'b1, '0);
+    add_frame(base + 3 * slot, modulation, log2f, 1'b0, bits[1]);
+    add_frame(base + 4 * slot, modulation, log2f, 1'b1, '0);
+    wait_until_sample(stop);
+    compare_window(base - pulse_centre[log2f] - 64, stop, label);
+    check(sent_count == 2, $sformatf("%s: %0d frames sent, expected 2", label, sent_count));
+    check(refused_count == 2, $sformatf("%s: %0d frames refused, expected 2", label, refused_count));
+    check(source.size() == 0, $sformatf("%s: %0d frames left at the head", label, source.size()));
+  endtask
+
+  // A mode change must leave room for the old flush and the new LEAD
+  task automatic scenario_mode_change(input int old_mod, input int old_log2f, input int new_mod, input int new_log2f,
+                                      input longint first_launch, input longint early_launch, input string label);
+    longint offset;
+    longint slot;
+    longint limit;
+    longint legal;
+    longint grid;
+    longint stop;
+    int idle_slots;
+    logic [`CVT_FRAME_BITS-1:0] bits[2];
+    restart(label);
+    offset = sample_index - longint'(time_now);
+    slot = slot_samples(old_mod, old_log2f);
+    bits[0] = random_bits();
+    bits[1] = random_bits();
+    // the earliest legal launch, straight from the rule
+    limit = first_launch + slot + flush_samples(old_mod, old_log2f) + lead_samples(new_log2f);
+    legal = limit + ((early_launch == 0) ? 3 * slot + 5 : 0);
+    push_frame(first_launch, old_mod, old_log2f, bits[0]);
+    if (early_launch != 0) begin
+      push_frame(early_launch, new_mod, new_log2f, random_bits());
+      push_frame(limit - 1, new_mod, new_log2f, random_bits());
+    end
+    push_frame(legal, new_mod, new_log2f, bits[1]);
+    // idle frames of the old stream go out while another one still fits
+    idle_slots = 0;
+    grid = first_launch + slot;
+    while (legal - lead_samples(new_log2f) >= grid + slot + flush_samples(old_mod, old_log2f)) begin
+      idle_slots++;
+      grid += slot;
+    end
+    clear_expected(first_launch + offset - 2048, legal + offset + 2 * slot_samples(new_mod, new_log2f));
+    add_frame(first_launch + offset, old_mod, old_log2f, 1'b0, bits[0]);
+    for (int k = 1; k <= idle_slots; k++) add_frame(first_launch + offset + k * slot, old_mod, old_log2f, 1'b1, '0);
+    add_frame(legal + offset, new_mod, new_log2f, 1'b0, bits[1]);
+    add_frame(legal + offset + slot_samples(new_mod, new_log2f), new_mod, new_log2f, 1'b1, '0);
+    stop = legal + offset + slot_samples(new_mod, new_log2f) + slot_samples(new_mod, new_log2f) / 2;
+    wait_until_sample(stop);
+    compare_window(first_launch + offset - 1024, stop, label);
+    check_reference(legal + offset, new_mod, new_log2f, 1'b0, label);
+    check(sent_count == 2, $sformatf("%s: %0d frames sent, expected 2", label, sent_count));
+    check(refused_count == ((early_launch != 0) ? 2 : 0), $sformatf("%s: %0d frames refused", label, refused_count));
+  endtask
+
+  // Time set: an armed frame is refused, a frame being sent finishes
+  task automatic scenario_time_set(input int modulation, input int log2f);
+    longint base;
+    longint slot;
+    longint stop;
+    longint mark;
+    logic [`CVT_FRAME_BITS-1:0] bits;
+    string label;
+    label = $sformatf("time set MOD=%0d LOG2F=%0d", modulation, log2f);
+    restart(label);
+    slot = slot_samples(modulation, log2f);
+    // armed frame refused
+    push_frame(time_of(sample_index + 5000), modulation, log2f, random_bits());
+    wait_samples(20);
+    check(armed && source.size() == 0, $sformatf("%s: frame not armed", label));
+    @(posedge clk);
+    set_value <= time_now + 64'd1_000_000;
+    set_pending <= 1'b1;
+    wait_samples(3);
+    check(refused_count == 1 && clear_count == 1 && !armed, $sformatf("%s: armed frame not refused and cleared", label));
+    // a frame being sent finishes; the one committed behind it is refused
+    base = sample_index + 40 + lead_samples(log2f);
+    bits = random_bits();
+    push_frame(time_of(base), modulation, log2f, bits);
+    push_frame(time_of(base + slot), modulation, log2f, random_bits());
+    clear_expected(base - 2048, base + 3 * slot);
+    add_frame(base, modulation, log2f, 1'b0, bits);
+    mark = base + slot / 2;
+    wait_until_sample(mark);
+    @(posedge clk);
+    set_value <= time_now - 64'd777;
+    set_pending <= 1'b1;
+    stop = base + 2 * slot;
+    wait_until_sample(stop);
+    compare_window(base - pulse_centre[log2f] - 64, stop, label);
+    check(sent_count == 1, $sformatf("%s: %0d frames sent, expected 1", label, sent_count));
+    check(refused_count == 2, $sformatf("%s: %0d frames refused, expected 2", label, refused_count));
+    check(captured_streaming[base + slot - lead_samples(log2f) - 4] == 1'b1, $sformatf("%s: stream ended early", label));
+    check(captured_streaming[base + slot] == 1'b0, $sformatf("%s: stream did not end after the frame", label));
+    // the port starts a new stream on the new time
+    base = sample_index + 40 + lead_samples(log2f);
+    bits = random_bits();
+    push_frame(time_of(base), modulation, log2f, bits);
+    clear_expected(base - 2048, base + 2 * slot);
+    add_frame(base, modulation, log2f, 1'b0, bits);
+    add_frame(base + slot, modulation, log2f, 1'b1, '0);
+    stop = base + slot + slot / 2;
+    wait_until_sample(stop);
+    compare_window(base - pulse_centre[log2f] - 64, stop, {label, " new stream"});
+    check(sent_count == 2, $sformatf("%s: new stream not started", label));
+  endtask
+
+  // Disable with a frame armed and mid-frame; the frames held count nothing here
+  task automatic scenario_disable(input int modulation, input int log2f);
+    longint base;
+    longint slot;
+    string label;
+    label = $sformatf("disable MOD=%0d LOG2F=%0d", modulation, log2f);
+    restart(label);
+    slot = slot_samples(modulation, log2f);
+    push_frame(time_of(sample_index + 3000), modulation, log2f, random_bits());
+    wait_samples(20);
+    check(armed, $sformatf("%s: frame not armed", label));
+    @(posedge clk);
+    enable <= 1'b0;
+    @(posedge clk);
+    @(posedge clk);
+    check(!armed && cmp_clear, $sformatf("%s: compare not cleared on disable", label));
+    check(refused_count == 0, $sformatf("%s: disable counted a refusal", label));
+    push_frame(time_of(sample_index + 500), modulation, log2f, random_bits());
+    wait_samples(4);
+    check(source.size() == 1, $sformatf("%s: a frame was taken while disabled", label));
+    source.delete();
+    enable <= 1'b1;
+    base = sample_index + 40 + lead_samples(log2f);
+    push_frame(time_of(base), modulation, log2f, random_bits());
+    wait_until_sample(base + slot / 3);
+    check(captured_streaming[base + slot / 3 - 1], $sformatf("%s: no stream after enable", label));
+    @(posedge clk);
+    enable <= 1'b0;
+    wait_samples(3);
+    check(dac_i == '0 && dac_q == '0 && !streaming, $sformatf("%s: not stopped at once", label));
+  endtask
+
+  // Watchdog
+  initial begin
+    #(2 * WATCHDOG_CYCLES);
+    $fatal(1, "watchdog: simulation ran past %0d cycles", WATCHDOG_CYCLES);
+  end
+
+  string scenario;
+  int only_log2f;
+
+  initial begin
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "launch";
+    if (!$value$plusargs("log2f=%d", only_log2f)) only_log2f = -1;
+    if (!$value$plusargs("jitter=%d", gap_jitter)) gap_jitter = 0;
+    build_pulses();
+    repeat (20) @(posedge clk);
+    rst <= 1'b0;
+    repeat (20) @(posedge clk);
+    if (scenario == "launch") begin
+      for (int log2f = 0; log2f <= 4; log2f++) begin
+        if ((only_log2f >= 0) && (log2f != only_log2f)) continue;
+        for (int modulation = 0; modulation <= 2; modulation++) scenario_launch(modulation, log2f);
+      end
+    end else if (scenario == "refuse") begin
+      scenario_refuse(`CVT_MOD_QPSK, 0);
+      scenario_refuse(`CVT_MOD_BPSK, 2);
+      scenario_refuse(`CVT_MOD_OQPSK, 1);
+    end else if (scenario == "mode") begin
+      // QPSK at F = 1 launched at 10,000, then F = 16 at 10,600: refused
+      scenario_mode_change(`CVT_MOD_QPSK, 0, `CVT_MOD_QPSK, 4, 64'd10_000, 64'd10_600, "mode change F=1 to F=16");
+      scenario_mode_change(`CVT_MOD_OQPSK, 1, `CVT_MOD_BPSK, 0, time_now + 300, 0, "mode change with idle frames");
+    end else if (scenario == "timeset") begin
+      scenario_time_set(`CVT_MOD_QPSK, 0);
+      scenario_time_set(`CVT_MOD_OQPSK, 2);
+    end else if (scenario == "disable") begin
+      scenario_disable(`CVT_MOD_QPSK, 0);
+      scenario_disable(`CVT_MOD_BPSK, 3);
+    end else begin
+      $fatal(1, "unknown scenario %s", scenario);
+    end
+    if (errors != 0) $error("tb_mod %s: %0d of %0d checks failed", scenario, errors, checks);
+    $display("tb_mod %s: %0d checks, %0d errors", scenario, checks, errors);
+    $finish;
+  end
+
+endmodule

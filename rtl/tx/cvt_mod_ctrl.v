@@ -1,0 +1,322 @@
+`include "cvt_defs.vh"
+
+// Stream control for one modulator. With no stream running, the head frame is
+// armed in the time base's compare channel at launch - LEAD, and its fire
+// starts a stream. While a stream runs we keep G, the launch of the next slot,
+// and compare each head frame with it: equal takes the slot, later waits behind
+// idle frames, earlier is refused. A frame of another mode ends the stream if
+// it leaves room for the old filter's flush, and is refused otherwise.
+
+module cvt_mod_ctrl (
+    input wire clk,
+    input wire rst,
+    input wire strobe,
+    input wire time_set_event,
+
+    input  wire                       s_frame_valid,
+    output wire                       s_frame_ready,
+    input  wire [`CVT_FRAME_BITS-1:0] s_frame_bits,
+    input  wire [    `CVT_TIME_W-1:0] s_frame_launch,
+    input  wire [     `CVT_MOD_W-1:0] s_frame_mod,
+    input  wire [   `CVT_LOG2F_W-1:0] s_frame_log2f,
+
+    output wire                   cmp_load,
+    output wire [`CVT_TIME_W-1:0] cmp_value,
+    output wire                   cmp_clear,
+    input  wire                   cmp_fire,
+    input  wire                   cmp_late,
+
+    input wire tick,
+    input wire at_boundary,
+
+    output wire                       start,
+    output wire                       load,
+    output wire                       load_idle,
+    output wire [`CVT_FRAME_BITS-1:0] load_bits,
+    output wire [     `CVT_MOD_W-1:0] load_mod,
+    output wire [   `CVT_LOG2F_W-1:0] load_log2f,
+    output reg  [     `CVT_MOD_W-1:0] stream_mod,
+    output reg  [   `CVT_LOG2F_W-1:0] stream_log2f,
+
+    output wire streaming,
+    output wire ev_sent,
+    output wire ev_refused
+);
+
+`include "cvt_lead.vh"
+
+  localparam TIME_W = `CVT_TIME_W;
+  localparam HALF_W = TIME_W / 2;
+  localparam DIFF_W = 24;
+  localparam NARROW_W = DIFF_W - 1;
+  localparam SETTLED = 3'd5;
+
+  localparam [1:0] STATE_IDLE = 2'd0;
+  localparam [1:0] STATE_ARMED = 2'd1;
+  localparam [1:0] STATE_STREAM = 2'd2;
+
+  localparam [1:0] VERDICT_WAIT = 2'd0;
+  localparam [1:0] VERDICT_TAKE = 2'd1;
+  localparam [1:0] VERDICT_REFUSE = 2'd2;
+
+  function automatic [15:0] slot_length;
+    input [`CVT_MOD_W-1:0] modulation;
+    input [`CVT_LOG2F_W-1:0] log2f;
+    begin
+      slot_length = ((modulation == `CVT_MOD_BPSK) ? 16'd1076 : 16'd564) << log2f;
+    end
+  endfunction
+
+  reg [1:0] state_reg;
+  reg       start_pending_reg;
+  reg       end_pending_reg;
+  reg [15:0] drain_reg;
+
+  // Held frame: armed in the compare channel or committed to the next slot
+  reg                       hold_valid_reg;
+  reg                       hold_successor_reg;
+  reg [`CVT_FRAME_BITS-1:0] hold_bits_reg;
+  reg [         TIME_W-1:0] hold_launch_reg;
+  reg [     `CVT_MOD_W-1:0] hold_mod_reg;
+  reg [   `CVT_LOG2F_W-1:0] hold_log2f_reg;
+
+  // Launch of the next slot, added in two halves
+  reg [TIME_W-1:0] grid_reg;
+  reg              grid_carry_reg;
+
+  wire stream = (state_reg == STATE_STREAM);
+  wire boundary = stream && tick && at_boundary;
+  wire stopping = end_pending_reg || time_set_event;
+  wire send_held = boundary && !stopping && hold_valid_reg && !hold_successor_reg;
+  wire send_idle = boundary && !stopping && !hold_valid_reg;
+  wire stop_stream = boundary && (stopping || (hold_valid_reg && hold_successor_reg));
+
+  wire start_now = (state_reg == STATE_ARMED) && start_pending_reg && strobe && !time_set_event;
+
+  // Head evaluation pipeline
+  reg  [HALF_W-1:0] diff_low_reg;
+  reg               diff_borrow_reg;
+  reg  [HALF_W-1:0] launch_high_reg;
+  reg  [HALF_W-1:0] grid_high_reg;
+  reg  [TIME_W-1:0] diff_reg;
+  reg  [DIFF_W-1:0] distance_reg;
+  reg  [       1:0] verdict_reg;
+  reg  [       2:0] settle_reg;
+  reg               same_mode_reg;
+
+  wire [  HALF_W:0] diff_low = {1'b0, s_frame_launch[HALF_W-1:0]} - {1'b0, grid_reg[HALF_W-1:0]};
+  wire [HALF_W-1:0] diff_high = launch_high_reg - grid_high_reg - {{(HALF_W - 1) {1'b0}}, diff_borrow_reg};
+
+  // Distances beyond 2**22 samples are clamped, which keeps every later
+  // subtraction of a LEAD, FLUSH or slot length inside DIFF_W bits.
+  wire [TIME_W-NARROW_W:0] diff_top = diff_reg[TIME_W-1:NARROW_W-1];
+  wire fits_in_window = (diff_top == {(TIME_W - NARROW_W + 1) {1'b0}}) || (diff_top == {(TIME_W - NARROW_W + 1) {1'b1}});
+  wire [DIFF_W-1:0] diff_clamped = fits_in_window ? {diff_reg[NARROW_W-1], diff_reg[NARROW_W-1:0]} :
+      (diff_reg[TIME_W-1] ? {2'b11, {(NARROW_W - 1) {1'b0}}} : {2'b00, {(NARROW_W - 1) {1'b1}}});
+
+  wire same_mode = (s_frame_mod == stream_mod) && (s_frame_log2f == stream_log2f);
+  wire [DIFF_W-1:0] change_room = {8'd0, cvt_lead(s_frame_mod, s_frame_log2f)} + {8'd0, cvt_flush(stream_mod, stream_log2f)};
+  wire [DIFF_W-1:0] change_margin = distance_reg - change_room;
+  wire [DIFF_W-1:0] old_slot = {8'd0, slot_length(stream_mod, stream_log2f)};
+  wire distance_negative = distance_reg[DIFF_W-1];
+  wire margin_negative = change_margin[DIFF_W-1];
+  wire idle_fits = !margin_negative && ($signed(change_margin) >= $signed(old_slot));
+
+  reg [1:0] verdict;
+  always @(*) begin
+    if (same_mode_reg) begin
+      if (distance_negative) begin
+        verdict = VERDICT_REFUSE;
+      end else if (distance_reg == {DIFF_W{1'b0}}) begin
+        verdict = VERDICT_TAKE;
+      end else begin
+        verdict = VERDICT_WAIT;
+      end
+    end else if (margin_negative) begin
+      verdict = VERDICT_REFUSE;
+    end else if (idle_fits) begin
+      verdict = VERDICT_WAIT;
+    end else begin
+      verdict = VERDICT_TAKE;
+    end
+  end
+
+  wire evaluating = stream && !stopping && !hold_valid_reg && s_frame_valid;
+  wire grid_moves = boundary || start_now || grid_carry_reg;
+  wire act = evaluating && (settle_reg == SETTLED) && !boundary;
+  wire head_refused = act && (verdict_reg == VERDICT_REFUSE);
+  wire head_taken = act && (verdict_reg == VERDICT_TAKE);
+
+  // Idle: arm the head once the last stream's tail has drained
+  wire arm = (state_reg == STATE_IDLE) && s_frame_valid && (drain_reg == 16'd0) && !time_set_event;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      settle_reg <= 3'd0;
+    end else if (!evaluating || grid_moves || s_frame_ready) begin
+      settle_reg <= 3'd0;
+    end else if (settle_reg != SETTLED) begin
+      settle_reg <= settle_reg + 3'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    diff_low_reg <= diff_low[HALF_W-1:0];
+    diff_borrow_reg <= diff_low[HALF_W];
+    launch_high_reg <= s_frame_launch[TIME_W-1:HALF_W];
+    grid_high_reg <= grid_reg[TIME_W-1:HALF_W];
+    diff_reg <= {diff_high, diff_low_reg};
+    distance_reg <= diff_clamped;
+    same_mode_reg <= same_mode;
+    verdict_reg <= verdict;
+  end
+
+  // Compare value, launch - LEAD in two halves
+  reg [       1:0] value_wait_reg;
+  reg              value_loaded_reg;
+  reg [HALF_W-1:0] value_low_reg;
+  reg              value_borrow_reg;
+  reg [TIME_W-1:0] value_reg;
+
+  wire [HALF_W:0] value_low = {1'b0, hold_launch_reg[HALF_W-1:0]} - {{(HALF_W - 15) {1'b0}}, cvt_lead(hold_mod_reg, hold_log2f_reg)};
+
+  always @(posedge clk) begin
+    value_low_reg <= value_low[HALF_W-1:0];
+    value_borrow_reg <= value_low[HALF_W];
+    value_reg <= {hold_launch_reg[TIME_W-1:HALF_W] - {{(HALF_W - 1) {1'b0}}, value_borrow_reg}, value_low_reg};
+  end
+
+  wire armed_state = (state_reg == STATE_ARMED);
+  wire armed_refused = armed_state && value_loaded_reg && !start_pending_reg && cmp_late;
+  wire armed_dropped = armed_state && time_set_event;
+  wire hold_dropped = stream && time_set_event && hold_valid_reg;
+
+  assign cmp_load = armed_state && (value_wait_reg == 2'b00) && !value_loaded_reg && !time_set_event;
+  assign cmp_value = value_reg;
+  assign cmp_clear = armed_dropped;
+
+  // Control state
+  always @(posedge clk) begin
+    if (rst) begin
+      state_reg <= STATE_IDLE;
+      start_pending_reg <= 1'b0;
+      end_pending_reg <= 1'b0;
+      value_wait_reg <= 2'b00;
+      value_loaded_reg <= 1'b0;
+      stream_mod <= `CVT_MOD_BPSK;
+      stream_log2f <= {`CVT_LOG2F_W{1'b0}};
+    end else begin
+      value_wait_reg <= {1'b0, value_wait_reg[1]};
+      case (state_reg)
+        STATE_IDLE: begin
+          if (arm) begin
+            state_reg <= STATE_ARMED;
+            value_wait_reg <= 2'b11;
+            value_loaded_reg <= 1'b0;
+          end
+        end
+        STATE_ARMED: begin
+          if (cmp_load) begin
+            value_loaded_reg <= 1'b1;
+          end
+          if (armed_dropped || armed_refused) begin
+            state_reg <= STATE_IDLE;
+            start_pending_reg <= 1'b0;
+          end else if (start_now) begin
+            state_reg <= STATE_STREAM;
+            start_pending_reg <= 1'b0;
+            end_pending_reg <= 1'b0;
+            stream_mod <= hold_mod_reg;
+            stream_log2f <= hold_log2f_reg;
+          end else if (value_loaded_reg && cmp_fire) begin
+            start_pending_reg <= 1'b1;
+          end
+        end
+        STATE_STREAM: begin
+          if (time_set_event) begin
+            end_pending_reg <= 1'b1;
+          end
+          if (stop_stream) begin
+            end_pending_reg <= 1'b0;
+            if (!stopping) begin
+              state_reg <= STATE_ARMED;
+              value_wait_reg <= 2'b11;
+              value_loaded_reg <= 1'b0;
+            end else begin
+              state_reg <= STATE_IDLE;
+            end
+          end
+        end
+        default: state_reg <= STATE_IDLE;
+      endcase
+    end
+  end
+
+  // Tail of the stream that just ended, in strobes
+  always @(posedge clk) begin
+    if (rst) begin
+      drain_reg <= 16'd0;
+    end else if (stop_stream) begin
+      drain_reg <= cvt_lead(stream_mod, stream_log2f) + cvt_flush(stream_mod, stream_log2f) + 16'd2;
+    end else if (strobe && (drain_reg != 16'd0)) begin
+      drain_reg <= drain_reg - 16'd1;
+    end
+  end
+
+  // Held frame
+  wire hold_take = arm || head_taken;
+  wire hold_release = start_now || send_held || hold_dropped || armed_dropped || armed_refused;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      hold_valid_reg <= 1'b0;
+      hold_successor_reg <= 1'b0;
+    end else if (hold_take) begin
+      hold_valid_reg <= 1'b1;
+      hold_successor_reg <= stream && !same_mode_reg;
+    end else if (hold_release) begin
+      hold_valid_reg <= 1'b0;
+      hold_successor_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hold_take) begin
+      hold_bits_reg <= s_frame_bits;
+      hold_launch_reg <= s_frame_launch;
+      hold_mod_reg <= s_frame_mod;
+      hold_log2f_reg <= s_frame_log2f;
+    end
+  end
+
+  // Slot grid
+  wire [15:0] grid_step = start_now ? slot_length(hold_mod_reg, hold_log2f_reg) : slot_length(stream_mod, stream_log2f);
+  wire [TIME_W-1:0] grid_base = start_now ? hold_launch_reg : grid_reg;
+  wire [HALF_W:0] grid_low = {1'b0, grid_base[HALF_W-1:0]} + {{(HALF_W - 15) {1'b0}}, grid_step};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      grid_reg <= {TIME_W{1'b0}};
+      grid_carry_reg <= 1'b0;
+    end else if (start_now || send_held || send_idle) begin
+      grid_reg <= {grid_base[TIME_W-1:HALF_W], grid_low[HALF_W-1:0]};
+      grid_carry_reg <= grid_low[HALF_W];
+    end else if (grid_carry_reg) begin
+      grid_reg[TIME_W-1:HALF_W] <= grid_reg[TIME_W-1:HALF_W] + {{(HALF_W - 1) {1'b0}}, 1'b1};
+      grid_carry_reg <= 1'b0;
+    end
+  end
+
+  // Outputs
+  assign start = start_now;
+  assign load = start_now || send_held || send_idle;
+  assign load_idle = send_idle;
+  assign load_bits = hold_bits_reg;
+  assign load_mod = start_now ? hold_mod_reg : stream_mod;
+  assign load_log2f = start_now ? hold_log2f_reg : stream_log2f;
+  assign s_frame_ready = arm || head_taken || head_refused;
+  assign streaming = stream;
+  assign ev_sent = start_now || send_held;
+  assign ev_refused = head_refused || hold_dropped || armed_dropped || armed_refused;
+
+endmodule
