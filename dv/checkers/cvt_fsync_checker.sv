@@ -1,0 +1,100 @@
+// Frame synchronization assertions: frame bracket, payload order and lock state
+
+`include "cvt_defs.vh"
+
+module cvt_fsync_checker (
+    input logic                        clk,
+    input logic                        rst,
+    input logic                        enable,
+    input logic [      `CVT_CFG_W-1:0] cfg,
+    input logic                        s_valid,
+    input logic                        sym_valid,
+    input logic [`CVT_LLR_INDEX_W-1:0] sym_index,
+    input logic                        frame_start,
+    input logic                        frame_end,
+    input logic                        frame_abort,
+    input logic                        frame_boundary,
+    input logic [     `CVT_LOCK_W-1:0] lock_state,
+    input logic                        ev_loss
+);
+
+  wire        run = enable && !rst;
+  wire  [8:0] payload_length = (cfg[`CVT_CFG_MOD] == `CVT_MOD_BPSK) ? 9'd256 : 9'd128;
+
+  // Data frame open from frame_start to frame_end or frame_abort
+  logic       open_reg;
+  logic [8:0] count_reg;
+
+  always @(posedge clk) begin
+    if (!run) begin
+      open_reg  <= 1'b0;
+      count_reg <= '0;
+    end else begin
+      if (frame_start) begin
+        open_reg  <= 1'b1;
+        count_reg <= '0;
+      end else if (frame_end || frame_abort) begin
+        open_reg <= 1'b0;
+      end
+      if (sym_valid) count_reg <= count_reg + 1'b1;
+    end
+  end
+
+  // Input spacing: the symbol schedule takes ten cycles
+  assert property (@(posedge clk) disable iff (!run) s_valid |=> !s_valid [* 11])
+  else $error("cvt_fsync: symbols closer than twelve cycles");
+
+  // Frame bracket
+  assert property (@(posedge clk) disable iff (!run) $onehot0(
+      {frame_start, frame_end, frame_abort}
+  ))
+  else $error("cvt_fsync: frame events in one cycle");
+
+  assert property (@(posedge clk) disable iff (!run) frame_start |-> !open_reg)
+  else $error("cvt_fsync: frame_start inside a frame");
+
+  assert property (@(posedge clk) disable iff (!run) (frame_end || frame_abort) |-> open_reg)
+  else $error("cvt_fsync: frame closed that was not open");
+
+  assert property (@(posedge clk) disable iff (!run) sym_valid |-> open_reg && !frame_start)
+  else $error("cvt_fsync: payload symbol outside a data frame");
+
+  assert property (@(posedge clk) disable iff (!run) sym_valid |-> sym_index == count_reg[7:0])
+  else $error("cvt_fsync: payload index %0d out of order", sym_index);
+
+  assert property (@(posedge clk) disable iff (!run) frame_end |-> count_reg == payload_length)
+  else $error("cvt_fsync: frame_end after %0d symbols", count_reg);
+
+  // Lock state
+  assert property (@(posedge clk) disable iff (!run) (sym_valid || frame_start || frame_boundary) |->
+      lock_state == `CVT_LOCK_LOCKED)
+  else $error("cvt_fsync: frame output while not locked");
+
+  assert property (@(posedge clk) disable iff (!run) ev_loss |-> lock_state == `CVT_LOCK_SEARCH)
+  else $error("cvt_fsync: loss without a return to search");
+
+  assert property (@(posedge clk) disable iff (!run) lock_state != 2'd3)
+  else $error("cvt_fsync: invalid lock state");
+
+  assert property (@(posedge clk) disable iff (!run) !$isunknown(
+      {sym_valid, frame_start, frame_end, frame_abort, frame_boundary, lock_state, ev_loss}
+  ))
+  else $error("cvt_fsync: unknown control output");
+
+endmodule
+
+bind cvt_fsync cvt_fsync_checker u_cvt_fsync_checker (
+    .clk           (clk),
+    .rst           (rst),
+    .enable        (enable),
+    .cfg           (cfg),
+    .s_valid       (s_valid),
+    .sym_valid     (sym_valid),
+    .sym_index     (sym_index),
+    .frame_start   (frame_start),
+    .frame_end     (frame_end),
+    .frame_abort   (frame_abort),
+    .frame_boundary(frame_boundary),
+    .lock_state    (lock_state),
+    .ev_loss       (ev_loss)
+);

@@ -1,0 +1,544 @@
+// Frame synchronization: symbol streams with rotations, idle runs, slips, shifted and missing headers
+
+`include "cvt_defs.vh"
+
+module tb_fsync;
+
+  localparam SYMBOL_CYCLES = 60;
+  localparam SAMPLE_CYCLES = 15;
+  localparam LATENCY = 300;
+  localparam longint UNIT = 65536;
+  localparam WATCHDOG = 6000000;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  always #1 clk = ~clk;
+
+  logic                        enable = 1'b0;
+  logic [      `CVT_CFG_W-1:0] cfg = '0;
+  logic [     `CVT_TIME_W-1:0] time_now;
+  logic                        time_set_event;
+  logic                        dec_fail = 1'b0;
+  logic                        s_valid = 1'b0;
+  logic [   `CVT_SAMPLE_W-1:0] s_i = '0;
+  logic [   `CVT_SAMPLE_W-1:0] s_q = '0;
+  logic [      `CVT_TAG_W-1:0] s_tag_i = '0;
+  logic [     `CVT_FRAC_W-1:0] s_frac_i = '0;
+  logic [      `CVT_TAG_W-1:0] s_tag_q = '0;
+  logic [     `CVT_FRAC_W-1:0] s_frac_q = '0;
+
+  wire                         sym_valid;
+  wire  [   `CVT_SAMPLE_W-1:0] sym_i;
+  wire  [   `CVT_SAMPLE_W-1:0] sym_q;
+  wire  [`CVT_LLR_INDEX_W-1:0] sym_index;
+  wire                         frame_start;
+  wire  [    `CVT_STAMP_W-1:0] frame_stamp;
+  wire                         frame_tset;
+  wire                         frame_end;
+  wire  [      `CVT_EVM_W-1:0] frame_evm_err;
+  wire  [      `CVT_EVM_W-1:0] frame_evm_ref;
+  wire                         frame_abort;
+  wire                         frame_boundary;
+  wire  [     `CVT_LOCK_W-1:0] lock_state;
+  wire                         ev_frame;
+  wire                         ev_loss;
+
+  cvt_fsync u_dut (
+      .clk           (clk),
+      .rst           (rst),
+      .enable        (enable),
+      .cfg           (cfg),
+      .time_now      (time_now),
+      .time_set_event(time_set_event),
+      .dec_fail      (dec_fail),
+      .s_valid       (s_valid),
+      .s_i           (s_i),
+      .s_q           (s_q),
+      .s_tag_i       (s_tag_i),
+      .s_frac_i      (s_frac_i),
+      .s_tag_q       (s_tag_q),
+      .s_frac_q      (s_frac_q),
+      .sym_valid     (sym_valid),
+      .sym_i         (sym_i),
+      .sym_q         (sym_q),
+      .sym_index     (sym_index),
+      .frame_start   (frame_start),
+      .frame_stamp   (frame_stamp),
+      .frame_tset    (frame_tset),
+      .frame_end     (frame_end),
+      .frame_evm_err (frame_evm_err),
+      .frame_evm_ref (frame_evm_ref),
+      .frame_abort   (frame_abort),
+      .frame_boundary(frame_boundary),
+      .lock_state    (lock_state),
+      .ev_frame      (ev_frame),
+      .ev_loss       (ev_loss)
+  );
+
+  int checks = 0;
+  int errors = 0;
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("%s", what);
+    end
+  endtask
+
+  // Scenario
+  int mod;
+  int rotation;
+  bit beacon;
+  int num_frames;
+  int amplitude;
+  int sigma;
+  int noise;
+  int slot;
+  int payload_symbols;
+  longint symbol_time;
+  longint set_at;
+  longint set_delta;
+  longint T0;
+  int first_tx;
+
+  // Header codes, first symbol first
+  localparam bit [12:0] BARKER = `CVT_BARKER;
+  function automatic int header_symbol(input int k, input bit idle);
+    int value = BARKER[12-k] ? 1 : -1;
+    return (idle && (k % 2 == 1)) ? -value : value;
+  endfunction
+
+  // Transmitted symbols with noise, in the transmitter's frame
+  int tx_i[$];
+  int tx_q[$];
+  int tx_frame[$];
+  int tx_pos[$];
+
+  // Frames
+  bit frame_idle[int];
+  bit frame_bad_header[int];
+  bit frame_slipped[int];
+  bit frame_must[int];
+  int frame_head[int];
+  int frame_received[int];
+
+  // Received stream: transmitter index and rotation of each symbol
+  int rx_tx[$];
+  int rx_rot[$];
+
+  function automatic int gaussian(input int sd);
+    longint sum = 0;
+    for (int n = 0; n < 12; n++) sum += longint'($urandom_range(65535));
+    sum -= 6 * 65535;
+    return int'((sum * sd) / 65536);
+  endfunction
+
+  function automatic int clip(input int value);
+    if (value > 32767) return 32767;
+    if (value < -32767) return -32767;
+    return value;
+  endfunction
+
+  // Time of the in-phase rail of transmitter symbol m, in 2^-16 samples
+  function automatic longint tx_time(input int m);
+    return (T0 - LATENCY) * UNIT + longint'(m - first_tx) * symbol_time + 12345;
+  endfunction
+
+  // Time base reading of a true time (samples)
+  function automatic longint base_of(input longint true_time);
+    return (set_at != 0 && true_time >= set_at) ? true_time + set_delta : true_time;
+  endfunction
+
+  task automatic add_frame(input int number, input bit idle, input bit bad_header);
+    int head = tx_i.size();
+    frame_idle[number] = idle;
+    frame_bad_header[number] = bad_header;
+    frame_slipped[number] = 1'b0;
+    frame_head[number] = head;
+    frame_received[number] = 0;
+    for (int k = 0; k < slot; k++) begin
+      int ideal_i;
+      int ideal_q;
+      if (k < 13) begin
+        ideal_i = header_symbol(k, idle);
+        ideal_q = (mod == 0) ? 0 : ideal_i;
+        // A lost header: constant symbols correlate 5 of 13 with either code
+        if (bad_header) begin
+          ideal_i = 1;
+          ideal_q = (mod == 0) ? 0 : 1;
+        end
+      end else if (beacon && k >= 43 && k < 56) begin
+        // The repeated beacon carries the Barker code in its payload
+        ideal_i = header_symbol(k - 43, 1'b0);
+        ideal_q = (mod == 0) ? 0 : ideal_i;
+      end else if (beacon) begin
+        ideal_i = ((k * 7) % 5 < 2) ? 1 : -1;
+        ideal_q = (mod == 0) ? 0 : (((k * 3) % 7 < 4) ? 1 : -1);
+      end else begin
+        ideal_i = $urandom_range(1) ? 1 : -1;
+        ideal_q = (mod == 0) ? 0 : ($urandom_range(1) ? 1 : -1);
+      end
+      tx_i.push_back(clip(ideal_i * amplitude + gaussian(sigma)));
+      tx_q.push_back(clip(ideal_q * amplitude + gaussian(sigma)));
+      tx_frame.push_back(number);
+      tx_pos.push_back(k);
+    end
+  endtask
+
+  // Expected EVM error sum of a frame, from the EVM definition
+  function automatic longint evm_error(input int number);
+    longint sum = 0;
+    int a = (mod == 0) ? 16128 : 12288;
+    for (int k = 0; k < slot; k++) begin
+      int m = frame_head[number] + k;
+      int mag_i = (tx_i[m] < 0) ? -tx_i[m] : tx_i[m];
+      int mag_q = (tx_q[m] < 0) ? -tx_q[m] : tx_q[m];
+      int d_i = (mag_i - a) >>> 4;
+      int d_q = (mod == 0) ? (mag_q >>> 4) : ((mag_q - a) >>> 4);
+      sum += longint'(d_i * d_i) + longint'(d_q * d_q);
+    end
+    return sum;
+  endfunction
+
+  // Stream construction
+  int skip_frame;
+  int stuff_frame;
+  int slip_frame;
+  int set_frame;
+  int loss_frame;
+  int miss_frame;
+  int wrap_frame;
+  int expected_losses;
+
+  task automatic build();
+    int idle_run = 0;
+    for (int f = 0; f < num_frames; f++) begin
+      bit idle;
+      bit bad;
+      if (beacon) idle = 1'b0;
+      else if (f == skip_frame - 1 || f == stuff_frame - 1) idle = 1'b1;
+      else if (f == skip_frame || f == stuff_frame || f == slip_frame || f == set_frame ||
+               f == wrap_frame || f == miss_frame + 2)
+        idle = 1'b0;
+      else if (idle_run > 0) begin
+        idle = 1'b1;
+        idle_run--;
+      end else begin
+        idle = ($urandom_range(99) < 30);
+        if (idle) idle_run = $urandom_range(3);
+      end
+      bad = (loss_frame >= 0 && f >= loss_frame && f < loss_frame + 3) ||
+          (miss_frame >= 0 && f >= miss_frame && f < miss_frame + 2);
+      add_frame(f, idle, bad);
+    end
+    // One spare symbol for the OQPSK pairing at the end
+    tx_i.push_back(0);
+    tx_q.push_back(0);
+    tx_frame.push_back(num_frames);
+    tx_pos.push_back(0);
+
+    // Receive order, with one symbol dropped or repeated ahead of a data header
+    begin
+      int r = rotation;
+      for (int m = first_tx; m < tx_i.size() - 1; m++) begin
+        int f = tx_frame[m];
+        if (f == skip_frame - 1 && tx_pos[m] == slot - 2) continue;
+        if (f == slip_frame && tx_pos[m] == 70) r = (r + 2) % 4;
+        if (loss_frame >= 0 && f == loss_frame + 3 && tx_pos[m] == 0)
+          r = (mod == 0) ? r : (r + 1) % 4;
+        rx_tx.push_back(m);
+        rx_rot.push_back(r);
+        if (f == stuff_frame - 1 && tx_pos[m] == slot - 2) begin
+          rx_tx.push_back(m);
+          rx_rot.push_back(r);
+        end
+      end
+    end
+    if (slip_frame >= 0) frame_slipped[slip_frame] = 1'b1;
+
+    // Frames that must arrive: data frames once the stream has been locked
+    for (int f = 0; f < num_frames; f++) begin
+      bit must = !frame_idle[f] && !frame_bad_header[f] && f >= 3 && f < num_frames - 1;
+      if (loss_frame >= 0 && f >= loss_frame && f < loss_frame + 6) must = 1'b0;
+      if (beacon) must = 1'b0;
+      frame_must[f] = must;
+    end
+  endtask
+
+  // Time base
+  int cycle = 0;
+  longint true_now;
+  always @(posedge clk) cycle <= cycle + 1;
+  assign true_now = T0 + longint'(cycle / SAMPLE_CYCLES);
+  assign time_now = base_of(true_now);
+  assign time_set_event = (set_at != 0) && (true_now == set_at) && (cycle % SAMPLE_CYCLES == 0);
+
+  // Rails the receiver sees for receive symbol k
+  task automatic rx_symbol(input int k, output int value_i, output int value_q,
+                           output longint time_i, output longint time_q);
+    int m = rx_tx[k];
+    int r = rx_rot[k];
+    bit offset = (mod == 2) && (r % 2 == 1);
+    int ti = tx_i[m];
+    int tq = tx_q[m];
+    int ti_next = tx_i[m+1];
+    case (r)
+      0: begin
+        value_i = ti;
+        value_q = tq;
+      end
+      1: begin
+        value_i = -tq;
+        value_q = offset ? ti_next : ti;
+      end
+      2: begin
+        value_i = -ti;
+        value_q = -tq;
+      end
+      default: begin
+        value_i = tq;
+        value_q = offset ? -ti_next : -ti;
+      end
+    endcase
+    if (mod == 2 && !offset) begin
+      time_i = tx_time(m);
+      time_q = tx_time(m) + symbol_time / 2;
+    end else if (offset) begin
+      time_i = tx_time(m) + symbol_time / 2;
+      time_q = tx_time(m + 1);
+    end else begin
+      time_i = tx_time(m);
+      time_q = tx_time(m);
+    end
+  endtask
+
+  // Driver
+  int driven = -1;
+  task automatic drive_stream();
+    for (int k = 0; k < rx_tx.size(); k++) begin
+      int value_i;
+      int value_q;
+      longint time_i;
+      longint time_q;
+      rx_symbol(k, value_i, value_q, time_i, time_q);
+      @(negedge clk);
+      s_valid  = 1'b1;
+      s_i      = 16'(value_i);
+      s_q      = 16'(value_q);
+      s_tag_i  = 32'(base_of(time_i / UNIT));
+      s_frac_i = 16'(time_i % UNIT);
+      s_tag_q  = 32'(base_of(time_q / UNIT));
+      s_frac_q = 16'(time_q % UNIT);
+      driven   = k;
+      @(negedge clk);
+      s_valid = 1'b0;
+      repeat (SYMBOL_CYCLES - 2) @(negedge clk);
+    end
+  endtask
+
+  // Monitor
+  int current = -1;
+  bit current_false;
+  int current_count;
+  int false_frames = 0;
+  int true_after_trip = 0;
+  int aborts = 0;
+  int losses = 0;
+  int starts = 0;
+  int ev_frames = 0;
+  int boundaries = 0;
+  int tset_checked = 0;
+  int fail_pending[$];
+  bit tripped = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst && enable) monitor();
+  end
+
+  task automatic monitor();
+    begin
+      if (ev_frame) ev_frames++;
+      if (frame_boundary) boundaries++;
+      if (ev_loss) begin
+        losses++;
+        check(lock_state == `CVT_LOCK_SEARCH, "ev_loss without a return to search");
+      end
+      if (frame_abort) begin
+        aborts++;
+        check(current >= 0, "frame_abort without a frame");
+        current = -1;
+      end
+      if (frame_start) begin
+        int m = rx_tx[driven];
+        int f = tx_frame[m];
+        starts++;
+        check(current < 0, "frame_start inside a frame");
+        current = f;
+        current_count = 0;
+        current_false = (tx_pos[m] != 12);
+        if (current_false) begin
+          false_frames++;
+          check(beacon, $sformatf("frame_start at position %0d of frame %0d", tx_pos[m], f));
+        end else begin
+          longint true_head = tx_time(frame_head[f]) / UNIT;
+          longint extension = true_now;
+          bit straddles = (set_at != 0) && true_head < set_at && set_at <= extension;
+          bit near = (set_at != 0) && ((true_head - set_at < 3 && set_at - true_head < 3) ||
+              (extension - set_at < 3 && set_at - extension < 3));
+          longint expected_count = base_of(true_head);
+          check(!frame_idle[f], $sformatf("frame_start for idle frame %0d", f));
+          frame_received[f]++;
+          if (tripped) true_after_trip++;
+          if (!near) begin
+            check(frame_tset == straddles, $sformatf(
+                  "frame %0d tset %0b, expected %0b", f, frame_tset, straddles));
+            if (straddles) tset_checked++;
+          end
+          if (!straddles && !near) begin
+            check(frame_stamp == {64'(expected_count), 16'(tx_time(frame_head[f]) % UNIT)},
+                  $sformatf(
+                  "frame %0d stamp %h, expected %h.%h",
+                  f,
+                  frame_stamp,
+                  expected_count,
+                  16'(tx_time(
+                      frame_head[f]
+                  ) % UNIT)
+                  ));
+          end
+        end
+      end
+      if (sym_valid) begin
+        check(current >= 0, "payload symbol outside a frame");
+        check(sym_index == 8'(current_count), $sformatf(
+              "sym_index %0d, expected %0d", sym_index, current_count));
+        if (current >= 0 && !current_false && !frame_slipped[current]) begin
+          int m = frame_head[current] + 13 + current_count;
+          check($signed(sym_i) == tx_i[m] && $signed(sym_q) == tx_q[m], $sformatf(
+                "frame %0d symbol %0d is %0d %0d, sent %0d %0d",
+                current,
+                current_count,
+                $signed(
+                    sym_i
+                ),
+                $signed(
+                    sym_q
+                ),
+                tx_i[m],
+                tx_q[m]
+                ));
+        end
+        current_count++;
+      end
+      if (frame_end) begin
+        check(current >= 0, "frame_end outside a frame");
+        check(current_count == payload_symbols, $sformatf(
+              "frame_end after %0d symbols", current_count));
+        check(frame_evm_ref == ((mod == 0) ? 32'd273321216 : 32'd166330368), "EVM reference sum");
+        if (current >= 0 && !current_false) begin
+          check(longint'(frame_evm_err) == evm_error(current), $sformatf(
+                "frame %0d EVM error sum %0d, expected %0d",
+                current,
+                frame_evm_err,
+                evm_error(
+                    current
+                )
+                ));
+        end
+        if (current_false) fail_pending.push_back(cycle + 400);
+        current = -1;
+      end
+    end
+  endtask
+
+  // Decoder stand-in: a syndrome failure for every frame taken at a false header
+  always @(negedge clk) begin
+    dec_fail = 1'b0;
+    if (fail_pending.size() != 0 && fail_pending[0] <= cycle) begin
+      void'(fail_pending.pop_front());
+      dec_fail = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst && enable && beacon && !tripped && false_frames >= 4 && lock_state == `CVT_LOCK_SEARCH)
+      tripped <= 1'b1;
+  end
+
+  initial begin
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    if (!$value$plusargs("mod=%d", mod)) mod = 1;
+    if (!$value$plusargs("rotation=%d", rotation)) rotation = 0;
+    if (!$value$plusargs("beacon=%d", beacon)) beacon = 1'b0;
+    if (!$value$plusargs("frames=%d", num_frames)) num_frames = 48;
+    if (!$value$plusargs("noise=%d", noise)) noise = 6;
+    if (mod == 0) rotation = rotation & 2;
+    slot = (mod == 0) ? 269 : 141;
+    payload_symbols = (mod == 0) ? 256 : 128;
+    amplitude = (mod == 0) ? 16128 : 12288;
+    sigma = amplitude / noise;
+    symbol_time = 4 * UNIT + 3;
+    cfg[`CVT_CFG_MOD] = 2'(mod);
+
+    skip_frame = beacon ? -10 : 10;
+    stuff_frame = beacon ? -10 : 16;
+    slip_frame = beacon ? -1 : 21;
+    set_frame = beacon ? -1 : 26;
+    loss_frame = beacon ? -1 : 32;
+    miss_frame = beacon ? -1 : 6;
+    wrap_frame = 4;
+    expected_losses = beacon ? 0 : 1;
+    first_tx = beacon ? 20 : 60;
+    build();
+
+    // The low word of the time base wraps between the capture and the
+    // extension of one data header's time.
+    T0 = 64'h1_0000_0000 - 100 + LATENCY - 4 * (frame_head[wrap_frame] - first_tx);
+
+    // A forward time set while the set frame's header is in flight
+    set_at = 0;
+    set_delta = 64'd1_000_000;
+    if (set_frame >= 0) set_at = tx_time(frame_head[set_frame]) / UNIT + LATENCY / 2;
+
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst = 1'b0;
+    enable = 1'b1;
+
+    drive_stream();
+    repeat (100) @(negedge clk);
+
+    for (int f = 0; f < num_frames; f++) begin
+      check(frame_received[f] <= 1, $sformatf("frame %0d received %0d times", f, frame_received[f]
+            ));
+      if (frame_must[f])
+        check(frame_received[f] == 1, $sformatf(
+              "data frame %0d (head %0d) not received", f, frame_head[f]));
+    end
+    check(losses == expected_losses, $sformatf(
+          "%0d losses of lock, expected %0d", losses, expected_losses));
+    check(lock_state == `CVT_LOCK_LOCKED, "not locked at the end");
+    check(ev_frames == starts, $sformatf("%0d ev_frame for %0d frame_start", ev_frames, starts));
+    check(boundaries >= num_frames - 12, $sformatf("only %0d frame boundaries", boundaries));
+    if (set_frame >= 0) check(tset_checked == 1, "time-set frame not seen");
+    if (beacon) begin
+      check(tripped, "no return to search after four failing frames");
+      check(true_after_trip >= 4, $sformatf(
+            "only %0d true frames after the return to search", true_after_trip));
+    end else begin
+      check(aborts == 0, "frame aborted");
+    end
+    if (errors != 0) $fatal(1, "tb_fsync: %0d of %0d checks failed", errors, checks);
+    $display("tb_fsync: PASS, %0d checks, %0d frames received, %0d boundaries", checks, starts,
+             boundaries);
+    $finish;
+  end
+
+  initial begin
+    #(2 * WATCHDOG);
+    $fatal(1, "tb_fsync: watchdog expired");
+  end
+
+endmodule

@@ -1,0 +1,27 @@
+# Frame synchronization on symbol streams built by the testbench
+
+FSYNC_TESTS := fsync_qpsk_r0 fsync_qpsk_r1 fsync_qpsk_r2 fsync_qpsk_r3 \
+	fsync_oqpsk_r0 fsync_oqpsk_r1 fsync_oqpsk_r2 fsync_oqpsk_r3 \
+	fsync_bpsk_r0 fsync_bpsk_r2 fsync_qpsk_noisy fsync_oqpsk_noisy \
+	fsync_beacon_qpsk fsync_beacon_oqpsk fsync_beacon_bpsk
+
+TESTS += $(FSYNC_TESTS)
+
+FSYNC_OPTIONS_fsync_qpsk_r0 := +mod=1 +rotation=0
+FSYNC_OPTIONS_fsync_qpsk_r1 := +mod=1 +rotation=1
+FSYNC_OPTIONS_fsync_qpsk_r2 := +mod=1 +rotation=2
+FSYNC_OPTIONS_fsync_qpsk_r3 := +mod=1 +rotation=3
+FSYNC_OPTIONS_fsync_oqpsk_r0 := +mod=2 +rotation=0
+FSYNC_OPTIONS_fsync_oqpsk_r1 := +mod=2 +rotation=1
+FSYNC_OPTIONS_fsync_oqpsk_r2 := +mod=2 +rotation=2
+FSYNC_OPTIONS_fsync_oqpsk_r3 := +mod=2 +rotation=3
+FSYNC_OPTIONS_fsync_bpsk_r0 := +mod=0 +rotation=0
+FSYNC_OPTIONS_fsync_bpsk_r2 := +mod=0 +rotation=2
+FSYNC_OPTIONS_fsync_qpsk_noisy := +mod=1 +rotation=1 +noise=3
+FSYNC_OPTIONS_fsync_oqpsk_noisy := +mod=2 +rotation=3 +noise=3
+FSYNC_OPTIONS_fsync_beacon_qpsk := +mod=1 +rotation=0 +beacon=1
+FSYNC_OPTIONS_fsync_beacon_oqpsk := +mod=2 +rotation=1 +beacon=1
+FSYNC_OPTIONS_fsync_beacon_bpsk := +mod=0 +rotation=2 +beacon=1
+
+$(addprefix run-,$(FSYNC_TESTS)): run-%:
+	$(call sim,$*,dv/unit/fsync/fsync.f,tb_fsync,$(FSYNC_OPTIONS_$*))

@@ -1,0 +1,650 @@
+`include "cvt_defs.vh"
+
+// Frame synchronization. Each symbol runs through a fixed schedule: header
+// correlation, EVM error terms, a small history of tags and errors, and one
+// step of the search, verify and lock state machine. Every header found sets
+// the rotation and OQPSK rail pairing used to derotate the payload that
+// follows, and a data header in lock stamps the frame and opens it to the
+// demapper.
+
+module cvt_fsync (
+    input wire clk,
+    input wire rst,
+    input wire enable,
+    // Only the modulation is used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`CVT_CFG_W-1:0] cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input wire [`CVT_TIME_W-1:0] time_now,
+    input wire                   time_set_event,
+    input wire                   dec_fail,
+
+    input wire                     s_valid,
+    input wire [`CVT_SAMPLE_W-1:0] s_i,
+    input wire [`CVT_SAMPLE_W-1:0] s_q,
+    input wire [   `CVT_TAG_W-1:0] s_tag_i,
+    input wire [  `CVT_FRAC_W-1:0] s_frac_i,
+    input wire [   `CVT_TAG_W-1:0] s_tag_q,
+    input wire [  `CVT_FRAC_W-1:0] s_frac_q,
+
+    output wire                        sym_valid,
+    output wire [   `CVT_SAMPLE_W-1:0] sym_i,
+    output wire [   `CVT_SAMPLE_W-1:0] sym_q,
+    output wire [`CVT_LLR_INDEX_W-1:0] sym_index,
+
+    output wire                    frame_start,
+    output wire [`CVT_STAMP_W-1:0] frame_stamp,
+    output wire                    frame_tset,
+    output wire                    frame_end,
+    output wire [  `CVT_EVM_W-1:0] frame_evm_err,
+    output wire [  `CVT_EVM_W-1:0] frame_evm_ref,
+    output wire                    frame_abort,
+    output wire                    frame_boundary,
+
+    output wire [`CVT_LOCK_W-1:0] lock_state,
+    output wire                   ev_frame,
+    output wire                   ev_loss
+);
+
+  localparam SAMPLE_W = `CVT_SAMPLE_W;
+  localparam TAG_W = `CVT_TAG_W;
+  localparam FRAC_W = `CVT_FRAC_W;
+  localparam HALF_W = `CVT_TIME_W / 2;
+  localparam EVM_W = `CVT_EVM_W;
+  localparam INDEX_W = `CVT_LLR_INDEX_W;
+  localparam DEV_W = 12;
+  localparam ERR_W = 23;
+  localparam WINDOW_W = 27;
+  localparam POS_W = 9;
+  localparam METRIC_W = 5;
+  localparam SINCE_W = 16;
+
+  // Frame format
+  localparam [POS_W-1:0] SLOT_QPSK = 9'd141;
+  localparam [POS_W-1:0] SLOT_BPSK = 9'd269;
+  localparam [POS_W-1:0] PAYLOAD_QPSK = 9'd128;
+  localparam [POS_W-1:0] PAYLOAD_BPSK = 9'd256;
+  localparam [3:0] HEADER_SYMBOLS = `CVT_HEADER_SYMBOLS;
+
+  // Detection
+  localparam [METRIC_W-1:0] THRESHOLD_SEARCH = 5'd20;
+  localparam [METRIC_W-1:0] THRESHOLD_LOCK = 5'd14;
+  localparam [METRIC_W-1:0] THRESHOLD_LOCK_BPSK = 5'd18;
+  localparam [1:0] MISS_LIMIT = 2'd3;
+  localparam [2:0] FAIL_LIMIT = 3'd4;
+  localparam [1:0] FAIL_WINDOW = 2'd3;
+  localparam [2:0] EXCLUDE_SLOTS = 3'd4;
+
+  // EVM reference points
+  localparam [SAMPLE_W-1:0] AMPLITUDE_QPSK = 16'd12288;
+  localparam [SAMPLE_W-1:0] AMPLITUDE_BPSK = 16'd16128;
+  localparam [EVM_W-1:0] EVM_REF_QPSK = 32'd166330368;
+  localparam [EVM_W-1:0] EVM_REF_BPSK = 32'd273321216;
+
+  // History of tags and errors, one entry a symbol
+  localparam HISTORY_DEPTH = 16;
+  localparam ADDR_W = 4;
+  localparam ENTRY_W = 2 * (TAG_W + FRAC_W) + 2 * ERR_W;
+  localparam E_TAG_I = ENTRY_W - 1;
+  localparam E_FRAC_I = E_TAG_I - TAG_W;
+  localparam E_TAG_Q = E_FRAC_I - FRAC_W;
+  localparam E_FRAC_Q = E_TAG_Q - TAG_W;
+  localparam E_ERR_I = E_FRAC_Q - FRAC_W;
+  localparam E_ERR_Q = E_ERR_I - ERR_W;
+
+  // Symbol schedule steps after s_valid
+  localparam STEPS = 10;
+  localparam ST_SIGN = 0;
+  localparam ST_SQUARE_I = 1;
+  localparam ST_ERROR_I = 3;
+  localparam ST_ERROR_Q = 4;
+  localparam ST_WINDOW = 5;
+  localparam ST_DECIDE = 6;
+  localparam ST_STAMP_READ = 7;
+  localparam ST_STAMP_EXTEND = 8;
+  localparam ST_STAMP_OUT = 9;
+
+  localparam [`CVT_LOCK_W-1:0] SEARCH = `CVT_LOCK_SEARCH;
+  localparam [`CVT_LOCK_W-1:0] VERIFY = `CVT_LOCK_VERIFY;
+  localparam [`CVT_LOCK_W-1:0] LOCKED = `CVT_LOCK_LOCKED;
+
+  wire run = enable && !rst;
+
+  function [SAMPLE_W-1:0] negate;
+    input [SAMPLE_W-1:0] value;
+    begin
+      if (value == {1'b1, {(SAMPLE_W - 1) {1'b0}}}) negate = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
+      else negate = ~value + 1'b1;
+    end
+  endfunction
+
+  // Nearest-point deviation of a rail, in units of 16 LSB
+  function [DEV_W-1:0] deviation_of;
+    input [SAMPLE_W-1:0] value;
+    input [SAMPLE_W-1:0] amplitude;
+    input ideal_zero;
+    reg [SAMPLE_W-1:0] magnitude;
+    // The deviation fits 12 bits for any amplitude used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [  SAMPLE_W:0] difference;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      magnitude  = value[SAMPLE_W-1] ? negate(value) : value;
+      difference = {1'b0, magnitude} - {1'b0, amplitude};
+      if (ideal_zero) deviation_of = magnitude[SAMPLE_W-1:SAMPLE_W-DEV_W];
+      else deviation_of = difference[SAMPLE_W-1:SAMPLE_W-DEV_W];
+    end
+  endfunction
+
+  wire [`CVT_MOD_W-1:0] mod = cfg[`CVT_CFG_MOD];
+  wire bpsk = (mod == `CVT_MOD_BPSK);
+  wire [POS_W-1:0] slot_length = bpsk ? SLOT_BPSK : SLOT_QPSK;
+  wire [POS_W-1:0] payload_length = bpsk ? PAYLOAD_BPSK : PAYLOAD_QPSK;
+
+  // Input symbol
+  reg [STEPS-1:0] step_reg;
+  reg [SAMPLE_W-1:0] in_i_reg;
+  reg [SAMPLE_W-1:0] in_q_reg;
+  reg [TAG_W-1:0] in_tag_i_reg;
+  reg [FRAC_W-1:0] in_frac_i_reg;
+  reg [TAG_W-1:0] in_tag_q_reg;
+  reg [FRAC_W-1:0] in_frac_q_reg;
+
+  always @(posedge clk) begin
+    if (!run) begin
+      step_reg      <= {STEPS{1'b0}};
+      in_i_reg      <= {SAMPLE_W{1'b0}};
+      in_q_reg      <= {SAMPLE_W{1'b0}};
+      in_tag_i_reg  <= {TAG_W{1'b0}};
+      in_frac_i_reg <= {FRAC_W{1'b0}};
+      in_tag_q_reg  <= {TAG_W{1'b0}};
+      in_frac_q_reg <= {FRAC_W{1'b0}};
+    end else begin
+      step_reg <= {step_reg[STEPS-2:0], s_valid};
+      if (s_valid) begin
+        in_i_reg      <= s_i;
+        in_q_reg      <= s_q;
+        in_tag_i_reg  <= s_tag_i;
+        in_frac_i_reg <= s_frac_i;
+        in_tag_q_reg  <= s_tag_q;
+        in_frac_q_reg <= s_frac_q;
+      end
+    end
+  end
+
+  // Header correlators
+  wire                corr_valid;
+  wire [METRIC_W-1:0] data_metric;
+  wire [         1:0] data_rotation;
+  wire                data_shifted;
+  wire [METRIC_W-1:0] idle_metric;
+  wire [         1:0] idle_rotation;
+  wire                idle_shifted;
+
+  cvt_fsync_corr u_corr (
+      .clk          (clk),
+      .rst          (!run),
+      .advance      (step_reg[ST_SIGN]),
+      .sign_i       (in_i_reg[SAMPLE_W-1]),
+      .sign_q       (in_q_reg[SAMPLE_W-1]),
+      .mod          (mod),
+      .result_valid (corr_valid),
+      .data_metric  (data_metric),
+      .data_rotation(data_rotation),
+      .data_shifted (data_shifted),
+      .idle_metric  (idle_metric),
+      .idle_rotation(idle_rotation),
+      .idle_shifted (idle_shifted)
+  );
+
+  // EVM error terms
+  reg  [   DEV_W-1:0] deviation_i_reg;
+  reg  [   DEV_W-1:0] deviation_q_reg;
+  reg  [   ERR_W-1:0] error_i_reg;
+  reg  [   ERR_W-1:0] error_q_reg;
+  reg  [   ERR_W-1:0] error_q_last_reg;
+  // A square of a 12-bit deviation is at most 2^22
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [27:0] square;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [SAMPLE_W-1:0] amplitude = bpsk ? AMPLITUDE_BPSK : AMPLITUDE_QPSK;
+  wire [   DEV_W-1:0] square_input = step_reg[ST_SQUARE_I] ? deviation_i_reg : deviation_q_reg;
+
+  cvt_mul12x16 u_square (
+      .clk(clk),
+      .en (1'b1),
+      .a  (square_input),
+      .b  ({{(16 - DEV_W) {square_input[DEV_W-1]}}, square_input}),
+      .p  (square)
+  );
+
+  always @(posedge clk) begin
+    if (!run) begin
+      deviation_i_reg <= {DEV_W{1'b0}};
+      deviation_q_reg <= {DEV_W{1'b0}};
+      error_i_reg     <= {ERR_W{1'b0}};
+      error_q_reg     <= {ERR_W{1'b0}};
+    end else begin
+      if (step_reg[ST_SIGN]) begin
+        deviation_i_reg <= deviation_of(in_i_reg, amplitude, 1'b0);
+        deviation_q_reg <= deviation_of(in_q_reg, amplitude, bpsk);
+      end
+      if (step_reg[ST_ERROR_I]) error_i_reg <= square[ERR_W-1:0];
+      if (step_reg[ST_ERROR_Q]) error_q_reg <= square[ERR_W-1:0];
+    end
+  end
+
+  // Tag and error history
+  reg  [ ADDR_W-1:0] write_addr_reg;
+  reg  [        3:0] fill_reg;
+  reg                stamp_shifted_reg;
+  wire [ENTRY_W-1:0] history_rdata;
+  wire               history_we = step_reg[ST_ERROR_Q];
+  wire               history_re = step_reg[ST_ERROR_Q] || step_reg[ST_STAMP_READ];
+
+  // Entry n - 13 leaves the error windows; the stamp needs entry n - 12, or
+  // n - 13 when the Q rail leads.
+  wire [ ADDR_W-1:0] oldest_addr = write_addr_reg - HEADER_SYMBOLS;
+  wire [ ADDR_W-1:0] header_addr = stamp_shifted_reg ? oldest_addr : oldest_addr + 1'b1;
+  wire [ ADDR_W-1:0] read_addr = step_reg[ST_STAMP_READ] ? header_addr : oldest_addr;
+
+  cvt_ram_1r1w #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(HISTORY_DEPTH)
+  ) u_history (
+      .clk(clk),
+      .we(history_we),
+      .waddr(write_addr_reg),
+      .wdata({
+        in_tag_i_reg, in_frac_i_reg, in_tag_q_reg, in_frac_q_reg, error_i_reg, square[ERR_W-1:0]
+      }),
+      .re(history_re),
+      .raddr(read_addr),
+      .rdata(history_rdata)
+  );
+
+  // Error windows over the last 13 symbols
+  reg [WINDOW_W-1:0] window_i_reg;
+  reg [WINDOW_W-1:0] window_q_reg;
+  reg [WINDOW_W-1:0] window_q_last_reg;
+
+  wire full_history = (fill_reg >= HEADER_SYMBOLS);
+  wire [ERR_W-1:0] leaving_i = full_history ? history_rdata[E_ERR_I-:ERR_W] : {ERR_W{1'b0}};
+  wire [ERR_W-1:0] leaving_q = full_history ? history_rdata[E_ERR_Q-:ERR_W] : {ERR_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (!run) begin
+      window_i_reg      <= {WINDOW_W{1'b0}};
+      window_q_reg      <= {WINDOW_W{1'b0}};
+      window_q_last_reg <= {WINDOW_W{1'b0}};
+    end else if (step_reg[ST_WINDOW]) begin
+      window_i_reg      <= window_i_reg + {4'd0, error_i_reg} - {4'd0, leaving_i};
+      window_q_reg      <= window_q_reg + {4'd0, error_q_reg} - {4'd0, leaving_q};
+      window_q_last_reg <= window_q_reg;
+    end
+  end
+
+  // Header hits of this symbol
+  reg [METRIC_W-1:0] data_metric_reg;
+  reg [         1:0] data_rotation_reg;
+  reg                data_shifted_reg;
+  reg [METRIC_W-1:0] idle_metric_reg;
+  reg [         1:0] idle_rotation_reg;
+  reg                idle_shifted_reg;
+
+  always @(posedge clk) begin
+    if (!run) begin
+      data_metric_reg   <= {METRIC_W{1'b0}};
+      data_rotation_reg <= 2'd0;
+      data_shifted_reg  <= 1'b0;
+      idle_metric_reg   <= {METRIC_W{1'b0}};
+      idle_rotation_reg <= 2'd0;
+      idle_shifted_reg  <= 1'b0;
+    end else if (corr_valid) begin
+      data_metric_reg   <= data_metric;
+      data_rotation_reg <= data_rotation;
+      data_shifted_reg  <= data_shifted;
+      idle_metric_reg   <= idle_metric;
+      idle_rotation_reg <= idle_rotation;
+      idle_shifted_reg  <= idle_shifted;
+    end
+  end
+
+  wire detect_ready = (fill_reg >= HEADER_SYMBOLS);
+  wire data_over_idle = (data_metric_reg > idle_metric_reg);
+  wire idle_over_data = (idle_metric_reg > data_metric_reg);
+  wire data_strong = detect_ready && data_over_idle && data_metric_reg >= THRESHOLD_SEARCH;
+  wire idle_strong = detect_ready && idle_over_data && idle_metric_reg >= THRESHOLD_SEARCH;
+  // BPSK correlates one rail only, so random data reaches a low threshold far
+  // more often than on two rails.
+  wire [METRIC_W-1:0] threshold_lock = bpsk ? THRESHOLD_LOCK_BPSK : THRESHOLD_LOCK;
+  wire data_weak = detect_ready && data_over_idle && data_metric_reg >= threshold_lock;
+  wire idle_weak = detect_ready && idle_over_data && idle_metric_reg >= threshold_lock;
+
+  // Frame state
+  reg [`CVT_LOCK_W-1:0] state_reg;
+  reg [POS_W-1:0] pos_reg;
+  reg in_data_reg;
+  reg [1:0] rotation_reg;
+  reg shifted_reg;
+  reg [1:0] miss_count_reg;
+  reg [2:0] fail_count_reg;
+  reg [1:0] frames_since_fail_reg;
+  reg [POS_W-1:0] exclude_phase_reg;
+  reg [2:0] exclude_slots_reg;
+  reg [EVM_W-1:0] evm_err_reg;
+  reg [SAMPLE_W-1:0] q_last_reg;
+
+  // Outputs of a decision
+  reg sym_valid_reg;
+  reg [SAMPLE_W-1:0] sym_i_reg;
+  reg [SAMPLE_W-1:0] sym_q_reg;
+  reg [INDEX_W-1:0] sym_index_reg;
+  reg end_pending_reg;
+  reg frame_end_reg;
+  reg [EVM_W-1:0] evm_ref_reg;
+  reg abort_reg;
+  reg boundary_reg;
+  reg ev_frame_reg;
+  reg ev_loss_reg;
+  reg stamp_pending_reg;
+
+  wire decide = step_reg[ST_DECIDE];
+  wire [POS_W-1:0] pos_next = pos_reg + 1'b1;
+  wire [POS_W-1:0] phase_next = (exclude_phase_reg + 1'b1 == slot_length) ? {POS_W{1'b0}} : exclude_phase_reg + 1'b1;
+  wire excluded = (exclude_slots_reg != 3'd0) && (phase_next == {POS_W{1'b0}});
+  wire fail_trip = (fail_count_reg >= FAIL_LIMIT);
+
+  // Header search windows
+  wire at_nominal = (pos_next == slot_length);
+  wire at_early = (pos_next == slot_length - 1'b1);
+  wire at_late = (pos_next == slot_length + 1'b1);
+  wire search_data = data_strong && !excluded;
+  wire search_idle = idle_strong && !excluded;
+  wire verify_data = at_nominal && data_strong;
+  wire verify_idle = at_nominal && idle_strong;
+  wire lock_data = (at_nominal && data_weak) || ((at_early || at_late) && data_strong);
+  wire lock_idle = (at_nominal && idle_weak) || ((at_early || at_late) && idle_strong);
+  wire payload = (state_reg == LOCKED) && in_data_reg && (pos_next <= payload_length);
+  wire last_payload = payload && (pos_next == payload_length);
+
+  reg header_data;
+  reg header_idle;
+  reg [`CVT_LOCK_W-1:0] state_next;
+
+  always @(*) begin
+    header_data = 1'b0;
+    header_idle = 1'b0;
+    state_next  = state_reg;
+    case (state_reg)
+      SEARCH: begin
+        header_data = search_data;
+        header_idle = search_idle && !search_data;
+        if (header_data || header_idle) state_next = VERIFY;
+      end
+      VERIFY: begin
+        header_data = verify_data;
+        header_idle = verify_idle;
+        if (header_data || header_idle) state_next = LOCKED;
+        else if (pos_next >= slot_length) state_next = SEARCH;
+      end
+      default: begin
+        if (fail_trip) begin
+          state_next = SEARCH;
+        end else begin
+          header_data = lock_data;
+          header_idle = lock_idle;
+          if (at_late && !header_data && !header_idle && miss_count_reg + 1'b1 == MISS_LIMIT) begin
+            state_next = SEARCH;
+          end
+        end
+      end
+    endcase
+  end
+
+  wire header = header_data || header_idle;
+  wire lost = (state_reg == LOCKED) && (state_next == SEARCH) && !fail_trip;
+  wire data_in_lock = header_data && (state_next == LOCKED);
+  wire chosen_shifted = header_data ? data_shifted_reg : idle_shifted_reg;
+  wire [1:0] chosen_rotation = header_data ? data_rotation_reg : idle_rotation_reg;
+
+  // Derotation into the transmitter's frame
+  reg [SAMPLE_W-1:0] out_i;
+  reg [SAMPLE_W-1:0] out_q;
+  wire [SAMPLE_W-1:0] pair_q = shifted_reg ? q_last_reg : in_q_reg;
+
+  always @(*) begin
+    case (rotation_reg)
+      2'd0: begin
+        out_i = in_i_reg;
+        out_q = in_q_reg;
+      end
+      2'd1: begin
+        out_i = pair_q;
+        out_q = negate(in_i_reg);
+      end
+      2'd2: begin
+        out_i = negate(in_i_reg);
+        out_q = negate(in_q_reg);
+      end
+      default: begin
+        out_i = negate(pair_q);
+        out_q = in_i_reg;
+      end
+    endcase
+  end
+
+  wire [ERR_W-1:0] pair_error_q = shifted_reg ? error_q_last_reg : error_q_reg;
+  wire [WINDOW_W-1:0] header_window_q = chosen_shifted ? window_q_last_reg : window_q_reg;
+
+  always @(posedge clk) begin
+    if (!run) begin
+      state_reg         <= SEARCH;
+      pos_reg           <= {POS_W{1'b0}};
+      in_data_reg       <= 1'b0;
+      rotation_reg      <= 2'd0;
+      shifted_reg       <= 1'b0;
+      miss_count_reg    <= 2'd0;
+      exclude_phase_reg <= {POS_W{1'b0}};
+      exclude_slots_reg <= 3'd0;
+      evm_err_reg       <= {EVM_W{1'b0}};
+      q_last_reg        <= {SAMPLE_W{1'b0}};
+      error_q_last_reg  <= {ERR_W{1'b0}};
+      fill_reg          <= 4'd0;
+      write_addr_reg    <= {ADDR_W{1'b0}};
+      stamp_shifted_reg <= 1'b0;
+      sym_valid_reg     <= 1'b0;
+      sym_i_reg         <= {SAMPLE_W{1'b0}};
+      sym_q_reg         <= {SAMPLE_W{1'b0}};
+      sym_index_reg     <= {INDEX_W{1'b0}};
+      end_pending_reg   <= 1'b0;
+      abort_reg         <= 1'b0;
+      boundary_reg      <= 1'b0;
+      ev_frame_reg      <= 1'b0;
+      ev_loss_reg       <= 1'b0;
+      stamp_pending_reg <= 1'b0;
+      evm_ref_reg       <= {EVM_W{1'b0}};
+    end else begin
+      sym_valid_reg <= 1'b0;
+      abort_reg     <= 1'b0;
+      boundary_reg  <= 1'b0;
+      ev_frame_reg  <= 1'b0;
+      ev_loss_reg   <= 1'b0;
+      if (step_reg[ST_STAMP_EXTEND]) end_pending_reg <= 1'b0;
+      if (step_reg[ST_STAMP_OUT]) begin
+        stamp_pending_reg <= 1'b0;
+        write_addr_reg    <= write_addr_reg + 1'b1;
+        if (fill_reg != 4'hF) fill_reg <= fill_reg + 1'b1;
+      end
+
+      if (decide) begin
+        state_reg         <= state_next;
+        q_last_reg        <= in_q_reg;
+        error_q_last_reg  <= error_q_reg;
+
+        // Exclusion phase runs on every symbol while it is armed
+        exclude_phase_reg <= phase_next;
+        if (excluded) exclude_slots_reg <= exclude_slots_reg - 1'b1;
+
+        // Payload of a data frame
+        if (payload && !fail_trip) begin
+          sym_valid_reg <= 1'b1;
+          sym_i_reg     <= out_i;
+          sym_q_reg     <= out_q;
+          sym_index_reg <= pos_reg[INDEX_W-1:0];
+          evm_err_reg   <= evm_err_reg + {9'd0, error_i_reg} + {9'd0, pair_error_q};
+          if (last_payload) begin
+            end_pending_reg <= 1'b1;
+            in_data_reg     <= 1'b0;
+          end
+        end
+        if (state_reg == LOCKED && state_next == LOCKED && pos_next == payload_length)
+          boundary_reg <= 1'b1;
+
+        if (header) begin
+          pos_reg        <= {POS_W{1'b0}};
+          rotation_reg   <= chosen_rotation;
+          shifted_reg    <= chosen_shifted;
+          miss_count_reg <= 2'd0;
+          in_data_reg    <= data_in_lock;
+          if (data_in_lock) begin
+            evm_err_reg       <= {{(EVM_W - WINDOW_W) {1'b0}}, window_i_reg} +
+                {{(EVM_W - WINDOW_W) {1'b0}}, header_window_q};
+            evm_ref_reg <= bpsk ? EVM_REF_BPSK : EVM_REF_QPSK;
+            stamp_pending_reg <= 1'b1;
+            stamp_shifted_reg <= chosen_shifted;
+            ev_frame_reg <= 1'b1;
+          end
+        end else if (state_reg == LOCKED && at_late) begin
+          // Missing header: keep the slot grid of the nominal position
+          pos_reg        <= 9'd1;
+          miss_count_reg <= miss_count_reg + 1'b1;
+          in_data_reg    <= 1'b0;
+        end else begin
+          pos_reg <= pos_next;
+        end
+
+        if (state_reg == LOCKED && state_next == SEARCH) begin
+          in_data_reg <= 1'b0;
+          abort_reg   <= in_data_reg;
+          ev_loss_reg <= lost;
+          if (fail_trip) begin
+            // The failing header position stays barred for a few slots so the
+            // search can find the true header first.
+            exclude_phase_reg <= (pos_next >= slot_length) ? pos_next - slot_length : pos_next;
+            exclude_slots_reg <= EXCLUDE_SLOTS;
+          end
+        end
+        if (state_next == LOCKED && state_reg != LOCKED) exclude_slots_reg <= 3'd0;
+      end
+    end
+  end
+
+  // Syndrome failures in a row
+  // A success is not reported, so the count restarts once more data frames
+  // have been handed on since the last failure than can be waiting in the
+  // decoder.
+  always @(posedge clk) begin
+    if (!run) begin
+      fail_count_reg        <= 3'd0;
+      frames_since_fail_reg <= 2'd0;
+    end else if (decide && state_reg != LOCKED && state_next == LOCKED) begin
+      fail_count_reg        <= 3'd0;
+      frames_since_fail_reg <= 2'd0;
+    end else if (decide && state_reg == LOCKED && fail_trip) begin
+      fail_count_reg <= 3'd0;
+    end else if (dec_fail) begin
+      if (!fail_trip) fail_count_reg <= fail_count_reg + 1'b1;
+      frames_since_fail_reg <= 2'd0;
+    end else if (frame_end_reg) begin
+      if (frames_since_fail_reg == FAIL_WINDOW) fail_count_reg <= 3'd0;
+      else frames_since_fail_reg <= frames_since_fail_reg + 1'b1;
+    end
+  end
+
+  // Arrival time
+  reg [SINCE_W-1:0] since_set_reg;
+  reg now_bit_reg;
+  reg [TAG_W-1:0] stamp_low_reg;
+  reg [FRAC_W-1:0] stamp_frac_reg;
+  reg [HALF_W-1:0] now_high_reg;
+  reg [TAG_W-1:0] age_reg;
+  reg borrow_reg;
+  reg [SINCE_W-1:0] since_snap_reg;
+  reg frame_start_reg;
+  reg [`CVT_STAMP_W-1:0] frame_stamp_reg;
+  reg frame_tset_reg;
+
+  wire [TAG_W-1:0] header_tag = stamp_shifted_reg ? history_rdata[E_TAG_Q-:TAG_W] : history_rdata[E_TAG_I-:TAG_W];
+  wire [FRAC_W-1:0] header_frac = stamp_shifted_reg ? history_rdata[E_FRAC_Q-:FRAC_W] : history_rdata[E_FRAC_I-:FRAC_W];
+  wire [HALF_W-1:0] now_low = time_now[HALF_W-1:0];
+
+  // Strobes since the last time set, counted by the time base's low bit
+  always @(posedge clk) begin
+    if (!run) begin
+      since_set_reg <= {SINCE_W{1'b1}};
+      now_bit_reg   <= 1'b0;
+    end else begin
+      now_bit_reg <= time_now[0];
+      if (time_set_event) since_set_reg <= {SINCE_W{1'b0}};
+      else if (time_now[0] != now_bit_reg && since_set_reg != {SINCE_W{1'b1}})
+        since_set_reg <= since_set_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!run) begin
+      stamp_low_reg   <= {TAG_W{1'b0}};
+      stamp_frac_reg  <= {FRAC_W{1'b0}};
+      now_high_reg    <= {HALF_W{1'b0}};
+      age_reg         <= {TAG_W{1'b0}};
+      borrow_reg      <= 1'b0;
+      since_snap_reg  <= {SINCE_W{1'b0}};
+      frame_start_reg <= 1'b0;
+      frame_stamp_reg <= {`CVT_STAMP_W{1'b0}};
+      frame_tset_reg  <= 1'b0;
+    end else begin
+      frame_start_reg <= 1'b0;
+      if (step_reg[ST_STAMP_EXTEND] && stamp_pending_reg) begin
+        stamp_low_reg  <= header_tag;
+        stamp_frac_reg <= header_frac;
+        now_high_reg   <= time_now[`CVT_TIME_W-1:HALF_W];
+        age_reg        <= now_low - header_tag;
+        borrow_reg     <= header_tag > now_low;
+        since_snap_reg <= time_set_event ? {SINCE_W{1'b0}} : since_set_reg;
+      end
+      if (step_reg[ST_STAMP_OUT] && stamp_pending_reg && in_data_reg) begin
+        frame_start_reg <= 1'b1;
+        frame_stamp_reg <= {
+          now_high_reg - {{(HALF_W - 1) {1'b0}}, borrow_reg}, stamp_low_reg, stamp_frac_reg
+        };
+        // A tag older than the last time set was taken on the old count
+        frame_tset_reg <= age_reg > {{(TAG_W - SINCE_W) {1'b0}}, since_snap_reg};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!run) frame_end_reg <= 1'b0;
+    else frame_end_reg <= step_reg[ST_STAMP_EXTEND] && end_pending_reg;
+  end
+
+  assign sym_valid      = sym_valid_reg;
+  assign sym_i          = sym_i_reg;
+  assign sym_q          = sym_q_reg;
+  assign sym_index      = sym_index_reg;
+  assign frame_start    = frame_start_reg;
+  assign frame_stamp    = frame_stamp_reg;
+  assign frame_tset     = frame_tset_reg;
+  assign frame_end      = frame_end_reg;
+  assign frame_evm_err  = evm_err_reg;
+  assign frame_evm_ref  = evm_ref_reg;
+  assign frame_abort    = abort_reg;
+  assign frame_boundary = boundary_reg;
+  assign lock_state     = state_reg;
+  assign ev_frame       = ev_frame_reg;
+  assign ev_loss        = ev_loss_reg;
+
+endmodule
