@@ -23,8 +23,11 @@ module cvt_enc_checker (
   else $error("cvt_enc: s_ready in reset");
 
   // A request holds until taken
-  assert property (@(posedge clk) disable iff (rst)
-      s_valid && !s_ready |=> s_valid && $stable(s_info) && $stable(s_tag))
+  assert property (@(posedge clk) disable iff (rst) s_valid && !s_ready |=> s_valid && $stable(
+      s_info
+  ) && $stable(
+      s_tag
+  ))
   else $error("cvt_enc: request changed before it was taken");
 
   // Every job returns once, on time, with its tag
@@ -34,7 +37,9 @@ module cvt_enc_checker (
   assert property (@(posedge clk) disable iff (rst) m_valid |-> $past(accept, LATENCY))
   else $error("cvt_enc: result without a job");
 
-  assert property (@(posedge clk) disable iff (rst) accept |-> ##LATENCY m_tag == $past(s_tag, LATENCY))
+  assert property (@(posedge clk) disable iff (rst) accept |-> ##LATENCY m_tag == $past(
+      s_tag, LATENCY
+  ))
   else $error("cvt_enc: result tag differs from the job");
 
   // One parity bit per cycle: a new job at most every 80 cycles

@@ -37,21 +37,54 @@ module cvt_fifo_checker #(
   else $error("cvt_fifo: m_valid disagrees with level");
 
   // Level follows pushes and pops
-  assert property (@(posedge clk) disable iff (rst)
-      !$past(rst) |-> level == $past(level) + $past(push) - $past(pop))
+  assert property (@(posedge clk) disable iff (rst) !$past(
+      rst
+  ) |-> level == $past(
+      level
+  ) + $past(
+      push
+  ) - $past(
+      pop
+  ))
   else $error("cvt_fifo: level skipped");
 
   // Offered data holds until taken
-  assert property (@(posedge clk) disable iff (rst)
-      m_valid && !m_ready |=> m_valid && $stable(m_data))
+  assert property (@(posedge clk) disable iff (rst) m_valid && !m_ready |=> m_valid && $stable(
+      m_data
+  ))
   else $error("cvt_fifo: head changed before it was taken");
+
+  // Words leave in the order they came, none lost or repeated
+  logic [WIDTH-1:0] shadow        [$];
+  logic [WIDTH-1:0] expected_head;
+  logic             shadow_empty;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      shadow.delete();
+    end else begin
+      if (pop && shadow.size() != 0) void'(shadow.pop_front());
+      if (push) shadow.push_back(s_data);
+    end
+  end
+
+  always_comb begin
+    shadow_empty  = (shadow.size() == 0);
+    expected_head = shadow_empty ? '0 : shadow[0];
+  end
+
+  assert property (@(posedge clk) disable iff (rst) m_valid |-> !shadow_empty && m_data === expected_head)
+  else $error("cvt_fifo: head %h, expected %h", m_data, expected_head);
 
   // Known handshakes out of reset
   assert property (@(posedge clk) disable iff (rst) !$isunknown({s_ready, m_valid, level}))
   else $error("cvt_fifo: unknown handshake or level");
 
-  assert property (@(posedge clk) disable iff (rst) m_valid |-> !$isunknown(m_data) || $isunknown(
-      s_data))
+  assert property (@(posedge clk) disable iff (rst) m_valid |-> !$isunknown(
+      m_data
+  ) || $isunknown(
+      s_data
+  ))
   else $error("cvt_fifo: unknown head data");
 
 endmodule

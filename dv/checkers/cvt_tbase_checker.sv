@@ -3,19 +3,19 @@
 module cvt_tbase_checker #(
     parameter NUM_PORTS = 1
 ) (
-    input logic                    clk,
-    input logic                    rst,
-    input logic                    strobe,
-    input logic                    set_request,
-    input logic [            63:0] time_now,
-    input logic                    set_event,
-    input logic                    pps_event,
-    input logic                    strobe_error,
-    input logic [   NUM_PORTS-1:0] cmp_load,
-    input logic [   NUM_PORTS-1:0] cmp_clear,
-    input logic [   NUM_PORTS-1:0] cmp_armed,
-    input logic [   NUM_PORTS-1:0] cmp_fire,
-    input logic [   NUM_PORTS-1:0] cmp_late
+    input logic                 clk,
+    input logic                 rst,
+    input logic                 strobe,
+    input logic                 set_request,
+    input logic [         63:0] time_now,
+    input logic                 set_event,
+    input logic                 pps_event,
+    input logic                 strobe_error,
+    input logic [NUM_PORTS-1:0] cmp_load,
+    input logic [NUM_PORTS-1:0] cmp_clear,
+    input logic [NUM_PORTS-1:0] cmp_armed,
+    input logic [NUM_PORTS-1:0] cmp_fire,
+    input logic [NUM_PORTS-1:0] cmp_late
 );
 
   localparam LATENCY = `CVT_CMP_LATENCY;
@@ -24,8 +24,11 @@ module cvt_tbase_checker #(
   assert property (@(posedge clk) disable iff (rst) !strobe |=> $stable(time_now))
   else $error("cvt_tbase: count changed without a strobe");
 
-  assert property (@(posedge clk) disable iff (rst)
-      strobe && !$past(strobe) |=> set_event || time_now == $past(time_now) + 64'd1)
+  assert property (@(posedge clk) disable iff (rst) strobe && !$past(
+      strobe
+  ) |=> set_event || time_now == $past(
+      time_now
+  ) + 64'd1)
   else $error("cvt_tbase: count did not advance by one");
 
   assert property (@(posedge clk) disable iff (rst) set_event |-> $past(strobe))
@@ -38,8 +41,9 @@ module cvt_tbase_checker #(
   assert property (@(posedge clk) disable iff (rst) strobe_error |-> $past(strobe))
   else $error("cvt_tbase: strobe error without a strobe");
 
-  assert property (@(posedge clk) disable iff (rst)
-      !$isunknown({time_now, set_event, pps_event, strobe_error, cmp_armed, cmp_fire, cmp_late}))
+  assert property (@(posedge clk) disable iff (rst) !$isunknown(
+      {time_now, set_event, pps_event, strobe_error, cmp_armed, cmp_fire, cmp_late}
+  ))
   else $error("cvt_tbase: unknown output");
 
   // Compare channels
@@ -47,12 +51,14 @@ module cvt_tbase_checker #(
     assert property (@(posedge clk) disable iff (rst) !(cmp_fire[port] && cmp_late[port]))
     else $error("cvt_tbase: port %0d fired and was late together", port);
 
-    assert property (@(posedge clk) disable iff (rst)
-        cmp_fire[port] || cmp_late[port] |-> $past(strobe, LATENCY))
+    assert property (@(posedge clk) disable iff (rst) cmp_fire[port] || cmp_late[port] |-> $past(
+        strobe, LATENCY
+    ))
     else $error("cvt_tbase: port %0d result not %0d cycles after a strobe", port, LATENCY);
 
-    assert property (@(posedge clk) disable iff (rst)
-        cmp_fire[port] || cmp_late[port] |-> $past(cmp_armed[port], LATENCY - 1))
+    assert property (@(posedge clk) disable iff (rst) cmp_fire[port] || cmp_late[port] |-> $past(
+        cmp_armed[port], LATENCY - 1
+    ))
     else $error("cvt_tbase: port %0d result from a disarmed channel", port);
 
     assert property (@(posedge clk) disable iff (rst)

@@ -1,0 +1,63 @@
+// Coarse frequency unit assertions
+
+module cvt_cfc_checker (
+    input logic        clk,
+    input logic        rst,
+    input logic        enable,
+    input logic        s_valid,
+    input logic        m_valid,
+    input logic [15:0] m_i,
+    input logic [15:0] m_q,
+    input logic [31:0] frequency_reg,
+    input logic        block_valid,
+    input logic        angle_valid
+);
+
+  wire active = !rst && enable;
+
+  // Reset or disable clears the loop and the output
+  assert property (@(posedge clk) !active |=> (frequency_reg == '0) && !m_valid)
+  else $error("cvt_cfc: loop not cleared by reset");
+
+  // Input protocol: samples at least 15 cycles apart
+  assert property (@(posedge clk) disable iff (!active) s_valid |=> !s_valid [* 14])
+  else $error("cvt_cfc: samples closer than 15 cycles");
+
+  // One output four cycles after each input, and only then
+  assert property (@(posedge clk) disable iff (!active) s_valid |-> ##4 m_valid)
+  else $error("cvt_cfc: sample not passed on after four cycles");
+
+  assert property (@(posedge clk) disable iff (!active) m_valid |-> $past(s_valid, 4))
+  else $error("cvt_cfc: output without an input");
+
+  assert property (@(posedge clk) disable iff (!active) m_valid |-> !$isunknown({m_i, m_q}))
+  else $error("cvt_cfc: unknown output sample");
+
+  // Frequency word known and within its limit
+  assert property (@(posedge clk) disable iff (!active) !$isunknown(
+      frequency_reg
+  ) && ($signed(
+      frequency_reg
+  ) <= 32'sh1000_0000) && ($signed(
+      frequency_reg
+  ) >= -32'sh1000_0000))
+  else $error("cvt_cfc: frequency word out of range");
+
+  // Every block estimate finishes before the next block ends
+  assert property (@(posedge clk) disable iff (!active) block_valid |-> ##[1:40] angle_valid)
+  else $error("cvt_cfc: block angle late");
+
+endmodule
+
+bind cvt_cfc cvt_cfc_checker u_cvt_cfc_checker (
+    .clk          (clk),
+    .rst          (rst),
+    .enable       (enable),
+    .s_valid      (s_valid),
+    .m_valid      (m_valid),
+    .m_i          (m_i),
+    .m_q          (m_q),
+    .frequency_reg(frequency_reg),
+    .block_valid  (block_valid),
+    .angle_valid  (angle_valid)
+);

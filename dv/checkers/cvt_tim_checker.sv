@@ -1,0 +1,67 @@
+// Timing recovery assertions
+
+module cvt_tim_checker (
+    input logic        clk,
+    input logic        rst,
+    input logic        enable,
+    input logic        s_valid,
+    input logic        start,
+    input logic        interpolant_valid,
+    input logic        m_valid,
+    input logic [15:0] m_i,
+    input logic [15:0] m_q,
+    input logic [31:0] m_tag_i,
+    input logic [31:0] m_tag_q,
+    input logic [31:0] rate_reg,
+    input logic [ 5:0] loop_reg
+);
+
+  wire active = !rst && enable;
+
+  // Reset or disable clears the loop and the output
+  assert property (@(posedge clk) !active |=> (rate_reg == 32'h8000_0000) && !m_valid)
+  else $error("cvt_tim: loop not cleared by reset");
+
+  assert property (@(posedge clk) disable iff (!active) s_valid |=> !s_valid [* 14])
+  else $error("cvt_tim: samples closer than 15 cycles");
+
+  // An interpolant finishes before the next sample can start another
+  assert property (@(posedge clk) disable iff (!active) start |-> ##13 interpolant_valid)
+  else $error("cvt_tim: interpolant not ready after 13 cycles");
+
+  // Symbols at least two samples apart
+  assert property (@(posedge clk) disable iff (!active) m_valid |=> !m_valid [* 29])
+  else $error("cvt_tim: symbols closer than two samples");
+
+  assert property (@(posedge clk) disable iff (!active) m_valid |-> !$isunknown(
+      {m_i, m_q, m_tag_i, m_tag_q}
+  ))
+  else $error("cvt_tim: unknown symbol or time");
+
+  // Counter step stays within 1/2 +- 1/16
+  assert property (@(posedge clk) disable iff (!active) !$isunknown(
+      rate_reg
+  ) && (rate_reg >= 32'h7000_0000) && (rate_reg <= 32'h9000_0000))
+  else $error("cvt_tim: counter step out of range");
+
+  // The loop filter finishes before the counter takes its output at step 14 of the next sample
+  assert property (@(posedge clk) disable iff (!active) loop_reg[5] |-> !s_valid)
+  else $error("cvt_tim: loop update meets the next sample");
+
+endmodule
+
+bind cvt_tim cvt_tim_checker u_cvt_tim_checker (
+    .clk              (clk),
+    .rst              (rst),
+    .enable           (enable),
+    .s_valid          (s_valid),
+    .start            (start),
+    .interpolant_valid(interpolant_valid),
+    .m_valid          (m_valid),
+    .m_i              (m_i),
+    .m_q              (m_q),
+    .m_tag_i          (m_tag_i),
+    .m_tag_q          (m_tag_q),
+    .rate_reg         (rate_reg),
+    .loop_reg         (loop_reg)
+);
