@@ -1,0 +1,18 @@
+# Receive front end: filter response and tags against a model, DC removal, AGC, loopback from the modulator
+
+TESTS += rxfe_response rxfe_tag rxfe_dc rxfe_agc rxfe_loop
+
+run-rxfe_response:
+	$(call sim,rxfe_response,dv/unit/rxfe/rxfe.f,tb_rxfe,+scenario=response)
+
+run-rxfe_tag:
+	$(call sim,rxfe_tag,dv/unit/rxfe/rxfe.f,tb_rxfe,+scenario=tag)
+
+run-rxfe_dc:
+	$(call sim,rxfe_dc,dv/unit/rxfe/rxfe.f,tb_rxfe,+scenario=dc)
+
+run-rxfe_agc:
+	$(call sim,rxfe_agc,dv/unit/rxfe/rxfe.f,tb_rxfe,+scenario=agc)
+
+run-rxfe_loop:
+	$(call sim,rxfe_loop,dv/unit/rxfe/rxfe_loop.f,tb_rxfe_loop,+delay=5)

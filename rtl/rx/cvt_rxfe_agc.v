@@ -1,0 +1,215 @@
+`include "cvt_defs.vh"
+
+// Automatic gain control for both rails. The gain is a 12-bit mantissa and a
+// power of two, so one 12 x 16 product and a shift cover 48 dB either way.
+// After each sample we estimate the output magnitude as |L| + 0.3125 |S| and
+// scale the gain by 1 + mu (reference - magnitude), all on the I multiplier.
+// The update lands just after the next sample has taken its gain, so the loop
+// acts with a delay of two samples.
+
+module cvt_rxfe_agc (
+    input wire clk,
+    input wire rst,
+
+    input wire [15:0] gain_code,
+
+    input wire                            s_valid,
+    input wire signed [`CVT_SAMPLE_W-1:0] s_i,
+    input wire signed [`CVT_SAMPLE_W-1:0] s_q,
+    input wire        [   `CVT_TAG_W-1:0] s_tag,
+
+    output reg                            m_valid,
+    output reg signed [`CVT_SAMPLE_W-1:0] m_i,
+    output reg signed [`CVT_SAMPLE_W-1:0] m_q,
+    output reg        [   `CVT_TAG_W-1:0] m_tag
+);
+
+  localparam SAMPLE_W = `CVT_SAMPLE_W;
+  localparam PRODUCT_W = 28;
+  localparam MANT_W = 20;
+  localparam FRACTION = 8;
+  localparam EXP_W = 4;
+  localparam [EXP_W-1:0] EXP_MAX = 4'd15;
+  localparam [EXP_W-1:0] EXP_UNITY = 4'd8;
+  localparam [4:0] ROUND_POSITION = 5'd17;
+  localparam [MANT_W-1:0] MANT_LOW = 20'h40000;
+  localparam [MANT_W-1:0] MANT_HIGH = 20'h7ffff;
+  localparam [17:0] REFERENCE = 18'd8192;
+  localparam signed [PRODUCT_W-1:0] STEP_LIMIT = 28'sd8192;
+
+  // Step k of the sequence is high k + 1 cycles after s_valid
+  localparam STEPS = 15;
+  reg [STEPS-1:0] step_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      step_reg <= {STEPS{1'b0}};
+    end else begin
+      step_reg <= {step_reg[STEPS-2:0], s_valid};
+    end
+  end
+
+  // Gain state: mantissa with FRACTION extra bits, and exponent
+  reg         [    MANT_W-1:0] mantissa_reg;
+  reg         [     EXP_W-1:0] exponent_reg;
+  wire        [          11:0] mantissa = mantissa_reg[MANT_W-1:FRACTION];
+
+  wire        [          10:0] mu_mantissa = gain_code[`CVT_GAIN_MANT];
+  wire        [           4:0] mu_shift = gain_code[`CVT_GAIN_SHIFT];
+
+  // Shared multiplier operands
+  reg signed  [          11:0] operand_a_reg;
+  reg signed  [  SAMPLE_W-1:0] operand_i_reg;
+  reg signed  [  SAMPLE_W-1:0] operand_q_reg;
+  reg         [`CVT_TAG_W-1:0] tag_reg;
+
+  wire signed [ PRODUCT_W-1:0] product_i;
+  wire signed [ PRODUCT_W-1:0] product_q;
+
+  cvt_mul12x16 u_mul_i (
+      .clk(clk),
+      .en (1'b1),
+      .a  (operand_a_reg),
+      .b  (operand_i_reg),
+      .p  (product_i)
+  );
+
+  cvt_mul12x16 u_mul_q (
+      .clk(clk),
+      .en (1'b1),
+      .a  (operand_a_reg),
+      .b  (operand_q_reg),
+      .p  (product_q)
+  );
+
+  // Cycles 3 and 4: shift right by 17 - E, then round off one more bit
+  reg signed [PRODUCT_W-1:0] shifted_i_reg;
+  reg signed [PRODUCT_W-1:0] shifted_q_reg;
+  wire [4:0] right_shift = ROUND_POSITION - {1'b0, exponent_reg};
+
+  always @(posedge clk) begin
+    if (step_reg[2]) begin
+      shifted_i_reg <= product_i >>> right_shift;
+      shifted_q_reg <= product_q >>> right_shift;
+    end
+  end
+
+  function automatic [SAMPLE_W-1:0] round_saturate;
+    input signed [PRODUCT_W-1:0] value;
+    reg signed [PRODUCT_W-1:0] halved;
+    begin
+      halved = (value + 1) >>> 1;
+      if (halved[PRODUCT_W-1:SAMPLE_W-1] == {(PRODUCT_W - SAMPLE_W + 1) {1'b0}} ||
+          halved[PRODUCT_W-1:SAMPLE_W-1] == {(PRODUCT_W - SAMPLE_W + 1) {1'b1}}) begin
+        round_saturate = halved[SAMPLE_W-1:0];
+      end else if (halved[PRODUCT_W-1]) begin
+        round_saturate = 16'h8000;
+      end else begin
+        round_saturate = 16'h7fff;
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst) begin
+      m_valid <= 1'b0;
+      m_i <= {SAMPLE_W{1'b0}};
+      m_q <= {SAMPLE_W{1'b0}};
+      m_tag <= {`CVT_TAG_W{1'b0}};
+    end else begin
+      m_valid <= step_reg[3];
+      if (step_reg[3]) begin
+        m_i   <= round_saturate(shifted_i_reg);
+        m_q   <= round_saturate(shifted_q_reg);
+        m_tag <= tag_reg;
+      end
+    end
+  end
+
+  // Cycles 5 to 8: magnitudes, larger and smaller, estimate, error
+  reg [16:0] magnitude_i_reg;
+  reg [16:0] magnitude_q_reg;
+  reg [16:0] larger_reg;
+  reg [16:0] smaller_reg;
+  reg [17:0] estimate_reg;
+
+  always @(posedge clk) begin
+    if (step_reg[4]) begin
+      magnitude_i_reg <= m_i[SAMPLE_W-1] ? -{m_i[SAMPLE_W-1], m_i} : {1'b0, m_i};
+      magnitude_q_reg <= m_q[SAMPLE_W-1] ? -{m_q[SAMPLE_W-1], m_q} : {1'b0, m_q};
+    end
+    if (step_reg[5]) begin
+      larger_reg  <= (magnitude_i_reg > magnitude_q_reg) ? magnitude_i_reg : magnitude_q_reg;
+      smaller_reg <= (magnitude_i_reg > magnitude_q_reg) ? magnitude_q_reg : magnitude_i_reg;
+    end
+    if (step_reg[6]) begin
+      estimate_reg <= {1'b0, larger_reg} + {1'b0, smaller_reg >> 2} + {1'b0, smaller_reg >> 4};
+    end
+  end
+
+  wire signed [18:0] error_wide = $signed({1'b0, REFERENCE}) - $signed({1'b0, estimate_reg});
+  wire signed [SAMPLE_W-1:0] error = (error_wide < -19'sd32768) ? -16'sd32768 : error_wide[SAMPLE_W-1:0];
+
+  // Cycle 11: mu times the error, limited to half the gain
+  wire signed [PRODUCT_W-1:0] step_wide = product_i >>> (6'd10 + {1'b0, mu_shift});
+  wire signed [SAMPLE_W-1:0] step_size = (step_wide > STEP_LIMIT) ? STEP_LIMIT[SAMPLE_W-1:0] :
+      ((step_wide < -STEP_LIMIT) ? -STEP_LIMIT[SAMPLE_W-1:0] : step_wide[SAMPLE_W-1:0]);
+
+  // Operands: the gain at s_valid, mu and the error at cycle 8, the mantissa
+  // and the step at cycle 11
+  always @(posedge clk) begin
+    if (s_valid) begin
+      operand_a_reg <= mantissa;
+      operand_i_reg <= s_i;
+      operand_q_reg <= s_q;
+    end else if (step_reg[7]) begin
+      operand_a_reg <= {1'b0, mu_mantissa};
+      operand_i_reg <= error;
+    end else if (step_reg[10]) begin
+      operand_a_reg <= mantissa;
+      operand_i_reg <= step_size;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_valid) begin
+      tag_reg <= s_tag;
+    end
+  end
+
+  // Cycle 14: new mantissa, cycle 15: renormalise
+  reg signed  [PRODUCT_W-1:0] updated_reg;
+  wire signed [PRODUCT_W-1:0] change = product_i >>> (14 - FRACTION);
+
+  always @(posedge clk) begin
+    if (step_reg[13]) begin
+      updated_reg <= $signed({8'd0, mantissa_reg}) + change;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      mantissa_reg <= MANT_LOW;
+      exponent_reg <= EXP_UNITY;
+    end else if (step_reg[14]) begin
+      if (updated_reg > $signed({8'd0, MANT_HIGH})) begin
+        if (exponent_reg != EXP_MAX) begin
+          mantissa_reg <= updated_reg[MANT_W:1];
+          exponent_reg <= exponent_reg + 1'b1;
+        end else begin
+          mantissa_reg <= MANT_HIGH;
+        end
+      end else if (updated_reg < $signed({8'd0, MANT_LOW})) begin
+        if (exponent_reg != {EXP_W{1'b0}}) begin
+          mantissa_reg <= {updated_reg[MANT_W-2:0], 1'b0};
+          exponent_reg <= exponent_reg - 1'b1;
+        end else begin
+          mantissa_reg <= MANT_LOW;
+        end
+      end else begin
+        mantissa_reg <= updated_reg[MANT_W-1:0];
+      end
+    end
+  end
+
+endmodule
