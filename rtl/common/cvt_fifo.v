@@ -107,7 +107,19 @@ module cvt_fifo #(
         end
       end
 
-      assign ring_head = ring_reg[read_ptr_reg];
+      // A plain mux, so that a ring of other than 2^n entries has no read past its end
+      reg [WIDTH-1:0] ring_read;
+      integer i;
+      always @(*) begin
+        ring_read = {WIDTH{1'b0}};
+        for (i = 0; i < RING_DEPTH; i = i + 1) begin
+          if (read_ptr_reg == i[PTR_W-1:0]) begin
+            ring_read = ring_reg[i];
+          end
+        end
+      end
+
+      assign ring_head = ring_read;
     end else begin : g_no_ring
       assign ring_head = head_reg;
     end

@@ -14,7 +14,7 @@ module cvt_mul12x16 (
 
   // Stage 1: two 12 x 8 partial products
   // The low byte of b is unsigned, so it is zero-extended before the signed
-  // multiply; the high byte carries the sign of b.
+  // multiply, and the high byte carries the sign of b.
   wire signed [SPLIT:0] b_low = {1'b0, b[SPLIT-1:0]};
   wire signed [SPLIT-1:0] b_high = b[15:SPLIT];
 

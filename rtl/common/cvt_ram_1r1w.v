@@ -14,9 +14,9 @@ module cvt_ram_1r1w #(
 );
 
   // Storage
-  // Arrays up to MACRO_BITS bits stay as flops. A larger array must be
+  // Arrays of up to 4,096 bits stay as flops. A larger array must be
   // replaced here by the PDK's register-file macro, because synthesis refuses
-  // flop arrays above that size; the bound checker flags such an instance.
+  // larger flop arrays. The bound checker flags such an instance.
   reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
   reg [WIDTH-1:0] rdata_reg;
 

@@ -10,8 +10,8 @@ module cvt_sync #(
     output wire [WIDTH-1:0] q
 );
 
-  // Flop chain; the first stage may go metastable, the last is safe to use.
-  // Synthesis keeps each bit's chain as separate flops placed close together.
+  // Flop chain
+  // Only the last stage is used, because the first may go metastable.
   reg [WIDTH-1:0] stage_reg[0:STAGES-1];
 
   integer i;

@@ -74,18 +74,18 @@ module tb_common_fifo;
     end
   endtask
 
-  task automatic sample();
+  task automatic sample ();
     for (int f = 0; f < NUM_FIFOS; f++) begin
-      check(level[f] == model[f].size(), $sformatf("fifo %0d level %0d, model %0d", f, level[f],
-                                                   model[f].size()));
-      check(m_valid[f] == (model[f].size() != 0), $sformatf("fifo %0d m_valid %0b with %0d held", f,
-                                                            m_valid[f], model[f].size()));
-      check(s_ready[f] == (model[f].size() < depth[f]),
-            $sformatf("fifo %0d s_ready %0b with %0d held", f, s_ready[f], model[f].size()));
+      check(level[f] == model[f].size(), $sformatf(
+            "fifo %0d level %0d, model %0d", f, level[f], model[f].size()));
+      check(m_valid[f] == (model[f].size() != 0), $sformatf(
+            "fifo %0d m_valid %0b with %0d held", f, m_valid[f], model[f].size()));
+      check(s_ready[f] == (model[f].size() < depth[f]), $sformatf(
+            "fifo %0d s_ready %0b with %0d held", f, s_ready[f], model[f].size()));
       if (model[f].size() == depth[f]) full_seen[f]++;
       if (m_valid[f] && m_ready[f]) begin
-        check(m_data[f] == model[f][0], $sformatf("fifo %0d popped %h, expected %h", f, m_data[f],
-                                                  model[f][0]));
+        check(m_data[f] == model[f][0], $sformatf(
+              "fifo %0d popped %h, expected %h", f, m_data[f], model[f][0]));
         void'(model[f].pop_front());
         pops[f]++;
       end
@@ -105,7 +105,7 @@ module tb_common_fifo;
       end
       drive();
       @(posedge clk);
-      sample();
+      sample ();
     end
   endtask
 
@@ -127,7 +127,7 @@ module tb_common_fifo;
     for (int f = 0; f < NUM_FIFOS; f++) begin
       check(s_ready[f], $sformatf("fifo %0d not ready in the first cycle after reset", f));
     end
-    sample();
+    sample ();
   endtask
 
   initial begin
@@ -145,8 +145,8 @@ module tb_common_fifo;
     run(CYCLES / 2);
 
     for (int f = 0; f < NUM_FIFOS; f++) begin
-      check(pushes[f] > 1000 && pops[f] > 1000, $sformatf("fifo %0d saw only %0d pushes, %0d pops", f,
-                                                          pushes[f], pops[f]));
+      check(pushes[f] > 1000 && pops[f] > 1000, $sformatf(
+            "fifo %0d saw only %0d pushes, %0d pops", f, pushes[f], pops[f]));
       check(full_seen[f] > 0, $sformatf("fifo %0d never filled", f));
     end
     if (errors != 0) $fatal(1, "tb_common_fifo: %0d of %0d checks failed", errors, checks);

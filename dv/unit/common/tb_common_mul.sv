@@ -51,7 +51,9 @@ module tb_common_mul;
   endtask
 
   function automatic logic signed [11:0] pick_a();
-    case ($urandom_range(5))
+    case ($urandom_range(
+        5
+    ))
       0: return -12'sd2048;
       1: return 12'sd2047;
       default: return 12'($urandom);
@@ -59,7 +61,9 @@ module tb_common_mul;
   endfunction
 
   function automatic logic signed [15:0] pick_b();
-    case ($urandom_range(5))
+    case ($urandom_range(
+        5
+    ))
       0: return -16'sd32768;
       1: return 16'sd32767;
       default: return 16'($urandom);

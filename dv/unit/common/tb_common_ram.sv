@@ -96,10 +96,12 @@ module tb_common_ram;
     for (int c = 0; c < CYCLES; c++) begin
       @(negedge clk);
       // Read data of the previous edge
-      if (sp_known) check(sp_rdata == sp_expected, $sformatf("ram_sp read %h, expected %h", sp_rdata,
-                                                             sp_expected));
-      if (tp_known) check(tp_rdata == tp_expected, $sformatf("ram_1r1w read %h, expected %h",
-                                                             tp_rdata, tp_expected));
+      if (sp_known)
+        check(sp_rdata == sp_expected, $sformatf(
+              "ram_sp read %h, expected %h", sp_rdata, sp_expected));
+      if (tp_known)
+        check(tp_rdata == tp_expected, $sformatf(
+              "ram_1r1w read %h, expected %h", tp_rdata, tp_expected));
 
       sp_en    = ($urandom_range(99) < 70);
       sp_we    = $urandom_range(1);
