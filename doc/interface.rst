@@ -372,6 +372,17 @@ ignored and sets ERROR bit MODE. The transmit half captures the committed mode
 with each frame's first word, the receive half takes it at its next frame
 boundary, and the decoder uses the values captured with each frame's header.
 
+Access timing
+~~~~~~~~~~~~~
+
+A read samples the registers in the cycle of its AR handshake. A write takes
+effect at the end of the cycle of the later of its AW and W handshakes. An event
+in cycle t is visible to reads accepted from cycle t+1 on, and ``irq`` follows
+IRQ_STATUS and IRQ_ENABLE one cycle later. Address bits 1:0 are ignored, bits
+outside a register's fields read as zero, a write to a read-only register
+returns OKAY and changes nothing, and COMMIT reads as zero. The register file
+has one write and one read in flight at a time.
+
 Accesses that meet
 ~~~~~~~~~~~~~~~~~~
 
