@@ -78,7 +78,8 @@ CTRL register. A cleared enable holds that half alone in reset:
   the DAC outputs are zero;
 * receive half disabled: the chain from the converter to the demapper is held in
   reset, a frame being written into an LLR slot is abandoned and its slot freed,
-  and frames already complete are still decoded and delivered.
+  and frames already complete (their last LLR written before the disable) are
+  still decoded and delivered.
 
 Setting the enable again starts the half from its reset state. The first frame
 after a transmit enable starts a new stream.
@@ -87,7 +88,7 @@ Time base
 ---------
 
 The time base is a 64-bit count of converter samples. It increments on every
-strobe. Timestamps are 80 bits, the 64-bit count of the sample and a 16-bit
+strobe. After reset the count is 0, so the first strobe's sample has time 1. Timestamps are 80 bits, the 64-bit count of the sample and a 16-bit
 fraction of a sample (unsigned, units of 2^-16 samples).
 
 A write to TSET_HI requests a time set with the value of TSET_HI and TSET_LO.
@@ -212,11 +213,14 @@ the head of the port's launch queue:
 * L = G (the next slot): the frame is sent in that slot;
 * L > G and on the grid: idle frames fill the slots before it;
 * L < G, or off the grid: the frame is refused;
-* a mode other than the stream's: the stream ends after the current frame, and
-  the frame starts a new stream at L. Its launch must leave room for the old
-  frame and the flush of the old filter, measured with the new mode's LEAD:
-  ``L - LEAD(new) >= end of the old frame + FLUSH(old)``. Otherwise it is
-  refused.
+* a mode other than the stream's: the stream ends, and the frame starts a new
+  stream at L. Its launch must leave room for the last data frame of the old
+  stream and the flush of the old filter, measured with the new mode's LEAD:
+  ``L - LEAD(new) >= E + FLUSH(old)``, where E is the end of the old stream's
+  last data frame. Otherwise it is refused. The old stream sends idle frames
+  after E only while each of them ends no later than ``L - LEAD(new) -
+  FLUSH(old)``, and the limit is then measured from the end of the last idle
+  frame sent.
 
 A slot with no frame due carries an idle frame, so the stream is continuous.
 The stream ends when the transmit half is disabled, on a time set, or when the
@@ -224,8 +228,13 @@ queue is empty and the next frame at the head cannot take a slot. When a stream
 ends, the last frame is sent whole and the DAC then carries the filter's tail
 and zeros.
 
-A frame whose launch is less than LEAD(mode) samples ahead of the time base when
-it is accepted, or that has fallen behind when it reaches the head, is refused.
+A frame needs time to be encoded and queued before its compare value can be
+loaded. The ingest test therefore uses the minimum lead ``LEAD_MIN = LEAD(mode) +
+8`` samples: a frame whose launch is less than LEAD_MIN samples ahead of the time
+base in the cycle its second word (launch bits 63:32) is accepted is refused at
+once. A frame exactly LEAD_MIN ahead is sent when the encoder is free. A frame
+that has fallen behind when it reaches the head, for instance after waiting for
+the encoder behind other ports, is refused there.
 Refused frames are counted in TX_REFUSED and set IRQ_STATUS bit REFUSED of the
 port. Their encoder time is not spent where the refusal is known at ingest.
 
