@@ -219,8 +219,7 @@ the head of the port's launch queue:
   ``L - LEAD(new) >= E + FLUSH(old)``, where E is the end of the old stream's
   last data frame. Otherwise it is refused. The old stream sends idle frames
   after E only while each of them ends no later than ``L - LEAD(new) -
-  FLUSH(old)``, and the limit is then measured from the end of the last idle
-  frame sent.
+  FLUSH(old)``, so the idle frames never delay the new stream.
 
 A slot with no frame due carries an idle frame, so the stream is continuous.
 The stream ends when the transmit half is disabled, on a time set, or when the
