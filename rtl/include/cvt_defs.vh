@@ -79,11 +79,11 @@
 // Reset values of the port registers; each loop's owner sets its gains
 `define CVT_DEF_MODE 32'h0001_1001
 `define CVT_DEF_AGC_GAIN 16'h2666
-`define CVT_DEF_CFC_GAIN 16'h0000
-`define CVT_DEF_FFC_KP 16'h0000
-`define CVT_DEF_FFC_KI 16'h0000
-`define CVT_DEF_TIM_KP 16'h0000
-`define CVT_DEF_TIM_KI 16'h0000
+`define CVT_DEF_CFC_GAIN 16'h0200
+`define CVT_DEF_FFC_KP 16'h3AC7
+`define CVT_DEF_FFC_KI 16'h7A5F
+`define CVT_DEF_TIM_KP 16'h3B88
+`define CVT_DEF_TIM_KI 16'h7304
 
 // Register map, byte addresses
 `define CVT_AXIL_ADDR_W 12

@@ -1,0 +1,11 @@
++incdir+rtl/include
+rtl/common/cvt_mul12x16.v
+rtl/common/cvt_ram_1r1w.v
+dv/checkers/cvt_ram_1r1w_checker.sv
+rtl/rx/cvt_cfc_sine.v
+rtl/rx/cvt_cfc_power.v
+rtl/rx/cvt_cfc_corr.v
+rtl/rx/cvt_cfc_atan.v
+rtl/rx/cvt_cfc.v
+dv/checkers/cvt_cfc_checker.sv
+dv/unit/cfc/tb_cfc.sv

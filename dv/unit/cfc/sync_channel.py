@@ -1,0 +1,112 @@
+"""Matched-filter output of the receive chain, built from known channel parameters."""
+
+import numpy as np
+
+SPS = 4
+ROLLOFF = 0.35
+SPAN = 4
+AGC_REFERENCE = 0.5
+FULL_SCALE = 32768
+
+
+def rrc(t, beta=ROLLOFF):
+    """Root-raised-cosine pulse at times t in symbols, unnormalized."""
+    t = np.asarray(t, dtype=float)
+    out = np.empty_like(t)
+    near_zero = np.abs(t) < 1e-9
+    near_pole = np.abs(np.abs(4 * beta * t) - 1) < 1e-9
+    rest = ~(near_zero | near_pole)
+    out[near_zero] = 1 - beta + 4 * beta / np.pi
+    out[near_pole] = (beta / np.sqrt(2)) * (
+        (1 + 2 / np.pi) * np.sin(np.pi / (4 * beta))
+        + (1 - 2 / np.pi) * np.cos(np.pi / (4 * beta)))
+    tr = t[rest]
+    out[rest] = (np.sin(np.pi * tr * (1 - beta))
+                 + 4 * beta * tr * np.cos(np.pi * tr * (1 + beta))) / (
+        np.pi * tr * (1 - (4 * beta * tr) ** 2))
+    out[np.abs(t) > SPAN] = 0.0
+    return out
+
+
+def rrc_taps():
+    taps = rrc(np.arange(-SPAN * SPS, SPAN * SPS + 1) / SPS)
+    return taps / np.sqrt(np.sum(taps ** 2))
+
+
+def magnitude_estimate(x):
+    a = np.abs(x.real)
+    b = np.abs(x.imag)
+    return np.maximum(a, b) + 0.3125 * np.minimum(a, b)
+
+
+def symbols(mod, count, rng):
+    bits = rng.integers(0, 2, size=(count, 2))
+    amp = 1 - 2 * bits
+    if mod == "bpsk":
+        return amp[:, 0].astype(complex)
+    return amp[:, 0] + 1j * amp[:, 1]
+
+
+def channel(mod="qpsk", nsym=2000, ebn0_db=6.0, foff=0.0, phase_deg=0.0,
+            ramp=0.0, delay=0.0, ppm=0.0, seed=1, gain_db=0.0, quantize=True,
+            slip_symbol=None, slip_deg=0.0):
+    """Return a dict with the 16-bit matched-filter samples and the truth.
+
+    foff is in cycles per symbol, ramp in cycles per symbol squared, delay in
+    samples of the four-sample stream, ppm the receive clock error. Sample n of
+    the output has the time tag n - 16 (receive clock counts at F = 1), and
+    symbol k peaks at the ADC pins at time (4 k + delay) / (1 + ppm 1e-6). The
+    carrier phase steps by slip_deg at true time slip_symbol (in symbols).
+    """
+    rng = np.random.default_rng(seed)
+    sym = symbols(mod, nsym, rng)
+    taps = rrc_taps()
+    norm = 1.0 / np.sqrt(np.sum(rrc(np.arange(-SPAN * SPS, SPAN * SPS + 1) / SPS) ** 2))
+    eps = ppm * 1e-6
+    nsamp = nsym * SPS + 64
+    n = np.arange(nsamp)
+    t = n * (1 + eps)
+    rail_i = np.zeros(nsamp)
+    rail_q = np.zeros(nsamp)
+    q_offset = 0.5 if mod == "oqpsk" else 0.0
+    for k in range(nsym):
+        centre = SPS * k + delay
+        lo = int(np.floor((centre - SPAN * SPS) / (1 + eps))) - 1
+        hi = int(np.ceil((centre + SPAN * SPS + 2 * q_offset * SPS) / (1 + eps))) + 2
+        lo = max(lo, 0)
+        hi = min(hi, nsamp)
+        if lo >= hi:
+            continue
+        tt = (t[lo:hi] - centre) / SPS
+        rail_i[lo:hi] += sym[k].real * rrc(tt) * norm
+        if mod != "bpsk":
+            rail_q[lo:hi] += sym[k].imag * rrc(tt - q_offset) * norm
+    tx = rail_i + 1j * rail_q
+    tsym = t / SPS
+    carrier = 2 * np.pi * (foff * tsym + 0.5 * ramp * tsym ** 2) + np.deg2rad(phase_deg)
+    if slip_symbol is not None:
+        carrier = carrier + np.deg2rad(slip_deg) * (tsym >= slip_symbol)
+    rx = tx * np.exp(1j * carrier)
+    sigma2 = 10 ** (-ebn0_db / 10)
+    noise = np.sqrt(sigma2 / 2) * (rng.standard_normal(nsamp) + 1j * rng.standard_normal(nsamp))
+    rx = rx + noise
+    mf = np.convolve(rx, taps)[: nsamp]
+    scale = AGC_REFERENCE / np.mean(magnitude_estimate(mf[200:]))
+    scale *= 10 ** (gain_db / 20)
+    out = mf * scale
+    if quantize:
+        out_i = np.clip(np.round(out.real * FULL_SCALE), -32768, 32767).astype(int)
+        out_q = np.clip(np.round(out.imag * FULL_SCALE), -32768, 32767).astype(int)
+    else:
+        out_i = out.real * FULL_SCALE
+        out_q = out.imag * FULL_SCALE
+    tags = n - SPAN * SPS
+    peaks = (SPS * np.arange(nsym) + delay) / (1 + eps)
+    return dict(i=out_i, q=out_q, tag=tags, symbols=sym, peaks=peaks, scale=scale,
+                mod=mod, foff=foff, ramp=ramp, ppm=ppm, delay=delay, phase=phase_deg)
+
+
+def write_stimulus(path, wave):
+    with open(path, "w") as f:
+        for i, q, tag in zip(wave["i"], wave["q"], wave["tag"]):
+            f.write("%04x %04x %08x\n" % (int(i) & 0xFFFF, int(q) & 0xFFFF, int(tag) & 0xFFFFFFFF))

@@ -1,0 +1,208 @@
+`include "cvt_defs.vh"
+
+// Coarse frequency compensation. Each sample is derotated by the NCO and
+// leaves at once; the derotated stream is also raised to the fourth power
+// (second for BPSK) and correlated at M symbol-spaced lags over blocks of 512
+// samples. At the end of a block the angle of the correlation gives the
+// residual frequency, and a fraction of it, the CFC gain, is added to the NCO
+// frequency word.
+
+module cvt_cfc #(
+    parameter LAGS = 12
+) (
+    input wire clk,
+    input wire rst,
+    input wire enable,
+    // cfg carries the fields of every receive unit, and this one reads only its own
+    // verilator lint_off UNUSEDSIGNAL
+    input wire [`CVT_CFG_W-1:0] cfg,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input wire                     s_valid,
+    input wire [`CVT_SAMPLE_W-1:0] s_i,
+    input wire [`CVT_SAMPLE_W-1:0] s_q,
+    input wire [   `CVT_TAG_W-1:0] s_tag,
+
+    output wire                     m_valid,
+    output wire [`CVT_SAMPLE_W-1:0] m_i,
+    output wire [`CVT_SAMPLE_W-1:0] m_q,
+    output wire [   `CVT_TAG_W-1:0] m_tag
+);
+
+  localparam SAMPLE_W = `CVT_SAMPLE_W;
+  localparam TAG_W = `CVT_TAG_W;
+  localparam PHASE_W = 32;
+  localparam PRODUCT_W = 28;
+  localparam ACC_W = 32;
+  localparam ANGLE_W = 16;
+  // 1/(M+1) in units of 2^-14
+  localparam integer RECIPROCAL_VALUE = (16384 + (LAGS + 1) / 2) / (LAGS + 1);
+  localparam [11:0] RECIPROCAL = RECIPROCAL_VALUE[11:0];
+  localparam signed [PHASE_W:0] FREQUENCY_LIMIT = 33'sh0_1000_0000;
+
+  wire local_rst = rst || !enable;
+  wire fourth = cfg[`CVT_CFG_MOD] != `CVT_MOD_BPSK;
+  wire [15:0] gain = cfg[`CVT_CFG_CFC_GAIN];
+  wire [10:0] gain_mantissa = gain[`CVT_GAIN_MANT];
+  wire [4:0] gain_shift = gain[`CVT_GAIN_SHIFT];
+
+  // NCO
+  reg [PHASE_W-1:0] phase_reg;
+  reg signed [PHASE_W-1:0] frequency_reg;
+
+  always @(posedge clk) begin
+    if (local_rst) begin
+      phase_reg <= {PHASE_W{1'b0}};
+    end else if (s_valid) begin
+      phase_reg <= phase_reg + frequency_reg;
+    end
+  end
+
+  // Derotation and power
+  wire y_valid;
+  wire [SAMPLE_W-1:0] y_i;
+  wire [SAMPLE_W-1:0] y_q;
+  wire z_valid;
+  wire [SAMPLE_W-1:0] z_i;
+  wire [SAMPLE_W-1:0] z_q;
+
+  cvt_cfc_power u_power (
+      .clk         (clk),
+      .rst         (local_rst),
+      .fourth      (fourth),
+      .phase       (phase_reg[PHASE_W-1-:10]),
+      .s_valid     (s_valid),
+      .s_i         (s_i),
+      .s_q         (s_q),
+      .y_valid     (y_valid),
+      .y_i         (y_i),
+      .y_q         (y_q),
+      // The frequency estimate waits for the whole power, not its early imaginary part
+      // verilator lint_off PINCONNECTEMPTY
+      .z_imag_valid(),
+      // verilator lint_on PINCONNECTEMPTY
+      .z_valid     (z_valid),
+      .z_i         (z_i),
+      .z_q         (z_q)
+  );
+
+  // Tag of the sample in flight
+  reg [TAG_W-1:0] tag_reg;
+
+  always @(posedge clk) begin
+    if (s_valid) begin
+      tag_reg <= s_tag;
+    end
+  end
+
+  // Lag correlation over blocks
+  wire block_valid;
+  wire [ACC_W-1:0] block_i;
+  wire [ACC_W-1:0] block_q;
+
+  cvt_cfc_corr #(
+      .LAGS(LAGS)
+  ) u_corr (
+      .clk        (clk),
+      .rst        (local_rst),
+      .s_valid    (z_valid),
+      .s_i        (z_i),
+      .s_q        (z_q),
+      .block_valid(block_valid),
+      .block_i    (block_i),
+      .block_q    (block_q)
+  );
+
+  // Block angle
+  wire angle_valid;
+  wire [ANGLE_W-1:0] angle;
+
+  cvt_cfc_atan u_atan (
+      .clk  (clk),
+      .rst  (local_rst),
+      .start(block_valid),
+      .x    (block_i),
+      .y    (block_q),
+      .done (angle_valid),
+      .angle(angle)
+  );
+
+  // Frequency update: W += ((m (A 1260 >>> 11)) <<< bpsk) >>> s
+  localparam UPDATE_STEPS = 7;
+
+  reg [UPDATE_STEPS-1:0] update_reg;
+  reg signed [ANGLE_W-1:0] angle_reg;
+  reg signed [SAMPLE_W-1:0] scaled_reg;
+  reg signed [11:0] mul_a;
+  reg signed [SAMPLE_W-1:0] mul_b;
+  wire signed [PRODUCT_W-1:0] product;
+  reg signed [PHASE_W:0] step_reg;
+
+  always @(posedge clk) begin
+    if (local_rst) begin
+      update_reg <= {UPDATE_STEPS{1'b0}};
+    end else begin
+      update_reg <= {update_reg[UPDATE_STEPS-2:0], angle_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (angle_valid) begin
+      angle_reg <= angle;
+    end
+  end
+
+  always @(*) begin
+    mul_a = 12'sd0;
+    mul_b = {SAMPLE_W{1'b0}};
+    if (update_reg[0]) begin
+      mul_a = RECIPROCAL;
+      mul_b = angle_reg;
+    end else if (update_reg[3]) begin
+      mul_a = {1'b0, gain_mantissa};
+      mul_b = scaled_reg;
+    end
+  end
+
+  cvt_mul12x16 u_mul (
+      .clk(clk),
+      .en (1'b1),
+      .a  (mul_a),
+      .b  (mul_b),
+      .p  (product)
+  );
+
+  wire signed [PHASE_W:0] product_wide = fourth ?
+      {{(PHASE_W - PRODUCT_W + 1) {product[PRODUCT_W-1]}}, product} :
+      {{(PHASE_W - PRODUCT_W) {product[PRODUCT_W-1]}}, product, 1'b0};
+  wire signed [PHASE_W:0] frequency_sum = {frequency_reg[PHASE_W-1], frequency_reg} + step_reg;
+
+  always @(posedge clk) begin
+    if (update_reg[2]) begin
+      scaled_reg <= product[SAMPLE_W+10:11];
+    end
+    if (update_reg[5]) begin
+      step_reg <= product_wide >>> gain_shift;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (local_rst) begin
+      frequency_reg <= {PHASE_W{1'b0}};
+    end else if (update_reg[6]) begin
+      if (frequency_sum > FREQUENCY_LIMIT) begin
+        frequency_reg <= FREQUENCY_LIMIT[PHASE_W-1:0];
+      end else if (frequency_sum < -FREQUENCY_LIMIT) begin
+        frequency_reg <= -FREQUENCY_LIMIT[PHASE_W-1:0];
+      end else begin
+        frequency_reg <= frequency_sum[PHASE_W-1:0];
+      end
+    end
+  end
+
+  assign m_valid = y_valid;
+  assign m_i = y_i;
+  assign m_q = y_q;
+  assign m_tag = tag_reg;
+
+endmodule

@@ -1,0 +1,205 @@
+`include "cvt_defs.vh"
+
+// Fine frequency and phase: a second-order fourth-power phase-locked loop on
+// the four-sample stream. Each sample is derotated by the NCO phase and leaves
+// at once; the imaginary part of its fourth power (second for BPSK) is the
+// phase error, which a proportional-plus-integral filter turns into the next
+// phase step. The error of sample k reaches the derotator at sample k + 2.
+
+module cvt_ffc (
+    input wire clk,
+    input wire rst,
+    input wire enable,
+    // cfg carries the fields of every receive unit, and this one reads only its own
+    // verilator lint_off UNUSEDSIGNAL
+    input wire [`CVT_CFG_W-1:0] cfg,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input wire                     s_valid,
+    input wire [`CVT_SAMPLE_W-1:0] s_i,
+    input wire [`CVT_SAMPLE_W-1:0] s_q,
+    input wire [   `CVT_TAG_W-1:0] s_tag,
+
+    output wire                     m_valid,
+    output wire [`CVT_SAMPLE_W-1:0] m_i,
+    output wire [`CVT_SAMPLE_W-1:0] m_q,
+    output wire [   `CVT_TAG_W-1:0] m_tag
+);
+
+  localparam SAMPLE_W = `CVT_SAMPLE_W;
+  localparam TAG_W = `CVT_TAG_W;
+  localparam PHASE_W = 32;
+  localparam PRODUCT_W = 28;
+  // Gain scaling: e_f = e / 2^13 and theta in 2^-32 cycle, so m e 2^(9-s)
+  localparam GAIN_LEFT = 9;
+  localparam WIDE_W = PRODUCT_W + GAIN_LEFT + 1;
+  localparam STEPS = 4;
+
+  wire local_rst = rst || !enable;
+  wire fourth = cfg[`CVT_CFG_MOD] != `CVT_MOD_BPSK;
+  wire [15:0] kp = cfg[`CVT_CFG_FFC_KP];
+  wire [15:0] ki = cfg[`CVT_CFG_FFC_KI];
+
+  // NCO
+  reg [PHASE_W-1:0] phase_reg;
+  reg signed [PHASE_W-1:0] step_reg;
+
+  always @(posedge clk) begin
+    if (local_rst) begin
+      phase_reg <= {PHASE_W{1'b0}};
+    end else if (s_valid) begin
+      phase_reg <= phase_reg + step_reg;
+    end
+  end
+
+  // Derotation and power
+  wire y_valid;
+  wire [SAMPLE_W-1:0] y_i;
+  wire [SAMPLE_W-1:0] y_q;
+  wire error_valid;
+  wire [SAMPLE_W-1:0] power_imag;
+
+  cvt_cfc_power u_power (
+      .clk         (clk),
+      .rst         (local_rst),
+      .fourth      (fourth),
+      .phase       (phase_reg[PHASE_W-1-:10]),
+      .s_valid     (s_valid),
+      .s_i         (s_i),
+      .s_q         (s_q),
+      .y_valid     (y_valid),
+      .y_i         (y_i),
+      .y_q         (y_q),
+      .z_imag_valid(error_valid),
+      // The phase error needs only the imaginary part of the power
+      // verilator lint_off PINCONNECTEMPTY
+      .z_valid     (),
+      .z_i         (),
+      // verilator lint_on PINCONNECTEMPTY
+      .z_q         (power_imag)
+  );
+
+  reg [TAG_W-1:0] tag_reg;
+
+  always @(posedge clk) begin
+    if (s_valid) begin
+      tag_reg <= s_tag;
+    end
+  end
+
+  // Phase error, -Im(y^4) or Im(y^2)
+  wire signed [SAMPLE_W-1:0] power_imag_signed = power_imag;
+  wire signed [SAMPLE_W-1:0] error = !fourth ? power_imag_signed :
+      (power_imag_signed == -16'sd32768) ? 16'sd32767 : -power_imag_signed;
+
+  // Loop filter steps, loop_reg[j] marks step j + 1 after the error
+  reg [STEPS-1:0] loop_reg;
+  reg signed [SAMPLE_W-1:0] error_reg;
+
+  always @(posedge clk) begin
+    if (local_rst) begin
+      loop_reg <= {STEPS{1'b0}};
+    end else begin
+      loop_reg <= {loop_reg[STEPS-2:0], error_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (error_valid) begin
+      error_reg <= error;
+    end
+  end
+
+  reg signed [11:0] mul_a;
+  reg signed [SAMPLE_W-1:0] mul_b;
+  wire signed [PRODUCT_W-1:0] product;
+
+  always @(*) begin
+    mul_a = 12'sd0;
+    mul_b = {SAMPLE_W{1'b0}};
+    if (error_valid) begin
+      mul_a = {1'b0, kp[`CVT_GAIN_MANT]};
+      mul_b = error;
+    end else if (loop_reg[0]) begin
+      mul_a = {1'b0, ki[`CVT_GAIN_MANT]};
+      mul_b = error_reg;
+    end
+  end
+
+  cvt_mul12x16 u_mul (
+      .clk(clk),
+      .en (1'b1),
+      .a  (mul_a),
+      .b  (mul_b),
+      .p  (product)
+  );
+
+  // Gain shift and saturation to 32 bits
+  wire signed [WIDE_W-1:0] product_wide = {
+    {(WIDE_W - PRODUCT_W - GAIN_LEFT) {product[PRODUCT_W-1]}}, product, {GAIN_LEFT{1'b0}}
+  };
+  wire [4:0] shift = loop_reg[1] ? kp[`CVT_GAIN_SHIFT] : ki[`CVT_GAIN_SHIFT];
+  wire signed [WIDE_W-1:0] shifted = product_wide >>> shift;
+  wire signed [PHASE_W-1:0] scaled = saturate(shifted);
+
+  reg signed [PHASE_W-1:0] proportional_reg;
+  reg signed [PHASE_W-1:0] increment_reg;
+  reg signed [PHASE_W-1:0] integral_reg;
+
+  always @(posedge clk) begin
+    if (loop_reg[1]) begin
+      proportional_reg <= scaled;
+    end
+    if (loop_reg[2]) begin
+      increment_reg <= scaled;
+    end
+  end
+
+  // v(k) = kp e(k) + I(k-1), then I(k) = I(k-1) + ki e(k)
+  wire signed [PHASE_W:0] step_sum = {proportional_reg[PHASE_W-1], proportional_reg} +
+      {integral_reg[PHASE_W-1], integral_reg};
+  wire signed [PHASE_W:0] integral_sum = {increment_reg[PHASE_W-1], increment_reg} +
+      {integral_reg[PHASE_W-1], integral_reg};
+
+  always @(posedge clk) begin
+    if (local_rst) begin
+      step_reg     <= {PHASE_W{1'b0}};
+      integral_reg <= {PHASE_W{1'b0}};
+    end else begin
+      if (loop_reg[2]) begin
+        step_reg <= clip(step_sum);
+      end
+      if (loop_reg[3]) begin
+        integral_reg <= clip(integral_sum);
+      end
+    end
+  end
+
+  assign m_valid = y_valid;
+  assign m_i = y_i;
+  assign m_q = y_q;
+  assign m_tag = tag_reg;
+
+  function signed [PHASE_W-1:0] saturate;
+    input signed [WIDE_W-1:0] value;
+    begin
+      if (value[WIDE_W-1:PHASE_W-1] != {(WIDE_W - PHASE_W + 1) {value[WIDE_W-1]}}) begin
+        saturate = {value[WIDE_W-1], {(PHASE_W - 1) {~value[WIDE_W-1]}}};
+      end else begin
+        saturate = value[PHASE_W-1:0];
+      end
+    end
+  endfunction
+
+  function signed [PHASE_W-1:0] clip;
+    input signed [PHASE_W:0] value;
+    begin
+      if (value[PHASE_W] != value[PHASE_W-1]) begin
+        clip = {value[PHASE_W], {(PHASE_W - 1) {~value[PHASE_W]}}};
+      end else begin
+        clip = value[PHASE_W-1:0];
+      end
+    end
+  endfunction
+
+endmodule

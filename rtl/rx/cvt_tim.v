@@ -1,0 +1,383 @@
+`include "cvt_defs.vh"
+
+// Symbol timing recovery. A modulo-1 counter picks two interpolation points per
+// symbol on the four-sample stream, and a cubic Farrow interpolator on each rail
+// computes them. The zero-crossing detector compares each midpoint interpolant
+// with the decisions on either side, and a proportional-plus-integral filter
+// steers the counter. One symbol leaves per symbol period with the time of the
+// interpolants it came from; for OQPSK the quadrature rail is taken half a
+// symbol after the in-phase rail.
+
+module cvt_tim (
+    input wire clk,
+    input wire rst,
+    input wire enable,
+    // cfg carries the fields of every receive unit, and this one reads only its own
+    // verilator lint_off UNUSEDSIGNAL
+    input wire [`CVT_CFG_W-1:0] cfg,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input wire                     s_valid,
+    input wire [`CVT_SAMPLE_W-1:0] s_i,
+    input wire [`CVT_SAMPLE_W-1:0] s_q,
+    input wire [   `CVT_TAG_W-1:0] s_tag,
+
+    output wire                     m_valid,
+    output wire [`CVT_SAMPLE_W-1:0] m_i,
+    output wire [`CVT_SAMPLE_W-1:0] m_q,
+    output wire [   `CVT_TAG_W-1:0] m_tag_i,
+    output wire [  `CVT_FRAC_W-1:0] m_frac_i,
+    output wire [   `CVT_TAG_W-1:0] m_tag_q,
+    output wire [  `CVT_FRAC_W-1:0] m_frac_q
+);
+
+  localparam SAMPLE_W = `CVT_SAMPLE_W;
+  localparam TAG_W = `CVT_TAG_W;
+  localparam FRAC_W = `CVT_FRAC_W;
+  localparam MU_W = 11;
+  localparam COUNTER_W = 32;
+  localparam PRODUCT_W = 28;
+  // Gain scaling: e_f = e / 2^14 and v in 2^-32 cycle of the counter, so m e 2^(8-s)
+  localparam GAIN_LEFT = 8;
+  localparam WIDE_W = PRODUCT_W + GAIN_LEFT + 1;
+  localparam LOOP_STEPS = 6;
+  localparam [COUNTER_W-1:0] HALF = 32'h8000_0000;
+  localparam signed [COUNTER_W-1:0] LOOP_LIMIT = 32'sh1000_0000;
+  localparam [MU_W-1:0] MU_MAX = 11'h7FF;
+
+  wire local_rst = rst || !enable;
+  wire [`CVT_MOD_W-1:0] modulation = cfg[`CVT_CFG_MOD];
+  wire offset = modulation == `CVT_MOD_OQPSK;
+  wire single_rail = modulation == `CVT_MOD_BPSK;
+  wire [`CVT_LOG2F_W-1:0] log2f = cfg[`CVT_CFG_LOG2F];
+  wire [15:0] kp = cfg[`CVT_CFG_TIM_KP];
+  wire [15:0] ki = cfg[`CVT_CFG_TIM_KI];
+
+  // Sample window x(b-1) .. x(b+2) and the tag of x(b)
+  reg signed [SAMPLE_W-1:0] window_i_reg[0:3];
+  reg signed [SAMPLE_W-1:0] window_q_reg[0:3];
+  reg [TAG_W-1:0] tag_newest_reg;
+  reg [TAG_W-1:0] tag_after_reg;
+  reg [TAG_W-1:0] tag_base_reg;
+  integer tap;
+
+  always @(posedge clk) begin
+    if (local_rst) begin
+      for (tap = 0; tap < 4; tap = tap + 1) begin
+        window_i_reg[tap] <= {SAMPLE_W{1'b0}};
+        window_q_reg[tap] <= {SAMPLE_W{1'b0}};
+      end
+      tag_newest_reg <= {TAG_W{1'b0}};
+      tag_after_reg  <= {TAG_W{1'b0}};
+      tag_base_reg   <= {TAG_W{1'b0}};
+    end else if (s_valid) begin
+      window_i_reg[3] <= s_i;
+      window_q_reg[3] <= s_q;
+      for (tap = 0; tap < 3; tap = tap + 1) begin
+        window_i_reg[tap] <= window_i_reg[tap+1];
+        window_q_reg[tap] <= window_q_reg[tap+1];
+      end
+      tag_newest_reg <= s_tag;
+      tag_after_reg  <= tag_newest_reg;
+      tag_base_reg   <= tag_after_reg;
+    end
+  end
+
+  // Interpolation control
+  reg [COUNTER_W-1:0] counter_reg;
+  reg [COUNTER_W-1:0] rate_reg;
+  reg strobe_reg;
+  reg [MU_W-1:0] mu_reg;
+  reg signed [COUNTER_W-1:0] control_reg;
+
+  wire [COUNTER_W:0] counter_next = {1'b0, counter_reg} - {1'b0, rate_reg};
+
+  always @(posedge clk) begin
+    if (local_rst) begin
+      counter_reg <= {COUNTER_W{1'b0}};
+      strobe_reg  <= 1'b0;
+      mu_reg      <= {MU_W{1'b0}};
+    end else if (s_valid) begin
+      counter_reg <= counter_next[COUNTER_W-1:0];
+      strobe_reg  <= counter_next[COUNTER_W];
+      mu_reg      <= counter_reg[COUNTER_W-1] ? MU_MAX : counter_reg[COUNTER_W-2-:MU_W];
+    end
+  end
+
+  // Step sequence of a sample, step_reg[j] marks step j + 1
+  localparam STEPS = 14;
+  reg [STEPS-1:0] step_reg;
+
+  always @(posedge clk) begin
+    if (local_rst) begin
+      step_reg <= {STEPS{1'b0}};
+    end else begin
+      step_reg <= {step_reg[STEPS-2:0], s_valid};
+    end
+  end
+
+  // The counter takes the loop output once per sample, at step 14, so that a
+  // strobe at sample k steers the counter from sample k + 2 whatever the
+  // sample spacing.
+  always @(posedge clk) begin
+    if (local_rst) begin
+      rate_reg <= HALF;
+    end else if (step_reg[13]) begin
+      rate_reg <= HALF + control_reg;
+    end
+  end
+
+  // Interpolant time: tag(b) + mu F
+  reg  [ TAG_W-1:0] time_tag_reg;
+  reg  [FRAC_W-1:0] time_frac_reg;
+  wire [  MU_W+4:0] mu_scaled = {5'd0, mu_reg} << log2f;
+
+  always @(posedge clk) begin
+    if (step_reg[0] && strobe_reg) begin
+      time_tag_reg  <= tag_base_reg + {{(TAG_W - 5) {1'b0}}, mu_scaled[MU_W+4:MU_W]};
+      time_frac_reg <= {mu_scaled[MU_W-1:0], 5'd0};
+    end
+  end
+
+  // Interpolators
+  wire start = step_reg[0] && strobe_reg;
+  wire interpolant_valid;
+  wire [SAMPLE_W-1:0] interpolant_i;
+  wire [SAMPLE_W-1:0] interpolant_q;
+
+  cvt_tim_farrow u_farrow_i (
+      .clk     (clk),
+      .rst     (local_rst),
+      .start   (start),
+      .mu      (mu_reg),
+      .x_before(window_i_reg[0]),
+      .x0      (window_i_reg[1]),
+      .x1      (window_i_reg[2]),
+      .x_after (window_i_reg[3]),
+      .y_valid (interpolant_valid),
+      .y       (interpolant_i)
+  );
+
+  cvt_tim_farrow u_farrow_q (
+      .clk     (clk),
+      .rst     (local_rst),
+      .start   (start),
+      .mu      (mu_reg),
+      .x_before(window_q_reg[0]),
+      .x0      (window_q_reg[1]),
+      .x1      (window_q_reg[2]),
+      .x_after (window_q_reg[3]),
+      // Both rails start together, so the in-phase rail's valid serves for both
+      // verilator lint_off PINCONNECTEMPTY
+      .y_valid (),
+      // verilator lint_on PINCONNECTEMPTY
+      .y       (interpolant_q)
+  );
+
+  // Interpolant history, newest first; symbols and midpoints take turns
+  reg signed [SAMPLE_W-1:0] history_i_reg[0:3];
+  reg signed [SAMPLE_W-1:0] history_q_reg[0:3];
+  reg [TAG_W-1:0] history_tag_reg;
+  reg [FRAC_W-1:0] history_frac_reg;
+  reg midpoint_reg;
+
+  always @(posedge clk) begin
+    if (local_rst) begin
+      for (tap = 0; tap < 4; tap = tap + 1) begin
+        history_i_reg[tap] <= {SAMPLE_W{1'b0}};
+        history_q_reg[tap] <= {SAMPLE_W{1'b0}};
+      end
+      history_tag_reg  <= {TAG_W{1'b0}};
+      history_frac_reg <= {FRAC_W{1'b0}};
+      midpoint_reg     <= 1'b0;
+    end else if (interpolant_valid) begin
+      history_i_reg[0] <= interpolant_i;
+      history_q_reg[0] <= interpolant_q;
+      for (tap = 1; tap < 4; tap = tap + 1) begin
+        history_i_reg[tap] <= history_i_reg[tap-1];
+        history_q_reg[tap] <= history_q_reg[tap-1];
+      end
+      history_tag_reg  <= time_tag_reg;
+      history_frac_reg <= time_frac_reg;
+      midpoint_reg     <= !midpoint_reg;
+    end
+  end
+
+  // Symbol out, at each midpoint interpolant
+  reg out_valid_reg;
+  reg [SAMPLE_W-1:0] out_i_reg;
+  reg [SAMPLE_W-1:0] out_q_reg;
+  reg [TAG_W-1:0] out_tag_i_reg;
+  reg [FRAC_W-1:0] out_frac_i_reg;
+  reg [TAG_W-1:0] out_tag_q_reg;
+  reg [FRAC_W-1:0] out_frac_q_reg;
+
+  always @(posedge clk) begin
+    if (local_rst) begin
+      out_valid_reg  <= 1'b0;
+      out_i_reg      <= {SAMPLE_W{1'b0}};
+      out_q_reg      <= {SAMPLE_W{1'b0}};
+      out_tag_i_reg  <= {TAG_W{1'b0}};
+      out_frac_i_reg <= {FRAC_W{1'b0}};
+      out_tag_q_reg  <= {TAG_W{1'b0}};
+      out_frac_q_reg <= {FRAC_W{1'b0}};
+    end else begin
+      out_valid_reg <= interpolant_valid && midpoint_reg;
+      if (interpolant_valid && midpoint_reg) begin
+        out_i_reg      <= history_i_reg[0];
+        out_tag_i_reg  <= history_tag_reg;
+        out_frac_i_reg <= history_frac_reg;
+        if (offset) begin
+          out_q_reg      <= interpolant_q;
+          out_tag_q_reg  <= time_tag_reg;
+          out_frac_q_reg <= time_frac_reg;
+        end else begin
+          out_q_reg      <= history_q_reg[0];
+          out_tag_q_reg  <= history_tag_reg;
+          out_frac_q_reg <= history_frac_reg;
+        end
+      end
+    end
+  end
+
+  // Zero-crossing detector, one step after each symbol interpolant:
+  // history 0 is symbol k, 1 midpoint k-1/2, 2 symbol k-1, 3 midpoint k-3/2
+  wire [SAMPLE_W-1:0] term_i = crossing(
+      history_i_reg[1], history_i_reg[0][SAMPLE_W-1], history_i_reg[2][SAMPLE_W-1]
+  );
+  wire [SAMPLE_W-1:0] term_q_aligned = crossing(
+      history_q_reg[1], history_q_reg[0][SAMPLE_W-1], history_q_reg[2][SAMPLE_W-1]
+  );
+  wire [SAMPLE_W-1:0] term_q_offset = crossing(
+      history_q_reg[2], history_q_reg[1][SAMPLE_W-1], history_q_reg[3][SAMPLE_W-1]
+  );
+  wire [SAMPLE_W-1:0] term_q = single_rail ? {SAMPLE_W{1'b0}} : offset ? term_q_offset : term_q_aligned;
+  // The error keeps 14 fractional bits, so the lowest bit of the sum is dropped
+  // verilator lint_off UNUSEDSIGNAL
+  wire signed [SAMPLE_W:0] error_sum = {term_i[SAMPLE_W-1], term_i} + {term_q[SAMPLE_W-1], term_q};
+  // verilator lint_on UNUSEDSIGNAL
+
+  reg [LOOP_STEPS-1:0] loop_reg;
+  reg signed [SAMPLE_W-1:0] error_reg;
+
+  always @(posedge clk) begin
+    if (local_rst) begin
+      loop_reg <= {LOOP_STEPS{1'b0}};
+    end else begin
+      loop_reg <= {loop_reg[LOOP_STEPS-2:0], interpolant_valid && !midpoint_reg};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (loop_reg[0]) begin
+      error_reg <= error_sum[SAMPLE_W:1];
+    end
+  end
+
+  // Loop filter: v(k) = kp e(k) + I(k-1), I(k) = I(k-1) + ki e(k)
+  reg signed [11:0] mul_a;
+  reg signed [SAMPLE_W-1:0] mul_b;
+  wire signed [PRODUCT_W-1:0] product;
+
+  always @(*) begin
+    mul_a = 12'sd0;
+    mul_b = {SAMPLE_W{1'b0}};
+    if (loop_reg[1]) begin
+      mul_a = {1'b0, kp[`CVT_GAIN_MANT]};
+      mul_b = error_reg;
+    end else if (loop_reg[2]) begin
+      mul_a = {1'b0, ki[`CVT_GAIN_MANT]};
+      mul_b = error_reg;
+    end
+  end
+
+  cvt_mul12x16 u_mul (
+      .clk(clk),
+      .en (1'b1),
+      .a  (mul_a),
+      .b  (mul_b),
+      .p  (product)
+  );
+
+  wire signed [WIDE_W-1:0] product_wide = {
+    {(WIDE_W - PRODUCT_W - GAIN_LEFT) {product[PRODUCT_W-1]}}, product, {GAIN_LEFT{1'b0}}
+  };
+  wire [4:0] shift = loop_reg[3] ? kp[`CVT_GAIN_SHIFT] : ki[`CVT_GAIN_SHIFT];
+  wire signed [WIDE_W-1:0] shifted = product_wide >>> shift;
+
+  reg signed [COUNTER_W-1:0] proportional_reg;
+  reg signed [COUNTER_W-1:0] increment_reg;
+  reg signed [COUNTER_W-1:0] integral_reg;
+
+  always @(posedge clk) begin
+    if (loop_reg[3]) begin
+      proportional_reg <= limit(shifted);
+    end
+    if (loop_reg[4]) begin
+      increment_reg <= limit(shifted);
+    end
+  end
+
+  wire signed [WIDE_W-1:0] control_sum = widen(proportional_reg) + widen(integral_reg);
+  wire signed [WIDE_W-1:0] integral_sum = widen(increment_reg) + widen(integral_reg);
+
+  always @(posedge clk) begin
+    if (local_rst) begin
+      control_reg  <= {COUNTER_W{1'b0}};
+      integral_reg <= {COUNTER_W{1'b0}};
+    end else begin
+      if (loop_reg[4]) begin
+        control_reg <= limit(control_sum);
+      end
+      if (loop_reg[5]) begin
+        integral_reg <= limit(integral_sum);
+      end
+    end
+  end
+
+  assign m_valid  = out_valid_reg;
+  assign m_i      = out_i_reg;
+  assign m_q      = out_q_reg;
+  assign m_tag_i  = out_tag_i_reg;
+  assign m_frac_i = out_frac_i_reg;
+  assign m_tag_q  = out_tag_q_reg;
+  assign m_frac_q = out_frac_q_reg;
+
+  // Midpoint value times (d(k) - d(k-1)) / 2, d being the sign decision
+  function [SAMPLE_W-1:0] crossing;
+    input [SAMPLE_W-1:0] middle;
+    input newer_negative;
+    input older_negative;
+    begin
+      if (newer_negative == older_negative) begin
+        crossing = {SAMPLE_W{1'b0}};
+      end else if (!newer_negative) begin
+        crossing = middle;
+      end else begin
+        crossing = (middle == {1'b1, {(SAMPLE_W - 1) {1'b0}}}) ? {1'b0, {(SAMPLE_W - 1) {1'b1}}} :
+            (~middle + 1'b1);
+      end
+    end
+  endfunction
+
+  function signed [WIDE_W-1:0] widen;
+    input signed [COUNTER_W-1:0] value;
+    begin
+      widen = {{(WIDE_W - COUNTER_W) {value[COUNTER_W-1]}}, value};
+    end
+  endfunction
+
+  function signed [COUNTER_W-1:0] limit;
+    input signed [WIDE_W-1:0] value;
+    begin
+      if (value > widen(LOOP_LIMIT)) begin
+        limit = LOOP_LIMIT;
+      end else if (value < -widen(LOOP_LIMIT)) begin
+        limit = -LOOP_LIMIT;
+      end else begin
+        limit = value[COUNTER_W-1:0];
+      end
+    end
+  endfunction
+
+endmodule
