@@ -1,0 +1,349 @@
+Decoder
+=======
+
+``cvt_dec`` is the one LDPC decoder that all ports share. Each port writes its
+frames of channel LLRs into two slots of its own, a finished frame becomes a
+job in a single queue, and one core decodes the jobs in arrival order with
+layered min-sum over the 80 rows of the cyclic parity-check matrix. Every
+decoded frame leaves as a 12-word packet through an output FIFO. When the host
+does not keep up, whole packets are dropped and counted, and the core never
+waits.
+
+============================ ===========================================================
+module                       contents
+============================ ===========================================================
+``cvt_dec``                  top level, wiring only
+``cvt_dec_slots``            slot states, metadata, one LLR RAM per port, sequence numbers
+``cvt_dec_jobq``             job queue, up to NUM_PORTS pushes per cycle
+``cvt_dec_core``             job sequencer, message RAM, load and iteration control
+``cvt_dec_post``             posterior store (255 rotating registers)
+``cvt_dec_rows``             row pipeline: Q, minima, scaling, deltas
+``cvt_dec_syndrome``         syndrome of the hard decisions over rows 0 to 79
+``cvt_dec_out``              packet writer, output FIFO, decoder events
+============================ ===========================================================
+
+Arithmetic
+----------
+
+The core is bit-exact to the following description, and so is the model
+(``decode`` in ``cvt_decoder.py``) when it is given the same K.
+
+A channel LLR ``L[v]``, v = 0..254, is a 7-bit two's complement code from -63
+to 63 with one fractional bit. Index 255, the appended zero bit, is written
+into the slot but never read. The posterior ``P[v]`` is 9 bits wide and
+saturates at -255 and 255. It starts as ``P[v] = L[v]``.
+
+Each row r keeps its check-to-variable messages in compressed form:
+
+========= ====== ================================================
+field     bits   meaning
+========= ====== ================================================
+m1s       6      scaled smallest magnitude
+m2s       6      scaled second smallest magnitude
+idx       4      column index j of the smallest magnitude
+sgn       16     sign of each message, 1 for negative
+========= ====== ================================================
+
+All fields are zero at the start of a job, so every message is 0. The message
+of column j is ``R[j] = (sgn[j] ? -1 : +1) * (j == idx ? m2s : m1s)``.
+
+Row r connects the columns ``col_j = (c_j + r) mod 255``, j = 0..15, where
+``c_j`` is the column table of the interface specification (section "Coding").
+Processing row r takes ``R_old`` from the stored message and ``P_read`` from
+the posterior store, and then:
+
+* ``Q_j = P_read[col_j] - R_old[j]``, exact in 10 bits;
+* ``q_j = (Q_j < 0)`` and ``a_j = min(|Q_j|, 63)``;
+* ``min1`` is the smallest ``a_j``, ``idx`` the least j with ``a_j = min1``,
+  and ``min2`` the smallest ``a_j`` over j other than idx;
+* ``s`` is the XOR of all ``q_j``;
+* ``m1s = (3 * min1) >> 2``, ``m2s = (3 * min2) >> 2``, ``sgn[j] = s XOR q_j``;
+* the new message ``R_new[j]`` follows from these fields as above;
+* the write-back is ``P[col_j] <- sat255(P_current[col_j] + R_new[j] - R_old[j])``.
+
+For example, with ``a = (5, 3, 3, 9, ...)`` and every other ``a_j`` above 9,
+min1 = 3, idx = 1, min2 = 3, so m1s = 2 and m2s = 2, and column 1 gets the
+magnitude m2s while every other column gets m1s.
+
+Schedule and K
+~~~~~~~~~~~~~~
+
+An iteration runs rows 0 to 79 in order. The posterior that row r reads
+contains every write-back of earlier iterations and of rows 0 to r-1-K of the
+current iteration, and none of rows r-K to r-1. Write-backs are applied in row
+order, each to the current posterior with all earlier write-backs in it, so
+an update is never lost even when two rows in flight share a column.
+
+============ =========== ===================== ====
+build        NUM_LANES   cycles per row        K
+============ =========== ===================== ====
+large        16          1                     6
+small        4           4                     2
+============ =========== ===================== ====
+
+Hard decisions are 1 where ``P < 0`` (for the channel decisions, where
+``L < 0``). The syndrome covers rows 0 to 79. Before the first iteration the
+syndrome of the channel decisions is checked, and after iteration i (counted
+from 1) that of the posterior decisions. With early termination enabled, a
+zero syndrome ends the job with 0 or i iterations. Otherwise the job runs
+MAX_ITER iterations and reports MAX_ITER. SYN_OK is 1 when the last syndrome
+checked is zero. The decoded payload is the hard decisions of ``P[0..174]``.
+
+Core
+----
+
+Posterior store
+~~~~~~~~~~~~~~~
+
+The rows are cyclic shifts of one another, so we rotate the store instead of
+addressing it. Position p of ``cvt_dec_post`` holds column ``(p + offset) mod
+255``. Every row rotates the store by one position, so the offset is r while
+row r is read, and the 16 lanes read the fixed positions ``c_j``. No read
+multiplexer is needed in the large build, and the small build picks one of
+four fixed positions per lane.
+
+A write-back lands K rows after the read, in the same cycle as a rotation. The
+offset is then r + K, so column ``c_j + r`` sits at position ``c_j - K`` and is
+written to position ``c_j - K - 1`` on its way through the rotation. Each lane
+therefore has one adder and saturation at one fixed position, and the adder
+takes the current register value. This is the forwarding: two rows in flight
+share at most one column, and the later write-back simply adds its delta to a
+register that already holds the earlier one. Nothing stalls and nothing is
+lost.
+
+After row 79 the core runs K drain rows, which rotate the store but process
+nothing, so that the last write-backs land. The offset is then 80 + K, and a
+single jump cycle moves every register by 175 - K positions (169 in the large
+build, 173 in the small) to bring the offset back to zero. The syndrome and
+the payload are always taken at offset zero.
+
+Loading shares the rotation. The slot is read from index 0 to 254, one LLR per
+cycle, and each LLR enters at position 254 while the store rotates, so after
+255 cycles ``P[v] = L[v]``. The message RAM is cleared during the first 81
+cycles of the load, one cycle behind the load counter.
+
+Row pipeline
+~~~~~~~~~~~~
+
+``cvt_dec_rows`` takes NUM_LANES columns per cycle. Stage 1 is the cycle in
+which the row reads the posterior store. The message RAM (``cvt_ram_1r1w``,
+80 x 32 bits) is read one cycle earlier, once per row.
+
+======= =============================================================== ========================
+stage   large build (one row per cycle)                                 small build (four cycles)
+======= =============================================================== ========================
+1       ``R_old`` from the message, ``Q = P - R_old``                   ``R_old`` and P of the
+                                                                        group's 4 columns selected
+1a      (none)                                                          ``Q = P - R_old``
+2       ``|Q|`` clamped to 63, sign                                     the same
+3       two tree levels, 16 values to 4 nodes                           two levels, 4 to 1
+4       two tree levels, 4 nodes to the row's minima                    merge into the row's
+                                                                        running minima
+5       scale by 0.75, XOR of signs, new message written to the RAM     the same, once a row
+6       16 deltas ``R_new - R_old``                                     the same
+W       write-back with the next rotation                               waits for the rotation
+                                                                        at the end of row r + 2
+======= =============================================================== ========================
+
+A tree node carries (min1, min2, idx). Two nodes merge with two 6-bit compares
+and a select, and the node with the lower column indices wins ties, so idx is
+the least index. Two levels per stage keep each stage near one 32-bit add, the
+figure for a 600 MHz cycle at the ASAP7 slow corner. The groups of the small
+build arrive in column order, so the same merge builds the row's minima over
+four cycles.
+
+In the large build the delta is ready six cycles after the read, which is the
+next rotation, so K = 6. In the small build the group multiplexer gets a
+register of its own (stage 1a), because synthesis found the multiplexer and
+the subtraction together too slow. The row's last group is read in its fourth
+cycle and its delta is ready seven cycles later, in the middle of row r + 2.
+It waits for the rotation at the end of row r + 2, so row r + 3 is the first
+to see it and K = 2. In general K = ceil(D / G) for a delta ready D cycles
+after the row's last read and G cycles per row. A write-back is committed only at the end of a row,
+never between two groups of one row, which is why every group of a row sees
+the same posterior.
+
+Sequencer
+~~~~~~~~~
+
+``cvt_dec_core`` runs one job at a time.
+
+========== =================================================================== ===============
+state      work                                                                cycles
+========== =================================================================== ===============
+IDLE       take the job at the queue head, copy its slot metadata              1
+LOAD       read LLRs 0 to 254, clear the message RAM                           255
+TAIL       last LLR enters the store, slot released                            1
+CHECK      syndrome registered                                                 1
+DECIDE     end the job or start an iteration, read row 0's message             1
+ROWS       80 rows and K drain rows                                            (80 + K) x 16 / NUM_LANES
+JUMP       offset back to zero, iteration counted                              1
+FINISH     result to the packet writer                                         1
+========== =================================================================== ===============
+
+An iteration is ROWS, JUMP, CHECK and DECIDE. A job of n iterations takes
+260 + n x (3 + (80 + K) x 16 / NUM_LANES) cycles from the take to FINISH, and
+the packet writer needs 12 more. With 16 iterations that is 1,684 + 12 cycles
+in the large build and 5,556 + 12 in the small.
+
+Budgets and measured cycles
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A port delivers a frame every 8,460 cycles, so four ports leave the large
+build 2,115 cycles per frame and one port leaves the small build 8,460. The
+budget is about 100 and 340 cycles per iteration.
+
+========= ================= ==================== ===================== ======================
+build     cycles per        budget per           cycles per frame at   budget per frame
+          iteration         iteration            16 iterations
+========= ================= ==================== ===================== ======================
+large     89                100                  1,696                 2,115
+small     331               340                  5,568                 8,460
+========= ================= ==================== ===================== ======================
+
+These were measured by ``tb_dec`` in the ``dec_random`` test. The frame time
+runs from the take to the last packet word written into the output FIFO. The
+core takes the next job in the cycle after FINISH while the packet writer is
+still busy, so back-to-back jobs follow each other at this spacing less 12.
+
+LLR slots
+---------
+
+Each port has two slots in one ``cvt_ram_1r1w`` of 512 x 7 bits, the slot
+index being the top address bit. Each slot has its metadata in registers:
+arrival time, TSET, MOD, MAX_ITER, ET and sequence number from the header, and
+the two EVM sums from the frame end.
+
+========== ======================================================================
+state      meaning
+========== ======================================================================
+free       can take a new header
+filling    LLRs are being written
+queued     complete, its job is in the queue
+decoding   the core is reading its LLRs
+========== ======================================================================
+
+The slot interface follows the receive back end's description:
+
+* ``llr_start`` with the receive half enabled takes the lower free slot and
+  captures the header metadata. It always takes the port's next sequence
+  number, even when no slot is free. Then the frame is dropped,
+  ``ev_overflow`` pulses one cycle later, and its LLR writes and ``llr_done``
+  are ignored.
+* ``llr_valid`` writes ``llr_value`` at ``llr_index`` into the filling slot.
+* ``llr_done`` queues the filling slot and captures the EVM sums. The slot
+  pushes a job (port, slot).
+* ``llr_abort``, a low ``rx_enable``, or a new ``llr_start`` while a slot is
+  still filling releases that slot. A new header can take the slot it has just
+  released in the same cycle.
+* A queued slot stays queued until the core takes its job, so a complete frame
+  is always decoded.
+* At the take the core copies the metadata into its job context. At the end of
+  the load the slot is freed, so the next frame can fill it while the previous
+  one is still being decoded, and the packet still carries the previous
+  frame's arrival time and sequence number.
+
+The sequence counters are cleared only by ``rst``. Frames that finish in the
+same cycle on several ports enter the queue in port order.
+
+Job queue
+---------
+
+``cvt_dec_jobq`` is a ring of 2 x NUM_PORTS entries of (port, slot). The pushes
+of one cycle get consecutive entries in port order, and the head is taken by
+the core. Each port has two slots, and a slot holds at most one job, so the
+queue never overflows. The bound checker and the proof assert this.
+
+Output
+------
+
+When a job finishes, ``cvt_dec_out`` checks the level of its FIFO
+(``cvt_fifo``, 48 words of 35 bits, four packets). If at least 12 words are
+free, the packet is written one word per cycle in the layout of the interface
+specification (section "Decoded packet"), with ``tid`` equal to the port and
+``tlast`` on word 11. The FIFO can only drain while the packet is written, so
+it never fills under the writer. Otherwise the packet is dropped.
+
+=============== ====================================================================
+event           pulses one cycle after FINISH, on the job's port
+=============== ====================================================================
+``ev_decoded``  every finished job, written or dropped
+``ev_synfail``  the job ended with SYN_OK = 0
+``ev_hostdrop`` the packet found less than 12 free words and was dropped
+=============== ====================================================================
+
+``m_axis_tvalid`` is low while ``rst`` is high, because the FIFO gates its
+handshake outputs with reset.
+
+Verification
+------------
+
+``tb_dec`` (dv/unit/dec) drives the decoder's ports directly. It builds
+codewords from random payloads with the encoder's mask table, maps them to
+BPSK, adds Gaussian noise at Eb/N0 from 1 to 6 dB (per information bit, rate
+175/256) and quantizes ``round(2 x LLR)`` to -63..63. It also sends saturated
+frames (every LLR at ±63, with up to 24 positions of the wrong sign), erased
+frames (every LLR zero) and frames of random codes. MAX_ITER runs from 1 to
+16 with ET on and off. The testbench checks the packet format, the metadata
+and sequence number of every packet against its own scoreboard, and the rules
+of the schedule that hold whatever the arithmetic. It dumps every delivered
+job's LLRs, MAX_ITER, ET and packet, and ``check_dec.py`` decodes each job with
+the model at the build's K and compares the payload, the iteration count and
+SYN_OK.
+
+============== ======================================================================
+test           content
+============== ======================================================================
+dec_random     120 (small) or 240 (large) random frames as above, host with random
+               backpressure, no frame may be dropped, budgets checked
+dec_jobq       every port finishes a frame in the same cycle, 24 rounds, while the
+               host stalls and resumes at random; drops counted, order kept
+dec_slots      aborts and receive disables at random points of a frame, 30 rounds,
+               then two frames per port that must both find a slot, then frames
+               faster than the decoder, so slots are reused while their previous
+               frame decodes and some frames overflow
+dec_reset      four resets in random traffic, each followed by a header on every
+               port in the first cycle that samples ``rst`` low
+============== ======================================================================
+
+In every test the scoreboard follows each port's frames from the header to a
+packet, a host drop, an overflow, an abandon or a reset, and the counts must
+add up. Each test is run with ``make run-<test> BUILD=small`` and
+``BUILD=large``.
+
+The bound checkers assert the slot state changes, the queue's capacity and
+order, the core's write-back timing (every delta rides a rotation, none is
+overwritten, the row pipeline is empty at the jump), the AXI4-Stream rules and
+whole packets, and two invariants across units: the number of queued slots
+equals the queue level, and a slot is decoding exactly while the core loads.
+
+The job queue is proved with SymbiYosys (dv/formal/dec_jobq) at two ports and
+depth four. Each job carries a tag, its rank among all pushes, and the proof
+asserts that the head is always the oldest tag with the port that pushed it,
+that the level equals pushes minus pops and never exceeds the depth, that the
+head is valid exactly while the queue holds a job, and that a job leaves
+within four cycles in which the core is ready. The environment never pushes
+into a full queue. The PDR engine proves the properties unbounded, and a
+40-cycle bounded run is kept as a quick cross-check.
+
+The testbench also compiles and runs in Verilator, but we have not yet
+measured coverage with it. The tests start from reset, not from a random
+initial state.
+
+Synthesis of ``cvt_dec`` alone at the slow corner and 1,666 ps gave the
+following estimates, before placement. The latest path of the small build runs
+from the group counter through the lane multiplexer and the Q subtraction of
+stage 1.
+
+========= ========= ================= ==============================================
+build     cells     estimated slack   latest path
+========= ========= ================= ==============================================
+large     89,363    134 ps            job take to the slot metadata registers
+small     43,466    27 ps             group counter to the stage 1 Q register
+========= ========= ================= ==============================================
+
+The output-level comparison with the model cannot see every internal fault.
+A posterior that saturates one step early (254 instead of 255) decodes the
+same bits in all our frames, because a saturated posterior stays far above
+the clamp of 63 that Q goes through. Comparing the final posteriors would need
+the model to return them.
