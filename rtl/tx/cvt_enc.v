@@ -1,11 +1,11 @@
 `include "cvt_defs.vh"
 
-// Shared LDPC encoder after Algorithm 2 of the reference's encoder structure.
-// A job holds the 175 information bits and walks the 80 rows of the mask
-// table, one row per cycle, through a three-stage AND-XOR pipeline, so one
-// parity bit leaves the accumulator every cycle and p_j = p_(j-1) ^ h_j.
-// The next job is taken in the cycle of the last row, so jobs follow each
-// other every 80 cycles.
+// Shared LDPC encoder, the dual-diagonal recursion of Algorithm 2 in "Low-Power
+// SDR Design on an FPGA for Intersatellite Communications". A job holds the 175
+// information bits and walks the 80 rows of the mask table, one row per cycle,
+// through a three-stage AND-XOR pipeline, so one parity bit p_j = p_(j-1) ^ h_j
+// leaves the accumulator every cycle. The next job is taken in the cycle of the
+// last row, so jobs follow each other every 80 cycles.
 
 module cvt_enc (
     input wire clk,
@@ -27,31 +27,32 @@ module cvt_enc (
   localparam PARITY_W = `CVT_PARITY_BITS;
   localparam TAG_W = `CVT_PORT_W;
   localparam ROW_W = 7;
-  localparam [ROW_W-1:0] ROW_LAST = PARITY_W - 1;
   localparam GROUP_W = 16;
   localparam GROUPS = (INFO_W + GROUP_W - 1) / GROUP_W;
 
   // Row sequencer
-  reg               busy_reg;
-  reg  [ ROW_W-1:0] row_reg;
-  reg  [INFO_W-1:0] info_reg;
-  reg  [ TAG_W-1:0] tag_reg;
+  // The row is kept one-hot, so the mask lookup is an OR of the selected
+  // constant rows rather than a 7-bit decode feeding 175 outputs.
+  reg                 busy_reg;
+  reg  [PARITY_W-1:0] row_reg;
+  reg  [  INFO_W-1:0] info_reg;
+  reg  [   TAG_W-1:0] tag_reg;
 
-  wire              last_row = busy_reg && (row_reg == ROW_LAST);
-  wire              accept = s_valid && s_ready;
+  wire                last_row = row_reg[PARITY_W-1];
+  wire                accept = s_valid && s_ready;
 
   assign s_ready = (!busy_reg || last_row) && !rst;
 
   always @(posedge clk) begin
     if (rst) begin
       busy_reg <= 1'b0;
-      row_reg  <= {ROW_W{1'b0}};
+      row_reg  <= {PARITY_W{1'b0}};
     end else if (accept) begin
       busy_reg <= 1'b1;
-      row_reg  <= {ROW_W{1'b0}};
+      row_reg  <= {{(PARITY_W - 1) {1'b0}}, 1'b1};
     end else if (busy_reg) begin
       busy_reg <= !last_row;
-      row_reg  <= row_reg + 1'b1;
+      row_reg  <= {row_reg[PARITY_W-2:0], 1'b0};
     end
   end
 
@@ -63,11 +64,20 @@ module cvt_enc (
   end
 
   // Stage 1: mask lookup and AND
-  reg              select_valid_reg;
-  reg              select_first_reg;
-  reg              select_last_reg;
-  reg [ TAG_W-1:0] select_tag_reg;
-  reg [INFO_W-1:0] select_reg;
+  reg     [INFO_W-1:0] mask;
+  reg                  select_valid_reg;
+  reg                  select_first_reg;
+  reg                  select_last_reg;
+  reg     [ TAG_W-1:0] select_tag_reg;
+  reg     [INFO_W-1:0] select_reg;
+
+  integer              row;
+  always @(*) begin
+    mask = {INFO_W{1'b0}};
+    for (row = 0; row < PARITY_W; row = row + 1) begin
+      mask = mask | ({INFO_W{row_reg[row]}} & cvt_enc_mask(row[ROW_W-1:0]));
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -78,10 +88,10 @@ module cvt_enc (
   end
 
   always @(posedge clk) begin
-    select_first_reg <= (row_reg == {ROW_W{1'b0}});
-    select_last_reg  <= (row_reg == ROW_LAST);
+    select_first_reg <= row_reg[0];
+    select_last_reg  <= last_row;
     select_tag_reg   <= tag_reg;
-    select_reg       <= info_reg & cvt_enc_mask(row_reg);
+    select_reg       <= info_reg & mask;
   end
 
   // Stage 2: XOR of 16-bit groups

@@ -49,10 +49,17 @@ module cvt_tbase #(
   wire              set_apply = strobe && set_pending_reg;
 
   // The successor is valid once the count has been stable for one cycle, so
-  // strobes two cycles apart still count correctly.
+  // strobes two cycles apart still count correctly. It is reset to the
+  // successor of zero so that a strobe right after a short reset counts too.
   always @(posedge clk) begin
-    {next_carry_reg, next_low_reg} <= {1'b0, count_low_reg} + 1'b1;
-    next_high_reg <= count_high_reg + 1'b1;
+    if (rst) begin
+      next_low_reg   <= {{(HALF_W - 1) {1'b0}}, 1'b1};
+      next_carry_reg <= 1'b0;
+      next_high_reg  <= {{(HALF_W - 1) {1'b0}}, 1'b1};
+    end else begin
+      {next_carry_reg, next_low_reg} <= {1'b0, count_low_reg} + 1'b1;
+      next_high_reg <= count_high_reg + 1'b1;
+    end
   end
 
   always @(posedge clk) begin
@@ -190,8 +197,8 @@ module cvt_tbase #(
       wire [HALF_W-1:0] value_high = value_reg[TIME_W-1:HALF_W];
 
       // Stage 1: low half of value - count, both halves' equality
-      // A load or clear after the strobe cancels the evaluation; the new
-      // value is evaluated on the next strobe.
+      // A load or clear after the strobe cancels the evaluation, and the new
+      // value waits for the next strobe.
       wire [  HALF_W:0] low_difference = {1'b0, value_low} - {1'b0, count_low_reg};
 
       always @(posedge clk) begin
@@ -224,7 +231,8 @@ module cvt_tbase #(
         end
       end
 
-      // Arm, clear and disarm; a time set disarms at the strobe that applies it
+      // Arm, clear and disarm
+      // A time set disarms at the strobe that applies it.
       always @(posedge clk) begin
         if (rst) begin
           armed_reg <= 1'b0;

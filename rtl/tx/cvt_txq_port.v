@@ -1,11 +1,11 @@
 `include "cvt_defs.vh"
 
-// One port of the transmit queue: the packet ingest and a ring of three frame
-// slots. The slot at the fill pointer takes the packet's words; a good packet
-// leaves it waiting for the encoder, and the ring then holds it until the
-// modulator takes the coded frame. Each slot goes free, fill, wait, code, done
-// and back to free, and the grant, parity and head pointers follow the ring in
-// order, so frames keep their order and the encoder always finds a slot.
+// One port of the transmit queue, with the packet ingest and a ring of three
+// frame slots. The slot at the fill pointer takes a packet's words, and a good
+// packet then waits there for the encoder and stays until the modulator takes
+// the coded frame. Each slot goes free, fill, wait, code, done and back to
+// free, and the grant, parity and head pointers follow the ring in order, so
+// frames keep their order and an encoder result always finds its slot.
 
 module cvt_txq_port (
     input wire clk,
@@ -48,6 +48,10 @@ module cvt_txq_port (
   localparam MOD_W = `CVT_MOD_W;
   localparam LOG2F_W = `CVT_LOG2F_W;
   localparam LEAD_W = 16;
+
+  // The ingest test asks for LEAD plus this margin, which leaves time to code
+  // and queue the frame before its compare value is due.
+  localparam [LEAD_W-1:0] LEAD_MARGIN = 16'd8;
   localparam COUNT_W = 4;
   localparam JOB_W = 2;
 
@@ -217,10 +221,10 @@ module cvt_txq_port (
     end
   end
 
-  // Launch check, stage 2: late when the difference is negative or below LEAD
+  // Launch check, stage 2: late when the difference is negative or below the minimum lead
   wire [HALF_W-1:0] check_high = check_high_reg - {{(HALF_W - 1) {1'b0}}, check_borrow_reg};
   wire check_high_zero = (check_high_reg == {{(HALF_W - 1) {1'b0}}, check_borrow_reg});
-  wire [LEAD_W-1:0] lead = cvt_lead(fill_mod, fill_log2f);
+  wire [LEAD_W-1:0] lead = cvt_lead(fill_mod, fill_log2f) + LEAD_MARGIN;
   wire check_low_below = (check_low_reg[HALF_W-1:LEAD_W] == {(HALF_W - LEAD_W) {1'b0}}) &&
       (check_low_reg[LEAD_W-1:0] < lead);
 
@@ -388,8 +392,8 @@ module cvt_txq_port (
   endgenerate
 
   // Events
-  // Refusals of one cycle are counted together: a flush counts every frame
-  // it discards.
+  // Refusals of one cycle are counted together, so a flush counts every
+  // frame it discards.
   reg [COUNT_W-1:0] refused_next;
   reg [COUNT_W-1:0] ev_refused_reg;
   reg               ev_malformed_reg;

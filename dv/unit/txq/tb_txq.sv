@@ -140,6 +140,8 @@ module tb_txq #(
   int      seen_malformed[NUM_PORTS];
   int      seen_refused[NUM_PORTS];
   int      frames_out[NUM_PORTS];
+  int      total_malformed[NUM_PORTS];
+  int      total_refused[NUM_PORTS];
   int      frames_out_total = 0;
   int      grants[$];
 
@@ -147,13 +149,18 @@ module tb_txq #(
     return cfg[p*CFG_W+:CFG_W];
   endfunction
 
+  int      beats[NUM_PORTS];
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    for (int p = 0; p < NUM_PORTS; p++) if (tvalid[p] && tready[p]) beats[p]++;
     if (rst) begin
       // Reset clears the frames and the counters that see the events
       for (int p = 0; p < NUM_PORTS; p++) begin
         held[p].delete();
         ingest[p] = '{default: '0};
+        total_malformed[p] += seen_malformed[p];
+        total_refused[p] += seen_refused[p];
         expected_malformed[p] = 0;
         expected_refused[p] = 0;
         seen_malformed[p] = 0;
@@ -164,15 +171,22 @@ module tb_txq #(
       for (int p = 0; p < NUM_PORTS; p++) begin
         logic [31:0] word;
         word = tdata[p*32+:32];
+
+        // Events come one cycle after the discard, every one counted
         seen_malformed[p] += ev_malformed[p];
+        seen_refused[p] += int'(ev_refused_count[p*4+:4]);
+        check(seen_malformed[p] == expected_malformed[p] && seen_refused[p] == expected_refused[p],
+              $sformatf("port %0d: %0d malformed and %0d refused by cycle %0d, expected %0d and %0d",
+                        p, seen_malformed[p], seen_refused[p], cycle, expected_malformed[p],
+                        expected_refused[p]));
+        seen_malformed[p] = expected_malformed[p];
+        seen_refused[p] = expected_refused[p];
 
         // Backpressure only with the ingest buffer and the queue full
         if (tx_enable[p] && !tready[p]) begin
           check(held[p].size() == SLOTS && !ingest[p].skip,
                 $sformatf("port %0d: tready low with %0d frames held", p, held[p].size()));
         end
-
-        seen_refused[p] += int'(ev_refused_count[p*4+:4]);
 
         // Frames taken by the modulator
         if (frame_valid[p] && frame_ready[p]) begin
@@ -227,8 +241,7 @@ module tb_txq #(
               logic signed [63:0] ahead;
               ingest[p].launch[63:32] = word;
               ahead = $signed(ingest[p].launch - time_now);
-              ingest[p].late = ahead < $signed(
-                  {48'd0, cvt_lead(ingest[p].mode, ingest[p].log2f)});
+              ingest[p].late = ahead < $signed({48'd0, lead_min(ingest[p].mode, ingest[p].log2f)});
             end else if (w < 7) begin
               ingest[p].info[(w-2)*32+:32] = word;
             end else begin
@@ -276,8 +289,13 @@ module tb_txq #(
     return value;
   endfunction
 
+  // Minimum lead of the ingest test: LEAD of the frame's mode plus 8 samples
+  function automatic logic [15:0] lead_min(input logic [1:0] mode, input logic [2:0] log2f);
+    return cvt_lead(mode, log2f) + 16'd8;
+  endfunction
+
   function automatic logic [15:0] lead_of(input int p);
-    return cvt_lead(port_cfg(p)[1:0], port_cfg(p)[6:4]);
+    return lead_min(port_cfg(p)[1:0], port_cfg(p)[6:4]);
   endfunction
 
   // Eight words of a frame packet
@@ -294,13 +312,18 @@ module tb_txq #(
   // packet pauses for hold_cycles after word hold_after.
   task automatic drive(input int p, input logic [31:0] words[], input int count, input int gap_prob,
                        input int hold_after = -1, input int hold_cycles = 0);
+    int taken;
     for (int i = 0; i < count; i++) begin
       if (i == hold_after + 1) idle(hold_cycles);
       while ($urandom_range(99) < gap_prob) @(negedge clk);
+      // The transfer is seen at the rising edge, so the driver never reads a
+      // tready that its own input change has not yet updated.
       tvalid[p] = 1'b1;
       tdata[p*32+:32] = words[i];
       tlast[p] = (i == count - 1);
-      while (!tready[p]) begin
+      taken = beats[p];
+      @(negedge clk);
+      while (beats[p] == taken) begin
         if (!tx_enable[p]) begin
           tvalid[p] = 1'b0;
           tlast[p]  = 1'b0;
@@ -308,7 +331,6 @@ module tb_txq #(
         end
         @(negedge clk);
       end
-      @(negedge clk);
       tvalid[p] = 1'b0;
       tlast[p]  = 1'b0;
     end
@@ -418,15 +440,22 @@ module tb_txq #(
     drain("mode capture");
   endtask
 
+  // Launch exactly LEAD_MIN ahead is taken, one sample less is refused, in
+  // every rate and modulation
   task automatic lead_boundary();
     for (int p = 0; p < NUM_PORTS; p++) begin
-      int refused_before = expected_refused[p];
-      send_frame(p, time_now + lead_of(p));
-      send_frame(p, time_now + lead_of(p) - 1);
-      send_frame(p, time_now - 1000);
-      send_frame(p, time_now + 64'h0000_0001_0000_0000);
-      drain("launch against LEAD");
-      check(expected_refused[p] == refused_before + 2, "LEAD cases not refused as planned");
+      for (int log2f = 0; log2f <= 4; log2f++) begin
+        int refused_before = expected_refused[p];
+        cfg[p*CFG_W+:2] = 2'(log2f % 3);
+        cfg[p*CFG_W+4+:3] = 3'(log2f);
+        send_frame(p, time_now + lead_of(p));
+        send_frame(p, time_now + lead_of(p) - 1);
+        send_frame(p, time_now - 1000);
+        send_frame(p, time_now + 64'h0000_0001_0000_0000);
+        drain("launch against the minimum lead");
+        check(expected_refused[p] == refused_before + 2,
+              $sformatf("port %0d, LOG2F %0d: LEAD cases not refused as planned", p, log2f));
+      end
     end
   endtask
 
@@ -477,6 +506,7 @@ module tb_txq #(
   endtask
 
   task automatic disable_mid_traffic();
+    int first_beat;
     for (int p = 0; p < NUM_PORTS; p++) ready_prob[p] = 0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       logic [31:0] words[8];
@@ -497,7 +527,15 @@ module tb_txq #(
       idle(5);
       check(!tready[p], $sformatf("port %0d: tready high while disabled", p));
       tx_enable[p] = 1'b1;
-      send_frame(p, time_now + 600);
+      first_beat = beats[p];
+      fork
+        send_frame(p, time_now + 600);
+        begin
+          @(negedge clk);
+          check(beats[p] == first_beat + 1,
+                $sformatf("port %0d: no transfer in the first cycle after enable", p));
+        end
+      join
     end
     drain("disable in mid-traffic");
   endtask
@@ -657,11 +695,11 @@ module tb_txq #(
     check(frames_out_total > 0, "no frame came out");
     $fdisplay(dump, "end %0d", frames_out_total);
     $fclose(dump);
-    $display("tb_txq: %s, NUM_PORTS=%0d, %0d frames out, %0d checks, %0d errors", test, NUM_PORTS,
-             frames_out_total, checks, errors);
+    $display("tb_txq: %s, NUM_PORTS=%0d, %0d frames out, %0d resets in traffic, %0d checks, %0d errors",
+             test, NUM_PORTS, frames_out_total, resets, checks, errors);
     for (int p = 0; p < NUM_PORTS; p++) begin
       $display("tb_txq: port %0d: %0d frames, %0d malformed, %0d refused", p, frames_out[p],
-               seen_malformed[p], seen_refused[p]);
+               total_malformed[p] + seen_malformed[p], total_refused[p] + seen_refused[p]);
     end
     if (errors != 0) $error("tb_txq: failed");
     $finish;
