@@ -1,8 +1,8 @@
-LEAD is the number of samples between the sample whose strobe starts a
-frame's first symbol and the frame's reference point, so a stream that starts
-with a frame launched at L begins with the compare value ``L - LEAD``. FLUSH
-is counted from the end of a stream's last slot (its launch plus one slot
-length) to the last DAC sample that carries any of its energy. Both are the
+LEAD is the number of samples from the compared sample, whose strobe fires
+the compare channel, to the frame's reference point, so a stream that starts
+with a frame launched at L loads the compare value ``L - LEAD``. FLUSH
+is counted from the end of a frame's slot (its launch plus one slot length)
+to the last DAC sample that carries any of the frame's energy. Both are the
 same for BPSK and QPSK, and LEAD is the same for OQPSK too.
 
 ======= ======= ============ ===================== =================

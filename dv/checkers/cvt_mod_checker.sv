@@ -23,6 +23,10 @@ module cvt_mod_checker (
   assert property (@(posedge clk) disable iff (rst) !enable |-> !s_frame_ready)
   else $error("cvt_mod: frame taken while disabled");
 
+  // Nothing leaves in a cycle of reset or while disabled
+  assert property (@(posedge clk) rst || !enable |-> !s_frame_ready && !cmp_load && !ev_sent && !ev_refused && !streaming)
+  else $error("cvt_mod: activity in reset");
+
   // Compare channel
   assert property (@(posedge clk) disable iff (rst) !(cmp_load && cmp_clear))
   else $error("cvt_mod: compare loaded and cleared together");

@@ -35,8 +35,8 @@ module cvt_mod_ctrl_checker (
   else $error("cvt_mod_ctrl: frame taken while the stream ends");
 
   // A start is always a load; a boundary load only within a stream
-  assert property (@(posedge clk) disable iff (rst) start |-> load && state_reg == STATE_ARMED)
-  else $error("cvt_mod_ctrl: start outside the armed state");
+  assert property (@(posedge clk) disable iff (rst) start |-> load && state_reg != STATE_IDLE)
+  else $error("cvt_mod_ctrl: start while idle");
 
   assert property (@(posedge clk) disable iff (rst) load && !start |-> boundary)
   else $error("cvt_mod_ctrl: frame loaded off a slot boundary");

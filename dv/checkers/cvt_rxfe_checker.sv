@@ -13,7 +13,7 @@ module cvt_rxfe_checker (
 );
 
   // Nothing leaves while the chain is held in reset
-  assert property (@(posedge clk) rst || !enable |=> !m_valid)
+  assert property (@(posedge clk) rst || !enable |-> !m_valid)
   else $error("cvt_rxfe: output while disabled");
 
   // At most one output per sample window, so the chain never outruns the strobe

@@ -1,8 +1,8 @@
 // Halfband side taps, scaled by 4096 (the centre tap is 0.5)
 
 module cvt_hb_coef (
-    input  wire        [ 2:0] index,
-    output reg  signed [11:0] coef
+    input  wire       [ 2:0] index,
+    output reg signed [11:0] coef
 );
 
   // 11-tap least-squares halfband: passband 0.085, stopband from 0.415 of

@@ -31,7 +31,7 @@ module cvt_hb_decim (
   localparam CENTRE = 5;
   localparam SIDE_TAPS = 6;
   localparam LINE_W = LENGTH * SAMPLE_W;
-  localparam ACC_W = 31;
+  localparam ACC_W = 29;
   localparam COEF_SHIFT = 12;
 
   // The rounding constant joins the centre tap, so no adder follows the sum
@@ -155,7 +155,7 @@ module cvt_hb_decim (
   reg signed [SAMPLE_W-1:0] operand_i_reg;
   reg signed [SAMPLE_W-1:0] operand_q_reg;
   reg        [         2:0] valid_pipe_reg;
-  reg        [         2:0] first_pipe_reg;
+  reg        [         1:0] first_pipe_reg;
   reg        [         2:0] last_pipe_reg;
 
   always @(posedge clk) begin
@@ -167,11 +167,11 @@ module cvt_hb_decim (
   always @(posedge clk) begin
     if (rst) begin
       valid_pipe_reg <= 3'b000;
-      first_pipe_reg <= 3'b000;
+      first_pipe_reg <= 2'b00;
       last_pipe_reg  <= 3'b000;
     end else begin
       valid_pipe_reg <= {valid_pipe_reg[1:0], issue};
-      first_pipe_reg <= {first_pipe_reg[1:0], issue && (tap == 3'd0)};
+      first_pipe_reg <= {first_pipe_reg[0], issue && (tap == 3'd0)};
       last_pipe_reg  <= {last_pipe_reg[1:0], issue && (tap == SIDE_TAPS - 1)};
     end
   end
@@ -227,9 +227,12 @@ module cvt_hb_decim (
       sum_stage_reg <= 3'd0;
     end else begin
       acc_done_reg <= valid_pipe_reg[2] && last_pipe_reg[2];
-      if (valid_pipe_reg[2]) begin
-        acc_i_reg <= (first_pipe_reg[2] ? seed_i_reg : acc_i_reg) + {{(ACC_W - 28) {product_i[27]}}, product_i};
-        acc_q_reg <= (first_pipe_reg[2] ? seed_q_reg : acc_q_reg) + {{(ACC_W - 28) {product_q[27]}}, product_q};
+      if (first_pipe_reg[1]) begin
+        acc_i_reg <= seed_i_reg;
+        acc_q_reg <= seed_q_reg;
+      end else if (valid_pipe_reg[2]) begin
+        acc_i_reg <= acc_i_reg + {{(ACC_W - 28) {product_i[27]}}, product_i};
+        acc_q_reg <= acc_q_reg + {{(ACC_W - 28) {product_q[27]}}, product_q};
       end
       if (issue && (tap == 3'd0)) begin
         sum_stage_reg <= mac_stage;

@@ -25,13 +25,16 @@ module cvt_hb_interp (
   localparam STAGES = 4;
   localparam TAPS = 6;
   localparam LINE_W = TAPS * SAMPLE_W;
-  localparam ACC_W = 31;
+  localparam ACC_W = 29;
   localparam COEF_SHIFT = 11;
 
-  reg  signed [SAMPLE_W-1:0] mac_reg;
+  // The rounding constant seeds the accumulator, so no adder follows it
+  localparam signed [ACC_W-1:0] ROUNDING = 1 <<< (COEF_SHIFT - 1);
 
-  wire        [  LINE_W-1:0] line           [1:STAGES];
-  wire signed [SAMPLE_W-1:0] stage_out      [1:STAGES+1];
+  reg signed  [SAMPLE_W-1:0] mac_reg;
+
+  wire        [  LINE_W-1:0] line     [  1:STAGES];
+  wire signed [SAMPLE_W-1:0] stage_out[1:STAGES+1];
 
   assign stage_out[STAGES+1] = s_sample;
 
@@ -71,11 +74,11 @@ module cvt_hb_interp (
     endcase
   end
 
-  wire mac_active = ({1'b0, mac_stage} <= {1'b0, log2f}) && (mac_stage != 3'd5);
-  wire issue = mac_active && (window_cycle < TAPS);
+  wire               mac_active = ({1'b0, mac_stage} <= {1'b0, log2f}) && (mac_stage != 3'd5);
+  wire               issue = mac_active && (window_cycle < TAPS);
 
   // Operand select
-  wire [         2:0] tap = window_cycle[2:0];
+  wire        [ 2:0] tap = window_cycle[2:0];
   wire signed [11:0] coef;
 
   cvt_hb_coef u_coef (
@@ -83,7 +86,10 @@ module cvt_hb_interp (
       .coef (coef)
   );
 
-  reg  [LINE_W-1:0] selected_line;
+  reg [LINE_W-1:0] selected_line;
+
+  // Line padded to eight words, so that every 3-bit tap is in range
+  wire [8*SAMPLE_W-1:0] padded_line = {{((8 - TAPS) * SAMPLE_W) {1'b0}}, selected_line};
   always @(*) begin
     case (mac_stage)
       3'd1: selected_line = line[1];
@@ -96,22 +102,22 @@ module cvt_hb_interp (
   reg signed [        11:0] operand_a_reg;
   reg signed [SAMPLE_W-1:0] operand_b_reg;
   reg        [         2:0] valid_pipe_reg;
-  reg        [         2:0] first_pipe_reg;
+  reg        [         1:0] first_pipe_reg;
   reg        [         2:0] last_pipe_reg;
 
   always @(posedge clk) begin
     operand_a_reg <= coef;
-    operand_b_reg <= selected_line[tap*SAMPLE_W+:SAMPLE_W];
+    operand_b_reg <= padded_line[tap*SAMPLE_W+:SAMPLE_W];
   end
 
   always @(posedge clk) begin
     if (rst || clear) begin
       valid_pipe_reg <= 3'b000;
-      first_pipe_reg <= 3'b000;
+      first_pipe_reg <= 2'b00;
       last_pipe_reg  <= 3'b000;
     end else begin
       valid_pipe_reg <= {valid_pipe_reg[1:0], issue};
-      first_pipe_reg <= {first_pipe_reg[1:0], issue && (tap == 3'd0)};
+      first_pipe_reg <= {first_pipe_reg[0], issue && (tap == 3'd0)};
       last_pipe_reg  <= {last_pipe_reg[1:0], issue && (tap == TAPS - 1)};
     end
   end
@@ -137,13 +143,15 @@ module cvt_hb_interp (
       done_reg <= 1'b0;
     end else begin
       done_reg <= valid_pipe_reg[2] && last_pipe_reg[2];
-      if (valid_pipe_reg[2]) begin
-        acc_reg <= (first_pipe_reg[2] ? {ACC_W{1'b0}} : acc_reg) + {{(ACC_W - 28) {product[27]}}, product};
+      if (first_pipe_reg[1]) begin
+        acc_reg <= ROUNDING;
+      end else if (valid_pipe_reg[2]) begin
+        acc_reg <= acc_reg + {{(ACC_W - 28) {product[27]}}, product};
       end
     end
   end
 
-  wire signed [ACC_W-1:0] rounded = (acc_reg + (1 <<< (COEF_SHIFT - 1))) >>> COEF_SHIFT;
+  wire signed [ACC_W-1:0] rounded = acc_reg >>> COEF_SHIFT;
   wire                    too_high = (rounded > 32767);
   wire                    too_low = (rounded < -32768);
 

@@ -119,6 +119,8 @@ module cvt_rxfe (
   );
 
   // Matched filter
+  wire mf_valid;
+
   cvt_rxfe_mf u_mf (
       .clk    (clk),
       .rst    (local_rst),
@@ -127,10 +129,12 @@ module cvt_rxfe (
       .s_i    (agc_i),
       .s_q    (agc_q),
       .s_tag  (agc_tag),
-      .m_valid(m_valid),
+      .m_valid(mf_valid),
       .m_i    (m_i),
       .m_q    (m_q),
       .m_tag  (m_tag)
   );
+
+  assign m_valid = mf_valid && !local_rst;
 
 endmodule

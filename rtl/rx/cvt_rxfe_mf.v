@@ -28,7 +28,7 @@ module cvt_rxfe_mf (
   localparam CENTRE = 16;
   localparam LINE_W = TAPS * SAMPLE_W;
   localparam ISSUES = 9;
-  localparam ACC_W = 32;
+  localparam ACC_W = 29;
   localparam OUT_SHIFT = 11;
 
   // The rounding constant seeds one half of the sum
@@ -130,7 +130,7 @@ module cvt_rxfe_mf (
   reg signed [SAMPLE_W-1:0] pair_qa_reg;
   reg signed [SAMPLE_W-1:0] pair_qb_reg;
   reg        [         2:0] valid_pipe_reg;
-  reg        [         2:0] first_pipe_reg;
+  reg        [         1:0] first_pipe_reg;
   reg        [         2:0] last_pipe_reg;
 
   always @(posedge clk) begin
@@ -145,11 +145,11 @@ module cvt_rxfe_mf (
   always @(posedge clk) begin
     if (rst) begin
       valid_pipe_reg <= 3'b000;
-      first_pipe_reg <= 3'b000;
+      first_pipe_reg <= 2'b00;
       last_pipe_reg  <= 3'b000;
     end else begin
       valid_pipe_reg <= {valid_pipe_reg[1:0], issuing};
-      first_pipe_reg <= {first_pipe_reg[1:0], issue_reg[0]};
+      first_pipe_reg <= {first_pipe_reg[0], issue_reg[0]};
       last_pipe_reg  <= {last_pipe_reg[1:0], centre_step && issuing};
     end
   end
@@ -215,11 +215,16 @@ module cvt_rxfe_mf (
       acc_done_reg <= 1'b0;
     end else begin
       acc_done_reg <= valid_pipe_reg[2] && last_pipe_reg[2];
-      if (valid_pipe_reg[2]) begin
-        acc_ia_reg <= (first_pipe_reg[2] ? ROUNDING : acc_ia_reg) + widen(product_ia);
-        acc_ib_reg <= (first_pipe_reg[2] ? {ACC_W{1'b0}} : acc_ib_reg) + widen(product_ib);
-        acc_qa_reg <= (first_pipe_reg[2] ? ROUNDING : acc_qa_reg) + widen(product_qa);
-        acc_qb_reg <= (first_pipe_reg[2] ? {ACC_W{1'b0}} : acc_qb_reg) + widen(product_qb);
+      if (first_pipe_reg[1]) begin
+        acc_ia_reg <= ROUNDING;
+        acc_ib_reg <= {ACC_W{1'b0}};
+        acc_qa_reg <= ROUNDING;
+        acc_qb_reg <= {ACC_W{1'b0}};
+      end else if (valid_pipe_reg[2]) begin
+        acc_ia_reg <= acc_ia_reg + widen(product_ia);
+        acc_ib_reg <= acc_ib_reg + widen(product_ib);
+        acc_qa_reg <= acc_qa_reg + widen(product_qa);
+        acc_qb_reg <= acc_qb_reg + widen(product_qb);
       end
     end
   end

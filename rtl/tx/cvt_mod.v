@@ -46,29 +46,30 @@ module cvt_mod (
 
   // The time is not needed here: the compare channel times every start.
   // verilator lint_off UNUSEDSIGNAL
-  wire unused_inputs = ^{time_now, cmp_armed, CMP_SLACK[0]};
+  wire                       unused_inputs = ^{time_now, cmp_armed, CMP_SLACK[0]};
   // verilator lint_on UNUSEDSIGNAL
 
-  // The enable holds the whole transmit half in reset
-  wire local_rst = rst || !enable;
+  // The enable holds the whole transmit half in reset, and nothing leaves
+  // the control in a cycle of reset
+  wire                       local_rst = rst || !enable;
 
   // Stream control
-  wire                      start;
-  wire                      load;
-  wire                      load_idle;
+  wire                       start;
+  wire                       load;
+  wire                       load_idle;
   wire [`CVT_FRAME_BITS-1:0] load_bits;
-  wire [    `CVT_MOD_W-1:0] load_mod;
-  wire [       LOG2F_W-1:0] load_log2f;
-  wire [    `CVT_MOD_W-1:0] stream_mod;
-  wire [       LOG2F_W-1:0] stream_log2f;
-  wire                      at_boundary;
-  wire                      tick;
-  wire                      ctrl_frame_ready;
-  wire                      ctrl_cmp_load;
-  wire                      ctrl_cmp_clear;
-  wire                      ctrl_streaming;
-  wire                      ctrl_sent;
-  wire                      ctrl_refused;
+  wire [     `CVT_MOD_W-1:0] load_mod;
+  wire [        LOG2F_W-1:0] load_log2f;
+  wire [     `CVT_MOD_W-1:0] stream_mod;
+  wire [        LOG2F_W-1:0] stream_log2f;
+  wire                       at_boundary;
+  wire                       tick;
+  wire                       ctrl_frame_ready;
+  wire                       ctrl_cmp_load;
+  wire                       ctrl_cmp_clear;
+  wire                       ctrl_streaming;
+  wire                       ctrl_sent;
+  wire                       ctrl_refused;
 
   cvt_mod_ctrl u_ctrl (
       .clk           (clk),
@@ -101,12 +102,12 @@ module cvt_mod (
       .ev_refused    (ctrl_refused)
   );
 
-  assign s_frame_ready = enable && ctrl_frame_ready;
-  assign cmp_load = enable && ctrl_cmp_load;
-  assign cmp_clear = !enable || ctrl_cmp_clear;
-  assign streaming = enable && ctrl_streaming;
-  assign ev_sent = enable && ctrl_sent;
-  assign ev_refused = enable && ctrl_refused;
+  assign s_frame_ready = !local_rst && ctrl_frame_ready;
+  assign cmp_load = !local_rst && ctrl_cmp_load;
+  assign cmp_clear = local_rst || ctrl_cmp_clear;
+  assign streaming = !local_rst && ctrl_streaming;
+  assign ev_sent = !local_rst && ctrl_sent;
+  assign ev_refused = !local_rst && ctrl_refused;
 
   // Sample window: cycle 0 follows the strobe
   reg [3:0] window_cycle_reg;
@@ -126,7 +127,9 @@ module cvt_mod (
   wire [LOG2F_W-1:0] next_log2f = start ? load_log2f : stream_log2f;
   wire [        5:0] symbol_mask = (6'd4 << next_log2f) - 6'd1;
   wire [        5:0] rate_mask = (6'd1 << stream_log2f) - 6'd1;
-  wire [        5:0] phase_next = start ? symbol_mask : ((phase_reg + 6'd1) & symbol_mask);
+  wire [        5:0] stream_mask = (6'd4 << stream_log2f) - 6'd1;
+  wire [        5:0] phase_continued = (phase_reg + 6'd1) & stream_mask;
+  wire [        5:0] phase_next = start ? symbol_mask : phase_continued;
 
   always @(posedge clk) begin
     if (local_rst) begin
@@ -199,7 +202,10 @@ module cvt_mod (
 
   wire signed [SAMPLE_W-1:0] rail_q = (stream_mod == `CVT_MOD_OQPSK) ? offset_second_reg : shape_q;
 
-  // Halfband interpolation, one shared multiplier per rail
+  // Halfband interpolation, one shared multiplier per rail. The stages see the
+  // running stream's phase even on a start strobe, so the last sample of a
+  // stream that a new one cuts short still leaves whole; the clear then
+  // empties them.
   wire signed [SAMPLE_W-1:0] interp_i;
   wire signed [SAMPLE_W-1:0] interp_q;
 
@@ -209,7 +215,7 @@ module cvt_mod (
       .clear       (start),
       .strobe      (strobe),
       .log2f       (stream_log2f),
-      .phase_next  (phase_next[3:0]),
+      .phase_next  (phase_continued[3:0]),
       .phase_now   (phase_reg[3:0]),
       .window_cycle(window_cycle_reg),
       .s_sample    (shape_i),
@@ -222,7 +228,7 @@ module cvt_mod (
       .clear       (start),
       .strobe      (strobe),
       .log2f       (stream_log2f),
-      .phase_next  (phase_next[3:0]),
+      .phase_next  (phase_continued[3:0]),
       .phase_now   (phase_reg[3:0]),
       .window_cycle(window_cycle_reg),
       .s_sample    (rail_q),

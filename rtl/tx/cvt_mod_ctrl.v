@@ -4,8 +4,9 @@
 // armed in the time base's compare channel at launch - LEAD, and its fire
 // starts a stream. While a stream runs we keep G, the launch of the next slot,
 // and compare each head frame with it: equal takes the slot, later waits behind
-// idle frames, earlier is refused. A frame of another mode ends the stream if
-// it leaves room for the old filter's flush, and is refused otherwise.
+// idle frames, earlier is refused. A frame of another mode is armed at once if
+// it leaves room for the flush after the last data frame; its fire starts the
+// new stream, cutting short an idle frame of the old one if need be.
 
 module cvt_mod_ctrl (
     input wire clk,
@@ -43,13 +44,13 @@ module cvt_mod_ctrl (
     output wire ev_refused
 );
 
-`include "cvt_lead.vh"
+  `include "cvt_lead.vh"
 
   localparam TIME_W = `CVT_TIME_W;
   localparam HALF_W = TIME_W / 2;
   localparam DIFF_W = 24;
   localparam NARROW_W = DIFF_W - 1;
-  localparam SETTLED = 3'd5;
+  localparam SETTLED = 3'd6;
 
   localparam [1:0] STATE_IDLE = 2'd0;
   localparam [1:0] STATE_ARMED = 2'd1;
@@ -68,43 +69,52 @@ module cvt_mod_ctrl (
   endfunction
 
   reg [1:0] state_reg;
-  reg       start_pending_reg;
-  reg       end_pending_reg;
+  reg start_pending_reg;
+  reg end_pending_reg;
   reg [15:0] drain_reg;
 
   // Held frame: armed in the compare channel or committed to the next slot
-  reg                       hold_valid_reg;
-  reg                       hold_successor_reg;
+  reg hold_valid_reg;
+  reg hold_successor_reg;
   reg [`CVT_FRAME_BITS-1:0] hold_bits_reg;
-  reg [         TIME_W-1:0] hold_launch_reg;
-  reg [     `CVT_MOD_W-1:0] hold_mod_reg;
-  reg [   `CVT_LOG2F_W-1:0] hold_log2f_reg;
+  reg [TIME_W-1:0] hold_launch_reg;
+  reg [`CVT_MOD_W-1:0] hold_mod_reg;
+  reg [`CVT_LOG2F_W-1:0] hold_log2f_reg;
+  reg [15:0] hold_lead_reg;
+  reg [15:0] hold_tail_reg;
+
+  // Drain time of the running stream: LEAD + FLUSH + 2 of its mode
+  reg [15:0] stream_tail_reg;
 
   // Launch of the next slot, added in two halves
   reg [TIME_W-1:0] grid_reg;
-  reg              grid_carry_reg;
+  reg grid_carry_reg;
+
+  // Distance from the end of the last data frame to G, saturating
+  localparam [DIFF_W-1:0] GAP_LIMIT = 24'h200000;
+  reg [DIFF_W-1:0] gap_reg;
 
   wire stream = (state_reg == STATE_STREAM);
-  wire boundary = stream && tick && at_boundary;
+  wire armed_state = (state_reg == STATE_ARMED);
+  wire start_now = start_pending_reg && strobe && !time_set_event;
+  wire boundary = stream && tick && at_boundary && !start_now;
   wire stopping = end_pending_reg || time_set_event;
   wire send_held = boundary && !stopping && hold_valid_reg && !hold_successor_reg;
   wire send_idle = boundary && !stopping && !hold_valid_reg;
   wire stop_stream = boundary && (stopping || (hold_valid_reg && hold_successor_reg));
 
-  wire start_now = (state_reg == STATE_ARMED) && start_pending_reg && strobe && !time_set_event;
-
   // Head evaluation pipeline
-  reg  [HALF_W-1:0] diff_low_reg;
-  reg               diff_borrow_reg;
-  reg  [HALF_W-1:0] launch_high_reg;
-  reg  [HALF_W-1:0] grid_high_reg;
-  reg  [TIME_W-1:0] diff_reg;
-  reg  [DIFF_W-1:0] distance_reg;
-  reg  [       1:0] verdict_reg;
-  reg  [       2:0] settle_reg;
-  reg               same_mode_reg;
+  reg [HALF_W-1:0] diff_low_reg;
+  reg diff_borrow_reg;
+  reg [HALF_W-1:0] launch_high_reg;
+  reg [HALF_W-1:0] grid_high_reg;
+  reg [TIME_W-1:0] diff_reg;
+  reg [DIFF_W-1:0] distance_reg;
+  reg [1:0] verdict_reg;
+  reg [2:0] settle_reg;
+  reg same_mode_reg;
 
-  wire [  HALF_W:0] diff_low = {1'b0, s_frame_launch[HALF_W-1:0]} - {1'b0, grid_reg[HALF_W-1:0]};
+  wire [HALF_W:0] diff_low = {1'b0, s_frame_launch[HALF_W-1:0]} - {1'b0, grid_reg[HALF_W-1:0]};
   wire [HALF_W-1:0] diff_high = launch_high_reg - grid_high_reg - {{(HALF_W - 1) {1'b0}}, diff_borrow_reg};
 
   // Distances beyond 2**22 samples are clamped, which keeps every later
@@ -114,20 +124,38 @@ module cvt_mod_ctrl (
   wire [DIFF_W-1:0] diff_clamped = fits_in_window ? {diff_reg[NARROW_W-1], diff_reg[NARROW_W-1:0]} :
       (diff_reg[TIME_W-1] ? {2'b11, {(NARROW_W - 1) {1'b0}}} : {2'b00, {(NARROW_W - 1) {1'b1}}});
 
+  // Mode-change room and the old slot are registered beside the first stage
   wire same_mode = (s_frame_mod == stream_mod) && (s_frame_log2f == stream_log2f);
-  wire [DIFF_W-1:0] change_room = {8'd0, cvt_lead(s_frame_mod, s_frame_log2f)} + {8'd0, cvt_flush(stream_mod, stream_log2f)};
-  wire [DIFF_W-1:0] change_margin = distance_reg - change_room;
+  wire [DIFF_W-1:0] change_room = {8'd0, cvt_lead(
+      s_frame_mod, s_frame_log2f
+  )} + {8'd0, cvt_flush(
+      stream_mod, stream_log2f
+  )};
   wire [DIFF_W-1:0] old_slot = {8'd0, slot_length(stream_mod, stream_log2f)};
-  wire distance_negative = distance_reg[DIFF_W-1];
-  wire margin_negative = change_margin[DIFF_W-1];
-  wire idle_fits = !margin_negative && ($signed(change_margin) >= $signed(old_slot));
+
+  reg [DIFF_W-1:0] change_room_reg;
+  reg [DIFF_W-1:0] data_room_reg;
+  reg [DIFF_W-1:0] old_slot_reg;
+  reg [DIFF_W-1:0] change_margin_reg;
+  reg [DIFF_W-1:0] data_margin_reg;
+  reg distance_negative_reg;
+  reg distance_zero_reg;
+
+  // The limit counts from the end of the last data frame, E = G - gap; an
+  // idle frame still goes out only if it ends in time for the new stream
+  wire margin_negative = data_margin_reg[DIFF_W-1];
+  wire idle_fits = !change_margin_reg[DIFF_W-1] && ($signed(
+      change_margin_reg
+  ) >= $signed(
+      old_slot_reg
+  ));
 
   reg [1:0] verdict;
   always @(*) begin
     if (same_mode_reg) begin
-      if (distance_negative) begin
+      if (distance_negative_reg) begin
         verdict = VERDICT_REFUSE;
-      end else if (distance_reg == {DIFF_W{1'b0}}) begin
+      end else if (distance_zero_reg) begin
         verdict = VERDICT_TAKE;
       end else begin
         verdict = VERDICT_WAIT;
@@ -149,6 +177,7 @@ module cvt_mod_ctrl (
 
   // Idle: arm the head once the last stream's tail has drained
   wire arm = (state_reg == STATE_IDLE) && s_frame_valid && (drain_reg == 16'd0) && !time_set_event;
+  wire hold_take = arm || head_taken;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -168,30 +197,41 @@ module cvt_mod_ctrl (
     diff_reg <= {diff_high, diff_low_reg};
     distance_reg <= diff_clamped;
     same_mode_reg <= same_mode;
+    change_room_reg <= change_room;
+    data_room_reg <= change_room - gap_reg;
+    old_slot_reg <= old_slot;
+    change_margin_reg <= distance_reg - change_room_reg;
+    data_margin_reg <= distance_reg - data_room_reg;
+    distance_negative_reg <= distance_reg[DIFF_W-1];
+    distance_zero_reg <= (distance_reg == {DIFF_W{1'b0}});
     verdict_reg <= verdict;
   end
 
   // Compare value, launch - LEAD in two halves
-  reg [       1:0] value_wait_reg;
-  reg              value_loaded_reg;
+  reg [1:0] value_wait_reg;
+  reg value_loaded_reg;
   reg [HALF_W-1:0] value_low_reg;
-  reg              value_borrow_reg;
+  reg value_borrow_reg;
   reg [TIME_W-1:0] value_reg;
 
-  wire [HALF_W:0] value_low = {1'b0, hold_launch_reg[HALF_W-1:0]} - {{(HALF_W - 15) {1'b0}}, cvt_lead(hold_mod_reg, hold_log2f_reg)};
+  wire [HALF_W:0] value_low = {1'b0, hold_launch_reg[HALF_W-1:0]} - {{(HALF_W - 15) {1'b0}}, hold_lead_reg};
 
   always @(posedge clk) begin
     value_low_reg <= value_low[HALF_W-1:0];
     value_borrow_reg <= value_low[HALF_W];
-    value_reg <= {hold_launch_reg[TIME_W-1:HALF_W] - {{(HALF_W - 1) {1'b0}}, value_borrow_reg}, value_low_reg};
+    value_reg <= {
+      hold_launch_reg[TIME_W-1:HALF_W] - {{(HALF_W - 1) {1'b0}}, value_borrow_reg}, value_low_reg
+    };
   end
 
-  wire armed_state = (state_reg == STATE_ARMED);
-  wire armed_refused = armed_state && value_loaded_reg && !start_pending_reg && cmp_late;
-  wire armed_dropped = armed_state && time_set_event;
+  // The held frame owns the compare channel when armed, and also while a
+  // stream runs if it is the next stream's first frame
+  wire compare_owner = hold_valid_reg && (armed_state || (stream && hold_successor_reg));
+  wire armed_refused = compare_owner && value_loaded_reg && !start_pending_reg && cmp_late;
+  wire armed_dropped = compare_owner && time_set_event;
   wire hold_dropped = stream && time_set_event && hold_valid_reg;
 
-  assign cmp_load = armed_state && (value_wait_reg == 2'b00) && !value_loaded_reg && !time_set_event;
+  assign cmp_load = compare_owner && (value_wait_reg == 2'b00) && !value_loaded_reg && !time_set_event;
   assign cmp_value = value_reg;
   assign cmp_clear = armed_dropped;
 
@@ -205,50 +245,56 @@ module cvt_mod_ctrl (
       value_loaded_reg <= 1'b0;
       stream_mod <= `CVT_MOD_BPSK;
       stream_log2f <= {`CVT_LOG2F_W{1'b0}};
+      stream_tail_reg <= 16'd0;
     end else begin
       value_wait_reg <= {1'b0, value_wait_reg[1]};
-      case (state_reg)
-        STATE_IDLE: begin
-          if (arm) begin
-            state_reg <= STATE_ARMED;
-            value_wait_reg <= 2'b11;
-            value_loaded_reg <= 1'b0;
-          end
-        end
-        STATE_ARMED: begin
-          if (cmp_load) begin
-            value_loaded_reg <= 1'b1;
-          end
-          if (armed_dropped || armed_refused) begin
-            state_reg <= STATE_IDLE;
-            start_pending_reg <= 1'b0;
-          end else if (start_now) begin
-            state_reg <= STATE_STREAM;
-            start_pending_reg <= 1'b0;
-            end_pending_reg <= 1'b0;
-            stream_mod <= hold_mod_reg;
-            stream_log2f <= hold_log2f_reg;
-          end else if (value_loaded_reg && cmp_fire) begin
-            start_pending_reg <= 1'b1;
-          end
-        end
-        STATE_STREAM: begin
-          if (time_set_event) begin
-            end_pending_reg <= 1'b1;
-          end
-          if (stop_stream) begin
-            end_pending_reg <= 1'b0;
-            if (!stopping) begin
+      if (hold_take) begin
+        value_wait_reg   <= 2'b11;
+        value_loaded_reg <= 1'b0;
+      end else if (cmp_load) begin
+        value_loaded_reg <= 1'b1;
+      end
+
+      if (armed_dropped || armed_refused || start_now) begin
+        start_pending_reg <= 1'b0;
+      end else if (compare_owner && value_loaded_reg && cmp_fire) begin
+        start_pending_reg <= 1'b1;
+      end
+
+      if (start_now) begin
+        state_reg <= STATE_STREAM;
+        end_pending_reg <= 1'b0;
+        stream_mod <= hold_mod_reg;
+        stream_log2f <= hold_log2f_reg;
+        stream_tail_reg <= hold_tail_reg;
+      end else begin
+        case (state_reg)
+          STATE_IDLE: begin
+            if (arm) begin
               state_reg <= STATE_ARMED;
-              value_wait_reg <= 2'b11;
-              value_loaded_reg <= 1'b0;
-            end else begin
+            end
+          end
+          STATE_ARMED: begin
+            if (armed_dropped || armed_refused) begin
               state_reg <= STATE_IDLE;
             end
           end
-        end
-        default: state_reg <= STATE_IDLE;
-      endcase
+          STATE_STREAM: begin
+            if (time_set_event) begin
+              end_pending_reg <= 1'b1;
+            end
+            if (stop_stream) begin
+              end_pending_reg <= 1'b0;
+              if (!stopping && !armed_refused) begin
+                state_reg <= STATE_ARMED;
+              end else begin
+                state_reg <= STATE_IDLE;
+              end
+            end
+          end
+          default: state_reg <= STATE_IDLE;
+        endcase
+      end
     end
   end
 
@@ -257,14 +303,13 @@ module cvt_mod_ctrl (
     if (rst) begin
       drain_reg <= 16'd0;
     end else if (stop_stream) begin
-      drain_reg <= cvt_lead(stream_mod, stream_log2f) + cvt_flush(stream_mod, stream_log2f) + 16'd2;
+      drain_reg <= stream_tail_reg;
     end else if (strobe && (drain_reg != 16'd0)) begin
       drain_reg <= drain_reg - 16'd1;
     end
   end
 
   // Held frame
-  wire hold_take = arm || head_taken;
   wire hold_release = start_now || send_held || hold_dropped || armed_dropped || armed_refused;
 
   always @(posedge clk) begin
@@ -286,11 +331,21 @@ module cvt_mod_ctrl (
       hold_launch_reg <= s_frame_launch;
       hold_mod_reg <= s_frame_mod;
       hold_log2f_reg <= s_frame_log2f;
+      hold_lead_reg <= cvt_lead(s_frame_mod, s_frame_log2f);
+      hold_tail_reg <= cvt_lead(
+          s_frame_mod, s_frame_log2f
+      ) + cvt_flush(
+          s_frame_mod, s_frame_log2f
+      ) + 16'd2;
     end
   end
 
   // Slot grid
-  wire [15:0] grid_step = start_now ? slot_length(hold_mod_reg, hold_log2f_reg) : slot_length(stream_mod, stream_log2f);
+  wire [15:0] grid_step = start_now ? slot_length(
+      hold_mod_reg, hold_log2f_reg
+  ) : slot_length(
+      stream_mod, stream_log2f
+  );
   wire [TIME_W-1:0] grid_base = start_now ? hold_launch_reg : grid_reg;
   wire [HALF_W:0] grid_low = {1'b0, grid_base[HALF_W-1:0]} + {{(HALF_W - 15) {1'b0}}, grid_step};
 
@@ -304,6 +359,15 @@ module cvt_mod_ctrl (
     end else if (grid_carry_reg) begin
       grid_reg[TIME_W-1:HALF_W] <= grid_reg[TIME_W-1:HALF_W] + {{(HALF_W - 1) {1'b0}}, 1'b1};
       grid_carry_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || start_now || send_held) begin
+      gap_reg <= {DIFF_W{1'b0}};
+    end else if (send_idle) begin
+      gap_reg <= (gap_reg >= GAP_LIMIT) ? GAP_LIMIT :
+          gap_reg + {8'd0, slot_length(stream_mod, stream_log2f)};
     end
   end
 

@@ -72,27 +72,38 @@ module cvt_mod_shape (
     end
   end
 
-  // Tap j of phase p uses coefficient p + 4j
+  // Tap j of phase p uses coefficient p + 4j; the lines are padded to 16
+  // symbols so that every 4-bit tap is in range
+  wire [31:0] padded_i = {{(32 - LINE_W) {1'b0}}, line_i_reg};
+  wire [31:0] padded_q = {{(32 - LINE_W) {1'b0}}, line_q_reg};
   wire [3:0] tap = window_cycle;
   wire [5:0] coef_index = {2'b00, tap} * 6'd4 + {4'b0000, phase};
   wire signed [SAMPLE_W-1:0] coef = (tap <= LAST_TAP) ? rrc_coef(coef_index) : 16'sd0;
-  wire [1:0] tap_i = (tap <= LAST_TAP) ? line_i_reg[tap*2+:2] : 2'b00;
-  wire [1:0] tap_q = (tap <= LAST_TAP) ? line_q_reg[tap*2+:2] : 2'b00;
+  wire [1:0] tap_i = (tap <= LAST_TAP) ? padded_i[tap*2+:2] : 2'b00;
+  wire [1:0] tap_q = (tap <= LAST_TAP) ? padded_q[tap*2+:2] : 2'b00;
 
   wire signed [ACC_W-1:0] coef_wide = {coef[SAMPLE_W-1], coef};
   wire signed [ACC_W-1:0] term_i = (tap_i == SYMBOL_MINUS) ? -coef_wide : (tap_i[1] ? coef_wide : {ACC_W{1'b0}});
   wire signed [ACC_W-1:0] term_q = (tap_q == SYMBOL_MINUS) ? -coef_wide : (tap_q[1] ? coef_wide : {ACC_W{1'b0}});
 
+  // Terms are registered before they are added, one cycle behind the taps
+  reg signed [ACC_W-1:0] term_i_reg;
+  reg signed [ACC_W-1:0] term_q_reg;
   reg signed [ACC_W-1:0] acc_i_reg;
   reg signed [ACC_W-1:0] acc_q_reg;
+
+  always @(posedge clk) begin
+    term_i_reg <= term_i;
+    term_q_reg <= term_q;
+  end
 
   always @(posedge clk) begin
     if (rst || clear) begin
       acc_i_reg <= {ACC_W{1'b0}};
       acc_q_reg <= {ACC_W{1'b0}};
-    end else if (compute && (tap <= LAST_TAP)) begin
-      acc_i_reg <= ((tap == 4'd0) ? {ACC_W{1'b0}} : acc_i_reg) + term_i;
-      acc_q_reg <= ((tap == 4'd0) ? {ACC_W{1'b0}} : acc_q_reg) + term_q;
+    end else if (compute && (tap >= 4'd1) && (tap <= LAST_TAP + 4'd1)) begin
+      acc_i_reg <= ((tap == 4'd1) ? {ACC_W{1'b0}} : acc_i_reg) + term_i_reg;
+      acc_q_reg <= ((tap == 4'd1) ? {ACC_W{1'b0}} : acc_q_reg) + term_q_reg;
     end
   end
 
@@ -101,7 +112,7 @@ module cvt_mod_shape (
     if (rst || clear) begin
       m_i <= {SAMPLE_W{1'b0}};
       m_q <= {SAMPLE_W{1'b0}};
-    end else if (compute && (tap == LAST_TAP + 4'd1)) begin
+    end else if (compute && (tap == LAST_TAP + 4'd2)) begin
       m_i <= acc_i_reg[SAMPLE_W-1:0];
       m_q <= acc_q_reg[SAMPLE_W-1:0];
     end

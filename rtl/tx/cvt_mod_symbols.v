@@ -27,17 +27,18 @@ module cvt_mod_symbols (
   localparam [1:0] SYMBOL_PLUS = 2'b10;
   localparam [1:0] SYMBOL_MINUS = 2'b11;
   localparam [`CVT_HEADER_SYMBOLS-1:0] BARKER = `CVT_BARKER;
+  localparam [15:0] BARKER_PADDED = {BARKER, 3'b000};
   localparam [8:0] PN9_SEED = 9'h1ff;
 
   reg                   active_reg;
   reg                   idle_reg;
-  reg [ `CVT_MOD_W-1:0] mod_reg;
-  reg [            8:0] index_reg;
-  reg [FRAME_BITS-1:0] bits_reg;
-  reg [            8:0] whitening_reg;
+  reg  [`CVT_MOD_W-1:0] mod_reg;
+  reg  [           8:0] index_reg;
+  reg  [FRAME_BITS-1:0] bits_reg;
+  reg  [           8:0] whitening_reg;
 
-  wire       bpsk = (mod_reg == `CVT_MOD_BPSK);
-  wire [8:0] frame_symbols = bpsk ? SYMBOLS_BPSK : SYMBOLS_QUAD;
+  wire                  bpsk = (mod_reg == `CVT_MOD_BPSK);
+  wire [           8:0] frame_symbols = bpsk ? SYMBOLS_BPSK : SYMBOLS_QUAD;
 
   assign at_boundary = active_reg && (index_reg == frame_symbols);
 
@@ -47,7 +48,7 @@ module cvt_mod_symbols (
 
   // Header: Barker, alternate symbols negated in an idle frame
   wire [3:0] header_index = index_reg[3:0];
-  wire       barker_bit = BARKER[HEADER-1-header_index];
+  wire       barker_bit = BARKER_PADDED[4'd15-header_index];
   wire       header_negative = ~barker_bit ^ (idle_reg & header_index[0]);
   wire [1:0] header_symbol = header_negative ? SYMBOL_MINUS : SYMBOL_PLUS;
 

@@ -1,4 +1,4 @@
-// Modulator testbench: launch timing, slot grid, refusals, mode change, time set, disable
+// Modulator testbench
 `include "cvt_defs.vh"
 
 module tb_mod;
@@ -25,7 +25,9 @@ module tb_mod;
     cycle <= cycle + 1;
     if (strobe_count == 0) begin
       strobe <= 1'b1;
-      strobe_count <= CYCLES_PER_SAMPLE - 1 + ((gap_jitter != 0) ? $urandom_range(gap_jitter, 0) : 0);
+      strobe_count <= CYCLES_PER_SAMPLE - 1 + ((gap_jitter != 0) ? $urandom_range(
+          gap_jitter, 0
+      ) : 0);
     end else begin
       strobe <= 1'b0;
       strobe_count <= strobe_count - 1;
@@ -46,15 +48,22 @@ module tb_mod;
   logic [`CVT_TIME_W-1:0] armed_value = '0;
   logic [`CVT_CMP_LATENCY-1:0] fire_pipe = '0;
   logic [`CVT_CMP_LATENCY-1:0] late_pipe = '0;
-  wire cmp_fire = fire_pipe[`CVT_CMP_LATENCY-1];
-  wire cmp_late = late_pipe[`CVT_CMP_LATENCY-1];
+  wire model_fire = fire_pipe[`CVT_CMP_LATENCY-1];
+  wire model_late = late_pipe[`CVT_CMP_LATENCY-1];
 
+  // A strobe evaluates the armed value against the new count, a load in the
+  // strobe cycle included. A time set disarms without a verdict, and a load or
+  // clear in the two cycles after the strobe cancels the verdict.
   always @(posedge clk) begin
     logic [`CVT_TIME_W-1:0] count_next;
+    logic [`CVT_TIME_W-1:0] value_now;
+    logic armed_now;
     logic fire_now;
     logic late_now;
+    logic cancel;
     fire_now = 1'b0;
     late_now = 1'b0;
+    cancel   = cmp_load || cmp_clear;
     time_set_event <= 1'b0;
     if (rst) begin
       time_now <= '0;
@@ -62,26 +71,80 @@ module tb_mod;
       armed <= 1'b0;
       set_pending <= 1'b0;
     end else begin
+      armed_now = cmp_load ? 1'b1 : (armed && !cmp_clear);
+      value_now = cmp_load ? cmp_value : armed_value;
+      if (cmp_load) armed_value <= cmp_value;
+      armed <= armed_now;
       if (strobe) begin
         count_next = set_pending ? set_value : time_now + 1;
         time_now <= count_next;
         sample_index <= sample_index + 1;
         set_pending <= 1'b0;
         time_set_event <= set_pending;
-        if (armed) begin
-          if (armed_value == count_next) fire_now = 1'b1;
-          else if ($signed(armed_value - count_next) < 0) late_now = 1'b1;
+        if (set_pending) begin
+          armed <= 1'b0;
+        end else if (armed_now && !cmp_clear) begin
+          if (value_now == count_next) fire_now = 1'b1;
+          else if ($signed(value_now - count_next) < 0) late_now = 1'b1;
+          if (fire_now || late_now) armed <= 1'b0;
         end
       end
-      if (cmp_clear) armed <= 1'b0;
-      else if (cmp_load) begin
-        armed <= 1'b1;
-        armed_value <= cmp_value;
-      end else if (fire_now || late_now) armed <= 1'b0;
     end
-    fire_pipe <= {fire_pipe[`CVT_CMP_LATENCY-2:0], fire_now};
-    late_pipe <= {late_pipe[`CVT_CMP_LATENCY-2:0], late_now};
+    fire_pipe <= {fire_pipe[`CVT_CMP_LATENCY-2:0] & {(`CVT_CMP_LATENCY - 1) {!cancel}}, fire_now};
+    late_pipe <= {late_pipe[`CVT_CMP_LATENCY-2:0] & {(`CVT_CMP_LATENCY - 1) {!cancel}}, late_now};
   end
+
+  // With CVT_TB_TBASE the modulator talks to the project's time base, and the
+  // model above runs beside it as the reference for the count
+  wire cmp_fire;
+  wire cmp_late;
+  wire cmp_armed;
+  wire dut_time_set_event;
+  wire [`CVT_TIME_W-1:0] dut_time_now;
+
+`ifdef CVT_TB_TBASE
+  logic set_pending_last = 1'b0;
+  always @(posedge clk) set_pending_last <= set_pending;
+
+  cvt_tbase #(
+      .NUM_PORTS(1)
+  ) u_tbase (
+      .clk         (clk),
+      .rst         (rst),
+      .strobe      (strobe),
+      .pps_async   (1'b0),
+      .set_value   (set_value),
+      .set_request (set_pending && !set_pending_last),
+      .time_now    (dut_time_now),
+      .set_event   (dut_time_set_event),
+      .pps_time    (),
+      .pps_event   (),
+      .strobe_error(),
+      .cmp_load    (cmp_load),
+      .cmp_value   (cmp_value),
+      .cmp_clear   (cmp_clear),
+      .cmp_armed   (cmp_armed),
+      .cmp_fire    (cmp_fire),
+      .cmp_late    (cmp_late)
+  );
+
+  always @(negedge clk) begin
+    if (!rst && (dut_time_now != time_now))
+      $error("time base count %0d, model %0d", dut_time_now, time_now);
+    if (!rst && (dut_time_set_event != time_set_event))
+      $error("time base set event differs from the model");
+    if (!rst && ((cmp_fire != model_fire) || (cmp_late != model_late))) begin
+      $error("time base compare (fire %0b late %0b) differs from the model (%0b %0b)", cmp_fire,
+             cmp_late, model_fire, model_late);
+    end
+  end
+`else
+  assign cmp_fire = model_fire;
+  assign cmp_late = model_late;
+  assign cmp_armed = armed;
+  assign dut_time_set_event = time_set_event;
+  assign dut_time_now = time_now;
+`endif
 
   // Frame source: a launch queue head
   typedef struct {
@@ -99,13 +162,13 @@ module tb_mod;
   int sent_count = 0;
   int refused_count = 0;
   int popped_count = 0;
+  longint last_pop_cycle = -1;
   int clear_count = 0;
   logic ev_sent;
   logic ev_refused;
   logic streaming;
   logic [`CVT_DAC_W-1:0] dac_i;
   logic [`CVT_DAC_W-1:0] dac_q;
-  logic cmp_armed_unused = 1'b0;
 
   always @(posedge clk) begin
     if (!rst) begin
@@ -115,13 +178,16 @@ module tb_mod;
       if (s_frame_ready && s_frame_valid) begin
         void'(source.pop_front());
         popped_count++;
+        last_pop_cycle = cycle;
       end
-      s_frame_valid <= (source.size() != 0);
-      head <= (source.size() != 0) ? source[0] : '{default: '0};
       if (ev_sent) sent_count++;
       if (ev_refused) refused_count++;
       if (cmp_clear && enable) clear_count++;
+    end else begin
+      if (s_frame_ready || ev_sent || ev_refused || cmp_load) $error("modulator active in reset");
     end
+    s_frame_valid <= (source.size() != 0);
+    head <= (source.size() != 0) ? source[0] : '{default: '0};
   end
 
   cvt_mod u_dut (
@@ -129,8 +195,8 @@ module tb_mod;
       .rst           (rst),
       .enable        (enable),
       .strobe        (strobe),
-      .time_now      (time_now),
-      .time_set_event(time_set_event),
+      .time_now      (dut_time_now),
+      .time_set_event(dut_time_set_event),
       .s_frame_valid (s_frame_valid),
       .s_frame_ready (s_frame_ready),
       .s_frame_bits  (head.bits),
@@ -140,7 +206,7 @@ module tb_mod;
       .cmp_load      (cmp_load),
       .cmp_value     (cmp_value),
       .cmp_clear     (cmp_clear),
-      .cmp_armed     (armed),
+      .cmp_armed     (cmp_armed),
       .cmp_fire      (cmp_fire),
       .cmp_late      (cmp_late),
       .dac_i         (dac_i),
@@ -151,8 +217,8 @@ module tb_mod;
   );
 
   // DAC capture: sample n is what the DAC shows after the edge of strobe n
-  shortint captured_i[MAX_SAMPLES];
-  shortint captured_q[MAX_SAMPLES];
+  shortint captured_i        [MAX_SAMPLES];
+  shortint captured_q        [MAX_SAMPLES];
   bit      captured_streaming[MAX_SAMPLES];
 
   always @(negedge clk) begin
@@ -186,12 +252,17 @@ module tb_mod;
     real beta;
     real pi;
     beta = 0.35;
-    pi = 3.14159265358979323846;
+    pi   = 3.14159265358979323846;
     if (t == 0.0) return 1.0 - beta + 4.0 * beta / pi;
     if ((4.0 * beta * t == 1.0) || (4.0 * beta * t == -1.0)) begin
-      return beta / $sqrt(2.0) * ((1.0 + 2.0 / pi) * $sin(pi / (4.0 * beta)) + (1.0 - 2.0 / pi) * $cos(pi / (4.0 * beta)));
+      return beta / $sqrt(2.0) *
+          ((1.0 + 2.0 / pi) * $sin(pi / (4.0 * beta)) + (1.0 - 2.0 / pi) * $cos(pi / (4.0 * beta)));
     end
-    return ($sin(pi * t * (1.0 - beta)) + 4.0 * beta * t * $cos(pi * t * (1.0 + beta))) / (pi * t * (1.0 - (4.0 * beta * t) ** 2));
+    return ($sin(
+        pi * t * (1.0 - beta)
+    ) + 4.0 * beta * t * $cos(
+        pi * t * (1.0 + beta)
+    )) / (pi * t * (1.0 - (4.0 * beta * t) ** 2));
   endfunction
 
   task automatic build_pulses();
@@ -236,11 +307,16 @@ module tb_mod;
     end
   endtask
 
-  task automatic add_pulse(input longint peak_sample, input int log2f, input int sign, input bit rail_q);
+  // A stream cut short by the start of the next one shows nothing after the
+  // sample of the start strobe
+  longint pulse_limit = MAX_SAMPLES;
+
+  task automatic add_pulse(input longint peak_sample, input int log2f, input int sign,
+                           input bit rail_q);
     longint n;
     for (int m = 0; m < pulse_length[log2f]; m++) begin
       n = peak_sample + m - pulse_centre[log2f];
-      if ((n >= 0) && (n < MAX_SAMPLES)) begin
+      if ((n >= 0) && (n < MAX_SAMPLES) && (n <= pulse_limit)) begin
         if (rail_q) expected_q[n] += sign * AMPLITUDE * pulse[log2f][m];
         else expected_i[n] += sign * AMPLITUDE * pulse[log2f][m];
       end
@@ -250,8 +326,8 @@ module tb_mod;
   localparam logic [12:0] BARKER = `CVT_BARKER;
 
   // One frame as the specification maps it, reference point at peak_sample
-  task automatic add_frame(input longint peak_sample, input int modulation, input int log2f, input bit idle,
-                           input logic [`CVT_FRAME_BITS-1:0] bits);
+  task automatic add_frame(input longint peak_sample, input int modulation, input int log2f,
+                           input bit idle, input logic [`CVT_FRAME_BITS-1:0] bits);
     int factor;
     int spacing;
     int symbol_i;
@@ -259,18 +335,19 @@ module tb_mod;
     int header_sign;
     bit whitening[256];
     bit whitened[256];
-    factor = 1 << log2f;
+    factor  = 1 << log2f;
     spacing = 4 * factor;
     for (int k = 0; k < 256; k++) begin
       whitening[k] = (k < 9) ? 1'b1 : (whitening[k-4] ^ whitening[k-9]);
-      whitened[k] = (idle ? 1'b0 : bits[k]) ^ whitening[k];
+      whitened[k]  = (idle ? 1'b0 : bits[k]) ^ whitening[k];
     end
     for (int k = 0; k < 13; k++) begin
       header_sign = BARKER[12-k] ? 1 : -1;
       if (idle && (k % 2 == 1)) header_sign = -header_sign;
       add_pulse(peak_sample + k * spacing, log2f, header_sign, 1'b0);
       if (modulation != `CVT_MOD_BPSK) begin
-        add_pulse(peak_sample + k * spacing + ((modulation == `CVT_MOD_OQPSK) ? 2 * factor : 0), log2f, header_sign, 1'b1);
+        add_pulse(peak_sample + k * spacing + ((modulation == `CVT_MOD_OQPSK) ? 2 * factor : 0),
+                  log2f, header_sign, 1'b1);
       end
     end
     if (modulation == `CVT_MOD_BPSK) begin
@@ -282,7 +359,9 @@ module tb_mod;
         symbol_i = whitened[2*m] ? -1 : 1;
         symbol_q = whitened[2*m+1] ? -1 : 1;
         add_pulse(peak_sample + (13 + m) * spacing, log2f, symbol_i, 1'b0);
-        add_pulse(peak_sample + (13 + m) * spacing + ((modulation == `CVT_MOD_OQPSK) ? 2 * factor : 0), log2f, symbol_q, 1'b1);
+        add_pulse(
+            peak_sample + (13 + m) * spacing + ((modulation == `CVT_MOD_OQPSK) ? 2 * factor : 0),
+            log2f, symbol_q, 1'b1);
       end
     end
   endtask
@@ -309,21 +388,28 @@ module tb_mod;
       expected_code = $rtoi((expected_i[n] >= 0.0) ? expected_i[n] + 0.5 : expected_i[n] - 0.5);
       if ((captured_i[n] - expected_code > TOLERANCE) || (expected_code - captured_i[n] > TOLERANCE)) begin
         bad++;
-        if (bad <= 5) $display("  %s: I sample %0d is %0d, expected %0d", label, n, captured_i[n], expected_code);
+        if (bad <= 5)
+          $display(
+              "  %s: I sample %0d is %0d, expected %0d", label, n, captured_i[n], expected_code
+          );
       end
       expected_code = $rtoi((expected_q[n] >= 0.0) ? expected_q[n] + 0.5 : expected_q[n] - 0.5);
       if ((captured_q[n] - expected_code > TOLERANCE) || (expected_code - captured_q[n] > TOLERANCE)) begin
         bad++;
-        if (bad <= 5) $display("  %s: Q sample %0d is %0d, expected %0d", label, n, captured_q[n], expected_code);
+        if (bad <= 5)
+          $display(
+              "  %s: Q sample %0d is %0d, expected %0d", label, n, captured_q[n], expected_code
+          );
       end
     end
-    check(bad == 0, $sformatf("%s: %0d DAC samples off the expected waveform in [%0d, %0d)", label, bad, from, to));
+    check(bad == 0, $sformatf(
+          "%s: %0d DAC samples off the expected waveform in [%0d, %0d)", label, bad, from, to));
   endtask
 
   // Reference point: the lag at which the captured I rail best fits the
   // expected waveform over the header must be zero
-  task automatic check_reference(input longint launch_sample, input int modulation, input int log2f, input bit idle,
-                                 input string label);
+  task automatic check_reference(input longint launch_sample, input int modulation, input int log2f,
+                                 input bit idle, input string label);
     real score;
     real best_score;
     real difference;
@@ -347,8 +433,14 @@ module tb_mod;
         best = lag;
       end
     end
-    check(best == 0, $sformatf("%s: header reference point at DAC sample %0d, programmed %0d (MOD=%0d, idle %0b)", label,
-                               launch_sample + best, launch_sample, modulation, idle));
+    check(best == 0, $sformatf(
+          "%s: header reference point at DAC sample %0d, programmed %0d (MOD=%0d, idle %0b)",
+          label,
+          launch_sample + best,
+          launch_sample,
+          modulation,
+          idle
+          ));
   endtask
 
   // Helpers for the scenarios
@@ -387,7 +479,8 @@ module tb_mod;
     enable <= 1'b0;
     source.delete();
     repeat (3 * CYCLES_PER_SAMPLE) @(posedge clk);
-    check(dac_i == '0 && dac_q == '0 && !streaming, $sformatf("%s: transmit half not quiet while disabled", label));
+    check(dac_i == '0 && dac_q == '0 && !streaming, $sformatf(
+          "%s: transmit half not quiet while disabled", label));
     enable <= 1'b1;
     window_start = sample_index + 1;
     sent_count = 0;
@@ -414,7 +507,7 @@ module tb_mod;
     push_frame(time_of(base + slot), modulation, log2f, bits[1]);
     push_frame(time_of(base + 4 * slot), modulation, log2f, bits[2]);
     first = base - pulse_centre[log2f] - 8;
-    stop = base + 6 * slot - lead_samples(log2f);
+    stop  = base + 6 * slot - lead_samples(log2f);
     clear_expected(first - 64, base + 8 * slot);
     add_frame(base, modulation, log2f, 1'b0, bits[0]);
     add_frame(base + slot, modulation, log2f, 1'b0, bits[1]);
@@ -429,21 +522,32 @@ module tb_mod;
     enable <= 1'b0;
     wait_samples(4);
     if ($test$plusargs("debug")) begin
-      for (longint n = first - 4; n < first + 120; n++) $display("%0d: %0d %0d | %0.1f %0.1f", n - base, captured_i[n], captured_q[n], expected_i[n], expected_q[n]);
+      for (longint n = first - 4; n < first + 120; n++)
+      $display(
+          "%0d: %0d %0d | %0.1f %0.1f",
+          n - base,
+          captured_i[n],
+          captured_q[n],
+          expected_i[n],
+          expected_q[n]
+      );
     end
     compare_window(first - 64, stop, label);
     for (longint n = stop + 2; n < stop + 4; n++) begin
-      check(captured_i[n] == 0 && captured_q[n] == 0, $sformatf("%s: DAC sample %0d not zero after disable", label, n));
+      check(captured_i[n] == 0 && captured_q[n] == 0, $sformatf(
+            "%s: DAC sample %0d not zero after disable", label, n));
     end
     check_reference(base, modulation, log2f, 1'b0, label);
     check_reference(base + slot, modulation, log2f, 1'b0, {label, " back to back"});
     check_reference(base + 2 * slot, modulation, log2f, 1'b1, {label, " idle"});
     check_reference(base + 4 * slot, modulation, log2f, 1'b0, {label, " after idle"});
     check(sent_count == 3, $sformatf("%s: %0d frames sent, expected 3", label, sent_count));
-    check(refused_count == 0, $sformatf("%s: %0d frames refused, expected 0", label, refused_count));
+    check(refused_count == 0, $sformatf("%s: %0d frames refused, expected 0", label, refused_count
+          ));
     check(popped_count == 3, $sformatf("%s: %0d frames taken, expected 3", label, popped_count));
-    check(captured_streaming[stop - 1] == 1'b1, $sformatf("%s: not streaming mid-stream", label));
-    check(captured_streaming[stop + 2] == 1'b0, $sformatf("%s: still streaming after disable", label));
+    check(captured_streaming[stop-1] == 1'b1, $sformatf("%s: not streaming mid-stream", label));
+    check(captured_streaming[stop+2] == 1'b0, $sformatf("%s: still streaming after disable", label
+          ));
   endtask
 
   // Off the grid, behind the grid, then a legal frame
@@ -475,13 +579,15 @@ module tb_mod;
     wait_until_sample(stop);
     compare_window(base - pulse_centre[log2f] - 64, stop, label);
     check(sent_count == 2, $sformatf("%s: %0d frames sent, expected 2", label, sent_count));
-    check(refused_count == 2, $sformatf("%s: %0d frames refused, expected 2", label, refused_count));
+    check(refused_count == 2, $sformatf("%s: %0d frames refused, expected 2", label, refused_count
+          ));
     check(source.size() == 0, $sformatf("%s: %0d frames left at the head", label, source.size()));
   endtask
 
   // A mode change must leave room for the old flush and the new LEAD
-  task automatic scenario_mode_change(input int old_mod, input int old_log2f, input int new_mod, input int new_log2f,
-                                      input longint first_launch, input longint early_launch, input string label);
+  task automatic scenario_mode_change(input int old_mod, input int old_log2f, input int new_mod,
+                                      input int new_log2f, input longint first_launch,
+                                      input longint early_launch, input string label);
     longint offset;
     longint slot;
     longint limit;
@@ -507,13 +613,19 @@ module tb_mod;
     // idle frames of the old stream go out while another one still fits
     idle_slots = 0;
     grid = first_launch + slot;
-    while (legal - lead_samples(new_log2f) >= grid + slot + flush_samples(old_mod, old_log2f)) begin
+    while (legal - lead_samples(
+        new_log2f
+    ) >= grid + slot + flush_samples(
+        old_mod, old_log2f
+    )) begin
       idle_slots++;
       grid += slot;
     end
-    clear_expected(first_launch + offset - 2048, legal + offset + 2 * slot_samples(new_mod, new_log2f));
+    clear_expected(first_launch + offset - 2048, legal + offset + 2 * slot_samples(
+                   new_mod, new_log2f));
     add_frame(first_launch + offset, old_mod, old_log2f, 1'b0, bits[0]);
-    for (int k = 1; k <= idle_slots; k++) add_frame(first_launch + offset + k * slot, old_mod, old_log2f, 1'b1, '0);
+    for (int k = 1; k <= idle_slots; k++)
+      add_frame(first_launch + offset + k * slot, old_mod, old_log2f, 1'b1, '0);
     add_frame(legal + offset, new_mod, new_log2f, 1'b0, bits[1]);
     add_frame(legal + offset + slot_samples(new_mod, new_log2f), new_mod, new_log2f, 1'b1, '0);
     stop = legal + offset + slot_samples(new_mod, new_log2f) + slot_samples(new_mod, new_log2f) / 2;
@@ -521,7 +633,39 @@ module tb_mod;
     compare_window(first_launch + offset - 1024, stop, label);
     check_reference(legal + offset, new_mod, new_log2f, 1'b0, label);
     check(sent_count == 2, $sformatf("%s: %0d frames sent, expected 2", label, sent_count));
-    check(refused_count == ((early_launch != 0) ? 2 : 0), $sformatf("%s: %0d frames refused", label, refused_count));
+    check(refused_count == ((early_launch != 0) ? 2 : 0), $sformatf(
+          "%s: %0d frames refused", label, refused_count));
+  endtask
+
+  // A frame of another mode that meets the rule against the last data frame but
+  // has fallen behind by the time it reaches the head: the compare channel
+  // refuses it, and the old stream goes on with its idle frames untouched
+  task automatic scenario_mode_late(input int modulation, input int log2f, input int new_mod,
+                                    input int new_log2f);
+    longint base;
+    longint slot;
+    longint stop;
+    logic [`CVT_FRAME_BITS-1:0] bits;
+    string label;
+    label = $sformatf("mode change behind the time MOD=%0d LOG2F=%0d", modulation, log2f);
+    restart(label);
+    slot = slot_samples(modulation, log2f);
+    base = sample_index + 40 + lead_samples(log2f);
+    bits = random_bits();
+    push_frame(time_of(base), modulation, log2f, bits);
+    wait_until_sample(base + 3 * slot);
+    push_frame(time_of(base + slot + flush_samples(modulation, log2f) + lead_samples(new_log2f) + 10
+               ), new_mod, new_log2f, random_bits());
+    stop = base + 5 * slot;
+    clear_expected(window_start, stop + slot);
+    add_frame(base, modulation, log2f, 1'b0, bits);
+    for (int k = 1; k <= 5; k++) add_frame(base + k * slot, modulation, log2f, 1'b1, '0);
+    wait_until_sample(stop);
+    compare_window(window_start, stop, label);
+    check(sent_count == 1, $sformatf("%s: %0d frames sent, expected 1", label, sent_count));
+    check(refused_count == 1, $sformatf("%s: %0d frames refused, expected 1", label, refused_count
+          ));
+    check(captured_streaming[stop-1], $sformatf("%s: the old stream stopped", label));
   endtask
 
   // Time set: an armed frame is refused, a frame being sent finishes
@@ -538,12 +682,13 @@ module tb_mod;
     // armed frame refused
     push_frame(time_of(sample_index + 5000), modulation, log2f, random_bits());
     wait_samples(20);
-    check(armed && source.size() == 0, $sformatf("%s: frame not armed", label));
+    check(cmp_armed && source.size() == 0, $sformatf("%s: frame not armed", label));
     @(posedge clk);
-    set_value <= time_now + 64'd1_000_000;
+    set_value   <= time_now + 64'd1_000_000;
     set_pending <= 1'b1;
     wait_samples(3);
-    check(refused_count == 1 && clear_count == 1 && !armed, $sformatf("%s: armed frame not refused and cleared", label));
+    check(refused_count == 1 && clear_count == 1 && !cmp_armed, $sformatf(
+          "%s: armed frame not refused and cleared", label));
     // a frame being sent finishes; the one committed behind it is refused
     base = sample_index + 40 + lead_samples(log2f);
     bits = random_bits();
@@ -554,15 +699,18 @@ module tb_mod;
     mark = base + slot / 2;
     wait_until_sample(mark);
     @(posedge clk);
-    set_value <= time_now - 64'd777;
+    set_value   <= time_now - 64'd777;
     set_pending <= 1'b1;
     stop = base + 2 * slot;
     wait_until_sample(stop);
     compare_window(base - pulse_centre[log2f] - 64, stop, label);
     check(sent_count == 1, $sformatf("%s: %0d frames sent, expected 1", label, sent_count));
-    check(refused_count == 2, $sformatf("%s: %0d frames refused, expected 2", label, refused_count));
-    check(captured_streaming[base + slot - lead_samples(log2f) - 4] == 1'b1, $sformatf("%s: stream ended early", label));
-    check(captured_streaming[base + slot] == 1'b0, $sformatf("%s: stream did not end after the frame", label));
+    check(refused_count == 2, $sformatf("%s: %0d frames refused, expected 2", label, refused_count
+          ));
+    check(captured_streaming[base+slot-lead_samples(log2f)-4] == 1'b1, $sformatf(
+          "%s: stream ended early", label));
+    check(captured_streaming[base+slot] == 1'b0, $sformatf(
+          "%s: stream did not end after the frame", label));
     // the port starts a new stream on the new time
     base = sample_index + 40 + lead_samples(log2f);
     bits = random_bits();
@@ -580,18 +728,18 @@ module tb_mod;
   task automatic scenario_disable(input int modulation, input int log2f);
     longint base;
     longint slot;
-    string label;
+    string  label;
     label = $sformatf("disable MOD=%0d LOG2F=%0d", modulation, log2f);
     restart(label);
     slot = slot_samples(modulation, log2f);
     push_frame(time_of(sample_index + 3000), modulation, log2f, random_bits());
     wait_samples(20);
-    check(armed, $sformatf("%s: frame not armed", label));
+    check(cmp_armed, $sformatf("%s: frame not armed", label));
     @(posedge clk);
     enable <= 1'b0;
     @(posedge clk);
     @(posedge clk);
-    check(!armed && cmp_clear, $sformatf("%s: compare not cleared on disable", label));
+    check(!cmp_armed && cmp_clear, $sformatf("%s: compare not cleared on disable", label));
     check(refused_count == 0, $sformatf("%s: disable counted a refusal", label));
     push_frame(time_of(sample_index + 500), modulation, log2f, random_bits());
     wait_samples(4);
@@ -601,11 +749,194 @@ module tb_mod;
     base = sample_index + 40 + lead_samples(log2f);
     push_frame(time_of(base), modulation, log2f, random_bits());
     wait_until_sample(base + slot / 3);
-    check(captured_streaming[base + slot / 3 - 1], $sformatf("%s: no stream after enable", label));
+    check(captured_streaming[base+slot/3-1], $sformatf("%s: no stream after enable", label));
     @(posedge clk);
     enable <= 1'b0;
     wait_samples(3);
     check(dac_i == '0 && dac_q == '0 && !streaming, $sformatf("%s: not stopped at once", label));
+  endtask
+
+  // Random frame sequences against a predictor written from the launch rules:
+  // on the grid, ahead of it, off it, behind it, and mode changes with and
+  // without room for the old flush
+  typedef struct {
+    longint peak;
+    int modulation;
+    int log2f;
+    bit idle;
+    logic [`CVT_FRAME_BITS-1:0] bits;
+    longint limit;
+  } expected_frame_t;
+
+  task automatic scenario_random(input int frames);
+    expected_frame_t out[$];
+    expected_frame_t entry;
+    longint grid;
+    longint slot;
+    longint launch;
+    longint first;
+    longint stop;
+    int modulation;
+    int log2f;
+    int new_mod;
+    int new_log2f;
+    int kind;
+    int sent_expected;
+    int refused_expected;
+    longint data_end;
+    logic [`CVT_FRAME_BITS-1:0] bits;
+    string label;
+    label = "random";
+    restart(label);
+    sent_expected = 0;
+    refused_expected = 0;
+    modulation = $urandom_range(2, 0);
+    log2f = $urandom_range(2, 0);
+    slot = slot_samples(modulation, log2f);
+    first = sample_index + 100 + lead_samples(log2f);
+    bits = random_bits();
+    push_frame(time_of(first), modulation, log2f, bits);
+    out.push_back('{first, modulation, log2f, 1'b0, bits, MAX_SAMPLES});
+    sent_expected++;
+    grid = first + slot;
+    data_end = grid;
+    for (int n = 1; n < frames; n++) begin
+      kind = $urandom_range(9, 0);
+      bits = random_bits();
+      if (kind <= 3) begin
+        // on the grid, zero to two idle slots ahead
+        launch = grid + $urandom_range(2, 0) * slot;
+        push_frame(time_of(launch), modulation, log2f, bits);
+        while (grid < launch) begin
+          out.push_back('{grid, modulation, log2f, 1'b1, '0, MAX_SAMPLES});
+          grid += slot;
+        end
+        out.push_back('{grid, modulation, log2f, 1'b0, bits, MAX_SAMPLES});
+        sent_expected++;
+        grid += slot;
+        data_end = grid;
+      end else if (kind == 4) begin
+        // ahead of the grid and off it: idle slots until G passes it, then refused
+        launch = grid + $urandom_range(1, 0) * slot + $urandom_range(slot - 1, 1);
+        push_frame(time_of(launch), modulation, log2f, bits);
+        while (grid < launch) begin
+          out.push_back('{grid, modulation, log2f, 1'b1, '0, MAX_SAMPLES});
+          grid += slot;
+        end
+        refused_expected++;
+      end else if (kind == 5) begin
+        // behind the grid
+        launch = grid - $urandom_range(2 * slot, 1);
+        push_frame(time_of(launch), modulation, log2f, bits);
+        refused_expected++;
+      end else begin
+        // another mode, with room after the last data frame (kinds 6 to 8) or
+        // one to 40 samples short of it; a legal launch is kept ahead of the
+        // slot being sent, so it cannot have fallen behind at the head
+        do begin
+          new_mod   = $urandom_range(2, 0);
+          new_log2f = $urandom_range(2, 0);
+        end while ((new_mod == modulation) && (new_log2f == log2f));
+        launch = data_end + flush_samples(modulation, log2f) + lead_samples(new_log2f);
+        if (kind == 9) begin
+          launch -= $urandom_range(40, 1);
+        end else begin
+          launch += $urandom_range(2 * slot, 0);
+          if (launch - lead_samples(new_log2f) < grid - slot + 64) begin
+            launch = grid - slot + 64 + lead_samples(new_log2f) + $urandom_range(slot, 0);
+          end
+        end
+        push_frame(time_of(launch), new_mod, new_log2f, bits);
+        if (kind == 9) begin
+          refused_expected++;
+        end else begin
+          while (launch - lead_samples(
+              new_log2f
+          ) >= grid + slot + flush_samples(
+              modulation, log2f
+          )) begin
+            out.push_back('{grid, modulation, log2f, 1'b1, '0, MAX_SAMPLES});
+            grid += slot;
+          end
+          // the old stream ends where the new one starts
+          foreach (out[k])
+          if (out[k].limit == MAX_SAMPLES) out[k].limit = launch - lead_samples(new_log2f) + 1;
+          modulation = new_mod;
+          log2f = new_log2f;
+          slot = slot_samples(modulation, log2f);
+          out.push_back('{launch, modulation, log2f, 1'b0, bits, MAX_SAMPLES});
+          sent_expected++;
+          grid = launch + slot;
+          data_end = grid;
+        end
+      end
+    end
+    // the stream goes on with idle frames
+    out.push_back('{grid, modulation, log2f, 1'b1, '0, MAX_SAMPLES});
+    out.push_back('{grid + slot, modulation, log2f, 1'b1, '0, MAX_SAMPLES});
+    stop = grid + slot;
+    check(stop < MAX_SAMPLES, $sformatf("%s: sequence too long for the capture", label));
+    clear_expected(window_start, stop + 2 * slot);
+    foreach (out[k]) begin
+      pulse_limit = out[k].limit;
+      add_frame(out[k].peak, out[k].modulation, out[k].log2f, out[k].idle, out[k].bits);
+    end
+    pulse_limit = MAX_SAMPLES;
+    wait_until_sample(stop);
+    compare_window(window_start, stop, label);
+    foreach (out[k]) begin
+      if (!out[k].idle) begin
+        check_reference(out[k].peak, out[k].modulation, out[k].log2f, 1'b0, $sformatf(
+                        "%s frame at %0d", label, out[k].peak));
+      end
+    end
+    check(sent_count == sent_expected, $sformatf(
+          "%s: %0d frames sent, expected %0d", label, sent_count, sent_expected));
+    check(refused_count == refused_expected, $sformatf(
+          "%s: %0d frames refused, expected %0d", label, refused_count, refused_expected));
+    check(source.size() == 0, $sformatf("%s: %0d frames left at the head", label, source.size()));
+    $display("  %s: %0d frames, %0d sent, %0d refused, %0d slots", label, frames, sent_expected,
+             refused_expected, out.size());
+  endtask
+
+  // Block reset in mid-frame, with a frame at the head in the first cycle after it
+  task automatic scenario_reset(input int modulation, input int log2f);
+    longint base;
+    longint slot;
+    longint release_cycle;
+    logic [`CVT_FRAME_BITS-1:0] bits;
+    string label;
+    label = $sformatf("reset MOD=%0d LOG2F=%0d", modulation, log2f);
+    restart(label);
+    slot = slot_samples(modulation, log2f);
+    base = sample_index + 40 + lead_samples(log2f);
+    push_frame(time_of(base), modulation, log2f, random_bits());
+    wait_until_sample(base + slot / 2);
+    @(posedge clk);
+    rst <= 1'b1;
+    repeat (2) @(posedge clk);
+    check(dac_i == '0 && dac_q == '0 && !streaming, $sformatf(
+          "%s: outputs not cleared by reset", label));
+    // the time base model restarts at zero with the reset
+    bits = random_bits();
+    push_frame(64'd40 + lead_samples(log2f), modulation, log2f, bits);
+    repeat (3 * CYCLES_PER_SAMPLE) @(posedge clk);
+    check(source.size() == 1, $sformatf("%s: frame taken in reset", label));
+    rst <= 1'b0;
+    @(posedge clk);
+    release_cycle = cycle;
+    window_start = 1;
+    base = 40 + lead_samples(log2f);
+    clear_expected(0, base + 2 * slot);
+    add_frame(base, modulation, log2f, 1'b0, bits);
+    add_frame(base + slot, modulation, log2f, 1'b1, '0);
+    wait_until_sample(base + slot + slot / 2);
+    check(last_pop_cycle == release_cycle, $sformatf(
+          "%s: frame taken in cycle %0d after reset, not the first",
+          label,
+          last_pop_cycle - release_cycle + 1
+          ));
+    compare_window(1, base + slot + slot / 2, {label, " after reset"});
   endtask
 
   // Watchdog
@@ -636,11 +967,19 @@ module tb_mod;
       scenario_refuse(`CVT_MOD_OQPSK, 1);
     end else if (scenario == "mode") begin
       // QPSK at F = 1 launched at 10,000, then F = 16 at 10,600: refused
-      scenario_mode_change(`CVT_MOD_QPSK, 0, `CVT_MOD_QPSK, 4, 64'd10_000, 64'd10_600, "mode change F=1 to F=16");
-      scenario_mode_change(`CVT_MOD_OQPSK, 1, `CVT_MOD_BPSK, 0, time_now + 300, 0, "mode change with idle frames");
+      scenario_mode_change(`CVT_MOD_QPSK, 0, `CVT_MOD_QPSK, 4, 64'd10_000, 64'd10_600,
+                           "mode change F=1 to F=16");
+      scenario_mode_change(`CVT_MOD_OQPSK, 1, `CVT_MOD_BPSK, 0, time_now + 300, 0,
+                           "mode change with idle frames");
+      scenario_mode_late(`CVT_MOD_QPSK, 1, `CVT_MOD_BPSK, 0);
     end else if (scenario == "timeset") begin
       scenario_time_set(`CVT_MOD_QPSK, 0);
       scenario_time_set(`CVT_MOD_OQPSK, 2);
+    end else if (scenario == "random") begin
+      for (int run = 0; run < 4; run++) scenario_random(16);
+    end else if (scenario == "reset") begin
+      scenario_reset(`CVT_MOD_QPSK, 0);
+      scenario_reset(`CVT_MOD_BPSK, 2);
     end else if (scenario == "disable") begin
       scenario_disable(`CVT_MOD_QPSK, 0);
       scenario_disable(`CVT_MOD_BPSK, 3);

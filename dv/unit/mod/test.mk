@@ -1,6 +1,7 @@
-# Modulator: launch timing at every mode, slot grid, refusals, mode change, time set, disable
+# Modulator: launch timing at every mode, slot grid, refusals, mode change, random sequences, time set,
+# reset, disable
 
-TESTS += mod_launch mod_refuse mod_mode mod_timeset mod_disable
+TESTS += mod_launch mod_refuse mod_mode mod_timeset mod_disable mod_reset mod_random
 
 run-mod_launch:
 	$(call sim,mod_launch,dv/unit/mod/mod.f,tb_mod,+scenario=launch +jitter=2)
@@ -14,5 +15,20 @@ run-mod_mode:
 run-mod_timeset:
 	$(call sim,mod_timeset,dv/unit/mod/mod.f,tb_mod,+scenario=timeset +jitter=1)
 
+run-mod_random:
+	$(call sim,mod_random,dv/unit/mod/mod.f,tb_mod,+scenario=random +jitter=2)
+
+run-mod_reset:
+	$(call sim,mod_reset,dv/unit/mod/mod.f,tb_mod,+scenario=reset)
+
 run-mod_disable:
 	$(call sim,mod_disable,dv/unit/mod/mod.f,tb_mod,+scenario=disable)
+
+# The same modulator checks against the project's time base, with the model alongside
+TESTS += mod_tbase_launch mod_tbase_timeset
+
+run-mod_tbase_launch:
+	$(call sim,mod_tbase_launch,dv/unit/mod/mod_tbase.f,tb_mod,+scenario=launch +log2f=1)
+
+run-mod_tbase_timeset:
+	$(call sim,mod_tbase_timeset,dv/unit/mod/mod_tbase.f,tb_mod,+scenario=timeset)

@@ -1,5 +1,4 @@
-// Receive front end testbench: filter response and tags against a floating-point
-// model of the chain, DC removal, AGC level and a 20 dB power step
+// Receive front end testbench
 `include "cvt_defs.vh"
 
 module tb_rxfe;
@@ -270,11 +269,17 @@ module tb_rxfe;
     end
   endtask
 
+  // Restart the chain through its enable, or through the block reset with
+  // the enable held high
+  bit restart_by_reset = 1'b0;
+
   task automatic start(input int log2f, input logic [15:0] gain);
     @(posedge clk);
-    enable <= 1'b0;
+    if (restart_by_reset) rst <= 1'b1;
+    else enable <= 1'b0;
     cfg <= '0;
     repeat (40) @(posedge clk);
+    check(!m_valid, "output while the chain is held in reset");
     cfg[`CVT_CFG_LOG2F] <= log2f[`CVT_LOG2F_W-1:0];
     cfg[`CVT_CFG_AGC_GAIN] <= gain;
     out_count = 0;
@@ -283,6 +288,7 @@ module tb_rxfe;
     spacing_errors = 0;
     expected_spacing = CYCLES_PER_SAMPLE << log2f;
     @(posedge clk);
+    rst <= 1'b0;
     enable <= 1'b1;
     enable_sample = longint'(time_now) + 1;
   endtask
@@ -486,6 +492,14 @@ module tb_rxfe;
         scenario_tag(log2f, 0);
         if (log2f > 0) scenario_tag(log2f, (1 << log2f) / 2);
       end
+    end else if (scenario == "reset") begin
+      // block resets in mid-traffic, each followed by the model check
+      start(1, GAIN_DEFAULT);
+      make_qpsk(1, now_sample() + 100, 2000, 900.0, -1, 1.0);
+      while (out_count < 1000) @(posedge clk);
+      restart_by_reset = 1'b1;
+      scenario_response(0, 0.0);
+      scenario_response(3, 30.0);
     end else if (scenario == "dc") begin
       scenario_dc(0);
       scenario_dc(2);

@@ -1,4 +1,4 @@
-// Modulator into the receive front end: matched-filter peaks at the symbol instants
+// Modulator into the receive front end
 `include "cvt_defs.vh"
 
 module tb_rxfe_loop;

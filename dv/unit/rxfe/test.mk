@@ -1,6 +1,6 @@
-# Receive front end: filter response and tags against a model, DC removal, AGC, loopback from the modulator
+# Receive front end: filter response and tags against a model, DC removal, AGC, reset, loopback from the modulator
 
-TESTS += rxfe_response rxfe_tag rxfe_dc rxfe_agc rxfe_loop
+TESTS += rxfe_response rxfe_tag rxfe_dc rxfe_agc rxfe_reset rxfe_loop
 
 run-rxfe_response:
 	$(call sim,rxfe_response,dv/unit/rxfe/rxfe.f,tb_rxfe,+scenario=response)
@@ -13,6 +13,9 @@ run-rxfe_dc:
 
 run-rxfe_agc:
 	$(call sim,rxfe_agc,dv/unit/rxfe/rxfe.f,tb_rxfe,+scenario=agc)
+
+run-rxfe_reset:
+	$(call sim,rxfe_reset,dv/unit/rxfe/rxfe.f,tb_rxfe,+scenario=reset)
 
 run-rxfe_loop:
 	$(call sim,rxfe_loop,dv/unit/rxfe/rxfe_loop.f,tb_rxfe_loop,+delay=5)

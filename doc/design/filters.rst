@@ -1,0 +1,321 @@
+Modulator and receive front end
+===============================
+
+Each port has one modulator (``cvt_mod``) and one receive front end
+(``cvt_rxfe``). Both run their pulse-shaping filter at four samples per
+symbol and change rate by F with a cascade of identical halfband stages. All
+of it steps on the converter strobe, and every multiply is folded into the 15
+clock cycles of a converter sample.
+
+Modulator
+---------
+
+The modulator has three parts: the stream control (``cvt_mod_ctrl``), the
+symbol source (``cvt_mod_symbols``) and the filter chain (``cvt_mod_shape``
+and one ``cvt_hb_interp`` per rail). A phase counter in ``cvt_mod`` counts
+strobes within the symbol, from 0 to 4F - 1. It tells every stage when to
+take a sample and which sum is due next.
+
+Stream control
+~~~~~~~~~~~~~~
+
+With no stream running, the frame at the head of the launch queue is taken
+into the modulator's holding register, and ``launch - LEAD`` is loaded into
+the port's compare channel. The fire of the channel starts the stream on the
+next strobe: the filters are cleared, the frame's mode becomes the stream's
+mode, and the first header symbol enters the shaping filter. A late compare
+refuses the held frame.
+
+While the stream runs we keep G, the launch of the next slot, and the gap
+between G and E, the end of the last data frame (zero after a data frame, one
+slot more for every idle frame). We compare each head frame with G as soon
+as it arrives, in a six-cycle pipeline (a 64-bit subtraction in two halves, a
+clamp of the difference to 24 bits, the two mode-change margins and the
+verdict):
+
+====================================================== ==================================================
+head frame                                             action
+====================================================== ==================================================
+same mode, L = G                                       taken into the holding register for slot G
+same mode, L > G                                       waits, while slot G carries an idle frame
+same mode, L < G (this covers every off-grid launch)   refused at once
+other mode, ``L - LEAD(new) < E + FLUSH(old)``         refused at once
+other mode, ``L - LEAD(new) >= G + slot + FLUSH(old)`` waits behind another idle frame of the old stream
+other mode, otherwise                                  taken and armed at once
+====================================================== ==================================================
+
+At the slot boundary (the strobe at which slot G's first symbol must enter
+the filter, sample ``G - LEAD + 1``) the modulator sends the held frame, or an
+idle frame, or ends the stream when it holds a frame of another mode. A frame
+must have been at the head for six cycles before that strobe to take slot G.
+One that comes later meets a G that has already moved on and is refused.
+
+A frame of another mode owns the compare channel from the moment it is taken,
+even while the old stream still runs. Its fire starts the new stream, and the
+start clears the filters. Usually the old stream has ended at a boundary by
+then and its tail has passed. When the old stream is sending an idle frame
+that would not end in time, the start cuts that idle frame short, because the
+limit counts from the last data frame and idle frames must never delay the
+new stream. The last data frame is always whole, since its tail ends by
+``E + FLUSH(old)``. For example, a QPSK stream at F = 2 whose last data frame
+ended at E = 22,514 and which has sent idle frames since can take a BPSK frame
+at F = 1 launched at 23,733: its compare value 23,715 lies inside the idle
+frame that ends at 24,770, which is cut at sample 23,716. A late compare
+refuses such a frame and leaves the old stream running.
+
+A time set refuses the held frame (armed or committed to the next slot),
+clears the compare channel, lets the frame being sent finish and then ends
+the stream. After a stream ends this way, the next frame is armed only once
+``LEAD + FLUSH + 2`` strobes have passed, so a new start cannot cut off the
+old tail. Clearing the enable holds the whole modulator in reset: the DAC
+outputs go to zero at the next clock edge, the compare channel is cleared and
+the held frame is dropped without a count (the queue counts its own flush).
+
+``ev_sent`` pulses once for every data frame, when its first symbol enters
+the filter. ``ev_refused`` pulses once for every refusal. ``streaming`` is
+high from the start of a stream to the boundary at which it ends.
+
+Symbols
+~~~~~~~
+
+The symbol source sends the 13 header symbols and then the payload, mapping
+each whitened bit b to ``1 - 2b``. The whitening sequence runs in a 9-bit
+register that steps once per payload bit. An idle frame loads an all-zero
+payload and negates every odd header symbol. Both kinds start with the same
+symbol, which is why the choice between them can be made on the boundary
+strobe itself.
+
+Shaping filter
+~~~~~~~~~~~~~~
+
+The 33-tap root-raised-cosine filter (rolloff 0.35) works on symbols of +1, -1
+or 0, so each output sample is a signed sum of eight or nine coefficients. Each
+signed coefficient is registered and then added, one per cycle, so one adder
+per rail has the sum after 11 cycles. A new output is due every F strobes.
+With OQPSK the quadrature output passes two more registers, which delays it
+by half a symbol. The coefficients are symmetric
+about tap 16 and scaled to a peak of 22,400:
+
+========= ===== ===== ===== ===== ===== ===== ===== ===== ======
+tap       0     1     2     3     4     5     6     7     8
+value     42    272   196   -195  -520  -302  524   1336  1168
+tap       9     10    11    12    13    14    15    16
+value     -451  -2763 -3857 -1731 4229  12426 19568 22400
+========= ===== ===== ===== ===== ===== ===== ===== ===== ======
+
+Halfband stages
+~~~~~~~~~~~~~~~
+
+The halfband filter has 11 taps with 0.5 at the centre and six nonzero side
+taps. Scaled by 4096, the side taps at offsets ±1, ±3 and ±5 from the centre
+are 1215, -224 and 33. The passband runs to 0.085 and the stopband from 0.415
+of the high rate, and images are more than 71 dB down. The receive side uses
+the same filter.
+
+Stage j (1 next to the DAC) gives a sample every 2^(j-1) strobes. Every second
+one is a copy of its delay line's centre, and the others are six-product sums.
+The sum of stage j is worked out in the window after the strobe whose phase
+count has exactly j - 1 trailing ones, and these windows never meet, so one
+``cvt_mul12x16`` per rail serves the whole cascade. A sum takes 10 of the 15
+cycles. Every stage adds 6 of its own output samples of delay.
+
+Output scale
+~~~~~~~~~~~~
+
+The DAC code is the 16-bit chain output divided by 16 with rounding and
+saturated to 12 bits. A single symbol gives a pulse that peaks at 1,400 codes
+on its rail. The largest value any symbol pattern can produce is 1,989 codes,
+so random data never saturates. The pulse peak in floating point is the
+reference that the testbench uses.
+
+LEAD and FLUSH
+~~~~~~~~~~~~~~
+
+The compare channel fires three cycles after the strobe of sample
+``L - LEAD``, and the first symbol enters the shaping filter on the next
+strobe. Its first output leaves on the strobe after that, and its centre tap
+comes 16F samples later. The halfband stages add 6(F - 1) samples, so
+``LEAD = 2 + 16F + 6(F - 1) = 22F - 4``. The last symbol of a frame peaks 4F
+samples before the end of its slot, and its pulse reaches 16F + 5(F - 1)
+samples past the peak, which gives ``FLUSH = 17F - 5`` (2F more for OQPSK).
+
+.. include:: ../lead_table.rst
+
+Receive front end
+-----------------
+
+The ADC sample enters as its code times 8, so full scale (1.0) is 16,384. The
+halfband decimation (``cvt_hb_decim``), DC removal (``cvt_rxfe_dc``), AGC
+(``cvt_rxfe_agc``) and matched filter (``cvt_rxfe_mf``) follow in that order.
+Every sample travels with a tag, the ADC-pin time of the instant it stands
+for.
+
+Decimation
+~~~~~~~~~~
+
+Stage j (1 next to the ADC) takes every sample that stage j - 1 gives and
+gives one for every two. As in the modulator, its sum is worked out in the
+window in which the input count has exactly j - 1 trailing ones, on one
+multiplier per rail. The sum includes the centre tap as a shift. A stage's
+output tag is the tag of its newest input minus 5·2^(j-1), the time of the
+centre of its delay line. The input count starts when the receive half is
+enabled, which fixes the output grid.
+
+DC removal
+~~~~~~~~~~
+
+Each rail subtracts a running estimate d from every sample x and then moves
+the estimate by the result over 4096: ``y = x - d``, ``d ← d + y / 4096``. The
+time constant is 4096 samples at four samples per symbol (about seven frames).
+The estimate of a random QPSK signal wanders by about 2% of its RMS.
+
+AGC
+~~~
+
+The gain is a 12-bit mantissa M (1024 to 2047) and an exponent E (0 to 15):
+``gain = M · 2^(E - 18)``, from 1/256 to 256. It starts at 1.0. Each sample is
+multiplied by M, shifted by E, rounded and saturated to 16 bits. We then form
+the magnitude estimate ``m = |L| + 0.3125 |S|`` of that output, in units of
+full scale, and update the gain by a factor:
+
+``gain ← gain · (1 + step)``, ``step = mu · (0.5 - m)``, limited to ±0.5.
+
+The estimate, the step and the new mantissa take 15 cycles, all on the I
+rail's multiplier, so the update lands just after the next sample has taken
+its gain. The loop therefore acts with a delay of two samples. Linearised
+around the reference, it stays stable for mu below about 2, and the tests
+run it at the default mu only.
+
+The loop gain mu comes from the AGC gain code (mantissa m, shift s) as
+``mu = m · 2^-(10+s)``. The reset code 0x2666 gives mu = 0.09998. Code 0 holds
+the gain where it is. The update is multiplicative, so the loop settles at the
+same speed whatever the input level (about 20 samples per time constant at
+the default mu). At the default mu a 20 dB step in either direction is back
+within 1 dB (averaged over 128 samples) in 200 samples.
+
+Matched filter
+~~~~~~~~~~~~~~
+
+The matched filter is the 33-tap root-raised cosine again, with 12-bit
+coefficients peaking at 2047 and an output scale of 2^-12:
+
+========= ===== ===== ===== ===== ===== ===== ===== ===== ======
+tap       0     1     2     3     4     5     6     7     8
+value     4     25    18    -18   -48   -28   48    122   107
+tap       9     10    11    12    13    14    15    16
+value     -41   -253  -352  -158  387   1136  1788  2047
+========= ===== ===== ===== ===== ===== ===== ===== ===== ======
+
+Symmetric pairs are added and halved before they are multiplied (the centre
+sample is halved alone), so the 17 products fit two multipliers per rail in
+nine cycles. The output tag is
+the newest input's tag minus 16F.
+
+Output format
+~~~~~~~~~~~~~
+
+================= ==============================================================
+item              value
+================= ==============================================================
+``m_valid``       one cycle, once every F strobes
+``m_i``, ``m_q``  16-bit two's complement, matched-filter output
+``m_tag``         ADC-pin time of the instant the sample stands for
+sample spacing    F converter samples (four samples per symbol at every F)
+================= ==============================================================
+
+``m_valid`` has a fixed place in the clock cycles after a strobe. At F = 1 it
+comes 22 cycles after the strobe of the newest ADC sample. The AGC holds the mean of its magnitude estimate at 8,192. With a noise-free
+signal the matched filter then gives these levels:
+
+============ ============================== ===================================
+modulation   level at the symbol instants   largest sample anywhere
+============ ============================== ===================================
+BPSK         ±16,170 on ``m_i``             27,760
+QPSK, OQPSK  ±11,180 on each rail           19,200
+============ ============================== ===================================
+
+Noise raises the AGC's estimate, so the symbol level falls as the SNR falls.
+The output saturates at ±32,767.
+
+A new LOG2F in ``cfg`` takes effect at once. The samples already in the
+delay lines were taken at the old rate, so the next 48F output samples or so
+mix the two rates. The receive half changes its mode only at a frame boundary
+or out of lock, where this does no harm.
+
+The tag is exact, because every stage is symmetric. A pulse whose peak reaches
+the ADC pins at sample n comes out with its largest matched-filter sample
+tagged n when n lies on the output grid, and within F/2 of n otherwise.
+
+Resources
+---------
+
+============== ================================= ============================
+unit           multipliers (``cvt_mul12x16``)     use per converter sample
+============== ================================= ============================
+``cvt_mod``    2 (one per rail)                  at most 6 products per rail
+``cvt_rxfe``   8 (decimation 2, AGC 2, MF 4)      at most 6, 3 and 9 per rail
+============== ================================= ============================
+
+The AGC's multipliers are idle for most of each window. They could be folded
+onto the decimation multipliers at the cost of a tighter schedule.
+
+Verification
+------------
+
+Each testbench builds its expected values from the specification: the ideal
+root-raised cosine is computed in floating point for the shaping and matched
+filters, the halfband taps come from the table above, and the frame symbols
+from the interface specification's mapping. The compare channel is a
+testbench model of the time base with the specification's three-cycle
+latency, or the project's time base itself in the mod_tbase tests.
+
+=============== ==================================================================================
+test            what it checks
+=============== ==================================================================================
+mod_launch      every modulation at every F: the whole DAC waveform within 2 codes of the
+                reference, the header's reference point on its launch sample (best fit of the
+                header), back-to-back frames, two idle frames between frames and the idle
+                header, disable in mid-stream
+mod_refuse      off-grid launch (one idle frame, then refused), launch behind G, then a legal frame
+mod_mode        QPSK at F = 1 launched at 10,000 with frames at F = 16 for 10,600 and 10,923
+                (refused) and 10,924 (sent), a mode change with idle frames between, and a
+                frame of another mode that has fallen behind (refused, old stream untouched)
+mod_random      four random sequences of 16 frames (on the grid, ahead, off the grid, behind,
+                mode changes with and without room, idle frames cut short) against a
+                predictor of the launch rules, the whole waveform compared, strobe spacing of
+                15 to 17 cycles
+mod_timeset     time set with a frame armed, and during a frame with the next one committed
+mod_reset       block reset in mid-frame, a frame at the head taken in the first cycle after it
+mod_disable     disable with a frame armed, no frame taken while disabled, restart
+mod_tbase_*     mod_launch at F = 2 and mod_timeset with the project's time base driving the
+                compare channel, checked cycle by cycle against the testbench's model
+rxfe_response   every output at every F against a floating-point model of the chain at its own
+                tag, with and without a DC offset
+rxfe_tag        a pulse peak at a known ADC sample, on and off the output grid
+rxfe_dc         a DC offset decays to under 8 codes after six time constants
+rxfe_agc        regulated level within 5% of 8,192, 20 dB steps up and down at F = 1 and 4
+rxfe_reset      block reset in mid-traffic, then rxfe_response at F = 1 and 8 from the release
+rxfe_loop       modulator into the front end at every F: signs at every symbol instant, the
+                matched filter peaking there, symbol level within 15% of the table above
+=============== ==================================================================================
+
+All fifteen pass in the simulator (``make run-mod_launch SEED=7`` and so on),
+and the testbenches also build and run in Verilator. Runs of mod_disable and
+rxfe_tag with the unit's registers starting from random values also pass, but
+they are not yet part of the regression.
+
+Each unit was also synthesized alone for ASAP7 at the slow corner, with a
+third of the period kept outside the block on every port. Neither has a latch,
+and both reach the 1,666 ps clock by the synthesis estimate of the layout:
+
+============ ======== =========== ============ ===========================
+unit         cells    registers   area (µm²)   slack by the estimate (ps)
+============ ======== =========== ============ ===========================
+cvt_mod      8,509    2,347       1,201        15
+cvt_rxfe     14,902   4,155       2,219        0
+============ ======== =========== ============ ===========================
+
+The synthesis trades spare time for area, so these small slacks say little
+about speed. In an earlier run of cvt_rxfe it estimated about 630 ps to spare
+in a build for speed. The longest paths are the 29-bit accumulators of the
+folded filters. Neither unit has been placed and routed.
