@@ -22,7 +22,8 @@ def render():
     lines.append("  always @(*) begin")
     lines.append("    case (index)")
     for j, entry in enumerate(cvt_demap.RECIPROCAL):
-        lines.append(f"      6'd{j}: value = 12'd{entry};")
+        label = f"6'd{j}:"
+        lines.append(f"      {label:<6} value = 12'd{entry};")
     lines.append("    endcase")
     lines.append("  end")
     lines.append("")

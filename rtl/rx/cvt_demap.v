@@ -319,8 +319,7 @@ module cvt_demap (
 
   // Symbol schedule
   reg [`CVT_LLR_INDEX_W-1:0] symbol_index_reg;
-  reg [MAG_W-1:0] mag_i_reg;
-  reg [MAG_W-1:0] mag_q_reg;
+  reg [MAG_W-1:0] mag_reg;
 
   always @(posedge clk) begin
     if (!run) begin
@@ -328,8 +327,7 @@ module cvt_demap (
       rail_i_reg       <= {RAIL_W{1'b0}};
       rail_q_reg       <= {RAIL_W{1'b0}};
       symbol_index_reg <= {`CVT_LLR_INDEX_W{1'b0}};
-      mag_i_reg        <= {MAG_W{1'b0}};
-      mag_q_reg        <= {MAG_W{1'b0}};
+      mag_reg          <= {MAG_W{1'b0}};
     end else begin
       sym_step_reg <= {sym_step_reg[SYM_STEPS-2:0], accept_symbol};
       if (accept_symbol) begin
@@ -337,10 +335,8 @@ module cvt_demap (
         rail_q_reg       <= sym_q;
         symbol_index_reg <= sym_index;
       end
-      if (sym_step_reg[ST_MUL_I]) begin
-        mag_i_reg <= magnitude(rail_i_reg);
-        mag_q_reg <= magnitude(rail_q_reg);
-      end
+      if (sym_step_reg[ST_MUL_I]) mag_reg <= magnitude(rail_i_reg);
+      if (sym_step_reg[ST_MUL_Q]) mag_reg <= magnitude(rail_q_reg);
     end
   end
 
@@ -349,7 +345,7 @@ module cvt_demap (
   // sees the mean that already includes the I value of the same symbol.
   wire update_amp_i = sym_step_reg[ST_MUL_Q];
   wire update_amp_q = sym_step_reg[ST_LLR_I] && two_rails;
-  wire [MAG_W-1:0] amp_input = update_amp_i ? mag_i_reg : mag_q_reg;
+  wire [MAG_W-1:0] amp_input = mag_reg;
   // The low bits are dropped by the forgetting factor
   /* verilator lint_off UNUSEDSIGNAL */
   wire [AMP_W:0] amp_step = {1'b0, amp_input, {AMP_FRAC_W{1'b0}}} - {1'b0, amp_reg};

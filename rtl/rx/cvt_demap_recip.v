@@ -9,16 +9,16 @@ module cvt_demap_recip (
 
   always @(*) begin
     case (index)
-      6'd0: value = 12'd2032;
-      6'd1: value = 12'd2001;
-      6'd2: value = 12'd1971;
-      6'd3: value = 12'd1942;
-      6'd4: value = 12'd1913;
-      6'd5: value = 12'd1886;
-      6'd6: value = 12'd1859;
-      6'd7: value = 12'd1833;
-      6'd8: value = 12'd1808;
-      6'd9: value = 12'd1783;
+      6'd0:  value = 12'd2032;
+      6'd1:  value = 12'd2001;
+      6'd2:  value = 12'd1971;
+      6'd3:  value = 12'd1942;
+      6'd4:  value = 12'd1913;
+      6'd5:  value = 12'd1886;
+      6'd6:  value = 12'd1859;
+      6'd7:  value = 12'd1833;
+      6'd8:  value = 12'd1808;
+      6'd9:  value = 12'd1783;
       6'd10: value = 12'd1759;
       6'd11: value = 12'd1736;
       6'd12: value = 12'd1713;

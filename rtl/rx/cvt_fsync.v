@@ -70,11 +70,13 @@ module cvt_fsync (
   // Detection
   localparam [METRIC_W-1:0] THRESHOLD_SEARCH = 5'd20;
   localparam [METRIC_W-1:0] THRESHOLD_LOCK = 5'd14;
+  localparam [METRIC_W-1:0] THRESHOLD_SEARCH_BPSK = 5'd26;
   localparam [METRIC_W-1:0] THRESHOLD_LOCK_BPSK = 5'd18;
   localparam [1:0] MISS_LIMIT = 2'd3;
   localparam [2:0] FAIL_LIMIT = 3'd4;
   localparam [1:0] FAIL_WINDOW = 2'd3;
   localparam [2:0] EXCLUDE_SLOTS = 3'd4;
+  localparam CANDIDATES = 4;
 
   // EVM reference points
   localparam [SAMPLE_W-1:0] AMPLITUDE_QPSK = 16'd12288;
@@ -315,10 +317,12 @@ module cvt_fsync (
   wire detect_ready = (fill_reg >= HEADER_SYMBOLS);
   wire data_over_idle = (data_metric_reg > idle_metric_reg);
   wire idle_over_data = (idle_metric_reg > data_metric_reg);
-  wire data_strong = detect_ready && data_over_idle && data_metric_reg >= THRESHOLD_SEARCH;
-  wire idle_strong = detect_ready && idle_over_data && idle_metric_reg >= THRESHOLD_SEARCH;
-  // BPSK correlates one rail only, so random data reaches a low threshold far
-  // more often than on two rails.
+  // BPSK correlates one rail only. Random payload matches 12 of 13 symbols
+  // about once a slot, so its search takes a perfect header and its lock
+  // threshold sits higher.
+  wire [METRIC_W-1:0] threshold_search = bpsk ? THRESHOLD_SEARCH_BPSK : THRESHOLD_SEARCH;
+  wire data_strong = detect_ready && data_over_idle && data_metric_reg >= threshold_search;
+  wire idle_strong = detect_ready && idle_over_data && idle_metric_reg >= threshold_search;
   wire [METRIC_W-1:0] threshold_lock = bpsk ? THRESHOLD_LOCK_BPSK : THRESHOLD_LOCK;
   wire data_weak = detect_ready && data_over_idle && data_metric_reg >= threshold_lock;
   wire idle_weak = detect_ready && idle_over_data && idle_metric_reg >= threshold_lock;
@@ -332,8 +336,12 @@ module cvt_fsync (
   reg [1:0] miss_count_reg;
   reg [2:0] fail_count_reg;
   reg [1:0] frames_since_fail_reg;
+  reg [POS_W-1:0] phase_reg;
+  reg [POS_W-1:0] header_phase_reg;
   reg [POS_W-1:0] exclude_phase_reg;
   reg [2:0] exclude_slots_reg;
+  reg [CANDIDATES-1:0] candidate_valid_reg;
+  reg [CANDIDATES*POS_W-1:0] candidate_phase_reg;
   reg [EVM_W-1:0] evm_err_reg;
   reg [SAMPLE_W-1:0] q_last_reg;
 
@@ -353,20 +361,40 @@ module cvt_fsync (
 
   wire decide = step_reg[ST_DECIDE];
   wire [POS_W-1:0] pos_next = pos_reg + 1'b1;
-  wire [POS_W-1:0] phase_next = (exclude_phase_reg + 1'b1 == slot_length) ? {POS_W{1'b0}} : exclude_phase_reg + 1'b1;
-  wire excluded = (exclude_slots_reg != 3'd0) && (phase_next == {POS_W{1'b0}});
+  wire [POS_W-1:0] phase_next = (phase_reg + 1'b1 == slot_length) ? {POS_W{1'b0}} : phase_reg + 1'b1;
+  wire excluded = (exclude_slots_reg != 3'd0) && (phase_next == exclude_phase_reg);
   wire fail_trip = (fail_count_reg >= FAIL_LIMIT);
 
   // Header search windows
   wire at_nominal = (pos_next == slot_length);
   wire at_early = (pos_next == slot_length - 1'b1);
   wire at_late = (pos_next == slot_length + 1'b1);
-  wire search_data = data_strong && !excluded;
-  wire search_idle = idle_strong && !excluded;
-  wire verify_data = at_nominal && data_strong;
-  wire verify_idle = at_nominal && idle_strong;
-  wire lock_data = (at_nominal && data_weak) || ((at_early || at_late) && data_strong);
-  wire lock_idle = (at_nominal && idle_weak) || ((at_early || at_late) && idle_strong);
+  wire search_hit = (data_strong || idle_strong) && !excluded;
+
+  // Candidates waiting for their second header
+  // Several search hits are verified side by side, so a false hit in the
+  // payload does not hide a true header that follows it in the same slot.
+  reg [CANDIDATES-1:0] candidate_due;
+  integer c;
+  always @(*) begin
+    for (c = 0; c < CANDIDATES; c = c + 1) begin
+      candidate_due[c] = candidate_valid_reg[c] && (candidate_phase_reg[c*POS_W+:POS_W] == phase_next);
+    end
+  end
+
+  wire [CANDIDATES-1:0] candidate_kept = candidate_valid_reg & ~candidate_due;
+  wire [CANDIDATES-1:0] candidate_free = ~candidate_kept;
+  wire [CANDIDATES-1:0] candidate_slot = candidate_free & (~candidate_free + 1'b1);
+  wire verify_due = |candidate_due;
+  wire verify_data = verify_due && (bpsk ? data_weak : data_strong);
+  wire verify_idle = verify_due && (bpsk ? idle_weak : idle_strong);
+  // A BPSK header one symbol off its slot is held to the lock threshold, not
+  // the perfect-header search threshold. The Barker sidelobes keep the
+  // neighbours of a header in its own slot far below it.
+  wire data_shifted_hit = bpsk ? data_weak : data_strong;
+  wire idle_shifted_hit = bpsk ? idle_weak : idle_strong;
+  wire lock_data = (at_nominal && data_weak) || ((at_early || at_late) && data_shifted_hit);
+  wire lock_idle = (at_nominal && idle_weak) || ((at_early || at_late) && idle_shifted_hit);
   wire payload = (state_reg == LOCKED) && in_data_reg && (pos_next <= payload_length);
   wire last_payload = payload && (pos_next == payload_length);
 
@@ -379,16 +407,12 @@ module cvt_fsync (
     header_idle = 1'b0;
     state_next  = state_reg;
     case (state_reg)
-      SEARCH: begin
-        header_data = search_data;
-        header_idle = search_idle && !search_data;
-        if (header_data || header_idle) state_next = VERIFY;
-      end
-      VERIFY: begin
+      SEARCH, VERIFY: begin
         header_data = verify_data;
         header_idle = verify_idle;
         if (header_data || header_idle) state_next = LOCKED;
-        else if (pos_next >= slot_length) state_next = SEARCH;
+        else if (candidate_kept != {CANDIDATES{1'b0}} || search_hit) state_next = VERIFY;
+        else state_next = SEARCH;
       end
       default: begin
         if (fail_trip) begin
@@ -439,33 +463,39 @@ module cvt_fsync (
   wire [ERR_W-1:0] pair_error_q = shifted_reg ? error_q_last_reg : error_q_reg;
   wire [WINDOW_W-1:0] header_window_q = chosen_shifted ? window_q_last_reg : window_q_reg;
 
+  integer n;
+
   always @(posedge clk) begin
     if (!run) begin
-      state_reg         <= SEARCH;
-      pos_reg           <= {POS_W{1'b0}};
-      in_data_reg       <= 1'b0;
-      rotation_reg      <= 2'd0;
-      shifted_reg       <= 1'b0;
-      miss_count_reg    <= 2'd0;
-      exclude_phase_reg <= {POS_W{1'b0}};
-      exclude_slots_reg <= 3'd0;
-      evm_err_reg       <= {EVM_W{1'b0}};
-      q_last_reg        <= {SAMPLE_W{1'b0}};
-      error_q_last_reg  <= {ERR_W{1'b0}};
-      fill_reg          <= 4'd0;
-      write_addr_reg    <= {ADDR_W{1'b0}};
-      stamp_shifted_reg <= 1'b0;
-      sym_valid_reg     <= 1'b0;
-      sym_i_reg         <= {SAMPLE_W{1'b0}};
-      sym_q_reg         <= {SAMPLE_W{1'b0}};
-      sym_index_reg     <= {INDEX_W{1'b0}};
-      end_pending_reg   <= 1'b0;
-      abort_reg         <= 1'b0;
-      boundary_reg      <= 1'b0;
-      ev_frame_reg      <= 1'b0;
-      ev_loss_reg       <= 1'b0;
-      stamp_pending_reg <= 1'b0;
-      evm_ref_reg       <= {EVM_W{1'b0}};
+      state_reg           <= SEARCH;
+      pos_reg             <= {POS_W{1'b0}};
+      in_data_reg         <= 1'b0;
+      rotation_reg        <= 2'd0;
+      shifted_reg         <= 1'b0;
+      miss_count_reg      <= 2'd0;
+      phase_reg           <= {POS_W{1'b0}};
+      header_phase_reg    <= {POS_W{1'b0}};
+      exclude_phase_reg   <= {POS_W{1'b0}};
+      exclude_slots_reg   <= 3'd0;
+      candidate_valid_reg <= {CANDIDATES{1'b0}};
+      candidate_phase_reg <= {(CANDIDATES * POS_W) {1'b0}};
+      evm_err_reg         <= {EVM_W{1'b0}};
+      q_last_reg          <= {SAMPLE_W{1'b0}};
+      error_q_last_reg    <= {ERR_W{1'b0}};
+      fill_reg            <= 4'd0;
+      write_addr_reg      <= {ADDR_W{1'b0}};
+      stamp_shifted_reg   <= 1'b0;
+      sym_valid_reg       <= 1'b0;
+      sym_i_reg           <= {SAMPLE_W{1'b0}};
+      sym_q_reg           <= {SAMPLE_W{1'b0}};
+      sym_index_reg       <= {INDEX_W{1'b0}};
+      end_pending_reg     <= 1'b0;
+      abort_reg           <= 1'b0;
+      boundary_reg        <= 1'b0;
+      ev_frame_reg        <= 1'b0;
+      ev_loss_reg         <= 1'b0;
+      stamp_pending_reg   <= 1'b0;
+      evm_ref_reg         <= {EVM_W{1'b0}};
     end else begin
       sym_valid_reg <= 1'b0;
       abort_reg     <= 1'b0;
@@ -480,13 +510,24 @@ module cvt_fsync (
       end
 
       if (decide) begin
-        state_reg         <= state_next;
-        q_last_reg        <= in_q_reg;
-        error_q_last_reg  <= error_q_reg;
+        state_reg        <= state_next;
+        q_last_reg       <= in_q_reg;
+        error_q_last_reg <= error_q_reg;
 
-        // Exclusion phase runs on every symbol while it is armed
-        exclude_phase_reg <= phase_next;
+        // Slot phase and the barred position
+        phase_reg        <= phase_next;
         if (excluded) exclude_slots_reg <= exclude_slots_reg - 1'b1;
+
+        if (state_reg != LOCKED) begin
+          candidate_valid_reg <= candidate_kept;
+          if (search_hit && !(header_data || header_idle)) begin
+            candidate_valid_reg <= candidate_kept | candidate_slot;
+            for (n = 0; n < CANDIDATES; n = n + 1) begin
+              if (candidate_slot[n]) candidate_phase_reg[n*POS_W+:POS_W] <= phase_next;
+            end
+          end
+        end
+        if (state_next == LOCKED || state_next == SEARCH) candidate_valid_reg <= {CANDIDATES{1'b0}};
 
         // Payload of a data frame
         if (payload && !fail_trip) begin
@@ -504,11 +545,12 @@ module cvt_fsync (
           boundary_reg <= 1'b1;
 
         if (header) begin
-          pos_reg        <= {POS_W{1'b0}};
-          rotation_reg   <= chosen_rotation;
-          shifted_reg    <= chosen_shifted;
-          miss_count_reg <= 2'd0;
-          in_data_reg    <= data_in_lock;
+          pos_reg          <= {POS_W{1'b0}};
+          header_phase_reg <= phase_next;
+          rotation_reg     <= chosen_rotation;
+          shifted_reg      <= chosen_shifted;
+          miss_count_reg   <= 2'd0;
+          in_data_reg      <= data_in_lock;
           if (data_in_lock) begin
             evm_err_reg       <= {{(EVM_W - WINDOW_W) {1'b0}}, window_i_reg} +
                 {{(EVM_W - WINDOW_W) {1'b0}}, header_window_q};
@@ -533,7 +575,7 @@ module cvt_fsync (
           if (fail_trip) begin
             // The failing header position stays barred for a few slots so the
             // search can find the true header first.
-            exclude_phase_reg <= (pos_next >= slot_length) ? pos_next - slot_length : pos_next;
+            exclude_phase_reg <= header_phase_reg;
             exclude_slots_reg <= EXCLUDE_SLOTS;
           end
         end

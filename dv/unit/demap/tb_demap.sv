@@ -178,7 +178,8 @@ module tb_demap;
     repeat ($urandom_range(high, low)) @(negedge clk);
   endtask
 
-  // Symbol flavours: 0 noisy, 1 full-scale extremes, 2 silent, 3 tiny
+  // Symbol flavours: 0 noisy, 1 full-scale extremes, 2 silent, 3 tiny, 4 clean,
+  // 5 noiseless
   task automatic drive_frame(input int number);
     int          mod;
     int          amplitude;
@@ -194,10 +195,29 @@ module tb_demap;
     mod = $urandom_range(2);
     pick = $urandom_range(99);
     flavour = (pick < 8) ? 1 : (pick < 14) ? 2 : (pick < 20) ? 3 : 0;
+    // Every run has clean frames that saturate once the noise estimate has
+    // settled, a silent frame, a tiny frame, an abort and a disable.
+    if (number >= 3 && number <= 6) flavour = 4;
+    if (number == 7) flavour = 2;
+    if (number == 10) flavour = 3;
+    // A long noiseless run drives the variance estimate to a few LSB, where
+    // the scale needs a negative shift.
+    if (number >= 12 && number <= 31) flavour = 5;
     amplitude = $urandom_range(20000, 1500);
     sigma = amplitude * $urandom_range(100, 8) / 100;
+    if (flavour == 4) begin
+      amplitude = 12288;
+      sigma = amplitude / 64;
+    end
+    if (flavour == 5) begin
+      amplitude = 30000;
+      sigma = 0;
+    end
     pick = $urandom_range(99);
     kind = (pick < 10) ? FRAME_ABORT : (pick < 14) ? FRAME_DISABLE : FRAME_DONE;
+    if ((number >= 3 && number <= 7) || (number >= 12 && number <= 31)) kind = FRAME_DONE;
+    if (number == 8) kind = FRAME_ABORT;
+    if (number == 11) kind = FRAME_DISABLE;
     symbols = (mod == 0) ? 256 : 128;
     cut = (kind == FRAME_DONE) ? symbols : $urandom_range(symbols - 1);
 
@@ -307,7 +327,8 @@ module tb_demap;
           "%0d llr_start pulses for %0d frames", starts_seen, frames));
     check(dones_seen + aborts_seen == frames, $sformatf(
           "%0d done and %0d abort for %0d frames", dones_seen, aborts_seen, frames));
-    check(saturated_seen > 0 && zero_seen > 0, "no saturated or zero LLR seen");
+    check(saturated_seen > 0, "no saturated LLR seen");
+    check(zero_seen > 0, "no zero LLR seen");
     $fclose(symbols_file);
     $fclose(llrs_file);
     if (errors != 0) $fatal(1, "tb_demap: %0d of %0d checks failed", errors, checks);

@@ -3,6 +3,9 @@ rtl/common/cvt_mul12x16.v
 rtl/common/cvt_ram_1r1w.v
 rtl/rx/cvt_fsync_corr.v
 rtl/rx/cvt_fsync.v
+rtl/rx/cvt_demap_recip.v
+rtl/rx/cvt_demap.v
 dv/checkers/cvt_ram_1r1w_checker.sv
 dv/checkers/cvt_fsync_checker.sv
+dv/checkers/cvt_demap_checker.sv
 dv/unit/fsync/tb_fsync.sv

@@ -75,8 +75,51 @@ module tb_fsync;
       .ev_loss       (ev_loss)
   );
 
+  // The demapper rides along, so its assertions see the real frame timing
+  wire llr_start;
+  wire llr_valid;
+  wire llr_done;
+  wire llr_abort;
+  wire [`CVT_STAMP_W-1:0] llr_stamp;
+
+  cvt_demap u_demap (
+      .clk          (clk),
+      .rst          (rst),
+      .enable       (enable),
+      .cfg          (cfg),
+      .sym_valid    (sym_valid),
+      .sym_i        (sym_i),
+      .sym_q        (sym_q),
+      .sym_index    (sym_index),
+      .frame_start  (frame_start),
+      .frame_stamp  (frame_stamp),
+      .frame_tset   (frame_tset),
+      .frame_end    (frame_end),
+      .frame_evm_err(frame_evm_err),
+      .frame_evm_ref(frame_evm_ref),
+      .frame_abort  (frame_abort),
+      .llr_start    (llr_start),
+      .llr_stamp    (llr_stamp),
+      .llr_tset     (),
+      .llr_mod      (),
+      .llr_max_iter (),
+      .llr_et       (),
+      .llr_valid    (llr_valid),
+      .llr_index    (),
+      .llr_value    (),
+      .llr_done     (llr_done),
+      .llr_evm_err  (),
+      .llr_evm_ref  (),
+      .llr_abort    (llr_abort)
+  );
+
   int checks = 0;
   int errors = 0;
+  int llr_starts = 0;
+  int llr_dones = 0;
+  int llr_aborts = 0;
+  int llrs = 0;
+  int frame_ends = 0;
 
   task automatic check(input bit ok, input string what);
     checks++;
@@ -104,6 +147,8 @@ module tb_fsync;
 
   // Header codes, first symbol first
   localparam bit [12:0] BARKER = `CVT_BARKER;
+  localparam bit [12:0] LOST_I = 13'b0101010010110;
+  localparam bit [12:0] LOST_Q = 13'b0000101110110;
   function automatic int header_symbol(input int k, input bit idle);
     int value = BARKER[12-k] ? 1 : -1;
     return (idle && (k % 2 == 1)) ? -value : value;
@@ -163,10 +208,11 @@ module tb_fsync;
       if (k < 13) begin
         ideal_i = header_symbol(k, idle);
         ideal_q = (mod == 0) ? 0 : ideal_i;
-        // A lost header: constant symbols correlate 5 of 13 with either code
+        // A lost header: each pattern correlates 1 with either code and at
+        // most 5 over its overlap at any other lag
         if (bad_header) begin
-          ideal_i = 1;
-          ideal_q = (mod == 0) ? 0 : 1;
+          ideal_i = LOST_I[12-k] ? 1 : -1;
+          ideal_q = (mod == 0) ? 0 : (LOST_Q[12-k] ? 1 : -1);
         end
       end else if (beacon && k >= 43 && k < 56) begin
         // The repeated beacon carries the Barker code in its payload
@@ -209,6 +255,9 @@ module tb_fsync;
   int loss_frame;
   int miss_frame;
   int wrap_frame;
+  int disable_frame;
+  int disable_at = -1;
+  int fail_delay;
   int expected_losses;
 
   task automatic build();
@@ -219,7 +268,7 @@ module tb_fsync;
       if (beacon) idle = 1'b0;
       else if (f == skip_frame - 1 || f == stuff_frame - 1) idle = 1'b1;
       else if (f == skip_frame || f == stuff_frame || f == slip_frame || f == set_frame ||
-               f == wrap_frame || f == miss_frame + 2)
+               f == wrap_frame || f == miss_frame + 2 || f == disable_frame)
         idle = 1'b0;
       else if (idle_run > 0) begin
         idle = 1'b1;
@@ -247,6 +296,7 @@ module tb_fsync;
         if (f == slip_frame && tx_pos[m] == 70) r = (r + 2) % 4;
         if (loss_frame >= 0 && f == loss_frame + 3 && tx_pos[m] == 0)
           r = (mod == 0) ? r : (r + 1) % 4;
+        if (f == disable_frame && tx_pos[m] == 50) disable_at = rx_tx.size();
         rx_tx.push_back(m);
         rx_rot.push_back(r);
         if (f == stuff_frame - 1 && tx_pos[m] == slot - 2) begin
@@ -259,8 +309,13 @@ module tb_fsync;
 
     // Frames that must arrive: data frames once the stream has been locked
     for (int f = 0; f < num_frames; f++) begin
-      bit must = !frame_idle[f] && !frame_bad_header[f] && f >= 3 && f < num_frames - 1;
-      if (loss_frame >= 0 && f >= loss_frame && f < loss_frame + 6) must = 1'b0;
+      int acquisition = (mod == 0) ? 5 : 2;
+      bit must = !frame_idle[f] && !frame_bad_header[f] && f >= 1 + acquisition &&
+          f < num_frames - 1;
+      // BPSK searches one rail and meets false headers in random payload about
+      // once a slot, so its acquisition gets more slots.
+      if (loss_frame >= 0 && f >= loss_frame && f < loss_frame + 3 + acquisition) must = 1'b0;
+      if (disable_frame >= 0 && f >= disable_frame && f <= disable_frame + acquisition) must = 1'b0;
       if (beacon) must = 1'b0;
       frame_must[f] = must;
     end
@@ -315,6 +370,7 @@ module tb_fsync;
 
   // Driver
   int driven = -1;
+  bit disabled_once = 1'b0;
   task automatic drive_stream();
     for (int k = 0; k < rx_tx.size(); k++) begin
       int value_i;
@@ -323,6 +379,16 @@ module tb_fsync;
       longint time_q;
       rx_symbol(k, value_i, value_q, time_i, time_q);
       @(negedge clk);
+      // Receive disable in mid-frame; the next symbol meets the first cycle
+      // after the reset ends.
+      if (k == disable_at) begin
+        enable = 1'b0;
+        repeat (40) @(negedge clk);
+        check(lock_state == `CVT_LOCK_SEARCH && !sym_valid && !frame_start,
+              "outputs active while disabled");
+        enable = 1'b1;
+        disabled_once = 1'b1;
+      end
       s_valid  = 1'b1;
       s_i      = 16'(value_i);
       s_q      = 16'(value_q);
@@ -352,12 +418,20 @@ module tb_fsync;
   int fail_pending[$];
   bit tripped = 1'b0;
 
+  // The demapper reports a frame abandoned by the disable in its first cycle
+  always @(posedge clk) if (!rst && llr_abort) llr_aborts++;
+
   always @(posedge clk) begin
     if (!rst && enable) monitor();
+    else current = -1;
   end
 
   task automatic monitor();
     begin
+      if (llr_start) llr_starts++;
+      if (llr_done) llr_dones++;
+      if (llr_valid) llrs++;
+      if (frame_end) frame_ends++;
       if (ev_frame) ev_frames++;
       if (frame_boundary) boundaries++;
       if (ev_loss) begin
@@ -446,7 +520,7 @@ module tb_fsync;
                 )
                 ));
         end
-        if (current_false) fail_pending.push_back(cycle + 400);
+        if (current_false) fail_pending.push_back(cycle + fail_delay);
         current = -1;
       end
     end
@@ -474,6 +548,7 @@ module tb_fsync;
     if (!$value$plusargs("beacon=%d", beacon)) beacon = 1'b0;
     if (!$value$plusargs("frames=%d", num_frames)) num_frames = 48;
     if (!$value$plusargs("noise=%d", noise)) noise = 6;
+    if (!$value$plusargs("fail_delay=%d", fail_delay)) fail_delay = 2000;
     if (mod == 0) rotation = rotation & 2;
     slot = (mod == 0) ? 269 : 141;
     payload_symbols = (mod == 0) ? 256 : 128;
@@ -489,6 +564,7 @@ module tb_fsync;
     loss_frame = beacon ? -1 : 32;
     miss_frame = beacon ? -1 : 6;
     wrap_frame = 4;
+    disable_frame = beacon ? -1 : 42;
     expected_losses = beacon ? 0 : 1;
     first_tx = beacon ? 20 : 60;
     build();
@@ -521,14 +597,32 @@ module tb_fsync;
           "%0d losses of lock, expected %0d", losses, expected_losses));
     check(lock_state == `CVT_LOCK_LOCKED, "not locked at the end");
     check(ev_frames == starts, $sformatf("%0d ev_frame for %0d frame_start", ev_frames, starts));
+    check(llr_starts == starts && llr_dones == frame_ends, $sformatf(
+          "demapper: %0d starts and %0d done for %0d frames and %0d ends",
+          llr_starts,
+          llr_dones,
+          starts,
+          frame_ends
+          ));
+    check(llr_dones + llr_aborts >= starts - 1 && llrs >= 256 * llr_dones, $sformatf(
+          "demapper: %0d done, %0d aborts, %0d LLRs for %0d frames",
+          llr_dones,
+          llr_aborts,
+          llrs,
+          starts
+          ));
+    check(llr_aborts == aborts + (disabled_once ? 1 : 0), $sformatf(
+          "demapper: %0d aborts for %0d frame_abort", llr_aborts, aborts));
     check(boundaries >= num_frames - 12, $sformatf("only %0d frame boundaries", boundaries));
     if (set_frame >= 0) check(tset_checked == 1, "time-set frame not seen");
     if (beacon) begin
       check(tripped, "no return to search after four failing frames");
       check(true_after_trip >= 4, $sformatf(
             "only %0d true frames after the return to search", true_after_trip));
+      check(aborts == ((fail_delay > 1000) ? 1 : 0), $sformatf("%0d frames aborted", aborts));
     end else begin
       check(aborts == 0, "frame aborted");
+      check(disabled_once, "receive disable not exercised");
     end
     if (errors != 0) $fatal(1, "tb_fsync: %0d of %0d checks failed", errors, checks);
     $display("tb_fsync: PASS, %0d checks, %0d frames received, %0d boundaries", checks, starts,

@@ -2,8 +2,9 @@
 
 FSYNC_TESTS := fsync_qpsk_r0 fsync_qpsk_r1 fsync_qpsk_r2 fsync_qpsk_r3 \
 	fsync_oqpsk_r0 fsync_oqpsk_r1 fsync_oqpsk_r2 fsync_oqpsk_r3 \
-	fsync_bpsk_r0 fsync_bpsk_r2 fsync_qpsk_noisy fsync_oqpsk_noisy \
-	fsync_beacon_qpsk fsync_beacon_oqpsk fsync_beacon_bpsk
+	fsync_bpsk_r0 fsync_bpsk_r2 fsync_qpsk_noisy fsync_oqpsk_noisy fsync_bpsk_noisy \
+	fsync_beacon_qpsk fsync_beacon_oqpsk fsync_beacon_bpsk fsync_beacon_qpsk_quick \
+	fsync_beacon_oqpsk_quick
 
 TESTS += $(FSYNC_TESTS)
 
@@ -17,11 +18,17 @@ FSYNC_OPTIONS_fsync_oqpsk_r2 := +mod=2 +rotation=2
 FSYNC_OPTIONS_fsync_oqpsk_r3 := +mod=2 +rotation=3
 FSYNC_OPTIONS_fsync_bpsk_r0 := +mod=0 +rotation=0
 FSYNC_OPTIONS_fsync_bpsk_r2 := +mod=0 +rotation=2
-FSYNC_OPTIONS_fsync_qpsk_noisy := +mod=1 +rotation=1 +noise=3
-FSYNC_OPTIONS_fsync_oqpsk_noisy := +mod=2 +rotation=3 +noise=3
+FSYNC_OPTIONS_fsync_qpsk_noisy := +mod=1 +rotation=1 +noise=2
+FSYNC_OPTIONS_fsync_oqpsk_noisy := +mod=2 +rotation=3 +noise=2
+FSYNC_OPTIONS_fsync_bpsk_noisy := +mod=0 +rotation=2 +noise=3
 FSYNC_OPTIONS_fsync_beacon_qpsk := +mod=1 +rotation=0 +beacon=1
 FSYNC_OPTIONS_fsync_beacon_oqpsk := +mod=2 +rotation=1 +beacon=1
 FSYNC_OPTIONS_fsync_beacon_bpsk := +mod=0 +rotation=2 +beacon=1
+
+# A quick decoder trips the return to search between the true and the false
+# header of one slot, so only the barred position keeps the false one out.
+FSYNC_OPTIONS_fsync_beacon_qpsk_quick := +mod=1 +rotation=0 +beacon=1 +fail_delay=400
+FSYNC_OPTIONS_fsync_beacon_oqpsk_quick := +mod=2 +rotation=3 +beacon=1 +fail_delay=400
 
 $(addprefix run-,$(FSYNC_TESTS)): run-%:
 	$(call sim,$*,dv/unit/fsync/fsync.f,tb_fsync,$(FSYNC_OPTIONS_$*))

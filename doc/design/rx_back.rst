@@ -1,0 +1,493 @@
+Receive back end: frame synchronization and demapping
+=====================================================
+
+The back end of a receive port turns the symbol stream of the timing loop into
+LLR frames for the decoder. ``cvt_fsync`` finds the frame headers, resolves the
+phase ambiguity that the fourth-power loop leaves, stamps the arrival time and
+keeps the EVM sums. ``cvt_demap`` scales the payload rail values by a running
+noise estimate into 7-bit LLRs, undoes the whitening and writes them into the
+decoder's LLR slot. Both units see at most one symbol every 60 cycles, so each
+runs a short per-symbol sequence over a few shared registers and one multiplier.
+
+Symbols arrive as 16-bit two's complement rail values (Q1.15). The front end
+puts a QPSK symbol near 0.37 of full scale on each rail, and we take the nominal
+rail amplitude of a noiseless symbol as
+
+* ``A_NOM = 12288`` (0.375) for QPSK and OQPSK,
+* ``A_NOM = 16128`` (0.375 x 1.3125) for BPSK, because the front end's magnitude
+  estimate ``|L| + 0.3125 |S|`` weighs a BPSK symbol by its I rail alone.
+
+Only the EVM reference point and the demapper's reset state depend on it.
+
+Frame synchronization
+---------------------
+
+Header correlators
+~~~~~~~~~~~~~~~~~~
+
+The correlators work on hard decisions. The sign of each rail is shifted into a
+13-symbol window, and each window is compared with the Barker code ``B`` and
+with the idle header ``A``. A rail's correlation ``C`` is the number of
+agreements times two minus 13, so it runs from -13 to 13 and its sign tells
+whether the rail is inverted. A header kind (Barker or idle) then gets a metric
+from 0 to 26:
+
+=========== ======================================================================
+modulation  metric of one header kind at symbol n
+=========== ======================================================================
+BPSK        ``2 |C_I(n)|``
+QPSK        ``|C_I(n)| + |C_Q(n)|``, and 0 unless both terms are at least 5
+OQPSK       the better of the aligned pairing ``|C_I(n)| + |C_Q(n)|`` with equal
+            signs and the shifted pairing ``|C_I(n)| + |C_Q(n-1)|`` with opposite
+            signs, each only when both terms are at least 5
+=========== ======================================================================
+
+The floor of 5 per rail matters for OQPSK. There the symbol just before a
+shifted header scores 13 on its Q rail plus a sidelobe on its I rail, and
+without the floor it would pass the lock threshold one symbol early.
+
+A symbol holds a header of one kind when that kind's metric reaches the
+threshold and is strictly above the other kind's metric. The idle header
+correlates at most 5 of 13 with the Barker code, so a clean header never looks
+like the other kind.
+
+=========== ======== ======== ===========================================
+threshold   QPSK,    BPSK     used for
+            OQPSK
+=========== ======== ======== ===========================================
+search      20       26       every symbol in search
+verify      20       18       the header one slot after a search hit
+lock        14       18       the nominal header position in lock
+shifted     20       18       one symbol early or late in lock
+=========== ======== ======== ===========================================
+
+BPSK correlates a single rail. Random payload matches 12 of 13 symbols (up to
+inversion) with a probability of 0.34 % at each position, which is about once
+in a 269-symbol slot, and every such false hit costs a slot in verify. The BPSK
+search therefore takes a perfect header (0.024 % on random data, 0.07 false
+hits a slot), which misses a true header with one symbol error. A shifted
+header only competes with the neighbours of a true header, which the Barker
+sidelobes keep at 1 of 13, so BPSK can take it at the lock threshold. The
+two-rail modulations keep 20 there because the symbol before a shifted OQPSK
+header already scores 13 on one rail. On random data
+the BPSK lock threshold (11 of 13 symbols) passes 2.2 % of the time and the
+QPSK lock threshold 1.6 %, while the QPSK search threshold passes 0.018 %
+(0.025 false hits a slot).
+
+Rotation and rail pairing
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The signs of the chosen header's two correlations give the carrier rotation,
+and the receiver rotates the payload back by it. With OQPSK at 90 or 270
+degrees, the transmitter's I rail arrives on the receiver's Q rail half a symbol
+before the receiver's I rail, so the header ends one symbol earlier on the Q
+rail. We then pair the receiver's I rail of symbol n with its Q rail of symbol
+n - 1. This assumes the timing loop pairs each in-phase interpolant with the
+quadrature interpolant half a symbol later, as it does.
+
+======== ================= ====================== =====================================
+rotation signs (C_I, C_Q)  payload I, Q           timestamp interpolant
+======== ================= ====================== =====================================
+0        (+, +)            ``I(n), Q(n)``         I of the first header symbol
+90       (-, +)            ``Q, -I(n)``           Q of the symbol before it (OQPSK)
+180      (-, -)            ``-I(n), -Q(n)``       I of the first header symbol
+270      (+, -)            ``-Q, I(n)``           Q of the symbol before it (OQPSK)
+======== ================= ====================== =====================================
+
+In the table, ``Q`` stands for ``Q(n - 1)`` with OQPSK and ``Q(n)`` otherwise.
+BPSK uses the I sign alone and knows only 0 and 180 degrees. Negation maps
+-32768 to 32767. For QPSK and BPSK the timestamp always comes from the I
+interpolant of the first header symbol. Every header sets rotation and pairing
+afresh, in lock too, so a 180 degree slip spoils at most the frame in which it
+happens.
+
+Search, verify and lock
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A frame slot is 141 symbols (269 for BPSK), and we count positions in a slot
+from the last symbol of its header. Positions 1 to 128 (256 for BPSK) are the
+payload.
+
+========= =========================================================================
+state     behaviour
+========= =========================================================================
+search    Every symbol is tested with the search threshold. A header of either
+          kind becomes a candidate, except at a barred position (see below).
+verify    At least one candidate waits for its second header. Exactly one slot
+          after a candidate, a header of either kind at the verify threshold
+          moves to lock, and anything else drops the candidate. The search goes
+          on meanwhile, and up to four candidates are verified side by side.
+locked    At the nominal position the lock threshold applies, one symbol early or
+          late the shifted threshold. The first position that holds a header
+          becomes the new slot start, so a header shifted by a sample skip or
+          stuff is followed. When none of the three positions holds a header, the
+          header is missing and the slot grid stays on the nominal position.
+          Three missing headers in a row return to search and pulse ``ev_loss``.
+========= =========================================================================
+
+Candidates matter because a false hit in random payload would otherwise hold
+the unit in verify for a whole slot and hide a true header that follows it.
+Candidate positions and the barred position are kept as a phase within the
+slot, from a symbol counter that wraps every slot.
+
+The header that completes verification is already in lock, so its frame is
+delivered when it is a data header. Only data headers in lock produce
+``frame_start`` and ``ev_frame``, and only their payload leaves on
+``sym_valid``. A missing header and an idle header pass nothing on.
+``frame_boundary`` pulses at the last payload position of every slot in lock,
+data, idle or missing, which is where the receive wrapper may take a new mode.
+A loss is declared one symbol after a header position, where no data frame is
+open, so the frame it discards is the slot whose header was missing and
+nothing needs ``frame_abort``.
+
+Repeated false header
+~~~~~~~~~~~~~~~~~~~~~
+
+A beacon repeated slot after slot can carry the Barker code in its payload,
+and then a false header verifies and holds the lock. The decoder pulses
+``dec_fail`` for every frame of the port that fails its syndrome check. Four
+failures in a row return the unit to search without ``ev_loss``, abort a data
+frame in progress (``frame_abort``), and bar the slot phase of the last header
+for the next four slots of the search, so the false header cannot become a
+candidate again while the true one is verified.
+
+The decoder reports failures only, so "in a row" is inferred. The failure count
+restarts when four data frames have been handed on since the last failure,
+because at most three frames of a port can be waiting in the decoder at once.
+Four failures among frames closer together than that, with successes between
+them, also trip the return to search. The count also restarts on entering lock.
+We bar the position for four slots only, because a true header that failed four
+times at a poor signal-to-noise ratio would otherwise never be found again.
+
+Arrival time
+~~~~~~~~~~~~
+
+The timestamp is the tag and fraction of the interpolant that carries the
+transmitter's I rail of the first header symbol, taken from a 16-entry history
+of the symbols' tags (a ``cvt_ram_1r1w``). The 32-bit tag is extended against
+the time base at the moment of extension:
+
+::
+
+    high = time_now[63:32] - (tag > time_now[31:0])
+    frame_stamp = {high, tag, fraction}              80 bits: count 79:16, fraction 15:0
+
+so the count is the most recent one at or before ``time_now`` whose low word is
+the tag. A tag may be up to 2^32 - 1 samples old.
+
+``frame_tset`` is set when a time set fell between the tag's sample and the
+extension. The unit counts strobes (changes of ``time_now[0]``) since the last
+``time_set_event``, which arrives in the first cycle of the set value, and
+flags the frame when the age ``time_now[31:0] - tag`` is larger than that count.
+The rule is exact for a set that moves the time base forward. A backward set
+can go unflagged when its step lies between the time from the tag's sample to
+the set and the tag's age (at most a few hundred samples).
+
+EVM and frame end
+~~~~~~~~~~~~~~~~~
+
+The EVM error terms of each symbol enter running sums over the last 13
+symbols, which cover the header when it is recognized. A data header starts
+the frame's error sum with these window sums (the Q window of the symbol before
+with the shifted OQPSK pairing), and each payload symbol adds its two terms.
+``frame_end`` follows the last payload symbol by two cycles and carries the two
+sums of "EVM sums" below.
+
+Timing of one symbol
+~~~~~~~~~~~~~~~~~~~~
+
+A symbol takes ten cycles from ``s_valid`` through the unit, so symbols must be
+at least 12 cycles apart (they are 60 or more).
+
+=========== ===================================================================
+cycle       work
+=========== ===================================================================
+1           signs into the correlator windows, EVM deviations
+2 to 5      squares on the shared multiplier, correlation counts and metrics,
+            history write and read of the symbol 13 back
+6           window sums
+7           state machine step, payload symbol out on the next cycle
+8 to 10     history read of the header entry, extension, ``frame_start`` on
+            the cycle after
+=========== ===================================================================
+
+Demapper arithmetic
+-------------------
+
+Everything below is integer arithmetic. ``>>>`` is an arithmetic right shift
+(floor division by a power of two), ``|y|`` is the magnitude, and
+``clamp(x, lo, hi)`` limits ``x`` to the range given.
+
+Rail values
+~~~~~~~~~~~
+
+The demapper receives the payload symbols of data frames only, already
+derotated into the transmitter's frame. A symbol contributes its rail values in
+this order:
+
+============ ==================================== ===============================
+modulation   rail values of payload symbol m      coded bit index
+============ ==================================== ===============================
+BPSK         I                                    m
+QPSK, OQPSK  I, then Q                            2m, then 2m + 1
+============ ==================================== ===============================
+
+The Q rail of a BPSK symbol is ignored. Each rail value ``y`` (16 bits, signed)
+is first turned into an LLR with the frame's scale and then fed to the noise
+estimator, in the order of the table.
+
+Noise estimator
+~~~~~~~~~~~~~~~
+
+The estimator keeps two running averages over the rail values: the mean
+magnitude (an estimate of the symbol amplitude) and the mean squared deviation
+of the magnitude from that mean (an estimate of the noise variance per rail).
+Both use a forgetting factor of ``1 - 2^-8``, so their time constant is 256 rail
+values, about one frame.
+
+================ ======== =========================================== ================
+register         bits     meaning                                      reset value
+================ ======== =========================================== ================
+``amp_reg``      24, u    mean magnitude, 8 fractional bits            ``12288 * 2^8`` = 3,145,728
+``var_reg``      30, u    mean squared deviation, integer LSB^2        ``6144^2`` = 37,748,736
+================ ======== =========================================== ================
+
+The reset values stand for a QPSK symbol of amplitude 12288 with a per-rail
+signal-to-noise ratio of 4 (6 dB), whatever the modulation. For each rail value ``y``:
+
+::
+
+    m        = min(|y|, 32767)                          15 bits, unsigned
+    e        = m - (amp_reg >> 8)                       17 bits, signed
+    d        = clamp(e >>> 4, -2048, 2047)              12 bits, signed
+    amp_next = amp_reg + (((m << 8) - amp_reg) >>> 8)
+    var_next = var_reg + ((((d * d) << 8) - var_reg) >>> 8)
+
+``amp_reg`` and ``var_reg`` take ``amp_next`` and ``var_next`` together, so the
+deviation of a Q value uses the mean already updated by the I value of the same
+symbol. Both registers stay in range (never negative, ``amp_reg`` below
+``2^23``, ``var_reg`` below ``2^30``). The square ``d * d`` is at most ``2^22``
+and goes through the 12 by 16 multiplier. We deliberately square the magnitude
+deviation rather than the distance to a decided point, so the estimate is
+independent of the constellation; it reads slightly low at low signal-to-noise
+ratios because of the folding of ``|y|``, which the scaled min-sum decoder does
+not mind.
+
+Only the payload of data frames reaches the demapper, so headers and idle
+frames never update the estimator. The payload of an aborted frame does update
+it. Reset and a cleared receive enable return both registers to their reset
+values.
+
+LLR scale
+~~~~~~~~~
+
+The LLR of a rail value for bit 0 against bit 1 is ``L = 2 A y / s^2`` with
+amplitude ``A`` and noise variance ``s^2``, and the (5,1) code is ``2L``. The
+demapper computes one scale per frame, at the data header (``frame_start``),
+from the estimator state at that moment. The scale stays fixed for the whole
+frame, so the LLRs of frame n depend on the payloads of the data frames before
+it, never on its own.
+
+The reciprocal of the variance comes from normalization and a 64-entry table:
+
+::
+
+    v    = max(var_reg, 1)
+    p    = position of the leading one of v             0..29
+    j    = the 6 bits of v below the leading one        (v << (6 - p) when p < 6)
+    T[j] = floor((2^19 + (129 + 2j)) / (2 * (129 + 2j)))  = round(2^18 / (129 + 2j))
+
+so that ``1 / v`` is about ``T[j] / 2^(11 + p)``. ``T`` runs from 2,032
+(``j = 0``) down to 1,028 (``j = 63``). Taking the midpoint of each table
+interval keeps the error of the reciprocal within 0.8 %. The table is the
+constant module ``cvt_demap_recip``, written by its generator script in the
+model directory.
+
+The amplitude is multiplied in and the product normalized to a 12-bit mantissa
+``S`` and a shift ``k``:
+
+::
+
+    a16 = amp_reg >> 8                                  15 bits
+    P   = T[j] * a16                                    below 2^26
+    q   = max(position of the leading one of P, 10)     (q = 10 when P < 1024)
+    S   = P >> (q - 10)                                 0..2047
+    k   = clamp(19 + p - q, 0, 31)
+
+For a rail value ``y`` the code before saturation is then
+
+::
+
+    x    = y * S                                        28 bits, signed
+    r    = x                                 when k = 0
+    r    = (x + 2^(k-1)) >>> k               when k > 0 (round half up)
+    code = clamp(r, -63, 63)
+
+which is ``4 a16 y / v`` to within the table error. The clamp of ``k`` changes
+no result: a shift below 0 only occurs with ``S >= 1024``, where every nonzero
+``y`` saturates anyway, and a shift of 31 already gives 0 for every ``y``.
+
+For example, with ``amp_reg = 8192 * 2^8`` and ``var_reg = 4096^2`` we get
+``p = 24``, ``j = 0``, ``T = 2032``, ``P = 16,646,144``, ``q = 23``,
+``S = 2032`` and ``k = 20``, and a rail value of 8192 gives the code 16, which
+is exactly ``4 A^2 / s^2``. The reset state gives ``p = 25``, ``j = 8``,
+``T = 1808``, ``S = 1356`` and ``k = 20``, and the code 16 for a rail value of
+12288.
+
+De-whitening and output
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The whitening sequence ``w[0..255]`` is that of the transmitter (PN9,
+``w[0..8] = 1``, ``w[k] = w[k-4] XOR w[k-9]``). The LLR written for coded bit
+``n`` is ``-code`` when ``w[n] = 1`` and ``code`` otherwise, so a positive value
+still favours a coded bit of 0. The range -63..63 is symmetric, so the negation
+never overflows. The demapper steps a 9-bit shift register once per LLR rather
+than indexing a table, and restarts it at each data header.
+
+LLRs are written in index order, 0 to 255, at most one per cycle. A BPSK frame
+writes one LLR per payload symbol and a QPSK or OQPSK frame writes the I LLR
+and then the Q LLR of each symbol in consecutive cycles.
+
+EVM sums
+--------
+
+The EVM sums follow the EVM definition of "Low-Power SDR Design on an FPGA for
+Intersatellite Communications" (IEEE Trans. VLSI Systems, 2018), Section VI-C:
+the sum over the frame of the squared distance between each received symbol and
+its ideal constellation point, and the sum of the squared ideal points. As
+there, the ideal point is the constellation point nearest to the received
+symbol, at the nominal amplitude ``A_NOM``. Software divides the two sums and
+takes the square root.
+
+The sums run over every symbol of the frame, the 13 header symbols and all
+payload symbols (141 symbols for QPSK and OQPSK, 269 for BPSK), on the same
+rail values that the demapper sees. With OQPSK locked at 90 or 270 degrees, the
+transmitter's I rail of frame symbol t comes from the receiver's Q rail of the
+symbol before, and the sums follow that pairing. The nearest-point error of a
+rail does not depend on the sign of the rail, so the sums can be taken before
+the phase ambiguity is resolved.
+
+Each rail contributes a squared error ``err`` and a squared ideal value
+``ref``, in units of 2^8 LSB^2 (rail values shifted right by 4):
+
+::
+
+    m   = min(|y|, 32767)
+    d   = clamp((m - A_NOM) >>> 4, -2048, 2047)        I rail, and Q rail of QPSK, OQPSK
+    d   = m >>> 4                                       Q rail of BPSK (ideal value 0)
+    err = d * d                                         at most 2^22
+    ref = (A_NOM >> 4)^2                                I rail, and Q rail of QPSK, OQPSK
+    ref = 0                                             Q rail of BPSK
+
+``frame_evm_err`` is the sum of ``err`` over both rails of every symbol of the
+frame and ``frame_evm_ref`` the sum of ``ref``. Both are 32 bits, unsigned. At
+most 538 rail values of at most 2^22 are summed, so the sums never overflow and
+need no saturation. ``frame_evm_ref`` is a constant of the modulation:
+282 x 768^2 = 166,330,368 for QPSK and OQPSK and 269 x 1008^2 = 273,321,216
+for BPSK.
+
+Interfaces
+----------
+
+``cvt_fsync`` hands frames to ``cvt_demap`` on the signals below, all one-cycle
+pulses with their data valid in the same cycle.
+
+================== ===== ======================================================
+signal             width meaning
+================== ===== ======================================================
+sym_valid          1     one payload symbol of a data frame in lock
+sym_i, sym_q       16    the symbol, derotated into the transmitter's frame
+sym_index          8     payload symbol index, 0 to 127 (255 for BPSK)
+frame_start        1     data header in lock, 57 cycles or more before its
+                         first payload symbol
+frame_stamp        80    arrival time, count in 79:16 and fraction in 15:0
+frame_tset         1     a time set fell between the header's tag and its
+                         extension
+frame_end          1     two cycles after the last payload symbol
+frame_evm_err/ref  32    EVM sums of the frame, valid with ``frame_end``
+frame_abort        1     the open data frame is abandoned
+frame_boundary     1     last payload position of a slot in lock
+lock_state         2     search 0, verify 1, locked 2
+ev_frame, ev_loss  1     data header in lock, loss after three missing headers
+================== ===== ======================================================
+
+``cvt_demap`` writes the decoder's slot. ``llr_start`` follows ``frame_start``
+by one cycle and carries the stamp, the time-set flag and the modulation,
+MAX_ITER and ET of the configuration in force at the header. ``llr_valid``
+writes one LLR (``llr_index``, ``llr_value``) per cycle at most, in index order.
+The I LLR of a symbol leaves six cycles after ``sym_valid`` and the Q LLR one
+cycle later. ``llr_done`` follows the 256th LLR, once ``frame_end`` has been
+seen, and carries the EVM sums. ``llr_abort`` marks the open frame as
+abandoned, on ``frame_abort`` and also in the first cycle in which the receive
+enable is low, because the cleared enable holds the unit in reset from the next
+cycle. A ``frame_start`` that finds a frame still open aborts it in the same
+cycle as the new ``llr_start``. Frame synchronization never does this, and the
+bound checker flags it.
+
+Verification
+------------
+
+The bound checkers (``cvt_fsync_checker``, ``cvt_demap_checker``) assert the
+frame bracket, the payload and LLR order, input spacing, the lock state of
+every output and known control outputs.
+
+``tb_demap`` drives 60 random frames of all three modulations with random
+amplitudes and noise, full-scale, silent and tiny frames, a run of nearly
+noiseless frames that drive the LLRs into saturation, a long noiseless run
+that drives the variance estimate down to where the scale shift is clamped at
+0, aborts and enable drops
+(the next frame starts from the reset state), and dumps the rail values, the estimator state at each header and every LLR. A
+post-simulation script runs the same inputs through the bit-exact model of
+"Demapper arithmetic" and compares every LLR and the estimator state. The
+testbench itself checks the metadata, the EVM values passed through, the LLR
+order and count, and that every frame ends in ``llr_done`` or ``llr_abort``.
+
+``tb_fsync`` builds a symbol stream of about 48 slots from the frame format,
+with noise, one carrier rotation for the run, OQPSK pairing where the rotation
+calls for it, and a tag and fraction for every interpolant. The stream has runs
+of idle frames, a data header whose time is taken just before the low word of
+the time base wraps, two missing headers (lock must hold), a dropped and a
+repeated symbol just ahead of two data headers, a 180 degree slip in mid-frame,
+a forward time set during one header, three missing headers (one loss, then
+acquisition at a rotation 90 degrees on), and a receive disable in mid-frame
+with the next symbol in the first cycle after it. The testbench checks every
+payload symbol against the transmitted value, every stamp against the known
+interpolant time, the time-set flag, the EVM sums computed from "EVM sums",
+that every data frame after acquisition arrives exactly once, and that no idle
+frame starts a frame. The beacon runs repeat one payload with the Barker code
+in it and start the stream so that the false header is found first. The
+testbench then acts as the decoder and fails every frame taken at a false
+header after a decoding delay, and expects the return to search, the abort of
+the false frame then in progress, and at least four true frames after
+it. A demapper is attached to the outputs, so its bound checker sees the real
+frame timing, and the testbench counts its starts, completions and aborts.
+
+======================== ==========================================================
+test                     stream
+======================== ==========================================================
+demap_random             60 random frames, checked against the model
+fsync_qpsk_r0 .. r3      QPSK at each starting rotation
+fsync_oqpsk_r0 .. r3     OQPSK at each starting rotation
+fsync_bpsk_r0, r2        BPSK at both rotations
+fsync_*_noisy            QPSK, OQPSK and BPSK with noise at half the amplitude
+                         (2.3 % symbol errors per rail)
+fsync_beacon_*           the repeated beacon for QPSK, OQPSK and BPSK, with a
+                         decoder that fails a frame 2,000 cycles after its end,
+                         so the return to search aborts a false frame
+fsync_beacon_*_quick     the beacon with failures after 400 cycles, so the
+                         return to search falls between the true and the false
+                         header of one slot and only the barred position keeps
+                         the false header out
+======================== ==========================================================
+
+Limitations
+-----------
+
+* The correlators use hard decisions. The thresholds were set by counting
+  errors, not with the floating-point model at the acquisition target, and the
+  acquisition test at the top level has not been run against this unit.
+* A time set that moves the time base backward by less than a header tag's age
+  can leave ``frame_tset`` clear.
+* "Four failures in a row" is inferred from failures alone (see above).
+* The EVM reference point is the nominal amplitude, so a gain error of the
+  front end shows up in the EVM.
