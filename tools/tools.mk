@@ -28,3 +28,6 @@ define synth_run
 	$(SYNTHESIS) --top cvt_top $(addprefix --lib ,$(SYNTH_LIBS)) --threads $(JOBS) --sdc syn/cvt.sdc --same-polarity $(2) -o $(1)/cvt_top.v -f rtl/cvt.f > $(1)/synth.log 2>&1 || { tail -n 30 $(1)/synth.log; exit 1; }
 	@grep -iE "slack|area|cells" $(1)/synth.log | tail -n 20
 endef
+
+# Options of a run that starts MODULE from random register values
+sim_random_start = --two-state=random:$(SEED) --two-state-module $(1)
