@@ -221,11 +221,11 @@ the head of the port's launch queue:
   after E only while each of them ends no later than ``L - LEAD(new) -
   FLUSH(old)``, so the idle frames never delay the new stream.
 
-A slot with no frame due carries an idle frame, so the stream is continuous.
-The stream ends when the transmit half is disabled, on a time set, or when the
-queue is empty and the next frame at the head cannot take a slot. When a stream
-ends, the last frame is sent whole and the DAC then carries the filter's tail
-and zeros.
+A slot with no frame due carries an idle frame, so the stream is continuous
+while the queue is empty. The stream ends only when the transmit half is
+disabled, on a time set, or for a frame with another mode. When a stream ends
+on a time set or a mode change, the last frame is sent whole and the DAC then
+carries the filter's tail and zeros.
 
 A frame needs time to be encoded and queued before its compare value can be
 loaded. The ingest test therefore uses the minimum lead ``LEAD_MIN = LEAD(mode) +
@@ -270,17 +270,17 @@ Decoded packet
 Each decoded data frame leaves as one packet of 12 words on ``m_axis_rx``, with
 ``tid`` equal to the port for every word.
 
-==== ==========================================================================
-word content
-==== ==========================================================================
-0    status: bits 1:0 port, 3:2 MOD, 8:4 iterations, 9 SYN_OK, 10 TSET, 31:16 sequence number
-1    arrival time fraction, bits 15:0 (bits 31:16 zero)
-2    arrival time, bits 31:0
-3    arrival time, bits 63:32
-4    EVM error sum
-5    EVM reference sum
-6..11 decoded information bits, in the layout of transmit words 2..7 (padding zero)
-==== ==========================================================================
+====== ==========================================================================================
+word   content
+====== ==========================================================================================
+0      status: bits 1:0 port, 3:2 MOD, 8:4 iterations, 9 SYN_OK, 10 TSET, 31:16 sequence number
+1      arrival time fraction, bits 15:0 (bits 31:16 zero)
+2      arrival time, bits 31:0
+3      arrival time, bits 63:32
+4      EVM error sum
+5      EVM reference sum
+6..11  decoded information bits, in the layout of transmit words 2..7 (padding zero)
+====== ==========================================================================================
 
 SYN_OK is set when the decoded word has zero syndrome over the 80 rows.
 TSET is set when the time base was set between the frame's header and the

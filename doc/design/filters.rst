@@ -93,8 +93,8 @@ or 0, so each output sample is a signed sum of eight or nine coefficients. Each
 signed coefficient is registered and then added, one per cycle, so one adder
 per rail has the sum after 11 cycles. A new output is due every F strobes.
 With OQPSK the quadrature output passes two more registers, which delays it
-by half a symbol. The coefficients are symmetric
-about tap 16 and scaled to a peak of 22,400:
+by half a symbol. The coefficients are symmetric about tap 16 and scaled to a
+peak of 22,400:
 
 ========= ===== ===== ===== ===== ===== ===== ===== ===== ======
 tap       0     1     2     3     4     5     6     7     8
@@ -125,8 +125,8 @@ Output scale
 The DAC code is the 16-bit chain output divided by 16 with rounding and
 saturated to 12 bits. A single symbol gives a pulse that peaks at 1,400 codes
 on its rail. The largest value any symbol pattern can produce is 1,989 codes,
-so random data never saturates. The pulse peak in floating point is the
-reference that the testbench uses.
+so random data never saturates. The testbench compares the DAC with the ideal
+pulse scaled to that peak of 1,400.
 
 LEAD and FLUSH
 ~~~~~~~~~~~~~~
@@ -167,7 +167,7 @@ DC removal
 Each rail subtracts a running estimate d from every sample x and then moves
 the estimate by the result over 4096: ``y = x - d``, ``d ← d + y / 4096``. The
 time constant is 4096 samples at four samples per symbol (about seven frames).
-The estimate of a random QPSK signal wanders by about 2% of its RMS.
+By our estimate, d wanders by about 2% of the RMS of a random QPSK signal.
 
 AGC
 ~~~
@@ -299,8 +299,9 @@ rxfe_loop       modulator into the front end at every F: signs at every symbol i
                 matched filter peaking there, symbol level within 15% of the table above
 =============== ==================================================================================
 
-All fifteen pass in the simulator (``make run-mod_launch SEED=7`` and so on),
-and the testbenches also build and run in Verilator. Runs of mod_disable and
+All fifteen pass in the simulator (``make run-mod_launch SEED=7`` and so on).
+The testbenches also build in Verilator, where the launch, mode, random,
+reset, time set, AGC, tag and loopback scenarios were run and pass. Runs of mod_disable and
 rxfe_tag with the unit's registers starting from random values also pass, but
 they are not yet part of the regression.
 
