@@ -28,27 +28,44 @@ refuses the held frame.
 
 While the stream runs we keep G, the launch of the next slot, and the gap
 between G and E, the end of the last data frame (zero after a data frame, one
-slot more for every idle frame). We compare each head frame with G as soon
-as it arrives, in a six-cycle pipeline (a 64-bit subtraction in two halves, a
-clamp of the difference to 24 bits, the two mode-change margins and the
-verdict):
+slot more for every idle frame). We register each head frame and compare it
+with G in a seven-cycle pipeline (the register, a 64-bit subtraction in two
+halves, a clamp of the difference to 24 bits, the two mode-change margins and
+the verdict):
 
 ====================================================== ==================================================
 head frame                                             action
 ====================================================== ==================================================
 same mode, L = G                                       taken into the holding register for slot G
-same mode, L > G                                       waits, while slot G carries an idle frame
-same mode, L < G (this covers every off-grid launch)   refused at once
+same mode, L > G and on the grid                       waits, while slot G carries an idle frame
+same mode, L > G and off the grid                      refused once the grid test ends
+same mode, L < G                                       refused at once
 other mode, ``L - LEAD(new) < E + FLUSH(old)``         refused at once
 other mode, ``L - LEAD(new) >= G + slot + FLUSH(old)`` waits behind another idle frame of the old stream
 other mode, otherwise                                  taken and armed at once
 ====================================================== ==================================================
 
+The grid test checks that the slot length divides L - G. The slot length is
+four times 141F (QPSK, OQPSK) or 269F (BPSK), so we check that the two low
+bits of the clamped difference are zero and reduce bits 21:2 modulo 141F or
+269F, two bits per cycle. It ends 16 cycles after the frame reaches the head,
+so an off-grid frame never holds up the frame behind it. For example, with
+QPSK at F = 1 and G = 10,564, a head frame at 10,565 is refused, and a frame
+at 10,564 behind it still takes slot G. A difference that the clamp cut
+short (2^22 samples or more) is never called off the grid. Such a frame
+waits, and the test runs again every time G moves.
+
 At the slot boundary (the strobe at which slot G's first symbol must enter
 the filter, sample ``G - LEAD + 1``) the modulator sends the held frame, or an
 idle frame, or ends the stream when it holds a frame of another mode. A frame
-must have been at the head for six cycles before that strobe to take slot G.
+must have been at the head for seven cycles before that strobe to take slot G.
 One that comes later meets a G that has already moved on and is refused.
+
+G is kept in four 16-bit chunks. A new slot adds the slot length to the low
+chunk, and its carry then ripples up one chunk per cycle. The head pipeline
+starts again once the carry has settled. The compare value ``L - LEAD`` is
+formed the same way, one chunk per cycle, and is loaded into the channel
+five cycles after the frame is taken.
 
 A frame of another mode owns the compare channel from the moment it is taken,
 even while the old stream still runs. Its fire starts the new stream, and the
@@ -68,12 +85,15 @@ clears the compare channel, lets the frame being sent finish and then ends
 the stream. After a stream ends this way, the next frame is armed only once
 ``LEAD + FLUSH + 2`` strobes have passed, so a new start cannot cut off the
 old tail. Clearing the enable holds the whole modulator in reset: the DAC
-outputs go to zero at the next clock edge, the compare channel is cleared and
-the held frame is dropped without a count (the queue counts its own flush).
+outputs go to zero at the next clock edge and the compare channel is cleared.
+A frame that is held but not started (armed, or committed to the next slot)
+is dropped and refused, with one ``ev_refused`` pulse in the first disabled
+cycle. The queue counts the frames that it holds itself.
 
 ``ev_sent`` pulses once for every data frame, when its first symbol enters
-the filter. ``ev_refused`` pulses once for every refusal. ``streaming`` is
-high from the start of a stream to the boundary at which it ends.
+the filter. ``ev_refused`` pulses once for every refused or dropped frame.
+``streaming`` is high from the start of a stream to the boundary at which it
+ends.
 
 Symbols
 ~~~~~~~
@@ -276,7 +296,10 @@ mod_launch      every modulation at every F: the whole DAC waveform within 2 cod
                 reference, the header's reference point on its launch sample (best fit of the
                 header), back-to-back frames, two idle frames between frames and the idle
                 header, disable in mid-stream
-mod_refuse      off-grid launch (one idle frame, then refused), launch behind G, then a legal frame
+mod_refuse      off-grid launch and launch behind G (both refused at the head), then frames on the
+                grid, the first of them at the G that the refused ones met
+mod_off_grid    frames at L0, L0 + S, L0 + 3S, L0 + 4S + 1 (refused), L0 + 4S, L0 + 6S, then a
+                frame a quarter symbol past L0 + 9S (refused) and one at L0 + 7S, at four modes
 mod_mode        QPSK at F = 1 launched at 10,000 with frames at F = 16 for 10,600 and 10,923
                 (refused) and 10,924 (sent), a mode change with idle frames between, and a
                 frame of another mode that has fallen behind (refused, old stream untouched)
@@ -286,7 +309,9 @@ mod_random      four random sequences of 16 frames (on the grid, ahead, off the 
                 15 to 17 cycles
 mod_timeset     time set with a frame armed, and during a frame with the next one committed
 mod_reset       block reset in mid-frame, a frame at the head taken in the first cycle after it
-mod_disable     disable with a frame armed, no frame taken while disabled, restart
+mod_disable     disable with a frame armed and with one committed to the next slot (each
+                refused once, in the cycle the enable falls), no frame taken while disabled,
+                restart
 mod_tbase_*     mod_launch at F = 2 and mod_timeset with the project's time base driving the
                 compare channel, checked cycle by cycle against the testbench's model
 rxfe_response   every output at every F against a floating-point model of the chain at its own
@@ -299,7 +324,7 @@ rxfe_loop       modulator into the front end at every F: signs at every symbol i
                 matched filter peaking there, symbol level within 15% of the table above
 =============== ==================================================================================
 
-All fifteen pass in the simulator (``make run-mod_launch SEED=7`` and so on).
+All sixteen pass in the simulator (``make run-mod_launch SEED=7`` and so on).
 The testbenches also build in Verilator, where the launch, mode, random,
 reset, time set, AGC, tag and loopback scenarios were run and pass. Runs of mod_disable and
 rxfe_tag with the unit's registers starting from random values also pass, but
@@ -312,11 +337,18 @@ and both reach the 1,666 ps clock by the synthesis estimate of the layout:
 ============ ======== =========== ============ ===========================
 unit         cells    registers   area (µm²)   slack by the estimate (ps)
 ============ ======== =========== ============ ===========================
-cvt_mod      8,509    2,347       1,201        15
+cvt_mod      8,959    2,460       1,392        0
 cvt_rxfe     14,902   4,155       2,219        0
 ============ ======== =========== ============ ===========================
 
 The synthesis trades spare time for area, so these small slacks say little
 about speed. In an earlier run of cvt_rxfe it estimated about 630 ps to spare
 in a build for speed. The longest paths are the 29-bit accumulators of the
-folded filters. Neither unit has been placed and routed.
+folded filters. The cvt_mod row is from ``make synth-cvt_mod BUILD=small``.
+
+The stream control keeps no add or compare wider than 32 bits in one cycle,
+and G and the compare value ripple in 16-bit chunks. A report of every
+failing path at the slow corner, with the same third of the period outside
+the block, shows no path from one register of ``cvt_mod_ctrl`` to another.
+Its worst paths start at the ``time_set_event`` port and end at the low chunk
+of G (-77 ps). Neither unit has been placed and routed.

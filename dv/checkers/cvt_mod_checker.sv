@@ -23,9 +23,13 @@ module cvt_mod_checker (
   assert property (@(posedge clk) disable iff (rst) !enable |-> !s_frame_ready)
   else $error("cvt_mod: frame taken while disabled");
 
-  // Nothing leaves in a cycle of reset or while disabled
-  assert property (@(posedge clk) rst || !enable |-> !s_frame_ready && !cmp_load && !ev_sent && !ev_refused && !streaming)
+  // Nothing leaves in a cycle of reset or while disabled, but for the refusal
+  // of a held frame in the cycle the enable falls
+  assert property (@(posedge clk) rst || !enable |-> !s_frame_ready && !cmp_load && !ev_sent && !streaming)
   else $error("cvt_mod: activity in reset");
+
+  assert property (@(posedge clk) rst |-> !ev_refused)
+  else $error("cvt_mod: refusal in reset");
 
   // Compare channel
   assert property (@(posedge clk) disable iff (rst) !(cmp_load && cmp_clear))
@@ -41,8 +45,11 @@ module cvt_mod_checker (
   assert property (@(posedge clk) disable iff (rst) !(ev_sent && ev_refused))
   else $error("cvt_mod: one frame both sent and refused");
 
-  assert property (@(posedge clk) disable iff (rst) !enable |-> !ev_sent && !ev_refused && !streaming)
+  assert property (@(posedge clk) disable iff (rst) !enable |-> !ev_sent && !streaming)
   else $error("cvt_mod: activity while disabled");
+
+  assert property (@(posedge clk) disable iff (rst) !enable && ev_refused |-> $fell(enable))
+  else $error("cvt_mod: refusal after the first disabled cycle");
 
   assert property (@(posedge clk) disable iff (rst) ev_sent |=> streaming)
   else $error("cvt_mod: frame sent without a stream");

@@ -11,7 +11,9 @@ module cvt_mod_ctrl_checker (
     input logic       s_frame_ready,
     input logic       boundary,
     input logic       load,
-    input logic       start
+    input logic       start,
+    input logic [2:0] grid_carry_reg,
+    input logic       act
 );
 
   localparam logic [1:0] STATE_IDLE = 2'd0;
@@ -41,6 +43,14 @@ module cvt_mod_ctrl_checker (
   assert property (@(posedge clk) disable iff (rst) load && !start |-> boundary)
   else $error("cvt_mod_ctrl: frame loaded off a slot boundary");
 
+  // The carry of G ripples one chunk at a time, and no head frame is acted
+  // on while it does
+  assert property (@(posedge clk) disable iff (rst) $onehot0(grid_carry_reg))
+  else $error("cvt_mod_ctrl: two carries of G in flight");
+
+  assert property (@(posedge clk) disable iff (rst) (grid_carry_reg != 3'b000) |-> !act)
+  else $error("cvt_mod_ctrl: head frame judged against a G still rippling");
+
 endmodule
 
 bind cvt_mod_ctrl cvt_mod_ctrl_checker u_cvt_mod_ctrl_checker (
@@ -54,5 +64,7 @@ bind cvt_mod_ctrl cvt_mod_ctrl_checker u_cvt_mod_ctrl_checker (
     .s_frame_ready     (s_frame_ready),
     .boundary          (boundary),
     .load              (load),
-    .start             (start)
+    .start             (start),
+    .grid_carry_reg    (grid_carry_reg),
+    .act               (act)
 );

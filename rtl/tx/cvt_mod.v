@@ -68,6 +68,7 @@ module cvt_mod (
   wire                       ctrl_cmp_load;
   wire                       ctrl_cmp_clear;
   wire                       ctrl_streaming;
+  wire                       ctrl_holding;
   wire                       ctrl_sent;
   wire                       ctrl_refused;
 
@@ -98,6 +99,7 @@ module cvt_mod (
       .stream_mod    (stream_mod),
       .stream_log2f  (stream_log2f),
       .streaming     (ctrl_streaming),
+      .holding       (ctrl_holding),
       .ev_sent       (ctrl_sent),
       .ev_refused    (ctrl_refused)
   );
@@ -106,8 +108,23 @@ module cvt_mod (
   assign cmp_load = !local_rst && ctrl_cmp_load;
   assign cmp_clear = local_rst || ctrl_cmp_clear;
   assign streaming = !local_rst && ctrl_streaming;
+
+  // A frame held but not started when the enable falls is discarded. We
+  // count it in the first disabled cycle, while the hold is still intact.
+  reg enable_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      enable_reg <= 1'b0;
+    end else begin
+      enable_reg <= enable;
+    end
+  end
+
+  wire disable_dropped = !rst && enable_reg && !enable && ctrl_holding;
+
   assign ev_sent = !local_rst && ctrl_sent;
-  assign ev_refused = !local_rst && ctrl_refused;
+  assign ev_refused = local_rst ? disable_dropped : ctrl_refused;
 
   // Sample window: cycle 0 follows the strobe
   reg [3:0] window_cycle_reg;

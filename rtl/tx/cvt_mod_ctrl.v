@@ -3,10 +3,11 @@
 // Stream control for one modulator. With no stream running, the head frame is
 // armed in the time base's compare channel at launch - LEAD, and its fire
 // starts a stream. While a stream runs we keep G, the launch of the next slot,
-// and compare each head frame with it: equal takes the slot, later waits behind
-// idle frames, earlier is refused. A frame of another mode is armed at once if
-// it leaves room for the flush after the last data frame; its fire starts the
-// new stream, cutting short an idle frame of the old one if need be.
+// and compare each head frame with it: equal takes the slot, later and on the
+// slot grid waits behind idle frames, earlier or off the grid is refused. A
+// frame of another mode is armed at once if it leaves room for the flush after
+// the last data frame; its fire starts the new stream, cutting short an idle
+// frame of the old one if need be.
 
 module cvt_mod_ctrl (
     input wire clk,
@@ -40,6 +41,7 @@ module cvt_mod_ctrl (
     output reg  [   `CVT_LOG2F_W-1:0] stream_log2f,
 
     output wire streaming,
+    output wire holding,
     output wire ev_sent,
     output wire ev_refused
 );
@@ -50,7 +52,14 @@ module cvt_mod_ctrl (
   localparam HALF_W = TIME_W / 2;
   localparam DIFF_W = 24;
   localparam NARROW_W = DIFF_W - 1;
-  localparam SETTLED = 3'd6;
+  localparam SETTLE_W = 5;
+  localparam [SETTLE_W-1:0] SETTLED = 5'd7;
+  localparam [SETTLE_W-1:0] RESIDUE_START = 5'd4;
+  localparam [SETTLE_W-1:0] RESIDUE_DONE = 5'd15;
+  localparam [SETTLE_W-1:0] SETTLE_LAST = 5'd16;
+  localparam CHUNK_W = 16;
+  localparam RESIDUE_BITS = 20;
+  localparam MODULUS_W = 15;
 
   localparam [1:0] STATE_IDLE = 2'd0;
   localparam [1:0] STATE_ARMED = 2'd1;
@@ -65,6 +74,15 @@ module cvt_mod_ctrl (
     input [`CVT_LOG2F_W-1:0] log2f;
     begin
       slot_length = ((modulation == `CVT_MOD_BPSK) ? 16'd1076 : 16'd564) << log2f;
+    end
+  endfunction
+
+  // A quarter of the slot length: 141 or 269 times F
+  function automatic [MODULUS_W-1:0] grid_modulus;
+    input [`CVT_MOD_W-1:0] modulation;
+    input [`CVT_LOG2F_W-1:0] log2f;
+    begin
+      grid_modulus = ((modulation == `CVT_MOD_BPSK) ? 15'd269 : 15'd141) << log2f;
     end
   endfunction
 
@@ -86,9 +104,9 @@ module cvt_mod_ctrl (
   // Drain time of the running stream: LEAD + FLUSH + 2 of its mode
   reg [15:0] stream_tail_reg;
 
-  // Launch of the next slot, added in two halves
+  // Launch of the next slot, its carry rippling one 16-bit chunk per cycle
   reg [TIME_W-1:0] grid_reg;
-  reg grid_carry_reg;
+  reg [2:0] grid_carry_reg;
 
   // Distance from the end of the last data frame to G, saturating
   localparam [DIFF_W-1:0] GAP_LIMIT = 24'h200000;
@@ -111,10 +129,22 @@ module cvt_mod_ctrl (
   reg [TIME_W-1:0] diff_reg;
   reg [DIFF_W-1:0] distance_reg;
   reg [1:0] verdict_reg;
-  reg [2:0] settle_reg;
+  reg [SETTLE_W-1:0] settle_reg;
   reg same_mode_reg;
+  reg distance_far_reg;
 
-  wire [HALF_W:0] diff_low = {1'b0, s_frame_launch[HALF_W-1:0]} - {1'b0, grid_reg[HALF_W-1:0]};
+  // Head frame, registered before it is compared
+  reg [TIME_W-1:0] head_launch_reg;
+  reg [`CVT_MOD_W-1:0] head_mod_reg;
+  reg [`CVT_LOG2F_W-1:0] head_log2f_reg;
+
+  always @(posedge clk) begin
+    head_launch_reg <= s_frame_launch;
+    head_mod_reg <= s_frame_mod;
+    head_log2f_reg <= s_frame_log2f;
+  end
+
+  wire [HALF_W:0] diff_low = {1'b0, head_launch_reg[HALF_W-1:0]} - {1'b0, grid_reg[HALF_W-1:0]};
   wire [HALF_W-1:0] diff_high = launch_high_reg - grid_high_reg - {{(HALF_W - 1) {1'b0}}, diff_borrow_reg};
 
   // Distances beyond 2**22 samples are clamped, which keeps every later
@@ -125,9 +155,9 @@ module cvt_mod_ctrl (
       (diff_reg[TIME_W-1] ? {2'b11, {(NARROW_W - 1) {1'b0}}} : {2'b00, {(NARROW_W - 1) {1'b1}}});
 
   // Mode-change room and the old slot are registered beside the first stage
-  wire same_mode = (s_frame_mod == stream_mod) && (s_frame_log2f == stream_log2f);
+  wire same_mode = (head_mod_reg == stream_mod) && (head_log2f_reg == stream_log2f);
   wire [DIFF_W-1:0] change_room = {8'd0, cvt_lead(
-      s_frame_mod, s_frame_log2f
+      head_mod_reg, head_log2f_reg
   )} + {8'd0, cvt_flush(
       stream_mod, stream_log2f
   )};
@@ -150,6 +180,47 @@ module cvt_mod_ctrl (
       old_slot_reg
   ));
 
+  // Grid test: (L - G) mod (4 * modulus) must be zero. We reduce bits 21:2
+  // of the distance modulo 141F or 269F, two bits per cycle, in the ten
+  // cycles after the distance settles. A clamped distance is never called
+  // off the grid, and the test is repeated once G has come closer.
+  reg [RESIDUE_BITS-1:0] residue_bits_reg;
+  reg [MODULUS_W-1:0] residue_reg;
+  reg residue_low_zero_reg;
+  reg residue_far_reg;
+  reg [MODULUS_W-1:0] modulus_reg;
+  reg [MODULUS_W-1:0] modulus_double_reg;
+  reg [MODULUS_W-1:0] modulus_triple_reg;
+
+  wire [MODULUS_W-1:0] residue_shifted = {
+    residue_reg[MODULUS_W-3:0], residue_bits_reg[RESIDUE_BITS-1-:2]
+  };
+  wire [MODULUS_W:0] minus_single = {1'b0, residue_shifted} - {1'b0, modulus_reg};
+  wire [MODULUS_W:0] minus_double = {1'b0, residue_shifted} - {1'b0, modulus_double_reg};
+  wire [MODULUS_W:0] minus_triple = {1'b0, residue_shifted} - {1'b0, modulus_triple_reg};
+  wire [MODULUS_W-1:0] residue_next = !minus_triple[MODULUS_W] ? minus_triple[MODULUS_W-1:0] :
+      !minus_double[MODULUS_W] ? minus_double[MODULUS_W-1:0] :
+      !minus_single[MODULUS_W] ? minus_single[MODULUS_W-1:0] : residue_shifted;
+  wire [MODULUS_W-1:0] stream_modulus = grid_modulus(stream_mod, stream_log2f);
+  wire residue_step = (settle_reg > RESIDUE_START) && (settle_reg < RESIDUE_DONE);
+  wire residue_done = (settle_reg >= RESIDUE_DONE);
+  wire off_grid = !residue_far_reg && (!residue_low_zero_reg || (residue_reg != {MODULUS_W{1'b0}}));
+
+  always @(posedge clk) begin
+    if (settle_reg == RESIDUE_START) begin
+      residue_bits_reg <= distance_reg[RESIDUE_BITS+1:2];
+      residue_reg <= {MODULUS_W{1'b0}};
+      residue_low_zero_reg <= (distance_reg[1:0] == 2'b00);
+      residue_far_reg <= distance_far_reg;
+      modulus_reg <= stream_modulus;
+      modulus_double_reg <= stream_modulus << 1;
+      modulus_triple_reg <= (stream_modulus << 1) + stream_modulus;
+    end else if (residue_step) begin
+      residue_bits_reg <= residue_bits_reg << 2;
+      residue_reg <= residue_next;
+    end
+  end
+
   reg [1:0] verdict;
   always @(*) begin
     if (same_mode_reg) begin
@@ -157,6 +228,8 @@ module cvt_mod_ctrl (
         verdict = VERDICT_REFUSE;
       end else if (distance_zero_reg) begin
         verdict = VERDICT_TAKE;
+      end else if (residue_done && off_grid) begin
+        verdict = VERDICT_REFUSE;
       end else begin
         verdict = VERDICT_WAIT;
       end
@@ -170,8 +243,8 @@ module cvt_mod_ctrl (
   end
 
   wire evaluating = stream && !stopping && !hold_valid_reg && s_frame_valid;
-  wire grid_moves = boundary || start_now || grid_carry_reg;
-  wire act = evaluating && (settle_reg == SETTLED) && !boundary;
+  wire grid_moves = boundary || start_now || (grid_carry_reg != 3'b000);
+  wire act = evaluating && (settle_reg >= SETTLED) && !boundary;
   wire head_refused = act && (verdict_reg == VERDICT_REFUSE);
   wire head_taken = act && (verdict_reg == VERDICT_TAKE);
 
@@ -181,21 +254,22 @@ module cvt_mod_ctrl (
 
   always @(posedge clk) begin
     if (rst) begin
-      settle_reg <= 3'd0;
+      settle_reg <= {SETTLE_W{1'b0}};
     end else if (!evaluating || grid_moves || s_frame_ready) begin
-      settle_reg <= 3'd0;
-    end else if (settle_reg != SETTLED) begin
-      settle_reg <= settle_reg + 3'd1;
+      settle_reg <= {SETTLE_W{1'b0}};
+    end else if (settle_reg != SETTLE_LAST) begin
+      settle_reg <= settle_reg + {{(SETTLE_W - 1) {1'b0}}, 1'b1};
     end
   end
 
   always @(posedge clk) begin
     diff_low_reg <= diff_low[HALF_W-1:0];
     diff_borrow_reg <= diff_low[HALF_W];
-    launch_high_reg <= s_frame_launch[TIME_W-1:HALF_W];
+    launch_high_reg <= head_launch_reg[TIME_W-1:HALF_W];
     grid_high_reg <= grid_reg[TIME_W-1:HALF_W];
     diff_reg <= {diff_high, diff_low_reg};
     distance_reg <= diff_clamped;
+    distance_far_reg <= !fits_in_window;
     same_mode_reg <= same_mode;
     change_room_reg <= change_room;
     data_room_reg <= change_room - gap_reg;
@@ -207,21 +281,26 @@ module cvt_mod_ctrl (
     verdict_reg <= verdict;
   end
 
-  // Compare value, launch - LEAD in two halves
-  reg [1:0] value_wait_reg;
+  // Compare value, launch - LEAD, one 16-bit chunk per cycle with the borrow
+  // registered between chunks
+  reg [3:0] value_wait_reg;
   reg value_loaded_reg;
-  reg [HALF_W-1:0] value_low_reg;
-  reg value_borrow_reg;
   reg [TIME_W-1:0] value_reg;
+  reg [2:0] value_borrow_reg;
 
-  wire [HALF_W:0] value_low = {1'b0, hold_launch_reg[HALF_W-1:0]} - {{(HALF_W - 15) {1'b0}}, hold_lead_reg};
+  wire [CHUNK_W:0] value_chunk0 = {1'b0, hold_launch_reg[CHUNK_W-1:0]} - {1'b0, hold_lead_reg};
+  wire [CHUNK_W:0] value_chunk1 = {1'b0, hold_launch_reg[2*CHUNK_W-1:CHUNK_W]} -
+      {{CHUNK_W{1'b0}}, value_borrow_reg[0]};
+  wire [CHUNK_W:0] value_chunk2 = {1'b0, hold_launch_reg[3*CHUNK_W-1:2*CHUNK_W]} -
+      {{CHUNK_W{1'b0}}, value_borrow_reg[1]};
+  wire [CHUNK_W-1:0] value_chunk3 = hold_launch_reg[4*CHUNK_W-1:3*CHUNK_W] -
+      {{(CHUNK_W - 1) {1'b0}}, value_borrow_reg[2]};
 
   always @(posedge clk) begin
-    value_low_reg <= value_low[HALF_W-1:0];
-    value_borrow_reg <= value_low[HALF_W];
     value_reg <= {
-      hold_launch_reg[TIME_W-1:HALF_W] - {{(HALF_W - 1) {1'b0}}, value_borrow_reg}, value_low_reg
+      value_chunk3, value_chunk2[CHUNK_W-1:0], value_chunk1[CHUNK_W-1:0], value_chunk0[CHUNK_W-1:0]
     };
+    value_borrow_reg <= {value_chunk2[CHUNK_W], value_chunk1[CHUNK_W], value_chunk0[CHUNK_W]};
   end
 
   // The held frame owns the compare channel when armed, and also while a
@@ -231,7 +310,7 @@ module cvt_mod_ctrl (
   wire armed_dropped = compare_owner && time_set_event;
   wire hold_dropped = stream && time_set_event && hold_valid_reg;
 
-  assign cmp_load = compare_owner && (value_wait_reg == 2'b00) && !value_loaded_reg && !time_set_event;
+  assign cmp_load = compare_owner && (value_wait_reg == 4'b0000) && !value_loaded_reg && !time_set_event;
   assign cmp_value = value_reg;
   assign cmp_clear = armed_dropped;
 
@@ -241,15 +320,15 @@ module cvt_mod_ctrl (
       state_reg <= STATE_IDLE;
       start_pending_reg <= 1'b0;
       end_pending_reg <= 1'b0;
-      value_wait_reg <= 2'b00;
+      value_wait_reg <= 4'b0000;
       value_loaded_reg <= 1'b0;
       stream_mod <= `CVT_MOD_BPSK;
       stream_log2f <= {`CVT_LOG2F_W{1'b0}};
       stream_tail_reg <= 16'd0;
     end else begin
-      value_wait_reg <= {1'b0, value_wait_reg[1]};
+      value_wait_reg <= {1'b0, value_wait_reg[3:1]};
       if (hold_take) begin
-        value_wait_reg   <= 2'b11;
+        value_wait_reg   <= 4'b1111;
         value_loaded_reg <= 1'b0;
       end else if (cmp_load) begin
         value_loaded_reg <= 1'b1;
@@ -347,18 +426,23 @@ module cvt_mod_ctrl (
       stream_mod, stream_log2f
   );
   wire [TIME_W-1:0] grid_base = start_now ? hold_launch_reg : grid_reg;
-  wire [HALF_W:0] grid_low = {1'b0, grid_base[HALF_W-1:0]} + {{(HALF_W - 15) {1'b0}}, grid_step};
+  wire [CHUNK_W:0] grid_chunk0 = {1'b0, grid_base[CHUNK_W-1:0]} + {1'b0, grid_step};
+  wire [CHUNK_W:0] grid_chunk1 = {1'b0, grid_reg[2*CHUNK_W-1:CHUNK_W]} + {{CHUNK_W{1'b0}}, grid_carry_reg[0]};
+  wire [CHUNK_W:0] grid_chunk2 = {1'b0, grid_reg[3*CHUNK_W-1:2*CHUNK_W]} + {{CHUNK_W{1'b0}}, grid_carry_reg[1]};
+  wire [CHUNK_W-1:0] grid_chunk3 = grid_reg[4*CHUNK_W-1:3*CHUNK_W] + {{(CHUNK_W - 1) {1'b0}}, grid_carry_reg[2]};
 
   always @(posedge clk) begin
     if (rst) begin
       grid_reg <= {TIME_W{1'b0}};
-      grid_carry_reg <= 1'b0;
+      grid_carry_reg <= 3'b000;
     end else if (start_now || send_held || send_idle) begin
-      grid_reg <= {grid_base[TIME_W-1:HALF_W], grid_low[HALF_W-1:0]};
-      grid_carry_reg <= grid_low[HALF_W];
-    end else if (grid_carry_reg) begin
-      grid_reg[TIME_W-1:HALF_W] <= grid_reg[TIME_W-1:HALF_W] + {{(HALF_W - 1) {1'b0}}, 1'b1};
-      grid_carry_reg <= 1'b0;
+      grid_reg <= {grid_base[TIME_W-1:CHUNK_W], grid_chunk0[CHUNK_W-1:0]};
+      grid_carry_reg <= {2'b00, grid_chunk0[CHUNK_W]};
+    end else if (grid_carry_reg != 3'b000) begin
+      grid_reg[TIME_W-1:CHUNK_W] <= {
+        grid_chunk3, grid_chunk2[CHUNK_W-1:0], grid_chunk1[CHUNK_W-1:0]
+      };
+      grid_carry_reg <= {grid_chunk2[CHUNK_W], grid_chunk1[CHUNK_W], 1'b0};
     end
   end
 
@@ -380,6 +464,7 @@ module cvt_mod_ctrl (
   assign load_log2f = start_now ? hold_log2f_reg : stream_log2f;
   assign s_frame_ready = arm || head_taken || head_refused;
   assign streaming = stream;
+  assign holding = hold_valid_reg;
   assign ev_sent = start_now || send_held;
   assign ev_refused = head_refused || hold_dropped || armed_dropped || armed_refused;
 

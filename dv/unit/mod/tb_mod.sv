@@ -550,35 +550,77 @@ module tb_mod;
           ));
   endtask
 
-  // Off the grid, behind the grid, then a legal frame
+  // Off the grid, behind the grid, then frames on the grid
   task automatic scenario_refuse(input int modulation, input int log2f);
     longint base;
     longint slot;
     longint stop;
-    logic [`CVT_FRAME_BITS-1:0] bits[2];
+    logic [`CVT_FRAME_BITS-1:0] bits[3];
     string label;
     label = $sformatf("refuse MOD=%0d LOG2F=%0d", modulation, log2f);
     restart(label);
     slot = slot_samples(modulation, log2f);
     base = sample_index + 40 + lead_samples(log2f);
-    bits[0] = random_bits();
-    bits[1] = random_bits();
+    for (int k = 0; k < 3; k++) bits[k] = random_bits();
     push_frame(time_of(base), modulation, log2f, bits[0]);
-    // one sample off the grid: waits behind an idle frame, then falls behind G
+    // one sample off the grid, then behind it: both refused at the head
     push_frame(time_of(base + slot + 1), modulation, log2f, random_bits());
-    // behind the grid
-    push_frame(time_of(base + slot), modulation, log2f, random_bits());
-    push_frame(time_of(base + 3 * slot), modulation, log2f, bits[1]);
+    push_frame(time_of(base), modulation, log2f, random_bits());
+    push_frame(time_of(base + slot), modulation, log2f, bits[1]);
+    push_frame(time_of(base + 3 * slot), modulation, log2f, bits[2]);
     stop = base + 4 * slot + slot / 2;
     clear_expected(base - 2048, base + 6 * slot);
     add_frame(base, modulation, log2f, 1'b0, bits[0]);
-    add_frame(base + slot, modulation, log2f, 1'b1, '0);
+    add_frame(base + slot, modulation, log2f, 1'b0, bits[1]);
     add_frame(base + 2 * slot, modulation, log2f, 1'b1, '0);
-    add_frame(base + 3 * slot, modulation, log2f, 1'b0, bits[1]);
+    add_frame(base + 3 * slot, modulation, log2f, 1'b0, bits[2]);
     add_frame(base + 4 * slot, modulation, log2f, 1'b1, '0);
     wait_until_sample(stop);
     compare_window(base - pulse_centre[log2f] - 64, stop, label);
-    check(sent_count == 2, $sformatf("%s: %0d frames sent, expected 2", label, sent_count));
+    check(sent_count == 3, $sformatf("%s: %0d frames sent, expected 3", label, sent_count));
+    check(refused_count == 2, $sformatf("%s: %0d frames refused, expected 2", label, refused_count
+          ));
+    check(source.size() == 0, $sformatf("%s: %0d frames left at the head", label, source.size()));
+  endtask
+
+  // An off-grid frame ahead of G is refused at the head, so the frame behind
+  // it still takes the next slot: once one sample past the next slot, once a
+  // quarter symbol past a slot further ahead
+  task automatic scenario_off_grid(input int modulation, input int log2f);
+    longint base;
+    longint slot;
+    longint stop;
+    logic [`CVT_FRAME_BITS-1:0] bits[6];
+    string label;
+    label = $sformatf("off grid MOD=%0d LOG2F=%0d", modulation, log2f);
+    restart(label);
+    slot = slot_samples(modulation, log2f);
+    base = sample_index + 40 + lead_samples(log2f);
+    for (int k = 0; k < 6; k++) bits[k] = random_bits();
+    push_frame(time_of(base), modulation, log2f, bits[0]);
+    push_frame(time_of(base + slot), modulation, log2f, bits[1]);
+    push_frame(time_of(base + 3 * slot), modulation, log2f, bits[2]);
+    push_frame(time_of(base + 4 * slot + 1), modulation, log2f, random_bits());
+    push_frame(time_of(base + 4 * slot), modulation, log2f, bits[3]);
+    push_frame(time_of(base + 6 * slot), modulation, log2f, bits[4]);
+    push_frame(time_of(base + 9 * slot + (4 << log2f)), modulation, log2f, random_bits());
+    push_frame(time_of(base + 7 * slot), modulation, log2f, bits[5]);
+    stop = base + 8 * slot + slot / 2;
+    clear_expected(base - 2048, base + 10 * slot);
+    add_frame(base, modulation, log2f, 1'b0, bits[0]);
+    add_frame(base + slot, modulation, log2f, 1'b0, bits[1]);
+    add_frame(base + 2 * slot, modulation, log2f, 1'b1, '0);
+    add_frame(base + 3 * slot, modulation, log2f, 1'b0, bits[2]);
+    add_frame(base + 4 * slot, modulation, log2f, 1'b0, bits[3]);
+    add_frame(base + 5 * slot, modulation, log2f, 1'b1, '0);
+    add_frame(base + 6 * slot, modulation, log2f, 1'b0, bits[4]);
+    add_frame(base + 7 * slot, modulation, log2f, 1'b0, bits[5]);
+    add_frame(base + 8 * slot, modulation, log2f, 1'b1, '0);
+    wait_until_sample(stop);
+    compare_window(base - pulse_centre[log2f] - 64, stop, label);
+    check_reference(base + 4 * slot, modulation, log2f, 1'b0, {label, " after the refusal"});
+    check_reference(base + 7 * slot, modulation, log2f, 1'b0, {label, " after the far refusal"});
+    check(sent_count == 6, $sformatf("%s: %0d frames sent, expected 6", label, sent_count));
     check(refused_count == 2, $sformatf("%s: %0d frames refused, expected 2", label, refused_count
           ));
     check(source.size() == 0, $sformatf("%s: %0d frames left at the head", label, source.size()));
@@ -724,7 +766,8 @@ module tb_mod;
     check(sent_count == 2, $sformatf("%s: new stream not started", label));
   endtask
 
-  // Disable with a frame armed and mid-frame; the frames held count nothing here
+  // Disable with a frame armed, then with one committed to the next slot; each
+  // held frame is refused once, in the cycle the enable falls
   task automatic scenario_disable(input int modulation, input int log2f);
     longint base;
     longint slot;
@@ -737,10 +780,14 @@ module tb_mod;
     check(cmp_armed, $sformatf("%s: frame not armed", label));
     @(posedge clk);
     enable <= 1'b0;
+    @(negedge clk);
+    check(ev_refused, $sformatf("%s: armed frame not refused as the enable falls", label));
     @(posedge clk);
     @(posedge clk);
     check(!cmp_armed && cmp_clear, $sformatf("%s: compare not cleared on disable", label));
-    check(refused_count == 0, $sformatf("%s: disable counted a refusal", label));
+    repeat (4 * CYCLES_PER_SAMPLE) @(posedge clk);
+    check(refused_count == 1, $sformatf(
+          "%s: %0d refusals on disable, expected 1", label, refused_count));
     push_frame(time_of(sample_index + 500), modulation, log2f, random_bits());
     wait_samples(4);
     check(source.size() == 1, $sformatf("%s: a frame was taken while disabled", label));
@@ -748,12 +795,19 @@ module tb_mod;
     enable <= 1'b1;
     base = sample_index + 40 + lead_samples(log2f);
     push_frame(time_of(base), modulation, log2f, random_bits());
+    push_frame(time_of(base + slot), modulation, log2f, random_bits());
     wait_until_sample(base + slot / 3);
     check(captured_streaming[base+slot/3-1], $sformatf("%s: no stream after enable", label));
+    check(source.size() == 0, $sformatf("%s: second frame not taken", label));
+    check(refused_count == 1 && sent_count == 1, $sformatf(
+          "%s: %0d sent and %0d refused before the second disable", label, sent_count, refused_count
+          ));
     @(posedge clk);
     enable <= 1'b0;
     wait_samples(3);
     check(dac_i == '0 && dac_q == '0 && !streaming, $sformatf("%s: not stopped at once", label));
+    check(refused_count == 2 && sent_count == 1, $sformatf(
+          "%s: committed frame not refused once on disable (%0d refused)", label, refused_count));
   endtask
 
   // Random frame sequences against a predictor written from the launch rules:
@@ -816,13 +870,9 @@ module tb_mod;
         grid += slot;
         data_end = grid;
       end else if (kind == 4) begin
-        // ahead of the grid and off it: idle slots until G passes it, then refused
-        launch = grid + $urandom_range(1, 0) * slot + $urandom_range(slot - 1, 1);
+        // ahead of the grid and off it: refused at the head
+        launch = grid + $urandom_range(2, 0) * slot + $urandom_range(slot - 1, 1);
         push_frame(time_of(launch), modulation, log2f, bits);
-        while (grid < launch) begin
-          out.push_back('{grid, modulation, log2f, 1'b1, '0, MAX_SAMPLES});
-          grid += slot;
-        end
         refused_expected++;
       end else if (kind == 5) begin
         // behind the grid
@@ -965,6 +1015,11 @@ module tb_mod;
       scenario_refuse(`CVT_MOD_QPSK, 0);
       scenario_refuse(`CVT_MOD_BPSK, 2);
       scenario_refuse(`CVT_MOD_OQPSK, 1);
+    end else if (scenario == "off_grid") begin
+      scenario_off_grid(`CVT_MOD_QPSK, 0);
+      scenario_off_grid(`CVT_MOD_QPSK, 1);
+      scenario_off_grid(`CVT_MOD_BPSK, 2);
+      scenario_off_grid(`CVT_MOD_OQPSK, 0);
     end else if (scenario == "mode") begin
       // QPSK at F = 1 launched at 10,000, then F = 16 at 10,600: refused
       scenario_mode_change(`CVT_MOD_QPSK, 0, `CVT_MOD_QPSK, 4, 64'd10_000, 64'd10_600,

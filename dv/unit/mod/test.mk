@@ -1,13 +1,16 @@
 # Modulator: launch timing at every mode, slot grid, refusals, mode change, random sequences, time set,
 # reset, disable
 
-TESTS += mod_launch mod_refuse mod_mode mod_timeset mod_disable mod_reset mod_random
+TESTS += mod_launch mod_refuse mod_off_grid mod_mode mod_timeset mod_disable mod_reset mod_random
 
 run-mod_launch:
 	$(call sim,mod_launch,dv/unit/mod/mod.f,tb_mod,+scenario=launch +jitter=2)
 
 run-mod_refuse:
 	$(call sim,mod_refuse,dv/unit/mod/mod.f,tb_mod,+scenario=refuse)
+
+run-mod_off_grid:
+	$(call sim,mod_off_grid,dv/unit/mod/mod.f,tb_mod,+scenario=off_grid +jitter=1)
 
 run-mod_mode:
 	$(call sim,mod_mode,dv/unit/mod/mod.f,tb_mod,+scenario=mode)
