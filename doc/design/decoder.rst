@@ -25,8 +25,8 @@ module                       contents
 Arithmetic
 ----------
 
-The core is bit-exact to the following description, and so is the model
-(``decode`` in ``cvt_decoder.py``) when it is given the same K.
+The core is bit-exact to the following description, and so is the reference
+model's fixed-point decoder when it is given the same K.
 
 A channel LLR ``L[v]``, v = 0..254, is a 7-bit two's complement code from -63
 to 63 with one fractional bit. Index 255, the appended zero bit, is written
@@ -115,7 +115,8 @@ After row 79 the core runs K drain rows, which rotate the store but process
 nothing, so that the last write-backs land. The offset is then 80 + K, and a
 single jump cycle moves every register by 175 - K positions (169 in the large
 build, 173 in the small) to bring the offset back to zero. The syndrome and
-the payload are always taken at offset zero.
+the payload are always taken at offset zero. The rotate and jump enables reach
+all 2,295 posterior flops, so the sequencer registers them one cycle ahead.
 
 Loading shares the rotation. The slot is read from index 0 to 254, one LLR per
 cycle, and each LLR enters at position 254 while the store rotates, so after
@@ -159,9 +160,9 @@ the subtraction together too slow. The row's last group is read in its fourth
 cycle and its delta is ready seven cycles later, in the middle of row r + 2.
 It waits for the rotation at the end of row r + 2, so row r + 3 is the first
 to see it and K = 2. In general K = ceil(D / G) for a delta ready D cycles
-after the row's last read and G cycles per row. A write-back is committed only at the end of a row,
-never between two groups of one row, which is why every group of a row sees
-the same posterior.
+after the row's last read and G cycles per row. A write-back is committed only
+at the end of a row, never between two groups of one row, which is why every
+group of a row sees the same posterior.
 
 Sequencer
 ~~~~~~~~~
@@ -235,7 +236,9 @@ The slot interface follows the receive back end's description:
   pushes a job (port, slot).
 * ``llr_abort``, a low ``rx_enable``, or a new ``llr_start`` while a slot is
   still filling releases that slot. A new header can take the slot it has just
-  released in the same cycle.
+  released in the same cycle. A frame whose ``llr_done`` comes in the same
+  cycle as the next ``llr_start`` is queued, not released (the testbench does
+  not produce this case).
 * A queued slot stays queued until the core takes its job, so a complete frame
   is always decoded.
 * At the take the core copies the metadata into its job context. At the end of
@@ -287,9 +290,9 @@ frames (every LLR zero) and frames of random codes. MAX_ITER runs from 1 to
 16 with ET on and off. The testbench checks the packet format, the metadata
 and sequence number of every packet against its own scoreboard, and the rules
 of the schedule that hold whatever the arithmetic. It dumps every delivered
-job's LLRs, MAX_ITER, ET and packet, and ``check_dec.py`` decodes each job with
-the model at the build's K and compares the payload, the iteration count and
-SYN_OK.
+job's LLRs, MAX_ITER, ET and packet, and a script (dv/model/check_dec.py)
+decodes each job with the model at the build's K and compares the payload, the
+iteration count and SYN_OK.
 
 ============== ======================================================================
 test           content
@@ -304,6 +307,8 @@ dec_slots      aborts and receive disables at random points of a frame, 30 round
                frame decodes and some frames overflow
 dec_reset      four resets in random traffic, each followed by a header on every
                port in the first cycle that samples ``rst`` low
+dec_rate       every port sends a frame every 8,448 cycles, all ports in step, each
+               with MAX_ITER 16 and ET off, 12 frames a port; none may be dropped
 ============== ======================================================================
 
 In every test the scoreboard follows each port's frames from the header to a
@@ -331,16 +336,14 @@ measured coverage with it. The tests start from reset, not from a random
 initial state.
 
 Synthesis of ``cvt_dec`` alone at the slow corner and 1,666 ps gave the
-following estimates, before placement. The latest path of the small build runs
-from the group counter through the lane multiplexer and the Q subtraction of
-stage 1.
+following estimates, before placement. We have not placed or routed it.
 
-========= ========= ================= ==============================================
+========= ========= ================= ==================================================
 build     cells     estimated slack   latest path
-========= ========= ================= ==============================================
-large     89,363    134 ps            job take to the slot metadata registers
-small     43,466    27 ps             group counter to the stage 1 Q register
-========= ========= ================= ==============================================
+========= ========= ================= ==================================================
+large     89,527    204 ps            load counter through the LLR RAM read multiplexer
+small     43,821    82 ps             ``llr_start`` input to the slot state
+========= ========= ================= ==================================================
 
 The output-level comparison with the model cannot see every internal fault.
 A posterior that saturates one step early (254 instead of 255) decodes the

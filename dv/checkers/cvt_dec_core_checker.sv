@@ -9,6 +9,8 @@ module cvt_dec_core_checker (
     input logic       read_enable,
     input logic       release_valid,
     input logic       shift,
+    input logic       rows_shift,
+    input logic       row_last_group,
     input logic       jump,
     input logic       wb_write,
     input logic       rows_pending,
@@ -23,6 +25,7 @@ module cvt_dec_core_checker (
   localparam logic [2:0] ST_LOAD = 3'd1;
   localparam logic [2:0] ST_TAIL = 3'd2;
   localparam logic [2:0] ST_ROWS = 3'd5;
+  localparam logic [2:0] ST_JUMP = 3'd6;
 
   // A waiting job is taken as soon as the core is idle
   assert property (@(posedge clk) disable iff (rst) (state_reg == ST_IDLE) && job_valid |-> job_take)
@@ -37,6 +40,14 @@ module cvt_dec_core_checker (
 
   assert property (@(posedge clk) disable iff (rst) release_valid |-> (state_reg == ST_TAIL))
   else $error("cvt_dec_core: release outside the load tail");
+
+  // The registered rotation and jump match the sequencer state
+  assert property (@(posedge clk) disable iff (rst)
+      rows_shift == ((state_reg == ST_ROWS) && row_last_group))
+  else $error("cvt_dec_core: rotation out of step with the row pass");
+
+  assert property (@(posedge clk) disable iff (rst) jump == (state_reg == ST_JUMP))
+  else $error("cvt_dec_core: jump out of step with the sequencer");
 
   // Write-backs ride on a rotation and are never overwritten before it
   assert property (@(posedge clk) disable iff (rst) wb_write |-> shift)
@@ -72,12 +83,13 @@ bind cvt_dec_core cvt_dec_core_checker u_cvt_dec_core_checker (
     .read_enable(read_enable),
     .release_valid(release_valid),
     .shift(shift),
+    .rows_shift(rows_shift_reg),
+    .row_last_group(row_last_group),
     .jump(jump),
     .wb_write(wb_write),
     .rows_pending(u_rows.pending_reg),
     .rows_s6_valid(u_rows.s6_valid_reg),
-    .rows_busy    (u_rows.s2_valid_reg || u_rows.s3_valid_reg || u_rows.s4_valid_reg ||
-                   u_rows.s5_valid_reg || u_rows.s6_valid_reg || u_rows.pending_reg),
+    .rows_busy(u_rows.busy),
     .fin_valid(fin_valid),
     .fin_iter(fin_iter),
     .max_iter_reg(max_iter_reg)

@@ -97,6 +97,25 @@ module cvt_dec_core #(
 
   assign job_take = (state_reg == ST_IDLE) && job_valid;
 
+  // Rotation and jump of the posterior store, registered one cycle ahead
+  // because they fan out to every posterior register
+  reg rows_shift_reg;
+  reg jump_reg;
+  wire pass_end = (state_reg == ST_ROWS) && row_last_group && (row_reg == PASS_LAST);
+  wire rows_start = (state_reg == ST_DECIDE) && !done;
+  wire rows_shift_next = (GROUPS == 1) ? (rows_start || ((state_reg == ST_ROWS) && !pass_end)) :
+      ((state_reg == ST_ROWS) && (group_reg == GROUP_LAST - 2'd1));
+
+  always @(posedge clk) begin
+    if (rst) begin
+      rows_shift_reg <= 1'b0;
+      jump_reg <= 1'b0;
+    end else begin
+      rows_shift_reg <= rows_shift_next;
+      jump_reg <= pass_end;
+    end
+  end
+
   // Sequencer
   always @(posedge clk) begin
     if (rst) begin
@@ -179,8 +198,8 @@ module cvt_dec_core #(
   // Row issue, one row per GROUPS cycles
   wire in_rows = (state_reg == ST_ROWS);
   wire s1_valid = in_rows && (row_reg <= ROW_LAST);
-  wire shift = (in_rows && row_last_group) || load_shift_reg;
-  wire jump = (state_reg == ST_JUMP);
+  wire shift = rows_shift_reg || load_shift_reg;
+  wire jump = jump_reg;
   wire [ROW_W-1:0] next_row = row_reg + 1'b1;
 
   // Message RAM, cleared during the load and read one cycle ahead of each row

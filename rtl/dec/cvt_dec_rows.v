@@ -406,6 +406,11 @@ module cvt_dec_rows #(
     end
   end
 
+  // Rows in flight, read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire busy = q_valid || s2_valid_reg || s3_valid_reg || s4_valid_reg || s5_valid_reg || s6_valid_reg || pending_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign wb_write = pending_reg && shift;
   assign wb_delta = delta_reg;
 

@@ -114,9 +114,9 @@ module cvt_dec_slots #(
       wire filling_valid = (state_reg[0] == SLOT_FILLING) || (state_reg[1] == SLOT_FILLING);
       wire filling_slot = (state_reg[1] == SLOT_FILLING);
 
-      // A new header also abandons a frame still filling
-      wire abandon = filling_valid && (llr_abort[p] || !rx_enable[p] || start);
-      wire finish = filling_valid && llr_done[p] && !abandon;
+      // A new header also abandons a frame still filling, unless that frame ends in the same cycle
+      wire abandon = filling_valid && (llr_abort[p] || !rx_enable[p] || (start && !llr_done[p]));
+      wire finish = filling_valid && llr_done[p] && !llr_abort[p] && rx_enable[p];
       wire take_here = take_valid && (take_port == p);
       wire release_here = release_valid && (load_port_reg == p);
 

@@ -829,6 +829,25 @@ module tb_dec #(
           "%0d of %0d resets followed by a header at once", first_cycle_headers, resets));
   endtask
 
+  // Every port at the full frame rate, 16 iterations each, all ports in step:
+  // a frame every 8,460 cycles must never find both slots taken
+  task automatic run_rate(input int frames);
+    int id;
+    pace = 1'b0;
+    host_mode = 1;
+    for (int n = 0; n < frames; n++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        id = new_frame(p, KIND_AWGN, pick_ebn0(), 16, 1'b0);
+        frame_spacing[id] = 32;
+        make_llr(id);
+        send_q[p].push_back(id);
+      end
+    end
+    wait_idle();
+    pace = 1'b1;
+    check(frames_timed > 0, "no job ran 16 iterations");
+  endtask
+
   initial begin
     int frames;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
@@ -860,6 +879,9 @@ module tb_dec #(
       "jobq": begin
         run_jobq(frames);
         check(all_push_count > 0, "no cycle with a job from every port");
+      end
+      "rate": begin
+        run_rate(frames);
       end
       "reset": begin
         run_reset(4, frames);

@@ -1,6 +1,6 @@
 # Decoder unit tests; decoded words are compared with the bit-exact model afterwards
 
-TESTS += dec_random dec_jobq dec_slots dec_reset
+TESTS += dec_random dec_jobq dec_slots dec_reset dec_rate
 
 run-dec_random:
 	$(call sim,dec_random,dv/unit/dec/dec.f,tb_dec,$(BUILD_PARAMS) +test=random +frames=$(if $(filter large,$(BUILD)),240,120))
@@ -17,3 +17,7 @@ run-dec_slots:
 run-dec_reset:
 	$(call sim,dec_reset,dv/unit/dec/dec.f,tb_dec,$(BUILD_PARAMS) +test=reset +frames=8)
 	$(PYTHON) dv/model/check_dec.py $(OUT)/dec_reset
+
+run-dec_rate:
+	$(call sim,dec_rate,dv/unit/dec/dec.f,tb_dec,$(BUILD_PARAMS) +test=rate +frames=12)
+	$(PYTHON) dv/model/check_dec.py $(OUT)/dec_rate --min-jobs $(if $(filter large,$(BUILD)),48,12)
