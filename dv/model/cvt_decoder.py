@@ -11,6 +11,8 @@ INFO_BITS = cvt_code.K
 ROWS = cvt_code.ROWS
 WEIGHT = cvt_code.ROW_WEIGHT
 
+BUILD_K = {"small": 2, "large": 6}
+
 LLR_MAX = 63
 POSTERIOR_MAX = 255
 MAGNITUDE_MAX = 63

@@ -4,12 +4,11 @@ import numpy as np
 
 import cvt_model
 
-A_NOM = 8192
-AMP_RESET = A_NOM << 8
-VAR_RESET = (A_NOM // 2) ** 2
+A_NOM = {cvt_model.BPSK: 16128, cvt_model.QPSK: 12288, cvt_model.OQPSK: 12288}
+AMP_RESET = 12288 << 8
+VAR_RESET = 6144 ** 2
 RAIL_MAX = 32767
 LLR_MAX = 63
-EVM_REFERENCE = (A_NOM >> 4) ** 2
 
 
 def clamp(value, low, high):
@@ -110,6 +109,7 @@ def demap(i_values, q_values, mod, state=None):
 
 def evm_sums(i_values, q_values, mod):
     """(frame_evm_err, frame_evm_ref) over every symbol of the frame, header included."""
+    nominal = A_NOM[mod]
     error = 0
     reference = 0
     for n, i_value in enumerate(i_values):
@@ -117,11 +117,12 @@ def evm_sums(i_values, q_values, mod):
         q_value = _rail(q_values[n]) if q_values is not None else 0
         rails.append((q_value, mod != cvt_model.BPSK))
         for y, ideal_nonzero in rails:
+            m = min(abs(y), RAIL_MAX)
             if ideal_nonzero:
-                d = clamp((min(abs(y), RAIL_MAX) - A_NOM) >> 4, -2048, 2047)
-                reference += EVM_REFERENCE
+                d = clamp((m - nominal) >> 4, -2048, 2047)
+                reference += (nominal >> 4) ** 2
             else:
-                d = y >> 4
+                d = m >> 4
             error += d * d
     if error >= 2 ** 32 or reference >= 2 ** 32:
         raise OverflowError("EVM sum exceeds 32 bits")

@@ -3,6 +3,7 @@
 import numpy as np
 
 import cvt_decoder
+import cvt_demap
 import cvt_model
 
 CODE_RATE = cvt_model.INFO_BITS / cvt_model.FRAME_BITS
@@ -46,6 +47,27 @@ def channel_llr(payloads, ebn0_db, rng, mod=cvt_model.QPSK):
     return cvt_model.dewhiten_llr(2 * rails / sigma ** 2)
 
 
+def demapped_llr(payloads, ebn0_db, rng, mod=cvt_model.QPSK, state=None, amplitude=None):
+    """LLR codes through the bit-exact demapper, rails at the nominal amplitude, ideal synchronization.
+
+    The demapper state carries over from frame to frame, as in a port that receives the frames back to back.
+    """
+    if state is None:
+        state = cvt_demap.Demapper()
+    if amplitude is None:
+        amplitude = cvt_demap.A_NOM[mod]
+    sigma = noise_sigma(ebn0_db)
+    codes = []
+    for payload in payloads:
+        symbols = cvt_model.payload_symbols(cvt_model.frame_bits(payload), mod)
+        noisy = symbols + sigma * (rng.standard_normal(len(symbols)) + 1j * rng.standard_normal(len(symbols)))
+        i_values = np.clip(np.round(noisy.real * amplitude), -32768, 32767).astype(np.int64)
+        q_values = np.clip(np.round(noisy.imag * amplitude), -32768, 32767).astype(np.int64)
+        llr, state = cvt_demap.demap(i_values, None if mod == cvt_model.BPSK else q_values, mod, state)
+        codes.append(llr)
+    return np.array(codes), state
+
+
 def quantize_llr(llr, step=LLR_STEP):
     """7-bit codes of real LLRs, round half away from zero, saturated to -63..63."""
     scaled = np.asarray(llr) / step
@@ -53,18 +75,28 @@ def quantize_llr(llr, step=LLR_STEP):
 
 
 def fer_point(ebn0_db, frames, max_iter, k, rng, batch=500, decoders=("fixed", "minsum", "bp"),
-              quantizer=quantize_llr):
-    """Frame errors per decoder at one Eb/N0; a frame is in error when any payload bit differs."""
+              quantizer=quantize_llr, source="exact"):
+    """Frame errors per decoder at one Eb/N0; a frame is in error when any payload bit differs.
+
+    With source "exact" the fixed-point decoder gets the exact LLRs quantized in steps of 0.5 and the
+    floating-point decoders the exact LLRs. With source "demap" every decoder gets the demapper's codes.
+    """
+    demapper = None
     errors = {name: 0 for name in decoders}
     iterations = {name: 0 for name in decoders}
     done = 0
     while done < frames:
         count = min(batch, frames - done)
         payloads = rng.integers(0, 2, (count, cvt_model.INFO_BITS), dtype=np.uint8)
-        llr = channel_llr(payloads, ebn0_db, rng)
+        if source == "demap":
+            codes, demapper = demapped_llr(payloads, ebn0_db, rng, state=demapper)
+            llr = codes / 2.0
+        else:
+            llr = channel_llr(payloads, ebn0_db, rng)
+            codes = quantizer(llr)
         for name in decoders:
             if name == "fixed":
-                bits, its, _ = cvt_decoder.decode_batch(quantizer(llr), max_iter, True, k)
+                bits, its, _ = cvt_decoder.decode_batch(codes, max_iter, True, k)
             else:
                 bits, its, _ = cvt_decoder.decode_float_batch(llr, max_iter, True, name)
             errors[name] += int((bits != payloads).any(axis=1).sum())

@@ -214,6 +214,26 @@ def rrc_taps(taps=RRC_TAPS, sps=SAMPLES_PER_SYMBOL, rolloff=RRC_ROLLOFF):
     return h / np.sqrt(np.sum(h ** 2))
 
 
+SHAPING_TAPS_HALF = [42, 272, 196, -195, -520, -302, 524, 1336, 1168, -451, -2763, -3857, -1731, 4229, 12426, 19568,
+                     22400]
+HALFBAND_SIDE = {1: 1215, 3: -224, 5: 33}
+DAC_SHIFT = 16
+
+
+def shaping_taps():
+    """The modulator's 33 root-raised-cosine taps, peak 22,400 (symmetric about tap 16)."""
+    return np.array(SHAPING_TAPS_HALF + SHAPING_TAPS_HALF[-2::-1], dtype=np.float64)
+
+
+def design_halfband():
+    """The 11-tap halfband of the modulator and front end, as interpolation taps with unity gain per phase."""
+    taps = np.zeros(11)
+    taps[5] = 2048
+    for offset, value in HALFBAND_SIDE.items():
+        taps[5 + offset] = taps[5 - offset] = value
+    return taps / 2048
+
+
 @functools.lru_cache(maxsize=None)
 def ideal_halfband(taps=95):
     """Stand-in halfband interpolator, a long Kaiser-windowed half-band sinc with unity DC gain per phase."""
@@ -228,12 +248,13 @@ def interpolate2(x, taps):
     return np.convolve(up, taps)
 
 
-def tx_waveform(frame, mod, log2f, idle=False, halfbands=None):
+def tx_waveform(frame, mod, log2f, idle=False, filters="design"):
     """Floating-point transmit samples of one frame and the index of its reference point.
 
     frame is a 175-bit payload or 256 coded bits (whitened here), or None for an idle frame.
     The waveform starts with the first sample at which the first header symbol enters the
-    shaping filter. halfbands lists the interpolator taps per stage (the ideal stand-in by default).
+    shaping filter. With filters "design" it uses the modulator's taps and is in DAC codes
+    (a lone symbol peaks at 1,400); with "ideal" it uses a unit-energy RRC and long halfbands.
     """
     if idle or frame is None:
         symbols = frame_symbols(mod=mod, idle=True)
@@ -246,18 +267,23 @@ def tx_waveform(frame, mod, log2f, idle=False, halfbands=None):
         else:
             raise ValueError("need 175 payload bits or 256 coded bits")
         symbols = np.concatenate([header_symbols(mod), payload_symbols(bits, mod)])
-    return shape_symbols(symbols, mod, log2f, halfbands)
+    if filters == "design":
+        return shape_symbols(symbols, mod, log2f, [design_halfband()] * log2f, shaping_taps() / DAC_SHIFT)
+    return shape_symbols(symbols, mod, log2f)
 
 
-def shape_symbols(symbols, mod, log2f, halfbands=None):
-    """Pulse-shape and interpolate a symbol sequence; returns (samples, index of symbol 0's in-phase peak)."""
+def shape_symbols(symbols, mod, log2f, halfbands=None, shaping=None):
+    """Pulse-shape and interpolate a symbol sequence; returns (samples, index of symbol 0's in-phase peak).
+
+    The defaults are the ideal stand-ins: a unit-energy RRC and 95-tap halfbands.
+    """
     sps = SAMPLES_PER_SYMBOL
     i_rail = np.zeros(len(symbols) * sps + 2)
     q_rail = np.zeros(len(symbols) * sps + 2)
     i_rail[0:len(symbols) * sps:sps] = symbols.real
     delay = 2 if mod == OQPSK else 0
     q_rail[delay:delay + len(symbols) * sps:sps] = symbols.imag
-    rrc = rrc_taps()
+    rrc = rrc_taps() if shaping is None else np.asarray(shaping, dtype=np.float64)
     samples = np.convolve(i_rail + 1j * q_rail, rrc)
     reference = (len(rrc) - 1) / 2
 

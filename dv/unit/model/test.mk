@@ -1,6 +1,6 @@
 # Reference model self-tests
 
-TESTS += model_code model_decoder
+TESTS += model_code model_decoder model_demap model_luise model_chain model_chain_targets
 
 run-model_code:
 	@mkdir -p $(OUT)/model_code
@@ -13,9 +13,22 @@ run-model_decoder:
 	$(PYTHON) dv/unit/model/test_decoder.py $(SEED) > $(OUT)/model_decoder/test.log 2>&1 || { cat $(OUT)/model_decoder/test.log; exit 1; }
 	@tail -n 1 $(OUT)/model_decoder/test.log
 
-TESTS += model_demap
-
 run-model_demap:
 	@mkdir -p $(OUT)/model_demap
 	$(PYTHON) dv/unit/model/test_demap.py $(SEED) > $(OUT)/model_demap/test.log 2>&1 || { cat $(OUT)/model_demap/test.log; exit 1; }
 	@tail -n 1 $(OUT)/model_demap/test.log
+
+run-model_luise:
+	@mkdir -p $(OUT)/model_luise
+	$(PYTHON) dv/unit/model/test_luise.py $(SEED) > $(OUT)/model_luise/test.log 2>&1 || { cat $(OUT)/model_luise/test.log; exit 1; }
+	@tail -n 1 $(OUT)/model_luise/test.log
+
+run-model_chain:
+	@mkdir -p $(OUT)/model_chain
+	$(PYTHON) dv/unit/model/test_chain.py $(SEED) > $(OUT)/model_chain/test.log 2>&1 || { cat $(OUT)/model_chain/test.log; exit 1; }
+	@tail -n 1 $(OUT)/model_chain/test.log
+
+run-model_chain_targets:
+	@mkdir -p $(OUT)/model_chain_targets
+	$(PYTHON) dv/unit/model/test_chain_targets.py $(SEED) > $(OUT)/model_chain_targets/test.log 2>&1 || { cat $(OUT)/model_chain_targets/test.log; exit 1; }
+	@tail -n 1 $(OUT)/model_chain_targets/test.log

@@ -118,5 +118,19 @@ for log2f in range(5):
     check(int(np.argmax(samples.real)) == reference, f"in-phase peak at the reference index, F = {1 << log2f}")
     check(int(np.argmax(samples.imag)) == reference + 2 * (1 << log2f), f"OQPSK quadrature peak half a symbol late, F = {1 << log2f}")
 
+# Modulator filters: lone-symbol peak of 1,400 codes on the reference sample, worst case 1,989
+for log2f in range(5):
+    samples, reference = cvt_model.shape_symbols(np.array([1 + 1j]), cvt_model.OQPSK, log2f,
+                                                 [cvt_model.design_halfband()] * log2f,
+                                                 cvt_model.shaping_taps() / cvt_model.DAC_SHIFT)
+    check(int(np.argmax(samples.real)) == reference and abs(samples.real.max() - 1400) < 1e-9,
+          f"design filters: peak {samples.real.max():.1f} at {int(np.argmax(samples.real))}, reference {reference}")
+    check(reference == 16 * (1 << log2f) + 5 * ((1 << log2f) - 1), f"reference index at F = {1 << log2f}")
+    phases = 4 << log2f
+    worst = max(np.abs(samples.real[p::phases]).sum() for p in range(phases))
+    check(abs(worst - 1988.625) < 1e-6, f"largest DAC value {worst:.3f} at F = {1 << log2f}")
+waveform, reference = cvt_model.tx_waveform(payloads[40], cvt_model.QPSK, 2)
+check(len(waveform) > 141 * 16 and np.abs(waveform.real).max() <= 1989, "frame waveform within the DAC range")
+
 print(f"model_code: {checks} checks, {len(failures)} failures")
 sys.exit(1 if failures else 0)

@@ -37,7 +37,7 @@ codes[1, :40] = -63
 codes = np.concatenate([codes, np.full((24, 1), 5)], axis=1)
 mismatches = 0
 differ_by_k = 0
-for k in (0, 1, 3, 6):
+for k in (0, 1, 2, 3, 6):
     for et in (True, False):
         bits, iterations, ok = cvt_decoder.decode_batch(codes, 8, et, k)
         for f in range(len(codes)):
@@ -51,6 +51,14 @@ check(mismatches == 0, f"{mismatches} frames differ between the batched and the 
 single = cvt_decoder.decode(codes[3], 8, True, 2)
 batched = cvt_decoder.decode_batch(codes[3:4], 8, True, 2)
 check(np.array_equal(single[0], batched[0][0]) and single[1] == batched[1][0], "decode equals decode_batch")
+
+# Decoder design document's example: a = (5, 3, 3, 9, ...) gives m1s = m2s = 2 with idx = 1
+example = np.full(256, 40)
+row0 = cvt_decoder.ROW_COLUMNS[0]
+example[row0[:4]] = [5, 3, -3, 9]
+bits, iterations, ok = cvt_decoder.decode(example, 1, False, 0)
+expected = reference_decoder.decode(example, 1, False, 0)
+check(list(bits) == expected[0], "design example frame")
 
 # Clean codewords
 coded = cvt_model.encode_generator_batch(payloads)

@@ -1,0 +1,739 @@
+"""Floating-point model of the channel and the receive loops."""
+
+import numpy as np
+
+import cvt_decoder
+import cvt_demap
+import cvt_fer
+import cvt_model
+
+SAMPLES_PER_SYMBOL = cvt_model.SAMPLES_PER_SYMBOL
+LUISE_BLOCK = 512
+
+
+# Channel
+
+def rail_energy(log2f):
+    """Energy per rail and symbol of the model's transmit waveform (unit-energy RRC, unity interpolators)."""
+    return float(1 << log2f)
+
+
+def add_awgn(samples, ebn0_db, log2f, rng, energy=None):
+    """Complex white noise for an Eb/N0 per information bit (coded bits carry Eb * 175/256)."""
+    if energy is None:
+        energy = rail_energy(log2f)
+    n0 = energy / (10 ** (ebn0_db / 10) * cvt_fer.CODE_RATE)
+    sigma = np.sqrt(n0 / 2)
+    return samples + sigma * (rng.standard_normal(len(samples)) + 1j * rng.standard_normal(len(samples)))
+
+
+def frequency_offset(samples, offset, ramp=0.0, phase=0.0, start=0):
+    """Carrier offset in cycles per sample with a Doppler ramp in cycles per sample squared."""
+    n = np.arange(len(samples)) + start
+    return samples * np.exp(2j * np.pi * (offset * n + 0.5 * ramp * n * n) + 1j * phase)
+
+
+def fractional_resample(samples, positions, taps=48, beta=9.0):
+    """Band-limited interpolation of samples at real-valued positions (Kaiser-windowed sinc)."""
+    half = taps // 2
+    base = np.floor(positions).astype(np.int64)
+    frac = positions - base
+    offsets = np.arange(-half + 1, half + 1)
+    index = base[:, None] + offsets[None, :]
+    distance = offsets[None, :] - frac[:, None]
+    window = np.i0(beta * np.sqrt(np.clip(1 - (distance / (half + 0.5)) ** 2, 0, 1))) / np.i0(beta)
+    kernel = np.sinc(distance) * window
+    padded = np.concatenate([np.zeros(half), samples, np.zeros(half + 1)])
+    values = padded[np.clip(index + half, 0, len(padded) - 1)]
+    return (values * kernel).sum(axis=1)
+
+
+def plant_delay(samples, delay, ppm=0.0, length=None):
+    """Receiver sample k sees transmit time (k - delay) * (1 + ppm * 1e-6).
+
+    A transmit sample launched at L therefore reaches the receiver at L / (1 + ppm * 1e-6) + delay.
+    """
+    if length is None:
+        length = int(np.ceil(len(samples) / (1 + ppm * 1e-6) + delay))
+    positions = (np.arange(length) - delay) * (1 + ppm * 1e-6)
+    return fractional_resample(samples, positions)
+
+
+def compress(samples, saturation, smoothness=2.0):
+    """Rapp amplifier model, amplitude limited softly to `saturation`."""
+    magnitude = np.abs(samples)
+    gain = 1 / (1 + (magnitude / saturation) ** (2 * smoothness)) ** (1 / (2 * smoothness))
+    return samples * gain
+
+
+def skip_sample(samples, index):
+    return np.delete(samples, index)
+
+
+def stuff_sample(samples, index):
+    return np.insert(samples, index, samples[index])
+
+
+def power_step(samples, index, step_db):
+    gain = np.ones(len(samples))
+    gain[index:] = 10 ** (step_db / 20)
+    return samples * gain
+
+
+def phase_slip(samples, index, degrees=180.0):
+    out = samples.copy()
+    out[index:] *= np.exp(1j * np.deg2rad(degrees))
+    return out
+
+
+# Matched filter
+
+def matched_filter(samples):
+    """RRC matched filter at four samples per symbol; output index n + 16 carries input n's peak."""
+    return np.convolve(samples, cvt_model.rrc_taps())
+
+
+# AGC
+
+def agc(samples, mu=0.1, reference=0.5, start_gain=1.0, limit=32767 / 16384):
+    """Multiplicative AGC on |L| + 0.3125|S| of its own output, step limited to +-0.5.
+
+    Full scale 1.0 is 16,384 codes and the output saturates at 16 bits.
+    """
+    out = np.empty_like(samples)
+    gain = start_gain
+    for n, x in enumerate(samples):
+        y = gain * x
+        y = complex(min(limit, max(-limit, y.real)), min(limit, max(-limit, y.imag)))
+        out[n] = y
+        a, b = abs(y.real), abs(y.imag)
+        step = mu * (reference - (max(a, b) + 0.3125 * min(a, b)))
+        gain *= 1 + min(0.5, max(-0.5, step))
+    return out
+
+
+MF_TAPS_HALF = [4, 25, 18, -18, -48, -28, 48, 122, 107, -41, -253, -352, -158, 387, 1136, 1788, 2047]
+
+
+def decimate(samples, times, log2f):
+    """Halfband decimation by F; each stage output stands for the centre of its 11-tap delay line."""
+    taps = cvt_model.design_halfband() / 2
+    for _ in range(log2f):
+        filtered = np.convolve(samples, taps)[:len(samples)]
+        samples = filtered[1::2]
+        times = times[1::2] - 5 * (times[1] - times[0])
+    return samples, times
+
+
+def design_matched_filter(samples):
+    """The front end's 33-tap matched filter; output n stands for input n - 16.
+
+    The input is in AGC units (1.0 = 16,384 codes) and the output in Q1.15 (1.0 = 32,768 codes), so the
+    2^-12 output scale becomes tap / 8192. A noise-free QPSK symbol then reaches 11,180 codes per rail.
+    """
+    taps = np.array(MF_TAPS_HALF + MF_TAPS_HALF[-2::-1], dtype=np.float64) / 8192
+    out = np.convolve(samples, taps)
+    return np.clip(out.real, -1, 32767 / 32768) + 1j * np.clip(out.imag, -1, 32767 / 32768)
+
+
+# Coarse frequency estimate
+
+def luise_estimate(block, lags, lag_step=SAMPLES_PER_SYMBOL, weights="block", previous=None):
+    """Fourth-power Luise estimate of one block, in cycles per symbol (fraction of the symbol rate).
+
+    Lags are m * lag_step samples for m = 1..lags. With previous (the samples just before the block)
+    every lag reaches back into it and has a full block of terms, as in the hardware. Without it the
+    lags stay inside the block, and weights "block" divides every correlation by the block length,
+    "exact" by its own number of terms.
+    """
+    z = np.asarray(block) ** 4
+    n = len(z)
+    total = 0j
+    if previous is not None:
+        history = np.asarray(previous)[-lags * lag_step:] ** 4
+        extended = np.concatenate([history, z])
+        for m in range(1, lags + 1):
+            shift = m * lag_step
+            total += np.sum(z * np.conj(extended[len(history) - shift:len(history) - shift + n]))
+    else:
+        for m in range(1, lags + 1):
+            shift = m * lag_step
+            r = np.sum(z[shift:] * np.conj(z[:n - shift]))
+            total += r / (n if weights == "block" else n - shift)
+    nu = np.angle(total) / (np.pi * (lags + 1))
+    return nu / (4 * lag_step) * SAMPLES_PER_SYMBOL
+
+
+def luise_range(lags, lag_step=SAMPLES_PER_SYMBOL):
+    """Largest offset, in cycles per symbol, that the estimate can represent."""
+    return SAMPLES_PER_SYMBOL / (4 * lag_step * (lags + 1))
+
+
+def luise_trial(offset, ebn0_db, lags, rng, mod=cvt_model.QPSK, blocks=1, lag_step=SAMPLES_PER_SYMBOL,
+                weights="block", timing=None, phase=None):
+    """Estimates of consecutive 512-sample blocks of a random stream through the matched filter.
+
+    offset is in cycles per symbol; the stream carries random frames with headers and the
+    timing phase and carrier phase are random unless given. weights "spanning" lets the lags reach
+    into the previous samples as the hardware does.
+    """
+    symbols_needed = blocks * LUISE_BLOCK // SAMPLES_PER_SYMBOL + 40
+    symbols = []
+    while len(symbols) < symbols_needed:
+        payload = rng.integers(0, 2, cvt_model.INFO_BITS, dtype=np.uint8)
+        symbols.extend(cvt_model.frame_symbols(payload, mod))
+    symbols = np.array(symbols[:symbols_needed])
+    samples, _ = cvt_model.shape_symbols(symbols, mod, 0)
+    if timing is None:
+        timing = rng.uniform(0, SAMPLES_PER_SYMBOL)
+    samples = fractional_resample(samples, np.arange(len(samples)) - timing) if timing else samples
+    samples = frequency_offset(samples, offset / SAMPLES_PER_SYMBOL,
+                               phase=rng.uniform(0, 2 * np.pi) if phase is None else phase)
+    samples = add_awgn(samples, ebn0_db, 0, rng)
+    filtered = matched_filter(samples)[80:]
+    if weights == "spanning":
+        start = lags * lag_step
+        return np.array([luise_estimate(filtered[start + b * LUISE_BLOCK:start + (b + 1) * LUISE_BLOCK], lags,
+                                        lag_step, previous=filtered[b * LUISE_BLOCK:start + b * LUISE_BLOCK])
+                         for b in range(blocks)])
+    return np.array([luise_estimate(filtered[b * LUISE_BLOCK:(b + 1) * LUISE_BLOCK], lags, lag_step, weights)
+                     for b in range(blocks)])
+
+
+def _test_stream(offset, ebn0_db, rng, mod, samples_needed, timing=None, phase=None):
+    """Matched-filter output of random frames with a carrier offset in cycles per symbol."""
+    symbols = []
+    while len(symbols) * SAMPLES_PER_SYMBOL < samples_needed + 200:
+        payload = rng.integers(0, 2, cvt_model.INFO_BITS, dtype=np.uint8)
+        symbols.extend(cvt_model.frame_symbols(payload, mod))
+    samples, _ = cvt_model.shape_symbols(np.array(symbols), mod, 0)
+    if timing is None:
+        timing = rng.uniform(0, SAMPLES_PER_SYMBOL)
+    samples = fractional_resample(samples, np.arange(len(samples)) - timing)
+    samples = frequency_offset(samples, offset / SAMPLES_PER_SYMBOL,
+                               phase=rng.uniform(0, 2 * np.pi) if phase is None else phase)
+    samples = add_awgn(samples, ebn0_db, 0, rng)
+    return matched_filter(samples)[80:80 + samples_needed]
+
+
+def cfc_loop_trial(offset, ebn0_db, lags, gain, blocks, rng, mod=cvt_model.QPSK):
+    """Residual offset (cycles per symbol) after each block of a first-order loop around the estimator.
+
+    The estimate of block b, taken on the derotated samples, moves the NCO by gain times the
+    estimate from block b + 1 on.
+    """
+    stream = _test_stream(offset, ebn0_db, rng, mod, blocks * LUISE_BLOCK)
+    nco = 0.0
+    phase = 0.0
+    residual = []
+    for b in range(blocks):
+        n = np.arange(LUISE_BLOCK)
+        rotation = np.exp(-1j * (phase + 2 * np.pi * nco / SAMPLES_PER_SYMBOL * n))
+        phase += 2 * np.pi * nco / SAMPLES_PER_SYMBOL * LUISE_BLOCK
+        block = stream[b * LUISE_BLOCK:(b + 1) * LUISE_BLOCK] * rotation
+        nco += gain * luise_estimate(block, lags)
+        residual.append(offset - nco)
+    return np.array(residual)
+
+
+# Receive loops, floating point, at four samples per symbol (F = 1)
+
+def gain_code(code):
+    """Loop gain of a 16-bit gain code: mantissa * 2^-(10 + shift)."""
+    return (code & 0x7FF) * 2.0 ** -(10 + (code >> 11))
+
+
+# The coarse loop acquires with its gain for four blocks and then tracks with a quarter of it
+DEFAULT_GAINS = {"cfc": [gain_code(0x0200)] * 4 + [gain_code(0x0200) / 4], "ffc_kp": gain_code(0x3AC7),
+                 "ffc_ki": gain_code(0x7A5F), "tim_kp": gain_code(0x3B88), "tim_ki": gain_code(0x7304)}
+
+# Matched-filter level of a noise-free QPSK symbol per rail, and of BPSK, in full-scale units
+MF_LEVEL = {cvt_model.BPSK: 16170 / 32768, cvt_model.QPSK: 11180 / 32768, cvt_model.OQPSK: 11180 / 32768}
+
+
+def power_of(mod):
+    return 2 if mod == cvt_model.BPSK else 4
+
+
+class CoarseFrequency:
+    """Block Luise estimator with symbol-spaced lags driving the NCO of a frequency-locked loop.
+
+    gain is a number or a per-block schedule whose last entry holds from then on.
+    """
+
+    def __init__(self, mod, lags=12, gain=DEFAULT_GAINS["cfc"], block=LUISE_BLOCK, update_delay=3):
+        self.power = power_of(mod)
+        self.lags = lags
+        self.gain = gain
+        self.block = block
+        self.update_delay = update_delay
+        self.history = np.zeros(SAMPLES_PER_SYMBOL * (lags + 1), dtype=complex)
+        self.word = 0.0
+        self.phase = 0.0
+        self.pending = None
+        self.words = []
+
+    def estimate(self, z):
+        """Estimate (cycles per input sample) of one block of z, lags reaching into the previous block."""
+        extended = np.concatenate([self.history, z])
+        start = len(self.history)
+        total = np.zeros(len(z), dtype=complex)
+        for m in range(1, self.lags + 1):
+            total += extended[start - SAMPLES_PER_SYMBOL * m:len(extended) - SAMPLES_PER_SYMBOL * m]
+        r = np.sum(z * np.conj(total))
+        self.history = extended[-len(self.history):]
+        return np.angle(r) / (2 * np.pi) / (2 * self.power * (self.lags + 1))
+
+    def run(self, x):
+        out = np.empty(len(x), dtype=complex)
+        for start in range(0, len(x) - self.block + 1, self.block):
+            words = np.full(self.block, self.word)
+            if self.pending is not None:
+                words[:self.update_delay] = self.pending
+            phases = self.phase + np.concatenate([[0.0], np.cumsum(words[:-1])])
+            self.phase = phases[-1] + words[-1]
+            y = x[start:start + self.block] * np.exp(-2j * np.pi * phases)
+            out[start:start + self.block] = y
+            self.pending = self.word
+            gain = self.gain[min(len(self.words), len(self.gain) - 1)] if np.ndim(self.gain) else self.gain
+            self.word = float(np.clip(self.word + gain * self.estimate(y ** self.power), -1 / 16, 1 / 16))
+            self.words.append(self.word)
+        tail = len(x) - len(x) // self.block * self.block
+        if tail:
+            n = np.arange(tail)
+            out[len(x) - tail:] = x[len(x) - tail:] * np.exp(-2j * np.pi * (self.phase + self.word * n))
+        return out
+
+
+class PhaseLoop:
+    """Fourth-power (second-power for BPSK) PLL with a PI filter; the error of sample k acts at k + 2."""
+
+    def __init__(self, mod, kp=DEFAULT_GAINS["ffc_kp"], ki=DEFAULT_GAINS["ffc_ki"]):
+        self.mod = mod
+        self.kp = kp
+        self.ki = ki
+
+    def run(self, x):
+        theta = np.zeros(len(x) + 2)
+        integral = 0.0
+        out = np.empty(len(x), dtype=complex)
+        self.frequency = np.empty(len(x))
+        for k, sample in enumerate(x):
+            y = sample * np.exp(-2j * np.pi * theta[k])
+            out[k] = y
+            if self.mod == cvt_model.BPSK:
+                error = (y * y).imag
+            else:
+                error = -(y ** 4).imag
+            v = self.kp * error + integral
+            integral += self.ki * error
+            theta[k + 2] = theta[k + 1] + v
+            self.frequency[k] = integral
+        self.theta = theta[:len(x)]
+        return out
+
+
+def farrow(x, b, mu):
+    """Cubic Lagrange interpolant between x[b] and x[b + 1]."""
+    xm1, x0, x1, x2 = x[b - 1], x[b], x[b + 1], x[b + 2]
+    s3 = -xm1 + 3 * x0 - 3 * x1 + x2
+    s2 = xm1 - 2 * x0 + x1
+    s1 = -2 * xm1 - 3 * x0 + 6 * x1 - x2
+    return x0 + mu / 6 * (s1 + mu * (3 * s2 + mu * s3))
+
+
+class TimingLoop:
+    """Zero-crossing detector, PI filter and modulo-1 counter control of a cubic interpolator.
+
+    Emits one symbol per symbol period: (i, q, time of the in-phase interpolant, time of the
+    quadrature interpolant), times[b] + mu * spacing, spacing being F converter samples.
+    """
+
+    def __init__(self, mod, kp=DEFAULT_GAINS["tim_kp"], ki=DEFAULT_GAINS["tim_ki"], spacing=1):
+        self.mod = mod
+        self.kp = kp
+        self.ki = ki
+        self.spacing = spacing
+
+    def run(self, x, times):
+        eta = 0.5
+        v = 0.0
+        integral = 0.0
+        strobe_next = True
+        interpolants = []
+        symbols = []
+        self.errors = []
+        for n in range(3, len(x)):
+            w = 0.5 + v
+            before = eta
+            eta -= w
+            if eta >= 0:
+                continue
+            eta += 1.0
+            mu = min(2 * before, 2047 / 2048)
+            b = n - 2
+            value = farrow(x, b, mu)
+            time = times[b] + mu * self.spacing
+            interpolants.append((value, time, strobe_next))
+            if not strobe_next and len(interpolants) >= 4 and interpolants[-2][2]:
+                mid, mid_time, _ = interpolants[-1]
+                strobe, strobe_time, _ = interpolants[-2]
+                if self.mod == cvt_model.OQPSK:
+                    symbols.append((strobe.real, mid.imag, strobe_time, mid_time))
+                else:
+                    symbols.append((strobe.real, strobe.imag, strobe_time, strobe_time))
+            if strobe_next and len(interpolants) >= 4:
+                current = value
+                half = interpolants[-2][0]
+                previous = interpolants[-3][0]
+                before_previous_half = interpolants[-4][0]
+                error = half.real * (np.sign(current.real) - np.sign(previous.real)) / 2
+                if self.mod == cvt_model.QPSK:
+                    error += half.imag * (np.sign(current.imag) - np.sign(previous.imag)) / 2
+                elif self.mod == cvt_model.OQPSK:
+                    error += previous.imag * (np.sign(half.imag) - np.sign(before_previous_half.imag)) / 2
+                v = self.kp * error + integral
+                integral += self.ki * error
+                self.errors.append(error)
+            strobe_next = not strobe_next
+        return symbols
+
+
+# Link through the channel and the loops
+
+def magnitude_estimate(x):
+    a = np.abs(x.real)
+    b = np.abs(x.imag)
+    return np.maximum(a, b) + 0.3125 * np.minimum(a, b)
+
+
+def ideal_agc(x, reference=0.5):
+    """Static gain that puts the mean magnitude estimate at the reference (the loop's settled state)."""
+    return x * (reference / np.mean(magnitude_estimate(x)))
+
+
+def _mf_gain(mod, rng):
+    symbols = np.concatenate([cvt_model.frame_symbols(rng.integers(0, 2, 175, dtype=np.uint8), mod)
+                              for _ in range(20)])
+    samples, _ = cvt_model.shape_symbols(symbols, mod, 0)
+    return MF_LEVEL[mod] * np.mean(magnitude_estimate(samples[100:-100])) / 0.5
+
+
+def transmit_stream(payloads, mod, idle=(), log2f=0):
+    """Frames back to back on the slot grid; returns samples and each frame's reference sample.
+
+    Frames whose index is in idle are sent as idle frames.
+    """
+    symbols = np.concatenate([cvt_model.frame_symbols(p, mod, idle=f in idle) for f, p in enumerate(payloads)])
+    samples, reference = cvt_model.shape_symbols(symbols, mod, log2f)
+    slot = cvt_model.slot_samples(mod, log2f)
+    return samples, reference + slot * np.arange(len(payloads))
+
+
+def header_correlation(symbols, start, mod, rotation, pairing):
+    """Correlation of 13 symbols from start with the header, after a rotation by rotation * 90 degrees.
+
+    With pairing (OQPSK locked at 90 or 270 degrees) symbol t takes the Q rail of the symbol before.
+    """
+    values = []
+    for k in range(13):
+        if pairing:
+            z = complex(symbols[start + k][0], symbols[start + k - 1][1])
+        else:
+            z = complex(symbols[start + k][0], symbols[start + k][1])
+        values.append(z * 1j ** rotation)
+    values = np.array(values)
+    rails = values.real + (values.imag if mod != cvt_model.BPSK else 0)
+    return float(np.dot(rails, cvt_model.BARKER))
+
+
+def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, phase=None, lags=12,
+         gains=None, noise=True, decode_k=None, frontend="design", level=0.25, sync="aided", idle=(), log2f=0):
+    """Random frames through the channel and the floating-point loops.
+
+    offset is in cycles per symbol and ramp in cycles per symbol squared, delay in converter samples.
+    The transmitter interpolates by F = 2^log2f with ideal halfbands and the receiver decimates with
+    the design halfband. Returns a dict with the true
+    arrival time of each frame's reference point (ADC samples), the measured timestamp of each frame
+    whose header was found near its slot (NaN otherwise), the rotation found and the symbol stream.
+    With decode_k set, found frames also go through the bit-exact demapper and decoder ("decoded").
+    frontend "design" runs the AGC loop and the front end's matched-filter taps on a signal of the
+    given level (full scale 1.0); "ideal" uses a settled AGC and the level table of the front end.
+    sync "aided" looks for each header near its true slot; "search" runs FrameSync, and then the
+    result also lists the delivered frames with the transmitted frame each one matches.
+    """
+    gains = dict(DEFAULT_GAINS, **(gains or {}))
+    payloads = rng.integers(0, 2, (frames, cvt_model.INFO_BITS), dtype=np.uint8)
+    tx, references = transmit_stream(payloads, mod, idle, log2f)
+    scale = 1 + ppm * 1e-6
+    rx = plant_delay(tx, delay, ppm, length=int(len(tx) / scale + delay) + 64)
+    truth = references / scale + delay
+
+    rate = SAMPLES_PER_SYMBOL << log2f
+    rx = frequency_offset(rx, offset / rate, ramp / rate ** 2, rng.uniform(0, 2 * np.pi) if phase is None else phase)
+    if noise:
+        rx = add_awgn(rx, ebn0_db, log2f, rng)
+    rx, times = decimate(rx, np.arange(len(rx), dtype=np.float64), log2f)
+    if frontend == "design":
+        filtered = design_matched_filter(agc(rx * level / np.sqrt(rail_energy(0) / SAMPLES_PER_SYMBOL)))
+    else:
+        filtered = matched_filter(ideal_agc(rx)) * _mf_gain(mod, rng)
+    spacing = 1 << log2f
+    times = np.concatenate([times, times[-1] + spacing * np.arange(1, len(filtered) - len(times) + 1)])
+    times = times - spacing * (cvt_model.RRC_TAPS - 1) / 2
+
+    coarse = CoarseFrequency(mod, lags, gains["cfc"])
+    fine = PhaseLoop(mod, gains["ffc_kp"], gains["ffc_ki"])
+    timing = TimingLoop(mod, gains["tim_kp"], gains["tim_ki"], spacing)
+    symbols = timing.run(fine.run(coarse.run(filtered)), times)
+
+    if sync == "search":
+        return _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, spacing)
+
+    strobe_times = np.array([s[2] for s in symbols])
+    stamps = np.full(frames, np.nan)
+    rotations = np.full(frames, -1)
+    decoded = np.zeros(frames, dtype=bool)
+    demapper = cvt_demap.Demapper()
+    for f in range(frames):
+        near = int(np.argmin(np.abs(strobe_times - truth[f])))
+        best = (0.0, None)
+        for start in range(max(near - 2, 1), min(near + 3, len(symbols) - 13)):
+            for rotation in range(4):
+                for pairing in ((False, True) if mod == cvt_model.OQPSK else (False,)):
+                    value = header_correlation(symbols, start, mod, rotation, pairing)
+                    if value > best[0]:
+                        best = (value, (start, rotation, pairing))
+        level = 13 * MF_LEVEL[mod] * (2 if mod != cvt_model.BPSK else 1)
+        if best[1] is not None and best[0] > 0.5 * level:
+            start, rotation, pairing = best[1]
+            stamps[f] = symbols[start - 1][3] if pairing else symbols[start][2]
+            rotations[f] = rotation
+            count = cvt_model.frame_length_symbols(mod) - 13
+            if decode_k is not None and start + 13 + count <= len(symbols):
+                rails = []
+                for index in range(start + 13, start + 13 + count):
+                    if pairing:
+                        z = complex(symbols[index][0], symbols[index - 1][1])
+                    else:
+                        z = complex(symbols[index][0], symbols[index][1])
+                    rails.append(z * 1j ** rotation * 32768)
+                rails = np.array(rails)
+                i_values = np.clip(np.round(rails.real), -32768, 32767).astype(np.int64)
+                q_values = np.clip(np.round(rails.imag), -32768, 32767).astype(np.int64)
+                llr, demapper = cvt_demap.demap(i_values, None if mod == cvt_model.BPSK else q_values, mod,
+                                                demapper)
+                bits, _, syn_ok = cvt_decoder.decode(llr, 16, True, decode_k)
+                decoded[f] = syn_ok and np.array_equal(bits, payloads[f])
+    return {"truth": truth, "stamps": stamps, "rotations": rotations, "symbols": symbols, "decoded": decoded,
+            "cfc_words": np.array(coarse.words), "ffc_frequency": fine.frequency, "tim_errors": timing.errors}
+
+
+def timestamp_statistics(result, skip=4, log2f=0):
+    """Bias and RMS error of the timestamps in symbols, frames after the first `skip`."""
+    error = (result["stamps"] - result["truth"])[skip:]
+    found = error[~np.isnan(error)]
+    symbol = SAMPLES_PER_SYMBOL * (1 << log2f)
+    if len(found) == 0:
+        return {"found": 0, "frames": len(error), "bias": np.nan, "rms": np.nan}
+    return {"found": len(found), "frames": len(error), "bias": float(np.mean(found)) / symbol,
+            "rms": float(np.sqrt(np.mean(found ** 2))) / symbol, "std": float(np.std(found)) / symbol}
+
+
+def frames_to_first_good(result):
+    """1-based index of the first frame decoded correctly whose previous header was also found, or -1."""
+    found = ~np.isnan(result["stamps"])
+    for f in range(1, len(found)):
+        if found[f - 1] and found[f] and result["decoded"][f]:
+            return f + 1
+    return -1
+
+
+# Frame synchronization as in the receive back end (hard-decision correlators)
+
+THRESHOLDS = {"search": (20, 26), "verify": (20, 18), "lock": (14, 18), "shifted": (20, 18)}
+
+
+def _rail_correlation(signs, reference):
+    """C(n) over the window ending at symbol n (agreements times two minus 13), n >= 12."""
+    c = np.zeros(len(signs), dtype=np.int64)
+    window = np.correlate(signs, reference, mode="valid")
+    c[12:] = window
+    return c
+
+
+class FrameSync:
+    """Search, verify and lock on a symbol stream of (i, q, time_i, time_q) from the timing loop.
+
+    Delivered data frames are returned as dicts with the header's last symbol n, the rotation,
+    the pairing, the timestamp and the payload rail values in the transmitter's frame.
+    """
+
+    def __init__(self, mod):
+        self.mod = mod
+        self.slot = cvt_model.frame_length_symbols(mod)
+        self.column = 1 if mod == cvt_model.BPSK else 0
+
+    def metrics(self, symbols):
+        i_signs = np.where(np.array([s[0] for s in symbols]) < 0, -1, 1)
+        q_signs = np.where(np.array([s[1] for s in symbols]) < 0, -1, 1)
+        result = {}
+        for kind, reference in (("data", cvt_model.BARKER), ("idle", cvt_model.IDLE_HEADER)):
+            ci = _rail_correlation(i_signs, reference)
+            cq = _rail_correlation(q_signs, reference)
+            cq_before = np.concatenate([[0], cq[:-1]])
+            if self.mod == cvt_model.BPSK:
+                metric = 2 * np.abs(ci)
+                shifted = np.zeros(len(ci), dtype=bool)
+                second = ci
+            else:
+                both = (np.abs(ci) >= 5) & (np.abs(cq) >= 5)
+                aligned = np.where(both, np.abs(ci) + np.abs(cq), 0)
+                if self.mod == cvt_model.OQPSK:
+                    aligned = np.where(np.sign(ci) == np.sign(cq), aligned, 0)
+                    both_shifted = (np.abs(ci) >= 5) & (np.abs(cq_before) >= 5) & (np.sign(ci) != np.sign(cq_before))
+                    shifted_metric = np.where(both_shifted, np.abs(ci) + np.abs(cq_before), 0)
+                    shifted = shifted_metric > aligned
+                    metric = np.maximum(aligned, shifted_metric)
+                    second = np.where(shifted, cq_before, cq)
+                else:
+                    shifted = np.zeros(len(ci), dtype=bool)
+                    metric = aligned
+                    second = cq
+            result[kind] = (metric, ci, second, shifted)
+        return result
+
+    def header(self, metrics, n, threshold_name):
+        """(kind, rotation, shifted) of a header ending at n, or None."""
+        threshold = THRESHOLDS[threshold_name][self.column]
+        data, idle = metrics["data"][0][n], metrics["idle"][0][n]
+        for kind, own, other in (("data", data, idle), ("idle", idle, data)):
+            if own >= threshold and own > other:
+                _, ci, second, shifted = metrics[kind]
+                if self.mod == cvt_model.BPSK:
+                    rotation = 0 if ci[n] > 0 else 2
+                else:
+                    rotation = {(1, 1): 0, (-1, 1): 1, (-1, -1): 2, (1, -1): 3}[(int(np.sign(ci[n])),
+                                                                                  int(np.sign(second[n])))]
+                return kind, rotation, bool(shifted[n])
+        return None
+
+    def payload(self, symbols, n, rotation, shifted):
+        count = self.slot - 13
+        rails = []
+        for index in range(n + 1, n + 1 + count):
+            q_value = symbols[index - 1][1] if shifted else symbols[index][1]
+            z = complex(symbols[index][0], q_value) * 1j ** (-rotation if rotation else 0)
+            rails.append(z)
+        return np.array(rails)
+
+    def run(self, symbols, decode=None):
+        """Delivered data frames; decode(frame) -> bool reports a decoder success for the failure rule."""
+        metrics = self.metrics(symbols)
+        state = "search"
+        candidates = []
+        barred = {}
+        nominal = None
+        missing = 0
+        failures = 0
+        since_failure = 0
+        delivered = []
+        n = 13
+        last = len(symbols) - self.slot - 2
+        while n <= last:
+            if state == "locked":
+                found = None
+                for position, name in ((nominal - 1, "shifted"), (nominal, "lock"), (nominal + 1, "shifted")):
+                    hit = self.header(metrics, position, name)
+                    if hit is not None:
+                        found = (position, hit)
+                        break
+                if found is None:
+                    missing += 1
+                    if missing == 3:
+                        state, candidates = "search", []
+                        n = nominal + 1
+                        continue
+                    nominal += self.slot
+                    n = nominal
+                    continue
+                missing = 0
+                position, (kind, rotation, shifted) = found
+                if kind == "data":
+                    frame = self._frame(symbols, position, rotation, shifted)
+                    delivered.append(frame)
+                    ok = decode(frame) if decode else True
+                    failures, since_failure = (failures + 1, 0) if not ok else (failures, since_failure + 1)
+                    if since_failure >= 4:
+                        failures = 0
+                    if failures >= 4:
+                        state, candidates = "search", []
+                        barred = {position % self.slot: 4}
+                        n = position + 1
+                        continue
+                nominal = position + self.slot
+                n = nominal
+                continue
+
+            # search and verify, symbol by symbol
+            matured = [c for c in candidates if c + self.slot == n]
+            candidates = [c for c in candidates if c + self.slot > n]
+            if matured and self.header(metrics, n, "verify") is not None:
+                kind, rotation, shifted = self.header(metrics, n, "verify")
+                state, missing, failures, since_failure = "locked", 0, 0, 0
+                if kind == "data":
+                    frame = self._frame(symbols, n, rotation, shifted)
+                    delivered.append(frame)
+                    ok = decode(frame) if decode else True
+                    failures = 0 if ok else 1
+                nominal = n + self.slot
+                n = nominal
+                continue
+            phase = n % self.slot
+            if self.header(metrics, n, "search") is not None and barred.get(phase, 0) == 0 and len(candidates) < 4:
+                candidates.append(n)
+            if phase == self.slot - 1:
+                barred = {p: s - 1 for p, s in barred.items() if s > 1}
+            n += 1
+        return delivered
+
+    def _frame(self, symbols, n, rotation, shifted):
+        first = n - 12
+        stamp = symbols[first - 1][3] if shifted else symbols[first][2]
+        return {"n": n, "rotation": rotation, "shifted": shifted, "stamp": stamp,
+                "rails": self.payload(symbols, n, rotation, shifted)}
+
+
+def _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, spacing):
+    demapper = cvt_demap.Demapper()
+    stamps = np.full(len(truth), np.nan)
+    decoded = np.zeros(len(truth), dtype=bool)
+    k = 2 if decode_k is None else decode_k
+
+    def decode(frame):
+        nonlocal demapper
+        rails = frame["rails"] * 32768
+        i_values = np.clip(np.round(rails.real), -32768, 32767).astype(np.int64)
+        q_values = np.clip(np.round(rails.imag), -32768, 32767).astype(np.int64)
+        llr, demapper = cvt_demap.demap(i_values, None if mod == cvt_model.BPSK else q_values, mod, demapper)
+        bits, _, syn_ok = cvt_decoder.decode(llr, 16, True, k)
+        match = int(np.argmin(np.abs(truth - frame["stamp"])))
+        frame["frame"] = match if abs(truth[match] - frame["stamp"]) < 2 * SAMPLES_PER_SYMBOL * spacing else -1
+        frame["good"] = bool(syn_ok and frame["frame"] >= 0 and np.array_equal(bits, payloads[frame["frame"]]))
+        if frame["frame"] >= 0:
+            stamps[frame["frame"]] = frame["stamp"]
+            decoded[frame["frame"]] |= frame["good"]
+        return bool(syn_ok)
+
+    delivered = FrameSync(mod).run(symbols, decode)
+    return {"truth": truth, "stamps": stamps, "rotations": np.array([f["rotation"] for f in delivered]),
+            "symbols": symbols, "decoded": decoded, "delivered": delivered, "cfc_words": np.array(coarse.words),
+            "ffc_frequency": fine.frequency, "tim_errors": timing.errors}
+
+
+def first_good_delivered(result):
+    """1-based index of the transmitted frame that was the first delivered and decoded correctly, or -1."""
+    for frame in result["delivered"]:
+        if frame.get("good"):
+            return frame["frame"] + 1
+    return -1

@@ -1,0 +1,62 @@
+#!/usr/bin/env python3
+"""Frames to the first good frame through the floating-point loops, per trial, at a frequency offset."""
+
+import argparse
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
+
+import cvt_chain  # noqa: E402
+
+MODES = {"BPSK": 0, "QPSK": 1, "OQPSK": 2}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--foff", type=float, default=0.01, help="offset in cycles per symbol, sign alternates")
+    parser.add_argument("--ebn0", type=float, default=6.0)
+    parser.add_argument("--trials", type=int, default=200)
+    parser.add_argument("--frames", type=int, default=10)
+    parser.add_argument("--mod", default="OQPSK")
+    parser.add_argument("--k", type=int, default=2)
+    parser.add_argument("--lags", type=int, default=12)
+    parser.add_argument("--cfc-gains", default="", help="per-block coarse loop gains, the last one holds")
+    parser.add_argument("--ffc-scale", type=float, default=1.0, help="factor on both phase-loop gains")
+    parser.add_argument("--tim-scale", type=float, default=1.0, help="factor on both timing-loop gains")
+    parser.add_argument("--sync", choices=("search", "aided"), default="search",
+                        help="search runs the back end's search, verify and lock; aided looks in the true slot")
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+
+    rng = np.random.default_rng(args.seed)
+    gains = {"cfc": [float(v) for v in args.cfc_gains.split(",")]} if args.cfc_gains else {}
+    gains["ffc_kp"] = cvt_chain.DEFAULT_GAINS["ffc_kp"] * args.ffc_scale
+    gains["ffc_ki"] = cvt_chain.DEFAULT_GAINS["ffc_ki"] * args.ffc_scale
+    gains["tim_kp"] = cvt_chain.DEFAULT_GAINS["tim_kp"] * args.tim_scale
+    gains["tim_ki"] = cvt_chain.DEFAULT_GAINS["tim_ki"] * args.tim_scale
+    needed = []
+    for trial in range(args.trials):
+        offset = args.foff if trial % 2 == 0 else -args.foff
+        result = cvt_chain.link(args.frames, MODES[args.mod], args.ebn0, rng, delay=rng.uniform(20, 200),
+                                offset=offset, lags=args.lags, gains=gains, decode_k=args.k, sync=args.sync)
+        if args.sync == "search":
+            needed.append(cvt_chain.first_good_delivered(result))
+        else:
+            needed.append(cvt_chain.frames_to_first_good(result))
+    needed = np.array(needed)
+    within = np.mean((needed > 0) & (needed <= 8))
+    low, high = cvt_chain.cvt_fer.fer_bound(int(((needed > 0) & (needed <= 8)).sum()), len(needed))
+    print(f"model acq: {args.mod} Eb/N0 {args.ebn0} dB, offset +-{args.foff:.4f} of the symbol rate, M {args.lags}, "
+          f"coarse gains {args.cfc_gains or 'default'}, phase-loop gains x{args.ffc_scale}, timing-loop gains x{args.tim_scale}, frame sync {args.sync}")
+    for count in range(1, args.frames + 1):
+        print(f"model acq: {count:3d} frames: {int((needed == count).sum())}")
+    print(f"model acq: never within {args.frames} frames: {int((needed < 0).sum())}")
+    print(f"model acq: {100 * within:.1f}% within eight frames (95% interval {100 * low:.1f} to {100 * high:.1f}%, "
+          f"target at least 95%)")
+
+
+if __name__ == "__main__":
+    main()
