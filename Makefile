@@ -25,11 +25,12 @@ TESTS_large :=
 FORMAL :=
 
 include tools/tools.mk
+include tools/flow.mk
 include $(wildcard dv/unit/*/test.mk)
 include $(wildcard dv/tb/test.mk dv/tb/sim.mk)
 include $(wildcard dv/formal/*/formal.mk)
 
-.PHONY: all test list-tests lint lint-verilator lint-slang elab formal sim tables
+.PHONY: all test list-tests lint lint-verilator lint-slang elab formal sim tables synth mutants
 
 all: lint elab test
 
@@ -62,3 +63,6 @@ tables:
 
 synth:
 	$(call synth_run,$(OUT)/synth,$(BUILD_PARAMS))
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS)
