@@ -169,7 +169,7 @@ def main():
         next_id += 1
 
     with TABLE.open("w", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=COLUMNS, delimiter="\t")
+        writer = csv.DictWriter(handle, fieldnames=COLUMNS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
     print(f"{len(drawn)} rows drawn, {len(rows)} in the table")
