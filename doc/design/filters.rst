@@ -325,8 +325,9 @@ rxfe_loop       modulator into the front end at every F: signs at every symbol i
 =============== ==================================================================================
 
 All sixteen pass in the simulator (``make run-mod_launch SEED=7`` and so on).
-The testbenches also build in Verilator, where the launch, mode, random,
-reset, time set, AGC, tag and loopback scenarios were run and pass. Runs of mod_disable and
+The testbenches also build in Verilator, where the launch, refuse, off-grid,
+mode, random, reset, time set, disable, AGC, tag and loopback scenarios were
+run and pass. Runs of mod_disable and
 rxfe_tag with the unit's registers starting from random values also pass, but
 they are not yet part of the regression.
 
