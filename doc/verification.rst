@@ -1,0 +1,286 @@
+Top-level verification
+======================
+
+The top-level testbench (``tb_top``) drives ``cvt_top`` through its pins only. It
+is written from the interface specification and knows nothing of the units'
+internals, except that it taps the LLR frames on the wires between the
+demappers and the decoder in ``cvt_top`` so that the model's decoder can check
+every decoded packet bit for bit. It runs in the simulator and in Verilator, and
+it takes the parameters ``NUM_PORTS`` and ``NUM_LANES`` of the build.
+
+Environment
+-----------
+
+Every test builds the same environment around the design and differs only in
+its stimulus and in what it allows.
+
+========================= =========================================================================
+part                      what it does
+========================= =========================================================================
+strobe                    one cycle every 15, optionally every 15 plus a random few, and a single
+                          strobe 14 cycles after the previous one on request
+time base model           counts strobes and applies time sets, so that the testbench knows the
+                          time of every DAC and ADC sample (the first strobe after reset is sample 1)
+transmit host             one AXI4-Stream master per port, eight-word packets with random gaps
+                          between beats, malformed lengths and padding on request
+receive host              AXI4-Stream sink with random ``tready``, long stalls and a hold
+register host             AXI4-Lite master with random delays on every channel and AW and W in
+                          either order, register offsets typed from the specification
+1PPS source               edges at a random phase within a cycle, of random width
+DAC monitor               one per port, checks that every data frame leaves on its launch sample
+channel                   one per receiving port, from the DAC of the linked port to its ADC
+scoreboard                one per receiving port, checks every decoded packet
+dumps                     decoded packets and the LLR frames at the decoder's input, per run
+========================= =========================================================================
+
+Each test ends with one line that gives the number of checks. Any mismatch is
+reported with ``$error``, and a cycle watchdog set by each test fails a run that
+hangs. Seeds come from the simulator's seed.
+
+Channel
+~~~~~~~
+
+The channel works in strobe counts since the start of the run, so a time set
+does not disturb it. The DAC waveform of the linked port (port ``p`` by default,
+cross-wiring is selectable) first passes an amplifier with Rapp compression of
+smoothness 2. It is then resampled at ``n - D(n)`` with a 32-tap
+Blackman-windowed sinc (cut off at 0.45 of the sample rate, 256 phases with linear
+interpolation between them), where ``D(n)`` is the delay plus the sample-clock
+error times the elapsed count plus the sample skips (-1) and stuffs (+1)
+inserted so far. The delay must be at least 17 samples, because the ADC sample
+of strobe ``n`` is computed from DAC samples up to ``n - 1``. The carrier then
+rotates the signal by a forced phase, a frequency offset and a Doppler ramp,
+with phase slips at chosen samples, and power steps scale it. The noise is white
+and complex, with ``N0 = Es / (b R 10^(Eb/N0 / 10))``, where ``Es`` is the
+nominal DAC power times ``4F`` samples per symbol, ``b`` is 1 for BPSK and 2
+otherwise and ``R = 175/256``. The header is not counted, as in the model. The
+nominal power follows from the modulator's output scale (a single symbol peaks
+at 1,400 codes on its rail) and the root-raised-cosine pulse, and at the end of
+a run the measured power of the active DAC samples, taken ahead of the
+amplifier, must agree with it within 10%. Power steps do not change the noise.
+The ADC rounds to 12 bits and clips.
+
+The true arrival time of a reference point launched at ``L`` is the solution of
+``k - D(k) = L``, moved back into the time base. The scoreboard compares
+arrival timestamps against it.
+
+DAC monitor
+~~~~~~~~~~~
+
+The monitor keeps the last 65,536 DAC samples of its port. For every data frame
+that the host handed over and that must launch, it builds the ideal waveform
+(the frame's symbols through a root-raised-cosine pulse of rolloff 0.35 at
+``4F`` samples per symbol, the OQPSK Q rail ``2F`` samples late) and correlates
+it with the DAC output at lags -6 to +6 around the launch sample. The frame
+passes when the peak lies at lag 0, a parabolic fit through the peak puts it
+within half a sample, the normalized correlation at lag 0 is at least 0.9, and
+the DAC output through a root-raised-cosine matched filter, taken at each symbol
+centre, has the sign of every symbol of the frame on both rails. The first three
+conditions place the header, and the last checks every coded bit, the whitening
+and the mapping. Idle frames in the empty slots of a stream are checked the same
+way against the alternate header and the whitened zero payload. The correlation
+threshold allows for the halfband filters and the 12-bit DAC. Forcing one parity
+bit of the encoder's output to zero was seen to fail both this check and the
+encoder checker.
+
+Before every test the testbench checks its own models: the reference encoder
+gives a zero syndrome under all 255 rows, the monitor passes an ideal frame and
+refuses it one sample late, the channel moves a frame by a delay of 37.42
+samples to within 0.15 of a sample, and the scoreboard takes a counted gap and
+refuses a repeated and a reordered packet.
+
+Scoreboard
+~~~~~~~~~~
+
+Every frame that the host handed over completely and that must launch is
+expected on the ports that hear its transmitter. A decoded packet must carry the
+port in its status word and its MOD field, no more than MAX_ITER iterations,
+zero reserved bits and a nonzero EVM reference sum. A packet with SYN_OK must
+carry a payload that was sent on the link. The first packet after lock may skip
+the frames sent before lock (at most four in the tests). After that each packet
+is the next expected frame, unless its sequence number jumps by ``g``, in which
+case exactly ``g`` frames were dropped (the first number after reset is 0), and
+drops must equal RX_OVERFLOW plus DEC_HOSTDROP at the end. Tests that disturb
+the link allow a stated number of lost frames, which carry no sequence number.
+The arrival timestamp must lie within 0.1 of a symbol (``0.4F`` samples) of the
+plant's true arrival, except on a packet with TSET. Packets of all ports must
+also leave in the order in which their LLR frames reached the decoder, with
+dropped ones left out.
+
+At the end of a test the port counters are read and compared: TX_SENT with the
+frames the monitor saw, TX_MALFORMED and TX_REFUSED with what the test sent,
+DEC_SYNFAIL with the packets without SYN_OK, DEC_FRAMES with the packets plus
+the host drops, RX_FRAMES against DEC_FRAMES plus RX_OVERFLOW, and RX_LOSS
+against what the test allows.
+
+Bus checkers
+~~~~~~~~~~~~
+
+Two checkers are bound into the design. The top checker holds the AXI4-Lite
+and AXI4-Stream rules on every channel, that nothing is accepted or offered
+while ``rst`` is high, that a disabled transmit half has ``tready`` low, that
+handshake outputs are known outside reset, that responses follow requests, and
+that ``m_axis_rx`` packets have ``tlast`` on every twelfth word, one ``tid`` each
+and the port of the ``tid`` in their status word. The encoder checker follows
+every job of the shared encoder by its ports and asserts that the accepted
+information bits and the returned parity form a codeword with zero syndrome
+under all 255 rows of the cyclic matrix, and that the tag comes back with it.
+
+Tests
+-----
+
+All tests run on the small build unless the table says otherwise. Names are make
+targets ``run-NAME``.
+
+========================= ======================================================= ==============================
+test                      stimulus and checks                                     covers
+========================= ======================================================= ==============================
+tb_smoke                  a read presented in the first cycle after reset         reset rule of the
+                          returns ID; reset values of every global and port       specification, register map
+                          register; SLVERR for unmapped addresses and absent
+                          port pages; byte strobes; TIME against the strobe
+                          count; a time set carrying into the high word; a
+                          second TSET_HI write while a set is pending replaces
+                          it; reads meeting writes of IRQ_ENABLE return the old
+                          value when accepted in the same cycle (seen in five or
+                          six of eight attempts); an invalid commit sets ERROR
+                          MODE; IRQ_STATUS and irq
+tb_pps                    twelve 1PPS edges at random phases, captures against    time base, 1PPS
+                          the time of the last strobe (either of two counts for
+                          an edge in the cycle that ends with a strobe), IRQ PPS
+tb_strobe_error           one strobe 14 cycles after the previous one sets        strobe rule
+                          ERROR STROBE and IRQ ERROR, both clear
+tb_tx_launch              for every MOD and LOG2F: frames back to back, two       launch gate, frame grid,
+                          slots apart, off the grid and behind the grid (both     review findings 1 and 3
+                          refused), the idle frames of the empty slots checked
+                          symbol by symbol, new streams LEAD - 1 ahead (refused),
+                          exactly LEAD ahead (sent on its sample or refused,
+                          see below) and LEAD + 64 ahead (sent); malformed
+                          packets of 7 and 9 words and with padding; counters
+                          and IRQ REFUSED; DAC zero while disabled
+tb_launch_one_ahead       three frames launched one sample ahead are refused,     corner case: launch one
+                          counted, raise IRQ REFUSED and leave ``tready`` high;   sample ahead
+                          the port then launches normally
+tb_launch_armed           a launch below LEAD right after reset at F = 16, and    review finding 1
+                          armed frames cut by a time set forward, a time set
+                          back and a transmit disable; all refused and counted,
+                          nothing on the DAC, then normal launches
+tb_mode_change            three frames each of QPSK F = 1, QPSK F = 2 and OQPSK   review finding 2
+                          F = 1 back to back, every new stream at the earliest
+                          launch that FLUSH and LEAD allow, every header on its
+                          sample
+tb_loopback_M_fF          one port in loopback at Eb/N0 10 dB for M in BPSK,      requirements: end to end,
+                          QPSK, OQPSK and F in 1 to 16 (15 tests); every frame    timestamps, decoder
+                          after lock decodes, first good frame within four        bit-exact
+                          frames, scoreboard and counters, model decoder check;
+                          with eight or more timestamps, bias at most 0.01 and
+                          RMS error at most 0.03 of a symbol
+tb_idle_gaps              frames one to three slots apart through an amplifier    review finding 3
+                          compressing at 2,500 codes; lock holds, idle frames
+                          never decoded, no loss of lock
+tb_reset_halves           transmit disable in an idle slot with three frames      reset of each half in
+                          held (refused and counted, ``tready`` low, DAC zero),   mid-traffic, review finding 4
+                          enable with a frame already waiting; receive disable
+                          in the middle of a frame, twice, earlier frames
+                          delivered, then traffic decodes; CTRL read back with
+                          no delay after each disable; finally a global reset
+                          in mid-traffic with a read in the first cycle after,
+                          registers and DAC cleared, then traffic decodes
+tb_backpressure           30% ``tready`` and stalls of 20,000 to 80,000 cycles;       host drops, order
+                          drops counted in DEC_HOSTDROP against sequence gaps,
+                          order kept, at least one drop
+tb_skip_stuff_header      a sample skip and later a stuff inside a header after   corner case
+                          lock; at most those two frames lost, timestamps
+                          follow the moved delay
+tb_power_step             a 20 dB power step up and later down, each in the       corner case
+                          middle of a frame; at most those two frames lost
+tb_slip180                a 180 degree carrier slip in the middle of a frame      corner case, architecture's
+                          after lock; at most that frame lost                     phase resolution per header
+tb_oqpsk_phases           OQPSK with the carrier forced to 0, 90, 180 and 270     review finding 5
+                          degrees; timestamps within 0.1 of a symbol
+tb_static_phase           QPSK at a static 45 degree phase, then with a           review finding 7
+                          frequency offset, a Doppler ramp and a sample-clock
+                          error of 150 ppm
+tb_tset_rx                a time set two samples after a header reaches the ADC;  review finding 8
+                          that packet carries TSET, the stream ends, a new
+                          stream in the new time base decodes
+tb_commit_rx              a commit of MAX_ITER = 1 without early termination in   accesses that meet: COMMIT
+                          the middle of a received frame; packets of later        while the receive half is
+                          headers run exactly one iteration                       in a frame
+tb_large_smoke            large build, four ports cross-wired (port p hears       large build, cross-wiring
+                          port p + 1), six frames each
+tb_throughput             large build, every port with 40 back-to-back OQPSK      requirements: throughput of
+                          frames at F = 1, MAX_ITER 16 without early              the large build (short form)
+                          termination; every packet shows 16 iterations, no
+                          RX_OVERFLOW or DEC_HOSTDROP
+tb_ports_finish_stall     large build, all ports launch together over equal       corner case: all ports
+                          channels, so their frames complete in one cycle, while  finishing in one cycle while
+                          the host holds ``tready`` low for five slots; drops     the host stalls
+                          counted, port order kept
+========================= ======================================================= ==============================
+
+Every loopback-style test also runs the model check: the LLR frames dumped at
+the decoder's input are decoded by the model's decoder with the build's
+staleness constant K, and each packet's payload, iteration count and SYN_OK must
+match. The check fails when K is not given for the build or the dump holds
+fewer packets than the test expects.
+
+Cover points
+~~~~~~~~~~~~
+
+================================ ==================================================
+cover point                      where
+================================ ==================================================
+modulation x SYN_OK              decoded packets
+iterations (0, 1-4, 5-15, 16)    decoded packets
+sequence gap seen                decoded packets
+MOD x LOG2F launched             frames checked by the DAC monitor
+transmit backpressure            top checker, each port
+receive backpressure, packets    top checker
+encoder jobs back to back        encoder checker
+================================ ==================================================
+
+Measurement runs
+----------------
+
+``make sim TEST=range|acq|fer|throughput`` runs the testbench with the channel
+settings of the make variables EBN0, PPM, DELAY (a negative value draws a random
+delay from 20 to 200 samples), FOFF (a fraction of the symbol rate), PHASE (a
+forced carrier phase in degrees, random when negative), SEEDS and FRAMES. They
+print their results against the targets of the requirements. They keep the
+scoreboard's order and payload checks, but not its per-frame timestamp bound or
+its demand that every frame decodes, so they fail only on wrong data or when
+they cannot run.
+
+========== =======================================================================
+run        prints
+========== =======================================================================
+range      timestamp bias and RMS error against the plant's true delay, in symbols,
+           of OQPSK at F = 1, with the timing loop gains of the synchronization
+           design for a noise bandwidth of 0.5% of the symbol rate
+acq        per trial, the frames up to and including the first good frame at Eb/N0
+           6 dB unless EBN0 is given, and the share of trials within eight frames
+fer        frame errors per Eb/N0 point of the range ``start:step:stop``, next to
+           the model's floating-point min-sum decoder with ideal synchronization
+           at the same points
+throughput the throughput test above with 2,000 frames per port (FRAMES), printing
+           each port's decoded frames and drops
+========== =======================================================================
+
+Not yet covered
+---------------
+
+A frame launched exactly LEAD ahead passes the ingest test, but the
+specification also refuses a frame that has fallen behind when it reaches the
+head of the queue, which the encoding time can cause. The specification gives no
+lead that is sure to launch, so tb_tx_launch accepts either outcome there and
+uses a margin of 64 samples for the frame that must launch.
+
+The mode change test does not yet try a new-mode frame one sample too early,
+because the specification leaves open which frame the old stream's end is
+measured from once idle frames have followed it.
+
+Counter saturation, a W1C write meeting an event, a counter read meeting an
+increment and the encoder's round robin between ports have no top-level test,
+because the pins do not show the cycle of the event. The 2,000-frame throughput run takes
+long and is a measurement run, not part of the regression.

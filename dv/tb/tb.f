@@ -1,0 +1,6 @@
+-f rtl/cvt.f
++incdir+dv/tb
+dv/checkers/cvt_top_checker.sv
+dv/checkers/cvt_enc_syndrome_checker.sv
+dv/tb/cvt_tb_pkg.sv
+dv/tb/tb_top.sv

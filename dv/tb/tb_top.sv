@@ -1,0 +1,915 @@
+// Cavite-ISL top-level testbench
+`timescale 1ns / 1ps
+
+module tb_top #(
+    parameter int NUM_PORTS = 1,
+    parameter int NUM_LANES = 4
+);
+  import cvt_tb_pkg::*;
+
+  localparam int ADC_W = 12;
+
+  // Test bookkeeping
+  bit verbose = 1'b0;
+  string test_name = "tb_smoke";
+  string outdir = ".";
+  int checks = 0;
+  int errors = 0;
+  int error_prints = 0;
+
+  function automatic void check(bit condition, string text);
+    checks++;
+    if (!condition) begin
+      errors++;
+      if (error_prints < 40) $error("tb_top: %s", text);
+      error_prints++;
+    end
+  endfunction
+
+  function automatic void fail(string text);
+    check(1'b0, text);
+  endfunction
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  always #1 clk = ~clk;
+
+  longint cycle = 0;
+  longint watchdog_cycles = 2_000_000;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle == watchdog_cycles) begin
+      fail($sformatf("watchdog expired after %0d cycles in test %s", cycle, test_name));
+      report_and_finish();
+    end
+  end
+
+  // Design under test
+  logic                       adc_strobe = 1'b0;
+  logic [NUM_PORTS*ADC_W-1:0] adc_i = '0;
+  logic [NUM_PORTS*ADC_W-1:0] adc_q = '0;
+  wire  [NUM_PORTS*ADC_W-1:0] dac_i;
+  wire  [NUM_PORTS*ADC_W-1:0] dac_q;
+  logic                       pps_async = 1'b0;
+
+  logic [11:0] s_axil_awaddr = '0;
+  logic [2:0] s_axil_awprot = '0;
+  logic s_axil_awvalid = 1'b0;
+  wire s_axil_awready;
+  logic [31:0] s_axil_wdata = '0;
+  logic [3:0] s_axil_wstrb = '0;
+  logic s_axil_wvalid = 1'b0;
+  wire s_axil_wready;
+  wire [1:0] s_axil_bresp;
+  wire s_axil_bvalid;
+  logic s_axil_bready = 1'b0;
+  logic [11:0] s_axil_araddr = '0;
+  logic [2:0] s_axil_arprot = '0;
+  logic s_axil_arvalid = 1'b0;
+  wire s_axil_arready;
+  wire [31:0] s_axil_rdata;
+  wire [1:0] s_axil_rresp;
+  wire s_axil_rvalid;
+  logic s_axil_rready = 1'b0;
+
+  logic [NUM_PORTS*32-1:0] s_axis_tx_tdata = '0;
+  logic [NUM_PORTS-1:0] s_axis_tx_tvalid = '0;
+  wire [NUM_PORTS-1:0] s_axis_tx_tready;
+  logic [NUM_PORTS-1:0] s_axis_tx_tlast = '0;
+
+  wire [31:0] m_axis_rx_tdata;
+  wire m_axis_rx_tvalid;
+  logic m_axis_rx_tready = 1'b0;
+  wire m_axis_rx_tlast;
+  wire [1:0] m_axis_rx_tid;
+  wire irq;
+
+  cvt_top #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_LANES(NUM_LANES)
+  ) u_dut (
+      .clk             (clk),
+      .rst             (rst),
+      .adc_strobe      (adc_strobe),
+      .adc_i           (adc_i),
+      .adc_q           (adc_q),
+      .dac_i           (dac_i),
+      .dac_q           (dac_q),
+      .pps_async       (pps_async),
+      .s_axil_awaddr   (s_axil_awaddr),
+      .s_axil_awprot   (s_axil_awprot),
+      .s_axil_awvalid  (s_axil_awvalid),
+      .s_axil_awready  (s_axil_awready),
+      .s_axil_wdata    (s_axil_wdata),
+      .s_axil_wstrb    (s_axil_wstrb),
+      .s_axil_wvalid   (s_axil_wvalid),
+      .s_axil_wready   (s_axil_wready),
+      .s_axil_bresp    (s_axil_bresp),
+      .s_axil_bvalid   (s_axil_bvalid),
+      .s_axil_bready   (s_axil_bready),
+      .s_axil_araddr   (s_axil_araddr),
+      .s_axil_arprot   (s_axil_arprot),
+      .s_axil_arvalid  (s_axil_arvalid),
+      .s_axil_arready  (s_axil_arready),
+      .s_axil_rdata    (s_axil_rdata),
+      .s_axil_rresp    (s_axil_rresp),
+      .s_axil_rvalid   (s_axil_rvalid),
+      .s_axil_rready   (s_axil_rready),
+      .s_axis_tx_tdata (s_axis_tx_tdata),
+      .s_axis_tx_tvalid(s_axis_tx_tvalid),
+      .s_axis_tx_tready(s_axis_tx_tready),
+      .s_axis_tx_tlast (s_axis_tx_tlast),
+      .m_axis_rx_tdata (m_axis_rx_tdata),
+      .m_axis_rx_tvalid(m_axis_rx_tvalid),
+      .m_axis_rx_tready(m_axis_rx_tready),
+      .m_axis_rx_tlast (m_axis_rx_tlast),
+      .m_axis_rx_tid   (m_axis_rx_tid),
+      .irq             (irq)
+  );
+
+  // Models
+  cvt_tb_channel channel[NUM_PORTS];
+  cvt_tb_dac_monitor dac_monitor[NUM_PORTS];
+  cvt_tb_scoreboard scoreboard[NUM_PORTS];
+  int link[NUM_PORTS];
+  int tx_mode[NUM_PORTS];
+  int tx_log2f[NUM_PORTS];
+  bit rx_listening[NUM_PORTS];
+  bit stream_running[NUM_PORTS];
+  longint stream_grid[NUM_PORTS];
+  int frame_serial = 0;
+  int expected_malformed[NUM_PORTS];
+  int expected_refused[NUM_PORTS];
+  int lead_table[3][5];
+  int flush_table[3][5];
+
+  // Cover points
+  covergroup packet_cover with function sample (int modulation, int iterations, bit syn_ok, bit gap);
+    coverpoint modulation {bins bpsk = {MOD_BPSK}; bins qpsk = {MOD_QPSK}; bins oqpsk = {MOD_OQPSK};}
+    coverpoint iterations {bins none = {0}; bins few = {[1 : 4]}; bins many = {[5 : 15]}; bins most = {16};}
+    coverpoint syn_ok;
+    coverpoint gap;
+    cross modulation, syn_ok;
+  endgroup
+
+  covergroup launch_cover with function sample (int modulation, int log2f);
+    coverpoint modulation {bins bpsk = {MOD_BPSK}; bins qpsk = {MOD_QPSK}; bins oqpsk = {MOD_OQPSK};}
+    coverpoint log2f {bins f[] = {[0 : 4]};}
+    cross modulation, log2f;
+  endgroup
+
+  packet_cover packet_coverage = new();
+  launch_cover launch_coverage = new();
+
+  // Strobe and the time base seen by the testbench
+  int strobe_period = 15;
+  int strobe_jitter = 0;
+  bit strobe_close = 1'b0;
+  int strobe_counter = 0;
+  int strobe_next = 15;
+  longint strobe_index = 0;
+  longint tb_time = 0;
+  longint time_offset = 0;
+  bit tset_pending = 1'b0;
+  longint tset_value = 0;
+  longint strobe_cycle = 0;
+  longint dac_nonzero_while_disabled = 0;
+  longint dac_active_samples[NUM_PORTS];
+  bit [NUM_PORTS-1:0] tx_enabled = '0;
+  bit channels_on = 1'b1;
+
+  always @(posedge clk) begin
+    strobe_counter <= strobe_counter + 1;
+    adc_strobe <= 1'b0;
+    if (strobe_counter + 1 >= strobe_next) begin
+      adc_strobe <= 1'b1;
+      strobe_counter <= 0;
+      strobe_next <= strobe_period + ((strobe_jitter > 0) ? $urandom_range(strobe_jitter, 0) : 0);
+      if (strobe_close) begin
+        strobe_next  <= 14;
+        strobe_close <= 1'b0;
+      end
+    end
+  end
+
+  event strobe_event;
+  always @(posedge clk) begin
+    if (adc_strobe) begin
+      strobe_cycle = cycle;
+      if (rst) begin
+        tb_time = 0;
+        tset_pending = 1'b0;
+      end else if (tset_pending) begin
+        tb_time = tset_value;
+        tset_pending = 1'b0;
+      end else begin
+        tb_time = tb_time + 1;
+      end
+      time_offset = tb_time - strobe_index;
+      strobe_index = strobe_index + 1;
+      ->strobe_event;
+    end
+  end
+
+  // One cycle after a strobe the DAC holds the sample of index strobe_index - 1,
+  // and the ADC sample of the next strobe is computed from it.
+  logic strobe_delayed = 1'b0;
+  always @(posedge clk) strobe_delayed <= adc_strobe;
+
+  always @(posedge clk) begin
+    if (strobe_delayed) begin
+      int sample_i, sample_q, source_i, source_q;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        source_i = $signed(dac_i[p*ADC_W+:ADC_W]);
+        source_q = $signed(dac_q[p*ADC_W+:ADC_W]);
+        if ($isunknown({dac_i[p*ADC_W+:ADC_W], dac_q[p*ADC_W+:ADC_W]})) begin
+          source_i = 0;
+          source_q = 0;
+        end
+        dac_monitor[p].push(source_i, source_q);
+        if (!tx_enabled[p] && !rst && (source_i != 0 || source_q != 0)) dac_nonzero_while_disabled++;
+        if (source_i != 0 || source_q != 0) dac_active_samples[p]++;
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        automatic int source = link[p];
+        channel[p].push(int'(dac_monitor[source].history_i[(strobe_index-1)%dac_monitor[source].HISTORY]),
+                        int'(dac_monitor[source].history_q[(strobe_index-1)%dac_monitor[source].HISTORY]));
+        if (channels_on) channel[p].sample(strobe_index, sample_i, sample_q);
+        else begin
+          sample_i = 0;
+          sample_q = 0;
+        end
+        adc_i[p*ADC_W+:ADC_W] <= ADC_W'(sample_i);
+        adc_q[p*ADC_W+:ADC_W] <= ADC_W'(sample_q);
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        string report;
+        while (dac_monitor[p].ready_to_check()) begin
+          launch_coverage.sample(dac_monitor[p].pending[0].modulation, dac_monitor[p].pending[0].log2f);
+          checks++;
+          if (!dac_monitor[p].check_next(report)) begin
+            errors++;
+            if (error_prints++ < 40) $error("tb_top: DAC monitor %s", report);
+          end else if (verbose) $display("tb_top: DAC monitor %s", report);
+        end
+      end
+    end
+  end
+
+  function automatic longint index_of_time(longint time_value);
+    return time_value - time_offset;
+  endfunction
+
+  // 1PPS source with edges at a random phase of the clock
+  longint pps_strobe_time = -1;
+  bit pps_next_to_strobe = 1'b0;
+  task automatic pps_pulse(int high_cycles);
+    if ($urandom_range(1, 0)) #0.3;
+    else #0.7;
+    pps_async = 1'b1;
+    pps_strobe_time = tb_time;
+    pps_next_to_strobe = adc_strobe;
+    repeat (high_cycles) @(posedge clk);
+    #0.7 pps_async = 1'b0;
+  endtask
+
+  // AXI4-Lite host
+  int axil_max_delay = 3;
+  longint aw_accept_cycle = 0;
+  longint w_accept_cycle = 0;
+  longint ar_accept_cycle = 0;
+
+  always @(posedge clk) begin
+    if (s_axil_awvalid && s_axil_awready) aw_accept_cycle = cycle;
+    if (s_axil_wvalid && s_axil_wready) w_accept_cycle = cycle;
+    if (s_axil_arvalid && s_axil_arready) ar_accept_cycle = cycle;
+  end
+
+  task automatic axil_write(input bit [11:0] addr, input bit [31:0] data, output bit [1:0] resp,
+                            input bit [3:0] strobe = 4'hF);
+    int aw_delay = $urandom_range(axil_max_delay, 0);
+    int w_delay = $urandom_range(axil_max_delay, 0);
+    int b_delay = $urandom_range(axil_max_delay, 0);
+    fork
+      begin
+        repeat (aw_delay) @(posedge clk);
+        s_axil_awaddr  <= addr;
+        s_axil_awprot  <= 3'($urandom);
+        s_axil_awvalid <= 1'b1;
+        do @(posedge clk); while (!s_axil_awready);
+        s_axil_awvalid <= 1'b0;
+      end
+      begin
+        repeat (w_delay) @(posedge clk);
+        s_axil_wdata  <= data;
+        s_axil_wstrb  <= strobe;
+        s_axil_wvalid <= 1'b1;
+        do @(posedge clk); while (!s_axil_wready);
+        s_axil_wvalid <= 1'b0;
+      end
+    join
+    repeat (b_delay) @(posedge clk);
+    s_axil_bready <= 1'b1;
+    do @(posedge clk); while (!s_axil_bvalid);
+    resp = s_axil_bresp;
+    s_axil_bready <= 1'b0;
+  endtask
+
+  task automatic axil_read(input bit [11:0] addr, output bit [31:0] data, output bit [1:0] resp);
+    int ar_delay = $urandom_range(axil_max_delay, 0);
+    int r_delay = $urandom_range(axil_max_delay, 0);
+    repeat (ar_delay) @(posedge clk);
+    s_axil_araddr  <= addr;
+    s_axil_arprot  <= 3'($urandom);
+    s_axil_arvalid <= 1'b1;
+    do @(posedge clk); while (!s_axil_arready);
+    s_axil_arvalid <= 1'b0;
+    repeat (r_delay) @(posedge clk);
+    s_axil_rready <= 1'b1;
+    do @(posedge clk); while (!s_axil_rvalid);
+    data = s_axil_rdata;
+    resp = s_axil_rresp;
+    s_axil_rready <= 1'b0;
+  endtask
+
+  task automatic write_reg(input bit [11:0] addr, input bit [31:0] data);
+    bit [1:0] resp;
+    axil_write(addr, data, resp);
+    check(resp == RESP_OKAY, $sformatf("write of 0x%08x to 0x%03x answered %0d", data, addr, resp));
+  endtask
+
+  task automatic read_reg(input bit [11:0] addr, output bit [31:0] data);
+    bit [1:0] resp;
+    axil_read(addr, data, resp);
+    check(resp == RESP_OKAY, $sformatf("read of 0x%03x answered %0d", addr, resp));
+    check(!$isunknown(data), $sformatf("read of 0x%03x returned unknown bits %h", addr, data));
+  endtask
+
+  task automatic expect_reg(input bit [11:0] addr, input bit [31:0] value, input string name);
+    bit [31:0] data;
+    read_reg(addr, data);
+    check(data === value, $sformatf("%s (0x%03x) read 0x%08x, expected 0x%08x", name, addr, data, value));
+  endtask
+
+  task automatic read_counter(input int port, input bit [7:0] offset, output int value);
+    bit [31:0] data;
+    read_reg(port_reg(port, offset), data);
+    value = int'(data);
+  endtask
+
+  // Transmit sources, one AXI4-Stream master per port
+  cvt_tb_frame tx_queue[NUM_PORTS][$];
+  cvt_tb_frame tx_current[NUM_PORTS];
+  int tx_beat[NUM_PORTS];
+  int tx_gap_percent = 20;
+  int tx_accepted[NUM_PORTS];
+
+  // A frame wholly accepted goes to the DAC monitor and the receiving scoreboards
+  function automatic void frame_accepted(cvt_tb_frame frame);
+    longint index;
+    tx_accepted[frame.port]++;
+    if (frame.expect_refused || frame.length != TX_WORDS || frame.bad_padding) return;
+    if (!frame.optional) begin
+      stream_running[frame.port] = 1'b1;
+      stream_grid[frame.port] = frame.launch;
+    end
+    index = index_of_time(frame.launch);
+    dac_monitor[frame.port].expect_frame(frame, index);
+    for (int q = 0; q < NUM_PORTS; q++)
+      if (link[q] == frame.port && rx_listening[q])
+        scoreboard[q].expect_frame(frame, channel[q].arrival(index) + real'(time_offset));
+  endfunction
+
+  genvar gp;
+  generate
+    for (gp = 0; gp < NUM_PORTS; gp++) begin : g_source
+      always @(posedge clk) begin
+        if (rst) begin
+          s_axis_tx_tvalid[gp] <= 1'b0;
+          tx_current[gp] = null;
+          tx_queue[gp].delete();
+        end else begin
+          bit accepted;
+          accepted = s_axis_tx_tvalid[gp] && s_axis_tx_tready[gp];
+          if (accepted) begin
+            tx_beat[gp]++;
+            if (tx_beat[gp] == tx_current[gp].length) begin
+              frame_accepted(tx_current[gp]);
+              tx_current[gp] = null;
+            end
+          end
+          if (s_axis_tx_tvalid[gp] && !accepted) begin
+            // hold
+          end else begin
+            if (tx_current[gp] == null && tx_queue[gp].size() > 0) begin
+              tx_current[gp] = tx_queue[gp].pop_front();
+              tx_beat[gp] = 0;
+            end
+            if (tx_current[gp] != null && $urandom_range(99, 0) >= tx_gap_percent) begin
+              s_axis_tx_tvalid[gp] <= 1'b1;
+              s_axis_tx_tdata[gp*32+:32] <= tx_current[gp].word(tx_beat[gp]);
+              s_axis_tx_tlast[gp] <= (tx_beat[gp] == tx_current[gp].length - 1);
+            end else begin
+              s_axis_tx_tvalid[gp] <= 1'b0;
+              s_axis_tx_tdata[gp*32+:32] <= $urandom;
+              s_axis_tx_tlast[gp] <= 1'($urandom);
+            end
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // LLR frames at the decoder's input, dumped for the model's decoder check. One
+  // block walks the ports in order, so frames completing together queue in port order.
+  int llr_file = 0;
+  logic signed [6:0] llr_frame[NUM_PORTS][256];
+  bit [79:0] llr_stamp[NUM_PORTS];
+  bit llr_open[NUM_PORTS];
+  int decoder_job_port[$];
+  bit [79:0] decoder_job_stamp[$];
+  int decoder_job_next = 0;
+  int decoder_order_checks = 0;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      for (int p = 0; p < NUM_PORTS; p++) llr_open[p] = 1'b0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (u_dut.llr_start[p] === 1'b1) begin
+          llr_open[p] = 1'b1;
+          llr_stamp[p] = u_dut.llr_stamp[p*80+:80];
+          for (int j = 0; j < 256; j++) llr_frame[p][j] = 'x;
+        end
+        if (u_dut.llr_valid[p] === 1'b1 && llr_open[p])
+          llr_frame[p][u_dut.llr_index[p*8+:8]] = u_dut.llr_value[p*7+:7];
+        if (u_dut.llr_abort[p] === 1'b1) llr_open[p] = 1'b0;
+        if (u_dut.llr_done[p] === 1'b1 && llr_open[p]) begin
+          decoder_job_port.push_back(p);
+          decoder_job_stamp.push_back(llr_stamp[p]);
+          if (llr_file != 0) begin
+            $fwrite(llr_file, "%0d %020x %0d %0d %0d", p, llr_stamp[p], u_dut.llr_mod[p*2+:2],
+                    u_dut.llr_max_iter[p*5+:5], u_dut.llr_et[p]);
+            for (int j = 0; j < 256; j++) $fwrite(llr_file, " %0d", llr_frame[p][j]);
+            $fwrite(llr_file, "\n");
+          end
+          llr_open[p] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Delivered packets must follow the order in which frames reached the decoder,
+  // with dropped ones left out
+  function automatic void check_decoder_order(int port, bit [79:0] stamp);
+    int position = -1;
+    for (int j = decoder_job_next; j < decoder_job_port.size() && position < 0; j++)
+      if (decoder_job_port[j] == port && decoder_job_stamp[j] == stamp) position = j;
+    decoder_order_checks++;
+    check(position >= 0, $sformatf("packet of port %0d stamp %020x out of decoder arrival order", port, stamp));
+    if (position >= 0) decoder_job_next = position + 1;
+  endfunction
+
+  // Receive sink with random backpressure and long stalls
+  int sink_ready_percent = 100;
+  int sink_stall_percent = 0;
+  int sink_stall_cycles = 2000;
+  bit sink_hold = 1'b0;
+  int sink_stall_left = 0;
+  bit [31:0] sink_words[RX_WORDS];
+  int sink_beat = 0;
+  int sink_packets = 0;
+  int packet_file = 0;
+  longint last_packet_cycle = 0;
+
+  always @(posedge clk) begin
+    if (m_axis_rx_tvalid === 1'b1 && m_axis_rx_tready) begin
+      if (sink_beat < RX_WORDS) sink_words[sink_beat] = m_axis_rx_tdata;
+      sink_beat++;
+      if (m_axis_rx_tlast === 1'b1) begin
+        if (sink_beat == RX_WORDS && m_axis_rx_tid < NUM_PORTS) begin
+          packet_coverage.sample(int'(sink_words[0][3:2]), int'(sink_words[0][8:4]), sink_words[0][9],
+                                 sink_words[0][31:16] != 16'(scoreboard[m_axis_rx_tid].last_sequence + 1));
+          scoreboard[m_axis_rx_tid].packet(sink_words, int'(m_axis_rx_tid));
+          if (decoder_job_port.size() > 0)
+            check_decoder_order(int'(m_axis_rx_tid), {sink_words[3], sink_words[2], sink_words[1][15:0]});
+          if (packet_file != 0) begin
+            $fwrite(packet_file, "%0d", m_axis_rx_tid);
+            for (int w = 0; w < RX_WORDS; w++) $fwrite(packet_file, " %08x", sink_words[w]);
+            $fwrite(packet_file, "\n");
+          end
+        end else begin
+          fail($sformatf("receive packet of %0d words on tid %0d", sink_beat, m_axis_rx_tid));
+        end
+        sink_packets++;
+        last_packet_cycle = cycle;
+        sink_beat = 0;
+      end
+    end
+    if (sink_stall_left > 0) begin
+      sink_stall_left--;
+      m_axis_rx_tready <= 1'b0;
+    end else if (sink_hold) begin
+      m_axis_rx_tready <= 1'b0;
+    end else if (sink_stall_percent > 0 && $urandom_range(9999, 0) < sink_stall_percent) begin
+      sink_stall_left = $urandom_range(sink_stall_cycles, sink_stall_cycles / 4);
+      m_axis_rx_tready <= 1'b0;
+    end else begin
+      m_axis_rx_tready <= ($urandom_range(99, 0) < sink_ready_percent);
+    end
+  end
+
+  // Common test steps
+  // Fold a scoreboard's results into the totals before it is replaced or the run ends
+  function automatic void retire_scoreboard(int p);
+    foreach (scoreboard[p].notes[j]) $display("tb_top: timestamp outlier, %s", scoreboard[p].notes[j]);
+    foreach (scoreboard[p].messages[j]) if (j < 20) $error("tb_top: %s", scoreboard[p].messages[j]);
+    errors += scoreboard[p].errors;
+    checks += scoreboard[p].checks;
+    if (scoreboard[p].stamp_errors.size() > 0)
+      $display("tb_top: port %0d arrival error over %0d frames: bias %.4f, RMS %.4f symbols", p,
+               scoreboard[p].stamp_errors.size(), scoreboard[p].stamp_bias(), scoreboard[p].stamp_rms());
+  endfunction
+
+  function automatic void fresh_models();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      retire_scoreboard(p);
+      scoreboard[p] = new(p);
+      dac_monitor[p] = new(p);
+      dac_monitor[p].pushed = strobe_index;
+      expected_refused[p] = 0;
+      expected_malformed[p] = 0;
+      dac_active_samples[p] = 0;
+    end
+    decoder_job_port.delete();
+    decoder_job_stamp.delete();
+    decoder_job_next = 0;
+  endfunction
+
+  task automatic reset_dut(int cycles = 20);
+    for (int p = 0; p < NUM_PORTS; p++) stream_running[p] = 1'b0;
+    rst <= 1'b1;
+    repeat (cycles) @(posedge clk);
+    rst <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic configure_port(int port, int modulation, int log2f, int max_iter = 16, bit et = 1'b1);
+    write_reg(port_reg(port, PREG_MODE), (32'(et) << 16) | (32'(max_iter) << 8) | (32'(log2f) << 4) |
+              32'(modulation));
+    write_reg(port_reg(port, PREG_COMMIT), 32'h1);
+    tx_mode[port] = modulation;
+    tx_log2f[port] = log2f;
+    scoreboard[port].modulation = modulation;
+    scoreboard[port].log2f = log2f;
+    scoreboard[port].max_iter = max_iter;
+    scoreboard[port].early_termination = et;
+    channel[port].configure(modulation, log2f);
+  endtask
+
+  // Time set on the next strobe. The write is placed right after a strobe so that
+  // the testbench and the design apply it at the same strobe.
+  task automatic set_time(longint value);
+    longint index;
+    int delay = axil_max_delay;
+    bit aw_done, w_done;
+    write_reg(REG_TSET_LO, value[31:0]);
+    axil_max_delay = 0;
+    wait_strobe();
+    index = strobe_index;
+    fork
+      write_reg(REG_TSET_HI, value[63:32]);
+      begin
+        aw_done = 1'b0;
+        w_done  = 1'b0;
+        while (!(aw_done && w_done)) begin
+          @(posedge clk);
+          if (s_axil_awvalid && s_axil_awready) aw_done = 1'b1;
+          if (s_axil_wvalid && s_axil_wready) w_done = 1'b1;
+        end
+        tset_value   = value;
+        tset_pending = 1'b1;
+        for (int p = 0; p < NUM_PORTS; p++) stream_running[p] = 1'b0;
+        check(strobe_index == index, $sformatf("time set write accepted %0d cycles after a strobe, past the next one", cycle - strobe_cycle));
+      end
+    join
+    axil_max_delay = delay;
+    wait_strobe();
+  endtask
+
+  task automatic enable_port(int port, bit tx, bit rx);
+    write_reg(port_reg(port, PREG_CTRL), {30'd0, rx, tx});
+    if (!tx) stream_running[port] = 1'b0;
+    tx_enabled[port] = tx;
+    rx_listening[port] = rx;
+  endtask
+
+  function automatic cvt_tb_frame new_frame(int port, longint launch);
+    cvt_tb_frame frame = new();
+    frame.id = frame_serial++;
+    frame.port = port;
+    frame.launch = launch;
+    frame.modulation = tx_mode[port];
+    frame.log2f = tx_log2f[port];
+    frame.randomize_info();
+    return frame;
+  endfunction
+
+  task automatic queue_frame(cvt_tb_frame frame);
+    tx_queue[frame.port].push_back(frame);
+  endtask
+
+  // Frames of one port, slots_apart slots between launches
+  task automatic queue_stream(int port, int count, longint first_launch, int slots_apart = 1);
+    for (int n = 0; n < count; n++)
+      queue_frame(new_frame(port, first_launch + longint'(n * slots_apart) * slot_length(tx_mode[port], tx_log2f[port])));
+  endtask
+
+  function automatic longint flush_of(int modulation, int log2f);
+    if (flush_table[modulation][log2f] < 0) begin
+      fail($sformatf("no FLUSH given for %s LOG2F %0d in the lead table", mod_name(modulation), log2f));
+      return 0;
+    end
+    return longint'(flush_table[modulation][log2f]);
+  endfunction
+
+  function automatic longint lead_of(int modulation, int log2f);
+    if (lead_table[modulation][log2f] < 0) begin
+      fail($sformatf("no LEAD given for %s LOG2F %0d in the lead table", mod_name(modulation), log2f));
+      return 0;
+    end
+    return longint'(lead_table[modulation][log2f]);
+  endfunction
+
+  // Returns once the testbench time base has taken the strobe
+  task automatic wait_strobe();
+    @(strobe_event);
+  endtask
+
+  task automatic wait_samples(longint samples);
+    repeat (samples) wait_strobe();
+  endtask
+
+  // Wait until every port has its expected packets or the limit passes
+  task automatic wait_packets(longint limit_samples, int tail_frames = 0);
+    longint start = strobe_index;
+    bit pending;
+    do begin
+      wait_samples(64);
+      pending = 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++) if (scoreboard[p].expected.size() > tail_frames) pending = 1'b1;
+      for (int p = 0; p < NUM_PORTS; p++) if (tx_queue[p].size() > 0 || tx_current[p] != null) pending = 1'b1;
+    end while (pending && strobe_index - start < limit_samples);
+  endtask
+
+  // End-of-test counter checks against the scoreboard
+  task automatic check_port_counters(int port, bit expect_all);
+    int sent, malformed, refused, frames, loss, overflow, decoded, synfail, hostdrop;
+    read_counter(port, PREG_TX_SENT, sent);
+    read_counter(port, PREG_TX_MALFORMED, malformed);
+    read_counter(port, PREG_TX_REFUSED, refused);
+    read_counter(port, PREG_RX_FRAMES, frames);
+    read_counter(port, PREG_RX_LOSS, loss);
+    read_counter(port, PREG_RX_OVERFLOW, overflow);
+    read_counter(port, PREG_DEC_FRAMES, decoded);
+    read_counter(port, PREG_DEC_SYNFAIL, synfail);
+    read_counter(port, PREG_DEC_HOSTDROP, hostdrop);
+    $display("tb_top: port %0d counters: sent %0d malformed %0d refused %0d rx %0d loss %0d overflow %0d decoded %0d synfail %0d hostdrop %0d",
+             port, sent, malformed, refused, frames, loss, overflow, decoded, synfail, hostdrop);
+    check(sent == dac_monitor[port].checked_frames + dac_monitor[port].pending.size(),
+          $sformatf("port %0d TX_SENT %0d, DAC monitor saw %0d frames", port, sent,
+                    dac_monitor[port].checked_frames + dac_monitor[port].pending.size()));
+    check(malformed == expected_malformed[port], $sformatf("port %0d TX_MALFORMED %0d, expected %0d", port,
+                                                           malformed, expected_malformed[port]));
+    check(refused == expected_refused[port] + dac_monitor[port].optional_not_launched,
+          $sformatf("port %0d TX_REFUSED %0d, expected %0d", port, refused,
+                    expected_refused[port] + dac_monitor[port].optional_not_launched));
+    check(overflow + hostdrop == scoreboard[port].dropped,
+          $sformatf("port %0d sequence gaps %0d, RX_OVERFLOW %0d + DEC_HOSTDROP %0d", port,
+                    scoreboard[port].dropped, overflow, hostdrop));
+    check(synfail >= scoreboard[port].received - scoreboard[port].received_ok &&
+          synfail <= scoreboard[port].received - scoreboard[port].received_ok + hostdrop,
+          $sformatf("port %0d DEC_SYNFAIL %0d, packets failing %0d, host drops %0d", port, synfail,
+                    scoreboard[port].received - scoreboard[port].received_ok, hostdrop));
+    check(decoded == scoreboard[port].received + hostdrop,
+          $sformatf("port %0d DEC_FRAMES %0d, delivered %0d + dropped %0d", port, decoded,
+                    scoreboard[port].received, hostdrop));
+    check(loss <= scoreboard[port].allowed_losses, $sformatf("port %0d RX_LOSS %0d", port, loss));
+    check(frames >= decoded + overflow,
+          $sformatf("port %0d RX_FRAMES %0d below DEC_FRAMES %0d + RX_OVERFLOW %0d", port, frames, decoded, overflow));
+    if (expect_all) begin
+      check(scoreboard[port].received > 0, $sformatf("port %0d delivered no packet", port));
+      check(scoreboard[port].expected.size() == 0,
+            $sformatf("port %0d: %0d frames sent after lock never delivered", port, scoreboard[port].expected.size()));
+    end
+  endtask
+
+  task automatic report_and_finish();
+    int total_errors;
+    // The noise is set from the DAC's nominal power, which the measured power must confirm
+    for (int p = 0; p < NUM_PORTS; p++)
+      if (channel[p].noise_on != 0 && channel[p].power_count > 4000) begin
+        $display("tb_top: port %0d DAC power %.0f, nominal %.0f", p, channel[p].measured_power(),
+                 channel[p].nominal_power);
+        check(magnitude(channel[p].measured_power() / channel[p].nominal_power - 1.0) < 0.1,
+              $sformatf("port %0d: DAC power %.0f differs from the nominal %.0f by more than 10%%", p,
+                        channel[p].measured_power(), channel[p].nominal_power));
+      end
+    for (int p = 0; p < NUM_PORTS; p++) retire_scoreboard(p);
+    total_errors = errors;
+    if (decoder_order_checks > 0)
+      $display("tb_top: %0d packets checked against the decoder's arrival order", decoder_order_checks);
+    if (packet_file != 0) $fclose(packet_file);
+    if (llr_file != 0) $fclose(llr_file);
+    if (total_errors > 0) $error("tb_top: %s FAILED with %0d errors in %0d checks", test_name, total_errors, checks);
+    else if (checks == 0) $error("tb_top: %s made no checks", test_name);
+    else $display("tb_top: %s passed %0d checks", test_name, checks);
+    $finish;
+  endtask
+
+  `include "tb_tests.svh"
+
+  // Test selection
+  initial begin
+    string lead_file;
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("outdir=%s", outdir));
+    void'($value$plusargs("watchdog=%d", watchdog_cycles));
+    verbose = $test$plusargs("verbose");
+    void'($value$plusargs("strobe_jitter=%d", strobe_jitter));
+    $display("tb_top: %s, %0d ports, %0d lanes, first random word %08x", test_name, NUM_PORTS, NUM_LANES, $urandom);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      channel[p] = new();
+      dac_monitor[p] = new(p);
+      scoreboard[p] = new(p);
+      link[p] = p;
+      tx_mode[p] = MOD_QPSK;
+      tx_log2f[p] = 0;
+      rx_listening[p] = 1'b0;
+      stream_running[p] = 1'b0;
+      tx_beat[p] = 0;
+      tx_accepted[p] = 0;
+      dac_active_samples[p] = 0;
+      expected_malformed[p] = 0;
+      expected_refused[p] = 0;
+    end
+    foreach (lead_table[m, f]) begin
+      lead_table[m][f] = -1;
+      flush_table[m][f] = -1;
+    end
+    if ($value$plusargs("lead=%s", lead_file)) load_lead_table(lead_file);
+    packet_file = $fopen({outdir, "/rx_packets.txt"}, "w");
+    llr_file = $fopen({outdir, "/llr_frames.txt"}, "w");
+    if (packet_file == 0 || llr_file == 0) fail($sformatf("cannot write dumps into %s", outdir));
+    cvt_tb_code::build();
+    check_reference_code();
+    check_reference_models();
+    check_reference_scoreboard();
+    run_test(test_name);
+    report_and_finish();
+  end
+
+  task automatic load_lead_table(string file_name);
+    int fd, modulation, log2f, lead, flush, fields;
+    fd = $fopen(file_name, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot read the lead table %s", file_name));
+      return;
+    end
+    while (!$feof(fd)) begin
+      fields = $fscanf(fd, "%d %d %d %d\n", modulation, log2f, lead, flush);
+      if (fields == 4 && modulation >= 0 && modulation < 3 && log2f >= 0 && log2f < 5) begin
+        lead_table[modulation][log2f] = lead;
+        flush_table[modulation][log2f] = flush;
+      end else if (fields != 4) begin
+        break;
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  // Ideal transmit waveform of a frame between two idle frames, 33-tap RRC at F = 1
+  function automatic void reference_waveform(cvt_tb_frame frame, longint launch, ref real wave_i[],
+                                             ref real wave_q[]);
+    real sym_i[$], sym_q[$], pulse[33], value;
+    int delay_q, position;
+    longint slot;
+    slot = slot_length(frame.modulation, 0);
+    delay_q = (frame.modulation == MOD_OQPSK) ? 2 : 0;
+    foreach (pulse[n]) pulse[n] = rrc(real'(n - 16) / 4.0, 0.35);
+    foreach (wave_i[n]) begin
+      wave_i[n] = 0.0;
+      wave_q[n] = 0.0;
+    end
+    for (int slot_number = -1; slot_number <= 1; slot_number++) begin
+      frame.symbols(slot_number != 0, sym_i, sym_q);
+      for (int k = 0; k < sym_i.size(); k++)
+        for (int n = 0; n < 33; n++) begin
+          position = int'(launch + slot_number * slot) + 4 * k + n - 16;
+          if (position >= 0 && position + delay_q < wave_i.size()) begin
+            wave_i[position] += 600.0 * sym_i[k] * pulse[n];
+            wave_q[position+delay_q] += 600.0 * sym_q[k] * pulse[n];
+          end
+        end
+    end
+    foreach (wave_i[n]) begin
+      wave_i[n] = real'($rtoi(wave_i[n]));
+      wave_q[n] = real'($rtoi(wave_q[n]));
+    end
+  endfunction
+
+  // The DAC monitor must pass an ideal waveform and refuse it one sample late,
+  // and the channel must move it by its fractional delay.
+  function automatic void check_reference_models();
+    cvt_tb_frame frame;
+    cvt_tb_dac_monitor monitor;
+    cvt_tb_channel plant;
+    real wave_i[], wave_q[];
+    string report;
+    int sample_i, sample_q;
+    bit passed;
+    longint launch;
+    for (int modulation = 0; modulation < 3; modulation++) begin
+      frame = new();
+      frame.modulation = modulation;
+      frame.log2f = 0;
+      frame.randomize_info();
+      launch = slot_length(modulation, 0) + 100;
+      frame.launch = launch;
+      wave_i = new[3 * slot_length(modulation, 0) + 400];
+      wave_q = new[wave_i.size()];
+      reference_waveform(frame, launch, wave_i, wave_q);
+      for (int shift = 0; shift <= 1; shift++) begin
+        monitor = new(0);
+        monitor.expect_frame(frame, launch + shift);
+        foreach (wave_i[n]) monitor.push(int'(wave_i[n]), int'(wave_q[n]));
+        passed = monitor.check_next(report);
+        check(passed == (shift == 0), $sformatf("DAC monitor self-check, shift %0d: %s", shift, report));
+      end
+
+      // Through a plant with a fractional delay the peak moves by that delay
+      plant = new();
+      plant.delay = 37.42;
+      monitor = new(0);
+      monitor.expect_frame(frame, launch + 37);
+      foreach (wave_i[n]) begin
+        plant.push(int'(wave_i[n]), int'(wave_q[n]));
+        plant.sample(n + 1, sample_i, sample_q);
+        monitor.push(sample_i, sample_q);
+      end
+      void'(monitor.check_next(report));
+      check(magnitude(monitor.worst_offset - (0.42 - 1.0)) < 0.15,
+            $sformatf("channel self-check, delay 37.42 measured as 38 + %.3f: %s", monitor.worst_offset, report));
+    end
+  endfunction
+
+  // The scoreboard must take a counted gap and refuse a repeat and a reordering
+  function automatic bit [31:0] packet_word(cvt_tb_frame frame, int seq_number, int index);
+    bit [191:0] padded = '0;
+    padded[INFO_BITS-1:0] = frame.info;
+    case (index)
+      0: return (32'(seq_number) << 16) | (32'h1 << 9) | (32'h1 << 4) | (32'(MOD_QPSK) << 2);
+      1: return 32'h0;
+      2: return frame.launch[31:0] + 32'd40;
+      3: return frame.launch[63:32];
+      4: return 32'd100;
+      5: return 32'd1000;
+      default: return padded[(index-6)*32+:32];
+    endcase
+  endfunction
+
+  function automatic void check_reference_scoreboard();
+    cvt_tb_scoreboard board = new(0);
+    cvt_tb_frame frames[5];
+    bit [31:0] words[RX_WORDS];
+    int order[6] = '{0, 1, 3, 3, 2, 4};
+    int sequence_numbers[6] = '{7, 8, 10, 11, 11, 12};
+    int errors_after[6] = '{0, 0, 0, 1, 2, 2};
+    foreach (frames[j]) begin
+      frames[j] = new();
+      frames[j].randomize_info();
+      frames[j].launch = 1000 + 564 * j;
+      board.expect_frame(frames[j], real'(frames[j].launch + 40));
+    end
+    foreach (order[n]) begin
+      for (int w = 0; w < RX_WORDS; w++) words[w] = packet_word(frames[order[n]], sequence_numbers[n], w);
+      board.packet(words, 0);
+      check(board.errors == errors_after[n], $sformatf("scoreboard self-check, packet %0d: %0d errors, expected %0d",
+                                                       n, board.errors, errors_after[n]));
+    end
+  endfunction
+
+  // The reference encoder must give zero syndrome under all 255 rows
+  function automatic void check_reference_code();
+    bit [INFO_BITS-1:0] info;
+    bit [FRAME_BITS-1:0] word;
+    for (int n = 0; n < 4; n++) begin
+      for (int w = 0; w < 6; w++) info[w*32+:32] = (n == 0) ? 32'h0 : $urandom;
+      word = cvt_tb_code::encode(info);
+      check(cvt_tb_code::syndrome_weight(word[CODE_BITS-1:0], CODE_BITS) == 0,
+            "reference encoder gives a nonzero syndrome");
+    end
+  endfunction
+
+endmodule

@@ -1,0 +1,106 @@
+# Top-level testbench
+
+TB_FILES := dv/tb/tb.f
+
+# Staleness constant K of the decoder per build, from the decoder's design description
+TB_DEC_K_small ?= 2
+TB_DEC_K_large ?= 6
+
+# $(call tb_run,NAME,PLUSARGS): the lead table is converted from the specification for every run
+define tb_run
+	@mkdir -p $(OUT)/$(1)
+	$(PYTHON) dv/tb/lead_table.py doc/lead_table.rst $(OUT)/$(1)/lead.txt
+	$(call sim,$(1),$(TB_FILES),tb_top,$(BUILD_PARAMS) +test=$(1) +lead=$(OUT)/$(1)/lead.txt $(2))
+endef
+
+# $(call tb_check,NAME,MIN_PACKETS): decoded packets against the model's decoder
+define tb_check
+	$(PYTHON) dv/tb/check_top_dump.py $(OUT)/$(1) --k "$(TB_DEC_K_$(BUILD))" --min-packets $(2)
+endef
+
+TB_LOOPBACK := $(foreach m,bpsk qpsk oqpsk,$(foreach f,f1 f2 f4 f8 f16,tb_loopback_$(m)_$(f)))
+
+TESTS_small += tb_smoke tb_pps tb_strobe_error tb_tx_launch tb_launch_one_ahead
+TESTS_small += $(TB_LOOPBACK)
+TESTS_small += tb_reset_halves tb_backpressure tb_skip_stuff_header tb_power_step tb_slip180
+TESTS_small += tb_launch_armed tb_mode_change tb_idle_gaps tb_oqpsk_phases tb_static_phase tb_tset_rx tb_commit_rx
+TESTS_large += tb_large_smoke tb_ports_finish_stall tb_throughput
+
+.PHONY: run-tb_smoke run-tb_pps run-tb_strobe_error run-tb_tx_launch run-tb_launch_one_ahead
+
+run-tb_smoke:
+	$(call tb_run,tb_smoke,)
+
+run-tb_pps:
+	$(call tb_run,tb_pps,)
+
+run-tb_strobe_error:
+	$(call tb_run,tb_strobe_error,)
+
+run-tb_tx_launch:
+	$(call tb_run,tb_tx_launch,)
+
+run-tb_launch_one_ahead:
+	$(call tb_run,tb_launch_one_ahead,)
+
+$(addprefix run-,$(TB_LOOPBACK)): run-%:
+	$(call tb_run,$*,)
+	$(call tb_check,$*,3)
+
+run-tb_reset_halves:
+	$(call tb_run,tb_reset_halves,)
+	$(call tb_check,tb_reset_halves,8)
+
+run-tb_backpressure:
+	$(call tb_run,tb_backpressure,+strobe_jitter=2)
+	$(call tb_check,tb_backpressure,10)
+
+run-tb_skip_stuff_header:
+	$(call tb_run,tb_skip_stuff_header,)
+	$(call tb_check,tb_skip_stuff_header,8)
+
+run-tb_power_step:
+	$(call tb_run,tb_power_step,)
+	$(call tb_check,tb_power_step,8)
+
+run-tb_slip180:
+	$(call tb_run,tb_slip180,)
+	$(call tb_check,tb_slip180,8)
+
+run-tb_large_smoke:
+	$(call tb_run,tb_large_smoke,+strobe_jitter=2)
+	$(call tb_check,tb_large_smoke,8)
+
+run-tb_ports_finish_stall:
+	$(call tb_run,tb_ports_finish_stall,)
+	$(call tb_check,tb_ports_finish_stall,8)
+
+run-tb_launch_armed:
+	$(call tb_run,tb_launch_armed,)
+
+run-tb_mode_change:
+	$(call tb_run,tb_mode_change,)
+
+run-tb_idle_gaps:
+	$(call tb_run,tb_idle_gaps,)
+	$(call tb_check,tb_idle_gaps,8)
+
+run-tb_oqpsk_phases:
+	$(call tb_run,tb_oqpsk_phases,)
+	$(call tb_check,tb_oqpsk_phases,16)
+
+run-tb_static_phase:
+	$(call tb_run,tb_static_phase,)
+	$(call tb_check,tb_static_phase,12)
+
+run-tb_tset_rx:
+	$(call tb_run,tb_tset_rx,)
+	$(call tb_check,tb_tset_rx,6)
+
+run-tb_commit_rx:
+	$(call tb_run,tb_commit_rx,)
+	$(call tb_check,tb_commit_rx,8)
+
+run-tb_throughput:
+	$(call tb_run,tb_throughput,)
+	$(call tb_check,tb_throughput,100)
