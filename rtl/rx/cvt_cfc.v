@@ -4,11 +4,12 @@
 // leaves at once; the derotated stream is also raised to the fourth power
 // (second for BPSK) and correlated at M symbol-spaced lags over blocks of 512
 // samples. At the end of a block the angle of the correlation gives the
-// residual frequency, and a fraction of it, the CFC gain, is added to the NCO
-// frequency word.
+// residual frequency, and a fraction of it is added to the NCO frequency word:
+// the CFC gain for the first four blocks after reset, then a quarter of it, of
+// an estimate limited to 1/4 % of the symbol rate.
 
 module cvt_cfc #(
-    parameter LAGS = 12
+    parameter LAGS = 10
 ) (
     input wire clk,
     input wire rst,
@@ -45,6 +46,15 @@ module cvt_cfc #(
   wire [15:0] gain = cfg[`CVT_CFG_CFC_GAIN];
   wire [10:0] gain_mantissa = gain[`CVT_GAIN_MANT];
   wire [4:0] gain_shift = gain[`CVT_GAIN_SHIFT];
+
+  // Acquisition takes the full gain for the first blocks after reset, and
+  // tracking a quarter of it, so that block noise jolts the phase loop less.
+  localparam ACQUIRE_BLOCKS = 4;
+  localparam TRACK_SHIFT = 2;
+  reg [2:0] blocks_reg;
+  wire tracking = blocks_reg == ACQUIRE_BLOCKS[2:0];
+  wire [5:0] shift_total = {1'b0, gain_shift} + (tracking ? TRACK_SHIFT[5:0] : 6'd0);
+  wire [4:0] effective_shift = shift_total[5] ? 5'd31 : shift_total[4:0];
 
   // NCO
   reg [PHASE_W-1:0] phase_reg;
@@ -127,7 +137,7 @@ module cvt_cfc #(
       .angle(angle)
   );
 
-  // Frequency update: W += ((m (A 1260 >>> 11)) <<< bpsk) >>> s
+  // Frequency update: W += ((m (A R >>> 11)) <<< bpsk) >>> s, R = 2^14 / (M + 1)
   localparam UPDATE_STEPS = 7;
 
   reg [UPDATE_STEPS-1:0] update_reg;
@@ -146,9 +156,22 @@ module cvt_cfc #(
     end
   end
 
+  // In tracking an estimate is limited to 1/4 % of the symbol rate, which is
+  // A = 2 P (M + 1) / 1600 cycles, so that a wild block cannot jolt the phase loop.
+  localparam integer LIMIT_FOURTH = (8 * (LAGS + 1) * 65536 + 800) / 1600;
+  localparam integer LIMIT_SECOND = (4 * (LAGS + 1) * 65536 + 800) / 1600;
+  wire signed [ANGLE_W-1:0] angle_signed = angle;
+  wire signed [ANGLE_W-1:0] angle_limit = fourth ? LIMIT_FOURTH[ANGLE_W-1:0] : LIMIT_SECOND[ANGLE_W-1:0];
+
   always @(posedge clk) begin
     if (angle_valid) begin
-      angle_reg <= angle;
+      if (tracking && (angle_signed > angle_limit)) begin
+        angle_reg <= angle_limit;
+      end else if (tracking && (angle_signed < -angle_limit)) begin
+        angle_reg <= -angle_limit;
+      end else begin
+        angle_reg <= angle_signed;
+      end
     end
   end
 
@@ -182,7 +205,15 @@ module cvt_cfc #(
       scaled_reg <= product[SAMPLE_W+10:11];
     end
     if (update_reg[5]) begin
-      step_reg <= product_wide >>> gain_shift;
+      step_reg <= product_wide >>> effective_shift;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (local_rst) begin
+      blocks_reg <= 3'd0;
+    end else if (update_reg[6] && !tracking) begin
+      blocks_reg <= blocks_reg + 1'b1;
     end
   end
 

@@ -7,7 +7,7 @@
 // every 512 samples.
 
 module cvt_cfc_corr #(
-    parameter LAGS = 12
+    parameter LAGS = 10
 ) (
     input wire clk,
     input wire rst,
@@ -124,7 +124,7 @@ module cvt_cfc_corr #(
   // Running lag sums, one per sample phase
   reg signed [SUM_W-1:0] sum_i_reg[0:SPACING-1];
   reg signed [SUM_W-1:0] sum_q_reg[0:SPACING-1];
-  // Current sum S(k) / 16 for the multiplier; |S| < 12 * 2^15 leaves bit 20 a copy of bit 19
+  // Current sum S(k) / 16 for the multiplier. With at most 16 lags |S| < 2^19, so bit 20 only copies bit 19.
   reg signed [SAMPLE_W-1:0] current_i_reg;
   reg signed [SAMPLE_W-1:0] current_q_reg;
 

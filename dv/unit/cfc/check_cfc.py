@@ -8,7 +8,7 @@ import sys
 
 import numpy as np
 
-LAGS = 12
+LAGS = 10
 
 
 def main():

@@ -19,7 +19,8 @@ def main():
     parser.add_argument("--symbols", type=int, default=4000)
     parser.add_argument("--ebn0", type=float, default=6.0)
     parser.add_argument("--foff", type=float, default=0.0, help="cycles per symbol")
-    parser.add_argument("--phase", type=float, default=0.0, help="degrees")
+    parser.add_argument("--phase", type=float, default=None,
+                        help="degrees; drawn from the seed when absent")
     parser.add_argument("--ramp", type=float, default=0.0, help="cycles per symbol squared")
     parser.add_argument("--delay", type=float, default=None,
                         help="samples; drawn from the seed when absent")
@@ -34,7 +35,8 @@ def main():
 
     rng = np.random.default_rng(args.seed + 1000)
     delay = args.delay if args.delay is not None else float(rng.uniform(0.0, 4.0))
-    wave = ch.channel(args.mod, args.symbols, args.ebn0, args.foff, args.phase, args.ramp,
+    phase = args.phase if args.phase is not None else float(rng.uniform(0.0, 360.0))
+    wave = ch.channel(args.mod, args.symbols, args.ebn0, args.foff, phase, args.ramp,
                       delay, args.ppm, args.seed, args.gain_db,
                       slip_symbol=args.slip_symbol, slip_deg=args.slip_deg)
     factor = 1 << args.log2f
@@ -42,7 +44,7 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     ch.write_stimulus(os.path.join(args.out, "stim.hex"), wave)
     params = dict(mod=args.mod, symbols=args.symbols, ebn0=args.ebn0, foff=args.foff,
-                  phase=args.phase, ramp=args.ramp, delay=delay, ppm=args.ppm,
+                  phase=phase, ramp=args.ramp, delay=delay, ppm=args.ppm,
                   log2f=args.log2f, seed=args.seed, samples=len(wave["i"]),
                   slip_symbol=args.slip_symbol, slip_deg=args.slip_deg,
                   tag_offset=int(wave["tag"][0]),

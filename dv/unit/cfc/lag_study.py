@@ -12,9 +12,9 @@ import sync_channel as ch  # noqa: E402
 BLOCK = 512
 
 
-def luise(x, mod, lags, spacing):
+def luise(x, mod, lags, spacing, aligned=False):
     """Per-block estimates in cycles per symbol, lags m * spacing, m = 1..lags."""
-    if mod == "oqpsk":
+    if aligned:
         x = np.concatenate(([0, 0], x.real[:-2])) + 1j * x.imag
     power = 2 if mod == "bpsk" else 4
     z = x ** power
@@ -39,20 +39,22 @@ def main():
     parser.add_argument("--seed", type=int, default=3)
     args = parser.parse_args()
 
-    print("mod    spacing  M  range%%   bias%%   spread%%  (offset %.2f%% at %.1f dB)"
+    print("mod      spacing  M  range%%   bias%%   spread%%  (offset %.2f%% at %.1f dB)"
           % (100 * args.foff, args.ebn0))
-    for mod in ("qpsk", "oqpsk", "bpsk"):
+    cases = (("qpsk", "qpsk", False), ("oqpsk", "oqpsk", False), ("oqpsk-al", "oqpsk", True),
+             ("bpsk", "bpsk", False))
+    for name, mod, aligned in cases:
         for sign in (1, -1):
             wave = ch.channel(mod, args.symbols, args.ebn0, sign * args.foff, 30.0,
                               delay=1.3, seed=args.seed, quantize=False)
             x = (wave["i"] + 1j * wave["q"]) / ch.FULL_SCALE
-            rows = [(1, m) for m in (3,)] + [(4, m) for m in (3, 6, 8, 10, 12, 14)]
+            rows = [(1, 3)] + [(4, m) for m in (3, 8, 10, 12, 14)]
             for spacing, lags in rows:
-                est = luise(x[200:], mod, lags, spacing)
+                est = luise(x[200:], mod, lags, spacing, aligned)
                 power = 2 if mod == "bpsk" else 4
                 span = ch.SPS / (power * spacing * (lags + 1))
-                print("%-6s %7d %2d %7.2f %7.3f %8.3f" % (
-                    mod if sign > 0 else "-" + mod, spacing, lags, 100 * span,
+                print("%-9s %6d %2d %7.2f %7.3f %8.3f" % (
+                    name if sign > 0 else "-" + name, spacing, lags, 100 * span,
                     100 * (np.mean(est) - sign * args.foff), 100 * np.std(est)))
 
 

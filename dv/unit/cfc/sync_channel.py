@@ -7,6 +7,11 @@ ROLLOFF = 0.35
 SPAN = 4
 AGC_REFERENCE = 0.5
 FULL_SCALE = 32768
+# The front end's own full scale ahead of the matched filter, and the filter's
+# 12-bit taps (centre last) with their output scale of 2^-12
+FRONT_END_SCALE = 16384
+MATCHED_TAPS = (4, 25, 18, -18, -48, -28, 48, 122, 107, -41, -253, -352, -158, 387, 1136, 1788, 2047)
+INFO_RATE = 175.0 / 256.0
 
 
 def rrc(t, beta=ROLLOFF):
@@ -33,6 +38,11 @@ def rrc_taps():
     return taps / np.sqrt(np.sum(taps ** 2))
 
 
+def matched_taps():
+    half = np.array(MATCHED_TAPS, dtype=float)
+    return np.concatenate((half, half[-2::-1])) / 4096.0
+
+
 def magnitude_estimate(x):
     a = np.abs(x.real)
     b = np.abs(x.imag)
@@ -52,15 +62,18 @@ def channel(mod="qpsk", nsym=2000, ebn0_db=6.0, foff=0.0, phase_deg=0.0,
             slip_symbol=None, slip_deg=0.0):
     """Return a dict with the 16-bit matched-filter samples and the truth.
 
-    foff is in cycles per symbol, ramp in cycles per symbol squared, delay in
-    samples of the four-sample stream, ppm the receive clock error. Sample n of
+    ebn0_db is per information bit (rate 175/256, header not counted). The
+    front end is modelled by a static gain that holds the mean magnitude
+    estimate at half its full scale ahead of the matched filter, as its AGC
+    does, and by the matched filter's own taps. foff is in cycles per symbol,
+    ramp in cycles per symbol squared, delay in samples of the four-sample
+    stream, ppm the receive clock error. Sample n of
     the output has the time tag n - 16 (receive clock counts at F = 1), and
     symbol k peaks at the ADC pins at time (4 k + delay) / (1 + ppm 1e-6). The
     carrier phase steps by slip_deg at true time slip_symbol (in symbols).
     """
     rng = np.random.default_rng(seed)
     sym = symbols(mod, nsym, rng)
-    taps = rrc_taps()
     norm = 1.0 / np.sqrt(np.sum(rrc(np.arange(-SPAN * SPS, SPAN * SPS + 1) / SPS) ** 2))
     eps = ppm * 1e-6
     nsamp = nsym * SPS + 64
@@ -87,19 +100,18 @@ def channel(mod="qpsk", nsym=2000, ebn0_db=6.0, foff=0.0, phase_deg=0.0,
     if slip_symbol is not None:
         carrier = carrier + np.deg2rad(slip_deg) * (tsym >= slip_symbol)
     rx = tx * np.exp(1j * carrier)
-    sigma2 = 10 ** (-ebn0_db / 10)
+    sigma2 = 10 ** (-ebn0_db / 10) / INFO_RATE
     noise = np.sqrt(sigma2 / 2) * (rng.standard_normal(nsamp) + 1j * rng.standard_normal(nsamp))
     rx = rx + noise
-    mf = np.convolve(rx, taps)[: nsamp]
-    scale = AGC_REFERENCE / np.mean(magnitude_estimate(mf[200:]))
+    scale = AGC_REFERENCE / np.mean(magnitude_estimate(rx[200:]))
     scale *= 10 ** (gain_db / 20)
-    out = mf * scale
+    mf = np.convolve(rx * scale * FRONT_END_SCALE, matched_taps())[: nsamp]
     if quantize:
-        out_i = np.clip(np.round(out.real * FULL_SCALE), -32768, 32767).astype(int)
-        out_q = np.clip(np.round(out.imag * FULL_SCALE), -32768, 32767).astype(int)
+        out_i = np.clip(np.round(mf.real), -32768, 32767).astype(int)
+        out_q = np.clip(np.round(mf.imag), -32768, 32767).astype(int)
     else:
-        out_i = out.real * FULL_SCALE
-        out_q = out.imag * FULL_SCALE
+        out_i = mf.real
+        out_q = mf.imag
     tags = n - SPAN * SPS
     peaks = (SPS * np.arange(nsym) + delay) / (1 + eps)
     return dict(i=out_i, q=out_q, tag=tags, symbols=sym, peaks=peaks, scale=scale,
