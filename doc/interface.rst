@@ -250,10 +250,12 @@ Receive
 
 The receive half searches for a data or idle header, verifies it by a header of
 either kind exactly one slot later, and then stays locked while each header is
-found in its slot. Three missing headers in a row declare loss of lock
-(RX_LOSS, IRQ_STATUS bit LOSS), and the frame in progress is discarded. Four
-data frames in a row that fail their syndrome check return the port to search,
-and the header position that failed is not accepted again in the next search.
+found in its slot. Three missing headers in a row, or four data frames in a
+row that fail their syndrome check, return the port to search. Either return
+counts as a loss of lock (RX_LOSS, IRQ_STATUS bit LOSS), and the frame in
+progress is discarded. After the four failures the header position that failed
+is not accepted again for the next four slots. A port does not lock within 512
+symbols of a reset or a receive enable, so that its loops can settle first.
 
 Every data frame received in lock is counted in RX_FRAMES. It takes one of the
 port's two LLR slots. A data header that finds no free slot drops its frame and

@@ -9,13 +9,17 @@ noise estimate into 7-bit LLRs, undoes the whitening and writes them into the
 decoder's LLR slot. Both units see at most one symbol every 60 cycles, so each
 runs a short per-symbol sequence over a few shared registers and one multiplier.
 
-Symbols arrive as 16-bit two's complement rail values (Q1.15). The front end
-puts a QPSK symbol near 0.37 of full scale on each rail, and we take the nominal
-rail amplitude of a noiseless symbol as
+Symbols arrive as 16-bit two's complement rail values (Q1.15). We take the
+nominal rail amplitude as that of a noiseless symbol at the front end's output,
+which the frequency, phase and timing units pass on unchanged:
 
-* ``A_NOM = 12288`` (0.375) for QPSK and OQPSK,
-* ``A_NOM = 16128`` (0.375 x 1.3125) for BPSK, because the front end's magnitude
+* ``A_NOM = 11180`` (0.341) for QPSK and OQPSK,
+* ``A_NOM = 16170`` (0.493) for BPSK, higher because the front end's magnitude
   estimate ``|L| + 0.3125 |S|`` weighs a BPSK symbol by its I rail alone.
+
+Noise lowers the symbol level, because the front end regulates signal and noise
+together, so a noisy frame reads its EVM against a point slightly outside the
+received cloud.
 
 Only the EVM reference point and the demapper's reset state depend on it.
 
@@ -125,6 +129,17 @@ locked    At the nominal position the lock threshold applies, one symbol early o
           Three missing headers in a row return to search and pulse ``ev_loss``.
 ========= =========================================================================
 
+After a reset (``rst`` or a cleared ``enable``) the unit does not enter lock
+before it has seen 512 symbols. A header that verifies earlier stays a
+candidate for the next slot. The 512 symbols are the 2,048 input samples of
+the coarse frequency loop's acquisition blocks, and its last large steps would
+otherwise fall into the first frames taken in lock. The phase and timing loops
+run in their wider acquisition gear over the same span (see the
+synchronization design), so they have caught up by the time the first frame is
+delivered. In the top-level loopback tests at Eb/N0 10 dB (seed 7, F = 1) the
+first frame in lock then decodes, where it used to fail its syndrome with an
+EVM ratio of 0.20 to 0.24.
+
 Candidates matter because a false hit in random payload would otherwise hold
 the unit in verify for a whole slot and hide a true header that follows it.
 Candidate positions and the barred position are kept as a phase within the
@@ -146,10 +161,15 @@ Repeated false header
 A beacon repeated slot after slot can carry the Barker code in its payload,
 and then a false header verifies and holds the lock. The decoder pulses
 ``dec_fail`` for every frame of the port that fails its syndrome check. Four
-failures in a row return the unit to search without ``ev_loss``, abort a data
-frame in progress (``frame_abort``), and bar the slot phase of the last header
+failures in a row return the unit to search, abort a data
+frame in progress (``frame_abort``), pulse ``ev_loss``, and bar the slot phase of the last header
 for the next four slots of the search, so the false header cannot become a
 candidate again while the true one is verified.
+
+We count this return to search as a loss of lock because the frame it aborts
+has already taken a sequence number in the decoder. Without the count, the gap
+in the sequence numbers would show up with RX_LOSS, RX_OVERFLOW and the
+decoder's host drops all unchanged.
 
 The decoder reports failures only, so "in a row" is inferred. The failure count
 restarts when four data frames have been handed on since the last failure,
@@ -165,7 +185,8 @@ Arrival time
 The timestamp is the tag and fraction of the interpolant that carries the
 transmitter's I rail of the first header symbol, taken from a 16-entry history
 of the symbols' tags (a ``cvt_ram_1r1w``). The 32-bit tag is extended against
-the time base at the moment of extension:
+the time base, which is registered together with the strobe count one cycle
+before the extension, in the cycle of the history read:
 
 ::
 
@@ -207,8 +228,8 @@ cycle       work
             history write and read of the symbol 13 back
 6           window sums
 7           state machine step, payload symbol out on the next cycle
-8 to 10     history read of the header entry, extension, ``frame_start`` on
-            the cycle after
+8 to 10     history read of the header entry with a copy of the time base,
+            extension, ``frame_start`` on the cycle after
 =========== ===================================================================
 
 Demapper arithmetic
@@ -248,11 +269,11 @@ values, about one frame.
 ================ ======== =========================================== ================
 register         bits     meaning                                      reset value
 ================ ======== =========================================== ================
-``amp_reg``      24, u    mean magnitude, 8 fractional bits            ``12288 * 2^8`` = 3,145,728
-``var_reg``      30, u    mean squared deviation, integer LSB^2        ``6144^2`` = 37,748,736
+``amp_reg``      24, u    mean magnitude, 8 fractional bits            ``11180 * 2^8`` = 2,862,080
+``var_reg``      30, u    mean squared deviation, integer LSB^2        ``5590^2`` = 31,248,100
 ================ ======== =========================================== ================
 
-The reset values stand for a QPSK symbol of amplitude 12288 with a per-rail
+The reset values stand for a QPSK symbol of amplitude 11180 with a per-rail
 signal-to-noise ratio of 4 (6 dB), whatever the modulation. For each rail value ``y``:
 
 ::
@@ -330,9 +351,9 @@ no result: a shift below 0 only occurs with ``S >= 1024``, where every nonzero
 For example, with ``amp_reg = 8192 * 2^8`` and ``var_reg = 4096^2`` we get
 ``p = 24``, ``j = 0``, ``T = 2032``, ``P = 16,646,144``, ``q = 23``,
 ``S = 2032`` and ``k = 20``, and a rail value of 8192 gives the code 16, which
-is exactly ``4 A^2 / s^2``. The reset state gives ``p = 25``, ``j = 8``,
-``T = 1808``, ``S = 1356`` and ``k = 20``, and the code 16 for a rail value of
-12288.
+is exactly ``4 A^2 / s^2``. The reset state gives ``p = 24``, ``j = 55``,
+``T = 1097``, ``S = 1497`` and ``k = 20``, and the code 16 for a rail value of
+11180.
 
 De-whitening and output
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -383,7 +404,7 @@ Each rail contributes a squared error ``err`` and a squared ideal value
 frame and ``frame_evm_ref`` the sum of ``ref``. Both are 32 bits, unsigned. At
 most 538 rail values of at most 2^22 are summed, so the sums never overflow and
 need no saturation. ``frame_evm_ref`` is a constant of the modulation:
-282 x 768^2 = 166,330,368 for QPSK and OQPSK and 269 x 1008^2 = 273,321,216
+282 x 698^2 = 137,391,528 for QPSK and OQPSK and 269 x 1010^2 = 274,406,900
 for BPSK.
 
 Interfaces
@@ -408,7 +429,7 @@ frame_evm_err/ref  32    EVM sums of the frame, valid with ``frame_end``
 frame_abort        1     the open data frame is abandoned
 frame_boundary     1     last payload position of a slot in lock
 lock_state         2     search 0, verify 1, locked 2
-ev_frame, ev_loss  1     data header in lock, loss after three missing headers
+ev_frame, ev_loss  1     data header in lock, any return from lock to search
 ================== ===== ======================================================
 
 ``cvt_demap`` writes the decoder's slot. ``llr_start`` follows ``frame_start``

@@ -21,6 +21,18 @@ module cvt_fsync_checker (
   wire        run = enable && !rst;
   wire  [8:0] payload_length = (cfg[`CVT_CFG_MOD] == `CVT_MOD_BPSK) ? 9'd256 : 9'd128;
 
+  // No lock in the first 512 symbols after reset
+  logic [9:0] symbols_reg;
+
+  always @(posedge clk) begin
+    if (!run) symbols_reg <= 10'd0;
+    else if (s_valid && symbols_reg != 10'd512) symbols_reg <= symbols_reg + 1'b1;
+  end
+
+  assert property (@(posedge clk) disable iff (!run)
+      lock_state == `CVT_LOCK_LOCKED |-> symbols_reg == 10'd512)
+  else $error("cvt_fsync: lock before the loops settled");
+
   // Data frame open from frame_start to frame_end or frame_abort
   logic       open_reg;
   logic [8:0] count_reg;

@@ -79,6 +79,7 @@ module cvt_hb_decim (
   wire [LINE_W-1:0] line_i[1:STAGES];
   wire [LINE_W-1:0] line_q[1:STAGES];
   wire [TAG_W-1:0] newest_tag[0:STAGES];
+  wire [TAG_W-1:0] output_tag[1:STAGES];
 
   assign newest_tag[0] = s_tag;
 
@@ -88,28 +89,36 @@ module cvt_hb_decim (
       reg  [  LINE_W-1:0] line_i_reg;
       reg  [  LINE_W-1:0] line_q_reg;
       reg  [   TAG_W-1:0] tag_reg;
+      reg  [   TAG_W-1:0] output_tag_reg;
       wire                push_first = (stage == 1) && s_valid;
       wire                push_later = (stage > 1) && sum_done && (sum_stage_reg == stage - 1);
       wire [SAMPLE_W-1:0] upstream_i = (stage == 1) ? s_i : sum_i;
       wire [SAMPLE_W-1:0] upstream_q = (stage == 1) ? s_q : sum_q;
       localparam [TAG_W-1:0] UPSTREAM_DELAY = (stage == 1) ? 0 : ((CENTRE << stage) >> 2);
       wire [TAG_W-1:0] upstream_tag = newest_tag[stage-1] - UPSTREAM_DELAY;
+      // Tag of this stage's output sample, kept beside the newest tag so the
+      // output needs no subtraction of its own
+      localparam [TAG_W-1:0] OUTPUT_DELAY = UPSTREAM_DELAY + (CENTRE << (stage - 1));
+      wire [TAG_W-1:0] upstream_output_tag = newest_tag[stage-1] - OUTPUT_DELAY;
 
       always @(posedge clk) begin
         if (rst) begin
           line_i_reg <= {LINE_W{1'b0}};
           line_q_reg <= {LINE_W{1'b0}};
           tag_reg <= {TAG_W{1'b0}};
+          output_tag_reg <= {TAG_W{1'b0}};
         end else if ((log2f >= stage) && (push_first || push_later)) begin
           line_i_reg <= {line_i_reg[LINE_W-SAMPLE_W-1:0], upstream_i};
           line_q_reg <= {line_q_reg[LINE_W-SAMPLE_W-1:0], upstream_q};
           tag_reg <= upstream_tag;
+          output_tag_reg <= upstream_output_tag;
         end
       end
 
       assign line_i[stage] = line_i_reg;
       assign line_q[stage] = line_q_reg;
       assign newest_tag[stage] = tag_reg;
+      assign output_tag[stage] = output_tag_reg;
     end
   endgenerate
 
@@ -279,14 +288,13 @@ module cvt_hb_decim (
 
   // Output: the last stage's sum, or the input itself when F = 1
   wire last_sum = sum_done && ({1'b0, sum_stage_reg} == {1'b0, log2f});
-  wire [TAG_W-1:0] last_tag = newest_tag[STAGES] - (CENTRE << (STAGES - 1));
   reg [TAG_W-1:0] sum_tag;
   always @(*) begin
     case (sum_stage_reg)
-      3'd1: sum_tag = newest_tag[1] - CENTRE;
-      3'd2: sum_tag = newest_tag[2] - (CENTRE << 1);
-      3'd3: sum_tag = newest_tag[3] - (CENTRE << 2);
-      default: sum_tag = last_tag;
+      3'd1: sum_tag = output_tag[1];
+      3'd2: sum_tag = output_tag[2];
+      3'd3: sum_tag = output_tag[3];
+      default: sum_tag = output_tag[STAGES];
     endcase
   end
 

@@ -80,10 +80,10 @@
 `define CVT_DEF_MODE 32'h0001_1001
 `define CVT_DEF_AGC_GAIN 16'h2666
 `define CVT_DEF_CFC_GAIN 16'h0200
-`define CVT_DEF_FFC_KP 16'h3AC7
-`define CVT_DEF_FFC_KI 16'h7A5F
-`define CVT_DEF_TIM_KP 16'h3B88
-`define CVT_DEF_TIM_KI 16'h7304
+`define CVT_DEF_FFC_KP 16'h2AA6
+`define CVT_DEF_FFC_KI 16'h6A43
+`define CVT_DEF_TIM_KP 16'h3C9B
+`define CVT_DEF_TIM_KI 16'h73EE
 
 // Register map, byte addresses
 `define CVT_AXIL_ADDR_W 12

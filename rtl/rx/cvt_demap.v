@@ -61,19 +61,20 @@ module cvt_demap (
   localparam LLR_W = `CVT_LLR_W;
   localparam PN_W = 9;
 
-  localparam [AMP_W-1:0] AMP_RESET = 24'd3145728;
-  localparam [VAR_W-1:0] VAR_RESET = 30'd37748736;
+  localparam [AMP_W-1:0] AMP_RESET = 24'd2862080;
+  localparam [VAR_W-1:0] VAR_RESET = 30'd31248100;
   localparam signed [LLR_W-1:0] LLR_MAX = 7'sd63;
   localparam signed [ROUND_W-1:0] ROUND_MAX = 63;
   localparam [PN_W-1:0] PN_SEED = {PN_W{1'b1}};
 
   // Scale schedule steps after frame_start
-  localparam SCALE_STEPS = 6;
+  localparam SCALE_STEPS = 7;
   localparam SC_LEAD = 0;
   localparam SC_INDEX = 1;
-  localparam SC_MUL = 2;
-  localparam SC_PRODUCT = 4;
-  localparam SC_NORM = 5;
+  localparam SC_TABLE = 2;
+  localparam SC_MUL = 3;
+  localparam SC_PRODUCT = 5;
+  localparam SC_NORM = 6;
 
   // Symbol schedule steps after sym_valid
   localparam SYM_STEPS = 6;
@@ -217,6 +218,7 @@ module cvt_demap (
   reg  [SCALE_STEPS-1:0] scale_step_reg;
   reg  [ TABLE_INDEX_W-1:0] table_index_reg;
   wire [MANT_W-1:0] table_value;
+  reg  [MANT_W-1:0] table_value_reg;
   reg  [ MANT_W-1:0] mantissa_reg;
   reg  [  RAIL_W-1:0] rail_i_reg;
   reg  [  RAIL_W-1:0] rail_q_reg;
@@ -230,7 +232,7 @@ module cvt_demap (
 
   always @(*) begin
     if (scale_step_reg[SC_MUL]) begin
-      mul_a = table_value;
+      mul_a = table_value_reg;
       mul_b = {1'b0, amp_snap_reg};
     end else if (sym_step_reg[ST_MUL_I]) begin
       mul_a = mantissa_reg;
@@ -283,6 +285,7 @@ module cvt_demap (
       amp_snap_reg      <= AMP_RESET[AMP_W-2:AMP_FRAC_W];
       var_lead_reg      <= {LEAD_W{1'b0}};
       table_index_reg   <= {TABLE_INDEX_W{1'b0}};
+      table_value_reg   <= {MANT_W{1'b0}};
       scale_product_reg <= {SCALE_PRODUCT_W{1'b0}};
       product_lead_reg  <= {LEAD_W{1'b0}};
       mantissa_reg      <= {MANT_W{1'b0}};
@@ -301,6 +304,11 @@ module cvt_demap (
 
       if (scale_step_reg[SC_INDEX]) begin
         table_index_reg <= bits_below_lead(var_snap_reg, var_lead_reg);
+      end
+
+      // The table output is registered so the multiplier starts from a register
+      if (scale_step_reg[SC_TABLE]) begin
+        table_value_reg <= table_value;
       end
 
       if (scale_step_reg[SC_PRODUCT]) begin

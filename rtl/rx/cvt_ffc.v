@@ -30,6 +30,8 @@ module cvt_ffc (
   localparam TAG_W = `CVT_TAG_W;
   localparam PHASE_W = 32;
   localparam PRODUCT_W = 28;
+  localparam ACQUIRE_W = 12;
+  localparam [ACQUIRE_W-1:0] ACQUIRE_LAST = {ACQUIRE_W{1'b1}};
   // Gain scaling: e_f = e / 2^13 and theta in 2^-32 cycle, so m e 2^(9-s)
   localparam GAIN_LEFT = 9;
   localparam WIDE_W = PRODUCT_W + GAIN_LEFT + 1;
@@ -39,6 +41,26 @@ module cvt_ffc (
   wire fourth = cfg[`CVT_CFG_MOD] != `CVT_MOD_BPSK;
   wire [15:0] kp = cfg[`CVT_CFG_FFC_KP];
   wire [15:0] ki = cfg[`CVT_CFG_FFC_KI];
+
+  // Acquisition gear
+  // For the first 4,096 input samples after reset the loop runs
+  // about twice as wide (kp doubled, ki four times, same damping). The
+  // integrator carries over, so the change to the tracking gains is smooth.
+  reg [ACQUIRE_W-1:0] acquire_count_reg;
+  reg acquire_reg;
+
+  always @(posedge clk) begin
+    if (local_rst) begin
+      acquire_count_reg <= {ACQUIRE_W{1'b0}};
+      acquire_reg       <= 1'b1;
+    end else if (s_valid && acquire_reg) begin
+      acquire_count_reg <= acquire_count_reg + 1'b1;
+      if (acquire_count_reg == ACQUIRE_LAST) acquire_reg <= 1'b0;
+    end
+  end
+
+  wire [4:0] kp_shift = acquire_reg ? wider(kp[`CVT_GAIN_SHIFT], 5'd1) : kp[`CVT_GAIN_SHIFT];
+  wire [4:0] ki_shift = acquire_reg ? wider(ki[`CVT_GAIN_SHIFT], 5'd2) : ki[`CVT_GAIN_SHIFT];
 
   // NCO
   reg [PHASE_W-1:0] phase_reg;
@@ -138,7 +160,7 @@ module cvt_ffc (
   wire signed [WIDE_W-1:0] product_wide = {
     {(WIDE_W - PRODUCT_W - GAIN_LEFT) {product[PRODUCT_W-1]}}, product, {GAIN_LEFT{1'b0}}
   };
-  wire [4:0] shift = loop_reg[1] ? kp[`CVT_GAIN_SHIFT] : ki[`CVT_GAIN_SHIFT];
+  wire [4:0] shift = loop_reg[1] ? kp_shift : ki_shift;
   wire signed [WIDE_W-1:0] shifted = product_wide >>> shift;
   wire signed [PHASE_W-1:0] scaled = saturate(shifted);
 
@@ -199,6 +221,14 @@ module cvt_ffc (
       end else begin
         clip = value[PHASE_W-1:0];
       end
+    end
+  endfunction
+
+  function [4:0] wider;
+    input [4:0] base;
+    input [4:0] octaves;
+    begin
+      wider = (base > octaves) ? base - octaves : 5'd0;
     end
   endfunction
 

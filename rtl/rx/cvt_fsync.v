@@ -77,12 +77,14 @@ module cvt_fsync (
   localparam [1:0] FAIL_WINDOW = 2'd3;
   localparam [2:0] EXCLUDE_SLOTS = 3'd4;
   localparam CANDIDATES = 4;
+  localparam SETTLE_W = 9;
+  localparam [SETTLE_W-1:0] SETTLE_LAST = {SETTLE_W{1'b1}};
 
   // EVM reference points
-  localparam [SAMPLE_W-1:0] AMPLITUDE_QPSK = 16'd12288;
-  localparam [SAMPLE_W-1:0] AMPLITUDE_BPSK = 16'd16128;
-  localparam [EVM_W-1:0] EVM_REF_QPSK = 32'd166330368;
-  localparam [EVM_W-1:0] EVM_REF_BPSK = 32'd273321216;
+  localparam [SAMPLE_W-1:0] AMPLITUDE_QPSK = 16'd11180;
+  localparam [SAMPLE_W-1:0] AMPLITUDE_BPSK = 16'd16170;
+  localparam [EVM_W-1:0] EVM_REF_QPSK = 32'd137391528;
+  localparam [EVM_W-1:0] EVM_REF_BPSK = 32'd274406900;
 
   // History of tags and errors, one entry a symbol
   localparam HISTORY_DEPTH = 16;
@@ -398,6 +400,24 @@ module cvt_fsync (
   wire payload = (state_reg == LOCKED) && in_data_reg && (pos_next <= payload_length);
   wire last_payload = payload && (pos_next == payload_length);
 
+  // Loop settling
+  // Lock is declared no earlier than 512 symbols after reset, when the
+  // coarse frequency loop has left its acquisition blocks. Its last large
+  // steps otherwise fall in the first frames taken in lock. A header verified
+  // before then stays a candidate for the next slot.
+  reg [SETTLE_W-1:0] settle_count_reg;
+  reg settled_reg;
+
+  always @(posedge clk) begin
+    if (!run) begin
+      settle_count_reg <= {SETTLE_W{1'b0}};
+      settled_reg      <= 1'b0;
+    end else if (decide && !settled_reg) begin
+      settle_count_reg <= settle_count_reg + 1'b1;
+      if (settle_count_reg == SETTLE_LAST) settled_reg <= 1'b1;
+    end
+  end
+
   reg header_data;
   reg header_idle;
   reg [`CVT_LOCK_W-1:0] state_next;
@@ -408,8 +428,8 @@ module cvt_fsync (
     state_next  = state_reg;
     case (state_reg)
       SEARCH, VERIFY: begin
-        header_data = verify_data;
-        header_idle = verify_idle;
+        header_data = verify_data && settled_reg;
+        header_idle = verify_idle && settled_reg;
         if (header_data || header_idle) state_next = LOCKED;
         else if (candidate_kept != {CANDIDATES{1'b0}} || search_hit) state_next = VERIFY;
         else state_next = SEARCH;
@@ -429,7 +449,9 @@ module cvt_fsync (
   end
 
   wire header = header_data || header_idle;
-  wire lost = (state_reg == LOCKED) && (state_next == SEARCH) && !fail_trip;
+  // Every return to search is a loss of lock, including the one after four
+  // failing frames, because the frame it abandons already has a sequence number.
+  wire lost = (state_reg == LOCKED) && (state_next == SEARCH);
   wire data_in_lock = header_data && (state_next == LOCKED);
   wire chosen_shifted = header_data ? data_shifted_reg : idle_shifted_reg;
   wire [1:0] chosen_rotation = header_data ? data_rotation_reg : idle_rotation_reg;
@@ -611,6 +633,7 @@ module cvt_fsync (
   reg now_bit_reg;
   reg [TAG_W-1:0] stamp_low_reg;
   reg [FRAC_W-1:0] stamp_frac_reg;
+  reg [`CVT_TIME_W-1:0] now_reg;
   reg [HALF_W-1:0] now_high_reg;
   reg [TAG_W-1:0] age_reg;
   reg borrow_reg;
@@ -621,7 +644,7 @@ module cvt_fsync (
 
   wire [TAG_W-1:0] header_tag = stamp_shifted_reg ? history_rdata[E_TAG_Q-:TAG_W] : history_rdata[E_TAG_I-:TAG_W];
   wire [FRAC_W-1:0] header_frac = stamp_shifted_reg ? history_rdata[E_FRAC_Q-:FRAC_W] : history_rdata[E_FRAC_I-:FRAC_W];
-  wire [HALF_W-1:0] now_low = time_now[HALF_W-1:0];
+  wire [HALF_W-1:0] now_low = now_reg[HALF_W-1:0];
 
   // Strobes since the last time set, counted by the time base's low bit
   always @(posedge clk) begin
@@ -640,6 +663,7 @@ module cvt_fsync (
     if (!run) begin
       stamp_low_reg   <= {TAG_W{1'b0}};
       stamp_frac_reg  <= {FRAC_W{1'b0}};
+      now_reg         <= {`CVT_TIME_W{1'b0}};
       now_high_reg    <= {HALF_W{1'b0}};
       age_reg         <= {TAG_W{1'b0}};
       borrow_reg      <= 1'b0;
@@ -649,13 +673,18 @@ module cvt_fsync (
       frame_tset_reg  <= 1'b0;
     end else begin
       frame_start_reg <= 1'b0;
+      // The time base is taken a step ahead of the tag, so that the long route
+      // from the time base ends in a register before the subtraction.
+      if (step_reg[ST_STAMP_READ] && stamp_pending_reg) begin
+        now_reg        <= time_now;
+        since_snap_reg <= time_set_event ? {SINCE_W{1'b0}} : since_set_reg;
+      end
       if (step_reg[ST_STAMP_EXTEND] && stamp_pending_reg) begin
         stamp_low_reg  <= header_tag;
         stamp_frac_reg <= header_frac;
-        now_high_reg   <= time_now[`CVT_TIME_W-1:HALF_W];
+        now_high_reg   <= now_reg[`CVT_TIME_W-1:HALF_W];
         age_reg        <= now_low - header_tag;
         borrow_reg     <= header_tag > now_low;
-        since_snap_reg <= time_set_event ? {SINCE_W{1'b0}} : since_set_reg;
       end
       if (step_reg[ST_STAMP_OUT] && stamp_pending_reg && in_data_reg) begin
         frame_start_reg <= 1'b1;

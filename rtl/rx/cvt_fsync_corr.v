@@ -115,6 +115,7 @@ module cvt_fsync_corr (
 
   // Metrics of one header kind for the modulation
   task automatic evaluate;
+    input [`CVT_MOD_W-1:0] modulation;
     input [COUNT_W-1:0] count_i;
     input [COUNT_W-1:0] count_q;
     input [COUNT_W-1:0] count_q_last;
@@ -145,10 +146,10 @@ module cvt_fsync_corr (
       metric = (single >= RAIL_MIN && single_q >= RAIL_MIN) ? aligned : {METRIC_W{1'b0}};
       rot = rotation(negative_i, negative_q);
       shifted = 1'b0;
-      if (mod == `CVT_MOD_BPSK) begin
+      if (modulation == `CVT_MOD_BPSK) begin
         metric = single << 1;
         rot = negative_i ? 2'd2 : 2'd0;
-      end else if (mod == `CVT_MOD_OQPSK) begin
+      end else if (modulation == `CVT_MOD_OQPSK) begin
         // At 90 and 270 degrees the Q rail carries the transmitter's I rail
         // half a symbol early, so its header ends one symbol before the I rail's.
         if (offset_ok && (!aligned_ok || offset > aligned)) begin
@@ -170,9 +171,9 @@ module cvt_fsync_corr (
   reg                idle_shifted_next;
 
   always @(*) begin
-    evaluate(data_i_reg, data_q_reg, data_q_last_reg, data_metric_next, data_rotation_next,
+    evaluate(mod, data_i_reg, data_q_reg, data_q_last_reg, data_metric_next, data_rotation_next,
              data_shifted_next);
-    evaluate(idle_i_reg, idle_q_reg, idle_q_last_reg, idle_metric_next, idle_rotation_next,
+    evaluate(mod, idle_i_reg, idle_q_reg, idle_q_last_reg, idle_metric_next, idle_rotation_next,
              idle_shifted_next);
   end
 

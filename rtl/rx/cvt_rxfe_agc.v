@@ -50,12 +50,19 @@ module cvt_rxfe_agc (
   end
 
   // Gain state: mantissa with FRACTION extra bits, and exponent
-  reg         [    MANT_W-1:0] mantissa_reg;
-  reg         [     EXP_W-1:0] exponent_reg;
-  wire        [          11:0] mantissa = mantissa_reg[MANT_W-1:FRACTION];
+  reg  [MANT_W-1:0] mantissa_reg;
+  reg  [ EXP_W-1:0] exponent_reg;
+  wire [      11:0] mantissa = mantissa_reg[MANT_W-1:FRACTION];
 
-  wire        [          10:0] mu_mantissa = gain_code[`CVT_GAIN_MANT];
-  wire        [           4:0] mu_shift = gain_code[`CVT_GAIN_SHIFT];
+  // The gain code comes from the port's configuration register across the
+  // block, so it is registered here first. It only changes at a commit.
+  reg  [      15:0] gain_code_reg;
+  wire [      10:0] mu_mantissa = gain_code_reg[`CVT_GAIN_MANT];
+  wire [       4:0] mu_shift = gain_code_reg[`CVT_GAIN_SHIFT];
+
+  always @(posedge clk) begin
+    gain_code_reg <= gain_code;
+  end
 
   // Shared multiplier operands
   reg signed  [          11:0] operand_a_reg;

@@ -37,6 +37,8 @@ module cvt_tim (
   localparam MU_W = 11;
   localparam COUNTER_W = 32;
   localparam PRODUCT_W = 28;
+  localparam ACQUIRE_W = 12;
+  localparam [ACQUIRE_W-1:0] ACQUIRE_LAST = {ACQUIRE_W{1'b1}};
   // Gain scaling: e_f = e / 2^14 and v in 2^-32 cycle of the counter, so m e 2^(8-s)
   localparam GAIN_LEFT = 8;
   localparam WIDE_W = PRODUCT_W + GAIN_LEFT + 1;
@@ -52,6 +54,26 @@ module cvt_tim (
   wire [`CVT_LOG2F_W-1:0] log2f = cfg[`CVT_CFG_LOG2F];
   wire [15:0] kp = cfg[`CVT_CFG_TIM_KP];
   wire [15:0] ki = cfg[`CVT_CFG_TIM_KI];
+
+  // Acquisition gear
+  // For the first 4,096 input samples after reset the loop runs
+  // about twice as wide (kp doubled, ki four times, same damping). The
+  // integrator carries over, so the change to the tracking gains is smooth.
+  reg [ACQUIRE_W-1:0] acquire_count_reg;
+  reg acquire_reg;
+
+  always @(posedge clk) begin
+    if (local_rst) begin
+      acquire_count_reg <= {ACQUIRE_W{1'b0}};
+      acquire_reg       <= 1'b1;
+    end else if (s_valid && acquire_reg) begin
+      acquire_count_reg <= acquire_count_reg + 1'b1;
+      if (acquire_count_reg == ACQUIRE_LAST) acquire_reg <= 1'b0;
+    end
+  end
+
+  wire [4:0] kp_shift = acquire_reg ? wider(kp[`CVT_GAIN_SHIFT], 5'd1) : kp[`CVT_GAIN_SHIFT];
+  wire [4:0] ki_shift = acquire_reg ? wider(ki[`CVT_GAIN_SHIFT], 5'd2) : ki[`CVT_GAIN_SHIFT];
 
   // Sample window x(b-1) .. x(b+2) and the tag of x(b)
   reg signed [SAMPLE_W-1:0] window_i_reg[0:3];
@@ -302,7 +324,7 @@ module cvt_tim (
   wire signed [WIDE_W-1:0] product_wide = {
     {(WIDE_W - PRODUCT_W - GAIN_LEFT) {product[PRODUCT_W-1]}}, product, {GAIN_LEFT{1'b0}}
   };
-  wire [4:0] shift = loop_reg[3] ? kp[`CVT_GAIN_SHIFT] : ki[`CVT_GAIN_SHIFT];
+  wire [4:0] shift = loop_reg[3] ? kp_shift : ki_shift;
   wire signed [WIDE_W-1:0] shifted = product_wide >>> shift;
 
   reg signed [COUNTER_W-1:0] proportional_reg;
@@ -377,6 +399,14 @@ module cvt_tim (
       end else begin
         limit = value[COUNTER_W-1:0];
       end
+    end
+  endfunction
+
+  function [4:0] wider;
+    input [4:0] base;
+    input [4:0] octaves;
+    begin
+      wider = (base > octaves) ? base - octaves : 5'd0;
     end
   endfunction
 

@@ -235,7 +235,7 @@ module tb_fsync;
   // Expected EVM error sum of a frame, from the EVM definition
   function automatic longint evm_error(input int number);
     longint sum = 0;
-    int a = (mod == 0) ? 16128 : 12288;
+    int a = (mod == 0) ? 16170 : 11180;
     for (int k = 0; k < slot; k++) begin
       int m = frame_head[number] + k;
       int mag_i = (tx_i[m] < 0) ? -tx_i[m] : tx_i[m];
@@ -310,12 +310,15 @@ module tb_fsync;
     // Frames that must arrive: data frames once the stream has been locked
     for (int f = 0; f < num_frames; f++) begin
       int acquisition = (mod == 0) ? 5 : 2;
-      bit must = !frame_idle[f] && !frame_bad_header[f] && f >= 1 + acquisition &&
+      // After a reset the lock waits 512 symbols for the loops to settle
+      int settle = (512 + slot - 1) / slot + 1;
+      int after_reset = (acquisition > settle) ? acquisition : settle;
+      bit must = !frame_idle[f] && !frame_bad_header[f] && f >= 1 + after_reset &&
           f < num_frames - 1;
       // BPSK searches one rail and meets false headers in random payload about
       // once a slot, so its acquisition gets more slots.
       if (loss_frame >= 0 && f >= loss_frame && f < loss_frame + 3 + acquisition) must = 1'b0;
-      if (disable_frame >= 0 && f >= disable_frame && f <= disable_frame + acquisition) must = 1'b0;
+      if (disable_frame >= 0 && f >= disable_frame && f <= disable_frame + after_reset) must = 1'b0;
       if (beacon) must = 1'b0;
       frame_must[f] = must;
     end
@@ -509,7 +512,7 @@ module tb_fsync;
         check(current >= 0, "frame_end outside a frame");
         check(current_count == payload_symbols, $sformatf(
               "frame_end after %0d symbols", current_count));
-        check(frame_evm_ref == ((mod == 0) ? 32'd273321216 : 32'd166330368), "EVM reference sum");
+        check(frame_evm_ref == ((mod == 0) ? 32'd274406900 : 32'd137391528), "EVM reference sum");
         if (current >= 0 && !current_false) begin
           check(longint'(frame_evm_err) == evm_error(current), $sformatf(
                 "frame %0d EVM error sum %0d, expected %0d",
@@ -552,7 +555,7 @@ module tb_fsync;
     if (mod == 0) rotation = rotation & 2;
     slot = (mod == 0) ? 269 : 141;
     payload_symbols = (mod == 0) ? 256 : 128;
-    amplitude = (mod == 0) ? 16128 : 12288;
+    amplitude = (mod == 0) ? 16170 : 11180;
     sigma = amplitude / noise;
     symbol_time = 4 * UNIT + 3;
     cfg[`CVT_CFG_MOD] = 2'(mod);
@@ -565,8 +568,11 @@ module tb_fsync;
     miss_frame = beacon ? -1 : 6;
     wrap_frame = 4;
     disable_frame = beacon ? -1 : 42;
-    expected_losses = beacon ? 0 : 1;
-    first_tx = beacon ? 20 : 60;
+    // The beacon's return to search after four failing frames is its one loss
+    expected_losses = 1;
+    // The beacon stream starts so that the settling time after reset ends
+    // between a true header and the beacon, which then locks first.
+    first_tx = !beacon ? 60 : (mod == 0) ? 56 : 82;
     build();
 
     // The low word of the time base wraps between the capture and the
