@@ -26,6 +26,7 @@ FORMAL :=
 
 include tools/tools.mk
 include tools/flow.mk
+include $(wildcard dv/cov/coverage.mk)
 include $(wildcard dv/unit/*/test.mk)
 include $(wildcard dv/tb/test.mk dv/tb/sim.mk)
 include $(wildcard dv/formal/*/formal.mk)

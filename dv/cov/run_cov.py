@@ -1,0 +1,597 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of the RTL in Verilator, over the tests of make test."""
+
+import argparse
+import concurrent.futures
+import fnmatch
+import hashlib
+import json
+import os
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+SCRIPT = pathlib.Path(__file__).resolve()
+EXCLUSIONS = ROOT / "dv" / "cov" / "exclusions.txt"
+KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
+FILELIST = ROOT / "rtl" / "cvt.f"
+TARGET_PERCENT = 90.0
+SIM_TIMEOUT_S = 7200
+MARK = "COVSIM"
+
+VERILATOR = ["verilator", "--binary", "--timing", "--assert", "--coverage-line",
+             "--coverage-user", "-Wno-fatal"]
+
+
+# The generated code of the top-level testbench takes over 20 minutes to compile with the
+# default optimization, so we build without it and accept slower simulations.
+COMPILER_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O0"]
+
+
+class PlanError(Exception):
+    pass
+
+
+# A run from random register values randomizes every variable of the Verilator model at time zero
+RANDOM_START = "sim_random_start=+verilator+rand+reset+2"
+
+
+def make_command(target, build, seed, out, *overrides, dry=False):
+    command = ["make", "-s", "--no-print-directory"]
+    if dry:
+        command.append("-n")
+    command += [target, f"BUILD={build}", f"SEED={seed}", f"OUT={out}", RANDOM_START]
+    return command + list(overrides)
+
+
+def split_options(text):
+    params, plusargs = [], []
+    for token in text.split():
+        if token.startswith("-G"):
+            params.append(token)
+        elif token.startswith("+"):
+            plusargs.append(token)
+        else:
+            raise PlanError(f"option {token!r} is neither a -G parameter nor a plusarg")
+    return params, plusargs
+
+
+def model_name(filelist, top, params):
+    key = "\n".join([filelist, top] + params)
+    return f"{top}_{hashlib.sha1(key.encode()).hexdigest()[:10]}"
+
+
+# Plan: which simulations each test runs
+
+def build_params(build):
+    result = subprocess.run(["make", "-s", "--no-print-directory", "--eval",
+                             "cov-params: ; @echo $(BUILD_PARAMS)", "cov-params", f"BUILD={build}"],
+                            cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0 or not result.stdout.strip():
+        raise PlanError(f"cannot read BUILD_PARAMS of the {build} build:\n{result.stderr}")
+    return result.stdout.split()
+
+
+def list_tests(build):
+    result = subprocess.run(["make", "-s", "--no-print-directory", "list-tests", f"BUILD={build}"],
+                            cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0:
+        raise PlanError(f"make list-tests BUILD={build} failed:\n{result.stderr}")
+    return list(dict.fromkeys(result.stdout.split()))
+
+
+def plan_test(name, build, seed, out):
+    """Runs the test's recipe dry, with sim printing its arguments instead of simulating."""
+    marker = f"sim={MARK}|$(1)|$(2)|$(3)|$(4)|"
+    result = subprocess.run(make_command(f"run-{name}", build, seed, out, marker, dry=True),
+                            cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0:
+        raise PlanError(f"make -n run-{name} BUILD={build} failed:\n{result.stderr.strip()}")
+    sims = []
+    for line in result.stdout.splitlines():
+        if MARK + "|" not in line:
+            continue
+        fields = line.split(MARK + "|", 1)[1].split("|")
+        if len(fields) < 5:
+            raise PlanError(f"run-{name}: cannot read the simulation line {line!r}")
+        sim_name, filelist, top, options = (field.strip() for field in fields[:4])
+        params, plusargs = split_options(options)
+        sims.append({"name": sim_name, "filelist": filelist, "top": top, "params": params,
+                     "plusargs": plusargs, "model": model_name(filelist, top, params)})
+    return sims, result.stdout.replace(out, "$(OUT)")
+
+
+# Models
+
+def build_model(model, models_dir, build_jobs):
+    obj = models_dir / model["name"]
+    log = models_dir / f"{model['name']}.log"
+    command = VERILATOR + ["-f", model["filelist"], "--top-module", model["top"]] + model["params"] + [
+        "--Mdir", str(obj), "-o", "sim", "-j", str(build_jobs)] + COMPILER_FLAGS
+    start = time.monotonic()
+    with open(log, "w") as handle:
+        handle.write(" ".join(command) + "\n")
+        handle.flush()
+        result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+    seconds = time.monotonic() - start
+    binary = obj / "sim"
+    if result.returncode == 0 and binary.exists():
+        return {"built": True, "binary": str(binary), "log": str(log), "seconds": seconds}
+    errors = [line.rstrip() for line in log.read_text(errors="replace").splitlines()
+              if line.startswith("%Error") or " error: " in line]
+    reason = errors[0] if errors else f"verilator exited with {result.returncode}"
+    return {"built": False, "log": str(log), "seconds": seconds, "reason": reason,
+            "errors": errors[:10]}
+
+
+def run_reference(model, out):
+    """Runs the bare design for no time, so that every point it elaborates is counted, hit or not."""
+    folder = out / "reference" / model["name"]
+    folder.mkdir(parents=True, exist_ok=True)
+    dat = folder / "coverage.dat"
+    if dat.exists():
+        dat.unlink()
+    if not model["built"]:
+        raise PlanError(f"the design alone does not build: {model['reason']} (log {model['log']})")
+    try:
+        result = subprocess.run([model["binary"], f"+verilator+coverage+file+{dat}"], cwd=folder,
+                                capture_output=True, text=True, timeout=600)
+    except subprocess.TimeoutExpired:
+        raise PlanError(f"the bare design {model['name']} did not stop within 600 s")
+    if result.returncode != 0 or not dat.exists():
+        raise PlanError(f"the bare design {model['name']} wrote no coverage data:\n{result.stdout}")
+    zero = folder / "zero.dat"
+    with open(dat, errors="replace") as source, open(zero, "w") as target:
+        for line in source:
+            target.write(re.sub(r"' \d+$", "' 0", line))
+    return zero
+
+
+# One simulation, called from the test's recipe in place of the project's simulator
+
+def run_sim(args):
+    out_dir = ROOT / args.out / args.name
+    out_dir.mkdir(parents=True, exist_ok=True)
+    record = {"name": args.name, "passed": False}
+    record_path = out_dir / "cov_result.json"
+    log = out_dir / "sim.log"
+
+    def finish(reason=None):
+        record["reason"] = reason
+        record_path.write_text(json.dumps(record, indent=1))
+        if reason:
+            print(f"coverage run of {args.name} failed: {reason} (log in {log})")
+            sys.exit(1)
+        sys.exit(0)
+
+    try:
+        params, plusargs = split_options(args.options)
+    except PlanError as error:
+        finish(str(error))
+    manifest = json.loads((pathlib.Path(args.models) / "models.json").read_text())
+    model = manifest.get(model_name(args.filelist, args.top, params))
+    if model is None:
+        finish("no model was built for this simulation")
+    if not model["built"]:
+        finish(f"the testbench does not build in Verilator: {model['reason']}")
+
+    dat = out_dir / "coverage.dat"
+    if dat.exists():
+        dat.unlink()
+    command = [model["binary"], f"+verilator+seed+{args.seed}", f"+verilator+coverage+file+{dat}"]
+    command += plusargs + [f"+outdir={args.out}/{args.name}"]
+    start = time.monotonic()
+    with open(log, "w") as handle:
+        try:
+            result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                    timeout=args.timeout)
+            returncode = result.returncode
+        except subprocess.TimeoutExpired:
+            returncode = None
+    record["seconds"] = time.monotonic() - start
+    text = log.read_text(errors="replace")
+    errors = [line.strip() for line in text.splitlines() if "%Error" in line]
+    record["dat"] = str(dat)
+
+    if returncode is None:
+        finish(f"timed out after {args.timeout} s")
+    if returncode != 0:
+        finish(errors[0] if errors else f"exited with {returncode}")
+    if errors:
+        finish(errors[0])
+    if "Verilog $finish" not in text:
+        finish("ended without $finish")
+    if not dat.exists():
+        finish("wrote no coverage data")
+    record["passed"] = True
+    finish()
+
+
+# Tests
+
+def known_issues():
+    issues = {}
+    if KNOWN_ISSUES.exists():
+        for line in KNOWN_ISSUES.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                issues[name] = reason.strip()
+    return issues
+
+
+def run_test(test, args, models_dir):
+    out = f"{args.out}/{test['build']}/run"
+    sim_value = (f"sim=@{sys.executable} {SCRIPT} sim --models {models_dir} --seed $(SEED) "
+                 f"--timeout {args.timeout} --out $(OUT) --name '$(1)' --filelist '$(2)' "
+                 f"--top '$(3)' --options='$(4)'")
+    for sim in test["sims"]:
+        stale = ROOT / out / sim["name"] / "cov_result.json"
+        if stale.exists():
+            stale.unlink()
+    start = time.monotonic()
+    result = subprocess.run(make_command(f"run-{test['name']}", test["build"], args.seed, out,
+                                         sim_value), cwd=ROOT, capture_output=True, text=True)
+    test["seconds"] = time.monotonic() - start
+    text = result.stdout + result.stderr
+    (ROOT / out / f"{test['name']}.make.log").write_text(text)
+
+    records = []
+    for sim in test["sims"]:
+        path = ROOT / out / sim["name"] / "cov_result.json"
+        records.append(json.loads(path.read_text()) if path.exists() else None)
+    test["records"] = records
+    failed = [record for record in records if record is not None and not record["passed"]]
+    if failed:
+        record = failed[0]
+        building = record["reason"].startswith("the testbench does not build")
+        test["status"] = "build" if building else "run"
+        test["reason"] = f"{record['name']}: {record['reason']}"
+    elif result.returncode != 0:
+        test["status"] = "check"
+        lines = [line for line in text.strip().splitlines() if line.strip()]
+        test["reason"] = " / ".join(lines[-3:]) if lines else f"make exited with {result.returncode}"
+    elif any(record is None for record in records):
+        test["status"] = "run"
+        test["reason"] = "a planned simulation did not run"
+    else:
+        test["status"] = "pass"
+        test["reason"] = ""
+    return test
+
+
+# Coverage data
+
+def parse_dat(path):
+    points = []
+    with open(path, errors="replace") as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.rstrip("\n")
+            if not line or line.startswith("#"):
+                continue
+            match = re.fullmatch(r"C '(.*)' (\d+)", line)
+            if not match:
+                raise PlanError(f"{path}:{number}: unreadable coverage line")
+            fields = {}
+            for part in match.group(1).split("\x01")[1:]:
+                key, _, value = part.partition("\x02")
+                fields[key] = value
+            if "f" not in fields or "l" not in fields:
+                raise PlanError(f"{path}:{number}: coverage point without file or line")
+            points.append((fields, int(match.group(2))))
+    return points
+
+
+def read_exclusions():
+    """Each rule is a path pattern, optionally with a line and the text found there, and a reason."""
+    rules = []
+    for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        parts = [part.strip() for part in line.split("|")]
+        if len(parts) != 3 or not parts[2]:
+            raise PlanError(f"{EXCLUSIONS.name}:{number}: expected 'place | text | reason'")
+        place, text, reason = parts
+        pattern, _, line_number = place.partition(":")
+        rule = {"pattern": pattern, "line": int(line_number) if line_number else None,
+                "text": text, "reason": reason, "where": f"{EXCLUSIONS.name}:{number}",
+                "used": 0}
+        if rule["line"] is not None:
+            source = ROOT / pattern
+            lines = source.read_text().splitlines() if source.exists() else []
+            if rule["line"] > len(lines) or text not in lines[rule["line"] - 1]:
+                raise PlanError(f"{rule['where']}: {place} no longer holds {text!r}")
+        rules.append(rule)
+    return rules
+
+
+def excluded_by(rules, fields):
+    for rule in rules:
+        if not fnmatch.fnmatch(fields["f"], rule["pattern"]):
+            continue
+        if rule["line"] is None or rule["line"] == int(fields["l"]):
+            rule["used"] += 1
+            return rule
+    return None
+
+
+def design_files():
+    files = []
+    for line in FILELIST.read_text().splitlines():
+        line = line.strip()
+        if line.startswith("rtl/") and line.endswith(".v"):
+            files.append(line)
+    return files
+
+
+def summarize(dats, rules):
+    """Merges points over instances, parameter sets and tests: a point counts as hit when any run hit it."""
+    design = {}
+    user = {}
+    for dat in dats:
+        for fields, count in parse_dat(dat):
+            kind = fields.get("t", "")
+            where = fields["f"]
+            if kind in ("line", "branch"):
+                if excluded_by(rules, fields):
+                    continue
+                if not where.startswith("rtl/"):
+                    raise PlanError(f"{where}: outside rtl/ and not covered by an exclusion rule")
+                comment = fields.get("o", "")
+                # Verilator files a case item under line; it is a branch as well
+                kinds = [kind]
+                if kind == "line" and comment.startswith("case"):
+                    kinds.append("branch")
+                for counted in kinds:
+                    key = (where, int(fields["l"]), fields.get("n", ""), counted, comment)
+                    design[key] = design.get(key, 0) + count
+            else:
+                name = fields.get("h", fields.get("o", ""))
+                for mangled, plain in (("__BRA__", "["), ("__KET__", "]"), ("__DOT__", ".")):
+                    name = name.replace(mangled, plain)
+                key = (where, int(fields["l"]), fields.get("page", "").split("__")[0], name)
+                user[key] = user.get(key, 0) + count
+    return design, user
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else None
+
+
+def figure(hit, total):
+    value = percent(hit, total)
+    return f"{hit:5d}/{total:<5d} {value:5.1f}%" if value is not None else f"{'':5s} {'no points':>12s}"
+
+
+def report(tests, design, user, rules, args, seconds):
+    lines = []
+    lines.append(f"Coverage of the RTL in Verilator, seed {args.seed}, builds {' '.join(args.builds)}")
+    lines.append("Lines are Verilator's line points (statement blocks, case items included). Branches are its "
+                 "branch points (both arms of if and ?:) and its case items.")
+    lines.append("A point is hit when any instance in any passing test hit it; only rtl/ counts.")
+    lines.append("Every point of cvt_top at the parameters of each build counts, whether a test "
+                 "elaborated it or not.")
+    lines.append(f"Target: {TARGET_PERCENT:.0f}% of lines and of branches.")
+    lines.append("")
+
+    per_file = {}
+    for (where, _, _, kind, _), count in design.items():
+        entry = per_file.setdefault(where, {"line": [0, 0], "branch": [0, 0]})
+        entry[kind][1] += 1
+        entry[kind][0] += 1 if count else 0
+    lines.append(f"{'module':28s} {'lines':>19s} {'branches':>19s}")
+    totals = {"line": [0, 0], "branch": [0, 0]}
+    for where in design_files():
+        entry = per_file.pop(where, None)
+        module = pathlib.Path(where).stem
+        if entry is None:
+            lines.append(f"{module:28s} {'no line or branch points':>39s}")
+            continue
+        for kind in totals:
+            totals[kind][0] += entry[kind][0]
+            totals[kind][1] += entry[kind][1]
+        lines.append(f"{module:28s} {figure(*entry['line']):>19s} {figure(*entry['branch']):>19s}")
+    for where, entry in sorted(per_file.items()):
+        for kind in totals:
+            totals[kind][0] += entry[kind][0]
+            totals[kind][1] += entry[kind][1]
+        lines.append(f"{where:28s} {figure(*entry['line']):>19s} {figure(*entry['branch']):>19s}")
+    lines.append(f"{'total':28s} {figure(*totals['line']):>19s} {figure(*totals['branch']):>19s}")
+    verdicts = []
+    for kind, label in (("line", "lines"), ("branch", "branches")):
+        value = percent(*totals[kind])
+        if value is None or value < TARGET_PERCENT:
+            verdicts.append(f"{label} BELOW the {TARGET_PERCENT:.0f}% target")
+        else:
+            verdicts.append(f"{label} meet the {TARGET_PERCENT:.0f}% target")
+    lines.append("Result: " + ", ".join(verdicts))
+    lines.append("")
+
+    lines.append("Cover points of the testbenches (covergroup bins and cover properties):")
+    if not user:
+        lines.append("  none collected")
+    groups = {}
+    for (where, line, page, comment), count in sorted(user.items()):
+        groups.setdefault((where, page), []).append((line, comment, count))
+    for (where, page), points in groups.items():
+        hit = sum(1 for _, _, count in points if count)
+        lines.append(f"  {where} {page}: {hit}/{len(points)} hit")
+        for line, comment, count in points:
+            lines.append(f"    line {line:<5d} {comment:64s} {count}")
+    lines.append("")
+
+    lines.append("Exclusions (dv/cov/exclusions.txt):")
+    for rule in rules:
+        place = rule["pattern"] + (f":{rule['line']}" if rule["line"] else "")
+        lines.append(f"  {place}: {rule['used']} points, {rule['reason']}")
+    lines.append("")
+
+    counts = {}
+    for test in tests:
+        counts[test["status"]] = counts.get(test["status"], 0) + 1
+    lines.append("Tests:")
+    for test in tests:
+        label = {"pass": "PASS", "build": "NOBUILD", "run": "FAIL", "check": "FAIL",
+                 "known": "KNOWN", "none": "NOSIM"}[test["status"]]
+        sims = len(test["sims"])
+        lines.append(f"  {label:7s} {test['build']:5s} {test['name']:28s} {sims:2d} sims "
+                     f"{test.get('seconds', 0):7.1f} s  {test['reason']}")
+    lines.append("")
+    lines.append(", ".join(f"{counts.get(key, 0)} {text}" for key, text in (
+        ("pass", "passed"), ("build", "did not build"), ("run", "failed in simulation"),
+        ("check", "failed a check after simulation"), ("known", "failed as known issues"),
+        ("none", "run no simulation (not counted)"))))
+    lines.append(f"Wall time {seconds / 60:.1f} min with {args.jobs} jobs")
+    return lines
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--builds", nargs="+", default=["small", "large"])
+    parser.add_argument("--seed", default="7")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--out", default="build/cov")
+    parser.add_argument("--timeout", type=int, default=SIM_TIMEOUT_S)
+    parser.add_argument("tests", nargs="*")
+    if len(sys.argv) > 1 and sys.argv[1] == "sim":
+        sim_parser = argparse.ArgumentParser()
+        for option in ("models", "seed", "out", "name", "filelist", "top", "options"):
+            sim_parser.add_argument(f"--{option}", required=option != "options", default="")
+        sim_parser.add_argument("--timeout", type=int, default=SIM_TIMEOUT_S)
+        run_sim(sim_parser.parse_args(sys.argv[2:]))
+        return
+    args = parser.parse_args()
+    start = time.monotonic()
+    out = ROOT / args.out
+    models_dir = out / "models"
+    models_dir.mkdir(parents=True, exist_ok=True)
+
+    # Plan
+    try:
+        rules = read_exclusions()
+        tests = []
+        for build in args.builds:
+            names = list_tests(build)
+            if args.tests:
+                names = [name for name in names if name in args.tests]
+            tests += [{"name": name, "build": build} for name in names]
+        if not tests:
+            raise PlanError("no tests selected")
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            plans = pool.map(lambda test: plan_test(test["name"], test["build"], args.seed,
+                                                    f"{args.out}/{test['build']}/run"), tests)
+            recipes = {}
+            for test, (sims, recipe) in zip(tests, plans):
+                test["sims"] = sims
+                # A unit test that ignores the build runs exactly the same recipe in both
+                if sims and (test["name"], recipe) in recipes:
+                    test["same_as"] = recipes[(test["name"], recipe)]
+                else:
+                    recipes[(test["name"], recipe)] = test
+    except PlanError as error:
+        sys.exit(f"coverage: {error}")
+
+    # Build every distinct testbench model once, and the bare design of each build
+    models = {}
+    references = []
+    try:
+        for build in args.builds:
+            params = build_params(build)
+            name = model_name("rtl/cvt.f", "cvt_top", params)
+            references.append(name)
+            models[name] = {"name": name, "filelist": "rtl/cvt.f", "top": "cvt_top", "params": params}
+    except PlanError as error:
+        sys.exit(f"coverage: {error}")
+    for test in tests:
+        for sim in test["sims"]:
+            models.setdefault(sim["model"], {"name": sim["model"], "filelist": sim["filelist"],
+                                             "top": sim["top"], "params": sim["params"]})
+    print(f"coverage: {len(tests)} tests, {len(models)} testbench builds", flush=True)
+
+    # Tests start as soon as their models are built
+    issues = known_issues()
+    manifest = models_dir / "models.json"
+    for test in tests:
+        if not test["sims"]:
+            test.update(status="none", reason="no simulation in its recipe", records=[])
+    waiting = [test for test in tests if test["sims"] and "same_as" not in test]
+    zeros, problems = [], []
+    build_jobs = 2 if args.jobs >= 4 else 1
+
+    def tested(test):
+        run_test(test, args, models_dir)
+        if test["status"] in ("run", "check") and test["name"] in issues:
+            test["status"] = "known"
+            test["reason"] = f"{issues[test['name']]} ({test['reason']})"
+        print(f"  {test['status']:5s} {test['build']:5s} {test['name']:28s} "
+              f"{test['seconds']:7.1f} s  {test['reason']}", flush=True)
+        for copy in tests:
+            if copy.get("same_as") is test:
+                copy.update(status=test["status"], records=test["records"], seconds=0.0,
+                            reason=f"same recipe as in the {test['build']} build"
+                            + (f" ({test['reason']})" if test["reason"] else ""))
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as builders, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as runners:
+        # The top-level testbench and the bare design take longest, so they start first
+        order = sorted(models, key=lambda name: not name.startswith(("tb_top", "cvt_top")))
+        builds = {builders.submit(build_model, models[name], models_dir, build_jobs): name
+                  for name in order}
+        runs = []
+        for future in concurrent.futures.as_completed(builds):
+            name = builds[future]
+            models[name].update(future.result())
+            state = "built" if models[name]["built"] else "FAILED: " + models[name]["reason"]
+            print(f"  {name:32s} {models[name]['seconds']:6.0f} s  {state}", flush=True)
+            temporary = manifest.with_suffix(".tmp")
+            temporary.write_text(json.dumps(models, indent=1))
+            temporary.replace(manifest)
+            if name in references:
+                try:
+                    zeros.append(run_reference(models[name], out))
+                except PlanError as error:
+                    problems.append(str(error))
+            ready = [test for test in waiting
+                     if all("built" in models[sim["model"]] for sim in test["sims"])]
+            for test in ready:
+                waiting.remove(test)
+                runs.append(runners.submit(tested, test))
+        for future in runs:
+            future.result()
+
+    # Merge the passing tests
+    dats = [record["dat"] for test in tests if test["status"] == "pass" and "same_as" not in test
+            for record in test["records"]]
+    failed = [test for test in tests if test["status"] in ("build", "run", "check")]
+    merged = out / "merged.dat"
+    try:
+        if not dats:
+            print("coverage: no test passed, so every point counts as missed")
+        subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(zero) for zero in zeros]
+                       + dats, cwd=ROOT, check=True, capture_output=True, text=True)
+        annotate = out / "annotate"
+        shutil.rmtree(annotate, ignore_errors=True)
+        subprocess.run(["verilator_coverage", "--annotate", str(annotate), str(merged)], cwd=ROOT,
+                       check=True, capture_output=True, text=True)
+        design, user = summarize([merged], rules)
+    except (PlanError, subprocess.CalledProcessError) as error:
+        detail = getattr(error, "stderr", "") or ""
+        sys.exit(f"coverage: {error} {detail}")
+
+    lines = report(tests, design, user, rules, args, time.monotonic() - start)
+    lines += [f"Incomplete denominator: {problem}" for problem in problems]
+    (out / "summary.txt").write_text("\n".join(lines) + "\n")
+    print("\n".join(lines))
+    print(f"Summary in {args.out}/summary.txt, annotated sources in {args.out}/annotate")
+    if failed:
+        print(f"coverage: {len(failed)} tests did not build or did not pass in Verilator")
+    if failed or problems:
+        sys.exit(1)
+
+
+if __name__ == "__main__":
+    main()
