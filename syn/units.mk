@@ -1,0 +1,10 @@
+# Units laid out one at a time, each as its own top
+
+PNR_UNITS := cvt_regs cvt_tbase cvt_txq cvt_enc cvt_mod cvt_rxfe cvt_cfc cvt_ffc cvt_tim \
+	cvt_fsync cvt_demap cvt_dec
+
+# Parameters that a unit takes from the build
+PNR_PARAMS_cvt_regs = NUM_PORTS=$(NUM_PORTS) NUM_LANES=$(NUM_LANES)
+PNR_PARAMS_cvt_tbase = NUM_PORTS=$(NUM_PORTS)
+PNR_PARAMS_cvt_txq = NUM_PORTS=$(NUM_PORTS)
+PNR_PARAMS_cvt_dec = NUM_PORTS=$(NUM_PORTS) NUM_LANES=$(NUM_LANES)
