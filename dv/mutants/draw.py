@@ -142,6 +142,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=7)
+    parser.add_argument("--control", type=int, default=None, help="control rows, the rest data")
     args = parser.parse_args()
 
     existing = []
@@ -153,7 +154,7 @@ def main():
     control, data = candidates()
     control = [row for row in control if row not in taken]
     data = [row for row in data if row not in taken]
-    half = args.count // 2
+    half = args.count // 2 if args.control is None else args.control
     drawn = [("control", row) for row in shuf(control, half, args.seed)]
     drawn += [("data", row) for row in shuf(data, args.count - half, args.seed + 1)]
 

@@ -4,8 +4,10 @@
 import argparse
 import concurrent.futures
 import csv
+import os
 import pathlib
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -69,11 +71,16 @@ def run_row(row, work):
                            cwd=copy, capture_output=True, text=True)
     if build.returncode != 0:
         return row, "build error"
+    # The test runs in its own process group, so that a time-out also ends the
+    # simulator and not only make.
+    test = subprocess.Popen(["make", "-s", "--no-print-directory", f"run-{row['test']}",
+                             "OUT=build/mutant", "SEED=7"], cwd=copy, stdout=subprocess.DEVNULL,
+                            stderr=subprocess.DEVNULL, start_new_session=True)
     try:
-        test = subprocess.run(["make", "-s", "--no-print-directory", f"run-{row['test']}",
-                               "OUT=build/mutant", "SEED=7"], cwd=copy, capture_output=True,
-                              text=True, timeout=TIMEOUT_S)
+        test.wait(timeout=TIMEOUT_S)
     except subprocess.TimeoutExpired:
+        os.killpg(test.pid, signal.SIGKILL)
+        test.wait()
         return row, "timed out"
     shutil.rmtree(copy, ignore_errors=True)
     return row, "killed" if test.returncode != 0 else "survived"
@@ -83,6 +90,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--all", action="store_true", help="run every row, active or not")
+    parser.add_argument("--ids", nargs="*", default=None, help="run only these rows")
     args = parser.parse_args()
 
     with TABLE.open() as handle:
@@ -92,6 +100,8 @@ def main():
     if len(waivers) > 2:
         sys.exit("at most two mutants may be waived")
     chosen = [row for row in rows if args.all or row["test"] in active]
+    if args.ids:
+        chosen = [row for row in rows if row["id"] in args.ids]
     if not chosen:
         sys.exit("no mutant rows are active")
 

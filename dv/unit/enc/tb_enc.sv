@@ -6,6 +6,7 @@ module tb_enc;
   localparam PARITY_W = 80;
   localparam CODE_N = 255;
   localparam WATCHDOG = 400000;
+  localparam LATENCY = 83;
 
   // Row 0 of the cyclic parity-check matrix, from the code's line table
   localparam int COLUMNS[16] = '{0, 9, 25, 32, 46, 74, 129, 130, 141, 149, 201, 207, 211, 237, 240, 242};
@@ -40,6 +41,8 @@ module tb_enc;
   int gap_prob = 30;
   int dump;
   string outdir = ".";
+  string test = "random";
+  int expected_done = 0;
 
   task automatic check(input bit ok, input string what);
     checks++;
@@ -112,7 +115,9 @@ module tb_enc;
     end
   end
 
-  // Inputs change at the falling edge, where s_ready has settled
+  // Inputs change at the falling edge
+  // s_ready is read at the rising edge, as the encoder sees it, because a
+  // reset released in the same falling edge has not reached it yet.
   task automatic send(input logic [INFO_W-1:0] info, input bit no_gap);
     if (!no_gap && ($urandom_range(99) < gap_prob)) begin
       repeat ($urandom_range(1, 100)) @(negedge clk);
@@ -120,7 +125,7 @@ module tb_enc;
     s_valid = 1'b1;
     s_info  = info;
     s_tag   = 2'($urandom);
-    while (!s_ready) @(negedge clk);
+    do @(posedge clk); while (!s_ready);
     @(negedge clk);
     s_valid = 1'b0;
   endtask
@@ -136,6 +141,7 @@ module tb_enc;
   initial begin
     void'($value$plusargs("frames=%d", frames));
     void'($value$plusargs("outdir=%s", outdir));
+    void'($value$plusargs("test=%s", test));
     dump = $fopen({outdir, "/enc_dump.txt"}, "w");
     if (dump == 0) $fatal(1, "tb_enc: cannot open %s/enc_dump.txt", outdir);
 
@@ -143,6 +149,23 @@ module tb_enc;
     rst = 1'b0;
     @(negedge clk);
 
+    if (test == "reset") begin
+      reset_sweep();
+    end else begin
+      random_run();
+    end
+    while (pending.size() != 0) @(negedge clk);
+    repeat (LATENCY + 10) @(negedge clk);
+
+    check(done_count == expected_done, $sformatf("%0d results for %0d jobs", done_count, expected_done));
+    $fdisplay(dump, "end %0d", done_count);
+    $fclose(dump);
+    $display("tb_enc: %0d frames, %0d checks, %0d errors", done_count, checks, errors);
+    if (errors != 0) $error("tb_enc: failed");
+    $finish;
+  end
+
+  task automatic random_run();
     // Corners
     send('0, 1'b0);
     send('1, 1'b0);
@@ -157,20 +180,40 @@ module tb_enc;
     // Random payloads with random gaps
     for (int i = 0; i < frames; i++) send(random_info(), 1'b0);
     while (pending.size() != 0) @(negedge clk);
-    repeat (10) @(negedge clk);
+    expected_done = 2 + INFO_W + 20 + frames;
 
-    check(done_count == 2 + INFO_W + 20 + frames,
-          $sformatf("%0d results for %0d jobs", done_count, 2 + INFO_W + 20 + frames));
     per_frame = real'(accept_gap_sum) / accept_gap_count;
     $display("tb_enc: %0.1f cycles per frame back to back, %0d cycles from accept to result",
              per_frame, latency_max);
     check(per_frame <= 90.0, "frame rate below the 90-cycle target");
-    $fdisplay(dump, "end %0d", done_count);
-    $fclose(dump);
-    $display("tb_enc: %0d frames, %0d checks, %0d errors", done_count, checks, errors);
-    if (errors != 0) $error("tb_enc: failed");
-    $finish;
-  end
+  endtask
+
+  // Reset at every cycle of a job, held one to three cycles
+  // A job cut by reset must never return, and one that returned before the
+  // reset is counted. The next job may start in the first cycle out of reset.
+  task automatic reset_sweep();
+    for (int length = 1; length <= 3; length++) begin
+      for (int offset = 0; offset <= LATENCY + 2; offset++) begin
+        send(random_info(), 1'b1);
+        repeat (offset) @(negedge clk);
+        check((pending.size() == 0) == (offset >= LATENCY),
+              $sformatf("job with reset %0d cycles after it %s", offset,
+                        pending.size() == 0 ? "returned early" : "has not returned"));
+        if (pending.size() == 0) expected_done++;
+        pending.delete();
+
+        rst = 1'b1;
+        repeat (length) @(negedge clk);
+        rst = 1'b0;
+        repeat ($urandom_range(3)) @(negedge clk);
+      end
+    end
+
+    // Normal traffic afterwards
+    for (int i = 0; i < frames; i++) send(random_info(), 1'b0);
+    while (pending.size() != 0) @(negedge clk);
+    expected_done += frames;
+  endtask
 
   initial begin
     #(2 * WATCHDOG);
