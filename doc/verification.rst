@@ -96,7 +96,9 @@ Every frame that the host handed over completely and that must launch is
 expected on the ports that hear its transmitter. A decoded packet must carry the
 port in its status word and its MOD field, no more than MAX_ITER iterations,
 zero reserved bits and a nonzero EVM reference sum. A packet with SYN_OK must
-carry a payload that was sent on the link. The first packet after lock may skip
+carry a payload that was sent on the link. A payload sent more than once, as in
+tb_zero_payload, is matched to the frame whose true arrival lies nearest the
+packet's timestamp. The first packet after lock may skip
 the frames sent before lock (at most four in the tests). After that each packet
 is the next expected frame, unless its sequence number jumps by ``g``, in which
 case exactly ``g`` frames were dropped (the first number after reset is 0), and
@@ -132,92 +134,113 @@ Tests
 All tests run on the small build unless the table says otherwise. Names are make
 targets ``run-NAME``.
 
-========================= ======================================================= ==============================
-test                      stimulus and checks                                     covers
-========================= ======================================================= ==============================
-tb_smoke                  a read presented in the first cycle after reset         reset rule of the
-                          returns ID; reset values of every global and port       specification, register map
-                          register; SLVERR for unmapped addresses and absent
-                          port pages; byte strobes; TIME against the strobe
-                          count; a time set carrying into the high word; a
-                          second TSET_HI write while a set is pending replaces
-                          it; reads meeting writes of IRQ_ENABLE return the old
-                          value when accepted in the same cycle (seen in five or
-                          six of eight attempts); an invalid commit sets ERROR
-                          MODE; IRQ_STATUS and irq
-tb_pps                    twelve 1PPS edges at random phases, captures against    time base, 1PPS
-                          the time of the last strobe (either of two counts for
-                          an edge in the cycle that ends with a strobe), IRQ PPS
-tb_strobe_error           one strobe 14 cycles after the previous one sets        strobe rule
-                          ERROR STROBE and IRQ ERROR, both clear
-tb_tx_launch              for every MOD and LOG2F: frames back to back, two       launch gate, frame grid,
-                          slots apart, off the grid and behind the grid (both     review findings 1 and 3
-                          refused), the idle frames of the empty slots checked
-                          symbol by symbol, new streams LEAD - 1 ahead (refused),
-                          exactly LEAD ahead (sent on its sample or refused,
-                          see below) and LEAD + 64 ahead (sent); malformed
-                          packets of 7 and 9 words and with padding; counters
-                          and IRQ REFUSED; DAC zero while disabled
-tb_launch_one_ahead       three frames launched one sample ahead are refused,     corner case: launch one
-                          counted, raise IRQ REFUSED and leave ``tready`` high;   sample ahead
-                          the port then launches normally
-tb_launch_armed           a launch below LEAD right after reset at F = 16, and    review finding 1
-                          armed frames cut by a time set forward, a time set
-                          back and a transmit disable; all refused and counted,
-                          nothing on the DAC, then normal launches
-tb_mode_change            three frames each of QPSK F = 1, QPSK F = 2 and OQPSK   review finding 2
-                          F = 1 back to back, every new stream at the earliest
-                          launch that FLUSH and LEAD allow, every header on its
-                          sample
-tb_loopback_M_fF          one port in loopback at Eb/N0 10 dB for M in BPSK,      requirements: end to end,
-                          QPSK, OQPSK and F in 1 to 16 (15 tests); every frame    timestamps, decoder
-                          after lock decodes, first good frame within four        bit-exact
-                          frames, scoreboard and counters, model decoder check;
-                          with eight or more timestamps, bias at most 0.01 and
-                          RMS error at most 0.03 of a symbol
-tb_idle_gaps              frames one to three slots apart through an amplifier    review finding 3
-                          compressing at 2,500 codes; lock holds, idle frames
-                          never decoded, no loss of lock
-tb_reset_halves           transmit disable in an idle slot with three frames      reset of each half in
-                          held (refused and counted, ``tready`` low, DAC zero),   mid-traffic, review finding 4
-                          enable with a frame already waiting; receive disable
-                          in the middle of a frame, twice, earlier frames
-                          delivered, then traffic decodes; CTRL read back with
-                          no delay after each disable; finally a global reset
-                          in mid-traffic with a read in the first cycle after,
-                          registers and DAC cleared, then traffic decodes
-tb_backpressure           30% ``tready`` and stalls of 20,000 to 80,000 cycles;       host drops, order
-                          drops counted in DEC_HOSTDROP against sequence gaps,
-                          order kept, at least one drop
-tb_skip_stuff_header      a sample skip and later a stuff inside a header after   corner case
-                          lock; at most those two frames lost, timestamps
-                          follow the moved delay
-tb_power_step             a 20 dB power step up and later down, each in the       corner case
-                          middle of a frame; at most those two frames lost
-tb_slip180                a 180 degree carrier slip in the middle of a frame      corner case, architecture's
-                          after lock; at most that frame lost                     phase resolution per header
-tb_oqpsk_phases           OQPSK with the carrier forced to 0, 90, 180 and 270     review finding 5
-                          degrees; timestamps within 0.1 of a symbol
-tb_static_phase           QPSK at a static 45 degree phase, then with a           review finding 7
-                          frequency offset, a Doppler ramp and a sample-clock
-                          error of 150 ppm
-tb_tset_rx                a time set two samples after a header reaches the ADC;  review finding 8
-                          that packet carries TSET, the stream ends, a new
-                          stream in the new time base decodes
-tb_commit_rx              a commit of MAX_ITER = 1 without early termination in   accesses that meet: COMMIT
-                          the middle of a received frame; packets of later        while the receive half is
-                          headers run exactly one iteration                       in a frame
-tb_large_smoke            large build, four ports cross-wired (port p hears       large build, cross-wiring
-                          port p + 1), six frames each
-tb_throughput             large build, every port with 40 back-to-back OQPSK      requirements: throughput of
-                          frames at F = 1, MAX_ITER 16 without early              the large build (short form)
-                          termination; every packet shows 16 iterations, no
-                          RX_OVERFLOW or DEC_HOSTDROP
-tb_ports_finish_stall     large build, all ports launch together over equal       corner case: all ports
-                          channels, so their frames complete in one cycle, while  finishing in one cycle while
-                          the host holds ``tready`` low for five slots; drops     the host stalls
-                          counted, port order kept
-========================= ======================================================= ==============================
+============================= ======================================================= ==============================
+test                          stimulus and checks                                     covers
+============================= ======================================================= ==============================
+tb_smoke                      a read presented in the first cycle after reset         reset rule of the
+                              returns ID; reset values of every global and port       specification, register map
+                              register; SLVERR for unmapped addresses and absent
+                              port pages; byte strobes; TIME against the strobe
+                              count; a time set carrying into the high word; a
+                              second TSET_HI write while a set is pending replaces
+                              it; reads meeting writes of IRQ_ENABLE return the old
+                              value when accepted in the same cycle (seen in five or
+                              six of eight attempts); an invalid commit sets ERROR
+                              MODE; IRQ_STATUS and irq
+tb_pps                        twelve 1PPS edges at random phases, captures against    time base, 1PPS
+                              the time of the last strobe (either of two counts for
+                              an edge in the cycle that ends with a strobe), IRQ PPS
+tb_strobe_error               one strobe 14 cycles after the previous one sets        strobe rule
+                              ERROR STROBE and IRQ ERROR, both clear
+tb_tx_launch                  for every MOD and LOG2F: frames back to back, two       launch gate, frame grid,
+                              slots apart, off the grid and behind the grid (both     minimum launch lead,
+                              refused), the idle frames of the empty slots checked    review findings 1 and 3
+                              symbol by symbol; a new stream LEAD_MIN - 1 ahead,
+                              refused and counted within four samples, and one
+                              exactly LEAD_MIN ahead with the encoder free, sent
+                              on its sample; malformed packets of 7 and 9 words and
+                              with padding; counters and IRQ REFUSED; DAC zero
+                              while disabled
+tb_launch_one_ahead           three frames launched one sample ahead are refused,     corner case: launch one
+                              counted, raise IRQ REFUSED and leave ``tready`` high;   sample ahead
+                              the port then launches normally
+tb_launch_armed               a launch below LEAD right after reset at F = 16, and    review finding 1
+                              armed frames cut by a time set forward, a time set
+                              back and a transmit disable; all refused and counted,
+                              nothing on the DAC, then normal launches
+tb_mode_change                three frames each of QPSK F = 1, QPSK F = 2 and OQPSK   review finding 2
+                              F = 1 back to back, every new stream at the earliest
+                              launch that FLUSH and LEAD allow, every header on its
+                              sample
+tb_mode_limit                 four mode changes (QPSK F = 1 to F = 2, QPSK F = 2 to   mode change boundary
+                              OQPSK F = 1, OQPSK F = 1 to BPSK F = 4, BPSK F = 2 to
+                              OQPSK F = 8), each after two old-mode frames: the
+                              new-mode frame one sample before the limit
+                              ``E + FLUSH(old) + LEAD(new)`` is refused and
+                              counted, at the limit it is sent on its sample, and
+                              both old frames pass the DAC monitor every time
+tb_zero_payload               fourteen frames back to back, six with an all-zero      whitening
+                              payload, four all ones and four alternating, at
+                              Eb/N0 10 dB with a carrier offset of at most 0.05% of
+                              the symbol rate, for QPSK, OQPSK and BPSK at F = 1;
+                              every frame passes the DAC monitor, and every frame
+                              after lock decodes, first good frame within four
+                              frames; DAC power per mode; model decoder check
+tb_loopback_M_fF              one port in loopback at Eb/N0 10 dB for M in BPSK,      requirements: end to end,
+                              QPSK, OQPSK and F in 1 to 16 (15 tests); every frame    timestamps, decoder
+                              after lock decodes, first good frame within four        bit-exact
+                              frames, scoreboard and counters, model decoder check;
+                              with eight or more timestamps, bias at most 0.01 and
+                              RMS error at most 0.03 of a symbol
+tb_idle_gaps                  frames one to three slots apart through an amplifier    review finding 3
+                              compressing at 2,500 codes; lock holds, idle frames
+                              never decoded, no loss of lock
+tb_reset_halves               transmit disable in an idle slot with three frames      reset of each half in
+                              held (refused and counted, ``tready`` low, DAC zero),   mid-traffic, review finding 4
+                              enable with a frame already waiting; receive disable
+                              in the middle of a frame, twice, earlier frames
+                              delivered, then traffic decodes; CTRL read back with
+                              no delay after each disable; finally a global reset
+                              in mid-traffic with a read in the first cycle after,
+                              registers and DAC cleared, then traffic decodes
+tb_smoke_random_start         tb_smoke with every register of the design started      reset clears every register
+                              from a random value (the simulator's random start of
+                              ``cvt_top``, seeded by the run's seed); the DAC
+                              outputs must be known before the first clock edge,
+                              which shows that the random start took effect
+tb_reset_halves_random_start  tb_reset_halves from the same random start              reset clears every register
+tb_backpressure               30% ``tready`` and stalls of 20,000 to 80,000 cycles;       host drops, order
+                              drops counted in DEC_HOSTDROP against sequence gaps,
+                              order kept, at least one drop
+tb_skip_stuff_header          a sample skip and later a stuff inside a header after   corner case
+                              lock; at most those two frames lost, timestamps
+                              follow the moved delay
+tb_power_step                 a 20 dB power step up and later down, each in the       corner case
+                              middle of a frame; at most those two frames lost
+tb_slip180                    a 180 degree carrier slip in the middle of a frame      corner case, architecture's
+                              after lock; at most that frame lost                     phase resolution per header
+tb_oqpsk_phases               OQPSK with the carrier forced to 0, 90, 180 and 270     review finding 5
+                              degrees; timestamps within 0.1 of a symbol
+tb_static_phase               QPSK at a static 45 degree phase, then with a           review finding 7
+                              frequency offset, a Doppler ramp and a sample-clock
+                              error of 150 ppm
+tb_tset_rx                    a time set two samples after a header reaches the ADC;  review finding 8
+                              that packet carries TSET, the stream ends, a new
+                              stream in the new time base decodes
+tb_commit_rx                  a commit of MAX_ITER = 1 without early termination in   accesses that meet: COMMIT
+                              the middle of a received frame; packets of later        while the receive half is
+                              headers run exactly one iteration                       in a frame
+tb_large_smoke                large build, four ports cross-wired (port p hears       large build, cross-wiring
+                              port p + 1), six frames each
+tb_throughput                 large build, every port with 40 back-to-back OQPSK      requirements: throughput of
+                              frames at F = 1, MAX_ITER 16 without early              the large build (short form)
+                              termination; every packet shows 16 iterations, no
+                              RX_OVERFLOW or DEC_HOSTDROP
+tb_ports_finish_stall         large build, all ports launch together over equal       corner case: all ports
+                              channels, so their frames complete in one cycle, while  finishing in one cycle while
+                              the host holds ``tready`` low for five slots; drops     the host stalls
+                              counted, port order kept
+============================= ======================================================= ==============================
 
 Every loopback-style test also runs the model check: the LLR frames dumped at
 the decoder's input are decoded by the model's decoder with the build's
@@ -250,7 +273,8 @@ forced carrier phase in degrees, random when negative), SEEDS and FRAMES. They
 print their results against the targets of the requirements. They keep the
 scoreboard's order and payload checks, but not its per-frame timestamp bound or
 its demand that every frame decodes, so they fail only on wrong data or when
-they cannot run.
+they cannot run. The throughput run is the exception: it keeps every check of
+tb_throughput, so a failed first frame after lock fails it too.
 
 ========== =======================================================================
 run        prints
@@ -270,17 +294,55 @@ throughput the throughput test above with 2,000 frames per port (FRAMES), printi
 Not yet covered
 ---------------
 
-A frame launched exactly LEAD ahead passes the ingest test, but the
-specification also refuses a frame that has fallen behind when it reaches the
-head of the queue, which the encoding time can cause. The specification gives no
-lead that is sure to launch, so tb_tx_launch accepts either outcome there and
-uses a margin of 64 samples for the frame that must launch.
-
-The mode change test does not yet try a new-mode frame one sample too early,
-because the specification leaves open which frame the old stream's end is
-measured from once idle frames have followed it.
-
 Counter saturation, a W1C write meeting an event, a counter read meeting an
 increment and the encoder's round robin between ports have no top-level test,
-because the pins do not show the cycle of the event. The 2,000-frame throughput run takes
-long and is a measurement run, not part of the regression.
+because the pins do not show the cycle of the event. A frame that falls behind
+while it waits for the encoder behind other ports is not provoked either. The
+2,000-frame throughput run takes long and is a measurement run, not part of the
+regression.
+
+Results
+-------
+
+The tests were run with ``make run-NAME OUT=... SEED=7 BUILD=small`` on the
+working tree of 13:36, and the new tests also with seeds 1, 3 and 5 on the
+trees of 13:10 to 13:40. The measurement runs used seed 7 on the tree of 13:36.
+The receive chain was still being changed during these runs.
+
+============================ ===================================================================
+run                          result
+============================ ===================================================================
+small regression             all 36 top-level tests pass
+tb_tx_launch                 passes, LEAD_MIN - 1 refused and LEAD_MIN sent for all 15 modes
+tb_mode_limit                passes, at the limit sent and one sample before refused
+tb_zero_payload              passes with seeds 1, 3, 5 and 7 (it failed with seed 1 on the tree
+                             of 13:10, QPSK first good frame after 5)
+random start tests           pass with seeds 1, 3, 5 and 7
+throughput, large build      passes, 1,998 packets per port of 2,000 frames at 16 iterations,
+                             no RX_OVERFLOW or DEC_HOSTDROP
+acq at +1%, 6 dB             128 of 200 trials (64.0%) within eight frames, target 95%
+acq at -1%, 6 dB             139 of 200 trials (69.5%)
+acq without offset, 6 dB     169 of 200 trials (84.5%, tree of 13:31)
+fer, 3.5 to 5.5 dB           FER 0.60, 1.0, 0.25, 0.29, 1.0, 0.74, 0.074, 0.065 and 0.21, far
+                             above the model (0 from 4.75 dB), while the decoder matches the
+                             model on every dumped frame
+============================ ===================================================================
+
+Known issues
+------------
+
+No test of the regression fails with the tree of 13:36. The targets below are
+missed, and one effect is not yet explained.
+
+============================ ===================================================================
+target or effect             reason
+============================ ===================================================================
+acquisition target           64% to 70% of trials within eight frames at +-1% and 6 dB, target
+                             95%; failed trials either lose lock after failed frames or stay in
+                             verify
+FER target                   7% to 100% frame errors from 3.5 to 5.5 dB, in part from false locks
+                             that the receiver does not leave
+frames one sample late       in two of 40 acq trials on the small build every frame was one
+                             sample late on the DAC, likely a strobe during reset counted by the
+                             time base
+============================ ===================================================================

@@ -204,6 +204,7 @@ package cvt_tb_pkg;
     bit expect_refused = 0;
     bit optional = 0;
     bit idle = 0;
+    longint high_word_cycle = -1;
 
     function void randomize_info();
       for (int w = 0; w < 6; w++) info[w*32+:32] = $urandom;
@@ -609,9 +610,14 @@ package cvt_tb_pkg;
       messages.push_back(text);
     endfunction
 
-    function int find(bit [INFO_BITS-1:0] info);
-      foreach (expected[j]) if (expected[j].info == info) return j;
-      return -1;
+    // Frames with equal payloads are told apart by the arrival nearest the stamp
+    function int find(bit [INFO_BITS-1:0] info, real stamp);
+      int best = -1;
+      foreach (expected[j])
+        if (expected[j].info == info &&
+            (best < 0 || magnitude(stamp - expected_arrival[j]) < magnitude(stamp - expected_arrival[best])))
+          best = j;
+      return best;
     endfunction
 
     function void packet(bit [31:0] words[RX_WORDS], int tid);
@@ -628,6 +634,8 @@ package cvt_tb_pkg;
       seq_number = int'(words[0][31:16]);
       iterations = int'(words[0][8:4]);
       syn_ok = words[0][9];
+      stamp_int = {words[3], words[2]};
+      stamp = real'(stamp_int) + real'(words[1][15:0]) / 65536.0;
 
       // Status word
       checks++;
@@ -652,7 +660,7 @@ package cvt_tb_pkg;
       sequence_known = 1;
       if (syn_ok) begin
         received_ok++;
-        position = find(info);
+        position = find(info, stamp);
         if (position < 0) begin
           error($sformatf("port %0d: SYN_OK packet seq %0d carries no payload sent on the link", port, seq_number));
           last_sequence = seq_number;
@@ -689,8 +697,6 @@ package cvt_tb_pkg;
         end
         return;
       end
-      stamp_int = {words[3], words[2]};
-      stamp = real'(stamp_int) + real'(words[1][15:0]) / 65536.0;
       error_samples = stamp - expected_arrival[position];
       stamp_errors.push_back(error_samples / real'(4 << log2f));
 

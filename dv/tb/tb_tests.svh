@@ -16,6 +16,10 @@ task automatic run_test(string name);
     "tb_pps": test_pps();
     "tb_launch_armed": test_launch_armed();
     "tb_mode_change": test_mode_change();
+    "tb_mode_limit": test_mode_limit();
+    "tb_zero_payload": test_zero_payload();
+    "tb_smoke_random_start": test_smoke();
+    "tb_reset_halves_random_start": test_reset_halves();
     "tb_idle_gaps": test_idle_gaps();
     "tb_oqpsk_phases": test_oqpsk_phases();
     "tb_static_phase": test_static_phase();
@@ -182,17 +186,26 @@ function automatic longint launch_ahead(int port, int slots);
   return stream_grid[port] + ((earliest - stream_grid[port] + slot - 1) / slot) * slot;
 endfunction
 
-// Present one frame right after a strobe, launch samples ahead of the time base,
-// so the time base holds while the packet is accepted
+// Present one frame right after a strobe, launch samples ahead of the time base.
+// The launch high word must be accepted before the next strobe moves the count.
 task automatic send_ahead(cvt_tb_frame frame, longint ahead);
   int gap = tx_gap_percent;
+  longint strobe_at;
   wait_strobe();
+  strobe_at = strobe_cycle;
   frame.launch = tb_time + ahead;
   tx_gap_percent = 0;
   queue_frame(frame);
   do @(posedge clk); while (tx_current[frame.port] != null || tx_queue[frame.port].size() > 0);
   tx_gap_percent = gap;
+  check(frame.high_word_cycle > strobe_at && frame.high_word_cycle < strobe_at + strobe_period,
+        $sformatf("launch high word accepted %0d cycles after the strobe, not within the sample",
+                  frame.high_word_cycle - strobe_at));
 endtask
+
+function automatic longint lead_min_of(int modulation, int log2f);
+  return lead_of(modulation, log2f) + 8;
+endfunction
 
 function automatic cvt_tb_frame refused_frame(int port);
   cvt_tb_frame frame = new_frame(port, 0);
@@ -240,28 +253,19 @@ task automatic test_tx_launch();
       end
       wait_samples(index_of_time(first + 7 * slot) + (40 << (log2f + 2)) - strobe_index);
 
-      // A new stream: LEAD - 1 ahead is refused at ingest. Exactly LEAD ahead passes
-      // ingest but may fall behind while it is encoded, which the specification
-      // allows, so it is either sent on its sample or refused. One 64 samples
-      // further ahead must be sent.
+      // A new stream: one sample short of LEAD_MIN is refused at ingest, before an
+      // encoding could finish, and exactly LEAD_MIN ahead is sent on its sample
       enable_port(0, 1'b0, 1'b0);
       wait_samples(8);
       enable_port(0, 1'b1, 1'b0);
-      if (lead_table[modulation][log2f] >= 0) begin
-        send_ahead(refused_frame(0), lead_of(modulation, log2f) - 1);
-        wait_samples(4);
-        frame = new_frame(0, 0);
-        frame.optional = 1'b1;
-        send_ahead(frame, lead_of(modulation, log2f));
-        wait_samples(slot + (40 << (log2f + 2)));
-        enable_port(0, 1'b0, 1'b0);
-        wait_samples(8);
-        enable_port(0, 1'b1, 1'b0);
-        send_ahead(new_frame(0, 0), lead_of(modulation, log2f) + 64);
-        wait_samples(slot + (40 << (log2f + 2)));
-      end else begin
-        void'(lead_of(modulation, log2f));
-      end
+      send_ahead(refused_frame(0), lead_min_of(modulation, log2f) - 1);
+      wait_samples(4);
+      expect_reg(port_reg(0, PREG_TX_REFUSED), 32'(expected_refused[0]),
+                 $sformatf("TX_REFUSED after a launch LEAD_MIN - 1 ahead (%s LOG2F %0d)", mod_name(modulation), log2f));
+      send_ahead(new_frame(0, 0), lead_min_of(modulation, log2f));
+      wait_samples(slot + (40 << (log2f + 2)));
+      check(dac_monitor[0].pending.size() == 0,
+            $sformatf("frame launched LEAD_MIN ahead not seen at the DAC (%s LOG2F %0d)", mod_name(modulation), log2f));
       enable_port(0, 1'b0, 1'b0);
       wait_samples(8);
     end
@@ -720,9 +724,16 @@ task automatic sim_acq();
     if (frames_needed[$] > 0)
       $display("acq: trial %0d, frequency offset %.4f of the symbol rate: first good frame is frame %0d", trial,
                sim_foff, frames_needed[$]);
-    else
-      $display("acq: trial %0d, frequency offset %.4f of the symbol rate: no good frame in 12 frames", trial,
-               sim_foff);
+    else begin
+      int rx_frames, decoded, losses;
+      bit [31:0] status;
+      read_counter(0, PREG_RX_FRAMES, rx_frames);
+      read_counter(0, PREG_DEC_FRAMES, decoded);
+      read_counter(0, PREG_RX_LOSS, losses);
+      read_reg(port_reg(0, PREG_STATUS), status);
+      $display("acq: trial %0d, frequency offset %.4f of the symbol rate: no good frame in 12 frames (RX_FRAMES %0d, DEC_FRAMES %0d, RX_LOSS %0d, lock state %0d)",
+               trial, sim_foff, rx_frames, decoded, losses, status[1:0]);
+    end
     if (frames_needed[$] > 0 && frames_needed[$] <= 8) in_target++;
     enable_port(0, 1'b0, 1'b0);
   end
@@ -847,6 +858,101 @@ task automatic test_mode_change();
   check(dac_monitor[0].checked_frames == 9, $sformatf("%0d of 9 frames seen at the DAC",
                                                       dac_monitor[0].checked_frames));
   check_port_counters(0, 1'b0);
+endtask
+
+// A frame of another mode at the limit L - LEAD(new) = E + FLUSH(old) is sent, one
+// sample earlier is refused. The old stream's last data frame must stay whole either way.
+task automatic test_mode_limit();
+  int pairs[4][4] = '{'{MOD_QPSK, 0, MOD_QPSK, 1}, '{MOD_QPSK, 1, MOD_OQPSK, 0}, '{MOD_OQPSK, 0, MOD_BPSK, 2},
+                      '{MOD_BPSK, 1, MOD_OQPSK, 3}};
+  longint first, old_end, limit, handed_over;
+  int frames_expected = 0;
+  cvt_tb_frame frame;
+  watchdog_cycles = 8_000_000;
+  reset_dut();
+  channels_on = 1'b0;
+  foreach (pairs[n]) begin
+    for (int early = 1; early >= 0; early--) begin
+      configure_port(0, pairs[n][0], pairs[n][1]);
+      enable_port(0, 1'b1, 1'b0);
+      first = launch_ahead(0, 2);
+      queue_stream(0, 2, first);
+      wait_source_empty(0);
+
+      // New mode, handed over while the old stream has not yet started
+      configure_port(0, pairs[n][2], pairs[n][3]);
+      old_end = first + 2 * slot_length(pairs[n][0], pairs[n][1]);
+      limit = old_end + flush_of(pairs[n][0], pairs[n][1]) + lead_of(pairs[n][2], pairs[n][3]);
+      if (early) begin
+        frame = refused_frame(0);
+        frame.launch = limit - 1;
+      end else begin
+        frame = new_frame(0, limit);
+        frames_expected++;
+      end
+      frames_expected += 2;
+      queue_frame(frame);
+      wait_source_empty(0);
+      handed_over = tb_time;
+      check(handed_over < first, $sformatf("new-mode frame handed over at %0d, after the old stream began at %0d",
+                                           handed_over, first));
+      wait_samples(index_of_time(limit) + slot_length(pairs[n][2], pairs[n][3]) + (40 << (pairs[n][3] + 2)) -
+                   strobe_index);
+      expect_reg(port_reg(0, PREG_TX_REFUSED), 32'(expected_refused[0]),
+                 $sformatf("TX_REFUSED after a %s LOG2F %0d frame %0s the limit of %s LOG2F %0d",
+                           mod_name(pairs[n][2]), pairs[n][3], early ? "one sample before" : "at",
+                           mod_name(pairs[n][0]), pairs[n][1]));
+      check(dac_monitor[0].checked_frames == frames_expected,
+            $sformatf("%0d frames checked at the DAC, expected %0d", dac_monitor[0].checked_frames, frames_expected));
+      enable_port(0, 1'b0, 1'b0);
+      wait_samples(8);
+    end
+  end
+  check_port_counters(0, 1'b0);
+endtask
+
+// All-zero, all-one and alternating payloads back to back through the loopback with
+// a small carrier offset. The whitening must give the receiver transitions to lock on.
+task automatic test_zero_payload();
+  int modes[3][2] = '{'{MOD_QPSK, 0}, '{MOD_OQPSK, 0}, '{MOD_BPSK, 0}};
+  bit [INFO_BITS-1:0] alternating;
+  cvt_tb_frame frame;
+  longint first, slot;
+  int frames = 14;
+  watchdog_cycles = 12_000_000;
+  for (int k = 0; k < INFO_BITS; k++) alternating[k] = k % 2;
+  foreach (modes[m]) begin
+    reset_dut();
+    fresh_models();
+    configure_port(0, modes[m][0], modes[m][1]);
+    slot = slot_length(modes[m][0], modes[m][1]);
+    channel[0].noise_on = 1;
+    channel[0].ebn0_db = 10.0;
+    channel[0].delay = uniform(20.0, 200.0);
+    channel[0].phase = uniform(0.0, 360.0);
+    channel[0].freq = uniform(-0.0005, 0.0005) / 4.0;
+    channel[0].origin = strobe_index;
+    enable_port(0, 1'b1, 1'b1);
+    first = launch_ahead(0, 2);
+    for (int n = 0; n < frames; n++) begin
+      frame = new_frame(0, first + n * slot);
+      frame.info = (n < 6) ? '0 : (n < 10) ? '1 : alternating;
+      queue_frame(frame);
+    end
+    wait_packets(longint'(frames + 4) * slot);
+    $display("tb_top: %s constant payloads: %0d packets, first good frame after %0d", mod_name(modes[m][0]),
+             scoreboard[0].received, scoreboard[0].skipped_before_lock);
+    check(dac_monitor[0].checked_frames == frames,
+          $sformatf("%0d of %0d frames checked at the DAC", dac_monitor[0].checked_frames, frames));
+    finish_loopback(4);
+
+    // The nominal power changes with the mode, so the measured power is judged per mode
+    check(magnitude(channel[0].measured_power() / channel[0].nominal_power - 1.0) < 0.1,
+          $sformatf("%s: DAC power %.0f differs from the nominal %.0f by more than 10%%", mod_name(modes[m][0]),
+                    channel[0].measured_power(), channel[0].nominal_power));
+    channel[0].power_sum = 0.0;
+    channel[0].power_count = 0;
+  end
 endtask
 
 // Frames one to three slots apart through a compressing amplifier: lock holds

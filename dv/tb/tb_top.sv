@@ -394,6 +394,7 @@ module tb_top #(
           accepted = s_axis_tx_tvalid[gp] && s_axis_tx_tready[gp];
           if (accepted) begin
             tx_beat[gp]++;
+            if (tx_beat[gp] == 2) tx_current[gp].high_word_cycle = cycle;
             if (tx_beat[gp] == tx_current[gp].length) begin
               frame_accepted(tx_current[gp]);
               tx_current[gp] = null;
@@ -739,6 +740,12 @@ module tb_top #(
     verbose = $test$plusargs("verbose");
     void'($value$plusargs("strobe_jitter=%d", strobe_jitter));
     $display("tb_top: %s, %0d ports, %0d lanes, first random word %08x", test_name, NUM_PORTS, NUM_LANES, $urandom);
+
+    // Random start, seen as known DAC outputs before the first clock edge
+    if ($test$plusargs("random_start")) begin
+      #0.5;
+      check(!$isunknown({dac_i, dac_q}), "DAC outputs unknown before reset in a random start run");
+    end
     for (int p = 0; p < NUM_PORTS; p++) begin
       channel[p] = new();
       dac_monitor[p] = new(p);

@@ -24,9 +24,11 @@ TESTS_small += tb_smoke tb_pps tb_strobe_error tb_tx_launch tb_launch_one_ahead
 TESTS_small += $(TB_LOOPBACK)
 TESTS_small += tb_reset_halves tb_backpressure tb_skip_stuff_header tb_power_step tb_slip180
 TESTS_small += tb_launch_armed tb_mode_change tb_idle_gaps tb_oqpsk_phases tb_static_phase tb_tset_rx tb_commit_rx
+TESTS_small += tb_mode_limit tb_zero_payload tb_smoke_random_start tb_reset_halves_random_start
 TESTS_large += tb_large_smoke tb_ports_finish_stall tb_throughput
 
 .PHONY: run-tb_smoke run-tb_pps run-tb_strobe_error run-tb_tx_launch run-tb_launch_one_ahead
+.PHONY: run-tb_mode_limit run-tb_zero_payload run-tb_smoke_random_start run-tb_reset_halves_random_start
 
 run-tb_smoke:
 	$(call tb_run,tb_smoke,)
@@ -80,6 +82,21 @@ run-tb_launch_armed:
 
 run-tb_mode_change:
 	$(call tb_run,tb_mode_change,)
+
+run-tb_mode_limit:
+	$(call tb_run,tb_mode_limit,)
+
+run-tb_zero_payload:
+	$(call tb_run,tb_zero_payload,)
+	$(call tb_check,tb_zero_payload,24)
+
+# The design starts from random register values, and reset alone must clear them
+run-tb_smoke_random_start:
+	$(call tb_run,tb_smoke_random_start,+random_start $(call sim_random_start,cvt_top))
+
+run-tb_reset_halves_random_start:
+	$(call tb_run,tb_reset_halves_random_start,+random_start $(call sim_random_start,cvt_top))
+	$(call tb_check,tb_reset_halves_random_start,8)
 
 run-tb_idle_gaps:
 	$(call tb_run,tb_idle_gaps,)
