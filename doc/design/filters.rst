@@ -213,6 +213,38 @@ same speed whatever the input level (about 20 samples per time constant at
 the default mu). At the default mu a 20 dB step in either direction is back
 within 1 dB (averaged over 128 samples) in 200 samples.
 
+Signal step
+~~~~~~~~~~~
+
+The AGC also tells the loops downstream when a signal appears. At the
+converter the signal arrives some time after reset or receive enable (about
+1,000 samples in the loopback tests), and before that the coarse frequency
+unit would spend its acquisition blocks on noise. We watch for the jump in
+the regulated level that any rise in input power causes. The AGC takes about
+20 samples to pull it back, which is long enough to see through a short
+average.
+
+A running average a of the magnitude estimate m is kept with four fraction
+bits, ``a <- a + (m - a) / 16`` per sample, the division being an arithmetic
+shift that rounds down. The detector is armed once a has fallen below the low
+threshold, and then pulses ``signal_step`` for one cycle and disarms when a
+exceeds the high threshold. Reset sets a to the reference and disarms, so the
+settling after reset never counts as a step.
+
+============== ================ ============================================
+item           value            notes
+============== ================ ============================================
+average        a, reset 8,192   new value 10 cycles after each input sample
+high threshold 10,240           1.25 times the reference, fires the pulse
+low threshold  8,704            1.0625 times the reference, arms again
+pulse          11 cycles        after the input sample that crosses
+============== ================ ============================================
+
+A fall in power only arms the detector. In tb_loopback_qpsk_f2 (Eb/N0 10 dB,
+seed 7) the average read 10,980 shortly after the signal appeared, against
+about 7,500 to 8,900 on noise alone. The pulse restarts the acquisition of ``cvt_cfc``, ``cvt_ffc`` and
+``cvt_tim`` (see sync.rst), and it is held low while the chain is in reset.
+
 Matched filter
 ~~~~~~~~~~~~~~
 
@@ -240,6 +272,7 @@ item              value
 ``m_valid``       one cycle, once every F strobes
 ``m_i``, ``m_q``  16-bit two's complement, matched-filter output
 ``m_tag``         ADC-pin time of the instant the sample stands for
+``signal_step``   one cycle when the input power has risen (see Signal step)
 sample spacing    F converter samples (four samples per symbol at every F)
 ================= ==============================================================
 
@@ -318,7 +351,9 @@ rxfe_response   every output at every F against a floating-point model of the ch
                 tag, with and without a DC offset
 rxfe_tag        a pulse peak at a known ADC sample, on and off the output grid
 rxfe_dc         a DC offset decays to under 8 codes after six time constants
-rxfe_agc        regulated level within 5% of 8,192, 20 dB steps up and down at F = 1 and 4
+rxfe_agc        regulated level within 5% of 8,192, 20 dB steps up and down at F = 1 and 4,
+                one ``signal_step`` pulse within 100 samples of each step up and none at a step
+                down or in the 1,000 samples before a step
 rxfe_reset      block reset in mid-traffic, then rxfe_response at F = 1 and 8 from the release
 rxfe_loop       modulator into the front end at every F: signs at every symbol instant, the
                 matched filter peaking there, symbol level within 15% of the table above

@@ -115,7 +115,7 @@ W follows a frequency-locked loop
 
 W saturates at +-2^28 (1/16 cycle per sample). The CFC gain ``g_cfc`` is the
 fraction of each block's estimate that is applied during acquisition, the first
-four blocks after reset. From the fifth block on the loop tracks with a quarter
+four blocks after reset or a restart. From the fifth block on the loop tracks with a quarter
 of it (the shift s grows by 2, up to 31), and each estimate is first limited to
 +-1/4 % of the symbol rate (``|A| <= 2 P (M + 1) / 1600`` cycles, 3,604 units for
 the fourth power and 1,802 for the square). With g = 1 a single block removes the
@@ -132,6 +132,37 @@ tracking, a quarter of the gain keeps ordinary errors to a few degrees, and the
 limit keeps the rare wild block (about one in 100 for QPSK and one in 40 for
 OQPSK reads more than 1 % off at 6 dB) from doing the same damage. The
 acquisition study below shows the effect.
+
+Restart on a signal step
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The signal usually reaches the converter some time after reset or receive
+enable. Blocks taken on noise alone read anything up to +-2 %, and at full
+gain they leave W far off (0.56 % of the symbol rate in one loopback run),
+which the tracking limit then removes only slowly while the phase loop slips.
+We therefore start acquisition again when the AGC reports a rise in input
+power (``signal_step``, see filters.rst). The pulse is routed by
+``cvt_rx_port`` to the ``restart`` input of ``cvt_cfc``, ``cvt_ffc`` and
+``cvt_tim``:
+
+========== ==================================================================
+unit       effect of ``restart``
+========== ==================================================================
+cvt_cfc    W and the block count are cleared, the block in progress and any
+           update it has started are dropped, and the lag correlator starts
+           a new block with its history cleared, as after reset. The NCO
+           phase is kept.
+cvt_ffc    the 4,096-sample acquisition gear starts again. NCO, integrator
+           and detector are kept.
+cvt_tim    as for cvt_ffc
+========== ==================================================================
+
+W is cleared rather than kept because before a signal appears it holds only
+what the noise blocks made of it. A large power step during a link also
+restarts acquisition, and the four full-gain blocks then find the offset
+from zero in about 2,048 samples, as they do after reset. In
+tb_loopback_qpsk_f2 (seed 7) W stood at 1.05 % of the symbol rate when the
+signal appeared, and four blocks after the restart it read -0.05 %.
 
 Choice of M
 ~~~~~~~~~~~
@@ -263,7 +294,7 @@ The default gains give a loop noise bandwidth of 1 % of the symbol rate
 The bandwidth scales with Kd, so it is 1.4 % at 8 dB, and BPSK runs about 3.7
 times as wide. Software can lower the gains for BPSK.
 
-For the first 4,096 input samples after reset (about seven frames) the loop
+For the first 4,096 input samples after reset or a restart (about seven frames) the loop
 runs in an acquisition gear about twice as wide: the shift of kp is one less
 and that of ki two less (kp doubled, ki four times, the same damping), down to
 a shift of zero. The integrator carries over, so the change to the tracking
@@ -334,7 +365,8 @@ gains give a noise bandwidth B_n T = 0.005 (0.5 % of the symbol rate) with a
 damping of 0.707 for QPSK at 8 dB: ``kp`` = 0.008995 (code 0x3C9B) and
 ``ki`` = 5.996e-5 (code 0x73EE), from ``K1 = 2 kp Kd = 0.01324`` and
 ``K2 = 2 ki Kd = 8.83e-5``. The timing loop has the same acquisition gear as the
-phase loop, twice as wide for the first 4,096 input samples after reset. v
+phase loop, twice as wide for the first 4,096 input samples after reset or a
+restart. v
 and I are in units of 2^-32 and saturate at +-2^28.
 
 Output and alignment
@@ -523,9 +555,9 @@ Known limits
   in 40 for OQPSK more than 1 % off). During the four acquisition blocks such a
   block is applied at half its size and can cost a frame.
 * The frequency loop, and the acquisition gears of the phase and timing loops,
-  stay in tracking until the next reset or receive disable. A new signal with a
-  different offset after a loss of lock is pulled in four times more slowly,
-  unless software toggles the receive enable.
+  go back to acquisition only on reset, receive disable or a signal step. A new
+  signal at the same power with a different offset after a loss of lock is
+  pulled in four times more slowly, unless software toggles the receive enable.
 * The phase detector gain follows ``|y|^4``, which the AGC ahead of the matched
   filter lets fall with the SNR, so the phase loop is 35 % wider at 8 dB than at
   6 dB. BPSK runs 3.7 times wider than QPSK at the same gains.

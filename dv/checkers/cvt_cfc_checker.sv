@@ -4,6 +4,7 @@ module cvt_cfc_checker (
     input logic        clk,
     input logic        rst,
     input logic        enable,
+    input logic        restart,
     input logic        s_valid,
     input logic        m_valid,
     input logic [15:0] m_i,
@@ -43,8 +44,16 @@ module cvt_cfc_checker (
   ) >= -32'sh1000_0000))
   else $error("cvt_cfc: frequency word out of range");
 
-  // Every block estimate finishes before the next block ends
-  assert property (@(posedge clk) disable iff (!active) block_valid |-> ##[1:40] angle_valid)
+  // A restart clears the frequency word and leaves the sample stream alone
+  assert property (@(posedge clk) disable iff (!active) restart |=> (frequency_reg == '0))
+  else $error("cvt_cfc: frequency word not cleared by a restart");
+
+  assert property (@(posedge clk) disable iff (!active) !$isunknown(restart))
+  else $error("cvt_cfc: unknown restart");
+
+  // Every block estimate finishes before the next block ends, unless a
+  // restart drops it
+  assert property (@(posedge clk) disable iff (!active || restart) block_valid |-> ##[1:40] angle_valid)
   else $error("cvt_cfc: block angle late");
 
 endmodule
@@ -53,6 +62,7 @@ bind cvt_cfc cvt_cfc_checker u_cvt_cfc_checker (
     .clk          (clk),
     .rst          (rst),
     .enable       (enable),
+    .restart      (restart),
     .s_valid      (s_valid),
     .m_valid      (m_valid),
     .m_i          (m_i),

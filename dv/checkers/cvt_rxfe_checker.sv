@@ -9,7 +9,8 @@ module cvt_rxfe_checker (
     input logic                     m_valid,
     input logic [`CVT_SAMPLE_W-1:0] m_i,
     input logic [`CVT_SAMPLE_W-1:0] m_q,
-    input logic [   `CVT_TAG_W-1:0] m_tag
+    input logic [   `CVT_TAG_W-1:0] m_tag,
+    input logic                     signal_step
 );
 
   // Nothing leaves while the chain is held in reset
@@ -19,6 +20,16 @@ module cvt_rxfe_checker (
   // At most one output per sample window, so the chain never outruns the strobe
   assert property (@(posedge clk) disable iff (rst || !enable) m_valid |=> !m_valid [* 14])
   else $error("cvt_rxfe: outputs closer than 15 cycles");
+
+  // Signal step: low in reset, known, and a single-cycle pulse
+  assert property (@(posedge clk) rst || !enable |-> !signal_step)
+  else $error("cvt_rxfe: signal step while disabled");
+
+  assert property (@(posedge clk) disable iff (rst || !enable) !$isunknown(signal_step))
+  else $error("cvt_rxfe: unknown signal step");
+
+  assert property (@(posedge clk) disable iff (rst || !enable) signal_step |=> !signal_step)
+  else $error("cvt_rxfe: signal step longer than one cycle");
 
   assert property (@(posedge clk) disable iff (rst || !enable) !$isunknown(m_valid))
   else $error("cvt_rxfe: unknown valid");
@@ -50,13 +61,14 @@ module cvt_rxfe_checker (
 endmodule
 
 bind cvt_rxfe cvt_rxfe_checker u_cvt_rxfe_checker (
-    .clk    (clk),
-    .rst    (rst),
-    .enable (enable),
-    .strobe (strobe),
-    .cfg    (cfg),
-    .m_valid(m_valid),
-    .m_i    (m_i),
-    .m_q    (m_q),
-    .m_tag  (m_tag)
+    .clk        (clk),
+    .rst        (rst),
+    .enable     (enable),
+    .strobe     (strobe),
+    .cfg        (cfg),
+    .m_valid    (m_valid),
+    .m_i        (m_i),
+    .m_q        (m_q),
+    .m_tag      (m_tag),
+    .signal_step(signal_step)
 );

@@ -5,8 +5,8 @@
 // (second for BPSK) and correlated at M symbol-spaced lags over blocks of 512
 // samples. At the end of a block the angle of the correlation gives the
 // residual frequency, and a fraction of it is added to the NCO frequency word:
-// the CFC gain for the first four blocks after reset, then a quarter of it, of
-// an estimate limited to 1/4 % of the symbol rate.
+// the CFC gain for the first four blocks after reset or a restart, then a
+// quarter of it, of an estimate limited to 1/4 % of the symbol rate.
 
 module cvt_cfc #(
     parameter LAGS = 10
@@ -14,6 +14,7 @@ module cvt_cfc #(
     input wire clk,
     input wire rst,
     input wire enable,
+    input wire restart,
     // cfg carries the fields of every receive unit, and this one reads only its own
     // verilator lint_off UNUSEDSIGNAL
     input wire [`CVT_CFG_W-1:0] cfg,
@@ -42,13 +43,18 @@ module cvt_cfc #(
   localparam signed [PHASE_W:0] FREQUENCY_LIMIT = 33'sh0_1000_0000;
 
   wire local_rst = rst || !enable;
+
+  // A restart drops the block in progress, which still holds samples from
+  // before the step, and the update it may have started.
+  wire block_rst = local_rst || restart;
   wire fourth = cfg[`CVT_CFG_MOD] != `CVT_MOD_BPSK;
   wire [15:0] gain = cfg[`CVT_CFG_CFC_GAIN];
   wire [10:0] gain_mantissa = gain[`CVT_GAIN_MANT];
   wire [4:0] gain_shift = gain[`CVT_GAIN_SHIFT];
 
-  // Acquisition takes the full gain for the first blocks after reset, and
-  // tracking a quarter of it, so that block noise jolts the phase loop less.
+  // Acquisition takes the full gain for the first blocks after reset or a
+  // restart, and tracking a quarter of it, so that block noise jolts the phase
+  // loop less.
   localparam ACQUIRE_BLOCKS = 4;
   localparam TRACK_SHIFT = 2;
   reg [2:0] blocks_reg;
@@ -114,7 +120,7 @@ module cvt_cfc #(
       .LAGS(LAGS)
   ) u_corr (
       .clk        (clk),
-      .rst        (local_rst),
+      .rst        (block_rst),
       .s_valid    (z_valid),
       .s_i        (z_i),
       .s_q        (z_q),
@@ -129,7 +135,7 @@ module cvt_cfc #(
 
   cvt_cfc_atan u_atan (
       .clk  (clk),
-      .rst  (local_rst),
+      .rst  (block_rst),
       .start(block_valid),
       .x    (block_i),
       .y    (block_q),
@@ -149,7 +155,7 @@ module cvt_cfc #(
   reg signed [PHASE_W:0] step_reg;
 
   always @(posedge clk) begin
-    if (local_rst) begin
+    if (block_rst) begin
       update_reg <= {UPDATE_STEPS{1'b0}};
     end else begin
       update_reg <= {update_reg[UPDATE_STEPS-2:0], angle_valid};
@@ -210,15 +216,17 @@ module cvt_cfc #(
   end
 
   always @(posedge clk) begin
-    if (local_rst) begin
+    if (block_rst) begin
       blocks_reg <= 3'd0;
     end else if (update_reg[6] && !tracking) begin
       blocks_reg <= blocks_reg + 1'b1;
     end
   end
 
+  // A restart clears the frequency word as well, because before a signal
+  // appears the blocks have only measured noise.
   always @(posedge clk) begin
-    if (local_rst) begin
+    if (block_rst) begin
       frequency_reg <= {PHASE_W{1'b0}};
     end else if (update_reg[6]) begin
       if (frequency_sum > FREQUENCY_LIMIT) begin

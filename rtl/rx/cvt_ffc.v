@@ -10,6 +10,7 @@ module cvt_ffc (
     input wire clk,
     input wire rst,
     input wire enable,
+    input wire restart,
     // cfg carries the fields of every receive unit, and this one reads only its own
     // verilator lint_off UNUSEDSIGNAL
     input wire [`CVT_CFG_W-1:0] cfg,
@@ -43,14 +44,14 @@ module cvt_ffc (
   wire [15:0] ki = cfg[`CVT_CFG_FFC_KI];
 
   // Acquisition gear
-  // For the first 4,096 input samples after reset the loop runs
+  // For the first 4,096 input samples after reset or a restart the loop runs
   // about twice as wide (kp doubled, ki four times, same damping). The
   // integrator carries over, so the change to the tracking gains is smooth.
   reg [ACQUIRE_W-1:0] acquire_count_reg;
   reg acquire_reg;
 
   always @(posedge clk) begin
-    if (local_rst) begin
+    if (local_rst || restart) begin
       acquire_count_reg <= {ACQUIRE_W{1'b0}};
       acquire_reg       <= 1'b1;
     end else if (s_valid && acquire_reg) begin

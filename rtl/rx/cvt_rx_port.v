@@ -62,20 +62,22 @@ module cvt_rx_port (
   wire [`CVT_SAMPLE_W-1:0] fe_i;
   wire [`CVT_SAMPLE_W-1:0] fe_q;
   wire [   `CVT_TAG_W-1:0] fe_tag;
+  wire                     signal_step;
 
   cvt_rxfe u_rxfe (
-      .clk     (clk),
-      .rst     (rst),
-      .enable  (enable),
-      .strobe  (strobe),
-      .adc_i   (adc_i),
-      .adc_q   (adc_q),
-      .time_now(time_now),
-      .cfg     (active_cfg_reg),
-      .m_valid (fe_valid),
-      .m_i     (fe_i),
-      .m_q     (fe_q),
-      .m_tag   (fe_tag)
+      .clk        (clk),
+      .rst        (rst),
+      .enable     (enable),
+      .strobe     (strobe),
+      .adc_i      (adc_i),
+      .adc_q      (adc_q),
+      .time_now   (time_now),
+      .cfg        (active_cfg_reg),
+      .m_valid    (fe_valid),
+      .m_i        (fe_i),
+      .m_q        (fe_q),
+      .m_tag      (fe_tag),
+      .signal_step(signal_step)
   );
 
   // Coarse frequency
@@ -88,6 +90,7 @@ module cvt_rx_port (
       .clk    (clk),
       .rst    (rst),
       .enable (enable),
+      .restart(signal_step),
       .cfg    (active_cfg_reg),
       .s_valid(fe_valid),
       .s_i    (fe_i),
@@ -109,6 +112,7 @@ module cvt_rx_port (
       .clk    (clk),
       .rst    (rst),
       .enable (enable),
+      .restart(signal_step),
       .cfg    (active_cfg_reg),
       .s_valid(cfc_valid),
       .s_i    (cfc_i),
@@ -133,6 +137,7 @@ module cvt_rx_port (
       .clk     (clk),
       .rst     (rst),
       .enable  (enable),
+      .restart (signal_step),
       .cfg     (active_cfg_reg),
       .s_valid (ffc_valid),
       .s_i     (ffc_i),

@@ -19,7 +19,9 @@ module cvt_rxfe (
     output wire                     m_valid,
     output wire [`CVT_SAMPLE_W-1:0] m_i,
     output wire [`CVT_SAMPLE_W-1:0] m_q,
-    output wire [   `CVT_TAG_W-1:0] m_tag
+    output wire [   `CVT_TAG_W-1:0] m_tag,
+
+    output wire signal_step
 );
 
   localparam SAMPLE_W = `CVT_SAMPLE_W;
@@ -104,18 +106,21 @@ module cvt_rxfe (
   wire signed [SAMPLE_W-1:0] agc_q;
   wire        [   TAG_W-1:0] agc_tag;
 
+  wire                       agc_signal_step;
+
   cvt_rxfe_agc u_agc (
-      .clk      (clk),
-      .rst      (local_rst),
-      .gain_code(agc_gain),
-      .s_valid  (dc_valid),
-      .s_i      (dc_i),
-      .s_q      (dc_q),
-      .s_tag    (dc_tag),
-      .m_valid  (agc_valid),
-      .m_i      (agc_i),
-      .m_q      (agc_q),
-      .m_tag    (agc_tag)
+      .clk        (clk),
+      .rst        (local_rst),
+      .gain_code  (agc_gain),
+      .s_valid    (dc_valid),
+      .s_i        (dc_i),
+      .s_q        (dc_q),
+      .s_tag      (dc_tag),
+      .m_valid    (agc_valid),
+      .m_i        (agc_i),
+      .m_q        (agc_q),
+      .m_tag      (agc_tag),
+      .signal_step(agc_signal_step)
   );
 
   // Matched filter
@@ -136,5 +141,6 @@ module cvt_rxfe (
   );
 
   assign m_valid = mf_valid && !local_rst;
+  assign signal_step = agc_signal_step && !local_rst;
 
 endmodule

@@ -5,7 +5,9 @@
 // After each sample we estimate the output magnitude as |L| + 0.3125 |S| and
 // scale the gain by 1 + mu (reference - magnitude), all on the I multiplier.
 // The update lands just after the next sample has taken its gain, so the loop
-// acts with a delay of two samples.
+// acts with a delay of two samples. A short average of the estimate flags a
+// rise in input power (a signal appearing, or a large step up) with a pulse on
+// signal_step, which restarts the acquisition gears downstream.
 
 module cvt_rxfe_agc (
     input wire clk,
@@ -21,7 +23,9 @@ module cvt_rxfe_agc (
     output reg                            m_valid,
     output reg signed [`CVT_SAMPLE_W-1:0] m_i,
     output reg signed [`CVT_SAMPLE_W-1:0] m_q,
-    output reg        [   `CVT_TAG_W-1:0] m_tag
+    output reg        [   `CVT_TAG_W-1:0] m_tag,
+
+    output reg signal_step
 );
 
   localparam SAMPLE_W = `CVT_SAMPLE_W;
@@ -156,6 +160,51 @@ module cvt_rxfe_agc (
 
   wire signed [18:0] error_wide = $signed({1'b0, REFERENCE}) - $signed({1'b0, estimate_reg});
   wire signed [SAMPLE_W-1:0] error = (error_wide < -19'sd32768) ? -16'sd32768 : error_wide[SAMPLE_W-1:0];
+
+  // Signal step detection
+  localparam AVERAGE_SHIFT = 4;
+  localparam AVERAGE_W = 18 + AVERAGE_SHIFT;
+  localparam [AVERAGE_W-1:0] AVERAGE_RESET = {REFERENCE, {AVERAGE_SHIFT{1'b0}}};
+  localparam [AVERAGE_W-1:0] STEP_HIGH = {18'd10240, {AVERAGE_SHIFT{1'b0}}};
+  localparam [AVERAGE_W-1:0] STEP_LOW = {18'd8704, {AVERAGE_SHIFT{1'b0}}};
+
+  reg [AVERAGE_W-1:0] average_reg;
+  reg signed [AVERAGE_W:0] average_change_reg;
+  reg armed_reg;
+  wire [AVERAGE_W-1:0] average_step = {
+    {(AVERAGE_SHIFT - 1) {average_change_reg[AVERAGE_W]}},
+    average_change_reg[AVERAGE_W:AVERAGE_SHIFT]
+  };
+
+  always @(posedge clk) begin
+    if (step_reg[7]) begin
+      average_change_reg <= $signed({1'b0, estimate_reg, {AVERAGE_SHIFT{1'b0}}}) -
+          $signed({1'b0, average_reg});
+    end
+  end
+
+  // The detector arms only once the average has come down to the reference, so
+  // the settling after reset does not count as a step.
+  always @(posedge clk) begin
+    if (rst) begin
+      average_reg <= AVERAGE_RESET;
+      armed_reg   <= 1'b0;
+      signal_step <= 1'b0;
+    end else begin
+      signal_step <= 1'b0;
+      if (step_reg[8]) begin
+        average_reg <= average_reg + average_step;
+      end
+      if (step_reg[9]) begin
+        if (average_reg < STEP_LOW) begin
+          armed_reg <= 1'b1;
+        end else if (armed_reg && (average_reg > STEP_HIGH)) begin
+          armed_reg   <= 1'b0;
+          signal_step <= 1'b1;
+        end
+      end
+    end
+  end
 
   // Cycle 11: mu times the error, limited to half the gain
   wire signed [PRODUCT_W-1:0] step_wide = product_i >>> (6'd10 + {1'b0, mu_shift});

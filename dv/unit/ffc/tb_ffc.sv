@@ -26,6 +26,7 @@ module tb_ffc;
       .clk    (clk),
       .rst    (rst),
       .enable (enable),
+      .restart(1'b0),
       .cfg    (cfg),
       .s_valid(s_valid),
       .s_i    (s_i),

@@ -56,20 +56,22 @@ module tb_rxfe;
   logic [`CVT_SAMPLE_W-1:0] m_i;
   logic [`CVT_SAMPLE_W-1:0] m_q;
   logic [`CVT_TAG_W-1:0] m_tag;
+  logic signal_step;
 
   cvt_rxfe u_dut (
-      .clk     (clk),
-      .rst     (rst),
-      .enable  (enable),
-      .strobe  (strobe),
-      .adc_i   (adc_i),
-      .adc_q   (adc_q),
-      .time_now(time_now),
-      .cfg     (cfg),
-      .m_valid (m_valid),
-      .m_i     (m_i),
-      .m_q     (m_q),
-      .m_tag   (m_tag)
+      .clk        (clk),
+      .rst        (rst),
+      .enable     (enable),
+      .strobe     (strobe),
+      .adc_i      (adc_i),
+      .adc_q      (adc_q),
+      .time_now   (time_now),
+      .cfg        (cfg),
+      .m_valid    (m_valid),
+      .m_i        (m_i),
+      .m_q        (m_q),
+      .m_tag      (m_tag),
+      .signal_step(signal_step)
   );
 
   // Output capture
@@ -79,6 +81,7 @@ module tb_rxfe;
   longint out_tag[MAX_OUT];
   int agc_count = 0;
   real agc_level[MAX_OUT];
+  int step_index_seen[$];
   longint last_valid_cycle = -1;
   longint cycle = 0;
   int spacing_errors = 0;
@@ -104,6 +107,9 @@ module tb_rxfe;
       if (b < 0) b = -b;
       agc_level[agc_count] = (a > b) ? a + 0.3125 * b : b + 0.3125 * a;
       agc_count++;
+    end
+    if (signal_step) begin
+      step_index_seen.push_back(agc_count);
     end
   end
 
@@ -284,8 +290,9 @@ module tb_rxfe;
     cfg[`CVT_CFG_AGC_GAIN] <= gain;
     out_count = 0;
     agc_count = 0;
+    step_index_seen.delete();
     last_valid_cycle = -1;
-    spacing_errors = 0;
+    spacing_errors   = 0;
     expected_spacing = CYCLES_PER_SAMPLE << log2f;
     @(posedge clk);
     rst <= 1'b0;
@@ -422,6 +429,8 @@ module tb_rxfe;
     longint step_sample;
     int step_index;
     int recovered;
+    int steps_near;
+    int steps_elsewhere;
     real level;
     real spread_low;
     real spread_high;
@@ -463,6 +472,23 @@ module tb_rxfe;
     end
     check((recovered >= 0) && (recovered <= 200), $sformatf(
           "%s: recovered after %0d samples, bound 200", label, recovered));
+
+    // Signal step: one pulse within 100 samples of a step up, none at a step
+    // down or while the level is steady. The start of the stream may give one
+    // pulse of its own, which these windows leave out.
+    steps_near = 0;
+    steps_elsewhere = 0;
+    foreach (step_index_seen[k]) begin
+      if ((step_index_seen[k] >= step_index) && (step_index_seen[k] <= step_index + 100))
+        steps_near++;
+      else if (step_index_seen[k] >= step_index - 1000) steps_elsewhere++;
+    end
+    check(steps_near == ((step_factor > 1.0) ? 1 : 0), $sformatf(
+          "%s: %0d signal step pulses within 100 samples of the step", label, steps_near));
+    check(steps_elsewhere == 0, $sformatf(
+          "%s: %0d signal step pulses in the steady stretches", label, steps_elsewhere));
+    $display("  %s: signal step pulses at AGC samples %p, step at %0d", label, step_index_seen,
+             step_index);
     $display(
         "  %s: level %0.0f before the step (128-sample averages %0.0f to %0.0f), recovered within 1 dB after %0d samples",
         label, level, spread_low, spread_high, recovered);

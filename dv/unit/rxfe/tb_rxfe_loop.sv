@@ -132,18 +132,19 @@ module tb_rxfe_loop;
   logic [`CVT_TAG_W-1:0] m_tag;
 
   cvt_rxfe u_rxfe (
-      .clk     (clk),
-      .rst     (rst),
-      .enable  (rx_enable),
-      .strobe  (strobe),
-      .adc_i   (adc_i),
-      .adc_q   (adc_q),
-      .time_now(time_now),
-      .cfg     (cfg),
-      .m_valid (m_valid),
-      .m_i     (m_i),
-      .m_q     (m_q),
-      .m_tag   (m_tag)
+      .clk        (clk),
+      .rst        (rst),
+      .enable     (rx_enable),
+      .strobe     (strobe),
+      .adc_i      (adc_i),
+      .adc_q      (adc_q),
+      .time_now   (time_now),
+      .cfg        (cfg),
+      .m_valid    (m_valid),
+      .m_i        (m_i),
+      .m_q        (m_q),
+      .m_tag      (m_tag),
+      .signal_step(signal_step)
   );
 
   // Outputs by tag
