@@ -95,21 +95,40 @@ def matched_filter(samples):
 
 # AGC
 
-def agc(samples, mu=0.1, reference=0.5, start_gain=1.0, limit=32767 / 16384):
+def agc(samples, mu=0.1, reference=0.5, start_gain=1.0, limit=32767 / 16384, delay=2):
     """Multiplicative AGC on |L| + 0.3125|S| of its own output, step limited to +-0.5.
 
-    Full scale 1.0 is 16,384 codes and the output saturates at 16 bits.
+    Full scale 1.0 is 16,384 codes and the output saturates at 16 bits. The update from sample n
+    takes effect from sample n + delay.
     """
     out = np.empty_like(samples)
     gain = start_gain
+    steps = [0.0] * delay
     for n, x in enumerate(samples):
         y = gain * x
         y = complex(min(limit, max(-limit, y.real)), min(limit, max(-limit, y.imag)))
         out[n] = y
         a, b = abs(y.real), abs(y.imag)
         step = mu * (reference - (max(a, b) + 0.3125 * min(a, b)))
-        gain *= 1 + min(0.5, max(-0.5, step))
+        steps.append(min(0.5, max(-0.5, step)))
+        gain *= 1 + steps.pop(0)
     return out
+
+
+def signal_steps(samples, reference=0.5, high=0.625, low=0.53125):
+    """Indices of the AGC output where signal_step pulses: the average of the magnitude estimate
+    (a <- a + (m - a) / 16) rises above high after it has been below low. Reset disarms."""
+    average = reference
+    armed = False
+    steps = []
+    for n, m in enumerate(magnitude_estimate(np.asarray(samples))):
+        average += (m - average) / 16
+        if armed and average > high:
+            steps.append(n)
+            armed = False
+        elif not armed and average < low:
+            armed = True
+    return steps
 
 
 MF_TAPS_HALF = [4, 25, 18, -18, -48, -28, 48, 122, 107, -41, -253, -352, -158, 387, 1136, 1788, 2047]
@@ -243,9 +262,14 @@ def gain_code(code):
     return (code & 0x7FF) * 2.0 ** -(10 + (code >> 11))
 
 
-# The coarse loop acquires with its gain for four blocks and then tracks with a quarter of it
-DEFAULT_GAINS = {"cfc": [gain_code(0x0200)] * 4 + [gain_code(0x0200) / 4], "ffc_kp": gain_code(0x3AC7),
-                 "ffc_ki": gain_code(0x7A5F), "tim_kp": gain_code(0x3B88), "tim_ki": gain_code(0x7304)}
+DEFAULT_GAINS = {"cfc": gain_code(0x0200), "ffc_kp": gain_code(0x2AA6), "ffc_ki": gain_code(0x6A43),
+                 "tim_kp": gain_code(0x3C9B), "tim_ki": gain_code(0x73EE)}
+
+# Coarse estimator lags and loop gears
+LAGS = 10
+ACQUISITION_BLOCKS = 4
+TRACKING_LIMIT = 0.0025
+GEAR_SAMPLES = 4096
 
 # Matched-filter level of a noise-free QPSK symbol per rail, and of BPSK, in full-scale units
 MF_LEVEL = {cvt_model.BPSK: 16170 / 32768, cvt_model.QPSK: 11180 / 32768, cvt_model.OQPSK: 11180 / 32768}
@@ -258,13 +282,19 @@ def power_of(mod):
 class CoarseFrequency:
     """Block Luise estimator with symbol-spaced lags driving the NCO of a frequency-locked loop.
 
-    gain is a number or a per-block schedule whose last entry holds from then on.
+    A number g applies g of each block estimate for the first four blocks and g / 4 afterwards. A list
+    gives the gain of each block instead, its last entry holding from then on. From the fifth block on
+    every estimate is first limited to +-limit of the symbol rate.
     """
 
-    def __init__(self, mod, lags=12, gain=DEFAULT_GAINS["cfc"], block=LUISE_BLOCK, update_delay=3):
+    def __init__(self, mod, lags=LAGS, gain=DEFAULT_GAINS["cfc"], block=LUISE_BLOCK, update_delay=3,
+                 limit=TRACKING_LIMIT):
         self.power = power_of(mod)
         self.lags = lags
-        self.gain = gain
+        if np.ndim(gain) == 0:
+            gain = [gain] * ACQUISITION_BLOCKS + [gain / 4]
+        self.gain = list(gain)
+        self.limit = limit / SAMPLES_PER_SYMBOL
         self.block = block
         self.update_delay = update_delay
         self.history = np.zeros(SAMPLES_PER_SYMBOL * (lags + 1), dtype=complex)
@@ -284,36 +314,57 @@ class CoarseFrequency:
         self.history = extended[-len(self.history):]
         return np.angle(r) / (2 * np.pi) / (2 * self.power * (self.lags + 1))
 
-    def run(self, x):
+    def run(self, x, restarts=()):
+        """Derotated samples; at each restart index W, the block count and the lag history are cleared
+        and a new block starts, the NCO phase carrying on."""
         out = np.empty(len(x), dtype=complex)
-        for start in range(0, len(x) - self.block + 1, self.block):
-            words = np.full(self.block, self.word)
+        restarts = sorted(r for r in restarts if 0 < r < len(x))
+        start = 0
+        blocks = 0
+        while start < len(x):
+            end = min(start + self.block, len(x))
+            cut = next((r for r in restarts if start < r < end), None)
+            stop = end if cut is None else cut
+            words = np.full(stop - start, self.word)
             if self.pending is not None:
                 words[:self.update_delay] = self.pending
             phases = self.phase + np.concatenate([[0.0], np.cumsum(words[:-1])])
             self.phase = phases[-1] + words[-1]
-            y = x[start:start + self.block] * np.exp(-2j * np.pi * phases)
-            out[start:start + self.block] = y
-            self.pending = self.word
-            gain = self.gain[min(len(self.words), len(self.gain) - 1)] if np.ndim(self.gain) else self.gain
-            self.word = float(np.clip(self.word + gain * self.estimate(y ** self.power), -1 / 16, 1 / 16))
-            self.words.append(self.word)
-        tail = len(x) - len(x) // self.block * self.block
-        if tail:
-            n = np.arange(tail)
-            out[len(x) - tail:] = x[len(x) - tail:] * np.exp(-2j * np.pi * (self.phase + self.word * n))
+            y = x[start:stop] * np.exp(-2j * np.pi * phases)
+            out[start:stop] = y
+            self.pending = None
+            if cut is not None:
+                self.word = 0.0
+                self.history[:] = 0
+                blocks = 0
+            elif stop - start == self.block:
+                self.pending = self.word
+                gain = self.gain[min(blocks, len(self.gain) - 1)]
+                estimate = self.estimate(y ** self.power)
+                if blocks >= ACQUISITION_BLOCKS:
+                    estimate = float(np.clip(estimate, -self.limit, self.limit))
+                self.word = float(np.clip(self.word + gain * estimate, -1 / 16, 1 / 16))
+                self.words.append(self.word)
+                blocks += 1
+            start = stop
         return out
 
 
 class PhaseLoop:
-    """Fourth-power (second-power for BPSK) PLL with a PI filter; the error of sample k acts at k + 2."""
+    """Fourth-power (second-power for BPSK) PLL with a PI filter; the error of sample k acts at k + 2.
 
-    def __init__(self, mod, kp=DEFAULT_GAINS["ffc_kp"], ki=DEFAULT_GAINS["ffc_ki"]):
+    For the first gear_samples input samples kp is doubled and ki multiplied by four.
+    """
+
+    def __init__(self, mod, kp=DEFAULT_GAINS["ffc_kp"], ki=DEFAULT_GAINS["ffc_ki"], gear_samples=GEAR_SAMPLES):
         self.mod = mod
         self.kp = kp
         self.ki = ki
+        self.gear_samples = gear_samples
 
-    def run(self, x):
+    def run(self, x, restarts=()):
+        restarts = set(restarts)
+        gear_start = 0
         theta = np.zeros(len(x) + 2)
         integral = 0.0
         out = np.empty(len(x), dtype=complex)
@@ -325,8 +376,11 @@ class PhaseLoop:
                 error = (y * y).imag
             else:
                 error = -(y ** 4).imag
-            v = self.kp * error + integral
-            integral += self.ki * error
+            if k in restarts:
+                gear_start = k
+            gear = k - gear_start < self.gear_samples
+            v = self.kp * (2 if gear else 1) * error + integral
+            integral += self.ki * (4 if gear else 1) * error
             theta[k + 2] = theta[k + 1] + v
             self.frequency[k] = integral
         self.theta = theta[:len(x)]
@@ -349,13 +403,17 @@ class TimingLoop:
     quadrature interpolant), times[b] + mu * spacing, spacing being F converter samples.
     """
 
-    def __init__(self, mod, kp=DEFAULT_GAINS["tim_kp"], ki=DEFAULT_GAINS["tim_ki"], spacing=1):
+    def __init__(self, mod, kp=DEFAULT_GAINS["tim_kp"], ki=DEFAULT_GAINS["tim_ki"], spacing=1,
+                 gear_samples=GEAR_SAMPLES):
         self.mod = mod
         self.kp = kp
         self.ki = ki
         self.spacing = spacing
+        self.gear_samples = gear_samples
 
-    def run(self, x, times):
+    def run(self, x, times, restarts=()):
+        restarts = set(restarts)
+        gear_start = 0
         eta = 0.5
         v = 0.0
         integral = 0.0
@@ -364,6 +422,8 @@ class TimingLoop:
         symbols = []
         self.errors = []
         for n in range(3, len(x)):
+            if n in restarts:
+                gear_start = n
             w = 0.5 + v
             before = eta
             eta -= w
@@ -392,8 +452,9 @@ class TimingLoop:
                     error += half.imag * (np.sign(current.imag) - np.sign(previous.imag)) / 2
                 elif self.mod == cvt_model.OQPSK:
                     error += previous.imag * (np.sign(half.imag) - np.sign(before_previous_half.imag)) / 2
-                v = self.kp * error + integral
-                integral += self.ki * error
+                gear = n - gear_start < self.gear_samples
+                v = self.kp * (2 if gear else 1) * error + integral
+                integral += self.ki * (4 if gear else 1) * error
                 self.errors.append(error)
             strobe_next = not strobe_next
         return symbols
@@ -447,7 +508,7 @@ def header_correlation(symbols, start, mod, rotation, pairing):
     return float(np.dot(rails, cvt_model.BARKER))
 
 
-def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, phase=None, lags=12,
+def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, phase=None, lags=LAGS,
          gains=None, noise=True, decode_k=None, frontend="design", level=0.25, sync="aided", idle=(), log2f=0):
     """Random frames through the channel and the floating-point loops.
 
@@ -458,7 +519,8 @@ def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, 
     whose header was found near its slot (NaN otherwise), the rotation found and the symbol stream.
     With decode_k set, found frames also go through the bit-exact demapper and decoder ("decoded").
     frontend "design" runs the AGC loop and the front end's matched-filter taps on a signal of the
-    given level (full scale 1.0); "ideal" uses a settled AGC and the level table of the front end.
+    given level (full scale 1.0), and its signal steps restart the loops' acquisition; "ideal" uses a
+    settled AGC and the level table of the front end.
     sync "aided" looks for each header near its true slot; "search" runs FrameSync, and then the
     result also lists the delivered frames with the transmitted frame each one matches.
     """
@@ -474,8 +536,11 @@ def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, 
     if noise:
         rx = add_awgn(rx, ebn0_db, log2f, rng)
     rx, times = decimate(rx, np.arange(len(rx), dtype=np.float64), log2f)
+    restarts = []
     if frontend == "design":
-        filtered = design_matched_filter(agc(rx * level / np.sqrt(rail_energy(0) / SAMPLES_PER_SYMBOL)))
+        regulated = agc(rx * level / np.sqrt(rail_energy(0) / SAMPLES_PER_SYMBOL))
+        restarts = signal_steps(regulated)
+        filtered = design_matched_filter(regulated)
     else:
         filtered = matched_filter(ideal_agc(rx)) * _mf_gain(mod, rng)
     spacing = 1 << log2f
@@ -485,7 +550,7 @@ def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, 
     coarse = CoarseFrequency(mod, lags, gains["cfc"])
     fine = PhaseLoop(mod, gains["ffc_kp"], gains["ffc_ki"])
     timing = TimingLoop(mod, gains["tim_kp"], gains["tim_ki"], spacing)
-    symbols = timing.run(fine.run(coarse.run(filtered)), times)
+    symbols = timing.run(fine.run(coarse.run(filtered, restarts), restarts), times, restarts)
 
     if sync == "search":
         return _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, spacing)
@@ -552,6 +617,7 @@ def frames_to_first_good(result):
 # Frame synchronization as in the receive back end (hard-decision correlators)
 
 THRESHOLDS = {"search": (20, 26), "verify": (20, 18), "lock": (14, 18), "shifted": (20, 18)}
+SETTLE_SYMBOLS = 512
 
 
 def _rail_correlation(signs, reference):
@@ -678,7 +744,12 @@ class FrameSync:
             # search and verify, symbol by symbol
             matured = [c for c in candidates if c + self.slot == n]
             candidates = [c for c in candidates if c + self.slot > n]
-            if matured and self.header(metrics, n, "verify") is not None:
+            verified = matured and self.header(metrics, n, "verify") is not None
+
+            # No lock within the first 512 symbols, the verified header waits for the next slot
+            if verified and n + 1 < SETTLE_SYMBOLS:
+                candidates.append(n)
+            elif verified:
                 kind, rotation, shifted = self.header(metrics, n, "verify")
                 state, missing, failures, since_failure = "locked", 0, 0, 0
                 if kind == "data":
@@ -690,7 +761,8 @@ class FrameSync:
                 n = nominal
                 continue
             phase = n % self.slot
-            if self.header(metrics, n, "search") is not None and barred.get(phase, 0) == 0 and len(candidates) < 4:
+            if (self.header(metrics, n, "search") is not None and barred.get(phase, 0) == 0 and len(candidates) < 4
+                    and n not in candidates):
                 candidates.append(n)
             if phase == self.slot - 1:
                 barred = {p: s - 1 for p, s in barred.items() if s > 1}

@@ -4,9 +4,9 @@ import numpy as np
 
 import cvt_model
 
-A_NOM = {cvt_model.BPSK: 16128, cvt_model.QPSK: 12288, cvt_model.OQPSK: 12288}
-AMP_RESET = 12288 << 8
-VAR_RESET = 6144 ** 2
+A_NOM = {cvt_model.BPSK: 16170, cvt_model.QPSK: 11180, cvt_model.OQPSK: 11180}
+AMP_RESET = 11180 << 8
+VAR_RESET = 5590 ** 2
 RAIL_MAX = 32767
 LLR_MAX = 63
 

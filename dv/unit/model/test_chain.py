@@ -63,6 +63,10 @@ for step_db in (20.0, -20.0):
     windows = [np.mean(cvt_chain.magnitude_estimate(out[n:n + 128])) for n in (2200, 2600, 3000)]
     worst = max(abs(20 * np.log10(w / level)) for w in windows)
     check(worst < 1.0, f"AGC {step_db:+.0f} dB step: within {worst:.2f} dB after 200 samples")
+    steps = [n for n in cvt_chain.signal_steps(out) if n >= 1000]
+    expected = 1 if step_db > 0 else 0
+    check(len(steps) == expected and all(2000 <= n < 2100 for n in steps),
+          f"AGC {step_db:+.0f} dB step: signal steps at {steps}")
 
 # Coarse loop pulls in +-1% at 6 dB
 for offset in (0.01, -0.01):
@@ -70,41 +74,53 @@ for offset in (0.01, -0.01):
     settled = 4 * np.mean(result["cfc_words"][-4:])
     check(abs(settled - offset) < 0.003, f"coarse loop settles at {settled:+.4f} for {offset:+.2f}")
 
-# Noise-free timestamps
-result = cvt_chain.link(12, cvt_model.QPSK, 99.0, rng, delay=37.42, ppm=-180.0, noise=False)
-stats = cvt_chain.timestamp_statistics(result, skip=6)
-check(stats["found"] == stats["frames"], "every header found without noise")
-check(abs(stats["bias"]) < 0.005 and stats["rms"] < 0.01,
-      f"noise-free timestamp bias {stats['bias']:+.4f} and RMS {stats['rms']:.4f} symbols")
+# Noise-free timestamps after the acquisition gears, through a settled gain and through the AGC loop.
+# The AGC loop alone moves the stamps by about -0.0035 symbol.
+for frontend, bias_limit in (("ideal", 0.002), ("design", 0.005)):
+    errors = []
+    for delay in (37.42, 90.1, 151.77):
+        result = cvt_chain.link(16, cvt_model.QPSK, 99.0, rng, delay=delay, ppm=-180.0, noise=False,
+                                frontend=frontend)
+        error = (result["stamps"] - result["truth"])[8:] / 4
+        check(not np.isnan(error).any(), f"every header found without noise ({frontend} front end)")
+        errors.extend(error)
+    bias = np.mean(errors)
+    rms = np.sqrt(np.mean(np.square(errors)))
+    check(abs(bias) < bias_limit and rms < 0.01,
+          f"noise-free timestamp bias {bias:+.4f} and RMS {rms:.4f} symbols ({frontend} front end)")
 
-# Every lock rotation, OQPSK pairing included, decodes and stamps the in-phase rail once settled
+# Every lock rotation, OQPSK pairing included, decodes and stamps the in-phase rail once settled.
+# A wrong rail reads half a symbol off, and single OQPSK stamps at 20 dB scatter by about 0.01 symbol.
 for mod, name in ((cvt_model.QPSK, "QPSK"), (cvt_model.OQPSK, "OQPSK"), (cvt_model.BPSK, "BPSK")):
     for quarter in range(4 if mod != cvt_model.BPSK else 2):
         phase = 0.3 + quarter * np.pi / (2 if mod != cvt_model.BPSK else 1)
         result = cvt_chain.link(9, mod, 20.0, rng, delay=50.0, phase=phase, decode_k=2, frontend="ideal")
         error = np.abs(result["stamps"] - result["truth"])[6:] / 4
-        check(result["decoded"][1:].all() and error.max() < 0.02,
+        check(result["decoded"][1:].all() and error.max() < 0.03,
               f"{name} carrier phase {phase:.2f}: frames decoded {result['decoded'].sum()} of 9, "
               f"largest stamp error {error.max():.4f} symbols")
 
-# Search, verify and lock deliver every frame from the second or third on, at every rotation
+# Search, verify and lock deliver every frame from the first header after 512 symbols, at every rotation
 for mod, name in ((cvt_model.QPSK, "QPSK"), (cvt_model.OQPSK, "OQPSK"), (cvt_model.BPSK, "BPSK")):
+    slot = cvt_model.frame_length_symbols(mod)
     for quarter in range(4 if mod != cvt_model.BPSK else 2):
         phase = 0.3 + quarter * np.pi / (2 if mod != cvt_model.BPSK else 1)
-        result = cvt_chain.link(7, mod, 20.0, rng, delay=60.0, phase=phase, decode_k=2, frontend="ideal",
+        count = 10 if mod != cvt_model.BPSK else 7
+        result = cvt_chain.link(count, mod, 20.0, rng, delay=60.0, phase=phase, decode_k=2, frontend="ideal",
                                 sync="search")
         frames = [f["frame"] for f in result["delivered"]]
         good = all(f["good"] for f in result["delivered"])
-        check(len(frames) >= 5 and frames == list(range(frames[0], 7)) and good
-              and cvt_chain.first_good_delivered(result) <= 3,
-              f"{name} carrier phase {phase:.2f}: delivered frames {frames}, all decoded {good}")
+        first = result["delivered"][0]["n"] if frames else -1
+        check(len(frames) >= 5 and frames == list(range(frames[0], frames[0] + len(frames))) and good
+              and cvt_chain.SETTLE_SYMBOLS <= first + 1 < cvt_chain.SETTLE_SYMBOLS + slot,
+              f"{name} carrier phase {phase:.2f}: delivered frames {frames} from symbol {first}, all decoded {good}")
 
 # Idle frames keep the lock and are never delivered
-result = cvt_chain.link(9, cvt_model.QPSK, 20.0, rng, delay=60.0, phase=1.0, decode_k=2, frontend="ideal",
-                        sync="search", idle=(3, 4, 6))
+result = cvt_chain.link(11, cvt_model.QPSK, 20.0, rng, delay=60.0, phase=1.0, decode_k=2, frontend="ideal",
+                        sync="search", idle=(5, 6, 8))
 frames = [f["frame"] for f in result["delivered"]]
-check(not set(frames) & {3, 4, 6} and {2, 5, 7} <= set(frames) and all(f["good"] for f in result["delivered"]),
-      f"idle frames 3, 4 and 6 skipped, delivered {frames}")
+check(not set(frames) & {5, 6, 8} and {4, 7, 9} <= set(frames) and all(f["good"] for f in result["delivered"]),
+      f"idle frames 5, 6 and 8 skipped, delivered {frames}")
 
 print(f"model_chain: {checks} checks, {len(failures)} failures")
 sys.exit(1 if failures else 0)

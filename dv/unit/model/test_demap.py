@@ -34,7 +34,7 @@ check((mantissa, shift) == (2032, 20), f"worked example scale {(mantissa, shift)
 check(state.code(8192, mantissa, shift) == 16, "worked example code 16")
 state.reset()
 mantissa, shift = state.scale()
-check((mantissa, shift) == (1356, 20) and state.code(12288, mantissa, shift) == 16, "reset state scale and code")
+check((mantissa, shift) == (1497, 20) and state.code(11180, mantissa, shift) == 16, "reset state scale and code")
 
 # Reciprocal table
 table = cvt_demap.RECIPROCAL
@@ -71,7 +71,7 @@ check(bad == 0, f"{bad} codes off the real-valued LLR or changed by the shift cl
 
 # Estimator tracks amplitude and variance of a steady signal
 state.reset()
-check((state.amp_reg, state.var_reg) == (3145728, 37748736), "reset values")
+check((state.amp_reg, state.var_reg) == (2862080, 31248100), "reset values")
 amplitude, sigma = 6000, 700
 values = (amplitude * rng.choice([-1, 1], 20000) + sigma * rng.standard_normal(20000)).round().astype(int)
 for y in values:
@@ -91,8 +91,8 @@ check(in_range, "registers leave their range")
 # Frame scale is fixed at the header, de-whitening flips the LLR of w = 1
 state.reset()
 w = cvt_model.whitening_sequence()
-i_values = np.full(128, 12288)
-q_values = np.full(128, 12288)
+i_values = np.full(128, 11180)
+q_values = np.full(128, 11180)
 llr, _ = cvt_demap.demap(i_values, q_values, cvt_model.QPSK, state)
 check(np.array_equal(llr, np.where(w == 1, -16, 16)), "QPSK LLRs of a clean frame at the reset state")
 first_scale = state.scale()
@@ -103,7 +103,7 @@ check(first_scale != cvt_demap.Demapper().scale(), "the estimator moves between 
 
 # BPSK ignores the Q rail
 state_c = cvt_demap.Demapper()
-llr_c, _ = cvt_demap.demap(np.full(256, -12288), None, cvt_model.BPSK, state_c)
+llr_c, _ = cvt_demap.demap(np.full(256, -11180), None, cvt_model.BPSK, state_c)
 check(np.array_equal(llr_c, np.where(w == 1, 16, -16)), "BPSK LLRs")
 try:
     cvt_demap.demap(np.full(255, 1), None, cvt_model.BPSK)
@@ -112,14 +112,14 @@ except ValueError:
     check(True, "")
 
 # EVM sums
-error, reference = cvt_demap.evm_sums(np.full(141, 12288), np.full(141, -12288), cvt_model.QPSK)
-check((error, reference) == (0, 166330368), "EVM of an ideal QPSK frame")
-error, reference = cvt_demap.evm_sums(np.full(269, -16128), np.full(269, -161), cvt_model.BPSK)
-check((error, reference) == (269 * 100, 273321216), "EVM of BPSK with a Q residue")
+error, reference = cvt_demap.evm_sums(np.full(141, 11180), np.full(141, -11180), cvt_model.QPSK)
+check((error, reference) == (0, 137391528), "EVM of an ideal QPSK frame")
+error, reference = cvt_demap.evm_sums(np.full(269, -16170), np.full(269, -161), cvt_model.BPSK)
+check((error, reference) == (269 * 100, 274406900), "EVM of BPSK with a Q residue")
 error, _ = cvt_demap.evm_sums(np.full(141, 32767), np.full(141, -32768), cvt_model.OQPSK)
-check(error == 141 * 2 * ((32767 - 12288) >> 4) ** 2, "EVM at full scale")
-noisy_i = (12288 + 1229 * rng.standard_normal(141)).round().astype(int)
-noisy_q = (-12288 + 1229 * rng.standard_normal(141)).round().astype(int)
+check(error == 141 * 2 * ((32767 - 11180) >> 4) ** 2, "EVM at full scale")
+noisy_i = (11180 + 1118 * rng.standard_normal(141)).round().astype(int)
+noisy_q = (-11180 + 1118 * rng.standard_normal(141)).round().astype(int)
 error, reference = cvt_demap.evm_sums(noisy_i, noisy_q, cvt_model.QPSK)
 check(abs(np.sqrt(error / reference) - 0.1) < 0.02, f"EVM of 10% noise reads {np.sqrt(error / reference):.3f}")
 

@@ -14,7 +14,7 @@ import cvt_model  # noqa: E402
 
 parser = argparse.ArgumentParser()
 parser.add_argument("seed", type=int, nargs="?", default=7)
-parser.add_argument("--lags", type=int, default=12)
+parser.add_argument("--lags", type=int, default=cvt_chain.LAGS)
 parser.add_argument("--blocks", type=int, default=160)
 args = parser.parse_args()
 
