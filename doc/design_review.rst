@@ -1,0 +1,128 @@
+Design review
+=============
+
+The plan was reviewed twice before its RTL was written, by reviewers who had no
+part in it. Each row is a case that broke the plan, what we changed, and the
+tests that cover it now. The known-issues list in the verification plan says
+which of these tests still fail.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 8 40 40 24
+
+   * - case
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - 1
+     - high
+     - A compare channel that fired only on equality stayed armed for good after a
+       time set past its value, a launch minus LEAD that was negative after reset,
+       or a load that met the strobe. The queue then filled with nothing sent and
+       nothing counted.
+     - The channel evaluates the signed difference at every strobe, fires on zero
+       and reports late on negative. A disable or a time set clears it.
+     - tbase_directed, mod_tbase_launch, mod_tbase_timeset, tb_launch_armed,
+       tb_launch_one_ahead
+   * - 2
+     - high
+     - A transmit mode change waited for an idle modulator, so a frame armed under
+       one F left late under another, and back-to-back traffic never let the
+       change apply.
+     - The mode is captured with each frame at ingest and the modulator switches
+       with the frame that carries a new one. A commit bit applies a multi-word
+       mode at once.
+     - mod_mode, txq_directed, regs_random, tb_mode_change
+   * - 3
+     - high
+     - Launches at arbitrary samples broke the receiver's slot-based lock and
+       corrupted the previous frame's tail.
+     - A continuous stream on a fixed grid, with idle frames in empty slots. A
+       frame off the grid is refused.
+     - mod_refuse, mod_off_grid, mod_random, tb_tx_launch, tb_idle_gaps
+   * - 4
+     - high
+     - An LLR slot abandoned half written was never freed, and a slot refilled
+       during decoding gave the packet the next frame's timestamp and sequence
+       number.
+     - Slots are free, filling, queued or decoding. An abandoned slot is released
+       and the decoder copies the metadata when it loads a frame.
+     - dec_slots, dec_reset, tb_reset_halves, tb_backpressure
+   * - 5
+     - high
+     - With OQPSK locked at 90 or 270 degrees the in-phase header arrives on the
+       quadrature interpolants, half a symbol from the stamped tag.
+     - The timing unit hands on both rails' tags, and the frame synchronizer stamps
+       from the rail that carries the transmitter's in-phase header.
+     - fsync_oqpsk_r0 to fsync_oqpsk_r3, tim_oqpsk, tb_oqpsk_phases
+   * - 6
+     - high
+     - The Luise estimator at 1 to 3-sample lags is biased and noisy through the
+       matched filter's correlated noise, so a 1% offset could not be acquired.
+     - Symbol-spaced lags, M = 12, chosen on the floating-point model.
+     - model_luise, cfc_offset, cfc_loop
+   * - 7
+     - high
+     - The zero-crossing detector ahead of the phase loop has a carrier-phase
+       dependent S-curve and locks off the symbol centre.
+     - The phase loop closes ahead of the timing loop.
+     - tim_lock, ffc_lock, tb_static_phase
+   * - 8
+     - medium
+     - A time set during reception moved the timestamps of frames tagged before it.
+     - Such frames carry the TSET flag, and a time set refuses queued transmit
+       frames.
+     - fsync_qpsk_r0 (time set during a header), tb_tset_rx
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 8 40 40 24
+
+   * - case
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - 1
+     - high
+     - Coded bits were not whitened, so an all-zero payload gave identical
+       payload symbols. DC removal then took out most of the signal and the timing
+       detector saw few transitions.
+     - Coded bits are whitened with PN9 before mapping, and the demapper flips the
+       LLR signs back.
+     - model_code, mod_launch, demap_random, tb_zero_payload
+   * - 2
+     - high
+     - A mode change to a larger F was accepted with the old mode's spacing, so the
+       new mode's longer LEAD cut off the old frame.
+     - The new frame must launch so that its launch minus the new mode's LEAD is at
+       or after the old stream's last data frame's end plus the old mode's flush.
+     - mod_mode (the exact case), tb_mode_change
+   * - 3
+     - medium
+     - A repeated payload that contains the Barker pattern could hold frame sync in
+       a false lock forever.
+     - Four syndrome failures in a row return the port to search, and the failed
+       header position is barred from the next search for four slots.
+     - fsync_beacon_qpsk, fsync_beacon_oqpsk, fsync_beacon_bpsk
+   * - 4
+     - medium
+     - Disabling a transmit half left its job in the shared encoder, which later
+       filled the re-enabled queue with a flushed frame.
+     - The job is marked cancelled and its result discarded, even if the half was
+       enabled again meanwhile.
+     - txq_directed, txq_random
+   * - 5
+     - medium
+     - A time set backwards left queued frames waiting for hours behind an armed or
+       streaming launch.
+     - A time set refuses and counts every frame accepted under the old time and
+       clears the compare channel.
+     - txq_directed, tbase_directed, mod_timeset, mod_tbase_timeset
