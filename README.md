@@ -79,5 +79,6 @@ known-issues list in `doc/verification.rst` gives the details.
 | routed units proved equal to the RTL | 12 | 11 (one without an answer) | `make pnr BUILD=small` |
 | line / branch coverage | 90% / 90% | 95.6% / 96.5% over 69 tests | `make coverage` |
 
-The range figure was measured before the last two changes to the receive
-chain's acquisition and has not been measured again since.
+The range figure, the layouts and the coverage were measured before the last
+changes to the receive chain's acquisition (the restart on a signal step and the
+pipelined stamp, gain and tag paths) and have not been measured again since.
