@@ -308,8 +308,8 @@ The regression figures come from ``make test BUILD=small SEED=7`` and ``make
 test BUILD=large SEED=7`` on the committed design. The measurement runs below
 were made with seed 7 while the receive chain's acquisition was still being
 changed. The last change (the restart of coarse acquisition on a signal step)
-was measured again only with the acquisition run, so the throughput, FER and
-range figures come from the design just before it.
+was measured again only with the acquisition and range runs, so the throughput
+and FER figures come from the design just before it.
 
 .. list-table::
    :header-rows: 1
@@ -328,7 +328,7 @@ range figures come from the design just before it.
    * - ``make sim TEST=acq BUILD=large FOFF=-0.01 SEEDS=200``
      - 139 of 200 trials (69.5%), before the restart change
    * - ``make sim TEST=range BUILD=large EBN0=8 PPM=-180 DELAY=37.42``
-     - bias -0.0036 and RMS 0.0145 of a symbol, targets 0.01 and 0.03, measured before the last two receive changes
+     - OQPSK, 38 frames: bias -0.0014 and RMS 0.0130 of a symbol, targets 0.01 and 0.03
    * - ``make sim TEST=fer EBN0=3.5:0.25:5.5``
      - FER 0.60, 1.0, 0.25, 0.29, 1.0, 0.74, 0.074, 0.065 and 0.21 against the model's 4.2e-2 at 3.5 dB and 0 from 4.75 dB on
 
@@ -467,10 +467,12 @@ and these weaknesses are known.
      - In two of 40 small-build acquisition trials every frame left one sample
        late on the DAC. The cause is not found.
    * - whole-design timing
-     - ``make synth BUILD=large`` estimates a miss of 195 ps at 600 MHz on the
-       path from ``adc_strobe`` through the modulator's launch event into a
-       transmit counter of the register file. Every unit meets the clock alone
-       after layout (``make pnr BUILD=small``).
+     - ``make synth BUILD=large`` estimates a miss of 91 ps at 600 MHz on the
+       path from the ``adc_strobe`` input, with its fanout to every port, into
+       the modulator's slot arithmetic. Registering the launch event took the
+       miss from 195 ps to 91 ps. Registering the strobe once at the top would
+       remove the path but moves every unit's sample timing by a cycle. Every
+       unit meets the clock alone after layout (``make pnr BUILD=small``).
    * - one layout unproved
      - The equivalence check of the routed coarse frequency unit gave no answer
        within its 30-minute budget. The other eleven units are proved equal.

@@ -123,7 +123,20 @@ module cvt_mod (
 
   wire disable_dropped = !rst && enable_reg && !enable && ctrl_holding;
 
-  assign ev_sent = !local_rst && ctrl_sent;
+  // Launch event
+  // The launch decision follows the strobe combinationally, so we register
+  // the event to keep the strobe input out of the counter's increment path.
+  reg ev_sent_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ev_sent_reg <= 1'b0;
+    end else begin
+      ev_sent_reg <= !local_rst && ctrl_sent;
+    end
+  end
+
+  assign ev_sent = ev_sent_reg && !local_rst;
   assign ev_refused = local_rst ? disable_dropped : ctrl_refused;
 
   // Sample window: cycle 0 follows the strobe

@@ -72,13 +72,13 @@ known-issues list in `doc/verification.rst` gives the details.
 | decoder cycles per frame at 16 iterations, large / small | 2,115 / 8,460 | 1,696 / 5,568 | `make test` (`dec_rate`) |
 | four ports back to back, 16 iterations, 2,000 frames | no drop | no drop | `make sim TEST=throughput BUILD=large` |
 | first good frame within eight frames at +1%, 6 dB | 95% of 200 | 64% | `make sim TEST=acq BUILD=large FOFF=0.01 SEEDS=200` |
-| timestamp bias / RMS at 8 dB, -180 ppm | 1% / 3% of a symbol | 0.36% / 1.45% | `make sim TEST=range BUILD=large EBN0=8 PPM=-180 DELAY=37.42` |
+| timestamp bias / RMS at 8 dB, -180 ppm, OQPSK | 1% / 3% of a symbol | 0.14% / 1.30% | `make sim TEST=range BUILD=large EBN0=8 PPM=-180 DELAY=37.42` |
 | FER at 1e-2 against the model with ideal sync | within 0.3 dB | missed (FER 0.07 to 1 up to 5.5 dB) | `make sim TEST=fer EBN0=3.5:0.25:5.5` |
-| clock, whole large build, synthesis estimate | 600 MHz | missed by 195 ps | `make synth BUILD=large` |
+| clock, whole large build, synthesis estimate | 600 MHz | missed by 91 ps (path from `adc_strobe` into the modulator's slot arithmetic) | `make synth BUILD=large` |
 | clock, every unit after layout, slow and fast corners | no negative slack | met, no router violation | `make pnr BUILD=small` |
 | routed units proved equal to the RTL | 12 | 11 (one without an answer) | `make pnr BUILD=small` |
 | line / branch coverage | 90% / 90% | 95.6% / 96.5% over 69 tests | `make coverage` |
 
-The range figure, the layouts and the coverage were measured before the last
-changes to the receive chain's acquisition (the restart on a signal step and the
-pipelined stamp, gain and tag paths) and have not been measured again since.
+The layouts, the coverage, the throughput and the FER were measured before the
+last changes to the receive chain's acquisition (the restart on a signal step and
+the pipelined stamp, gain and tag paths) and have not been measured again since.
