@@ -26,6 +26,7 @@ rtl/rx/cvt_cfc_power.v
 rtl/rx/cvt_cfc_sine.v
 rtl/rx/cvt_demap.v
 rtl/rx/cvt_demap_recip.v
+rtl/rx/cvt_loop_gear.v
 rtl/rx/cvt_ffc.v
 rtl/rx/cvt_fsync.v
 rtl/rx/cvt_fsync_corr.v

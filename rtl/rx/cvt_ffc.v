@@ -31,8 +31,6 @@ module cvt_ffc (
   localparam TAG_W = `CVT_TAG_W;
   localparam PHASE_W = 32;
   localparam PRODUCT_W = 28;
-  localparam ACQUIRE_W = 12;
-  localparam [ACQUIRE_W-1:0] ACQUIRE_LAST = {ACQUIRE_W{1'b1}};
   // Gain scaling: e_f = e / 2^13 and theta in 2^-32 cycle, so m e 2^(9-s)
   localparam GAIN_LEFT = 9;
   localparam WIDE_W = PRODUCT_W + GAIN_LEFT + 1;
@@ -44,24 +42,19 @@ module cvt_ffc (
   wire [15:0] ki = cfg[`CVT_CFG_FFC_KI];
 
   // Acquisition gear
-  // For the first 4,096 input samples after reset or a restart the loop runs
-  // about twice as wide (kp doubled, ki four times, same damping). The
-  // integrator carries over, so the change to the tracking gains is smooth.
-  reg [ACQUIRE_W-1:0] acquire_count_reg;
-  reg acquire_reg;
+  wire [4:0] kp_shift;
+  wire [4:0] ki_shift;
 
-  always @(posedge clk) begin
-    if (local_rst || restart) begin
-      acquire_count_reg <= {ACQUIRE_W{1'b0}};
-      acquire_reg       <= 1'b1;
-    end else if (s_valid && acquire_reg) begin
-      acquire_count_reg <= acquire_count_reg + 1'b1;
-      if (acquire_count_reg == ACQUIRE_LAST) acquire_reg <= 1'b0;
-    end
-  end
-
-  wire [4:0] kp_shift = acquire_reg ? wider(kp[`CVT_GAIN_SHIFT], 5'd1) : kp[`CVT_GAIN_SHIFT];
-  wire [4:0] ki_shift = acquire_reg ? wider(ki[`CVT_GAIN_SHIFT], 5'd2) : ki[`CVT_GAIN_SHIFT];
+  cvt_loop_gear u_gear (
+      .clk     (clk),
+      .rst     (local_rst),
+      .restart (restart),
+      .s_valid (s_valid),
+      .kp_base (kp[`CVT_GAIN_SHIFT]),
+      .ki_base (ki[`CVT_GAIN_SHIFT]),
+      .kp_shift(kp_shift),
+      .ki_shift(ki_shift)
+  );
 
   // NCO
   reg [PHASE_W-1:0] phase_reg;
@@ -225,12 +218,5 @@ module cvt_ffc (
     end
   endfunction
 
-  function [4:0] wider;
-    input [4:0] base;
-    input [4:0] octaves;
-    begin
-      wider = (base > octaves) ? base - octaves : 5'd0;
-    end
-  endfunction
 
 endmodule

@@ -38,8 +38,6 @@ module cvt_tim (
   localparam MU_W = 11;
   localparam COUNTER_W = 32;
   localparam PRODUCT_W = 28;
-  localparam ACQUIRE_W = 12;
-  localparam [ACQUIRE_W-1:0] ACQUIRE_LAST = {ACQUIRE_W{1'b1}};
   // Gain scaling: e_f = e / 2^14 and v in 2^-32 cycle of the counter, so m e 2^(8-s)
   localparam GAIN_LEFT = 8;
   localparam WIDE_W = PRODUCT_W + GAIN_LEFT + 1;
@@ -57,24 +55,19 @@ module cvt_tim (
   wire [15:0] ki = cfg[`CVT_CFG_TIM_KI];
 
   // Acquisition gear
-  // For the first 4,096 input samples after reset or a restart the loop runs
-  // about twice as wide (kp doubled, ki four times, same damping). The
-  // integrator carries over, so the change to the tracking gains is smooth.
-  reg [ACQUIRE_W-1:0] acquire_count_reg;
-  reg acquire_reg;
+  wire [4:0] kp_shift;
+  wire [4:0] ki_shift;
 
-  always @(posedge clk) begin
-    if (local_rst || restart) begin
-      acquire_count_reg <= {ACQUIRE_W{1'b0}};
-      acquire_reg       <= 1'b1;
-    end else if (s_valid && acquire_reg) begin
-      acquire_count_reg <= acquire_count_reg + 1'b1;
-      if (acquire_count_reg == ACQUIRE_LAST) acquire_reg <= 1'b0;
-    end
-  end
-
-  wire [4:0] kp_shift = acquire_reg ? wider(kp[`CVT_GAIN_SHIFT], 5'd1) : kp[`CVT_GAIN_SHIFT];
-  wire [4:0] ki_shift = acquire_reg ? wider(ki[`CVT_GAIN_SHIFT], 5'd2) : ki[`CVT_GAIN_SHIFT];
+  cvt_loop_gear u_gear (
+      .clk     (clk),
+      .rst     (local_rst),
+      .restart (restart),
+      .s_valid (s_valid),
+      .kp_base (kp[`CVT_GAIN_SHIFT]),
+      .ki_base (ki[`CVT_GAIN_SHIFT]),
+      .kp_shift(kp_shift),
+      .ki_shift(ki_shift)
+  );
 
   // Sample window x(b-1) .. x(b+2) and the tag of x(b)
   reg signed [SAMPLE_W-1:0] window_i_reg[0:3];
@@ -403,12 +396,5 @@ module cvt_tim (
     end
   endfunction
 
-  function [4:0] wider;
-    input [4:0] base;
-    input [4:0] octaves;
-    begin
-      wider = (base > octaves) ? base - octaves : 5'd0;
-    end
-  endfunction
 
 endmodule

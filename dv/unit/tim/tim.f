@@ -7,6 +7,7 @@ rtl/rx/cvt_cfc_power.v
 rtl/rx/cvt_cfc_corr.v
 rtl/rx/cvt_cfc_atan.v
 rtl/rx/cvt_cfc.v
+rtl/rx/cvt_loop_gear.v
 rtl/rx/cvt_ffc.v
 rtl/rx/cvt_tim_farrow.v
 rtl/rx/cvt_tim.v
