@@ -257,6 +257,15 @@ progress is discarded. After the four failures the header position that failed
 is not accepted again for the next four slots. A port does not lock within 512
 symbols of a reset or a receive enable, so that its loops can settle first.
 
+Recovery is bounded. Whatever state the receive half is in, a clean signal is
+decoded again within 12 frame slots: counted from the first frame slot of a
+clean signal (Eb/N0 of 10 dB or more, carrier offset within ±1% of the symbol
+rate), the first packet with SYN_OK set that belongs to that signal leaves the
+decoder no later than the end of its 12th slot. The state at the start is any
+that the receive half can reach, including a lock on a false header, a lock at
+a wrong rotation or OQPSK rail pairing, and loops that have settled on another
+signal.
+
 Every data frame received in lock is counted in RX_FRAMES. It takes one of the
 port's two LLR slots. A data header that finds no free slot drops its frame and
 counts RX_OVERFLOW (IRQ_STATUS bit OVERFLOW). Every data header gets the port's
