@@ -229,6 +229,11 @@ module cvt_top #(
   wire [      NUM_PORTS*`CVT_EVM_W-1:0] llr_evm_ref;
   wire [                 NUM_PORTS-1:0] llr_abort;
 
+  // Per-frame decoder results
+  wire [                 NUM_PORTS-1:0] dec_result_queued;
+  wire [                 NUM_PORTS-1:0] dec_result_valid;
+  wire [                 NUM_PORTS-1:0] dec_result_ok;
+
   genvar port;
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
@@ -269,7 +274,9 @@ module cvt_top #(
           .time_set_event(time_set_event),
           .cfg           (cfg[port*`CVT_CFG_W+:`CVT_CFG_W]),
           .cfg_commit    (cfg_commit[port]),
-          .dec_fail      (ev_dec_synfail[port]),
+          .result_queued (dec_result_queued[port]),
+          .result_valid  (dec_result_valid[port]),
+          .result_ok     (dec_result_ok[port]),
           .llr_start     (llr_start[port]),
           .llr_stamp     (llr_stamp[port*`CVT_STAMP_W+:`CVT_STAMP_W]),
           .llr_tset      (llr_tset[port]),
@@ -319,7 +326,10 @@ module cvt_top #(
       .ev_overflow  (ev_rx_overflow),
       .ev_decoded   (ev_dec_frame),
       .ev_synfail   (ev_dec_synfail),
-      .ev_hostdrop  (ev_dec_hostdrop)
+      .ev_hostdrop  (ev_dec_hostdrop),
+      .result_queued(dec_result_queued),
+      .result_valid (dec_result_valid),
+      .result_ok    (dec_result_ok)
   );
 
 endmodule

@@ -8,6 +8,9 @@ module cvt_fsync_checker (
     input logic                        enable,
     input logic [      `CVT_CFG_W-1:0] cfg,
     input logic                        s_valid,
+    input logic                        result_queued,
+    input logic                        result_valid,
+    input logic                        result_ok,
     input logic                        sym_valid,
     input logic [`CVT_LLR_INDEX_W-1:0] sym_index,
     input logic                        frame_start,
@@ -21,17 +24,37 @@ module cvt_fsync_checker (
   wire        run = enable && !rst;
   wire  [8:0] payload_length = (cfg[`CVT_CFG_MOD] == `CVT_MOD_BPSK) ? 9'd256 : 9'd128;
 
-  // No lock in the first 512 symbols after reset
+  // No lock in the first 512 symbols after reset or a loss of lock
   logic [9:0] symbols_reg;
 
   always @(posedge clk) begin
-    if (!run) symbols_reg <= 10'd0;
+    if (!run || ev_loss) symbols_reg <= 10'd0;
     else if (s_valid && symbols_reg != 10'd512) symbols_reg <= symbols_reg + 1'b1;
   end
 
   assert property (@(posedge clk) disable iff (!run)
-      lock_state == `CVT_LOCK_LOCKED |-> symbols_reg == 10'd512)
+      lock_state == `CVT_LOCK_LOCKED && !ev_loss |-> symbols_reg == 10'd512)
   else $error("cvt_fsync: lock before the loops settled");
+
+  // Decoder results: one for every frame queued, none before it
+  logic [3:0] outstanding_reg;
+
+  always @(posedge clk) begin
+    if (rst) outstanding_reg <= 4'd0;
+    else outstanding_reg <= outstanding_reg + result_queued - result_valid;
+  end
+
+  assert property (@(posedge clk) disable iff (rst) result_valid |-> outstanding_reg != 4'd0 || result_queued)
+  else $error("cvt_fsync: decoder result without a queued frame");
+
+  assert property (@(posedge clk) disable iff (rst) outstanding_reg <= 4'd7)
+  else $error("cvt_fsync: more than seven frames awaiting their results");
+
+  assert property (@(posedge clk) disable iff (rst) result_ok |-> result_valid)
+  else $error("cvt_fsync: result_ok without result_valid");
+
+  assert property (@(posedge clk) disable iff (rst) !$isunknown({result_queued, result_valid}))
+  else $error("cvt_fsync: unknown decoder result");
 
   // Data frame open from frame_start to frame_end or frame_abort
   logic       open_reg;
@@ -101,6 +124,9 @@ bind cvt_fsync cvt_fsync_checker u_cvt_fsync_checker (
     .enable        (enable),
     .cfg           (cfg),
     .s_valid       (s_valid),
+    .result_queued (result_queued),
+    .result_valid  (result_valid),
+    .result_ok     (result_ok),
     .sym_valid     (sym_valid),
     .sym_index     (sym_index),
     .frame_start   (frame_start),

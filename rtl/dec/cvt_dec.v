@@ -36,7 +36,11 @@ module cvt_dec #(
     output wire [NUM_PORTS-1:0] ev_overflow,
     output wire [NUM_PORTS-1:0] ev_decoded,
     output wire [NUM_PORTS-1:0] ev_synfail,
-    output wire [NUM_PORTS-1:0] ev_hostdrop
+    output wire [NUM_PORTS-1:0] ev_hostdrop,
+
+    output wire [NUM_PORTS-1:0] result_queued,
+    output wire [NUM_PORTS-1:0] result_valid,
+    output wire [NUM_PORTS-1:0] result_ok
 );
 
   localparam QUEUE_DEPTH = 2 * NUM_PORTS;
@@ -102,6 +106,16 @@ module cvt_dec #(
       .release_valid(release_valid),
       .ev_overflow  (ev_overflow)
   );
+
+  // Frames queued, for each port's count of results due
+  reg [NUM_PORTS-1:0] queued_reg;
+
+  always @(posedge clk) begin
+    if (rst) queued_reg <= {NUM_PORTS{1'b0}};
+    else queued_reg <= job_push;
+  end
+
+  assign result_queued = queued_reg;
 
   // Job queue
   // The level is watched by the bound checker only
@@ -195,7 +209,9 @@ module cvt_dec #(
       .m_axis_tid   (m_axis_tid),
       .ev_decoded   (ev_decoded),
       .ev_synfail   (ev_synfail),
-      .ev_hostdrop  (ev_hostdrop)
+      .ev_hostdrop  (ev_hostdrop),
+      .result_valid (result_valid),
+      .result_ok    (result_ok)
   );
 
 endmodule

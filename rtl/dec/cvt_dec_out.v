@@ -31,7 +31,10 @@ module cvt_dec_out #(
 
     output wire [NUM_PORTS-1:0] ev_decoded,
     output wire [NUM_PORTS-1:0] ev_synfail,
-    output wire [NUM_PORTS-1:0] ev_hostdrop
+    output wire [NUM_PORTS-1:0] ev_hostdrop,
+
+    output wire [NUM_PORTS-1:0] result_valid,
+    output wire [NUM_PORTS-1:0] result_ok
 );
 
   localparam WORDS = `CVT_RX_WORDS;
@@ -138,24 +141,31 @@ module cvt_dec_out #(
   assign m_axis_tid   = fifo_out[32+:`CVT_PORT_W];
   assign m_axis_tdata = fifo_out[31:0];
 
-  // Events
+  // Events and per-frame results
+  // Every finished frame reports to its port's frame synchronizer, also when
+  // its packet is dropped here.
+  reg [NUM_PORTS-1:0] result_ok_reg;
   integer p;
   always @(posedge clk) begin
     if (rst) begin
-      decoded_reg  <= {NUM_PORTS{1'b0}};
-      synfail_reg  <= {NUM_PORTS{1'b0}};
-      hostdrop_reg <= {NUM_PORTS{1'b0}};
+      decoded_reg   <= {NUM_PORTS{1'b0}};
+      synfail_reg   <= {NUM_PORTS{1'b0}};
+      hostdrop_reg  <= {NUM_PORTS{1'b0}};
+      result_ok_reg <= {NUM_PORTS{1'b0}};
     end else begin
       for (p = 0; p < NUM_PORTS; p = p + 1) begin
-        decoded_reg[p]  <= fin_valid && (fin_port == p[`CVT_PORT_W-1:0]);
-        synfail_reg[p]  <= fin_valid && !fin_syn_ok && (fin_port == p[`CVT_PORT_W-1:0]);
-        hostdrop_reg[p] <= fin_valid && !accept && (fin_port == p[`CVT_PORT_W-1:0]);
+        decoded_reg[p]   <= fin_valid && (fin_port == p[`CVT_PORT_W-1:0]);
+        synfail_reg[p]   <= fin_valid && !fin_syn_ok && (fin_port == p[`CVT_PORT_W-1:0]);
+        hostdrop_reg[p]  <= fin_valid && !accept && (fin_port == p[`CVT_PORT_W-1:0]);
+        result_ok_reg[p] <= fin_valid && fin_syn_ok && (fin_port == p[`CVT_PORT_W-1:0]);
       end
     end
   end
 
-  assign ev_decoded  = decoded_reg;
-  assign ev_synfail  = synfail_reg;
+  assign ev_decoded = decoded_reg;
+  assign ev_synfail = synfail_reg;
   assign ev_hostdrop = hostdrop_reg;
+  assign result_valid = decoded_reg;
+  assign result_ok = result_ok_reg;
 
 endmodule

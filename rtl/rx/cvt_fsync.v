@@ -5,7 +5,8 @@
 // step of the search, verify and lock state machine. Every header found sets
 // the rotation and OQPSK rail pairing used to derotate the payload that
 // follows, and a data header in lock stamps the frame and opens it to the
-// demapper.
+// demapper. The decoder's result for every frame ends a lock whose frames
+// keep failing.
 
 module cvt_fsync (
     input wire clk,
@@ -18,7 +19,9 @@ module cvt_fsync (
 
     input wire [`CVT_TIME_W-1:0] time_now,
     input wire                   time_set_event,
-    input wire                   dec_fail,
+    input wire                   result_queued,
+    input wire                   result_valid,
+    input wire                   result_ok,
 
     input wire                     s_valid,
     input wire [`CVT_SAMPLE_W-1:0] s_i,
@@ -74,7 +77,7 @@ module cvt_fsync (
   localparam [METRIC_W-1:0] THRESHOLD_LOCK_BPSK = 5'd18;
   localparam [1:0] MISS_LIMIT = 2'd3;
   localparam [2:0] FAIL_LIMIT = 3'd4;
-  localparam [1:0] FAIL_WINDOW = 2'd3;
+  localparam PENDING_W = 3;
   localparam [2:0] EXCLUDE_SLOTS = 3'd4;
   localparam CANDIDATES = 4;
   localparam SETTLE_W = 9;
@@ -185,21 +188,29 @@ module cvt_fsync (
   wire [METRIC_W-1:0] idle_metric;
   wire [         1:0] idle_rotation;
   wire                idle_shifted;
+  wire [METRIC_W-1:0] data_held_metric;
+  wire [METRIC_W-1:0] idle_held_metric;
+  reg  [         1:0] rotation_reg;
+  reg                 shifted_reg;
 
   cvt_fsync_corr u_corr (
-      .clk          (clk),
-      .rst          (!run),
-      .advance      (step_reg[ST_SIGN]),
-      .sign_i       (in_i_reg[SAMPLE_W-1]),
-      .sign_q       (in_q_reg[SAMPLE_W-1]),
-      .mod          (mod),
-      .result_valid (corr_valid),
-      .data_metric  (data_metric),
-      .data_rotation(data_rotation),
-      .data_shifted (data_shifted),
-      .idle_metric  (idle_metric),
-      .idle_rotation(idle_rotation),
-      .idle_shifted (idle_shifted)
+      .clk             (clk),
+      .rst             (!run),
+      .advance         (step_reg[ST_SIGN]),
+      .sign_i          (in_i_reg[SAMPLE_W-1]),
+      .sign_q          (in_q_reg[SAMPLE_W-1]),
+      .mod             (mod),
+      .held_rotation   (rotation_reg),
+      .held_shifted    (shifted_reg),
+      .result_valid    (corr_valid),
+      .data_metric     (data_metric),
+      .data_rotation   (data_rotation),
+      .data_shifted    (data_shifted),
+      .idle_metric     (idle_metric),
+      .idle_rotation   (idle_rotation),
+      .idle_shifted    (idle_shifted),
+      .data_held_metric(data_held_metric),
+      .idle_held_metric(idle_held_metric)
   );
 
   // EVM error terms
@@ -297,9 +308,13 @@ module cvt_fsync (
   reg [METRIC_W-1:0] idle_metric_reg;
   reg [         1:0] idle_rotation_reg;
   reg                idle_shifted_reg;
+  reg [METRIC_W-1:0] data_held_reg;
+  reg [METRIC_W-1:0] idle_held_reg;
 
   always @(posedge clk) begin
     if (!run) begin
+      data_held_reg     <= {METRIC_W{1'b0}};
+      idle_held_reg     <= {METRIC_W{1'b0}};
       data_metric_reg   <= {METRIC_W{1'b0}};
       data_rotation_reg <= 2'd0;
       data_shifted_reg  <= 1'b0;
@@ -307,6 +322,8 @@ module cvt_fsync (
       idle_rotation_reg <= 2'd0;
       idle_shifted_reg  <= 1'b0;
     end else if (corr_valid) begin
+      data_held_reg     <= data_held_metric;
+      idle_held_reg     <= idle_held_metric;
       data_metric_reg   <= data_metric;
       data_rotation_reg <= data_rotation;
       data_shifted_reg  <= data_shifted;
@@ -333,11 +350,8 @@ module cvt_fsync (
   reg [`CVT_LOCK_W-1:0] state_reg;
   reg [POS_W-1:0] pos_reg;
   reg in_data_reg;
-  reg [1:0] rotation_reg;
-  reg shifted_reg;
   reg [1:0] miss_count_reg;
   reg [2:0] fail_count_reg;
-  reg [1:0] frames_since_fail_reg;
   reg [POS_W-1:0] phase_reg;
   reg [POS_W-1:0] header_phase_reg;
   reg [POS_W-1:0] exclude_phase_reg;
@@ -390,33 +404,27 @@ module cvt_fsync (
   wire verify_due = |candidate_due;
   wire verify_data = verify_due && (bpsk ? data_weak : data_strong);
   wire verify_idle = verify_due && (bpsk ? idle_weak : idle_strong);
-  // A BPSK header one symbol off its slot is held to the lock threshold, not
-  // the perfect-header search threshold. The Barker sidelobes keep the
-  // neighbours of a header in its own slot far below it.
-  wire data_shifted_hit = bpsk ? data_weak : data_strong;
-  wire idle_shifted_hit = bpsk ? idle_weak : idle_strong;
-  wire lock_data = (at_nominal && data_weak) || ((at_early || at_late) && data_shifted_hit);
-  wire lock_idle = (at_nominal && idle_weak) || ((at_early || at_late) && idle_shifted_hit);
+
+  // Headers in lock
+  // The rotation and pairing of the last header pass at the lock threshold. A
+  // different one must reach the search threshold and beat them, because a
+  // noisy header can score 14 to 18 at a wrong pairing. A BPSK header one
+  // symbol off its slot is held to the lock threshold, not the perfect-header
+  // search threshold, since the Barker sidelobes keep its neighbours far below.
+  wire [METRIC_W-1:0] threshold_shifted = bpsk ? THRESHOLD_LOCK_BPSK : THRESHOLD_SEARCH;
+  wire [METRIC_W-1:0] threshold_held = at_nominal ? threshold_lock : threshold_shifted;
+  wire in_window = at_nominal || at_early || at_late;
+  wire data_new = data_strong && (data_metric_reg > data_held_reg);
+  wire idle_new = idle_strong && (idle_metric_reg > idle_held_reg);
+  wire data_kept = detect_ready && data_over_idle && (data_held_reg >= threshold_held);
+  wire idle_kept = detect_ready && idle_over_data && (idle_held_reg >= threshold_held);
+  wire lock_data = in_window && (data_kept || data_new);
+  wire lock_idle = in_window && (idle_kept || idle_new);
   wire payload = (state_reg == LOCKED) && in_data_reg && (pos_next <= payload_length);
   wire last_payload = payload && (pos_next == payload_length);
 
-  // Loop settling
-  // Lock is declared no earlier than 512 symbols after reset, when the
-  // coarse frequency loop has left its acquisition blocks. Its last large
-  // steps otherwise fall in the first frames taken in lock. A header verified
-  // before then stays a candidate for the next slot.
   reg [SETTLE_W-1:0] settle_count_reg;
   reg settled_reg;
-
-  always @(posedge clk) begin
-    if (!run) begin
-      settle_count_reg <= {SETTLE_W{1'b0}};
-      settled_reg      <= 1'b0;
-    end else if (decide && !settled_reg) begin
-      settle_count_reg <= settle_count_reg + 1'b1;
-      if (settle_count_reg == SETTLE_LAST) settled_reg <= 1'b1;
-    end
-  end
 
   reg header_data;
   reg header_idle;
@@ -453,12 +461,39 @@ module cvt_fsync (
   // failing frames, because the frame it abandons already has a sequence number.
   wire lost = (state_reg == LOCKED) && (state_next == SEARCH);
   wire data_in_lock = header_data && (state_next == LOCKED);
-  wire chosen_shifted = header_data ? data_shifted_reg : idle_shifted_reg;
-  wire [1:0] chosen_rotation = header_data ? data_rotation_reg : idle_rotation_reg;
+
+  // Rotation and pairing of the header taken
+  wire held_choice = (state_reg == LOCKED) && !(header_data ? data_new : idle_new);
+  wire held_negative_i = (rotation_reg == 2'd1) || (rotation_reg == 2'd2);
+  wire [1:0] held_rotation = bpsk ? {held_negative_i, 1'b0} : rotation_reg;
+  wire held_shifted = (mod == `CVT_MOD_OQPSK) && shifted_reg;
+  wire free_shifted = header_data ? data_shifted_reg : idle_shifted_reg;
+  wire [1:0] free_rotation = header_data ? data_rotation_reg : idle_rotation_reg;
+  wire chosen_shifted = held_choice ? held_shifted : free_shifted;
+  wire [1:0] chosen_rotation = held_choice ? held_rotation : free_rotation;
+
+  // Loop settling
+  // Lock is declared no earlier than 512 symbols after reset or a loss of
+  // lock, when the coarse frequency loop has left its acquisition blocks. A
+  // loss restarts the loops, and their last large steps would otherwise fall
+  // in the first frames taken in lock. A header verified before then stays a
+  // candidate for the next slot.
+  always @(posedge clk) begin
+    if (!run) begin
+      settle_count_reg <= {SETTLE_W{1'b0}};
+      settled_reg      <= 1'b0;
+    end else if (decide && lost) begin
+      settle_count_reg <= {SETTLE_W{1'b0}};
+      settled_reg      <= 1'b0;
+    end else if (decide && !settled_reg) begin
+      settle_count_reg <= settle_count_reg + 1'b1;
+      if (settle_count_reg == SETTLE_LAST) settled_reg <= 1'b1;
+    end
+  end
 
   // Derotation into the transmitter's frame
-  reg [SAMPLE_W-1:0] out_i;
-  reg [SAMPLE_W-1:0] out_q;
+  reg  [SAMPLE_W-1:0] out_i;
+  reg  [SAMPLE_W-1:0] out_q;
   wire [SAMPLE_W-1:0] pair_q = shifted_reg ? q_last_reg : in_q_reg;
 
   always @(*) begin
@@ -606,25 +641,41 @@ module cvt_fsync (
     end
   end
 
-  // Syndrome failures in a row
-  // A success is not reported, so the count restarts once more data frames
-  // have been handed on since the last failure than can be waiting in the
-  // decoder.
+  // Decoder results
+  // A frame queued before this lock began can report after it, so as many
+  // results as were outstanding at the lock are skipped. The decoder finishes
+  // its frames through a cleared enable, so the outstanding count is reset by
+  // rst alone.
+  reg [PENDING_W-1:0] pending_reg;
+  reg [PENDING_W-1:0] stale_reg;
+
+  wire lock_entry = decide && (state_reg != LOCKED) && (state_next == LOCKED);
+  wire [PENDING_W-1:0] pending_next = pending_reg + {{(PENDING_W - 1) {1'b0}}, result_queued} -
+      {{(PENDING_W - 1) {1'b0}}, result_valid};
+  wire result_counted = result_valid && (stale_reg == {PENDING_W{1'b0}}) && (state_reg == LOCKED);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pending_reg <= {PENDING_W{1'b0}};
+      stale_reg   <= {PENDING_W{1'b0}};
+    end else begin
+      pending_reg <= pending_next;
+      if (lock_entry) stale_reg <= pending_next;
+      else if (result_valid && stale_reg != {PENDING_W{1'b0}}) stale_reg <= stale_reg - 1'b1;
+    end
+  end
+
+  // Failures in a row
   always @(posedge clk) begin
     if (!run) begin
-      fail_count_reg        <= 3'd0;
-      frames_since_fail_reg <= 2'd0;
-    end else if (decide && state_reg != LOCKED && state_next == LOCKED) begin
-      fail_count_reg        <= 3'd0;
-      frames_since_fail_reg <= 2'd0;
+      fail_count_reg <= 3'd0;
+    end else if (lock_entry) begin
+      fail_count_reg <= 3'd0;
     end else if (decide && state_reg == LOCKED && fail_trip) begin
       fail_count_reg <= 3'd0;
-    end else if (dec_fail) begin
-      if (!fail_trip) fail_count_reg <= fail_count_reg + 1'b1;
-      frames_since_fail_reg <= 2'd0;
-    end else if (frame_end_reg) begin
-      if (frames_since_fail_reg == FAIL_WINDOW) fail_count_reg <= 3'd0;
-      else frames_since_fail_reg <= frames_since_fail_reg + 1'b1;
+    end else if (result_counted) begin
+      if (result_ok) fail_count_reg <= 3'd0;
+      else if (!fail_trip) fail_count_reg <= fail_count_reg + 1'b1;
     end
   end
 

@@ -3,7 +3,9 @@
 // Hard-decision header correlators. Both rails are correlated against the
 // Barker code and the idle header over the last 13 symbols, and each header
 // kind reports its best metric with the carrier rotation and, for OQPSK, the
-// rail pairing that produced it.
+// rail pairing that produced it. Each kind also reports the metric under the
+// rotation and pairing of the last header, which the lock keeps unless a
+// clearly better header turns up.
 
 module cvt_fsync_corr (
     input wire clk,
@@ -13,6 +15,8 @@ module cvt_fsync_corr (
     input wire                  sign_i,
     input wire                  sign_q,
     input wire [`CVT_MOD_W-1:0] mod,
+    input wire [           1:0] held_rotation,
+    input wire                  held_shifted,
 
     output reg       result_valid,
     output reg [4:0] data_metric,
@@ -20,7 +24,9 @@ module cvt_fsync_corr (
     output reg       data_shifted,
     output reg [4:0] idle_metric,
     output reg [1:0] idle_rotation,
-    output reg       idle_shifted
+    output reg       idle_shifted,
+    output reg [4:0] data_held_metric,
+    output reg [4:0] idle_held_metric
 );
 
   localparam HEADER_W = `CVT_HEADER_SYMBOLS;
@@ -72,6 +78,41 @@ module cvt_fsync_corr (
         2'b11:   rotation = 2'd2;
         default: rotation = 2'd3;
       endcase
+    end
+  endfunction
+
+  // Correlation of a rail towards the expected sign, floored at zero
+  function [METRIC_W-1:0] toward;
+    input [COUNT_W-1:0] count;
+    input expect_negative;
+    begin
+      if (count >= HALF && !expect_negative) toward = {count, 1'b0} - 5'd13;
+      else if (count < HALF && expect_negative) toward = 5'd13 - {count, 1'b0};
+      else toward = {METRIC_W{1'b0}};
+    end
+  endfunction
+
+  // Metric of one header kind under a given rotation and pairing. Both rails
+  // must reach the floor, as for the free metric.
+  function [METRIC_W-1:0] held;
+    input [`CVT_MOD_W-1:0] modulation;
+    input [COUNT_W-1:0] count_i;
+    input [COUNT_W-1:0] count_q;
+    input [COUNT_W-1:0] count_q_last;
+    input [1:0] rot;
+    input shifted;
+    reg negative_i;
+    reg negative_q;
+    reg [METRIC_W-1:0] term_i;
+    reg [METRIC_W-1:0] term_q;
+    begin
+      negative_i = (rot == 2'd1) || (rot == 2'd2);
+      negative_q = rot[1];
+      term_i = toward(count_i, negative_i);
+      term_q = toward(shifted ? count_q_last : count_q, negative_q);
+      if (modulation == `CVT_MOD_BPSK) held = term_i << 1;
+      else if (term_i >= RAIL_MIN && term_q >= RAIL_MIN) held = term_i + term_q;
+      else held = {METRIC_W{1'b0}};
     end
   endfunction
 
@@ -163,12 +204,13 @@ module cvt_fsync_corr (
     end
   endtask
 
-  reg [METRIC_W-1:0] data_metric_next;
-  reg [         1:0] data_rotation_next;
-  reg                data_shifted_next;
-  reg [METRIC_W-1:0] idle_metric_next;
-  reg [         1:0] idle_rotation_next;
-  reg                idle_shifted_next;
+  reg  [METRIC_W-1:0] data_metric_next;
+  reg  [         1:0] data_rotation_next;
+  reg                 data_shifted_next;
+  reg  [METRIC_W-1:0] idle_metric_next;
+  reg  [         1:0] idle_rotation_next;
+  reg                 idle_shifted_next;
+  wire                held_pairing = (mod == `CVT_MOD_OQPSK) && held_shifted;
 
   always @(*) begin
     evaluate(mod, data_i_reg, data_q_reg, data_q_last_reg, data_metric_next, data_rotation_next,
@@ -179,24 +221,32 @@ module cvt_fsync_corr (
 
   always @(posedge clk) begin
     if (rst) begin
-      result_valid    <= 1'b0;
-      data_metric     <= {METRIC_W{1'b0}};
-      data_rotation   <= 2'd0;
-      data_shifted    <= 1'b0;
-      idle_metric     <= {METRIC_W{1'b0}};
-      idle_rotation   <= 2'd0;
-      idle_shifted    <= 1'b0;
-      data_q_last_reg <= HALF;
-      idle_q_last_reg <= HALF;
+      result_valid     <= 1'b0;
+      data_metric      <= {METRIC_W{1'b0}};
+      data_rotation    <= 2'd0;
+      data_shifted     <= 1'b0;
+      idle_metric      <= {METRIC_W{1'b0}};
+      idle_rotation    <= 2'd0;
+      idle_shifted     <= 1'b0;
+      data_held_metric <= {METRIC_W{1'b0}};
+      idle_held_metric <= {METRIC_W{1'b0}};
+      data_q_last_reg  <= HALF;
+      idle_q_last_reg  <= HALF;
     end else begin
       result_valid <= metric_valid_reg;
       if (metric_valid_reg) begin
-        data_metric     <= data_metric_next;
-        data_rotation   <= data_rotation_next;
-        data_shifted    <= data_shifted_next;
-        idle_metric     <= idle_metric_next;
-        idle_rotation   <= idle_rotation_next;
-        idle_shifted    <= idle_shifted_next;
+        data_metric <= data_metric_next;
+        data_rotation <= data_rotation_next;
+        data_shifted <= data_shifted_next;
+        idle_metric <= idle_metric_next;
+        idle_rotation <= idle_rotation_next;
+        idle_shifted <= idle_shifted_next;
+        data_held_metric <= held(
+            mod, data_i_reg, data_q_reg, data_q_last_reg, held_rotation, held_pairing
+        );
+        idle_held_metric <= held(
+            mod, idle_i_reg, idle_q_reg, idle_q_last_reg, held_rotation, held_pairing
+        );
         data_q_last_reg <= data_q_reg;
         idle_q_last_reg <= idle_q_reg;
       end

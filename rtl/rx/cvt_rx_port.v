@@ -16,7 +16,9 @@ module cvt_rx_port (
     input wire                   time_set_event,
     input wire [ `CVT_CFG_W-1:0] cfg,
     input wire                   cfg_commit,
-    input wire                   dec_fail,
+    input wire                   result_queued,
+    input wire                   result_valid,
+    input wire                   result_ok,
 
     output wire                        llr_start,
     output wire [    `CVT_STAMP_W-1:0] llr_stamp,
@@ -64,6 +66,10 @@ module cvt_rx_port (
   wire [   `CVT_TAG_W-1:0] fe_tag;
   wire                     signal_step;
 
+  // The loops start acquisition again on a signal step and on a loss of lock,
+  // because a new signal at the same power may sit at another frequency.
+  wire                     restart = signal_step || ev_loss;
+
   cvt_rxfe u_rxfe (
       .clk        (clk),
       .rst        (rst),
@@ -90,7 +96,7 @@ module cvt_rx_port (
       .clk    (clk),
       .rst    (rst),
       .enable (enable),
-      .restart(signal_step),
+      .restart(restart),
       .cfg    (active_cfg_reg),
       .s_valid(fe_valid),
       .s_i    (fe_i),
@@ -112,7 +118,7 @@ module cvt_rx_port (
       .clk    (clk),
       .rst    (rst),
       .enable (enable),
-      .restart(signal_step),
+      .restart(restart),
       .cfg    (active_cfg_reg),
       .s_valid(cfc_valid),
       .s_i    (cfc_i),
@@ -137,7 +143,7 @@ module cvt_rx_port (
       .clk     (clk),
       .rst     (rst),
       .enable  (enable),
-      .restart (signal_step),
+      .restart (restart),
       .cfg     (active_cfg_reg),
       .s_valid (ffc_valid),
       .s_i     (ffc_i),
@@ -172,7 +178,9 @@ module cvt_rx_port (
       .cfg           (active_cfg_reg),
       .time_now      (time_now),
       .time_set_event(time_set_event),
-      .dec_fail      (dec_fail),
+      .result_queued (result_queued),
+      .result_valid  (result_valid),
+      .result_ok     (result_ok),
       .s_valid       (tim_valid),
       .s_i           (tim_i),
       .s_q           (tim_q),

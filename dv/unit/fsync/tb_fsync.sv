@@ -18,7 +18,9 @@ module tb_fsync;
   logic [      `CVT_CFG_W-1:0] cfg = '0;
   logic [     `CVT_TIME_W-1:0] time_now;
   logic                        time_set_event;
-  logic                        dec_fail = 1'b0;
+  logic                        result_queued = 1'b0;
+  logic                        result_valid = 1'b0;
+  logic                        result_ok = 1'b0;
   logic                        s_valid = 1'b0;
   logic [   `CVT_SAMPLE_W-1:0] s_i = '0;
   logic [   `CVT_SAMPLE_W-1:0] s_q = '0;
@@ -50,7 +52,9 @@ module tb_fsync;
       .cfg           (cfg),
       .time_now      (time_now),
       .time_set_event(time_set_event),
-      .dec_fail      (dec_fail),
+      .result_queued (result_queued),
+      .result_valid  (result_valid),
+      .result_ok     (result_ok),
       .s_valid       (s_valid),
       .s_i           (s_i),
       .s_q           (s_q),
@@ -258,6 +262,7 @@ module tb_fsync;
   int disable_frame;
   int disable_at = -1;
   int fail_delay;
+  int fail_runs;
   int expected_losses;
 
   task automatic build();
@@ -317,7 +322,8 @@ module tb_fsync;
           f < num_frames - 1;
       // BPSK searches one rail and meets false headers in random payload about
       // once a slot, so its acquisition gets more slots.
-      if (loss_frame >= 0 && f >= loss_frame && f < loss_frame + 3 + acquisition) must = 1'b0;
+      // A loss restarts the loops, and the lock waits for them as after a reset
+      if (loss_frame >= 0 && f >= loss_frame && f < loss_frame + 3 + after_reset) must = 1'b0;
       if (disable_frame >= 0 && f >= disable_frame && f <= disable_frame + after_reset) must = 1'b0;
       if (beacon) must = 1'b0;
       frame_must[f] = must;
@@ -418,7 +424,10 @@ module tb_fsync;
   int ev_frames = 0;
   int boundaries = 0;
   int tset_checked = 0;
-  int fail_pending[$];
+  int result_due[$];
+  bit result_good[$];
+  bit queue_pending = 1'b0;
+  int true_ended = 0;
   bit tripped = 1'b0;
 
   // The demapper reports a frame abandoned by the disable in its first cycle
@@ -523,18 +532,31 @@ module tb_fsync;
                 )
                 ));
         end
-        if (current_false) fail_pending.push_back(cycle + fail_delay);
+        // Every frame handed on is queued and reports a result later. True
+        // frames fail in runs of fail_runs with one good frame between runs.
+        queue_pending = 1'b1;
+        result_due.push_back(cycle + fail_delay);
+        if (current_false) result_good.push_back(1'b0);
+        else begin
+          result_good.push_back(fail_runs == 0 || (true_ended % (fail_runs + 1)) == fail_runs);
+          true_ended++;
+        end
         current = -1;
       end
     end
   endtask
 
-  // Decoder stand-in: a syndrome failure for every frame taken at a false header
+  // Decoder stand-in: results in frame order after a fixed delay, a failure
+  // for every frame taken at a false header
   always @(negedge clk) begin
-    dec_fail = 1'b0;
-    if (fail_pending.size() != 0 && fail_pending[0] <= cycle) begin
-      void'(fail_pending.pop_front());
-      dec_fail = 1'b1;
+    result_queued = queue_pending;
+    queue_pending = 1'b0;
+    result_valid  = 1'b0;
+    result_ok     = 1'b0;
+    if (result_due.size() != 0 && result_due[0] <= cycle) begin
+      void'(result_due.pop_front());
+      result_valid = 1'b1;
+      result_ok    = result_good.pop_front();
     end
   end
 
@@ -552,6 +574,7 @@ module tb_fsync;
     if (!$value$plusargs("frames=%d", num_frames)) num_frames = 48;
     if (!$value$plusargs("noise=%d", noise)) noise = 6;
     if (!$value$plusargs("fail_delay=%d", fail_delay)) fail_delay = 2000;
+    if (!$value$plusargs("fail_runs=%d", fail_runs)) fail_runs = 0;
     if (mod == 0) rotation = rotation & 2;
     slot = (mod == 0) ? 269 : 141;
     payload_symbols = (mod == 0) ? 256 : 128;

@@ -4,7 +4,7 @@ FSYNC_TESTS := fsync_qpsk_r0 fsync_qpsk_r1 fsync_qpsk_r2 fsync_qpsk_r3 \
 	fsync_oqpsk_r0 fsync_oqpsk_r1 fsync_oqpsk_r2 fsync_oqpsk_r3 \
 	fsync_bpsk_r0 fsync_bpsk_r2 fsync_qpsk_noisy fsync_oqpsk_noisy fsync_bpsk_noisy \
 	fsync_beacon_qpsk fsync_beacon_oqpsk fsync_beacon_bpsk fsync_beacon_qpsk_quick \
-	fsync_beacon_oqpsk_quick
+	fsync_beacon_oqpsk_quick fsync_fail_runs_qpsk fsync_fail_runs_oqpsk fsync_beacon_qpsk_lag
 
 TESTS += $(FSYNC_TESTS)
 
@@ -29,6 +29,16 @@ FSYNC_OPTIONS_fsync_beacon_bpsk := +mod=0 +rotation=2 +beacon=1
 # header of one slot, so only the barred position keeps the false one out.
 FSYNC_OPTIONS_fsync_beacon_qpsk_quick := +mod=1 +rotation=0 +beacon=1 +fail_delay=400
 FSYNC_OPTIONS_fsync_beacon_oqpsk_quick := +mod=2 +rotation=3 +beacon=1 +fail_delay=400
+
+# True frames fail in runs of three with one good frame between, reported
+# 2.4 slots late, and the lock must hold through them.
+FSYNC_OPTIONS_fsync_fail_runs_qpsk := +mod=1 +rotation=2 +fail_runs=3 +fail_delay=20000
+FSYNC_OPTIONS_fsync_fail_runs_oqpsk := +mod=2 +rotation=1 +fail_runs=3 +fail_delay=20000
+
+# Results 5.4 slots late, longer than the settling after a loss: failures of
+# false frames queued before the return to search arrive in the next lock,
+# whose own frames fail in runs of three, and must not be counted there.
+FSYNC_OPTIONS_fsync_beacon_qpsk_lag := +mod=1 +rotation=0 +beacon=1 +fail_runs=3 +fail_delay=46000
 
 $(addprefix run-,$(FSYNC_TESTS)): run-%:
 	$(call sim,$*,dv/unit/fsync/fsync.f,tb_fsync,$(FSYNC_OPTIONS_$*))
