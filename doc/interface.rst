@@ -250,12 +250,26 @@ Receive
 
 The receive half searches for a data or idle header, verifies it by a header of
 either kind exactly one slot later, and then stays locked while each header is
-found in its slot. Three missing headers in a row, or four data frames in a
-row that fail their syndrome check, return the port to search. Either return
+found in its slot. Each header resolves the carrier's phase and OQPSK rail
+ambiguity again. In lock the resolution of the last header is kept unless the
+new header shows another one clearly, by the thresholds of the design
+description. Three missing headers in a row, or four decoded frames in a row
+that fail their syndrome check, return the port to search. Either return
 counts as a loss of lock (RX_LOSS, IRQ_STATUS bit LOSS), and the frame in
 progress is discarded. After the four failures the header position that failed
-is not accepted again for the next four slots. A port does not lock within 512
-symbols of a reset or a receive enable, so that its loops can settle first.
+is not accepted again for the next four slots. A loss of lock restarts the
+port's frequency, phase and timing loops as a signal step does. A port does not
+lock within 512 symbols of a reset, a receive enable or a loss of lock, so that
+its loops can settle first.
+
+The failure rule counts the port's frames in the order of their headers, as
+the decoder finishes them, also when a packet is then dropped for want of
+output room. A frame with SYN_OK clears the count, and a failed frame adds one.
+Frames that are aborted or dropped for want of an LLR slot are never decoded
+and do not count. Decoding lags reception by up to a few frames, so a frame
+whose header came before the port last entered lock can finish during the new
+lock. Such frames do not count, and the count starts from zero at every entry
+into lock.
 
 Recovery is bounded. Whatever state the receive half is in, a clean signal is
 decoded again within 12 frame slots: counted from the first frame slot of a

@@ -476,10 +476,14 @@ and these weaknesses are known.
    * - one layout unproved
      - The equivalence check of the routed coarse frequency unit gave no answer
        within its 30-minute budget. The other eleven units are proved equal.
-   * - failures counted in a row
-     - The decoder reports only syndrome failures, so the frame synchronizer's
-       count of four failures in a row also counts failures with good frames
-       between them, up to four frames apart.
+   * - inverted payload passes
+     - A payload derotated by a wrong 180 degrees is the complement of a
+       codeword, which has zero syndrome because every row of the code has even
+       weight. It leaves with SYN_OK and clears the failure count. Only a
+       carrier slip between a header and its payload causes it.
+   * - recovery bound not measured
+     - The bound of 12 slots from a clean signal to its first good packet is
+       argued in the back-end design, and no top-level test measures it yet.
    * - decoder posterior
      - The decoder check compares decoded bits, iterations and SYN_OK. A fault
        in the posterior's saturation level that never changes a decision passes.

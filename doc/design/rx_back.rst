@@ -50,20 +50,29 @@ The floor of 5 per rail matters for OQPSK. There the symbol just before a
 shifted header scores 13 on its Q rail plus a sidelobe on its I rail, and
 without the floor it would pass the lock threshold one symbol early.
 
+Each kind also gets a held metric, the metric of the one rotation and pairing
+that the last header chose (see "Rotation and rail pairing"). It is the sum of
+the two rail correlations taken with the signs that this rotation expects, with
+the Q term from ``C_Q(n-1)`` for the shifted OQPSK pairing, and it is 0 unless
+both terms are at least 5 (for BPSK it is twice the I term, or 0 when that is
+negative). The best metric is never below the held metric, because the held
+rotation and pairing is one of the candidates that the best metric tries.
+
 A symbol holds a header of one kind when that kind's metric reaches the
 threshold and is strictly above the other kind's metric. The idle header
 correlates at most 5 of 13 with the Barker code, so a clean header never looks
 like the other kind.
 
-=========== ======== ======== ===========================================
+=========== ======== ======== ===============================================
 threshold   QPSK,    BPSK     used for
             OQPSK
-=========== ======== ======== ===========================================
-search      20       26       every symbol in search
+=========== ======== ======== ===============================================
+search      20       26       every symbol in search, and a change of rotation
+                              or pairing in lock
 verify      20       18       the header one slot after a search hit
-lock        14       18       the nominal header position in lock
-shifted     20       18       one symbol early or late in lock
-=========== ======== ======== ===========================================
+lock        14       18       the held metric at the nominal position in lock
+shifted     20       18       the held metric one symbol early or late in lock
+=========== ======== ======== ===============================================
 
 BPSK correlates a single rail. Random payload matches 12 of 13 symbols (up to
 inversion) with a probability of 0.34 % at each position, which is about once
@@ -101,9 +110,20 @@ rotation signs (C_I, C_Q)  payload I, Q           timestamp interpolant
 In the table, ``Q`` stands for ``Q(n - 1)`` with OQPSK and ``Q(n)`` otherwise.
 BPSK uses the I sign alone and knows only 0 and 180 degrees. Negation maps
 -32768 to 32767. For QPSK and BPSK the timestamp always comes from the I
-interpolant of the first header symbol. Every header sets rotation and pairing
-afresh, in lock too, so a 180 degree slip spoils at most the frame in which it
-happens.
+interpolant of the first header symbol.
+
+Every header resolves rotation and pairing again, in lock too, but in lock the
+last choice is held unless the header clearly shows another. A header in lock
+keeps the held rotation and pairing when its held metric reaches the lock (or
+shifted) threshold. It takes the best rotation and pairing instead when that
+metric reaches the search threshold and is strictly above the held metric. We
+hold the choice because a noisy OQPSK header can score 14 to 18 at the aligned
+pairing, with a 4-error sidelobe on the Q rail, when the true pairing is
+shifted, and a frame derotated that way loses about half its decisions. A 180
+degree slip shows the next header at 26 with a held metric of 0, so it still
+spoils at most the frame in which it happens. When the modulation changes in
+lock, a held BPSK rotation is 0 or 180 degrees (the sign of its I rail), and a
+held pairing is shifted only for OQPSK.
 
 Search, verify and lock
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -122,23 +142,37 @@ verify    At least one candidate waits for its second header. Exactly one slot
           moves to lock, and anything else drops the candidate. The search goes
           on meanwhile, and up to four candidates are verified side by side.
 locked    At the nominal position the lock threshold applies, one symbol early or
-          late the shifted threshold. The first position that holds a header
-          becomes the new slot start, so a header shifted by a sample skip or
-          stuff is followed. When none of the three positions holds a header, the
-          header is missing and the slot grid stays on the nominal position.
-          Three missing headers in a row return to search and pulse ``ev_loss``.
+          late the shifted threshold, both to the held metric (see above). The
+          first position that holds a header becomes the new slot start, so a
+          header shifted by a sample skip or stuff is followed. When none of the
+          three positions holds a header, the header is missing and the slot grid
+          stays on the nominal position. Three missing headers in a row, or four
+          failed frames in a row (see "Decoder results"), return to search and
+          pulse ``ev_loss``.
 ========= =========================================================================
 
-After a reset (``rst`` or a cleared ``enable``) the unit does not enter lock
-before it has seen 512 symbols. A header that verifies earlier stays a
-candidate for the next slot. The 512 symbols are the 2,048 input samples of
-the coarse frequency loop's acquisition blocks, and its last large steps would
-otherwise fall into the first frames taken in lock. The phase and timing loops
-run in their wider acquisition gear over the same span (see the
-synchronization design), so they have caught up by the time the first frame is
-delivered. In the top-level loopback tests at Eb/N0 10 dB (seed 7, F = 1) the
-first frame in lock then decodes, where it used to fail its syndrome with an
-EVM ratio of 0.20 to 0.24.
+After a reset (``rst`` or a cleared ``enable``) or a loss of lock the unit
+does not enter lock before it has seen 512 symbols. A header that verifies
+earlier stays a candidate for the next slot. The 512 symbols are the 2,048
+input samples of the coarse frequency loop's acquisition blocks, and its last
+large steps would otherwise fall into the first frames taken in lock. The phase
+and timing loops run in their wider acquisition gear over the same span (see
+the synchronization design), so they have caught up by the time the first frame
+is delivered. In the top-level loopback tests at Eb/N0 10 dB (seed 7, F = 1)
+the first frame in lock then decodes, where it used to fail its syndrome with
+an EVM ratio of 0.20 to 0.24.
+
+A loss of lock restarts the loops. ``cvt_rx_port`` ORs ``ev_loss`` into the
+``restart`` pulse of ``cvt_cfc``, ``cvt_ffc`` and ``cvt_tim`` that the AGC's
+signal step also drives. We restart because the loops can settle where frames
+keep failing while headers are still found. In ``make sim BUILD=small
+TEST=fer EBN0=3.5:0.25:5.5`` without the restart, the chosen rotation of the
+3.75 dB point alternated between 0 and 180 degrees from one header to the
+next, and at 4.5 dB the header moved one symbol early every two or three slots
+with the OQPSK pairing changing as it went. Every frame of both points failed,
+through repeated losses and locks. A new signal at the same power and another frequency
+offset is also pulled in at the acquisition gain rather than at the quarter
+gain of tracking.
 
 Candidates matter because a false hit in random payload would otherwise hold
 the unit in verify for a whole slot and hide a true header that follows it.
@@ -155,29 +189,63 @@ A loss is declared one symbol after a header position, where no data frame is
 open, so the frame it discards is the slot whose header was missing and
 nothing needs ``frame_abort``.
 
-Repeated false header
-~~~~~~~~~~~~~~~~~~~~~
+Decoder results
+~~~~~~~~~~~~~~~
 
-A beacon repeated slot after slot can carry the Barker code in its payload,
-and then a false header verifies and holds the lock. The decoder pulses
-``dec_fail`` for every frame of the port that fails its syndrome check. Four
-failures in a row return the unit to search, abort a data
-frame in progress (``frame_abort``), pulse ``ev_loss``, and bar the slot phase of the last header
-for the next four slots of the search, so the false header cannot become a
-candidate again while the true one is verified.
+The decoder reports every frame of the port that it finishes, good or failed,
+in frame order, whether or not the packet then finds room on the host side.
+``result_queued`` pulses when a frame of the port becomes a decoder job, and
+``result_valid`` with ``result_ok`` when its decoding ends (``result_ok`` is
+the packet's SYN_OK). Aborted frames and frames dropped for want of an LLR
+slot never become jobs and report nothing.
+
+In lock, a failed result adds one to the failure count and a good result clears
+it. Four failures in a row return the unit to search, abort a data frame in
+progress (``frame_abort``), pulse ``ev_loss``, restart the loops as any loss
+does, and bar the slot phase of the last header for the next four slots of the
+search. The bar keeps a false header (a beacon repeated slot after slot that
+carries the Barker code in its payload) from becoming a candidate again while
+the true header is verified. The count restarts on entering lock and on the
+return to search, and results that arrive while the unit is not locked are not
+counted.
+
+Decoding lags reception by up to a few frames, so the results of frames queued
+during one lock can arrive after the next lock has begun. The unit keeps the
+number of frames queued and not yet reported (``pending_reg``, reset by
+``rst`` only, because the decoder also finishes the frames of a disabled
+port). On entering lock it copies that number into ``stale_reg``, and that
+many results are then skipped. Every result that is counted therefore belongs
+to a frame of the current lock. With the 512-symbol wait after a loss and the
+lag of the decoder this rarely matters, but it keeps the rule exact whatever
+the lag. The count holds at most 7 frames, and the bound checker flags more.
 
 We count this return to search as a loss of lock because the frame it aborts
 has already taken a sequence number in the decoder. Without the count, the gap
 in the sequence numbers would show up with RX_LOSS, RX_OVERFLOW and the
-decoder's host drops all unchanged.
+decoder's host drops all unchanged. We bar the position for four slots only,
+because a true header that failed four times at a poor signal-to-noise ratio
+would otherwise never be found again.
 
-The decoder reports failures only, so "in a row" is inferred. The failure count
-restarts when four data frames have been handed on since the last failure,
-because at most three frames of a port can be waiting in the decoder at once.
-Four failures among frames closer together than that, with successes between
-them, also trip the return to search. The count also restarts on entering lock.
-We bar the position for four slots only, because a true header that failed four
-times at a poor signal-to-noise ratio would otherwise never be found again.
+Recovery
+~~~~~~~~
+
+The specification bounds recovery at 12 slots, from the first slot of a clean
+signal to its first good packet, from any state. The worst cases are these,
+counted in slots of the clean signal:
+
+* Locked on a position where the new signal has no header: three missing
+  headers (slots 1 to 3), the 512-symbol wait after the loss (3.6 slots for
+  QPSK and OQPSK, 1.9 for BPSK), the first header after the wait verified from
+  a candidate found during it (slot 7 or 8), and its decoding within the next
+  slot.
+* Locked on a repeated false header: four failed frames (slots 1 to 4, with
+  the last result early in slot 5 or 6 behind the decoder's lag), the wait
+  (to slot 9 or 10), lock on the true header, which was verified during the
+  wait while the false one was barred, and its decoding (slot 10 or 11).
+
+The hold of the rotation and pairing costs at most one frame after a slip,
+because a clean header at another rotation scores 26 against a held metric
+of 0.
 
 Arrival time
 ~~~~~~~~~~~~
@@ -410,12 +478,17 @@ for BPSK.
 Interfaces
 ----------
 
-``cvt_fsync`` hands frames to ``cvt_demap`` on the signals below, all one-cycle
-pulses with their data valid in the same cycle.
+``cvt_fsync`` takes the decoder's results and hands frames to ``cvt_demap`` on
+the signals below, all one-cycle pulses with their data valid in the same
+cycle.
 
 ================== ===== ======================================================
 signal             width meaning
 ================== ===== ======================================================
+result_queued      1     input: a frame of the port became a decoder job
+result_valid       1     input: the decoder finished a frame of the port
+result_ok          1     input: that frame has zero syndrome, with
+                         ``result_valid``
 sym_valid          1     one payload symbol of a data frame in lock
 sym_i, sym_q       16    the symbol, derotated into the transmitter's frame
 sym_index          8     payload symbol index, 0 to 127 (255 for BPSK)
@@ -450,7 +523,8 @@ Verification
 
 The bound checkers (``cvt_fsync_checker``, ``cvt_demap_checker``) assert the
 frame bracket, the payload and LLR order, input spacing, the lock state of
-every output and known control outputs.
+every output, the 512-symbol wait after reset and after a loss, one decoder
+result for every queued frame and known control outputs.
 
 ``tb_demap`` drives 60 random frames of all three modulations with random
 amplitudes and noise, full-scale, silent and tiny frames, a run of nearly
@@ -483,6 +557,13 @@ the false frame then in progress, and at least four true frames after
 it. A demapper is attached to the outputs, so its bound checker sees the real
 frame timing, and the testbench counts its starts, completions and aborts.
 
+The testbench's decoder stand-in queues every frame handed on and reports its
+result after a fixed delay, in order. Frames taken at a false header fail. With
+``fail_runs`` set, true frames also fail in runs of that length with one good
+frame between runs, so a count that does not restart on a good frame, or that
+counts results across two locks, returns the unit to search and loses frames
+that must arrive.
+
 ======================== ==========================================================
 test                     stream
 ======================== ==========================================================
@@ -499,6 +580,13 @@ fsync_beacon_*_quick     the beacon with failures after 400 cycles, so the
                          return to search falls between the true and the false
                          header of one slot and only the barred position keeps
                          the false header out
+fsync_fail_runs_*        QPSK and OQPSK streams whose true frames fail in runs of
+                         three with a good frame between, reported 2.4 slots
+                         late; the lock must hold (one loss, the planned one)
+fsync_beacon_qpsk_lag    the QPSK beacon with results 5.4 slots late and true
+                         frames failing in runs of three, so the false frames'
+                         last failures arrive in the true lock and must be
+                         skipped
 ======================== ==========================================================
 
 Limitations
@@ -509,6 +597,10 @@ Limitations
   acquisition test at the top level has not been run against this unit.
 * A time set that moves the time base backward by less than a header tag's age
   can leave ``frame_tset`` clear.
-* "Four failures in a row" is inferred from failures alone (see above).
+* A frame derotated by a wrong 180 degrees is a valid codeword in complement,
+  because every row of the code has even weight, so it decodes with SYN_OK and
+  counts as good. Only a carrier slip between a header and its payload can
+  cause it, and the next header corrects it.
+* The recovery bound is argued above and not yet measured at the top level.
 * The EVM reference point is the nominal amplitude, so a gain error of the
   front end shows up in the EVM.
