@@ -1,8 +1,8 @@
 #!/usr/bin/env python3
-"""Print the frame error rate measured through the design next to the model's
-floating-point decoder with ideal synchronization, at the same Eb/N0 points."""
+"""Receiver FER next to the model's decoders with ideal synchronization, and the 1e-2 crossings."""
 
 import argparse
+import multiprocessing
 import os
 import sys
 
@@ -11,33 +11,90 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "model"))
 import cvt_fer  # noqa: E402
 
+TARGET_FER = 1e-2
+TARGET_GAP_DB = 0.3
+
+
+def crossing(points, target=TARGET_FER):
+    """Eb/N0 from which the FER stays below target, interpolated in log FER between the last point at
+    or above target and the next one. None when the last point is still at or above target, or when
+    the first point is already below it."""
+    above = [i for i, (_, fer) in enumerate(points) if fer >= target]
+    if not above or above[-1] == len(points) - 1:
+        return None
+    (x0, f0), (x1, f1) = points[above[-1]], points[above[-1] + 1]
+    if f1 <= 0:
+        return x1
+    return x0 + (np.log(target) - np.log(f0)) / (np.log(f1) - np.log(f0)) * (x1 - x0)
+
+
+def _model_point(job):
+    ebn0, frames, max_iter, k, seed = job
+    decoders = ("minsum", "fixed") if k is not None else ("minsum",)
+    return cvt_fer.fer_point(ebn0, frames, max_iter, k or 0, np.random.default_rng(seed), decoders=decoders)
+
+
+def read_rows(path):
+    rows = {}
+    with open(path) as source:
+        for line in source:
+            if not line.strip():
+                continue
+            ebn0, errors, frames = line.split()
+            key = round(float(ebn0), 4)
+            old = rows.get(key, (0, 0))
+            rows[key] = (old[0] + int(errors), old[1] + int(frames))
+    return [(ebn0, errors, frames) for ebn0, (errors, frames) in sorted(rows.items())]
+
+
+def report(rows, k=None, model_frames=5000, max_iter=16, jobs=1, seed=1):
+    """Print the table and the crossings; returns True when the gap target is met."""
+    if not rows:
+        print("fer: no Eb/N0 point was measured")
+        return False
+    jobs_list = [(ebn0, max(model_frames, frames), max_iter, k, seed + index)
+                 for index, (ebn0, _, frames) in enumerate(rows)]
+    with multiprocessing.Pool(max(1, jobs)) as pool:
+        models = pool.map(_model_point, jobs_list)
+
+    print(f"{'Eb/N0':>6} {'frames':>7} {'errors':>7} {'FER':>9} {'95% interval':>19} {'model frames':>12} "
+          f"{'model float':>12}" + (f" {'model fixed':>12}" if k is not None else ""))
+    receiver, model = [], []
+    for (ebn0, errors, frames), result, job in zip(rows, models, jobs_list):
+        low, high = cvt_fer.fer_bound(errors, frames)
+        fer = errors / max(frames, 1)
+        receiver.append((ebn0, fer))
+        model.append((ebn0, result["minsum"]["fer"]))
+        line = (f"{ebn0:6.2f} {frames:7d} {errors:7d} {fer:9.4g} [{low:8.2e},{high:8.2e}] {job[1]:12d} "
+                f"{result['minsum']['fer']:12.4g}")
+        if k is not None:
+            line += f" {result['fixed']['fer']:12.4g}"
+        print(line)
+
+    receiver_point = crossing(receiver)
+    model_point = crossing(model)
+    print("fer: receiver FER 1e-2 at " + (f"{receiver_point:.2f} dB" if receiver_point is not None
+                                          else "no crossing in the range (FER at or above 1e-2 at its last point)"))
+    print("fer: model with ideal synchronization FER 1e-2 at " + (f"{model_point:.2f} dB" if model_point is not None
+                                                                 else "no crossing in the range"))
+    if receiver_point is None or model_point is None:
+        print(f"fer: gap not measured in this range, target at most {TARGET_GAP_DB} dB: missed")
+        return False
+    gap = receiver_point - model_point
+    met = gap <= TARGET_GAP_DB
+    print(f"fer: gap {gap:.2f} dB, target at most {TARGET_GAP_DB} dB: {'met' if met else 'missed'}")
+    return met
+
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("fer_file")
     parser.add_argument("--k", default="")
-    parser.add_argument("--model-frames", type=int, default=2000)
+    parser.add_argument("--model-frames", type=int, default=5000)
     parser.add_argument("--max-iter", type=int, default=16)
+    parser.add_argument("--jobs", type=int, default=1)
     args = parser.parse_args()
-
-    rows = []
-    with open(args.fer_file) as source:
-        for line in source:
-            ebn0, errors, frames = line.split()
-            rows.append((float(ebn0), int(errors), int(frames)))
-    if not rows:
-        sys.exit("fer_table: no Eb/N0 point was measured")
-
-    decoders = ("minsum", "fixed") if args.k else ("minsum",)
-    k = int(args.k) if args.k else 0
-    rng = np.random.default_rng(1)
-    print(f"{'Eb/N0':>6} {'frames':>7} {'FER':>10} {'model float':>12}" + (f" {'model fixed':>12}" if args.k else ""))
-    for ebn0, errors, frames in rows:
-        model = cvt_fer.fer_point(ebn0, max(args.model_frames, frames), args.max_iter, k, rng, decoders=decoders)
-        line = f"{ebn0:6.2f} {frames:7d} {errors / max(frames, 1):10.4g} {model['minsum']['fer']:12.4g}"
-        if args.k:
-            line += f" {model['fixed']['fer']:12.4g}"
-        print(line)
+    report(read_rows(args.fer_file), int(args.k) if args.k else None, args.model_frames, args.max_iter, args.jobs)
 
 
 if __name__ == "__main__":

@@ -4,27 +4,21 @@ EBN0 ?=
 PPM ?= 0
 DELAY ?= -1
 FOFF ?= 0
-SEEDS ?= 1
+SEEDS ?=
 FRAMES ?=
 PHASE ?= -1
+MOD ?= OQPSK
 
-SIM_ARGS = +ppm=$(PPM) +delay=$(DELAY) +foff=$(FOFF) +seeds=$(SEEDS) +phase=$(PHASE) \
-	$(if $(EBN0),+ebn0=$(EBN0)) $(if $(FRAMES),+frames=$(FRAMES))
+# A run is split into parts that run side by side, at most four at once
+SIM_JOBS := $(shell j=$(JOBS); [ "$$j" -gt 4 ] 2>/dev/null && j=4; echo $$j)
 
-.PHONY: sim-range sim-acq sim-fer
+.PHONY: sim-range sim-acq sim-fer sim-throughput sim-part
 
-sim-range:
-	$(call tb_run,sim_range,$(SIM_ARGS))
-	@grep "^range:" $(OUT)/sim_range/sim.log
+sim-range sim-acq sim-fer sim-throughput:
+	$(PYTHON) dv/tb/sim_run.py $(patsubst sim-%,%,$@) --out $(OUT)/$@ --build $(BUILD) --seed $(SEED) \
+		--jobs $(SIM_JOBS) --k="$(TB_DEC_K_$(BUILD))" --mod="$(MOD)" --ebn0="$(EBN0)" --ppm="$(PPM)" \
+		--delay="$(DELAY)" --foff="$(FOFF)" --phase="$(PHASE)" --seeds="$(SEEDS)" --frames="$(FRAMES)"
 
-sim-acq:
-	$(call tb_run,sim_acq,$(SIM_ARGS))
-	@grep "^acq:" $(OUT)/sim_acq/sim.log
-
-sim-fer:
-	$(call tb_run,sim_fer,$(SIM_ARGS))
-	$(PYTHON) dv/tb/fer_table.py $(OUT)/sim_fer/fer.txt --k "$(TB_DEC_K_$(BUILD))"
-
-sim-throughput:
-	$(call tb_run,sim_throughput,$(SIM_ARGS))
-	@grep "^throughput:" $(OUT)/sim_throughput/sim.log
+# One part of a run, called by dv/tb/sim_run.py with its own OUT, SEED and plusargs
+sim-part:
+	$(call tb_run,$(SIM_TEST),$(SIM_PART_ARGS))

@@ -26,7 +26,11 @@ task automatic run_test(string name);
     "tb_tset_rx": test_tset_rx();
     "tb_commit_rx": test_commit_rx();
     "tb_throughput": test_throughput(frames_or(40));
-    "sim_throughput": test_throughput(frames_or(2000));
+    "sim_throughput": begin
+      // Random host backpressure, with the receive host ready half of the time
+      sink_ready_percent = 50;
+      test_throughput(frames_or(2000));
+    end
     "sim_range": sim_range();
     "sim_acq": sim_acq();
     "sim_fer": sim_fer();
@@ -656,9 +660,14 @@ real sim_ppm = 0.0;
 real sim_delay = -1.0;
 real sim_foff = 0.0;
 int sim_seeds = 1;
+int sim_first_trial = 0;
 int sim_frames = 40;
 int sim_modulation = MOD_OQPSK;
 real sim_phase = -1.0;
+int sim_ports = 1;
+
+// Timing loop gains for a noise bandwidth of 0.5% of the symbol rate (the synchronization design's defaults)
+localparam bit [31:0] TIM_HALF_PERCENT = 32'h73EE_3C9B;
 
 task automatic sim_arguments();
   void'($value$plusargs("ebn0=%f", sim_ebn0));
@@ -666,75 +675,102 @@ task automatic sim_arguments();
   void'($value$plusargs("delay=%f", sim_delay));
   void'($value$plusargs("foff=%f", sim_foff));
   void'($value$plusargs("seeds=%d", sim_seeds));
+  void'($value$plusargs("first_trial=%d", sim_first_trial));
   void'($value$plusargs("frames=%d", sim_frames));
   void'($value$plusargs("mod=%d", sim_modulation));
   void'($value$plusargs("phase=%f", sim_phase));
+  void'($value$plusargs("ports=%d", sim_ports));
+  if (sim_ports < 1 || sim_ports > NUM_PORTS) fail($sformatf("%0d ports asked of a build with %0d", sim_ports, NUM_PORTS));
 endtask
 
-task automatic sim_link(int frames, real ebn0_db, real delay, real ppm, real foff);
-  configure_port(0, sim_modulation, 0);
-  channel[0].noise_on = 1;
-  channel[0].ebn0_db = ebn0_db;
-  channel[0].delay = (delay >= 0.0) ? delay : uniform(20.0, 200.0);
-  channel[0].ppm = ppm;
-  channel[0].freq = foff / 4.0;
-  channel[0].phase = (sim_phase >= 0.0) ? sim_phase : uniform(0.0, 360.0);
-  channel[0].origin = strobe_index;
-  enable_port(0, 1'b1, 1'b1);
-  queue_stream(0, frames, launch_ahead(0, 2));
+// One port's link for a trial, with its own delay and carrier phase unless they are given.
+// The line describes the trial for the model's rerun: the carrier phase at the enable,
+// and the first launch in samples after the enable.
+task automatic sim_link(int port, int frames, real ebn0_db, real delay, real ppm, real foff, output string text);
+  longint enabled, first;
+  real phase_at_enable;
+  configure_port(port, sim_modulation, 0);
+  channel[port].noise_on = 1;
+  channel[port].ebn0_db = ebn0_db;
+  channel[port].delay = (delay >= 0.0) ? delay : uniform(20.0, 200.0);
+  channel[port].ppm = ppm;
+  channel[port].freq = foff / 4.0;
+  channel[port].phase = (sim_phase >= 0.0) ? sim_phase : uniform(0.0, 360.0);
+  channel[port].origin = strobe_index;
+  enable_port(port, 1'b1, 1'b1);
+  enabled = tb_time;
+  phase_at_enable = channel[port].phase + 360.0 * channel[port].freq * real'(strobe_index);
+  phase_at_enable -= 360.0 * $floor(phase_at_enable / 360.0);
+  first = launch_ahead(port, 2);
+  queue_stream(port, frames, first);
+  text = $sformatf("%s, Eb/N0 %.2f dB, offset %.4f, %.1f ppm, delay %.3f samples, phase %.2f degrees, launch %0d after enable at %0d",
+                   mod_name(sim_modulation), ebn0_db, foff, ppm, channel[port].delay, phase_at_enable,
+                   first - enabled, first);
 endtask
 
+// Timestamps of every port over trials that each start from reset with fresh delays
 task automatic sim_range();
-  real bias, rms;
+  string link_text;
+  int fd;
   sim_arguments();
-  watchdog_cycles = longint'(sim_frames + 8) * 8460 * 3;
-  reset_dut();
-  sim_link(sim_frames, sim_ebn0, sim_delay, sim_ppm, sim_foff);
-
-  // Timing loop noise bandwidth of 0.5% of the symbol rate (codes of the synchronization design)
-  write_reg(port_reg(0, PREG_TIM), 32'h7304_3B88);
-  write_reg(port_reg(0, PREG_COMMIT), 32'h1);
-  scoreboard[0].stamp_bound = 1e9;
-  scoreboard[0].require_syn_ok = 1'b0;
-  wait_packets(longint'(sim_frames + 4) * slot_length(sim_modulation, 0));
-  bias = scoreboard[0].stamp_bias();
-  rms = scoreboard[0].stamp_rms();
-  $display("range: %s Eb/N0 %.2f dB, %.1f ppm, delay %.3f samples, %0d frames", mod_name(sim_modulation),
-           sim_ebn0, sim_ppm, channel[0].delay, scoreboard[0].stamp_errors.size());
-  $display("range: timestamp bias %.5f symbols (target at most 0.01), RMS error %.5f symbols (target at most 0.03)",
-           bias, rms);
-  check(scoreboard[0].stamp_errors.size() > 0, "range: no timestamp measured");
-endtask
-
-task automatic sim_acq();
-  int frames_needed[$];
-  int in_target = 0;
-  sim_arguments();
-  if (!$test$plusargs("ebn0=")) sim_ebn0 = 6.0;
-  watchdog_cycles = longint'(sim_seeds) * 16 * 8460 * 3;
-  for (int trial = 0; trial < sim_seeds; trial++) begin
+  if (!$test$plusargs("frames=")) sim_frames = 20;
+  if (!$test$plusargs("ports=")) sim_ports = NUM_PORTS;
+  watchdog_cycles = longint'(sim_seeds) * (sim_frames + 10) * slot_length(sim_modulation, 0) * 15 * 2;
+  fd = $fopen({outdir, "/range.txt"}, "w");
+  check(fd != 0, "range: cannot write range.txt");
+  for (int trial = sim_first_trial; trial < sim_first_trial + sim_seeds; trial++) begin
     reset_dut();
     fresh_models();
-    sim_link(12, sim_ebn0, -1.0, 0.0, sim_foff);
+    for (int p = 0; p < sim_ports; p++) begin
+      write_reg(port_reg(p, PREG_TIM), TIM_HALF_PERCENT);
+      sim_link(p, sim_frames, sim_ebn0, sim_delay, sim_ppm, sim_foff, link_text);
+      $display("range: trial %0d port %0d: %s", trial, p, link_text);
+      scoreboard[p].stamp_bound = 1e9;
+      scoreboard[p].require_syn_ok = 1'b0;
+      scoreboard[p].allowed_losses = sim_frames;
+    end
+    wait_packets(longint'(sim_frames + 6) * slot_length(sim_modulation, 0));
+    for (int p = 0; p < sim_ports; p++) begin
+      foreach (scoreboard[p].stamp_errors[j])
+        if (fd != 0) $fwrite(fd, "%.1f %0d %0d %.7f\n", sim_ppm, p, trial, scoreboard[p].stamp_errors[j]);
+      $display("range: trial %0d port %0d, %.1f ppm: %0d timestamps, bias %.5f, RMS %.5f symbols", trial, p, sim_ppm,
+               scoreboard[p].stamp_errors.size(), scoreboard[p].stamp_bias(), scoreboard[p].stamp_rms());
+      check(scoreboard[p].stamp_errors.size() > 0, $sformatf("range: trial %0d port %0d measured no timestamp", trial, p));
+      enable_port(p, 1'b0, 1'b0);
+    end
+  end
+  if (fd != 0) $fclose(fd);
+endtask
+
+// Frames up to the first good frame, per trial from reset. The counters and the lock
+// state at the end of the trial are printed, and the packets are in the run's dump.
+task automatic sim_acq();
+  string link_text;
+  int needed;
+  int in_target = 0;
+  int rx_frames, decoded, synfail, losses;
+  bit [31:0] status;
+  sim_arguments();
+  if (!$test$plusargs("ebn0=")) sim_ebn0 = 6.0;
+  watchdog_cycles = longint'(sim_seeds) * 20 * slot_length(sim_modulation, 0) * 15 * 2;
+  for (int trial = sim_first_trial; trial < sim_first_trial + sim_seeds; trial++) begin
+    reset_dut();
+    fresh_models();
+    sim_link(0, 12, sim_ebn0, sim_delay, 0.0, sim_foff, link_text);
     scoreboard[0].require_syn_ok = 1'b0;
     scoreboard[0].stamp_bound = 1e9;
+    scoreboard[0].allowed_losses = 12;
     wait_packets(16 * slot_length(sim_modulation, 0));
-    if (scoreboard[0].started) frames_needed.push_back(scoreboard[0].skipped_before_lock + 1);
-    else frames_needed.push_back(-1);
-    if (frames_needed[$] > 0)
-      $display("acq: trial %0d, frequency offset %.4f of the symbol rate: first good frame is frame %0d", trial,
-               sim_foff, frames_needed[$]);
-    else begin
-      int rx_frames, decoded, losses;
-      bit [31:0] status;
-      read_counter(0, PREG_RX_FRAMES, rx_frames);
-      read_counter(0, PREG_DEC_FRAMES, decoded);
-      read_counter(0, PREG_RX_LOSS, losses);
-      read_reg(port_reg(0, PREG_STATUS), status);
-      $display("acq: trial %0d, frequency offset %.4f of the symbol rate: no good frame in 12 frames (RX_FRAMES %0d, DEC_FRAMES %0d, RX_LOSS %0d, lock state %0d)",
-               trial, sim_foff, rx_frames, decoded, losses, status[1:0]);
-    end
-    if (frames_needed[$] > 0 && frames_needed[$] <= 8) in_target++;
+    needed = scoreboard[0].started ? scoreboard[0].skipped_before_lock + 1 : -1;
+    read_counter(0, PREG_RX_FRAMES, rx_frames);
+    read_counter(0, PREG_DEC_FRAMES, decoded);
+    read_counter(0, PREG_DEC_SYNFAIL, synfail);
+    read_counter(0, PREG_RX_LOSS, losses);
+    read_reg(port_reg(0, PREG_STATUS), status);
+    $display("acq: trial %0d: %s: %s (packets %0d, RX_FRAMES %0d, DEC_FRAMES %0d, DEC_SYNFAIL %0d, RX_LOSS %0d, lock state %0d)",
+             trial, link_text, (needed > 0) ? $sformatf("first good frame is frame %0d", needed) : "no good frame in 12 frames",
+             scoreboard[0].received, rx_frames, decoded, synfail, losses, status[1:0]);
+    if (needed > 0 && needed <= 8) in_target++;
     enable_port(0, 1'b0, 1'b0);
   end
   $display("acq: %0d of %0d trials decoded within eight frames (%.1f%%, target at least 95%%)", in_target, sim_seeds,
@@ -742,8 +778,10 @@ task automatic sim_acq();
   check(sim_seeds > 0, "acq: no trial");
 endtask
 
+// Frame errors per Eb/N0 point, one link from reset per point. Frames before the first
+// good frame are acquisition and are not counted.
 task automatic sim_fer();
-  string range;
+  string range, link_text;
   real low, step, high;
   int errors_seen, frames_seen, fd;
   sim_arguments();
@@ -758,20 +796,21 @@ task automatic sim_fer();
     end
   end
   if (!$test$plusargs("frames=")) sim_frames = 200;
-  watchdog_cycles = longint'(sim_frames + 10) * 8460 * 3 * longint'((high - low) / step + 1.5);
+  watchdog_cycles = longint'(sim_frames + 10) * slot_length(sim_modulation, 0) * 15 * 2 *
+                    longint'((high - low) / step + 1.5);
   fd = $fopen({outdir, "/fer.txt"}, "w");
   for (real ebn0 = low; ebn0 <= high + 1e-6; ebn0 += step) begin
     reset_dut();
     fresh_models();
-    sim_link(sim_frames + 4, ebn0, -1.0, 0.0, 0.0);
+    sim_link(0, sim_frames + 4, ebn0, sim_delay, 0.0, sim_foff, link_text);
     scoreboard[0].require_syn_ok = 1'b0;
     scoreboard[0].stamp_bound = 1e9;
     scoreboard[0].allowed_losses = sim_frames;
     wait_packets(longint'(sim_frames + 8) * slot_length(sim_modulation, 0));
     frames_seen = sim_frames + 4 - scoreboard[0].skipped_before_lock;
     errors_seen = frames_seen - scoreboard[0].received_ok;
-    $display("fer: Eb/N0 %.2f dB: %0d frame errors in %0d frames, FER %.4g", ebn0, errors_seen, frames_seen,
-             real'(errors_seen) / frames_seen);
+    $display("fer: %s: %0d frame errors in %0d frames, FER %.4g, first good frame %0d", link_text, errors_seen,
+             frames_seen, real'(errors_seen) / frames_seen, scoreboard[0].skipped_before_lock + 1);
     if (fd != 0) $fwrite(fd, "%.4f %0d %0d\n", ebn0, errors_seen, frames_seen);
     enable_port(0, 1'b0, 1'b0);
   end

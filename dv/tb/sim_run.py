@@ -1,0 +1,236 @@
+#!/usr/bin/env python3
+"""Split a measurement run into simulations that run side by side, and print one merged result."""
+
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import re
+import subprocess
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(__file__))
+import fer_table  # noqa: E402
+
+MODES = {"BPSK": 0, "QPSK": 1, "OQPSK": 2}
+FER_CHUNK = 250
+RANGE_CHUNK = 5
+BIAS_TARGET = 0.01
+RMS_TARGET = 0.03
+
+
+def modulation(text):
+    text = text.strip().upper()
+    if text in MODES:
+        return MODES[text]
+    if text in ("0", "1", "2"):
+        return int(text)
+    sys.exit(f"sim_run: unknown modulation {text}")
+
+
+def split(count, parts):
+    """(first, count) of each part, as even as possible, empty parts left out."""
+    base, extra = divmod(count, parts)
+    result, first = [], 0
+    for part in range(parts):
+        size = base + (part < extra)
+        if size:
+            result.append((first, size))
+        first += size
+    return result
+
+
+def plan(args):
+    """Plusargs of every part."""
+    common = [f"+mod={modulation(args.mod)}", f"+delay={args.delay}", f"+phase={args.phase}", f"+foff={args.foff}"]
+    if args.ebn0 and args.test != "fer":
+        common.append(f"+ebn0={args.ebn0}")
+    parts = []
+    if args.test == "acq":
+        for first, count in split(int(args.seeds or 200), max(args.jobs, 1) * 2):
+            parts.append(common + [f"+first_trial={first}", f"+seeds={count}"])
+    elif args.test == "fer":
+        frames = int(args.frames or 1000)
+        for ebn0 in fer_table.cvt_fer.parse_range(args.ebn0 or "3.5:0.25:5.5"):
+            for _, count in split(frames, max(1, -(-frames // FER_CHUNK))):
+                parts.append(common + [f"+ebn0={ebn0}", f"+frames={count}"])
+    elif args.test == "range":
+        trials = int(args.seeds or 20)
+        for ppm in (float(v) for v in str(args.ppm).split(",")):
+            for first, count in split(trials, max(1, -(-trials // RANGE_CHUNK))):
+                parts.append(common + [f"+ppm={ppm}", f"+first_trial={first}", f"+seeds={count}"]
+                             + ([f"+frames={args.frames}"] if args.frames else []))
+    elif args.test == "throughput":
+        parts.append([f"+frames={args.frames or 2000}"])
+    return parts
+
+
+def run_part(args, index, plusargs):
+    directory = pathlib.Path(args.out) / f"part{index:03d}"
+    directory.mkdir(parents=True, exist_ok=True)
+    environment = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    command = [os.environ.get("MAKE", "make"), "--no-print-directory", "sim-part", f"BUILD={args.build}",
+               f"SEED={args.seed * 1000 + index}", f"OUT={directory}", f"SIM_TEST=sim_{args.test}",
+               "SIM_PART_ARGS=" + " ".join(plusargs)]
+    with open(directory / "make.log", "w") as log:
+        code = subprocess.call(command, stdout=log, stderr=subprocess.STDOUT, env=environment)
+    return index, code, directory / f"sim_{args.test}"
+
+
+def lines(directories, prefix):
+    result = []
+    for directory in directories:
+        path = directory / "sim.log"
+        if path.exists():
+            result.extend(line.rstrip("\n") for line in open(path) if line.startswith(prefix))
+    return result
+
+
+def report_acq(directories, args):
+    trials = []
+    for line in lines(directories, "acq: trial "):
+        match = re.match(r"acq: trial (\d+): ", line)
+        trials.append((int(match.group(1)), line))
+    trials.sort()
+    needed = []
+    for _, line in trials:
+        print(line)
+        match = re.search(r"first good frame is frame (\d+)", line)
+        needed.append(int(match.group(1)) if match else -1)
+    with open(pathlib.Path(args.out) / "acq_trials.txt", "w") as merged:
+        merged.write("\n".join(line for _, line in trials) + "\n")
+    needed = np.array(needed)
+    expected = int(args.seeds or 200)
+    if len(needed) != expected:
+        print(f"acq: {len(needed)} trials reported of {expected}")
+        return False
+    within = int(((needed > 0) & (needed <= 8)).sum())
+    low, high = fer_table.cvt_fer.fer_bound(within, len(needed))
+    histogram = ", ".join(f"{count}: {int((needed == count).sum())}" for count in range(1, 13))
+    print(f"acq: first good frame per trial, frames {histogram}, none in 12: {int((needed < 0).sum())}")
+    print(f"acq: {within} of {len(needed)} trials decoded within eight frames ({100 * within / len(needed):.1f}%, "
+          f"95% interval {100 * low:.1f} to {100 * high:.1f}%), target at least 95%: "
+          f"{'met' if within >= 0.95 * len(needed) else 'missed'}")
+    return True
+
+
+def report_fer(directories, args):
+    rows = []
+    for line in lines(directories, "fer: "):
+        print(line)
+    for directory in directories:
+        path = directory / "fer.txt"
+        if path.exists():
+            for line in open(path):
+                if line.strip():
+                    ebn0, errors, frames = line.split()
+                    rows.append((float(ebn0), int(errors), int(frames)))
+    merged = pathlib.Path(args.out) / "fer.txt"
+    with open(merged, "w") as output:
+        output.write("".join(f"{e:.4f} {n} {f}\n" for e, n, f in rows))
+    points = fer_table.read_rows(merged)
+    print(f"fer: {fer_table.cvt_fer.parse_range(args.ebn0 or '3.5:0.25:5.5').__len__()} points, "
+          f"{args.mod}, links of up to {FER_CHUNK} frames from reset, acquisition frames not counted")
+    fer_table.report(points, int(args.k) if args.k else None, jobs=args.jobs)
+    return len(points) == len(fer_table.cvt_fer.parse_range(args.ebn0 or "3.5:0.25:5.5"))
+
+
+def statistics(values):
+    values = np.asarray(values)
+    return len(values), float(values.mean()), float(np.sqrt(np.mean(values ** 2)))
+
+
+def verdict(bias, rms):
+    return "met" if abs(bias) <= BIAS_TARGET and rms <= RMS_TARGET else "missed"
+
+
+def report_range(directories, args):
+    samples = []
+    for directory in directories:
+        path = directory / "range.txt"
+        if path.exists():
+            for line in open(path):
+                ppm, port, trial, error = line.split()
+                samples.append((float(ppm), int(port), int(trial), float(error)))
+    for line in lines(directories, "range: trial"):
+        if "timestamps" in line:
+            print(line)
+    if not samples:
+        print("range: no timestamp measured")
+        return False
+    data = np.array([(s[0], s[1], s[2], s[3]) for s in samples])
+    print(f"range: {args.mod}, Eb/N0 {args.ebn0 or 8} dB, timing loop at 0.5% of the symbol rate, "
+          f"{int(args.seeds or 20)} trials from reset per ppm value, errors in symbols, "
+          f"targets bias at most {BIAS_TARGET} and RMS at most {RMS_TARGET}")
+    print(f"{'ppm':>8} {'port':>5} {'trials':>6} {'stamps':>7} {'bias':>9} {'RMS':>8} verdict")
+    met = True
+    for ppm in sorted(set(data[:, 0])):
+        for port in sorted(set(data[:, 1])):
+            rows = data[(data[:, 0] == ppm) & (data[:, 1] == port)]
+            count, bias, rms = statistics(rows[:, 3])
+            met &= verdict(bias, rms) == "met"
+            print(f"{ppm:8.1f} {int(port):5d} {len(set(rows[:, 2])):6d} {count:7d} {bias:9.5f} {rms:8.5f} "
+                  f"{verdict(bias, rms)}")
+        rows = data[data[:, 0] == ppm]
+        count, bias, rms = statistics(rows[:, 3])
+        print(f"{ppm:8.1f} {'all':>5} {len(set(rows[:, 2])):6d} {count:7d} {bias:9.5f} {rms:8.5f} {verdict(bias, rms)}")
+    for port in sorted(set(data[:, 1])):
+        count, bias, rms = statistics(data[data[:, 1] == port][:, 3])
+        print(f"{'all':>8} {int(port):5d} {'':6} {count:7d} {bias:9.5f} {rms:8.5f} {verdict(bias, rms)}")
+    count, bias, rms = statistics(data[:, 3])
+    print(f"range: overall {count} timestamps, bias {bias:.5f}, RMS {rms:.5f} symbols: {verdict(bias, rms)}"
+          + ("" if met else ", and missed at one or more ports or ppm values above"))
+    return True
+
+
+def report_throughput(directories, args):
+    found = lines(directories, "throughput:")
+    for line in found:
+        print(line)
+    return len(found) > 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("test", choices=("acq", "fer", "range", "throughput"))
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--seed", type=int, default=7)
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--k", default="")
+    parser.add_argument("--mod", default="OQPSK")
+    parser.add_argument("--ebn0", default="")
+    parser.add_argument("--ppm", default="0")
+    parser.add_argument("--delay", default="-1")
+    parser.add_argument("--foff", default="0")
+    parser.add_argument("--phase", default="-1")
+    parser.add_argument("--seeds", default="")
+    parser.add_argument("--frames", default="")
+    args = parser.parse_args()
+    if args.test == "fer" and args.ebn0 and ":" not in args.ebn0 and "," in args.ebn0:
+        sys.exit("sim_run: give the FER points as start:step:stop or as one value")
+
+    parts = plan(args)
+    print(f"sim_run: {args.test}, build {args.build}, {len(parts)} simulations, {args.jobs} at a time, "
+          f"seeds {args.seed * 1000} to {args.seed * 1000 + len(parts) - 1}", flush=True)
+    failed = []
+    directories = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for index, code, directory in pool.map(lambda job: run_part(args, *job), enumerate(parts)):
+            directories.append(directory)
+            if code != 0:
+                failed.append(index)
+    reporters = {"acq": report_acq, "fer": report_fer, "range": report_range, "throughput": report_throughput}
+    complete = reporters[args.test](directories, args)
+    for index in failed:
+        log = pathlib.Path(args.out) / f"part{index:03d}" / "make.log"
+        print(f"sim_run: simulation {index} failed ({' '.join(parts[index])}), log in {log}")
+        print("".join(open(log).readlines()[-15:]))
+    if failed or not complete:
+        sys.exit(f"sim_run: {args.test} run incomplete: {len(failed)} of {len(parts)} simulations failed")
+
+
+if __name__ == "__main__":
+    main()
