@@ -133,14 +133,16 @@ module tb_gate_reset;
     end
   endtask
 
+  `include "tb_reset.svh"
+
   initial begin
-    repeat (RESET_CYCLES) @(posedge clk);
+    hold_reset(RESET_CYCLES);
     #0.2 check_controls("last reset cycle");
-    @(negedge clk) rst = 1'b0;
+    release_reset();
 
     for (int count = 0; count < WATCH_CYCLES; count++) begin
-      @(posedge clk);
       #0.2 check_controls($sformatf("cycle %0d after reset", count));
+      @(posedge clk);
     end
 
     // Data outputs are only reported, since datapath registers carry no reset

@@ -548,12 +548,12 @@ module tb_top #(
     decoder_job_next = 0;
   endfunction
 
+  `include "tb_reset.svh"
+
   task automatic reset_dut(int cycles = 20);
     for (int p = 0; p < NUM_PORTS; p++) stream_running[p] = 1'b0;
-    rst <= 1'b1;
-    repeat (cycles) @(posedge clk);
-    rst <= 1'b0;
-    @(posedge clk);
+    hold_reset(cycles);
+    release_reset();
   endtask
 
   task automatic configure_port(int port, int modulation, int log2f, int max_iter = 16, bit et = 1'b1);
