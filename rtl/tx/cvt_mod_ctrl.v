@@ -124,8 +124,8 @@ module cvt_mod_ctrl (
   // Head evaluation pipeline
   reg [HALF_W-1:0] diff_low_reg;
   reg diff_borrow_reg;
-  reg [HALF_W-1:0] launch_high_reg;
-  reg [HALF_W-1:0] grid_high_reg;
+  reg [HALF_W-1:0] diff_high_reg;
+  reg [HALF_W-1:0] diff_high_less_reg;
   reg [TIME_W-1:0] diff_reg;
   reg [DIFF_W-1:0] distance_reg;
   reg [1:0] verdict_reg;
@@ -145,7 +145,12 @@ module cvt_mod_ctrl (
   end
 
   wire [HALF_W:0] diff_low = {1'b0, head_launch_reg[HALF_W-1:0]} - {1'b0, grid_reg[HALF_W-1:0]};
-  wire [HALF_W-1:0] diff_high = launch_high_reg - grid_high_reg - {{(HALF_W - 1) {1'b0}}, diff_borrow_reg};
+
+  // The high half is formed with and without the borrow beside the low half,
+  // and the borrow picks one in the next cycle, so no carry runs through 64 bits.
+  wire [HALF_W-1:0] launch_high = head_launch_reg[TIME_W-1:HALF_W];
+  wire [HALF_W-1:0] grid_high = grid_reg[TIME_W-1:HALF_W];
+  wire [HALF_W-1:0] diff_high = diff_borrow_reg ? diff_high_less_reg : diff_high_reg;
 
   // Distances beyond 2**22 samples are clamped, which keeps every later
   // subtraction of a LEAD, FLUSH or slot length inside DIFF_W bits.
@@ -265,8 +270,8 @@ module cvt_mod_ctrl (
   always @(posedge clk) begin
     diff_low_reg <= diff_low[HALF_W-1:0];
     diff_borrow_reg <= diff_low[HALF_W];
-    launch_high_reg <= head_launch_reg[TIME_W-1:HALF_W];
-    grid_high_reg <= grid_reg[TIME_W-1:HALF_W];
+    diff_high_reg <= launch_high - grid_high;
+    diff_high_less_reg <= launch_high + ~grid_high;
     diff_reg <= {diff_high, diff_low_reg};
     distance_reg <= diff_clamped;
     distance_far_reg <= !fits_in_window;
