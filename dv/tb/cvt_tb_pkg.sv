@@ -439,6 +439,7 @@ package cvt_tb_pkg;
     int checked_frames = 0;
     int optional_not_launched = 0;
     int idle_frames = 0;
+    int released = 0;
     real worst_offset = 0.0;
 
     function new(int port);
@@ -467,6 +468,41 @@ package cvt_tb_pkg;
       return pending.size() > 0 && pushed > frame_end(pending[0], pending_index[0]) + 4;
     endfunction
 
+    function bit in_history(longint position);
+      return position >= 0 && position < pushed && position > pushed - HISTORY;
+    endfunction
+
+    // Last sample that the check of a frame reads
+    function longint last_sample(cvt_tb_frame frame, longint index);
+      int samples = 4 << frame.log2f;
+      return index + longint'(frame_symbols(frame.modulation) + 3) * samples +
+          ((frame.modulation == MOD_OQPSK) ? samples / 2 : 0) + LAGS;
+    endfunction
+
+    // A reset or a transmit disable discards every frame that has not left whole by then
+    function int cut(longint index);
+      int count = 0;
+      for (int j = pending.size() - 1; j >= 0; j--)
+        if (last_sample(pending[j], pending_index[j]) >= index) begin
+          pending.delete(j);
+          pending_index.delete(j);
+          count++;
+        end
+      released += count;
+      return count;
+    endfunction
+
+    // Counts start again after a reset, while the sample history runs on
+    function void restart();
+      checks = 0;
+      errors = 0;
+      checked_frames = 0;
+      optional_not_launched = 0;
+      idle_frames = 0;
+      released = 0;
+      worst_offset = 0.0;
+    endfunction
+
     // Returns 1 on a pass
     function bit check_next(output string report);
       cvt_tb_frame frame;
@@ -475,7 +511,7 @@ package cvt_tb_pkg;
       real template_i[], template_q[];
       real corr[2*LAGS+1];
       real energy_template, energy_signal, rho, offset, denominator, t, value;
-      int samples, span, oqpsk_delay, best, length, symbol_errors;
+      int samples, span, oqpsk_delay, best, length, symbol_errors, missing;
       longint position;
       frame = pending.pop_front();
       index = pending_index.pop_front();
@@ -499,22 +535,31 @@ package cvt_tb_pkg;
           template_q[k*samples+n+span+oqpsk_delay] += sym_q[k] * value;
         end
 
+      // Every sample that the correlation and the symbol check read must still be in the history
+      missing = 0;
+      for (int n = -LAGS; n < length + LAGS; n++) if (!in_history(index - span + n)) missing++;
+      if (missing > 0) begin
+        checks++;
+        errors++;
+        $sformat(report, "port %0d %s %0d %s F=%0d launch %0d (sample %0d): %0d samples outside the history of %0d, frame not checkable",
+                 port, frame.idle ? "idle frame" : "frame", frame.id, mod_name(frame.modulation), 1 << frame.log2f,
+                 frame.launch, index, missing, pushed);
+        return 0;
+      end
+
       energy_template = 0.0;
       foreach (template_i[n]) energy_template += template_i[n] ** 2 + template_q[n] ** 2;
       for (int lag = -LAGS; lag <= LAGS; lag++) begin
         corr[lag+LAGS] = 0.0;
         for (int n = 0; n < length; n++) begin
           position = index + lag - span + n;
-          if (position >= 0 && position < pushed && position > pushed - HISTORY)
-            corr[lag+LAGS] += history_i[position%HISTORY] * template_i[n] +
-                history_q[position%HISTORY] * template_q[n];
+          corr[lag+LAGS] += history_i[position%HISTORY] * template_i[n] + history_q[position%HISTORY] * template_q[n];
         end
       end
       energy_signal = 0.0;
       for (int n = 0; n < length; n++) begin
         position = index - span + n;
-        if (position >= 0 && position < pushed && position > pushed - HISTORY)
-          energy_signal += history_i[position%HISTORY] ** 2 + history_q[position%HISTORY] ** 2;
+        energy_signal += history_i[position%HISTORY] ** 2 + history_q[position%HISTORY] ** 2;
       end
 
       // A frame whose launch the specification leaves open may be refused instead
@@ -540,11 +585,9 @@ package cvt_tb_pkg;
         for (int n = -span; n <= span; n++) begin
           value = rrc(real'(n) / samples, 0.35);
           position = index + k * samples + n;
-          if (position >= 0 && position < pushed && position > pushed - HISTORY)
-            filtered_i += history_i[position%HISTORY] * value;
+          filtered_i += history_i[position%HISTORY] * value;
           position += oqpsk_delay;
-          if (position >= 0 && position < pushed && position > pushed - HISTORY)
-            filtered_q += history_q[position%HISTORY] * value;
+          filtered_q += history_q[position%HISTORY] * value;
         end
         if ((filtered_i > 0.0) != (sym_i[k] > 0.0)) symbol_errors++;
         if (sym_q[k] != 0.0 && (filtered_q > 0.0) != (sym_q[k] > 0.0)) symbol_errors++;

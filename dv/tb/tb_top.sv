@@ -176,6 +176,11 @@ module tb_top #(
   longint strobe_cycle = 0;
   longint dac_nonzero_while_disabled = 0;
   longint dac_active_samples[NUM_PORTS];
+  longint dac_unknown_samples[NUM_PORTS];
+  int dac_total_frames[NUM_PORTS];
+  int dac_total_idle[NUM_PORTS];
+  int dac_total_released[NUM_PORTS];
+  bit reset_done = 1'b0;
   bit [NUM_PORTS-1:0] tx_enabled = '0;
   bit channels_on = 1'b1;
 
@@ -226,8 +231,12 @@ module tb_top #(
         if ($isunknown({dac_i[p*ADC_W+:ADC_W], dac_q[p*ADC_W+:ADC_W]})) begin
           source_i = 0;
           source_q = 0;
+          if (reset_done && !rst) dac_unknown_samples[p]++;
         end
         dac_monitor[p].push(source_i, source_q);
+        if (dac_monitor[p].pushed != strobe_index)
+          fail($sformatf("port %0d DAC history holds %0d samples after strobe %0d", p, dac_monitor[p].pushed,
+                         strobe_index));
         if (!tx_enabled[p] && !rst && (source_i != 0 || source_q != 0)) dac_nonzero_while_disabled++;
         if (source_i != 0 || source_q != 0) dac_active_samples[p]++;
       end
@@ -243,19 +252,70 @@ module tb_top #(
         adc_i[p*ADC_W+:ADC_W] <= ADC_W'(sample_i);
         adc_q[p*ADC_W+:ADC_W] <= ADC_W'(sample_q);
       end
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        string report;
-        while (dac_monitor[p].ready_to_check()) begin
-          launch_coverage.sample(dac_monitor[p].pending[0].modulation, dac_monitor[p].pending[0].log2f);
-          checks++;
-          if (!dac_monitor[p].check_next(report)) begin
-            errors++;
-            if (error_prints++ < 40) $error("tb_top: DAC monitor %s", report);
-          end else if (verbose) $display("tb_top: DAC monitor %s", report);
-        end
-      end
+      for (int p = 0; p < NUM_PORTS; p++) check_dac_frames(p);
     end
   end
+
+  // DAC monitor. Every frame handed over for launch is checked once its samples are
+  // in. Only a reset or a transmit disable takes frames off the list, and only those
+  // that had not left the DAC whole by then. What is left at the end of a run fails.
+  function automatic void check_dac_frames(int p);
+    string report;
+    while (dac_monitor[p].ready_to_check()) begin
+      launch_coverage.sample(dac_monitor[p].pending[0].modulation, dac_monitor[p].pending[0].log2f);
+      checks++;
+      if (!dac_monitor[p].check_next(report)) begin
+        errors++;
+        if (error_prints++ < 40) $error("tb_top: DAC monitor %s", report);
+      end else if (verbose) $display("tb_top: DAC monitor %s", report);
+    end
+  endfunction
+
+  function automatic void release_dac_frames(int p, longint index, string reason);
+    int count = dac_monitor[p].cut(index);
+    if (count > 0) $display("tb_top: DAC monitor port %0d: %0d frames not sent whole before the %s at sample %0d", p,
+                            count, reason, index);
+  endfunction
+
+  function automatic void total_dac_counts(int p);
+    dac_total_frames[p] += dac_monitor[p].checked_frames;
+    dac_total_idle[p] += dac_monitor[p].idle_frames;
+    dac_total_released[p] += dac_monitor[p].released;
+    dac_monitor[p].restart();
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst && !reset_done) reset_done <= 1'b1;
+  end
+
+  bit rst_sampled = 1'b1;
+  always @(posedge clk) begin
+    rst_sampled <= rst;
+    if (rst && !rst_sampled) for (int p = 0; p < NUM_PORTS; p++) release_dac_frames(p, strobe_index - 1, "reset");
+  end
+
+  // Waits for the frames still on the lists to leave the DAC, checks them, and fails
+  // any that cannot be checked
+  task automatic finish_dac_monitors();
+    longint wait_for = 0, last;
+    for (int p = 0; p < NUM_PORTS; p++)
+      foreach (dac_monitor[p].pending[j]) begin
+        last = dac_monitor[p].frame_end(dac_monitor[p].pending[j], dac_monitor[p].pending_index[j]) + 6;
+        if (last - dac_monitor[p].pushed > wait_for) wait_for = last - dac_monitor[p].pushed;
+      end
+    if (wait_for > 0) wait_samples(wait_for);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      check_dac_frames(p);
+      foreach (dac_monitor[p].pending[j])
+        fail($sformatf("DAC monitor port %0d frame %0d launch %0d never checked", p, dac_monitor[p].pending[j].id,
+                       dac_monitor[p].pending[j].launch));
+      check(dac_unknown_samples[p] == 0, $sformatf("port %0d DAC outputs unknown on %0d samples after reset", p,
+                                                   dac_unknown_samples[p]));
+      total_dac_counts(p);
+      $display("tb_top: DAC monitor port %0d: %0d frames and %0d idle frames checked, %0d released by a reset or disable",
+               p, dac_total_frames[p], dac_total_idle[p], dac_total_released[p]);
+    end
+  endtask
 
   function automatic longint index_of_time(longint time_value);
     return time_value - time_offset;
@@ -537,8 +597,7 @@ module tb_top #(
     for (int p = 0; p < NUM_PORTS; p++) begin
       retire_scoreboard(p);
       scoreboard[p] = new(p);
-      dac_monitor[p] = new(p);
-      dac_monitor[p].pushed = strobe_index;
+      total_dac_counts(p);
       expected_refused[p] = 0;
       expected_malformed[p] = 0;
       dac_active_samples[p] = 0;
@@ -600,8 +659,10 @@ module tb_top #(
   endtask
 
   task automatic enable_port(int port, bit tx, bit rx);
+    longint index = strobe_index - 1;
     write_reg(port_reg(port, PREG_CTRL), {30'd0, rx, tx});
     if (!tx) stream_running[port] = 1'b0;
+    if (!tx && tx_enabled[port]) release_dac_frames(port, index, "transmit disable");
     tx_enabled[port] = tx;
     rx_listening[port] = rx;
   endtask
@@ -758,6 +819,10 @@ module tb_top #(
       tx_beat[p] = 0;
       tx_accepted[p] = 0;
       dac_active_samples[p] = 0;
+      dac_unknown_samples[p] = 0;
+      dac_total_frames[p] = 0;
+      dac_total_idle[p] = 0;
+      dac_total_released[p] = 0;
       expected_malformed[p] = 0;
       expected_refused[p] = 0;
     end
@@ -774,6 +839,7 @@ module tb_top #(
     check_reference_models();
     check_reference_scoreboard();
     run_test(test_name);
+    finish_dac_monitors();
     report_and_finish();
   end
 
@@ -854,6 +920,14 @@ module tb_top #(
         passed = monitor.check_next(report);
         check(passed == (shift == 0), $sformatf("DAC monitor self-check, shift %0d: %s", shift, report));
       end
+
+      // Samples rolled out of the history make the frame fail, never pass
+      monitor = new(0);
+      monitor.expect_frame(frame, launch);
+      foreach (wave_i[n]) monitor.push(int'(wave_i[n]), int'(wave_q[n]));
+      for (int n = 0; n < monitor.HISTORY; n++) monitor.push(0, 0);
+      passed = monitor.check_next(report);
+      check(!passed, $sformatf("DAC monitor self-check, frame out of the history: %s", report));
 
       // Through a plant with a fractional delay the peak moves by that delay
       plant = new();
