@@ -83,11 +83,34 @@ threshold allows for the halfband filters and the 12-bit DAC. Forcing one parity
 bit of the encoder's output to zero was seen to fail both this check and the
 encoder checker.
 
+The monitor runs in every test and in every measurement run, and no option
+turns it off. A frame stays on its list until it has been checked. Only a reset
+and a transmit disable made through the testbench's enable task take frames off
+unchecked, and only those that had not left the DAC whole by then, because the
+specification discards them. The run prints how many frames were checked and how
+many were taken off this way. A frame fails when any sample that its check reads
+has left the history. At the end of a run the testbench waits for the frames
+still on the list to leave the DAC, checks them, and fails every frame that is
+still unchecked. DAC outputs that are unknown after the first reset fail the run
+as well.
+
+The history runs on across resets, and after every sample its count must equal
+the strobe count. The monitor used to be rebuilt after each reset with its count
+set to the strobe count. When the reset was released one cycle after a strobe,
+that could happen just before the sample of that strobe was stored, and the
+history then lay one sample late. The channel, which reads the same history,
+moved the ADC by one sample as well. This showed as every frame one sample late
+in two of 40 acquisition trials (``make sim BUILD=small TEST=acq FOFF=0.01
+SEEDS=40``). With that reset phase forced in every trial, the old testbench
+found every frame late, and the present one finds every frame on time in 40
+trials.
+
 Before every test the testbench checks its own models: the reference encoder
-gives a zero syndrome under all 255 rows, the monitor passes an ideal frame and
-refuses it one sample late, the channel moves a frame by a delay of 37.42
-samples to within 0.15 of a sample, and the scoreboard takes a counted gap and
-refuses a repeated and a reordered packet.
+gives a zero syndrome under all 255 rows, the monitor passes an ideal frame,
+refuses it one sample late and fails it once its samples have left the history,
+the channel moves a frame by a delay of 37.42 samples to within 0.15 of a
+sample, and the scoreboard takes a counted gap and refuses a repeated and a
+reordered packet.
 
 Scoreboard
 ~~~~~~~~~~
@@ -240,7 +263,64 @@ tb_ports_finish_stall         large build, all ports launch together over equal 
                               channels, so their frames complete in one cycle, while  finishing in one cycle while
                               the host holds ``tready`` low for five slots; drops     the host stalls
                               counted, port order kept
+tb_launch_sweep               both builds; six events placed on every phase against   launch timing against the
+                              the strobe, for every modulation and F (see below);     strobe; time set, reset,
+                              each of 225 steps sends a frame before and one after    enable and commit phases
+                              a time set, both checked by the DAC monitor, with
+                              TX_SENT 2 and TX_REFUSED 0 per step
+tb_launch_sweep_random_start  both builds; the sweep from random register values,     random start
+                              the phases of each event in an order drawn from the
+                              seed
+tb_launch_tset_limit          for the four mode pairs of tb_mode_limit, a time set    launch after a time set ends
+                              while the last frame of a stream is on the DAC, then a  a stream
+                              frame of the new mode at exactly ``E + FLUSH(old) +
+                              LEAD(new)`` in the new time base; all frames on their
+                              samples, none refused
 ============================= ======================================================= ==============================
+
+Launch phase sweep
+~~~~~~~~~~~~~~~~~~
+
+The phase of an event is the number of clock cycles from the edge that samples
+``adc_strobe`` high to the edge that samples the event, so 0 is the strobe edge
+itself and 14 the edge just before the next strobe. The sweep places six events
+and measures each phase again at the pins:
+
+================= =================================================================
+event             edge
+================= =================================================================
+reset release     first edge that samples ``rst`` low
+transmit enable   later of the AW and W handshakes of the CTRL write that sets TX_EN
+mode commit       later handshake of the COMMIT write, both before the first frame
+                  and while it is on the DAC
+ingest            handshake of the first frame's last word (its second word is
+                  accepted six edges earlier, back to back)
+launch            the strobe of the compared sample ``L - LEAD``, counted from the
+                  ingest edge. One strobe interval between them is stretched by 0
+                  to 14 cycles to set it, because strobes may be further apart than
+                  15 cycles.
+time set          later handshake of the TSET_HI write, made while the first frame
+                  is on the DAC
+================= =================================================================
+
+Each step resets the design, commits a mode, enables the transmit half and sends
+a frame LEAD_MIN to LEAD_MIN + 2 samples ahead of the time base at its second
+word. While that frame is on the DAC, the next mode (another modulation, F = 1 or
+2) is committed and the time is set to a random 48-bit value. Once the first
+frame and its flush are out, a frame of the new mode starts a new stream in the
+new time base, again LEAD_MIN to LEAD_MIN + 2 ahead. Both frames must leave on
+their samples.
+
+For each of the 15 pairs of modulation and F there are fifteen steps, and in them
+each event takes every phase once, so every phase of every event meets every
+modulation and every F. In the fixed plan, event k at step j of pair q has phase
+``(j + c_k + s_k q) mod 15`` with c = 0, 5, 10, 3, 8, 13 and s = 0, 1, 2, 4, 7, 11,
+so the events move against each other by a different amount for each pair. The
+random variant draws the order of the phases of each event and pair from the
+seed. The test fails when a phase measured at the pins differs from the planned
+one or when a combination of event phase, modulation and F was not reached. The
+joint phases of two or more events are not swept exhaustively (15^6
+combinations). The large build runs the same steps, rotating over its ports.
 
 Every loopback-style test also runs the model check: the LLR frames dumped at
 the decoder's input are decoded by the model's decoder with the build's
@@ -443,8 +523,9 @@ file in ``build/cov``       contents
 Known issues
 ------------
 
-No registered test fails on the committed design. These targets are missed,
-and these weaknesses are known.
+Three registered tests fail on the committed design and are listed in
+``dv/known_issues.txt``. These tests fail, these targets are missed, and these
+weaknesses are known.
 
 .. list-table::
    :header-rows: 1
@@ -463,9 +544,14 @@ and these weaknesses are known.
        (``make sim TEST=fer``). The decoder matches the model on every dumped
        frame, so the loss lies in the synchronization, which can hold a false
        lock that it does not leave.
-   * - frames one sample late
-     - In two of 40 small-build acquisition trials every frame left one sample
-       late on the DAC. The cause is not found.
+   * - tb_launch_sweep, tb_launch_sweep_random_start
+     - A time set whose TSET_HI handshake falls one cycle before a strobe edge
+       takes effect one strobe late, and every frame launched after it leaves one
+       sample late. The other 14 phases are right.
+   * - tb_launch_tset_limit
+     - After a time set ends a stream, a frame of another mode at exactly
+       ``E + FLUSH(old) + LEAD(new)`` is refused. It is sent from four samples
+       later, and without the time set it is sent at the limit.
    * - whole-design timing
      - ``make synth BUILD=large`` estimates a miss of 91 ps at 600 MHz on the
        path from the ``adc_strobe`` input, with its fanout to every port, into

@@ -166,6 +166,7 @@ module tb_top #(
   int strobe_period = 15;
   int strobe_jitter = 0;
   bit strobe_close = 1'b0;
+  int strobe_stretch = 0;
   int strobe_counter = 0;
   int strobe_next = 15;
   longint strobe_index = 0;
@@ -191,6 +192,10 @@ module tb_top #(
       adc_strobe <= 1'b1;
       strobe_counter <= 0;
       strobe_next <= strobe_period + ((strobe_jitter > 0) ? $urandom_range(strobe_jitter, 0) : 0);
+      if (strobe_stretch > 0) begin
+        strobe_next <= strobe_period + strobe_stretch;
+        strobe_stretch <= 0;
+      end
       if (strobe_close) begin
         strobe_next  <= 14;
         strobe_close <= 1'b0;
@@ -791,6 +796,7 @@ module tb_top #(
   endtask
 
   `include "tb_tests.svh"
+  `include "tb_tests_launch.svh"
 
   // Test selection
   initial begin

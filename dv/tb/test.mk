@@ -26,6 +26,8 @@ TESTS_small += tb_reset_halves tb_backpressure tb_skip_stuff_header tb_power_ste
 TESTS_small += tb_launch_armed tb_mode_change tb_idle_gaps tb_oqpsk_phases tb_static_phase tb_tset_rx tb_commit_rx
 TESTS_small += tb_mode_limit tb_zero_payload tb_smoke_random_start tb_reset_halves_random_start
 TESTS_large += tb_large_smoke tb_ports_finish_stall tb_throughput
+TESTS_small += tb_launch_sweep tb_launch_sweep_random_start tb_launch_tset_limit
+TESTS_large += tb_launch_sweep tb_launch_sweep_random_start
 
 .PHONY: run-tb_smoke run-tb_pps run-tb_strobe_error run-tb_tx_launch run-tb_launch_one_ahead
 .PHONY: run-tb_mode_limit run-tb_zero_payload run-tb_smoke_random_start run-tb_reset_halves_random_start
@@ -121,3 +123,13 @@ run-tb_commit_rx:
 run-tb_throughput:
 	$(call tb_run,tb_throughput,)
 	$(call tb_check,tb_throughput,100)
+
+# Phase of each launch event against the strobe, over every modulation and F
+run-tb_launch_sweep:
+	$(call tb_run,tb_launch_sweep,)
+
+run-tb_launch_sweep_random_start:
+	$(call tb_run,tb_launch_sweep_random_start,+random_start $(call sim_random_start,cvt_top))
+
+run-tb_launch_tset_limit:
+	$(call tb_run,tb_launch_tset_limit,)
