@@ -47,10 +47,20 @@ def _check_llr(llr):
 
 # Bit-exact decoder
 
-def decode_batch(llr, max_iter, et, k):
+class DecoderState(collections.namedtuple("DecoderState", "posterior min1 min2 index signs")):
+    """Posterior (255) and compressed messages of the 80 rows: scaled minima, index and 16 signs."""
+
+    def __new__(cls, posterior, min1, min2, index, signs):
+        return super().__new__(cls, np.array(posterior, dtype=np.int64), np.array(min1, dtype=np.int64),
+                               np.array(min2, dtype=np.int64), np.array(index, dtype=np.int64),
+                               np.array(signs, dtype=bool))
+
+
+def decode_batch(llr, max_iter, et, k, trace=False):
     """Decode frames of 7-bit LLR codes (frames x 256, index 255 ignored).
 
-    Returns (bits frames x 175, iterations, syndrome ok) as arrays.
+    Returns (bits frames x 175, iterations, syndrome ok) as arrays. With trace, a fourth
+    item lists per frame its state after the load and after each iteration it ran.
     """
     llr = _check_llr(llr).astype(np.int64)[:, :N]
     if llr.min() < -LLR_MAX or llr.max() > LLR_MAX:
@@ -70,6 +80,11 @@ def decode_batch(llr, max_iter, et, k):
 
     iterations = np.full(frames, max_iter, dtype=np.int64)
     active = np.ones(frames, dtype=bool)
+    states = [[] for _ in range(frames)]
+    if trace:
+        for frame in range(frames):
+            states[frame].append(DecoderState(posterior[frame], min1[frame], min2[frame], index[frame],
+                                              signs[frame]))
     if et:
         done = syndrome_zero(posterior < 0)
         iterations[done] = 0
@@ -119,6 +134,10 @@ def decode_batch(llr, max_iter, et, k):
         min2[rows] = m2
         index[rows] = ix
         signs[rows] = sg
+        if trace:
+            for position, frame in enumerate(rows):
+                states[frame].append(DecoderState(p[position], m1[position], m2[position], ix[position],
+                                                  sg[position]))
 
         if et:
             done = syndrome_zero(p < 0)
@@ -126,6 +145,8 @@ def decode_batch(llr, max_iter, et, k):
             active[rows[done]] = False
 
     hard = (posterior < 0).astype(np.uint8)
+    if trace:
+        return hard[:, :INFO_BITS], iterations, syndrome_zero(hard), states
     return hard[:, :INFO_BITS], iterations, syndrome_zero(hard)
 
 

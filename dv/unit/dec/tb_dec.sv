@@ -613,6 +613,71 @@ module tb_dec #(
     end
   end
 
+  // Decoder state at the end of the load and of every iteration, for the model comparison.
+  // The posterior is read at store offset zero in the CHECK cycle, where position p holds
+  // column p, and the message RAM holds every row's compressed message by then.
+  localparam [2:0] CORE_CHECK = 3'd3;
+  localparam POST_W = 9;
+  localparam MSG_W = 32;
+
+  logic [POST_W-1:0] post_state[CODE_BITS];
+  int core_job = -1;
+  bit take_seen = 1'b0;
+  int states_dumped = 0;
+
+  generate
+    for (gp = 0; gp < CODE_BITS; gp = gp + 1) begin : g_post_state
+      assign post_state[gp] = dut.u_core.u_post.g_position[gp].value_reg;
+    end
+  endgenerate
+
+  task automatic dump_take();
+    int port, seq, id;
+    port = int'(dut.u_core.port_reg);
+    seq = int'(dut.u_core.seq_reg);
+    id = -1;
+    if (port < NUM_PORTS) begin
+      foreach (expect_q[port][n]) begin
+        if (frame_seq[expect_q[port][n]] == seq) begin
+          id = expect_q[port][n];
+          break;
+        end
+      end
+    end
+    check(id >= 0, $sformatf("port %0d: core took sequence %0d, which no queued frame has", port, seq));
+    core_job = id;
+    if (id < 0) return;
+    check(int'(dut.u_core.max_iter_reg) == frame_max_iter[id] && dut.u_core.et_reg == frame_et[id],
+          $sformatf("frame %0d: MAX_ITER or ET taken wrongly", id));
+    $fwrite(dump_fd, "T %0d %0d %0d %0d %0d\nL", id, port, frame_kind[id], frame_max_iter[id],
+            frame_et[id]);
+    for (int v = 0; v < 256; v++) $fwrite(dump_fd, " %0d", frame_llr[id][v]);
+    $fwrite(dump_fd, "\n");
+  endtask
+
+  task automatic dump_state();
+    $fwrite(dump_fd, "S %0d %0d\nP", core_job, dut.u_core.iter_reg);
+    for (int v = 0; v < CODE_BITS; v++) $fwrite(dump_fd, " %0d", $signed(post_state[v]));
+    $fwrite(dump_fd, "\nM");
+    for (int r = 0; r < ROWS; r++) $fwrite(dump_fd, " %h", dut.u_core.u_msg_ram.mem_reg[r]);
+    $fwrite(dump_fd, "\n");
+    states_dumped++;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst) begin
+      take_seen <= 1'b0;
+      core_job = -1;
+    end else begin
+      take_seen <= dut.u_core.job_take;
+      if (take_seen) dump_take();
+      if (dut.u_core.state_reg == CORE_CHECK && core_job >= 0) dump_state();
+      if (dut.u_core.fin_valid && core_job >= 0) begin
+        $fwrite(dump_fd, "F %0d %0d %0d\n", core_job, dut.u_core.fin_iter, dut.u_core.fin_syn_ok);
+      end
+    end
+  end
+
   // Coverage of the cases the slot and queue tests are for
   int reuse_count = 0;
   int all_push_count = 0;
@@ -935,6 +1000,7 @@ module tb_dec #(
              bit_errors);
     $display("tb_dec: cycles with a job from every port %0d, slots reused while decoding %0d",
              all_push_count, reuse_count);
+    check(states_dumped > 0, "no decoder state was dumped");
     $fwrite(dump_fd, "E %0d\n", jobs_dumped);
     $fclose(dump_fd);
     if (errors != 0) begin

@@ -1,10 +1,10 @@
-# Decoder unit tests; decoded words are compared with the bit-exact model afterwards
+# Decoder unit tests; packets and decoder states are compared with the bit-exact model afterwards
 
 TESTS += dec_random dec_jobq dec_slots dec_reset dec_rate
 
 run-dec_random:
 	$(call sim,dec_random,dv/unit/dec/dec.f,tb_dec,$(BUILD_PARAMS) +test=random +frames=$(if $(filter large,$(BUILD)),240,120))
-	$(PYTHON) dv/model/check_dec.py $(OUT)/dec_random --min-jobs $(if $(filter large,$(BUILD)),240,120)
+	$(PYTHON) dv/model/check_dec.py $(OUT)/dec_random --min-jobs $(if $(filter large,$(BUILD)),240,120) --kinds random,saturated,erased,noise --saturation
 
 run-dec_jobq:
 	$(call sim,dec_jobq,dv/unit/dec/dec.f,tb_dec,$(BUILD_PARAMS) +test=jobq +frames=24)

@@ -17,7 +17,8 @@ def syndrome_ok(posterior):
     return True
 
 
-def decode(llr, max_iter, et, k):
+def decode(llr, max_iter, et, k, states=None):
+    """With a list as states, appends the posterior and the messages after the load and each iteration."""
     posterior = [int(v) for v in llr[:255]]
     m1s = [0] * 80
     m2s = [0] * 80
@@ -28,6 +29,11 @@ def decode(llr, max_iter, et, k):
         magnitude = m2s[row] if j == idx[row] else m1s[row]
         return -magnitude if sgn[row][j] else magnitude
 
+    def keep():
+        if states is not None:
+            states.append((list(posterior), list(m1s), list(m2s), list(idx), [list(row) for row in sgn]))
+
+    keep()
     if et and syndrome_ok(posterior):
         return [int(v < 0) for v in posterior[:175]], 0, True
 
@@ -53,6 +59,7 @@ def decode(llr, max_iter, et, k):
             for j in range(16):
                 posterior[cols[j]] = sat(posterior[cols[j]] + r_value(r, j) - r_old[j], 255)
             snapshots.append(list(posterior))
+        keep()
         if et and syndrome_ok(posterior):
             iterations = iteration
             break

@@ -52,6 +52,37 @@ single = cvt_decoder.decode(codes[3], 8, True, 2)
 batched = cvt_decoder.decode_batch(codes[3:4], 8, True, 2)
 check(np.array_equal(single[0], batched[0][0]) and single[1] == batched[1][0], "decode equals decode_batch")
 
+# Decoder states after the load and every iteration against the row-by-row reference,
+# on noisy, saturated and all-erased frames
+saturated = np.where(cvt_model.encode_generator_batch(payloads[:6])[:, :255] == 1, -63, 63)
+for f in range(6):
+    flips = rng.integers(0, 255, 3 * f)
+    saturated[f, flips] = -saturated[f, flips]
+saturated = np.concatenate([saturated, np.full((6, 1), 63)], axis=1)
+frames = np.concatenate([codes[:8, :256], saturated, np.zeros((2, 256), dtype=np.int64)])
+state_mismatches = 0
+states_compared = 0
+saturated_seen = 0
+for k in (2, 6):
+    for et in (True, False):
+        _, iterations, _, traces = cvt_decoder.decode_batch(frames, 6, et, k, trace=True)
+        for f in range(len(frames)):
+            expected = []
+            reference_decoder.decode(frames[f], 6, et, k, expected)
+            state_mismatches += int(len(traces[f]) != len(expected) or len(expected) != iterations[f] + 1)
+            for state, (posterior, m1s, m2s, idx, sgn) in zip(traces[f], expected):
+                states_compared += 1
+                saturated_seen += int(np.count_nonzero(np.abs(state.posterior) == 255))
+                same = (list(state.posterior) == posterior and list(state.min1) == m1s
+                        and list(state.min2) == m2s and list(state.index) == idx
+                        and state.signs.astype(int).tolist() == sgn)
+                state_mismatches += int(not same)
+check(state_mismatches == 0, f"{state_mismatches} decoder states differ from the row-by-row decoder")
+check(states_compared > 100 and saturated_seen > 0, "decoder states compared, some at saturation")
+_, _, _, traces = cvt_decoder.decode_batch(frames[-1:], 3, False, 6, trace=True)
+check(all(not state.posterior.any() and not state.min1.any() and not state.signs.any() for state in traces[0]),
+      "an erased frame keeps every posterior and message at zero")
+
 # Decoder design document's example: a = (5, 3, 3, 9, ...) gives m1s = m2s = 2 with idx = 1
 example = np.full(256, 40)
 row0 = cvt_decoder.ROW_COLUMNS[0]
