@@ -51,11 +51,25 @@ Converter timing
 ~~~~~~~~~~~~~~~~
 
 The time base counts converter samples. The clock edge that samples
-``adc_strobe`` high ends sample period ``n``:
+``adc_strobe`` high ends sample period ``n``. Call it edge E. The strobe and the
+ADC inputs are registered at the pins, so the block acts on the strobe one
+edge later:
 
-* ``adc_i`` and ``adc_q`` are sampled on that edge, and that sample has time ``n``;
-* ``dac_i`` and ``dac_q`` change on that edge to DAC sample ``n`` and hold it
-  until the next strobe.
+=========== ==================================================================
+edge        what happens
+=========== ==================================================================
+E           ``adc_i`` and ``adc_q`` are sampled, and that sample has time ``n``
+E + 1       ``dac_i`` and ``dac_q`` change to DAC sample ``n``. They hold it
+            until the edge after the next strobe's edge, so a DAC that latches
+            its inputs on the strobe edge takes sample ``n`` at the next strobe.
+E + 1       the time base changes to ``n``
+=========== ==================================================================
+
+A strobe is counted only if ``rst`` is low at edge E. The time base as the
+registers and the transmit ingest see it at an edge is the count before that
+edge. A read of TIME_LO whose address is taken at edge E + 2 or later, up to
+and including the edge after the next strobe's edge, returns ``n``, and so does the launch
+check of a transmit packet whose second word is taken in that span.
 
 Strobes closer than 15 cycles are a protocol error. The sample is taken, and
 bit STROBE of the ERROR register is set.
@@ -92,13 +106,16 @@ strobe. After reset the count is 0, so the first strobe's sample has time 1. Tim
 fraction of a sample (unsigned, units of 2^-16 samples).
 
 A write to TSET_HI requests a time set with the value of TSET_HI and TSET_LO.
-The set takes effect on the next strobe: that strobe's sample gets the set
-value rather than the previous count plus one. The count never shows a mix of
-old and new halves.
+Let W be the edge at which the later of the write's AW and W handshakes
+happens. The first strobe sampled at edge W + 1 or later gets the set value
+rather than the previous count plus one, and the time base shows it from the
+edge after, as for any strobe. A strobe sampled at edge W or earlier counts
+as usual. The count never shows a mix of old and new halves.
 
-The rising edge of ``pps_async`` captures the time of the last strobe at or
-before the edge into PPS_LO/PPS_HI, corrected for the synchronizer, and sets
-IRQ_STATUS bit PPS. Edges less than 16 cycles apart may be merged.
+A rising edge of ``pps_async`` captures into PPS_LO/PPS_HI the time of the
+last strobe sampled at or before the first clock edge that samples
+``pps_async`` high, and sets IRQ_STATUS bit PPS. A strobe sampled on that same
+edge counts as before it. Edges less than 16 cycles apart may be merged.
 
 Frames
 ------
@@ -230,8 +247,8 @@ carries the filter's tail and zeros.
 A frame needs time to be encoded and queued before its compare value can be
 loaded. The ingest test therefore uses the minimum lead ``LEAD_MIN = LEAD(mode) +
 8`` samples: a frame whose launch is less than LEAD_MIN samples ahead of the time
-base in the cycle its second word (launch bits 63:32) is accepted is refused at
-once. A frame exactly LEAD_MIN ahead is sent when the encoder is free. A frame
+base at the edge that takes its second word (launch bits 63:32), as defined under
+converter timing, is refused at once. A frame exactly LEAD_MIN ahead is sent when the encoder is free. A frame
 that has fallen behind when it reaches the head, for instance after waiting for
 the encoder behind other ports, is refused there.
 Refused frames are counted in TX_REFUSED and set IRQ_STATUS bit REFUSED of the

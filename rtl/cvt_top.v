@@ -51,6 +51,21 @@ module cvt_top #(
     output wire irq
 );
 
+  // Converter inputs
+  // The strobe and the ADC samples are registered once here, so every unit
+  // sees them CVT_INPUT_DELAY cycles after the pins. The time base and each
+  // half of each port get a strobe register of their own, kept apart in
+  // synthesis, so that no one net carries the strobe across the chip.
+  (* keep *) reg strobe_tbase_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      strobe_tbase_reg <= 1'b0;
+    end else begin
+      strobe_tbase_reg <= adc_strobe;
+    end
+  end
+
   // Registers
   wire [            `CVT_TIME_W-1:0] time_now;
   wire [            `CVT_TIME_W-1:0] time_set_value;
@@ -136,11 +151,12 @@ module cvt_top #(
   wire [            NUM_PORTS-1:0] cmp_late;
 
   cvt_tbase #(
-      .NUM_PORTS(NUM_PORTS)
+      .NUM_PORTS   (NUM_PORTS),
+      .STROBE_DELAY(`CVT_INPUT_DELAY)
   ) u_tbase (
       .clk         (clk),
       .rst         (rst),
-      .strobe      (adc_strobe),
+      .strobe      (strobe_tbase_reg),
       .pps_async   (pps_async),
       .set_value   (time_set_value),
       .set_request (time_set_request),
@@ -232,11 +248,31 @@ module cvt_top #(
   genvar port;
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
+      (* keep *) reg strobe_tx_reg;
+      (* keep *) reg strobe_rx_reg;
+      reg [`CVT_ADC_W-1:0] adc_i_reg;
+      reg [`CVT_ADC_W-1:0] adc_q_reg;
+
+      always @(posedge clk) begin
+        if (rst) begin
+          strobe_tx_reg <= 1'b0;
+          strobe_rx_reg <= 1'b0;
+        end else begin
+          strobe_tx_reg <= adc_strobe;
+          strobe_rx_reg <= adc_strobe;
+        end
+      end
+
+      always @(posedge clk) begin
+        adc_i_reg <= adc_i[port*`CVT_ADC_W+:`CVT_ADC_W];
+        adc_q_reg <= adc_q[port*`CVT_ADC_W+:`CVT_ADC_W];
+      end
+
       cvt_mod u_mod (
           .clk           (clk),
           .rst           (rst),
           .enable        (tx_enable[port]),
-          .strobe        (adc_strobe),
+          .strobe        (strobe_tx_reg),
           .time_now      (time_now),
           .time_set_event(time_set_event),
           .s_frame_valid (frame_valid[port]),
@@ -262,9 +298,9 @@ module cvt_top #(
           .clk           (clk),
           .rst           (rst),
           .enable        (rx_enable[port]),
-          .strobe        (adc_strobe),
-          .adc_i         (adc_i[port*`CVT_ADC_W+:`CVT_ADC_W]),
-          .adc_q         (adc_q[port*`CVT_ADC_W+:`CVT_ADC_W]),
+          .strobe        (strobe_rx_reg),
+          .adc_i         (adc_i_reg),
+          .adc_q         (adc_q_reg),
           .time_now      (time_now),
           .time_set_event(time_set_event),
           .cfg           (cfg[port*`CVT_CFG_W+:`CVT_CFG_W]),

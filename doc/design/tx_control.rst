@@ -10,6 +10,28 @@ for Intersatellite Communications" (IEEE Trans. VLSI Systems, 2018), Sections
 III-A and IV. Everything runs on ``clk`` with one synchronous reset, and every
 control register is reset.
 
+Converter inputs
+----------------
+
+``cvt_top`` registers ``adc_strobe``, ``adc_i`` and ``adc_q`` once before any
+unit sees them. The strobe register is copied for the time base and for the
+transmit and receive half of each port, and the copies carry ``keep`` so that
+synthesis does not merge them back into one net that crosses the chip. Every
+unit therefore works one cycle behind the pins. The ADC sample and the count
+move together, so the sample count of every event is unchanged: LEAD, FLUSH,
+the compare latency and the receive time tags need no correction, and launch
+and arrival stay referred to the converter pins. What moves is the cycle in
+which things are seen at the pins. The DAC outputs change one edge after the
+strobe edge, and a TIME_LO read, the launch check at ingest and a time set see
+a strobe one edge later than before. The interface specification gives the
+exact edges.
+
+The 1PPS synchronizer in ``cvt_tbase`` has ``2 + STROBE_DELAY`` stages, where
+``STROBE_DELAY`` is the number of registers in front of ``strobe``
+(``CVT_INPUT_DELAY`` = 1 at the top, 0 for the unit alone). The synchronized
+edge and the strobe then lag the pins by the same amount, and the capture
+stays exact at the pins.
+
 Time base
 ---------
 
@@ -34,7 +56,8 @@ raises it.
 1PPS capture
 ~~~~~~~~~~~~
 
-``pps_async`` enters through a two-stage ``cvt_sync``. The rising edge of the
+``pps_async`` enters through a ``cvt_sync`` of ``2 + STROBE_DELAY`` stages,
+and the text below takes ``STROBE_DELAY`` = 0. The rising edge of the
 synchronized level gives a one-cycle ``pps_event``, with ``pps_time`` updated
 in the same cycle. The captured value is the count after the last strobe whose
 edge is at or before the edge that first sampled ``pps_async`` high. The
@@ -195,6 +218,33 @@ cycle, 83 cycles after the job was taken. The next job is taken in the cycle
 of the current job's last row, so back-to-back jobs take 80 cycles each, one
 parity bit per cycle. The consumer must take every result. The coded frame is
 ``{1'b0, parity, info}``, so that bit i of ``m_frame_bits`` is c[i].
+
+Launch timing
+-------------
+
+A frame that starts a stream is armed with the compare value V = L - LEAD.
+The compare channel fires three cycles after the strobe whose count is V, and
+the modulator starts the stream on the next strobe. From there every stage of
+the modulator (symbol source, shaping filter, interpolators and the DAC
+register) moves only on strobes, and its work for a sample is done in the
+window before the strobe that needs it. The reference point therefore leaves
+on DAC sample V + LEAD = L whatever the cycle in which the frame arrived, its
+compare value was loaded, the transmit half was enabled, reset ended or a mode
+was committed. A load that meets a strobe is covered by the load table above.
+Later frames of the stream take their slots at symbol boundaries, which are
+counted in strobes from the start, so they are exact too.
+
+Acquisition runs once showed every frame of a trial one sample late at the
+testbench's DAC monitor, in two trials of forty. Logging each trial's start
+against the strobe traced it to the testbench, not the design. The monitor
+recorded each strobe's DAC sample one cycle after the strobe under a running
+index, and a trial that renewed the monitor in that cycle set the index before
+the sample was recorded. Every later sample was then filed one index late, and
+the channel model, which reads the monitor's record, delayed the signal by one
+sample as well, so the arrival stamps of that trial looked one sample late
+too. The design launched every frame on its sample. The monitor must file each
+sample under the index of the strobe that produced it, which no renewal can
+shift.
 
 Verification
 ------------

@@ -69,7 +69,7 @@ task automatic test_smoke();
   int met;
   bit [31:0] data, low, high;
   bit [1:0] resp;
-  longint time_before, time_after;
+  longint time_before, time_after, strobe_at, address_at;
   watchdog_cycles = 200_000;
   reset_with_access(REG_ID, ID_VALUE, "ID");
   expect_reg(REG_ID, ID_VALUE, "ID");
@@ -107,12 +107,20 @@ task automatic test_smoke();
   expect_reg(port_reg(0, PREG_MODE), 32'h0001_1002, "MODE after a one-byte write");
   write_reg(port_reg(0, PREG_MODE), MODE_RESET);
 
-  // Time base runs on the strobe and reads without tearing
+  // Time base runs on the strobe and reads without tearing. A read whose
+  // address is taken on the edge after the strobe's edge returns the count
+  // before that strobe (specification, converter timing).
   wait_strobe();
   time_before = tb_time;
+  strobe_at = strobe_cycle;
   read_reg(REG_TIME_LO, low);
+  address_at = ar_accept_cycle;
   read_reg(REG_TIME_HI, high);
   time_after = tb_time;
+  if (address_at - strobe_at < 2) begin
+    time_before = time_before - 1;
+    time_after = time_before;
+  end
   check({high, low} >= time_before && {high, low} <= time_after,
         $sformatf("TIME read %0d outside the strobe count %0d..%0d", {high, low}, time_before, time_after));
 
@@ -120,9 +128,15 @@ task automatic test_smoke();
   set_time(64'h1_FFFF_FFF0);
   wait_samples(40);
   time_before = tb_time;
+  strobe_at = strobe_cycle;
   read_reg(REG_TIME_LO, low);
+  address_at = ar_accept_cycle;
   read_reg(REG_TIME_HI, high);
   time_after = tb_time;
+  if (address_at - strobe_at < 2) begin
+    time_before = time_before - 1;
+    time_after = time_before;
+  end
   check({high, low} >= time_before && {high, low} <= time_after,
         $sformatf("TIME after set read 0x%016x, expected 0x%016x..0x%016x", {high, low}, time_before, time_after));
 

@@ -212,10 +212,16 @@ module tb_top #(
     end
   end
 
-  // One cycle after a strobe the DAC holds the sample of index strobe_index - 1,
-  // and the ADC sample of the next strobe is computed from it.
+  // Two edges after a strobe's edge the DAC holds the sample of index
+  // strobe_index - 1, and the ADC sample of the next strobe is computed from it.
+  // Each sample is filed under that index, so a monitor renewed in between
+  // cannot shift its record.
   logic strobe_delayed = 1'b0;
-  always @(posedge clk) strobe_delayed <= adc_strobe;
+  logic strobe_delayed_once = 1'b0;
+  always @(posedge clk) begin
+    strobe_delayed_once <= adc_strobe;
+    strobe_delayed <= strobe_delayed_once;
+  end
 
   always @(posedge clk) begin
     if (strobe_delayed) begin
@@ -227,7 +233,7 @@ module tb_top #(
           source_i = 0;
           source_q = 0;
         end
-        dac_monitor[p].push(source_i, source_q);
+        dac_monitor[p].push_at(strobe_index - 1, source_i, source_q);
         if (!tx_enabled[p] && !rst && (source_i != 0 || source_q != 0)) dac_nonzero_while_disabled++;
         if (source_i != 0 || source_q != 0) dac_active_samples[p]++;
       end

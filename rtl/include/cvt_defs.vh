@@ -8,6 +8,8 @@
 `define CVT_SAMPLE_W 16
 `define CVT_TAG_W 32
 `define CVT_CYCLES_PER_SAMPLE 15
+// Register stages from the converter pins to the units
+`define CVT_INPUT_DELAY 1
 
 // Time base: 64-bit sample count, timestamps carry a 16-bit fraction
 `define CVT_TIME_W 64

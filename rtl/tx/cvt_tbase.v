@@ -7,7 +7,8 @@
 // pipeline stages and reports fire or late CVT_CMP_LATENCY cycles later.
 
 module cvt_tbase #(
-    parameter NUM_PORTS = 1
+    parameter NUM_PORTS = 1,
+    parameter STROBE_DELAY = 0
 ) (
     input wire clk,
     input wire rst,
@@ -32,7 +33,7 @@ module cvt_tbase #(
 
   localparam TIME_W = `CVT_TIME_W;
   localparam HALF_W = TIME_W / 2;
-  localparam PPS_STAGES = 2;
+  localparam PPS_STAGES = 2 + STROBE_DELAY;
   localparam GAP_W = 4;
   localparam [GAP_W-1:0] GAP_MIN = `CVT_CYCLES_PER_SAMPLE;
 
@@ -136,9 +137,10 @@ module cvt_tbase #(
   end
 
   // 1PPS capture
-  // The synchronized edge shows one cycle after the first flop sampled it.
-  // A strobe in that cycle came after the edge, so the count from before
-  // that strobe is taken. A longer chain needs a longer strobe history.
+  // The synchronized edge shows 1 + STROBE_DELAY cycles after the first flop
+  // sampled it, and strobe lags the pins by STROBE_DELAY cycles. A strobe in
+  // that cycle came after the edge at the pins, so the count from before that
+  // strobe is taken. A longer chain would need a longer strobe history.
   wire              pps_sync;
   reg               pps_level_reg;
   reg  [TIME_W-1:0] previous_count_reg;
