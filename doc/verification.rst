@@ -463,16 +463,16 @@ and these weaknesses are known.
        (``make sim TEST=fer``). The decoder matches the model on every dumped
        frame, so the loss lies in the synchronization, which can hold a false
        lock that it does not leave.
-   * - frames one sample late
-     - In two of 40 small-build acquisition trials every frame left one sample
-       late on the DAC. The cause is not found.
    * - whole-design timing
-     - ``make synth BUILD=large`` estimates a miss of 91 ps at 600 MHz on the
-       path from the ``adc_strobe`` input, with its fanout to every port, into
-       the modulator's slot arithmetic. Registering the launch event took the
-       miss from 195 ps to 91 ps. Registering the strobe once at the top would
-       remove the path but moves every unit's sample timing by a cycle. Every
-       unit meets the clock alone after layout (``make pnr BUILD=small``).
+     - ``make synth BUILD=large`` estimates a miss of 164 ps at 600 MHz
+       (332,791 cells). The converter inputs are registered at the top, which
+       removed the path from ``adc_strobe``, but the constraints now time
+       ``rst`` too, and the worst paths run from ``rst`` through the reset
+       tree of some 91,000 registers to the combinational ready and valid
+       gates at the AXI outputs (estimated slack -42 ps to -67 ps) and into
+       the coarse frequency unit's multipliers. With ``rst`` untimed the miss
+       is 61 ps, on the receive decimator's 32-bit tag subtraction. Every unit
+       meets the clock alone after layout (``make pnr BUILD=small``).
    * - one layout unproved
      - The equivalence check of the routed coarse frequency unit gave no answer
        within its 30-minute budget. The other eleven units are proved equal.
