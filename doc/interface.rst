@@ -68,8 +68,9 @@ E + 1       the time base changes to ``n``
 A strobe is counted only if ``rst`` is low at edge E. The time base as the
 registers and the transmit ingest see it at an edge is the count before that
 edge. A read of TIME_LO whose address is taken at edge E + 2 or later, up to
-and including the edge after the next strobe's edge, returns ``n``, and so does the launch
-check of a transmit packet whose second word is taken in that span.
+and including the edge after the next strobe's edge, returns ``n``, and so
+does the launch check of a transmit packet whose second word is taken in that
+span.
 
 Strobes closer than 15 cycles are a protocol error. The sample is taken, and
 bit STROBE of the ERROR register is set.
@@ -247,9 +248,9 @@ carries the filter's tail and zeros.
 A frame needs time to be encoded and queued before its compare value can be
 loaded. The ingest test therefore uses the minimum lead ``LEAD_MIN = LEAD(mode) +
 8`` samples: a frame whose launch is less than LEAD_MIN samples ahead of the time
-base at the edge that takes its second word (launch bits 63:32), as defined under
-converter timing, is refused at once. A frame exactly LEAD_MIN ahead is sent when the encoder is free. A frame
-that has fallen behind when it reaches the head, for instance after waiting for
+base at the edge that takes its second word (launch bits 63:32), as defined
+under converter timing, is refused at once. A frame exactly LEAD_MIN ahead is
+sent when the encoder is free. A frame that has fallen behind when it reaches the head, for instance after waiting for
 the encoder behind other ports, is refused there.
 Refused frames are counted in TX_REFUSED and set IRQ_STATUS bit REFUSED of the
 port. Their encoder time is not spent where the refusal is known at ingest.
