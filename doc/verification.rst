@@ -94,9 +94,10 @@ still on the list to leave the DAC, checks them, and fails every frame that is
 still unchecked. DAC outputs that are unknown after the first reset fail the run
 as well.
 
-The history runs on across resets, and after every sample its count must equal
-the strobe count. The monitor used to be rebuilt after each reset with its count
-set to the strobe count. When the reset was released one cycle after a strobe,
+The DAC is read two edges after each strobe's edge, and the sample is filed
+under the index of that strobe, so the history runs on across resets and nothing
+the test does between a strobe and the read can shift it. The monitor used to be
+rebuilt after each reset with its count set to the strobe count. When the reset was released one cycle after a strobe,
 that could happen just before the sample of that strobe was stored, and the
 history then lay one sample late. The channel, which reads the same history,
 moved the ADC by one sample as well. This showed as every frame one sample late

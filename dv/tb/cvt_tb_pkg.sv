@@ -447,9 +447,15 @@ package cvt_tb_pkg;
     endfunction
 
     function void push(int dac_i, int dac_q);
-      history_i[pushed%HISTORY] = real'(dac_i);
-      history_q[pushed%HISTORY] = real'(dac_q);
-      pushed++;
+      push_at(pushed, dac_i, dac_q);
+    endfunction
+
+    // Each sample is filed under the strobe that loaded it, so nothing the test
+    // thread does between a strobe and its push can shift the history
+    function void push_at(longint index, int dac_i, int dac_q);
+      history_i[index%HISTORY] = real'(dac_i);
+      history_q[index%HISTORY] = real'(dac_q);
+      pushed = index + 1;
     endfunction
 
     // Frames are kept in launch order, so they are checked in the order they end

@@ -222,10 +222,45 @@ module tb_top #(
     end
   end
 
-  // One cycle after a strobe the DAC holds the sample of index strobe_index - 1,
-  // and the ADC sample of the next strobe is computed from it.
+  // TX_EN of each port as the pins set it, and as it stood before the last strobe
+  // edge. A write takes effect at the end of its later handshake, so a sample loaded
+  // on that same edge still belongs to the enabled half.
+  bit [NUM_PORTS-1:0] ctrl_tx_enable = '0;
+  bit [NUM_PORTS-1:0] tx_enable_at_strobe = '0;
+  bit ctrl_aw_taken = 1'b0;
+  bit ctrl_w_taken = 1'b0;
+  bit [11:0] ctrl_address = '0;
+  bit [31:0] ctrl_data = '0;
+  bit [3:0] ctrl_strobe = '0;
+
+  always @(posedge clk) begin
+    if (adc_strobe) tx_enable_at_strobe = ctrl_tx_enable;
+    if (s_axil_awvalid && s_axil_awready === 1'b1) begin
+      ctrl_aw_taken = 1'b1;
+      ctrl_address = s_axil_awaddr;
+    end
+    if (s_axil_wvalid && s_axil_wready === 1'b1) begin
+      ctrl_w_taken = 1'b1;
+      ctrl_data = s_axil_wdata;
+      ctrl_strobe = s_axil_wstrb;
+    end
+    if (ctrl_aw_taken && ctrl_w_taken) begin
+      for (int p = 0; p < NUM_PORTS; p++)
+        if (ctrl_address[11:2] == port_reg(p, PREG_CTRL) >> 2 && ctrl_strobe[0]) ctrl_tx_enable[p] = ctrl_data[0];
+      ctrl_aw_taken = 1'b0;
+      ctrl_w_taken = 1'b0;
+    end
+    if (rst) ctrl_tx_enable = '0;
+  end
+
+  // Two edges after a strobe's edge the DAC holds the sample of index
+  // strobe_index - 1, and the ADC sample of the next strobe is computed from it.
+  logic strobe_seen = 1'b0;
   logic strobe_delayed = 1'b0;
-  always @(posedge clk) strobe_delayed <= adc_strobe;
+  always @(posedge clk) begin
+    strobe_seen <= adc_strobe;
+    strobe_delayed <= strobe_seen;
+  end
 
   always @(posedge clk) begin
     if (strobe_delayed) begin
@@ -238,11 +273,8 @@ module tb_top #(
           source_q = 0;
           if (reset_done && !rst) dac_unknown_samples[p]++;
         end
-        dac_monitor[p].push(source_i, source_q);
-        if (dac_monitor[p].pushed != strobe_index)
-          fail($sformatf("port %0d DAC history holds %0d samples after strobe %0d", p, dac_monitor[p].pushed,
-                         strobe_index));
-        if (!tx_enabled[p] && !rst && (source_i != 0 || source_q != 0)) dac_nonzero_while_disabled++;
+        dac_monitor[p].push_at(strobe_index - 1, source_i, source_q);
+        if (!tx_enable_at_strobe[p] && !rst && (source_i != 0 || source_q != 0)) dac_nonzero_while_disabled++;
         if (source_i != 0 || source_q != 0) dac_active_samples[p]++;
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
