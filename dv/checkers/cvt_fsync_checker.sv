@@ -18,7 +18,8 @@ module cvt_fsync_checker (
     input logic                        frame_abort,
     input logic                        frame_boundary,
     input logic [     `CVT_LOCK_W-1:0] lock_state,
-    input logic                        ev_loss
+    input logic                        ev_loss,
+    input logic                        ev_discard
 );
 
   wire        run = enable && !rst;
@@ -108,11 +109,15 @@ module cvt_fsync_checker (
   assert property (@(posedge clk) disable iff (!run) ev_loss |-> lock_state == `CVT_LOCK_SEARCH)
   else $error("cvt_fsync: loss without a return to search");
 
+  assert property (@(posedge clk) disable iff (!run) ev_discard |->
+      frame_abort && lock_state == `CVT_LOCK_LOCKED)
+  else $error("cvt_fsync: discard without an abort in lock");
+
   assert property (@(posedge clk) disable iff (!run) lock_state != 2'd3)
   else $error("cvt_fsync: invalid lock state");
 
   assert property (@(posedge clk) disable iff (!run) !$isunknown(
-      {sym_valid, frame_start, frame_end, frame_abort, frame_boundary, lock_state, ev_loss}
+      {sym_valid, frame_start, frame_end, frame_abort, frame_boundary, lock_state, ev_loss, ev_discard}
   ))
   else $error("cvt_fsync: unknown control output");
 
@@ -134,5 +139,6 @@ bind cvt_fsync cvt_fsync_checker u_cvt_fsync_checker (
     .frame_abort   (frame_abort),
     .frame_boundary(frame_boundary),
     .lock_state    (lock_state),
-    .ev_loss       (ev_loss)
+    .ev_loss       (ev_loss),
+    .ev_discard    (ev_discard)
 );

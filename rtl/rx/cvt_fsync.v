@@ -5,8 +5,10 @@
 // step of the search, verify and lock state machine. Every header found sets
 // the rotation and OQPSK rail pairing used to derotate the payload that
 // follows, and a data header in lock stamps the frame and opens it to the
-// demapper. The decoder's result for every frame ends a lock whose frames
-// keep failing.
+// demapper. A data frame is closed only at the next header position, and it
+// is discarded when that header shows another rotation, because a carrier
+// slip may then have inverted its payload. The decoder's result for every
+// frame ends a lock whose frames keep failing.
 
 module cvt_fsync (
     input wire clk,
@@ -47,7 +49,8 @@ module cvt_fsync (
 
     output wire [`CVT_LOCK_W-1:0] lock_state,
     output wire                   ev_frame,
-    output wire                   ev_loss
+    output wire                   ev_loss,
+    output wire                   ev_discard
 );
 
   localparam SAMPLE_W = `CVT_SAMPLE_W;
@@ -366,10 +369,13 @@ module cvt_fsync (
   reg [SAMPLE_W-1:0] sym_i_reg;
   reg [SAMPLE_W-1:0] sym_q_reg;
   reg [INDEX_W-1:0] sym_index_reg;
-  reg end_pending_reg;
+  reg end_wait_reg;
   reg frame_end_reg;
   reg [EVM_W-1:0] evm_ref_reg;
+  reg [EVM_W-1:0] end_evm_err_reg;
+  reg [EVM_W-1:0] end_evm_ref_reg;
   reg abort_reg;
+  reg ev_discard_reg;
   reg boundary_reg;
   reg ev_frame_reg;
   reg ev_loss_reg;
@@ -517,6 +523,16 @@ module cvt_fsync (
     endcase
   end
 
+  // Frame close
+  // A frame waits from its last payload symbol for the next header position.
+  // A header at the held rotation and pairing, or none at all, closes it. A
+  // header that changes them, or the return to search after failures,
+  // discards it. The frame's EVM sums are kept for the close, because a data
+  // header in the same step starts the next frame's sums.
+  wire end_resolve = decide && end_wait_reg && (state_reg == LOCKED) &&
+      (fail_trip || header || at_late);
+  wire end_discard = fail_trip || (header && !held_choice);
+
   wire [ERR_W-1:0] pair_error_q = shifted_reg ? error_q_last_reg : error_q_reg;
   wire [WINDOW_W-1:0] header_window_q = chosen_shifted ? window_q_last_reg : window_q_reg;
 
@@ -546,7 +562,11 @@ module cvt_fsync (
       sym_i_reg           <= {SAMPLE_W{1'b0}};
       sym_q_reg           <= {SAMPLE_W{1'b0}};
       sym_index_reg       <= {INDEX_W{1'b0}};
-      end_pending_reg     <= 1'b0;
+      end_wait_reg        <= 1'b0;
+      frame_end_reg       <= 1'b0;
+      end_evm_err_reg     <= {EVM_W{1'b0}};
+      end_evm_ref_reg     <= {EVM_W{1'b0}};
+      ev_discard_reg      <= 1'b0;
       abort_reg           <= 1'b0;
       boundary_reg        <= 1'b0;
       ev_frame_reg        <= 1'b0;
@@ -554,12 +574,13 @@ module cvt_fsync (
       stamp_pending_reg   <= 1'b0;
       evm_ref_reg         <= {EVM_W{1'b0}};
     end else begin
-      sym_valid_reg <= 1'b0;
-      abort_reg     <= 1'b0;
-      boundary_reg  <= 1'b0;
-      ev_frame_reg  <= 1'b0;
-      ev_loss_reg   <= 1'b0;
-      if (step_reg[ST_STAMP_EXTEND]) end_pending_reg <= 1'b0;
+      sym_valid_reg  <= 1'b0;
+      abort_reg      <= 1'b0;
+      boundary_reg   <= 1'b0;
+      ev_frame_reg   <= 1'b0;
+      ev_loss_reg    <= 1'b0;
+      frame_end_reg  <= 1'b0;
+      ev_discard_reg <= 1'b0;
       if (step_reg[ST_STAMP_OUT]) begin
         stamp_pending_reg <= 1'b0;
         write_addr_reg    <= write_addr_reg + 1'b1;
@@ -594,8 +615,8 @@ module cvt_fsync (
           sym_index_reg <= pos_reg[INDEX_W-1:0];
           evm_err_reg   <= evm_err_reg + {9'd0, error_i_reg} + {9'd0, pair_error_q};
           if (last_payload) begin
-            end_pending_reg <= 1'b1;
-            in_data_reg     <= 1'b0;
+            end_wait_reg <= 1'b1;
+            in_data_reg  <= 1'b0;
           end
         end
         if (state_reg == LOCKED && state_next == LOCKED && pos_next == payload_length)
@@ -637,6 +658,16 @@ module cvt_fsync (
           end
         end
         if (state_next == LOCKED && state_reg != LOCKED) exclude_slots_reg <= 3'd0;
+
+        // Close of the frame that waited for this header
+        if (end_resolve) begin
+          end_wait_reg    <= 1'b0;
+          end_evm_err_reg <= evm_err_reg;
+          end_evm_ref_reg <= evm_ref_reg;
+          if (end_discard) abort_reg <= 1'b1;
+          else frame_end_reg <= 1'b1;
+          ev_discard_reg <= end_discard && !fail_trip;
+        end
       end
     end
   end
@@ -748,11 +779,6 @@ module cvt_fsync (
     end
   end
 
-  always @(posedge clk) begin
-    if (!run) frame_end_reg <= 1'b0;
-    else frame_end_reg <= step_reg[ST_STAMP_EXTEND] && end_pending_reg;
-  end
-
   assign sym_valid      = sym_valid_reg;
   assign sym_i          = sym_i_reg;
   assign sym_q          = sym_q_reg;
@@ -761,12 +787,13 @@ module cvt_fsync (
   assign frame_stamp    = frame_stamp_reg;
   assign frame_tset     = frame_tset_reg;
   assign frame_end      = frame_end_reg;
-  assign frame_evm_err  = evm_err_reg;
-  assign frame_evm_ref  = evm_ref_reg;
+  assign frame_evm_err  = end_evm_err_reg;
+  assign frame_evm_ref  = end_evm_ref_reg;
   assign frame_abort    = abort_reg;
   assign frame_boundary = boundary_reg;
   assign lock_state     = state_reg;
   assign ev_frame       = ev_frame_reg;
   assign ev_loss        = ev_loss_reg;
+  assign ev_discard     = ev_discard_reg;
 
 endmodule

@@ -68,7 +68,9 @@ module cvt_rx_port (
 
   // The loops start acquisition again on a signal step and on a loss of lock,
   // because a new signal at the same power may sit at another frequency.
-  wire                     restart = signal_step || ev_loss;
+  wire                     lock_lost;
+  wire                     frame_discard;
+  wire                     restart = signal_step || lock_lost;
 
   cvt_rxfe u_rxfe (
       .clk        (clk),
@@ -202,8 +204,13 @@ module cvt_rx_port (
       .frame_boundary(frame_boundary),
       .lock_state    (lock_state),
       .ev_frame      (ev_frame),
-      .ev_loss       (ev_loss)
+      .ev_loss       (lock_lost),
+      .ev_discard    (frame_discard)
   );
+
+  // A frame discarded after a rotation change counts with the losses of lock,
+  // because it has a sequence number and is never decoded.
+  assign ev_loss = lock_lost || frame_discard;
 
   // Soft demapping
   cvt_demap u_demap (

@@ -44,6 +44,7 @@ module tb_fsync;
   wire  [     `CVT_LOCK_W-1:0] lock_state;
   wire                         ev_frame;
   wire                         ev_loss;
+  wire                         ev_discard;
 
   cvt_fsync u_dut (
       .clk           (clk),
@@ -76,7 +77,8 @@ module tb_fsync;
       .frame_boundary(frame_boundary),
       .lock_state    (lock_state),
       .ev_frame      (ev_frame),
-      .ev_loss       (ev_loss)
+      .ev_loss       (ev_loss),
+      .ev_discard    (ev_discard)
   );
 
   // The demapper rides along, so its assertions see the real frame timing
@@ -420,6 +422,7 @@ module tb_fsync;
   int true_after_trip = 0;
   int aborts = 0;
   int losses = 0;
+  int discards = 0;
   int starts = 0;
   int ev_frames = 0;
   int boundaries = 0;
@@ -449,6 +452,11 @@ module tb_fsync;
       if (ev_loss) begin
         losses++;
         check(lock_state == `CVT_LOCK_SEARCH, "ev_loss without a return to search");
+      end
+      if (ev_discard) begin
+        discards++;
+        check(frame_abort && lock_state == `CVT_LOCK_LOCKED, "ev_discard without an abort in lock");
+        check(current >= 0 && current == slip_frame, $sformatf("frame %0d discarded", current));
       end
       if (frame_abort) begin
         aborts++;
@@ -648,9 +656,14 @@ module tb_fsync;
       check(tripped, "no return to search after four failing frames");
       check(true_after_trip >= 4, $sformatf(
             "only %0d true frames after the return to search", true_after_trip));
-      check(aborts == ((fail_delay > 1000) ? 1 : 0), $sformatf("%0d frames aborted", aborts));
+      // Frames follow each other without a gap, so the return to search
+      // always finds one open, in payload or waiting for its close.
+      check(aborts == 1, $sformatf("%0d frames aborted", aborts));
+      check(discards == 0, $sformatf("%0d frames discarded", discards));
     end else begin
-      check(aborts == 0, "frame aborted");
+      // The slipped frame is discarded at the next header, which shows the new rotation
+      check(discards == 1 && aborts == 1, $sformatf(
+            "%0d frames discarded and %0d aborted, expected the slipped one", discards, aborts));
       check(disabled_once, "receive disable not exercised");
     end
     if (errors != 0) $fatal(1, "tb_fsync: %0d of %0d checks failed", errors, checks);

@@ -25,10 +25,13 @@ FSYNC_OPTIONS_fsync_beacon_qpsk := +mod=1 +rotation=0 +beacon=1
 FSYNC_OPTIONS_fsync_beacon_oqpsk := +mod=2 +rotation=1 +beacon=1
 FSYNC_OPTIONS_fsync_beacon_bpsk := +mod=0 +rotation=2 +beacon=1
 
-# A quick decoder trips the return to search between the true and the false
-# header of one slot, so only the barred position keeps the false one out.
-FSYNC_OPTIONS_fsync_beacon_qpsk_quick := +mod=1 +rotation=0 +beacon=1 +fail_delay=400
-FSYNC_OPTIONS_fsync_beacon_oqpsk_quick := +mod=2 +rotation=3 +beacon=1 +fail_delay=400
+# A false frame closes at the next false header. With the default decoder
+# delay of 33 symbols the 512-symbol wait after the return to search ends
+# between a true and a false header, so only the barred position keeps the
+# false header out. A delay of 100 symbols ends the wait between a false and
+# a true header instead, and the return falls after the true header.
+FSYNC_OPTIONS_fsync_beacon_qpsk_quick := +mod=1 +rotation=0 +beacon=1 +fail_delay=6000
+FSYNC_OPTIONS_fsync_beacon_oqpsk_quick := +mod=2 +rotation=3 +beacon=1 +fail_delay=6000
 
 # True frames fail in runs of three with one good frame between, reported
 # 2.4 slots late, and the lock must hold through them.
