@@ -479,8 +479,10 @@ and these weaknesses are known.
    * - inverted payload passes
      - A payload derotated by a wrong 180 degrees is the complement of a
        codeword, which has zero syndrome because every row of the code has even
-       weight. It leaves with SYN_OK and clears the failure count. Only a
-       carrier slip between a header and its payload causes it.
+       weight. The frame synchronizer discards a frame whose next header shows
+       another rotation, but a frame before a missing header is passed
+       unchecked, so a slip just after a header followed by a missing header
+       still leaves an inverted payload with SYN_OK.
    * - recovery bound not measured
      - The bound of 12 slots from a clean signal to its first good packet is
        argued in the back-end design, and no top-level test measures it yet.

@@ -185,9 +185,47 @@ delivered when it is a data header. Only data headers in lock produce
 ``sym_valid``. A missing header and an idle header pass nothing on.
 ``frame_boundary`` pulses at the last payload position of every slot in lock,
 data, idle or missing, which is where the receive wrapper may take a new mode.
-A loss is declared one symbol after a header position, where no data frame is
-open, so the frame it discards is the slot whose header was missing and
-nothing needs ``frame_abort``.
+
+Closing a frame
+~~~~~~~~~~~~~~~
+
+A data frame is not closed at its last payload symbol. It waits for the
+decision at the next header position, and is then closed (``frame_end``) or
+discarded (``frame_abort``):
+
+============================================== ==================================
+decision at the next header position           the waiting frame
+============================================== ==================================
+header at the held rotation and pairing        closed
+header that takes another rotation or pairing  discarded, ``ev_discard``
+no header (missing, also the third miss)       closed
+return to search after four failures           discarded, with the loss
+============================================== ==================================
+
+We wait because of the code. Every row has 16 ones, so the all-ones word is a
+codeword, and the complement of a codeword is another one. A carrier slip of
+180 degrees between a header and the start of its payload inverts the whole
+payload, and the decoder would return the complemented information bits with
+SYN_OK set. The only sign of such a slip is the next header, which shows the
+rotation moved. A slip of 90 degrees or one in the middle of a payload leaves
+a word that fails, so the discard costs nothing that was not already lost,
+except when the slip falls inside the next header itself.
+
+The discarded frame has a sequence number and is never decoded, so
+``cvt_rx_port`` counts ``ev_discard`` with the losses of lock (RX_LOSS, IRQ
+LOSS). It does not restart the loops, and the lock holds. A frame before a
+missing header is closed unchecked, so a slip followed by a missing header
+can still pass an inverted payload.
+
+The wait adds 13 symbols (14 before a missing header) to the latency of every
+frame and holds its LLR slot in filling for as long. The decoder still sees one
+frame a slot from each port, so its load does not change. ``frame_end`` (or
+``frame_abort``) comes the cycle after the decision, and ``frame_start`` of a
+data header at that position follows three cycles later, after the demapper
+has closed the old frame. A return to search after three misses is declared at
+the third missing header, where the waiting frame is closed, and one after
+four failures discards the frame that is open or waiting, so the return
+always happens with no frame left open.
 
 Decoder results
 ~~~~~~~~~~~~~~~
@@ -279,8 +317,9 @@ The EVM error terms of each symbol enter running sums over the last 13
 symbols, which cover the header when it is recognized. A data header starts
 the frame's error sum with these window sums (the Q window of the symbol before
 with the shifted OQPSK pairing), and each payload symbol adds its two terms.
-``frame_end`` follows the last payload symbol by two cycles and carries the two
-sums of "EVM sums" below.
+The frame's sums are copied when it closes, because a data header at the same
+position starts the next frame's sums, and ``frame_end`` carries the two sums of
+"EVM sums" below.
 
 Timing of one symbol
 ~~~~~~~~~~~~~~~~~~~~
@@ -497,12 +536,15 @@ frame_start        1     data header in lock, 57 cycles or more before its
 frame_stamp        80    arrival time, count in 79:16 and fraction in 15:0
 frame_tset         1     a time set fell between the header's tag and its
                          extension
-frame_end          1     two cycles after the last payload symbol
+frame_end          1     the waiting frame is closed, the cycle after the
+                         decision at the next header position
 frame_evm_err/ref  32    EVM sums of the frame, valid with ``frame_end``
-frame_abort        1     the open data frame is abandoned
+frame_abort        1     the open or waiting data frame is abandoned
 frame_boundary     1     last payload position of a slot in lock
 lock_state         2     search 0, verify 1, locked 2
 ev_frame, ev_loss  1     data header in lock, any return from lock to search
+ev_discard         1     the waiting frame is discarded at a header that
+                         changes the rotation or pairing
 ================== ===== ======================================================
 
 ``cvt_demap`` writes the decoder's slot. ``llr_start`` follows ``frame_start``
@@ -548,8 +590,9 @@ acquisition at a rotation 90 degrees on), and a receive disable in mid-frame
 with the next symbol in the first cycle after it. The testbench checks every
 payload symbol against the transmitted value, every stamp against the known
 interpolant time, the time-set flag, the EVM sums computed from "EVM sums",
-that every data frame after acquisition arrives exactly once, and that no idle
-frame starts a frame. The beacon runs repeat one payload with the Barker code
+that every data frame after acquisition arrives exactly once, that no idle
+frame starts a frame, and that the slipped frame, and no other, is discarded
+at the next header (``ev_discard`` with ``frame_abort``). The beacon runs repeat one payload with the Barker code
 in it and start the stream so that the false header is found first. The
 testbench then acts as the decoder and fails every frame taken at a false
 header after a decoding delay, and expects the return to search, the abort of
@@ -576,10 +619,12 @@ fsync_*_noisy            QPSK, OQPSK and BPSK with noise at half the amplitude
 fsync_beacon_*           the repeated beacon for QPSK, OQPSK and BPSK, with a
                          decoder that fails a frame 2,000 cycles after its end,
                          so the return to search aborts a false frame
-fsync_beacon_*_quick     the beacon with failures after 400 cycles, so the
-                         return to search falls between the true and the false
-                         header of one slot and only the barred position keeps
-                         the false header out
+fsync_beacon_*_quick     the beacon with failures after 100 symbols, so the
+                         return to search falls after the true header of a slot
+                         and the wait after it ends between a false and a true
+                         header (with the default delay of 33 symbols the wait
+                         ends between a true and a false header, and only the
+                         barred position keeps the false one out)
 fsync_fail_runs_*        QPSK and OQPSK streams whose true frames fail in runs of
                          three with a good frame between, reported 2.4 slots
                          late; the lock must hold (one loss, the planned one)
@@ -597,10 +642,8 @@ Limitations
   acquisition test at the top level has not been run against this unit.
 * A time set that moves the time base backward by less than a header tag's age
   can leave ``frame_tset`` clear.
-* A frame derotated by a wrong 180 degrees is a valid codeword in complement,
-  because every row of the code has even weight, so it decodes with SYN_OK and
-  counts as good. Only a carrier slip between a header and its payload can
-  cause it, and the next header corrects it.
+* A 180 degree slip just after a header, followed by a missing header, passes
+  the inverted payload with SYN_OK (see "Closing a frame").
 * The recovery bound is argued above and not yet measured at the top level.
 * The EVM reference point is the nominal amplitude, so a gain error of the
   front end shows up in the EVM.
