@@ -525,13 +525,18 @@ module cvt_fsync (
 
   // Frame close
   // A frame waits from its last payload symbol for the next header position.
-  // A header at the held rotation and pairing, or none at all, closes it. A
-  // header that changes them, or the return to search after failures,
-  // discards it. The frame's EVM sums are kept for the close, because a data
-  // header in the same step starts the next frame's sums.
+  // A header that turns the held rotation by 180 degrees at the same pairing,
+  // or the return to search after failures, discards it. Any other header, or
+  // none, closes it. Only the half turn is discarded, because it alone can
+  // leave a codeword, and a carrier that still drifts during acquisition
+  // moves the rotation a quarter turn at a time. The frame's EVM sums are kept
+  // for the close, because a data header in the same step starts the next
+  // frame's sums.
+  wire half_turn = !held_choice && (chosen_rotation == (held_rotation ^ 2'd2)) &&
+      (chosen_shifted == held_shifted);
   wire end_resolve = decide && end_wait_reg && (state_reg == LOCKED) &&
       (fail_trip || header || at_late);
-  wire end_discard = fail_trip || (header && !held_choice);
+  wire end_discard = fail_trip || (header && half_turn);
 
   wire [ERR_W-1:0] pair_error_q = shifted_reg ? error_q_last_reg : error_q_reg;
   wire [WINDOW_W-1:0] header_window_q = chosen_shifted ? window_q_last_reg : window_q_reg;
