@@ -262,10 +262,10 @@ port's frequency, phase and timing loops as a signal step does. A port does not
 lock within 512 symbols of a reset, a receive enable or a loss of lock, so that
 its loops can settle first.
 
-A data frame whose next header shows another carrier rotation or OQPSK rail
-pairing than its own header is discarded, because a carrier slip during the
-frame may have inverted its payload, and the complement of a codeword is also
-a codeword. The discard counts in RX_LOSS and IRQ_STATUS bit LOSS. The lock
+A data frame whose next header shows the carrier turned by 180 degrees from its
+own header (at the same OQPSK rail pairing) is discarded, because a carrier
+slip during the frame may have inverted its payload, and the complement of a
+codeword is also a codeword. The discard counts in RX_LOSS and IRQ_STATUS bit LOSS. The lock
 and the loops are kept. Every frame is therefore handed to the decoder only at
 the next header position, 13 symbols after its last payload symbol (14 when
 the next header is missing).
@@ -295,8 +295,8 @@ next 16-bit receive sequence number, dropped frames included, so a gap in the
 numbers shows a drop. A gap comes from a frame dropped for want of an LLR slot
 (RX_OVERFLOW) or output room (DEC_HOSTDROP), or from a frame that the receive
 half discarded, which counts in RX_LOSS (at most one frame for each count: the
-frame in progress at a loss of lock, or the frame before a header that changed
-the rotation).
+frame in progress at a loss of lock, or the frame before a header that turned
+the rotation by 180 degrees).
 
 The receive half takes a newly committed mode at the end of a frame, or at once
 when it is not locked.
@@ -398,7 +398,7 @@ offset  name             access reset       content
 0x24    TX_MALFORMED     RO     0           transmit packets discarded as malformed
 0x28    TX_REFUSED       RO     0           transmit frames refused or discarded
 0x2C    RX_FRAMES        RO     0           data headers received in lock
-0x30    RX_LOSS          RO     0           losses of lock and frames discarded after a rotation change
+0x30    RX_LOSS          RO     0           losses of lock and frames discarded after a 180 degree turn
 0x34    RX_OVERFLOW      RO     0           frames dropped for want of an LLR slot
 0x38    DEC_FRAMES       RO     0           frames decoded
 0x3C    DEC_SYNFAIL      RO     0           frames decoded with a nonzero syndrome after the last iteration

@@ -566,9 +566,9 @@ weaknesses are known.
      - A payload derotated by a wrong 180 degrees is the complement of a
        codeword, which has zero syndrome because every row of the code has even
        weight. The frame synchronizer discards a frame whose next header shows
-       another rotation, but a frame before a missing header is passed
-       unchecked, so a slip just after a header followed by a missing header
-       still leaves an inverted payload with SYN_OK.
+       the rotation turned by 180 degrees, but a frame before a missing header
+       is passed unchecked, so a slip just after a header followed by a missing
+       header still leaves an inverted payload with SYN_OK.
    * - recovery bound not measured
      - The bound of 12 slots from a clean signal to its first good packet is
        argued in the back-end design, and no top-level test measures it yet.

@@ -193,23 +193,28 @@ A data frame is not closed at its last payload symbol. It waits for the
 decision at the next header position, and is then closed (``frame_end``) or
 discarded (``frame_abort``):
 
-============================================== ==================================
-decision at the next header position           the waiting frame
-============================================== ==================================
-header at the held rotation and pairing        closed
-header that takes another rotation or pairing  discarded, ``ev_discard``
-no header (missing, also the third miss)       closed
-return to search after four failures           discarded, with the loss
-============================================== ==================================
+================================================ ================================
+decision at the next header position             the waiting frame
+================================================ ================================
+header at the held rotation and pairing          closed
+header that turns the rotation by 180 degrees    discarded, ``ev_discard``
+at the same pairing
+header at any other new rotation or pairing      closed
+no header (missing, also the third miss)         closed
+return to search after four failures            discarded, with the loss
+================================================ ================================
 
 We wait because of the code. Every row has 16 ones, so the all-ones word is a
 codeword, and the complement of a codeword is another one. A carrier slip of
 180 degrees between a header and the start of its payload inverts the whole
 payload, and the decoder would return the complemented information bits with
 SYN_OK set. The only sign of such a slip is the next header, which shows the
-rotation moved. A slip of 90 degrees or one in the middle of a payload leaves
-a word that fails, so the discard costs nothing that was not already lost,
-except when the slip falls inside the next header itself.
+rotation turned by half a turn. A slip in the middle of a payload leaves a word
+that fails, so the discard costs nothing that was not already lost, except
+when the slip falls inside the next header itself. We discard on the half turn
+only. A quarter turn cannot leave a codeword, and while the coarse frequency
+loop still settles the carrier drifts, so the rotation of successive headers
+moves a quarter turn at a time over frames that mostly decode.
 
 The discarded frame has a sequence number and is never decoded, so
 ``cvt_rx_port`` counts ``ev_discard`` with the losses of lock (RX_LOSS, IRQ
@@ -544,7 +549,7 @@ frame_boundary     1     last payload position of a slot in lock
 lock_state         2     search 0, verify 1, locked 2
 ev_frame, ev_loss  1     data header in lock, any return from lock to search
 ev_discard         1     the waiting frame is discarded at a header that
-                         changes the rotation or pairing
+                         turns the rotation by 180 degrees
 ================== ===== ======================================================
 
 ``cvt_demap`` writes the decoder's slot. ``llr_start`` follows ``frame_start``
