@@ -278,13 +278,17 @@ counted in slots of the clean signal:
 
 * Locked on a position where the new signal has no header: three missing
   headers (slots 1 to 3), the 512-symbol wait after the loss (3.6 slots for
-  QPSK and OQPSK, 1.9 for BPSK), the first header after the wait verified from
-  a candidate found during it (slot 7 or 8), and its decoding within the next
-  slot.
-* Locked on a repeated false header: four failed frames (slots 1 to 4, with
-  the last result early in slot 5 or 6 behind the decoder's lag), the wait
-  (to slot 9 or 10), lock on the true header, which was verified during the
-  wait while the false one was barred, and its decoding (slot 10 or 11).
+  QPSK and OQPSK, 1.9 for BPSK), lock at the first header after the wait,
+  verified from a candidate found during it (slot 7), the close of that frame
+  at the next header (slot 8) and its decoding in the same slot.
+* Locked on a repeated false header: four failed frames, each closed at the
+  next false header (slots 2 to 5), the last result in slot 5 or 6 behind the
+  decoder's lag, the wait (to slot 9 or 10), lock on the true header, which was
+  verified during the wait while the false one was barred, and the close and
+  decoding of its frame one slot later (slot 10 or 11).
+
+These are estimates, not measurements. The second case leaves one slot of
+margin, so a decoder lag of more than one further frame would break it.
 
 The hold of the rotation and pairing costs at most one frame after a slip,
 because a clean header at another rotation scores 26 against a held metric
