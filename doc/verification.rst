@@ -443,8 +443,9 @@ file in ``build/cov``       contents
 Known issues
 ------------
 
-No registered test fails on the committed design. These targets are missed,
-and these weaknesses are known.
+One registered test fails on the committed design and is listed in
+``dv/known_issues.txt``. These targets are missed, and these weaknesses are
+known.
 
 .. list-table::
    :header-rows: 1
@@ -452,6 +453,11 @@ and these weaknesses are known.
 
    * - issue
      - reason
+   * - cfc_offset
+     - The open-loop QPSK block estimate at 6 dB spreads 0.23 to 0.26 % of the
+       symbol rate (``make run-cfc_offset SEED=7``), above the bound of 0.2 %
+       that the test had before the stimulus changed to Eb/N0 per information
+       bit. The bound stays, and the test is a known issue.
    * - acquisition target
      - 64% of trials find a good frame within eight frames at +1% and 6 dB
        (``make sim TEST=acq``), target 95%. The coarse frequency word settles

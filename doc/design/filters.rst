@@ -216,13 +216,10 @@ within 1 dB (averaged over 128 samples) in 200 samples.
 Signal step
 ~~~~~~~~~~~
 
-The AGC also tells the loops downstream when a signal appears. At the
-converter the signal arrives some time after reset or receive enable (about
-1,000 samples in the loopback tests), and before that the coarse frequency
-unit would spend its acquisition blocks on noise. We watch for the jump in
-the regulated level that any rise in input power causes. The AGC takes about
-20 samples to pull it back, which is long enough to see through a short
-average.
+The AGC also tells the coarse frequency loop when the input power rises by a
+large step, such as a strong signal appearing or a 20 dB step during a link.
+The regulated level jumps with the input and the AGC takes about 20 samples
+to pull it back, which is long enough to see through a short average.
 
 A running average a of the magnitude estimate m is kept with four fraction
 bits, ``a <- a + (m - a) / 16`` per sample, the division being an arithmetic
@@ -235,15 +232,37 @@ settling after reset never counts as a step.
 item           value            notes
 ============== ================ ============================================
 average        a, reset 8,192   new value 10 cycles after each input sample
-high threshold 10,240           1.25 times the reference, fires the pulse
+high threshold 16,384           twice the reference, fires the pulse
 low threshold  8,704            1.0625 times the reference, arms again
 pulse          11 cycles        after the input sample that crosses
 ============== ================ ============================================
 
-A fall in power only arms the detector. In tb_loopback_qpsk_f2 (Eb/N0 10 dB,
-seed 7) the average read 10,980 shortly after the signal appeared, against
-about 7,500 to 8,900 on noise alone. The pulse restarts the acquisition of ``cvt_cfc``, ``cvt_ffc`` and
-``cvt_tim`` (see sync.rst), and it is held low while the chain is in reset.
+The high threshold sits at twice the reference because the 16-sample average
+of m has a spread of about 10 % on a steady signal near the sensitivity
+limit, where the noise fills the converter band. An earlier threshold of
+1.25 times the reference fired on a steady OQPSK signal at 6 dB, and each
+false step cleared the coarse frequency word. The appearance of a weak
+signal is no longer detected (at 6 dB Eb/N0 it raises the input power by
+only 3.9 dB), and neither are steps of 10 dB or less. They need not be,
+because the coarse loop ignores blocks that hold no carrier line and keeps
+tracking a signal whose power moves (see sync.rst). The study
+``dv/unit/cfc/gate_study.py`` (floating point, seed 1, 400,000 samples per
+steady case) counts the pulses:
+
+========================================= ============= =============
+case                                      1.25 x ref    2 x ref
+========================================= ============= =============
+steady OQPSK at 3.5 dB, per 1e6 samples   157           0
+steady OQPSK at 6 dB, per 1e6 samples     67            0
+steady OQPSK at 10 dB, per 1e6 samples    0             0
+6 dB step up found, of 20                 20            0
+10 dB step up found, of 20                20            0
+20 dB step up found, of 20                20            20
+========================================= ============= =============
+
+A fall in power only arms the detector. The pulse restarts the acquisition
+of ``cvt_cfc`` (see sync.rst), and it is held low while the chain is in
+reset.
 
 Matched filter
 ~~~~~~~~~~~~~~

@@ -115,14 +115,14 @@ W follows a frequency-locked loop
 
 W saturates at +-2^28 (1/16 cycle per sample). The CFC gain ``g_cfc`` is the
 fraction of each block's estimate that is applied during acquisition, the first
-four blocks after reset or a restart. From the fifth block on the loop tracks with a quarter
-of it (the shift s grows by 2, up to 31), and each estimate is first limited to
-+-1/4 % of the symbol rate (``|A| <= 2 P (M + 1) / 1600`` cycles, 3,604 units for
-the fourth power and 1,802 for the square). With g = 1 a single block removes the
-whole measured offset, and with g < 1 the loop averages over about
-``(2 - g) / g`` blocks. In hardware ``W`` grows by
-``((m (A*1489 >>> 11)) <<< (P==2)) >>> s``, where 1489/2^14 stands for
-1/(M+1) = 1/11 (0.03 % low).
+four applied blocks after reset or a restart. From the fifth applied block on
+the loop tracks with a quarter of it (the shift s grows by 2, up to 31), and
+each estimate is first limited to +-1/4 % of the symbol rate
+(``|A| <= 2 P (M + 1) / 1600`` cycles, 3,604 units for the fourth power and
+1,802 for the square). With g = 1 a single block removes the whole measured
+offset, and with g < 1 the loop averages over about ``(2 - g) / g`` blocks. In
+hardware ``W`` grows by ``((m (A*1489 >>> 11)) <<< (P==2)) >>> s``, where
+1489/2^14 stands for 1/(M+1) = 1/11 (0.03 % low).
 
 We track with the smaller gain because every block update is a frequency step
 for the phase loop. A step of 0.13 % of the symbol rate swings the phase loop
@@ -133,17 +133,56 @@ limit keeps the rare wild block (about one in 100 for QPSK and one in 40 for
 OQPSK reads more than 1 % off at 6 dB) from doing the same damage. The
 acquisition study below shows the effect.
 
-Restart on a signal step
-~~~~~~~~~~~~~~~~~~~~~~~~
+Carrier line test
+~~~~~~~~~~~~~~~~~
 
-The signal usually reaches the converter some time after reset or receive
-enable. Blocks taken on noise alone read anything up to +-2 %, and at full
-gain they leave W far off (0.56 % of the symbol rate in one loopback run),
-which the tracking limit then removes only slowly while the phase loop slips.
-We therefore start acquisition again when the AGC reports a rise in input
-power (``signal_step``, see filters.rst). The pulse is routed by
-``cvt_rx_port`` to the ``restart`` input of ``cvt_cfc``, ``cvt_ffc`` and
-``cvt_tim``:
+A block is applied only if its correlation holds a carrier line. Noise alone
+gives a block sum R of random angle, and at full gain four such blocks can
+leave W anywhere within +-2 % of the symbol rate, far outside what the phase
+loop can pull in. The AGC holds the input power constant, so the size of R
+tells a signal from noise without a power sum. We test
+
+::
+
+  max(|R_i|, |R_q|) + 0.3125 min(|R_i|, |R_q|)  >=  T
+
+with T = 6,144 for the fourth power and 32,768 for the square, in the units of
+the hardware sums (a 32-bit sum of ``(z >>> 4)(S >>> 4) >>> 3``). The test runs
+in four register stages while the CORDIC works, one add per stage. A block
+that fails it changes neither W nor the block count. The study
+``dv/unit/cfc/gate_study.py`` (floating point, the model's AGC and matched
+filter, 1,000 blocks of noise and 250 of signal per case, seed 1) gave these
+pass rates:
+
+===================== ========== ========== ==========
+input                 QPSK       OQPSK      BPSK
+===================== ========== ========== ==========
+noise alone           0.002      0          0
+6 dB, no offset       0.996      0.968      1
+6 dB, 1 % offset      1          0.956      1
+3.5 dB, no offset     0.857      0.777      1
+3.5 dB, 1 % offset    0.769      0.665      1
+===================== ========== ========== ==========
+
+The fourth-power sum of noise alone has long tails, so T is a compromise. A
+signal block that fails the test only delays acquisition by one block, while a
+noise block that passes can cost the whole acquisition.
+
+Leaving and restarting acquisition
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Tracking returns to acquisition when six applied blocks in a row have been
+limited with the same sign. This happens when the offset has moved by more
+than the tracking gear follows (0.031 % of the symbol rate per block), for
+example when a new signal with a different offset is taken after a loss of
+lock. It takes six blocks to notice and four to acquire, where the tracking
+gear alone would take about 32 blocks for a 1 % step. On a steady signal at
+6 dB the rule fires rarely, because a limited estimate has a probability of
+about 0.18 per sign for OQPSK, and six in a row about 3e-5.
+
+``restart`` starts acquisition again at once. It comes from the AGC's
+``signal_step`` (see filters.rst), which fires on a rise in input power of
+about 20 dB, such as a strong signal appearing:
 
 ========== ==================================================================
 unit       effect of ``restart``
@@ -152,17 +191,18 @@ cvt_cfc    W and the block count are cleared, the block in progress and any
            update it has started are dropped, and the lag correlator starts
            a new block with its history cleared, as after reset. The NCO
            phase is kept.
-cvt_ffc    the 4,096-sample acquisition gear starts again. NCO, integrator
-           and detector are kept.
-cvt_tim    as for cvt_ffc
 ========== ==================================================================
 
-W is cleared rather than kept because before a signal appears it holds only
-what the noise blocks made of it. A large power step during a link also
-restarts acquisition, and the four full-gain blocks then find the offset
-from zero in about 2,048 samples, as they do after reset. In
-tb_loopback_qpsk_f2 (seed 7) W stood at 1.05 % of the symbol rate when the
-signal appeared, and four blocks after the restart it read -0.05 %.
+W is cleared because a restart means a new signal, whose offset need not be
+near the old one, and acquisition from zero covers +-2.27 % as after reset.
+
+``cvt_cfc`` pulses ``acquire_start`` for one cycle when it applies the first
+block of an acquisition (after reset, a restart or a return from tracking).
+``cvt_rx_port`` routes it to the ``restart`` input of ``cvt_ffc`` and
+``cvt_tim``, whose acquisition gears (4,096 input samples, see below) then
+start again with their NCO, integrator and detector kept. The gears thus run
+while the coarse loop takes its large steps on a signal, and not on noise
+before it appears.
 
 Choice of M
 ~~~~~~~~~~~
@@ -270,11 +310,15 @@ the phase error of the derotated sample y with the P-th power:
 
 ::
 
-  e = -Im(y^4)   (QPSK, OQPSK)      e = Im(y^2)   (BPSK)
+  e = -Im(y^4)   (QPSK, OQPSK)      e = Im(y^2) / 4   (BPSK)
 
-scaled as a Q3.13 number (``e_f = e_int / 2^13``, y in Q1.15). Near lock the mean
-of e is ``Kd phi`` for a residual phase of phi radians, with ``Kd`` about 0.051
-for QPSK and OQPSK and 0.19 for BPSK at Eb/N0 6 dB (0.069 and 0.24 at 8 dB). The loop filter is
+scaled as a Q3.13 number (``e_f = e_int / 2^13``, y in Q1.15). The quarter for
+BPSK is an arithmetic shift by two. Near lock the mean of e is ``Kd phi`` for a
+residual phase of phi radians, with ``Kd`` about 0.051 for QPSK and OQPSK and
+0.048 for BPSK at Eb/N0 6 dB (0.069 and 0.060 at 8 dB). The square of a BPSK
+sample has about four times the slope of the fourth power of a QPSK sample at
+the AGC's level, and the quarter gives both the same loop bandwidth for the
+same gain codes. The loop filter is
 proportional plus integral, and the NCO is a phase accumulator:
 
 ::
@@ -291,14 +335,16 @@ The default gains give a loop noise bandwidth of 1 % of the symbol rate
 (B_L T_s = 0.0025 per input sample) with a damping of 0.707 for QPSK at 6 dB:
 ``kp`` = 0.02069 cycles per unit error (code 0x2AA6) and ``ki`` = 6.902e-5
 (code 0x6A43), from ``K1 = 2 pi kp Kd = 0.00664`` and ``K2 = 2 pi ki Kd = 2.2e-5``.
-The bandwidth scales with Kd, so it is 1.4 % at 8 dB, and BPSK runs about 3.7
-times as wide. Software can lower the gains for BPSK.
+The bandwidth scales with Kd, so it is 1.4 % at 8 dB, and BPSK runs about
+0.93 times as wide as QPSK.
 
-For the first 4,096 input samples after reset or a restart (about seven frames) the loop
+For the first 4,096 input samples after reset or a ``restart`` (about seven
+frames) the loop
 runs in an acquisition gear about twice as wide: the shift of kp is one less
 and that of ki two less (kp doubled, ki four times, the same damping), down to
 a shift of zero. The integrator carries over, so the change to the tracking
-gains is smooth.
+gains is smooth. ``restart`` is the coarse unit's ``acquire_start``, so the
+gear starts again with every acquisition of the coarse loop.
 
 The sample leaves 4 cycles after it arrives, as in ``cvt_cfc``.
 
@@ -366,7 +412,7 @@ damping of 0.707 for QPSK at 8 dB: ``kp`` = 0.008995 (code 0x3C9B) and
 ``ki`` = 5.996e-5 (code 0x73EE), from ``K1 = 2 kp Kd = 0.01324`` and
 ``K2 = 2 ki Kd = 8.83e-5``. The timing loop has the same acquisition gear as the
 phase loop, twice as wide for the first 4,096 input samples after reset or a
-restart. v
+``restart`` (``acquire_start`` of the coarse unit). v
 and I are in units of 2^-32 and saturate at +-2^28.
 
 Output and alignment
@@ -427,6 +473,10 @@ m_valid      out   1      one output sample (one symbol for ``cvt_tim``)
 m_i, m_q     out   16     output, Q1.15
 ============ ===== ====== =====================================================
 
+``cvt_cfc`` also has the output ``acquire_start`` (one cycle, see Leaving and
+restarting acquisition). In ``cvt_ffc`` and ``cvt_tim`` the ``restart`` input
+starts only the acquisition gear.
+
 Default gains
 -------------
 
@@ -459,56 +509,69 @@ checks them. The timing tests run the whole chain ``cvt_cfc``, ``cvt_ffc``,
 latency, known outputs, the limits of the loop registers, the reset values and
 that every loop update finishes before the next sample can use it.
 
-============= ========================================================== ===================================================
-test          cases                                                      bounds and reasons
-============= ========================================================== ===================================================
-cfc_offset    open-loop estimates (CFC gain 0), 80 blocks, 6 dB:         QPSK bias 0.15 %, spread 0.4 % of the symbol rate.
-              QPSK +1 % and -1 %, BPSK +1 %, OQPSK -1 %                  The study gave 0.24 to 0.30 % including the rare
-                                                                         wild blocks, and 0.15 % is about four standard
-                                                                         errors of an 80-block mean. BPSK 0.05 % and
-                                                                         0.1 % (study 0.07 %), OQPSK 0.3 % and 0.6 %
-                                                                         (study 0.38 to 0.47 %).
-cfc_loop      default CFC gain, QPSK +-1 %, OQPSK -1 %, 6 dB, blocks 7   QPSK bias 0.1 %, spread 0.1 %, OQPSK 0.15 % and
-              to 40                                                      0.15 %. The tracking gain of 0.125 shrinks the
-                                                                         block spread by sqrt(g / (2 - g)) = 0.26, and
-                                                                         successive blocks are correlated over about
-                                                                         eight blocks, so the mean of 34 blocks varies by
-                                                                         about a third of the bound.
-ffc_lock      QPSK at 0, 30 and 60 degrees with +-0.2 % residual         RMS 8 degrees, mean 2 degrees, and no slip (the
-              offset, QPSK with a ramp of 1e-6 cycle per symbol          unwrapped error averaged over 250 symbols stays
-              squared, BPSK and OQPSK, 6 dB, after 1,000 symbols         within half a lock spacing of its median). The
-                                                                         linear estimate is 3.1 degrees for
-                                                                         white detector noise, and the matched filter
-                                                                         correlates the noise of adjacent samples, which
-                                                                         we allow for with a factor of 2.5.
-ffc_slip      QPSK, carrier phase steps by 180 degrees after 2,500       as ffc_lock. The step is invisible to the fourth
-              symbols, 6 dB                                              power, so the loop must not move; frame
-                                                                         synchronization resolves the new phase.
-tim_lock      chain, QPSK at 0, 45 and 90 degrees with +-0.5 % offset,   at most 2 decision errors in about 7,000, time
-              QPSK under a ramp of 1e-6, BPSK at 45 degrees, 12 dB,      bias 1 %, RMS 3 % of a symbol. Noise and phase
-              after 1,500 symbols                                        jitter give about 1e-5 wrong decisions at 12 dB,
-                                                                         and a misplaced lock gives hundreds. The lock
-                                                                         point must not move with the carrier phase, so
-                                                                         it gets the timestamp bounds.
-tim_stamp     chain, 8 dB, delay drawn from the seed, after 1,000        time bias 1 %, RMS 3 % of a symbol (the
-              symbols: QPSK +200 ppm at F = 1, QPSK -200 ppm at F = 4,   specification's timestamp target). At most 50
-              OQPSK +200 ppm locked at 0 degrees, OQPSK -200 ppm         decision errors, three times the number that the
-              locked at 90 degrees                                       raw error rate of 0.17 % gives. The time is taken
-                                                                         from the rail that carries the transmitted
-                                                                         in-phase symbols.
+============= ========================================================== =============================================
+test          cases                                                      bounds
+============= ========================================================== =============================================
+cfc_offset    open-loop estimates (CFC gain 0), 80 blocks, 6 dB:         QPSK bias 0.08 %, spread 0.2 % of the symbol
+              QPSK +1 % and -1 %, BPSK +1 %, OQPSK -1 %                  rate, BPSK 0.05 % and 0.1 %, OQPSK 0.12 % and
+                                                                         0.3 %
+cfc_loop      default CFC gain, QPSK +-1 %, OQPSK -1 %, 6 dB, blocks 7   bias 0.1 %, spread 0.1 %
+              to 40
+ffc_lock      QPSK at 0, 30 and 60 degrees with +-0.2 % residual         RMS 6 degrees, mean 2 degrees, and no slip
+              offset, QPSK with a ramp of 1e-6 cycle per symbol          (the span of the error stays below half a
+              squared, BPSK and OQPSK, 6 dB, after 1,000 symbols         lock spacing)
+ffc_slip      QPSK, carrier phase steps by 180 degrees after 2,500       as ffc_lock
+              symbols, 6 dB
+tim_lock      chain, QPSK at 0, 45 and 90 degrees with +-0.5 % offset,   at most 1 decision error, time bias 1 %, RMS
+              QPSK under a ramp of 1e-6, BPSK at 45 degrees, 12 dB,      3 % of a symbol
+              after 1,500 symbols
+tim_stamp     chain, 8 dB, delay drawn from the seed, after 1,000        at most 39 decision errors, time bias 1 %,
+              symbols: QPSK +200 ppm at F = 1, QPSK -200 ppm at F = 4,   RMS 3 % of a symbol, taken from the rail that
+              OQPSK +200 ppm locked at 0 degrees, OQPSK -200 ppm         carries the transmitted in-phase symbols
+              locked at 90 degrees
 tim_oqpsk     chain, OQPSK at 0 and 90 degrees, 12 dB                    as tim_lock
-tim_acquire   chain from reset, 6 dB, phase and delay from the seed:     after eight frames (1,128 symbols) at most 3 % of
-              QPSK at +1 % and OQPSK at -1 %                             the rail decisions wrong (three times the raw
-                                                                         error rate), time RMS 3 % and bias 2 %. The
-                                                                         bias of a 1,888-symbol mean varies by 0.5 % at
-                                                                         6 dB from run to run, so 2 % is four standard
-                                                                         deviations.
+tim_acquire   chain from reset, 6 dB, phase and delay from the seed:     after eight frames (1,128 symbols) at most 68
+              QPSK at +1 % and OQPSK at -1 %                             decision errors, time bias 1 %, RMS 3 %
 tim_reset     chain, receive disable for two samples after 2,000         as tim_lock over the last 1,500 symbols; the
               symbols, 12 dB                                             checkers assert the reset values
 tim_farrow    interpolator alone, 4,000 random windows of up to a        24 LSB from the cubic Lagrange value in real
               quarter of full scale, random mu and both end values       arithmetic, the worst case of the x / 8
                                                                          truncation
-============= ========================================================== ===================================================
+============= ========================================================== =============================================
+
+Where the bounds come from
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The time bias of 1 % and RMS of 3 % of a symbol are the specification's
+timestamp target, and every timing test holds them, including acquisition,
+because the lock point must not move with the carrier phase or the start.
+
+The decision errors come from the receiver's implementation-loss budget. The
+FER target lets the receiver lose 0.3 dB against the floating-point model, so
+a correct chain makes rail decisions at no worse than the raw error rate of
+AWGN at Eb/N0 - 0.3 dB (one coded bit of energy Eb * 175/256 per rail). The
+bound is the count that such a chain exceeds with a probability of at most
+1e-3 (Poisson). ``dv/unit/tim/error_bounds.py`` computes it:
+
+================================ ================ ============ =======
+case                             raw error rate   mean count   bound
+================================ ================ ============ =======
+12 dB, 3,516 symbols, two rails  3.5e-6           0.02         1
+8 dB, 5,018 symbols, two rails   2.3e-3           22.8         39
+6 dB, 1,888 symbols, two rails   1.2e-2           45.7         68
+================================ ================ ============ =======
+
+The bias of the closed frequency loop must stay inside the lock-in range of
+the phase loop in its tracking gear, so that the phase loop takes over the
+remaining offset without slipping cycles. With B_L T_s = 0.0025 and a damping
+of 0.707 the natural frequency is ``8 zeta B_L / (1 + 4 zeta^2) = 0.0047`` rad
+per sample and the lock-in range ``2 zeta omega_n = 0.0067`` rad per sample in
+the fourth-power phase, which is 0.106 % of the symbol rate on the carrier.
+The loop test therefore allows a bias of 0.1 %. Its spread of 0.1 % and the
+open-loop and phase-loop bounds are the first values chosen for these tests,
+at a time when the stimulus took Eb/N0 per coded bit (1.65 dB easier than
+today). The QPSK open-loop spread now exceeds its bound (see Known limits and
+the verification plan's known issues).
 
 Results with ``SEED=7`` (``make run-<test> OUT=build/sync SEED=7``):
 
@@ -537,16 +600,8 @@ route was not run. The testbenches also build and run in Verilator 5.052 with as
 and the chain gave the same results from a random initial state of the three
 units.
 
-The tests were also run with seeds 3 and 11. Some bounds were set after runs
-had exceeded the first choice: the OQPSK open-loop bias (seed 3 read 0.088 %
-against a first bound of 0.08 %, before the change to Eb/N0 per information
-bit), the acquisition bias (seeds 107 and 125 read -1.33 % and 1.12 % against
-1 %), the decision errors at 12 dB (seed 11 gave one error in 7,032 with OQPSK
-against none) and the slip test of the phase loop (seed 3 under the ramp
-swung 31 degrees and back, which the first test, on the span of the raw error,
-took for a slip). We have not run the receive chain with the front end and frame
-synchronization, so the acquisition and ranging targets themselves are still to
-be measured at the top level.
+The tests were also run with seeds 3 and 11 before the bounds above were
+restored, and those runs have not been repeated.
 
 Known limits
 ------------
@@ -554,13 +609,20 @@ Known limits
 * The estimator has rare wild blocks at 6 dB (one in about 100 for QPSK and one
   in 40 for OQPSK more than 1 % off). During the four acquisition blocks such a
   block is applied at half its size and can cost a frame.
-* The frequency loop, and the acquisition gears of the phase and timing loops,
-  go back to acquisition only on reset, receive disable or a signal step. A new
-  signal at the same power with a different offset after a loss of lock is
-  pulled in four times more slowly, unless software toggles the receive enable.
+* A new signal at the same power with an offset more than 0.25 % away from the
+  old one, taken without a restart, needs six tracking blocks to send the loop
+  back to acquisition, about five frames. An offset more than 2.27 % away from
+  the old W reads aliased and never sends it back.
+* Clipping at the converter biases the coarse estimate towards zero in the
+  converter's own frame. Clipping each rail separately leaves the rails nearly
+  uniform, and the fourth power of such noise has a line at zero frequency.
+  With a fifth of the samples clipped at 6 dB, a 1 % offset read about 0.8 %.
+  The converter must therefore be kept out of clipping by the gain ahead of it.
+* A block that holds a weak carrier line fails the line test now and then (see
+  the table above), which delays acquisition by a block.
 * The phase detector gain follows ``|y|^4``, which the AGC ahead of the matched
   filter lets fall with the SNR, so the phase loop is 35 % wider at 8 dB than at
-  6 dB. BPSK runs 3.7 times wider than QPSK at the same gains.
+  6 dB.
 * With OQPSK a 90 degree slip of the phase loop also costs the timing loop half
   a symbol.
 * mu = 2 eta ignores the loop output in the fraction. The interpolant time stays

@@ -11,7 +11,10 @@ module cvt_cfc_checker (
     input logic [15:0] m_q,
     input logic [31:0] frequency_reg,
     input logic        block_valid,
-    input logic        angle_valid
+    input logic        angle_valid,
+    input logic        apply,
+    input logic        acquire_start,
+    input logic [ 2:0] blocks_reg
 );
 
   wire active = !rst && enable;
@@ -44,9 +47,26 @@ module cvt_cfc_checker (
   ) >= -32'sh1000_0000))
   else $error("cvt_cfc: frequency word out of range");
 
-  // A restart clears the frequency word and leaves the sample stream alone
+  // A restart clears the frequency word, which otherwise moves only with an
+  // applied block
   assert property (@(posedge clk) disable iff (!active) restart |=> (frequency_reg == '0))
   else $error("cvt_cfc: frequency word not cleared by a restart");
+
+  assert property (@(posedge clk) disable iff (!active) (frequency_reg != $past(
+      frequency_reg
+  )) |-> $past(
+      apply || restart
+  ))
+  else $error("cvt_cfc: frequency word moved without an applied block");
+
+  // Acquisition restarts the gears downstream with its first applied block
+  assert property (@(posedge clk) disable iff (!active) acquire_start |-> $past(
+      apply && (blocks_reg == 3'd0)
+  ))
+  else $error("cvt_cfc: gear restart without a first acquisition block");
+
+  assert property (@(posedge clk) disable iff (!active) (blocks_reg <= 3'd4))
+  else $error("cvt_cfc: block count past the acquisition blocks");
 
   assert property (@(posedge clk) disable iff (!active) !$isunknown(restart))
   else $error("cvt_cfc: unknown restart");
@@ -69,5 +89,8 @@ bind cvt_cfc cvt_cfc_checker u_cvt_cfc_checker (
     .m_q          (m_q),
     .frequency_reg(frequency_reg),
     .block_valid  (block_valid),
-    .angle_valid  (angle_valid)
+    .angle_valid  (angle_valid),
+    .apply        (apply),
+    .acquire_start(acquire_start),
+    .blocks_reg   (blocks_reg)
 );

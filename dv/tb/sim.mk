@@ -7,9 +7,10 @@ FOFF ?= 0
 SEEDS ?= 1
 FRAMES ?=
 PHASE ?= -1
+GAIN ?=
 
 SIM_ARGS = +ppm=$(PPM) +delay=$(DELAY) +foff=$(FOFF) +seeds=$(SEEDS) +phase=$(PHASE) \
-	$(if $(EBN0),+ebn0=$(EBN0)) $(if $(FRAMES),+frames=$(FRAMES))
+	$(if $(EBN0),+ebn0=$(EBN0)) $(if $(FRAMES),+frames=$(FRAMES)) $(if $(GAIN),+gain=$(GAIN))
 
 .PHONY: sim-range sim-acq sim-fer
 

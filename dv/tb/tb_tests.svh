@@ -659,6 +659,8 @@ int sim_seeds = 1;
 int sim_frames = 40;
 int sim_modulation = MOD_OQPSK;
 real sim_phase = -1.0;
+// Channel gain ahead of the converters, so the input power can be moved
+real sim_gain = 1.0;
 
 task automatic sim_arguments();
   void'($value$plusargs("ebn0=%f", sim_ebn0));
@@ -669,11 +671,13 @@ task automatic sim_arguments();
   void'($value$plusargs("frames=%d", sim_frames));
   void'($value$plusargs("mod=%d", sim_modulation));
   void'($value$plusargs("phase=%f", sim_phase));
+  void'($value$plusargs("gain=%f", sim_gain));
 endtask
 
 task automatic sim_link(int frames, real ebn0_db, real delay, real ppm, real foff);
   configure_port(0, sim_modulation, 0);
   channel[0].noise_on = 1;
+  channel[0].gain = sim_gain;
   channel[0].ebn0_db = ebn0_db;
   channel[0].delay = (delay >= 0.0) ? delay : uniform(20.0, 200.0);
   channel[0].ppm = ppm;
@@ -703,6 +707,7 @@ task automatic sim_range();
            sim_ebn0, sim_ppm, channel[0].delay, scoreboard[0].stamp_errors.size());
   $display("range: timestamp bias %.5f symbols (target at most 0.01), RMS error %.5f symbols (target at most 0.03)",
            bias, rms);
+  $display("range: channel gain %.3f, %0d converter rail samples clipped", sim_gain, channel[0].clipped);
   check(scoreboard[0].stamp_errors.size() > 0, "range: no timestamp measured");
 endtask
 

@@ -3,10 +3,11 @@
 // Coarse frequency compensation. Each sample is derotated by the NCO and
 // leaves at once; the derotated stream is also raised to the fourth power
 // (second for BPSK) and correlated at M symbol-spaced lags over blocks of 512
-// samples. At the end of a block the angle of the correlation gives the
-// residual frequency, and a fraction of it is added to the NCO frequency word:
-// the CFC gain for the first four blocks after reset or a restart, then a
-// quarter of it, of an estimate limited to 1/4 % of the symbol rate.
+// samples. A block whose correlation is too weak to hold a carrier line is
+// dropped, and from each other block the angle of the correlation gives the
+// residual frequency, of which the CFC gain (the first four blocks after
+// reset, a restart or a run of limited estimates) or a quarter of it (an
+// estimate limited to 1/4 % of the symbol rate) is added to the frequency word.
 
 module cvt_cfc #(
     parameter LAGS = 10
@@ -28,7 +29,9 @@ module cvt_cfc #(
     output wire                     m_valid,
     output wire [`CVT_SAMPLE_W-1:0] m_i,
     output wire [`CVT_SAMPLE_W-1:0] m_q,
-    output wire [   `CVT_TAG_W-1:0] m_tag
+    output wire [   `CVT_TAG_W-1:0] m_tag,
+
+    output reg acquire_start
 );
 
   localparam SAMPLE_W = `CVT_SAMPLE_W;
@@ -143,6 +146,60 @@ module cvt_cfc #(
       .angle(angle)
   );
 
+  // Carrier line test: |R| as max + 0.3125 min of the rails against a
+  // threshold, one add per stage. Noise alone gives block sums below it, and
+  // the AGC fixes the scale of R, so no power sum is needed.
+  localparam [ACC_W-1:0] LINE_FOURTH = 32'd6144;
+  localparam [ACC_W-1:0] LINE_SECOND = 32'd32768;
+  localparam GATE_STEPS = 4;
+
+  reg [GATE_STEPS-1:0] gate_reg;
+  reg [ACC_W-1:0] magnitude_i_reg;
+  reg [ACC_W-1:0] magnitude_q_reg;
+  reg [ACC_W-1:0] larger_reg;
+  reg [ACC_W-3:0] smaller_quarter_reg;
+  reg [ACC_W:0] partial_reg;
+  reg [ACC_W+1:0] line_sum_reg;
+  reg line_reg;
+  wire signed [ACC_W-1:0] block_i_signed = block_i;
+  wire signed [ACC_W-1:0] block_q_signed = block_q;
+  wire [ACC_W-1:0] line_threshold = fourth ? LINE_FOURTH : LINE_SECOND;
+
+  always @(posedge clk) begin
+    if (block_rst) begin
+      gate_reg <= {GATE_STEPS{1'b0}};
+    end else begin
+      gate_reg <= {gate_reg[GATE_STEPS-2:0], block_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (gate_reg[0]) begin
+      magnitude_i_reg <= block_i_signed[ACC_W-1] ? -block_i : block_i;
+      magnitude_q_reg <= block_q_signed[ACC_W-1] ? -block_q : block_q;
+    end
+    if (gate_reg[1]) begin
+      larger_reg  <= (magnitude_i_reg > magnitude_q_reg) ? magnitude_i_reg : magnitude_q_reg;
+      smaller_quarter_reg <= (magnitude_i_reg > magnitude_q_reg) ? magnitude_q_reg[ACC_W-1:2] :
+          magnitude_i_reg[ACC_W-1:2];
+    end
+    if (gate_reg[2]) begin
+      partial_reg <= {1'b0, larger_reg} + {3'd0, smaller_quarter_reg};
+    end
+    if (gate_reg[3]) begin
+      line_sum_reg <= {1'b0, partial_reg} + {5'd0, smaller_quarter_reg[ACC_W-3:2]};
+    end
+  end
+
+  // The angle takes at least 16 cycles, so the sum is ready before it
+  always @(posedge clk) begin
+    if (block_rst) begin
+      line_reg <= 1'b0;
+    end else if (angle_valid) begin
+      line_reg <= line_sum_reg >= {2'd0, line_threshold};
+    end
+  end
+
   // Frequency update: W += ((m (A R >>> 11)) <<< bpsk) >>> s, R = 2^14 / (M + 1)
   localparam UPDATE_STEPS = 7;
 
@@ -215,20 +272,69 @@ module cvt_cfc #(
     end
   end
 
+  // Limited estimates in a row, all of one sign
+  localparam REACQUIRE_BLOCKS = 6;
+  localparam RUN_W = 3;
+  reg over_reg;
+  reg under_reg;
+  reg [RUN_W-1:0] run_reg;
+  reg run_negative_reg;
+  wire limited = over_reg || under_reg;
+  wire same_sign = (run_reg != {RUN_W{1'b0}}) && (under_reg == run_negative_reg);
+  wire reacquire = same_sign && (run_reg == REACQUIRE_BLOCKS[RUN_W-1:0] - 1'b1);
+  wire apply = update_reg[6] && line_reg && !block_rst;
+
+  always @(posedge clk) begin
+    if (angle_valid) begin
+      over_reg  <= tracking && (angle_signed > angle_limit);
+      under_reg <= tracking && (angle_signed < -angle_limit);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (block_rst) begin
+      run_reg          <= {RUN_W{1'b0}};
+      run_negative_reg <= 1'b0;
+    end else if (apply) begin
+      if (!limited || reacquire) begin
+        run_reg <= {RUN_W{1'b0}};
+      end else if (same_sign) begin
+        run_reg <= run_reg + 1'b1;
+      end else begin
+        run_reg          <= {{(RUN_W - 1) {1'b0}}, 1'b1};
+        run_negative_reg <= under_reg;
+      end
+    end
+  end
+
+  // A run of limited estimates means the offset has moved by more than the
+  // tracking gear can follow, so the loop goes back to acquisition.
   always @(posedge clk) begin
     if (block_rst) begin
       blocks_reg <= 3'd0;
-    end else if (update_reg[6] && !tracking) begin
+    end else if (apply && reacquire) begin
+      blocks_reg <= 3'd0;
+    end else if (apply && !tracking) begin
       blocks_reg <= blocks_reg + 1'b1;
     end
   end
 
-  // A restart clears the frequency word as well, because before a signal
-  // appears the blocks have only measured noise.
+  // The first block applied in acquisition starts the gears of the phase and
+  // timing loops.
+  always @(posedge clk) begin
+    if (block_rst) begin
+      acquire_start <= 1'b0;
+    end else begin
+      acquire_start <= apply && (blocks_reg == 3'd0);
+    end
+  end
+
+  // A restart clears the frequency word as well, so that acquisition after a
+  // loss or a new signal starts from zero as after reset.
   always @(posedge clk) begin
     if (block_rst) begin
       frequency_reg <= {PHASE_W{1'b0}};
-    end else if (update_reg[6]) begin
+    end else if (apply) begin
       if (frequency_sum > FREQUENCY_LIMIT) begin
         frequency_reg <= FREQUENCY_LIMIT[PHASE_W-1:0];
       end else if (frequency_sum < -FREQUENCY_LIMIT) begin

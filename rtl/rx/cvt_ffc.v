@@ -103,9 +103,11 @@ module cvt_ffc (
     end
   end
 
-  // Phase error, -Im(y^4) or Im(y^2)
+  // Phase error, -Im(y^4) or Im(y^2) / 4. The square has about four times the
+  // slope of the fourth power at the AGC's level, so the quarter gives both
+  // modulations the same loop bandwidth for the same gain codes.
   wire signed [SAMPLE_W-1:0] power_imag_signed = power_imag;
-  wire signed [SAMPLE_W-1:0] error = !fourth ? power_imag_signed :
+  wire signed [SAMPLE_W-1:0] error = !fourth ? (power_imag_signed >>> 2) :
       (power_imag_signed == -16'sd32768) ? 16'sd32767 : -power_imag_signed;
 
   // Loop filter steps, loop_reg[j] marks step j + 1 after the error

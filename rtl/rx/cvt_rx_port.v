@@ -85,6 +85,7 @@ module cvt_rx_port (
   wire [`CVT_SAMPLE_W-1:0] cfc_i;
   wire [`CVT_SAMPLE_W-1:0] cfc_q;
   wire [   `CVT_TAG_W-1:0] cfc_tag;
+  wire                     acquire_start;
 
   cvt_cfc u_cfc (
       .clk    (clk),
@@ -99,7 +100,9 @@ module cvt_rx_port (
       .m_valid(cfc_valid),
       .m_i    (cfc_i),
       .m_q    (cfc_q),
-      .m_tag  (cfc_tag)
+      .m_tag  (cfc_tag),
+
+      .acquire_start(acquire_start)
   );
 
   // Fine frequency and phase
@@ -112,7 +115,7 @@ module cvt_rx_port (
       .clk    (clk),
       .rst    (rst),
       .enable (enable),
-      .restart(signal_step),
+      .restart(acquire_start),
       .cfg    (active_cfg_reg),
       .s_valid(cfc_valid),
       .s_i    (cfc_i),
@@ -137,7 +140,7 @@ module cvt_rx_port (
       .clk     (clk),
       .rst     (rst),
       .enable  (enable),
-      .restart (signal_step),
+      .restart (acquire_start),
       .cfg     (active_cfg_reg),
       .s_valid (ffc_valid),
       .s_i     (ffc_i),

@@ -6,8 +6,8 @@
 // scale the gain by 1 + mu (reference - magnitude), all on the I multiplier.
 // The update lands just after the next sample has taken its gain, so the loop
 // acts with a delay of two samples. A short average of the estimate flags a
-// rise in input power (a signal appearing, or a large step up) with a pulse on
-// signal_step, which restarts the acquisition gears downstream.
+// large rise in input power with a pulse on signal_step, which restarts the
+// coarse frequency acquisition downstream.
 
 module cvt_rxfe_agc (
     input wire clk,
@@ -165,7 +165,7 @@ module cvt_rxfe_agc (
   localparam AVERAGE_SHIFT = 4;
   localparam AVERAGE_W = 18 + AVERAGE_SHIFT;
   localparam [AVERAGE_W-1:0] AVERAGE_RESET = {REFERENCE, {AVERAGE_SHIFT{1'b0}}};
-  localparam [AVERAGE_W-1:0] STEP_HIGH = {18'd10240, {AVERAGE_SHIFT{1'b0}}};
+  localparam [AVERAGE_W-1:0] STEP_HIGH = {18'd16384, {AVERAGE_SHIFT{1'b0}}};
   localparam [AVERAGE_W-1:0] STEP_LOW = {18'd8704, {AVERAGE_SHIFT{1'b0}}};
 
   reg [AVERAGE_W-1:0] average_reg;

@@ -19,6 +19,7 @@ module tb_cfc;
   wire [SAMPLE_W-1:0] m_i;
   wire [SAMPLE_W-1:0] m_q;
   wire [TAG_W-1:0] m_tag;
+  wire acquire_start;
 
   always #1 clk = ~clk;
 
@@ -35,7 +36,9 @@ module tb_cfc;
       .m_valid(m_valid),
       .m_i    (m_i),
       .m_q    (m_q),
-      .m_tag  (m_tag)
+      .m_tag  (m_tag),
+
+      .acquire_start(acquire_start)
   );
 
   string outdir;

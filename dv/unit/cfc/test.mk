@@ -9,16 +9,16 @@ CFC_CHECK := $(PYTHON) dv/unit/cfc/check_cfc.py
 run-cfc_offset:
 	$(CFC_STIM) --out $(OUT)/cfc_offset_qpsk_up --mod qpsk --symbols 10400 --ebn0 6 --phase 30 --foff 0.01 --seed $(SEED)
 	$(call sim,cfc_offset_qpsk_up,dv/unit/cfc/cfc.f,tb_cfc,+mod=1 +cfc_gain=0)
-	$(CFC_CHECK) $(OUT)/cfc_offset_qpsk_up --mode estimate --bias 0.15 --spread 0.4
+	$(CFC_CHECK) $(OUT)/cfc_offset_qpsk_up --mode estimate --bias 0.08 --spread 0.2
 	$(CFC_STIM) --out $(OUT)/cfc_offset_qpsk_down --mod qpsk --symbols 10400 --ebn0 6 --phase 75 --foff -0.01 --seed $$(($(SEED) + 1))
 	$(call sim,cfc_offset_qpsk_down,dv/unit/cfc/cfc.f,tb_cfc,+mod=1 +cfc_gain=0)
-	$(CFC_CHECK) $(OUT)/cfc_offset_qpsk_down --mode estimate --bias 0.15 --spread 0.4
+	$(CFC_CHECK) $(OUT)/cfc_offset_qpsk_down --mode estimate --bias 0.08 --spread 0.2
 	$(CFC_STIM) --out $(OUT)/cfc_offset_bpsk --mod bpsk --symbols 10400 --ebn0 6 --phase 10 --foff 0.01 --seed $$(($(SEED) + 2))
 	$(call sim,cfc_offset_bpsk,dv/unit/cfc/cfc.f,tb_cfc,+mod=0 +cfc_gain=0)
 	$(CFC_CHECK) $(OUT)/cfc_offset_bpsk --mode estimate --bias 0.05 --spread 0.1
 	$(CFC_STIM) --out $(OUT)/cfc_offset_oqpsk --mod oqpsk --symbols 10400 --ebn0 6 --phase 50 --foff -0.01 --seed $$(($(SEED) + 3))
 	$(call sim,cfc_offset_oqpsk,dv/unit/cfc/cfc.f,tb_cfc,+mod=2 +cfc_gain=0)
-	$(CFC_CHECK) $(OUT)/cfc_offset_oqpsk --mode estimate --bias 0.3 --spread 0.6
+	$(CFC_CHECK) $(OUT)/cfc_offset_oqpsk --mode estimate --bias 0.12 --spread 0.3
 
 # Closed frequency loop with the default gain, after six blocks
 run-cfc_loop:
@@ -30,4 +30,4 @@ run-cfc_loop:
 	$(CFC_CHECK) $(OUT)/cfc_loop_down --mode loop --skip 6 --bias 0.1 --spread 0.1
 	$(CFC_STIM) --out $(OUT)/cfc_loop_oqpsk --mod oqpsk --symbols 5200 --ebn0 6 --phase 50 --foff -0.01 --seed $$(($(SEED) + 6))
 	$(call sim,cfc_loop_oqpsk,dv/unit/cfc/cfc.f,tb_cfc,+mod=2)
-	$(CFC_CHECK) $(OUT)/cfc_loop_oqpsk --mode loop --skip 6 --bias 0.15 --spread 0.15
+	$(CFC_CHECK) $(OUT)/cfc_loop_oqpsk --mode loop --skip 6 --bias 0.1 --spread 0.1

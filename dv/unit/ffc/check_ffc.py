@@ -40,11 +40,7 @@ def main():
     mean = float(np.mean(error))
     rms = float(np.sqrt(np.mean((error - mean) ** 2)))
     span = float(np.max(error) - np.min(error))
-    # A slip moves the error by a whole lock spacing for good, so the error
-    # averaged over 250 symbols leaves the median by half a spacing or more.
-    window = 1000
-    smooth = np.convolve(error, np.ones(window) / window, mode="valid")
-    slip = float(np.max(np.abs(smooth - np.median(error)))) >= 360.0 / order / 2
+    slip = span > 360.0 / order / 2
     print("check_ffc: %s phase %.1f foff %.4f ramp %.2e: mean %.2f deg, rms %.2f deg, span %.1f deg"
           % (params["mod"], params["phase"], params["foff"], params["ramp"], mean, rms, span))
     failed = False
@@ -55,7 +51,7 @@ def main():
         print("check_ffc: rms error above %.2f deg" % args.rms)
         failed = True
     if slip:
-        print("check_ffc: cycle slip (the 250-symbol mean moved by half a lock spacing)")
+        print("check_ffc: cycle slip (span %.1f deg)" % span)
         failed = True
     return 1 if failed else 0
 

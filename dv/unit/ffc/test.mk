@@ -9,26 +9,26 @@ FFC_CHECK := $(PYTHON) dv/unit/ffc/check_ffc.py
 run-ffc_lock:
 	$(FFC_STIM) --out $(OUT)/ffc_lock_p0 --mod qpsk --symbols 4000 --ebn0 6 --phase 0 --foff 0.002 --seed $(SEED)
 	$(call sim,ffc_lock_p0,dv/unit/ffc/ffc.f,tb_ffc,+mod=1)
-	$(FFC_CHECK) $(OUT)/ffc_lock_p0 --rms 8 --bias 2
+	$(FFC_CHECK) $(OUT)/ffc_lock_p0 --rms 6 --bias 2
 	$(FFC_STIM) --out $(OUT)/ffc_lock_p30 --mod qpsk --symbols 4000 --ebn0 6 --phase 30 --foff -0.002 --seed $$(($(SEED) + 1))
 	$(call sim,ffc_lock_p30,dv/unit/ffc/ffc.f,tb_ffc,+mod=1)
-	$(FFC_CHECK) $(OUT)/ffc_lock_p30 --rms 8 --bias 2
+	$(FFC_CHECK) $(OUT)/ffc_lock_p30 --rms 6 --bias 2
 	$(FFC_STIM) --out $(OUT)/ffc_lock_p60 --mod qpsk --symbols 4000 --ebn0 6 --phase 60 --foff 0.002 --seed $$(($(SEED) + 2))
 	$(call sim,ffc_lock_p60,dv/unit/ffc/ffc.f,tb_ffc,+mod=1)
-	$(FFC_CHECK) $(OUT)/ffc_lock_p60 --rms 8 --bias 2
+	$(FFC_CHECK) $(OUT)/ffc_lock_p60 --rms 6 --bias 2
 	$(FFC_STIM) --out $(OUT)/ffc_lock_ramp --mod qpsk --symbols 4000 --ebn0 6 --phase 20 --foff -0.002 --ramp 1e-6 --seed $$(($(SEED) + 3))
 	$(call sim,ffc_lock_ramp,dv/unit/ffc/ffc.f,tb_ffc,+mod=1)
-	$(FFC_CHECK) $(OUT)/ffc_lock_ramp --rms 8 --bias 2
+	$(FFC_CHECK) $(OUT)/ffc_lock_ramp --rms 6 --bias 2
 	$(FFC_STIM) --out $(OUT)/ffc_lock_bpsk --mod bpsk --symbols 4000 --ebn0 6 --phase 70 --foff 0.002 --seed $$(($(SEED) + 4))
 	$(call sim,ffc_lock_bpsk,dv/unit/ffc/ffc.f,tb_ffc,+mod=0)
-	$(FFC_CHECK) $(OUT)/ffc_lock_bpsk --rms 8 --bias 2
+	$(FFC_CHECK) $(OUT)/ffc_lock_bpsk --rms 6 --bias 2
 	$(FFC_STIM) --out $(OUT)/ffc_lock_oqpsk --mod oqpsk --symbols 4000 --ebn0 6 --phase 40 --foff 0.002 --seed $$(($(SEED) + 5))
 	$(call sim,ffc_lock_oqpsk,dv/unit/ffc/ffc.f,tb_ffc,+mod=2)
-	$(FFC_CHECK) $(OUT)/ffc_lock_oqpsk --rms 8 --bias 2
+	$(FFC_CHECK) $(OUT)/ffc_lock_oqpsk --rms 6 --bias 2
 
 # A 180 degree carrier slip after lock leaves the fourth-power loop undisturbed
 TESTS += ffc_slip
 run-ffc_slip:
 	$(FFC_STIM) --out $(OUT)/ffc_slip --mod qpsk --symbols 4000 --ebn0 6 --phase 10 --foff 0.002 --slip-symbol 2500 --slip-deg 180 --seed $(SEED)
 	$(call sim,ffc_slip,dv/unit/ffc/ffc.f,tb_ffc,+mod=1)
-	$(FFC_CHECK) $(OUT)/ffc_slip --rms 8 --bias 2
+	$(FFC_CHECK) $(OUT)/ffc_slip --rms 6 --bias 2

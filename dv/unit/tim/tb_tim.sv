@@ -38,6 +38,7 @@ module tb_tim;
 
   // Ahead of the timing loop the carrier units can be bypassed
   reg bypass = 1'b0;
+  wire acquire_start;
 
   cvt_cfc u_cfc (
       .clk    (clk),
@@ -52,14 +53,16 @@ module tb_tim;
       .m_valid(cfc_valid),
       .m_i    (cfc_i),
       .m_q    (cfc_q),
-      .m_tag  (cfc_tag)
+      .m_tag  (cfc_tag),
+
+      .acquire_start(acquire_start)
   );
 
   cvt_ffc u_ffc (
       .clk    (clk),
       .rst    (rst),
       .enable (enable),
-      .restart(1'b0),
+      .restart(acquire_start),
       .cfg    (cfg),
       .s_valid(cfc_valid),
       .s_i    (cfc_i),
@@ -75,7 +78,7 @@ module tb_tim;
       .clk     (clk),
       .rst     (rst),
       .enable  (enable),
-      .restart (1'b0),
+      .restart (acquire_start && !bypass),
       .cfg     (cfg),
       .s_valid (bypass ? s_valid : ffc_valid),
       .s_i     (bypass ? s_i : ffc_i),

@@ -9,44 +9,44 @@ TIM_CHECK := $(PYTHON) dv/unit/tim/check_tim.py
 run-tim_lock:
 	$(TIM_STIM) --out $(OUT)/tim_lock_p0 --symbols 5000 --ebn0 12 --phase 0 --foff 0.005 --seed $(SEED)
 	$(call sim,tim_lock_p0,dv/unit/tim/tim.f,tb_tim,+mod=1)
-	$(TIM_CHECK) $(OUT)/tim_lock_p0 --skip 1500 --errors 2 --bias 1 --rms 3
+	$(TIM_CHECK) $(OUT)/tim_lock_p0 --skip 1500 --errors 1 --bias 1 --rms 3
 	$(TIM_STIM) --out $(OUT)/tim_lock_p45 --symbols 5000 --ebn0 12 --phase 45 --foff -0.005 --seed $$(($(SEED) + 1))
 	$(call sim,tim_lock_p45,dv/unit/tim/tim.f,tb_tim,+mod=1)
-	$(TIM_CHECK) $(OUT)/tim_lock_p45 --skip 1500 --errors 2 --bias 1 --rms 3
+	$(TIM_CHECK) $(OUT)/tim_lock_p45 --skip 1500 --errors 1 --bias 1 --rms 3
 	$(TIM_STIM) --out $(OUT)/tim_lock_p90 --symbols 5000 --ebn0 12 --phase 90 --foff 0.005 --seed $$(($(SEED) + 2))
 	$(call sim,tim_lock_p90,dv/unit/tim/tim.f,tb_tim,+mod=1)
-	$(TIM_CHECK) $(OUT)/tim_lock_p90 --skip 1500 --errors 2 --bias 1 --rms 3
+	$(TIM_CHECK) $(OUT)/tim_lock_p90 --skip 1500 --errors 1 --bias 1 --rms 3
 	$(TIM_STIM) --out $(OUT)/tim_lock_ramp --symbols 5000 --ebn0 12 --phase 45 --foff 0.005 --ramp 1e-6 --seed $$(($(SEED) + 3))
 	$(call sim,tim_lock_ramp,dv/unit/tim/tim.f,tb_tim,+mod=1)
-	$(TIM_CHECK) $(OUT)/tim_lock_ramp --skip 1500 --errors 2 --bias 1 --rms 3
+	$(TIM_CHECK) $(OUT)/tim_lock_ramp --skip 1500 --errors 1 --bias 1 --rms 3
 	$(TIM_STIM) --out $(OUT)/tim_lock_bpsk --mod bpsk --symbols 5000 --ebn0 12 --phase 45 --foff 0.005 --seed $$(($(SEED) + 4))
 	$(call sim,tim_lock_bpsk,dv/unit/tim/tim.f,tb_tim,+mod=0)
-	$(TIM_CHECK) $(OUT)/tim_lock_bpsk --skip 1500 --errors 2 --bias 1 --rms 3
+	$(TIM_CHECK) $(OUT)/tim_lock_bpsk --skip 1500 --errors 1 --bias 1 --rms 3
 
 # Interpolant times against the injected delay at 8 dB and +-200 ppm: QPSK at F = 1 and F = 4,
 # OQPSK locked at 0 and at 90 degrees
 run-tim_stamp:
 	$(TIM_STIM) --out $(OUT)/tim_stamp_f1 --symbols 6000 --ebn0 8 --phase 20 --ppm 200 --seed $(SEED)
 	$(call sim,tim_stamp_f1,dv/unit/tim/tim.f,tb_tim,+mod=1)
-	$(TIM_CHECK) $(OUT)/tim_stamp_f1 --skip 1000 --errors 50 --bias 1 --rms 3
+	$(TIM_CHECK) $(OUT)/tim_stamp_f1 --skip 1000 --errors 39 --bias 1 --rms 3
 	$(TIM_STIM) --out $(OUT)/tim_stamp_f4 --symbols 6000 --ebn0 8 --phase 70 --ppm -200 --log2f 2 --seed $$(($(SEED) + 1))
 	$(call sim,tim_stamp_f4,dv/unit/tim/tim.f,tb_tim,+mod=1 +log2f=2)
-	$(TIM_CHECK) $(OUT)/tim_stamp_f4 --skip 1000 --errors 50 --bias 1 --rms 3
+	$(TIM_CHECK) $(OUT)/tim_stamp_f4 --skip 1000 --errors 39 --bias 1 --rms 3
 	$(TIM_STIM) --out $(OUT)/tim_stamp_oqpsk_p0 --mod oqpsk --symbols 6000 --ebn0 8 --phase 0 --ppm 200 --seed $$(($(SEED) + 2))
 	$(call sim,tim_stamp_oqpsk_p0,dv/unit/tim/tim.f,tb_tim,+mod=2)
-	$(TIM_CHECK) $(OUT)/tim_stamp_oqpsk_p0 --skip 1000 --errors 50 --bias 1 --rms 3
+	$(TIM_CHECK) $(OUT)/tim_stamp_oqpsk_p0 --skip 1000 --errors 39 --bias 1 --rms 3
 	$(TIM_STIM) --out $(OUT)/tim_stamp_oqpsk_p90 --mod oqpsk --symbols 6000 --ebn0 8 --phase 90 --ppm -200 --seed $$(($(SEED) + 3))
 	$(call sim,tim_stamp_oqpsk_p90,dv/unit/tim/tim.f,tb_tim,+mod=2)
-	$(TIM_CHECK) $(OUT)/tim_stamp_oqpsk_p90 --skip 1000 --errors 50 --bias 1 --rms 3
+	$(TIM_CHECK) $(OUT)/tim_stamp_oqpsk_p90 --skip 1000 --errors 39 --bias 1 --rms 3
 
 # OQPSK locked at 0 and at 90 degrees, 12 dB
 run-tim_oqpsk:
 	$(TIM_STIM) --out $(OUT)/tim_oqpsk_p0 --mod oqpsk --symbols 5000 --ebn0 12 --phase 0 --foff 0.005 --seed $(SEED)
 	$(call sim,tim_oqpsk_p0,dv/unit/tim/tim.f,tb_tim,+mod=2)
-	$(TIM_CHECK) $(OUT)/tim_oqpsk_p0 --skip 1500 --errors 2 --bias 1 --rms 3
+	$(TIM_CHECK) $(OUT)/tim_oqpsk_p0 --skip 1500 --errors 1 --bias 1 --rms 3
 	$(TIM_STIM) --out $(OUT)/tim_oqpsk_p90 --mod oqpsk --symbols 5000 --ebn0 12 --phase 90 --foff -0.005 --seed $$(($(SEED) + 1))
 	$(call sim,tim_oqpsk_p90,dv/unit/tim/tim.f,tb_tim,+mod=2)
-	$(TIM_CHECK) $(OUT)/tim_oqpsk_p90 --skip 1500 --errors 2 --bias 1 --rms 3
+	$(TIM_CHECK) $(OUT)/tim_oqpsk_p90 --skip 1500 --errors 1 --bias 1 --rms 3
 
 # Whole chain from +-1 % offset at 6 dB with the phase and delay drawn from the seed: after eight
 # frames (1,128 symbols) at most 3 % of the rail decisions are wrong and the timing holds (the bias
@@ -54,17 +54,17 @@ run-tim_oqpsk:
 run-tim_acquire:
 	$(TIM_STIM) --out $(OUT)/tim_acquire_qpsk --mod qpsk --symbols 3000 --ebn0 6 --foff 0.01 --seed $(SEED)
 	$(call sim,tim_acquire_qpsk,dv/unit/tim/tim.f,tb_tim,+mod=1)
-	$(TIM_CHECK) $(OUT)/tim_acquire_qpsk --skip 1128 --errors 113 --bias 2 --rms 3
+	$(TIM_CHECK) $(OUT)/tim_acquire_qpsk --skip 1128 --errors 68 --bias 1 --rms 3
 	$(TIM_STIM) --out $(OUT)/tim_acquire_oqpsk --mod oqpsk --symbols 3000 --ebn0 6 --foff -0.01 --seed $$(($(SEED) + 1))
 	$(call sim,tim_acquire_oqpsk,dv/unit/tim/tim.f,tb_tim,+mod=2)
-	$(TIM_CHECK) $(OUT)/tim_acquire_oqpsk --skip 1128 --errors 113 --bias 2 --rms 3
+	$(TIM_CHECK) $(OUT)/tim_acquire_oqpsk --skip 1128 --errors 68 --bias 1 --rms 3
 
 # Receive disable in mid-traffic after 2,000 symbols; the chain locks again from its reset state
 TESTS += tim_reset
 run-tim_reset:
 	$(TIM_STIM) --out $(OUT)/tim_reset --symbols 5000 --ebn0 12 --phase 30 --foff 0.005 --seed $(SEED)
 	$(call sim,tim_reset,dv/unit/tim/tim.f,tb_tim,+mod=1 +reset_at=8000)
-	$(TIM_CHECK) $(OUT)/tim_reset --skip 3500 --errors 2 --bias 1 --rms 3
+	$(TIM_CHECK) $(OUT)/tim_reset --skip 3500 --errors 1 --bias 1 --rms 3
 
 # Interpolator against the cubic Lagrange polynomial
 TESTS += tim_farrow
