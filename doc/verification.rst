@@ -524,7 +524,7 @@ file in ``build/cov``       contents
 Known issues
 ------------
 
-Three registered tests fail on the committed design and are listed in
+Four registered tests fail on the committed design and are listed in
 ``dv/known_issues.txt``. These tests fail, these targets are missed, and these
 weaknesses are known.
 
@@ -534,6 +534,11 @@ weaknesses are known.
 
    * - issue
      - reason
+   * - cfc_offset
+     - The open-loop QPSK block estimate at 6 dB spreads 0.23 to 0.26 % of the
+       symbol rate (``make run-cfc_offset SEED=7``), above the bound of 0.2 %
+       that the test had before the stimulus changed to Eb/N0 per information
+       bit. The bound stays, and the test is a known issue.
    * - acquisition target
      - 64% of trials find a good frame within eight frames at +1% and 6 dB
        (``make sim TEST=acq``), target 95%. The coarse frequency word settles

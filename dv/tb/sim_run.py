@@ -47,6 +47,8 @@ def plan(args):
     common = [f"+mod={modulation(args.mod)}", f"+delay={args.delay}", f"+phase={args.phase}", f"+foff={args.foff}"]
     if args.ebn0 and args.test != "fer":
         common.append(f"+ebn0={args.ebn0}")
+    if args.gain:
+        common.append(f"+gain={args.gain}")
     parts = []
     if args.test == "acq":
         for first, count in split(int(args.seeds or 200), max(args.jobs, 1) * 2):
@@ -208,6 +210,7 @@ def main():
     parser.add_argument("--phase", default="-1")
     parser.add_argument("--seeds", default="")
     parser.add_argument("--frames", default="")
+    parser.add_argument("--gain", default="", help="channel gain ahead of the converters (default 1)")
     args = parser.parse_args()
     if args.test == "fer" and args.ebn0 and ":" not in args.ebn0 and "," in args.ebn0:
         sys.exit("sim_run: give the FER points as start:step:stop or as one value")

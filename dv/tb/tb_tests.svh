@@ -681,6 +681,8 @@ int sim_first_trial = 0;
 int sim_frames = 40;
 int sim_modulation = MOD_OQPSK;
 real sim_phase = -1.0;
+// Channel gain ahead of the converters, which sets the input power
+real sim_gain = 1.0;
 int sim_ports = 1;
 
 // Timing loop gains for a noise bandwidth of 0.5% of the symbol rate (the synchronization design's defaults)
@@ -697,6 +699,7 @@ task automatic sim_arguments();
   void'($value$plusargs("mod=%d", sim_modulation));
   void'($value$plusargs("phase=%f", sim_phase));
   void'($value$plusargs("ports=%d", sim_ports));
+  void'($value$plusargs("gain=%f", sim_gain));
   if (sim_ports < 1 || sim_ports > NUM_PORTS) fail($sformatf("%0d ports asked of a build with %0d", sim_ports, NUM_PORTS));
 endtask
 
@@ -708,6 +711,7 @@ task automatic sim_link(int port, int frames, real ebn0_db, real delay, real ppm
   real phase_at_enable;
   configure_port(port, sim_modulation, 0);
   channel[port].noise_on = 1;
+  channel[port].gain = sim_gain;
   channel[port].ebn0_db = ebn0_db;
   channel[port].delay = (delay >= 0.0) ? delay : uniform(20.0, 200.0);
   channel[port].ppm = ppm;

@@ -93,6 +93,7 @@ module cvt_rx_port (
   wire [`CVT_SAMPLE_W-1:0] cfc_i;
   wire [`CVT_SAMPLE_W-1:0] cfc_q;
   wire [   `CVT_TAG_W-1:0] cfc_tag;
+  wire                     acquire_start;
 
   cvt_cfc u_cfc (
       .clk    (clk),
@@ -107,7 +108,9 @@ module cvt_rx_port (
       .m_valid(cfc_valid),
       .m_i    (cfc_i),
       .m_q    (cfc_q),
-      .m_tag  (cfc_tag)
+      .m_tag  (cfc_tag),
+
+      .acquire_start(acquire_start)
   );
 
   // Fine frequency and phase
@@ -120,7 +123,7 @@ module cvt_rx_port (
       .clk    (clk),
       .rst    (rst),
       .enable (enable),
-      .restart(restart),
+      .restart(acquire_start),
       .cfg    (active_cfg_reg),
       .s_valid(cfc_valid),
       .s_i    (cfc_i),
@@ -145,7 +148,7 @@ module cvt_rx_port (
       .clk     (clk),
       .rst     (rst),
       .enable  (enable),
-      .restart (restart),
+      .restart (acquire_start),
       .cfg     (active_cfg_reg),
       .s_valid (ffc_valid),
       .s_i     (ffc_i),
