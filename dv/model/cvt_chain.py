@@ -509,7 +509,8 @@ def header_correlation(symbols, start, mod, rotation, pairing):
 
 
 def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, phase=None, lags=LAGS,
-         gains=None, noise=True, decode_k=None, frontend="design", level=0.25, sync="aided", idle=(), log2f=0):
+         gains=None, noise=True, decode_k=None, frontend="design", level=0.25, sync="aided", idle=(), log2f=0,
+         restart_rule="every", adc_bits=None):
     """Random frames through the channel and the floating-point loops.
 
     offset is in cycles per symbol and ramp in cycles per symbol squared, delay in converter samples.
@@ -519,10 +520,13 @@ def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, 
     whose header was found near its slot (NaN otherwise), the rotation found and the symbol stream.
     With decode_k set, found frames also go through the bit-exact demapper and decoder ("decoded").
     frontend "design" runs the AGC loop and the front end's matched-filter taps on a signal of the
-    given level (full scale 1.0), and its signal steps restart the loops' acquisition; "ideal" uses a
-    settled AGC and the level table of the front end.
+    given level (signal RMS per rail, full scale 1.0), and its signal steps restart the loops'
+    acquisition; "ideal" uses a settled AGC and the level table of the front end. adc_bits rounds and
+    clips the converter input to that many bits, with frontend "design".
     sync "aided" looks for each header near its true slot; "search" runs FrameSync, and then the
     result also lists the delivered frames with the transmitted frame each one matches.
+    restart_rule "every" restarts the loops on every signal step, "never" on none, and "search" (with
+    sync "search") only on steps while the frame synchronizer is out of lock.
     """
     gains = dict(DEFAULT_GAINS, **(gains or {}))
     payloads = rng.integers(0, 2, (frames, cvt_model.INFO_BITS), dtype=np.uint8)
@@ -538,7 +542,12 @@ def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, 
     rx, times = decimate(rx, np.arange(len(rx), dtype=np.float64), log2f)
     restarts = []
     if frontend == "design":
-        regulated = agc(rx * level / np.sqrt(rail_energy(0) / SAMPLES_PER_SYMBOL))
+        converter = rx * level / np.sqrt(rail_energy(0) / SAMPLES_PER_SYMBOL)
+        if adc_bits:
+            step = 2.0 ** (1 - adc_bits)
+            converter = (np.clip(np.round(converter.real / step) * step, -1, 1 - step)
+                         + 1j * np.clip(np.round(converter.imag / step) * step, -1, 1 - step))
+        regulated = agc(converter)
         restarts = signal_steps(regulated)
         filtered = design_matched_filter(regulated)
     else:
@@ -547,13 +556,36 @@ def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, 
     times = np.concatenate([times, times[-1] + spacing * np.arange(1, len(filtered) - len(times) + 1)])
     times = times - spacing * (cvt_model.RRC_TAPS - 1) / 2
 
-    coarse = CoarseFrequency(mod, lags, gains["cfc"])
-    fine = PhaseLoop(mod, gains["ffc_kp"], gains["ffc_ki"])
-    timing = TimingLoop(mod, gains["tim_kp"], gains["tim_ki"], spacing)
-    symbols = timing.run(fine.run(coarse.run(filtered, restarts), restarts), times, restarts)
+    def loops(kept):
+        coarse = CoarseFrequency(mod, lags, gains["cfc"])
+        fine = PhaseLoop(mod, gains["ffc_kp"], gains["ffc_ki"])
+        timing = TimingLoop(mod, gains["tim_kp"], gains["tim_ki"], spacing)
+        return timing.run(fine.run(coarse.run(filtered, kept), kept), times, kept), coarse, fine, timing
+
+    steps = list(restarts) if restart_rule != "never" else []
+    symbols, coarse, fine, timing = loops(steps)
 
     if sync == "search":
-        return _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, spacing)
+        # A loss of lock restarts the loops as a signal step does, and the rule "search" keeps only the
+        # steps that fall outside lock. Both depend on the frame synchronizer's result, so the loops are
+        # run again with the restarts found until the set no longer changes.
+        kept = steps
+        result = _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, spacing)
+        for _ in range(12):
+            def sample_of(index):
+                return symbols[index][2] + (cvt_model.RRC_TAPS - 1) // 2 * spacing
+            spans = [(sample_of(a), sample_of(b) if b is not None else np.inf) for a, b in result["lock_spans"]]
+            allowed = steps if restart_rule != "search" else [
+                r for r in steps if not any(a <= r < b for a, b in spans)]
+            wanted = sorted(set(allowed) | {int(round(sample_of(n))) for n in result["loss_symbols"]})
+            if wanted == kept:
+                break
+            kept = wanted
+            symbols, coarse, fine, timing = loops(kept)
+            result = _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, spacing)
+        result["restarts"] = kept
+        result["steps"] = list(restarts)
+        return result
 
     strobe_times = np.array([s[2] for s in symbols])
     stamps = np.full(frames, np.nan)
@@ -667,21 +699,49 @@ class FrameSync:
                     metric = aligned
                     second = cq
             result[kind] = (metric, ci, second, shifted)
+            result[kind + "_q"] = cq
         return result
 
     def header(self, metrics, n, threshold_name):
-        """(kind, rotation, shifted) of a header ending at n, or None."""
+        """(kind, rotation, shifted) of a header ending at n by the best metric, or None."""
         threshold = THRESHOLDS[threshold_name][self.column]
         data, idle = metrics["data"][0][n], metrics["idle"][0][n]
         for kind, own, other in (("data", data, idle), ("idle", idle, data)):
             if own >= threshold and own > other:
-                _, ci, second, shifted = metrics[kind]
-                if self.mod == cvt_model.BPSK:
-                    rotation = 0 if ci[n] > 0 else 2
-                else:
-                    rotation = {(1, 1): 0, (-1, 1): 1, (-1, -1): 2, (1, -1): 3}[(int(np.sign(ci[n])),
-                                                                                  int(np.sign(second[n])))]
-                return kind, rotation, bool(shifted[n])
+                return (kind,) + self._rotation(metrics, kind, n)
+        return None
+
+    def _rotation(self, metrics, kind, n):
+        _, ci, second, shifted = metrics[kind]
+        if self.mod == cvt_model.BPSK:
+            return (0 if ci[n] > 0 else 2), False
+        signs = (int(np.sign(ci[n])), int(np.sign(second[n])))
+        return {(1, 1): 0, (-1, 1): 1, (-1, -1): 2, (1, -1): 3}[signs], bool(shifted[n])
+
+    def held(self, metrics, kind, n, rotation, shifted):
+        """Metric of a header kind at n under the rotation and pairing of the last header."""
+        _, ci, _, _ = metrics[kind]
+        if self.mod == cvt_model.BPSK:
+            value = 2 * (ci[n] if rotation == 0 else -ci[n])
+            return max(int(value), 0)
+        cq = metrics[kind + "_q"]
+        q_value = cq[n - 1] if shifted else cq[n]
+        sign_i, sign_q = {0: (1, 1), 1: (-1, 1), 2: (-1, -1), 3: (1, -1)}[rotation]
+        first, second = sign_i * ci[n], sign_q * q_value
+        return int(first + second) if first >= 5 and second >= 5 else 0
+
+    def header_in_lock(self, metrics, n, nominal, rotation, shifted):
+        """(kind, rotation, shifted) of a header at n in lock, or None. The held rotation and pairing
+        are kept unless the best metric reaches the search threshold and beats the held one."""
+        held_threshold = THRESHOLDS["lock" if n == nominal else "shifted"][self.column]
+        search_threshold = THRESHOLDS["search"][self.column]
+        best = {kind: metrics[kind][0][n] for kind in ("data", "idle")}
+        for kind, other in (("data", "idle"), ("idle", "data")):
+            held = self.held(metrics, kind, n, rotation, shifted)
+            if held >= held_threshold and held > best[other]:
+                return kind, rotation, shifted
+            if best[kind] >= search_threshold and best[kind] > held and best[kind] > best[other]:
+                return (kind,) + self._rotation(metrics, kind, n)
         return None
 
     def payload(self, symbols, n, rotation, shifted):
@@ -693,8 +753,13 @@ class FrameSync:
             rails.append(z)
         return np.array(rails)
 
-    def run(self, symbols, decode=None):
-        """Delivered data frames; decode(frame) -> bool reports a decoder success for the failure rule."""
+    def run(self, symbols, decode=None, restarts=()):
+        """Delivered data frames; decode(frame) -> bool reports the decoder's result of each frame.
+
+        A failed frame in lock adds one to the failure count and a good one clears it. Four in a row,
+        or three missing headers, return to search. No lock is entered within 512 symbols of the start
+        or of a loss (restarts lists further symbols that start such a wait).
+        """
         metrics = self.metrics(symbols)
         state = "search"
         candidates = []
@@ -702,21 +767,34 @@ class FrameSync:
         nominal = None
         missing = 0
         failures = 0
-        since_failure = 0
+        rotation, shifted = 0, False
+        settle_from = [0] + sorted(restarts)
         delivered = []
+        self.losses = 0
+        self.failures = 0
+        self.lock_spans = []
+        self.loss_symbols = []
         n = 13
         last = len(symbols) - self.slot - 2
+
+        def lose(at):
+            self.losses += 1
+            self.lock_spans[-1] = (self.lock_spans[-1][0], at)
+            self.loss_symbols.append(at)
+            settle_from.append(at)
+
         while n <= last:
             if state == "locked":
                 found = None
-                for position, name in ((nominal - 1, "shifted"), (nominal, "lock"), (nominal + 1, "shifted")):
-                    hit = self.header(metrics, position, name)
+                for position in (nominal - 1, nominal, nominal + 1):
+                    hit = self.header_in_lock(metrics, position, nominal, rotation, shifted)
                     if hit is not None:
                         found = (position, hit)
                         break
                 if found is None:
                     missing += 1
                     if missing == 3:
+                        lose(nominal + 1)
                         state, candidates = "search", []
                         n = nominal + 1
                         continue
@@ -729,10 +807,10 @@ class FrameSync:
                     frame = self._frame(symbols, position, rotation, shifted)
                     delivered.append(frame)
                     ok = decode(frame) if decode else True
-                    failures, since_failure = (failures + 1, 0) if not ok else (failures, since_failure + 1)
-                    if since_failure >= 4:
-                        failures = 0
+                    self.failures += not ok
+                    failures = 0 if ok else failures + 1
                     if failures >= 4:
+                        lose(position + 1)
                         state, candidates = "search", []
                         barred = {position % self.slot: 4}
                         n = position + 1
@@ -746,16 +824,19 @@ class FrameSync:
             candidates = [c for c in candidates if c + self.slot > n]
             verified = matured and self.header(metrics, n, "verify") is not None
 
-            # No lock within the first 512 symbols, the verified header waits for the next slot
-            if verified and n + 1 < SETTLE_SYMBOLS:
+            # No lock within 512 symbols of the start or a loss, the verified header waits for the next slot
+            settling = any(start <= n < start + SETTLE_SYMBOLS - 1 for start in settle_from)
+            if verified and settling:
                 candidates.append(n)
             elif verified:
                 kind, rotation, shifted = self.header(metrics, n, "verify")
-                state, missing, failures, since_failure = "locked", 0, 0, 0
+                state, missing, failures = "locked", 0, 0
+                self.lock_spans.append((n, None))
                 if kind == "data":
                     frame = self._frame(symbols, n, rotation, shifted)
                     delivered.append(frame)
                     ok = decode(frame) if decode else True
+                    self.failures += not ok
                     failures = 0 if ok else 1
                 nominal = n + self.slot
                 n = nominal
@@ -797,8 +878,11 @@ def _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, 
             decoded[frame["frame"]] |= frame["good"]
         return bool(syn_ok)
 
-    delivered = FrameSync(mod).run(symbols, decode)
+    sync = FrameSync(mod)
+    delivered = sync.run(symbols, decode)
     return {"truth": truth, "stamps": stamps, "rotations": np.array([f["rotation"] for f in delivered]),
+            "losses": sync.losses, "synfail": sync.failures, "lock_spans": sync.lock_spans,
+            "loss_symbols": sync.loss_symbols,
             "symbols": symbols, "decoded": decoded, "delivered": delivered, "cfc_words": np.array(coarse.words),
             "ffc_frequency": fine.frequency, "tim_errors": timing.errors}
 

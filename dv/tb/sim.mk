@@ -8,6 +8,7 @@ SEEDS ?=
 FRAMES ?=
 PHASE ?= -1
 MOD ?= OQPSK
+RX_LATE ?=
 
 # A run is split into parts that run side by side, at most four at once
 SIM_JOBS := $(shell j=$(JOBS); [ "$$j" -gt 4 ] 2>/dev/null && j=4; echo $$j)
@@ -17,7 +18,8 @@ SIM_JOBS := $(shell j=$(JOBS); [ "$$j" -gt 4 ] 2>/dev/null && j=4; echo $$j)
 sim-range sim-acq sim-fer sim-throughput:
 	$(PYTHON) dv/tb/sim_run.py $(patsubst sim-%,%,$@) --out $(OUT)/$@ --build $(BUILD) --seed $(SEED) \
 		--jobs $(SIM_JOBS) --k="$(TB_DEC_K_$(BUILD))" --mod="$(MOD)" --ebn0="$(EBN0)" --ppm="$(PPM)" \
-		--delay="$(DELAY)" --foff="$(FOFF)" --phase="$(PHASE)" --seeds="$(SEEDS)" --frames="$(FRAMES)"
+		--delay="$(DELAY)" --foff="$(FOFF)" --phase="$(PHASE)" --seeds="$(SEEDS)" --frames="$(FRAMES)" \
+		--rx-late="$(RX_LATE)"
 
 # One part of a run, called by dv/tb/sim_run.py with its own OUT, SEED and plusargs
 sim-part:

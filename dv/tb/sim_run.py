@@ -45,6 +45,8 @@ def split(count, parts):
 def plan(args):
     """Plusargs of every part."""
     common = [f"+mod={modulation(args.mod)}", f"+delay={args.delay}", f"+phase={args.phase}", f"+foff={args.foff}"]
+    if args.rx_late:
+        common.append(f"+rx_late={args.rx_late}")
     if args.ebn0 and args.test != "fer":
         common.append(f"+ebn0={args.ebn0}")
     parts = []
@@ -208,20 +210,48 @@ def main():
     parser.add_argument("--phase", default="-1")
     parser.add_argument("--seeds", default="")
     parser.add_argument("--frames", default="")
+    parser.add_argument("--rx-late", default="", help="enable the receive half this many samples after the "
+                        "first frame reaches the converter, rather than before the first launch")
     args = parser.parse_args()
     if args.test == "fer" and args.ebn0 and ":" not in args.ebn0 and "," in args.ebn0:
         sys.exit("sim_run: give the FER points as start:step:stop or as one value")
 
     parts = plan(args)
-    print(f"sim_run: {args.test}, build {args.build}, {len(parts)} simulations, {args.jobs} at a time, "
-          f"seeds {args.seed * 1000} to {args.seed * 1000 + len(parts) - 1}", flush=True)
+    print(f"sim_run: {args.test}, build {args.build}, {len(parts)} simulations, {args.jobs} at a time", flush=True)
     failed = []
     directories = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for index, code, directory in pool.map(lambda job: run_part(args, *job), enumerate(parts)):
-            directories.append(directory)
-            if code != 0:
-                failed.append(index)
+
+    def run(jobs):
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+            for index, code, directory in pool.map(lambda job: run_part(args, *job), jobs):
+                directories.append(directory)
+                if code != 0:
+                    failed.append(index)
+
+    run(list(enumerate(parts)))
+
+    # FER points that lost frames to acquisition get more links, once, up to the frames asked for
+    if args.test == "fer":
+        target = int(args.frames or 1000)
+        counted = {}
+        for directory in directories:
+            if (directory / "fer.txt").exists():
+                for line in open(directory / "fer.txt"):
+                    ebn0, _, frames = line.split()
+                    counted[round(float(ebn0), 4)] = counted.get(round(float(ebn0), 4), 0) + int(frames)
+        extra = []
+        for ebn0, frames in sorted(counted.items()):
+            if frames < target:
+                more = target - frames
+                for _, count in split(more, max(1, -(-more // FER_CHUNK))):
+                    extra.append([p for p in parts[0] if not p.startswith(("+ebn0=", "+frames="))]
+                                 + [f"+ebn0={ebn0}", f"+frames={count}"])
+        if extra:
+            print(f"sim_run: {len(extra)} more simulations for points below {target} counted frames", flush=True)
+            first = len(parts)
+            parts.extend(extra)
+            run([(first + i, plusargs) for i, plusargs in enumerate(extra)])
+    print(f"sim_run: simulator seeds {args.seed * 1000} to {args.seed * 1000 + len(parts) - 1}")
     reporters = {"acq": report_acq, "fer": report_fer, "range": report_range, "throughput": report_throughput}
     complete = reporters[args.test](directories, args)
     for index in failed:

@@ -665,6 +665,7 @@ int sim_frames = 40;
 int sim_modulation = MOD_OQPSK;
 real sim_phase = -1.0;
 int sim_ports = 1;
+longint sim_rx_late = -1;
 
 // Timing loop gains for a noise bandwidth of 0.5% of the symbol rate (the synchronization design's defaults)
 localparam bit [31:0] TIM_HALF_PERCENT = 32'h73EE_3C9B;
@@ -680,6 +681,7 @@ task automatic sim_arguments();
   void'($value$plusargs("mod=%d", sim_modulation));
   void'($value$plusargs("phase=%f", sim_phase));
   void'($value$plusargs("ports=%d", sim_ports));
+  void'($value$plusargs("rx_late=%d", sim_rx_late));
   if (sim_ports < 1 || sim_ports > NUM_PORTS) fail($sformatf("%0d ports asked of a build with %0d", sim_ports, NUM_PORTS));
 endtask
 
@@ -697,12 +699,25 @@ task automatic sim_link(int port, int frames, real ebn0_db, real delay, real ppm
   channel[port].freq = foff / 4.0;
   channel[port].phase = (sim_phase >= 0.0) ? sim_phase : uniform(0.0, 360.0);
   channel[port].origin = strobe_index;
-  enable_port(port, 1'b1, 1'b1);
-  enabled = tb_time;
+
+  // With rx_late the receive half is enabled that many samples after the first frame reaches the
+  // converter, so the loops start on the signal rather than on noise
+  if (sim_rx_late >= 0) begin
+    enable_port(port, 1'b1, 1'b0);
+    rx_listening[port] = 1'b1;
+    first = launch_ahead(port, 2);
+    queue_stream(port, frames, first);
+    while (tb_time < first + longint'(channel[port].delay) + sim_rx_late) wait_samples(1);
+    enable_port(port, 1'b1, 1'b1);
+    enabled = tb_time;
+  end else begin
+    enable_port(port, 1'b1, 1'b1);
+    enabled = tb_time;
+    first = launch_ahead(port, 2);
+    queue_stream(port, frames, first);
+  end
   phase_at_enable = channel[port].phase + 360.0 * channel[port].freq * real'(strobe_index);
   phase_at_enable -= 360.0 * $floor(phase_at_enable / 360.0);
-  first = launch_ahead(port, 2);
-  queue_stream(port, frames, first);
   text = $sformatf("%s, Eb/N0 %.2f dB, offset %.4f, %.1f ppm, delay %.3f samples, phase %.2f degrees, launch %0d after enable at %0d",
                    mod_name(sim_modulation), ebn0_db, foff, ppm, channel[port].delay, phase_at_enable,
                    first - enabled, first);
@@ -809,8 +824,9 @@ task automatic sim_fer();
     wait_packets(longint'(sim_frames + 8) * slot_length(sim_modulation, 0));
     frames_seen = sim_frames + 4 - scoreboard[0].skipped_before_lock;
     errors_seen = frames_seen - scoreboard[0].received_ok;
-    $display("fer: %s: %0d frame errors in %0d frames, FER %.4g, first good frame %0d", link_text, errors_seen,
-             frames_seen, real'(errors_seen) / frames_seen, scoreboard[0].skipped_before_lock + 1);
+    $display("fer: %s: %0d frame errors in %0d frames, FER %.4g, %s", link_text, errors_seen, frames_seen,
+             real'(errors_seen) / frames_seen, scoreboard[0].started ?
+             $sformatf("first good frame %0d", scoreboard[0].skipped_before_lock + 1) : "no good frame");
     if (fd != 0) $fwrite(fd, "%.4f %0d %0d\n", ebn0, errors_seen, frames_seen);
     enable_port(0, 1'b0, 1'b0);
   end

@@ -1,6 +1,6 @@
 # Reference model self-tests
 
-TESTS += model_code model_decoder model_demap model_luise model_chain model_chain_targets
+TESTS += model_code model_decoder model_demap model_luise model_chain model_chain_targets model_fsync
 
 run-model_code:
 	@mkdir -p $(OUT)/model_code
@@ -32,3 +32,8 @@ run-model_chain_targets:
 	@mkdir -p $(OUT)/model_chain_targets
 	$(PYTHON) dv/unit/model/test_chain_targets.py $(SEED) > $(OUT)/model_chain_targets/test.log 2>&1 || { cat $(OUT)/model_chain_targets/test.log; exit 1; }
 	@tail -n 1 $(OUT)/model_chain_targets/test.log
+
+run-model_fsync:
+	@mkdir -p $(OUT)/model_fsync
+	$(PYTHON) dv/unit/model/test_fsync.py $(SEED) > $(OUT)/model_fsync/test.log 2>&1 || { cat $(OUT)/model_fsync/test.log; exit 1; }
+	@tail -n 1 $(OUT)/model_fsync/test.log

@@ -1,0 +1,89 @@
+#!/usr/bin/env python3
+"""Frame synchronizer of the model on clean symbol streams: failure count, wait after a loss, held rotation."""
+
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+
+import cvt_chain  # noqa: E402
+import cvt_model  # noqa: E402
+
+failures = []
+checks = 0
+
+
+def check(condition, message):
+    global checks
+    checks += 1
+    print(("PASS " if condition else "FAIL ") + message)
+    if not condition:
+        failures.append(message)
+
+
+rng = np.random.default_rng(int(sys.argv[1]) if len(sys.argv) > 1 else 7)
+SLOT = cvt_model.frame_length_symbols(cvt_model.QPSK)
+
+
+def stream(frames, header_q_errors=None):
+    """Clean QPSK frames as timing-loop symbols; header_q_errors maps a frame to the header symbols whose
+    Q rail is inverted."""
+    symbols = []
+    for f in range(frames):
+        values = cvt_model.frame_symbols(rng.integers(0, 2, cvt_model.INFO_BITS, dtype=np.uint8), cvt_model.QPSK)
+        values = np.array(values, dtype=complex) * 0.34
+        for k in (header_q_errors or {}).get(f, ()):
+            values[k] = complex(values[k].real, -values[k].imag)
+        symbols.extend((z.real, z.imag, 0.0, 0.0) for z in values)
+    return symbols
+
+
+def frame_of(frame):
+    return (frame["n"] - 12) // SLOT
+
+
+# Failure count: a good frame clears it, so three failures, a success and three more keep lock,
+# and the fourth failure in a row returns to search
+bad = {5, 6, 7, 9, 10, 11, 14, 15, 16, 17}
+sync = cvt_chain.FrameSync(cvt_model.QPSK)
+delivered = sync.run(stream(30), lambda frame: frame_of(frame) not in bad)
+indices = [frame_of(f) for f in delivered]
+check(sync.losses == 1 and sync.loss_symbols and (sync.loss_symbols[0] - 13) // SLOT == 17,
+      f"one loss, after the fourth failure in a row (frame 17): losses {sync.losses}, "
+      f"at symbol {sync.loss_symbols}")
+check(indices[:indices.index(17) + 1] == list(range(indices[0], 18)) and indices[0] == 4,
+      f"frames 4 to 17 delivered in order before the loss: {indices[:15]}")
+
+# No lock within 512 symbols of the loss
+spans = sync.lock_spans
+check(len(spans) == 2 and spans[1][0] >= sync.loss_symbols[0] + 511,
+      f"lock again no earlier than 511 symbols after the loss: spans {spans}, loss {sync.loss_symbols}")
+check(all(frame_of(f) != 17 + k for f in delivered for k in range(1, 4)),
+      "the next three slots after the loss deliver nothing")
+
+# Held rotation: in lock a header whose Q rail correlates at -5 (best metric 18 at 270 degrees) is
+# not taken at another rotation, because the best metric is below the search threshold and the held
+# metric is zero. The slot counts as missing, and lock holds.
+sync = cvt_chain.FrameSync(cvt_model.QPSK)
+delivered = sync.run(stream(14, {8: range(9)}), lambda frame: True)
+indices = [frame_of(f) for f in delivered]
+check(8 not in indices and 9 in indices and sync.losses == 0,
+      f"header with Q at -5 is missing, lock holds: delivered {indices}, losses {sync.losses}")
+check(all(f["rotation"] == 0 for f in delivered), "rotation held at 0 degrees")
+
+# A header inverted on the Q rail alone (best metric 26 at 270 degrees) changes the rotation
+sync = cvt_chain.FrameSync(cvt_model.QPSK)
+delivered = sync.run(stream(14, {8: range(13)}), lambda frame: True)
+rotations = {frame_of(f): f["rotation"] for f in delivered}
+check(rotations.get(8) == 3 and rotations.get(9) == 0,
+      f"header at 270 degrees with metric 26 taken at 270 degrees, next at 0: {rotations}")
+
+# A header at the lock threshold under the held rotation: I clean, Q with 4 errors (C = 5)
+sync = cvt_chain.FrameSync(cvt_model.QPSK)
+delivered = sync.run(stream(14, {8: range(4)}), lambda frame: True)
+check(8 in [frame_of(f) for f in delivered], "header with held metric 18 found at the nominal position")
+
+print(f"model_fsync: {checks} checks, {len(failures)} failures")
+sys.exit(1 if failures else 0)
