@@ -276,6 +276,12 @@ package cvt_tb_pkg;
     real slip_degrees = 180.0;
     longint jump_at[$];
     int jump_size[$];
+    longint slips_at[$];
+    real slips_degrees[$];
+    longint freq_step_at[$];
+    real freq_step[$];
+    longint gap_at[$];
+    longint gap_length[$];
 
     real history_i[HISTORY];
     real history_q[HISTORY];
@@ -409,8 +415,12 @@ package cvt_tb_pkg;
       // Carrier, gain steps and slips
       angle = phase * PI / 180.0 + 2.0 * PI * (freq * real'(index) + 0.5 * freq_ramp * real'(index) * real'(index));
       if (slip_at >= 0 && index >= slip_at) angle += slip_degrees * PI / 180.0;
+      foreach (slips_at[j]) if (index >= slips_at[j]) angle += slips_degrees[j] * PI / 180.0;
+      foreach (freq_step_at[j])
+        if (index >= freq_step_at[j]) angle += 2.0 * PI * freq_step[j] * real'(index - freq_step_at[j]);
       step_gain = gain;
       foreach (step_at[j]) if (index >= step_at[j]) step_gain *= $pow(10.0, step_db[j] / 20.0);
+      foreach (gap_at[j]) if (index >= gap_at[j] && index < gap_at[j] + gap_length[j]) step_gain = 0.0;
       y_i = step_gain * (x_i * $cos(angle) - x_q * $sin(angle));
       y_q = step_gain * (x_i * $sin(angle) + x_q * $cos(angle));
       if (noise_on != 0 && signal_power() > 0.0) begin
@@ -595,6 +605,10 @@ package cvt_tb_pkg;
     real stamp_errors[$];
     int iterations_total = 0;
     string messages[$];
+    bit check_failed_stamps = 1;
+    longint packet_index = 0;
+    int good_ids[$];
+    longint good_index[$];
 
     function new(int port);
       this.port = port;
@@ -662,7 +676,8 @@ package cvt_tb_pkg;
         received_ok++;
         position = find(info, stamp);
         if (position < 0) begin
-          error($sformatf("port %0d: SYN_OK packet seq %0d carries no payload sent on the link", port, seq_number));
+          error($sformatf("port %0d: SYN_OK packet seq %0d carries no payload sent on the link%s", port, seq_number,
+                          (find(~info, stamp) >= 0) ? " (it is the complement of one)" : ""));
           last_sequence = seq_number;
           return;
         end
@@ -673,6 +688,10 @@ package cvt_tb_pkg;
           return;
         end
         position = gap;
+      end
+      if (syn_ok) begin
+        good_ids.push_back(expected[position].id);
+        good_index.push_back(packet_index);
       end
       checks++;
       if (!started) begin
@@ -688,6 +707,15 @@ package cvt_tb_pkg;
       end
       last_sequence = seq_number;
       if (position < 0 || position >= expected.size()) return;
+
+      // A frame disturbed on purpose may fail with its header found off the plant's arrival
+      if (!syn_ok && !check_failed_stamps) begin
+        for (int j = 0; j <= position; j++) begin
+          expected.pop_front();
+          expected_arrival.pop_front();
+        end
+        return;
+      end
 
       // Timestamp against the plant
       if (words[0][10]) begin

@@ -483,15 +483,18 @@ module tb_top #(
   int sink_packets = 0;
   int packet_file = 0;
   longint last_packet_cycle = 0;
+  longint sink_first_index = 0;
 
   always @(posedge clk) begin
     if (m_axis_rx_tvalid === 1'b1 && m_axis_rx_tready) begin
       if (sink_beat < RX_WORDS) sink_words[sink_beat] = m_axis_rx_tdata;
+      if (sink_beat == 0) sink_first_index = strobe_index;
       sink_beat++;
       if (m_axis_rx_tlast === 1'b1) begin
         if (sink_beat == RX_WORDS && m_axis_rx_tid < NUM_PORTS) begin
           packet_coverage.sample(int'(sink_words[0][3:2]), int'(sink_words[0][8:4]), sink_words[0][9],
                                  sink_words[0][31:16] != 16'(scoreboard[m_axis_rx_tid].last_sequence + 1));
+          scoreboard[m_axis_rx_tid].packet_index = sink_first_index;
           scoreboard[m_axis_rx_tid].packet(sink_words, int'(m_axis_rx_tid));
           if (decoder_job_port.size() > 0)
             check_decoder_order(int'(m_axis_rx_tid), {sink_words[3], sink_words[2], sink_words[1][15:0]});
@@ -686,9 +689,10 @@ module tb_top #(
     check(refused == expected_refused[port] + dac_monitor[port].optional_not_launched,
           $sformatf("port %0d TX_REFUSED %0d, expected %0d", port, refused,
                     expected_refused[port] + dac_monitor[port].optional_not_launched));
-    check(overflow + hostdrop == scoreboard[port].dropped,
-          $sformatf("port %0d sequence gaps %0d, RX_OVERFLOW %0d + DEC_HOSTDROP %0d", port,
-                    scoreboard[port].dropped, overflow, hostdrop));
+    // A frame discarded at a loss of lock had its header and keeps its number
+    check(overflow + hostdrop <= scoreboard[port].dropped && scoreboard[port].dropped <= overflow + hostdrop + loss,
+          $sformatf("port %0d sequence gaps %0d, RX_OVERFLOW %0d + DEC_HOSTDROP %0d, RX_LOSS %0d", port,
+                    scoreboard[port].dropped, overflow, hostdrop, loss));
     check(synfail >= scoreboard[port].received - scoreboard[port].received_ok &&
           synfail <= scoreboard[port].received - scoreboard[port].received_ok + hostdrop,
           $sformatf("port %0d DEC_SYNFAIL %0d, packets failing %0d, host drops %0d", port, synfail,
@@ -730,6 +734,7 @@ module tb_top #(
   endtask
 
   `include "tb_tests.svh"
+  `include "tb_tests_recovery.svh"
 
   // Test selection
   initial begin
