@@ -121,3 +121,31 @@ run-tb_commit_rx:
 run-tb_throughput:
 	$(call tb_run,tb_throughput,)
 	$(call tb_check,tb_throughput,100)
+
+# Recovery from bad states of the receive chain, and short acquisition and frame error rate runs
+TB_RECOVERY := tb_rec_rotation tb_rec_oqpsk_pairing tb_rec_freq_far tb_rec_slip180 tb_rec_step20
+TB_RECOVERY += tb_rec_midstream_loss tb_rec_failure_count
+TB_TARGETS := tb_acquisition_plus tb_acquisition_minus tb_fer_short
+
+TESTS_small += tb_rec_barker_payload $(TB_RECOVERY) $(TB_TARGETS)
+TESTS_large += $(TB_TARGETS)
+
+.PHONY: run-tb_rec_barker_payload $(addprefix run-,$(TB_RECOVERY) $(TB_TARGETS))
+
+$(addprefix run-,$(TB_RECOVERY)): run-%:
+	$(call tb_run,$*,)
+	$(call tb_check,$*,16)
+
+# The payload comes from the model's encoder and whitening
+run-tb_rec_barker_payload:
+	@mkdir -p $(OUT)/tb_rec_barker_payload
+	$(PYTHON) dv/tb/barker_payload.py $(OUT)/tb_rec_barker_payload/barker_payload.txt
+	$(call tb_run,tb_rec_barker_payload,+barker_payload=$(OUT)/tb_rec_barker_payload/barker_payload.txt)
+	$(call tb_check,tb_rec_barker_payload,16)
+
+run-tb_acquisition_plus run-tb_acquisition_minus:
+	$(call tb_run,$(patsubst run-%,%,$@),)
+
+run-tb_fer_short:
+	$(call tb_run,tb_fer_short,)
+	$(call tb_check,tb_fer_short,200)

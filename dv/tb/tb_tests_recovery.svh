@@ -1,0 +1,365 @@
+// Recovery, acquisition and frame error rate tests, included in tb_top
+
+// Recovery bound of the interface specification, in frame slots
+localparam int RECOVERY_SLOTS = 12;
+
+cvt_tb_frame recovery_frames[$];
+int recovery_first_clean[$];
+int recovery_last_clean[$];
+string recovery_names[$];
+
+// Port 0 in loopback at Eb/N0 10 dB, with a stream of frames held for the recovery checks
+task automatic recovery_start(int modulation, int frames, real foff = 0.0);
+  reset_dut();
+  fresh_models();
+  recovery_frames.delete();
+  recovery_first_clean.delete();
+  recovery_last_clean.delete();
+  recovery_names.delete();
+  loopback(0, modulation, 0, frames, 10.0);
+  channel[0].freq = foff / 4.0;
+  for (int n = 0; n < tx_queue[0].size(); n++) recovery_frames.push_back(tx_queue[0][n]);
+  scoreboard[0].require_syn_ok = 1'b0;
+  scoreboard[0].check_failed_stamps = 1'b0;
+  watchdog_cycles = longint'(frames + 12) * slot_length(modulation, 0) * 15 * 2;
+endtask
+
+// Strobe index at which the reference point of frame n of the stream reaches the ADC
+function automatic real recovery_arrival(int n);
+  return channel[0].arrival(index_of_time(recovery_frames[n].launch));
+endfunction
+
+function automatic longint recovery_at(int n, longint offset);
+  return longint'(recovery_arrival(n)) + offset;
+endfunction
+
+// A clean signal runs from frame first to frame last of the stream
+function automatic void recovery_segment(string name, int first, int last);
+  recovery_names.push_back(name);
+  recovery_first_clean.push_back(first);
+  recovery_last_clean.push_back(last);
+  scoreboard[0].allowed_losses += RECOVERY_SLOTS;
+endfunction
+
+// Wait for the stream, then judge every clean segment: its first good packet must
+// leave by the end of its 12th slot, and every later frame of it must decode.
+task automatic recovery_finish(int lock_frames = RECOVERY_SLOTS);
+  longint slot = slot_length(tx_mode[0], tx_log2f[0]);
+  wait_packets(longint'(recovery_frames.size() + 6) * slot);
+  foreach (recovery_names[s]) begin
+    int first_id = recovery_frames[recovery_first_clean[s]].id;
+    int last_id = recovery_frames[recovery_last_clean[s]].id;
+    real deadline = recovery_arrival(recovery_first_clean[s]) + real'(RECOVERY_SLOTS * slot);
+    int found = -1;
+    int later = 0;
+    foreach (scoreboard[0].good_ids[j])
+      if (found < 0 && scoreboard[0].good_ids[j] >= first_id && scoreboard[0].good_ids[j] <= last_id) found = j;
+    if (found < 0) begin
+      fail($sformatf("recovery, %s: no good packet from the %0d frames of the clean signal", recovery_names[s],
+                     last_id - first_id + 1));
+      continue;
+    end
+    $display("recovery: %s: first good packet is frame %0d of the clean signal, out %.2f slots after its first slot (bound %0d)",
+             recovery_names[s], scoreboard[0].good_ids[found] - first_id + 1,
+             (real'(scoreboard[0].good_index[found]) - recovery_arrival(recovery_first_clean[s])) / real'(slot),
+             RECOVERY_SLOTS);
+    check(real'(scoreboard[0].good_index[found]) <= deadline,
+          $sformatf("recovery, %s: first good packet out at sample %0d, after the end of the 12th slot at %.1f",
+                    recovery_names[s], scoreboard[0].good_index[found], deadline));
+    foreach (scoreboard[0].good_ids[j])
+      if (j > found && scoreboard[0].good_ids[j] > scoreboard[0].good_ids[found] && scoreboard[0].good_ids[j] <= last_id)
+        later++;
+    check(later == last_id - scoreboard[0].good_ids[found],
+          $sformatf("recovery, %s: %0d of the %0d frames after the first good one decoded", recovery_names[s], later,
+                    last_id - scoreboard[0].good_ids[found]));
+  end
+
+  // Only port 0 carries traffic, and the other ports of the large build must stay silent
+  check(tx_queue[0].size() == 0 && tx_current[0] == null, "frames never taken by the transmit port");
+  for (int p = 0; p < NUM_PORTS; p++) check_port_counters(p, p == 0);
+  check(scoreboard[0].skipped_before_lock <= lock_frames,
+        $sformatf("first good frame after %0d frames, allowed %0d", scoreboard[0].skipped_before_lock, lock_frames));
+endtask
+
+// Three disturbances of one kind in three places, each followed by 16 clean frames:
+// in the middle of a payload, just after a header and inside a header
+function automatic longint recovery_offset(int place, int modulation);
+  case (place)
+    0: return slot_length(modulation, 0) / 2;
+    1: return 15 * 4;
+    default: return 6 * 4;
+  endcase
+endfunction
+
+function automatic string recovery_place(int place);
+  case (place)
+    0: return "in a payload";
+    1: return "just after a header";
+    default: return "inside a header";
+  endcase
+endfunction
+
+// A Barker header inside a repeated payload. The receive half is enabled so that the
+// first header it may lock to is the false one, which repeats in every slot.
+task automatic test_rec_barker_payload();
+  string file_name;
+  int fd, false_symbol, repeated, total, first_lockable, loss, synfail;
+  bit [31:0] words[6];
+  bit [191:0] padded;
+  longint slot, enable_at;
+  repeated = 20;
+  total = repeated + 14;
+  slot = slot_length(MOD_QPSK, 0);
+  if (!$value$plusargs("barker_payload=%s", file_name)) begin
+    fail("no +barker_payload file given");
+    return;
+  end
+  fd = $fopen(file_name, "r");
+  if (fd == 0 || $fscanf(fd, "%d\n", false_symbol) != 1 ||
+      $fscanf(fd, "%h %h %h %h %h %h\n", words[0], words[1], words[2], words[3], words[4], words[5]) != 6) begin
+    fail($sformatf("cannot read the payload file %s", file_name));
+    return;
+  end
+  $fclose(fd);
+  foreach (words[w]) padded[w*32+:32] = words[w];
+
+  reset_dut();
+  fresh_models();
+  recovery_frames.delete();
+  recovery_first_clean.delete();
+  recovery_last_clean.delete();
+  recovery_names.delete();
+  watchdog_cycles = longint'(total + 12) * slot * 15 * 2;
+  configure_port(0, MOD_QPSK, 0);
+  channel[0].noise_on = 1;
+  channel[0].ebn0_db = 10.0;
+  channel[0].delay = uniform(20.0, 200.0);
+  channel[0].phase = uniform(0.0, 360.0);
+
+  // The transmit half runs alone, but the scoreboard already expects every frame
+  write_reg(port_reg(0, PREG_CTRL), 32'h1);
+  tx_enabled[0] = 1'b1;
+  rx_listening[0] = 1'b1;
+  queue_stream(0, total, launch_ahead(0, 2));
+  for (int n = 0; n < tx_queue[0].size(); n++) begin
+    if (n < repeated) tx_queue[0][n].info = padded[INFO_BITS-1:0];
+    recovery_frames.push_back(tx_queue[0][n]);
+  end
+  scoreboard[0].require_syn_ok = 1'b0;
+  scoreboard[0].check_failed_stamps = 1'b0;
+
+  // No lock within 512 symbols of the enable, which ends 30 symbols after the true
+  // header of frame 3, so the false header of frame 3 comes first
+  enable_at = recovery_at(3, 30 * 4) - 512 * 4;
+  wait_samples(enable_at - strobe_index);
+  write_reg(port_reg(0, PREG_CTRL), 32'h3);
+  first_lockable = 4;
+  $display("tb_top: receive half enabled at sample %0d, false header at payload symbol %0d", strobe_index,
+           false_symbol - 13);
+  recovery_segment("repeated payload with a Barker header in it", first_lockable, total - 1);
+  scoreboard[0].allowed_losses += first_lockable;
+  recovery_finish(total);
+  read_counter(0, PREG_RX_LOSS, loss);
+  read_counter(0, PREG_DEC_SYNFAIL, synfail);
+  $display("tb_top: %0d losses of lock and %0d failed packets on the way", loss, synfail);
+endtask
+
+task automatic test_rec_rotation();
+  int frames = 6 + 3 * 16;
+  recovery_start(MOD_QPSK, frames);
+  recovery_segment("acquisition", 0, 5);
+  for (int place = 0; place < 3; place++) begin
+    int hit = 6 + 16 * place;
+    channel[0].slips_at.push_back(recovery_at(hit, recovery_offset(place, MOD_QPSK)));
+    channel[0].slips_degrees.push_back((place == 1) ? -90.0 : 90.0);
+    recovery_segment($sformatf("90 degree rotation %s", recovery_place(place)), hit + 1, hit + 15);
+  end
+  recovery_finish();
+endtask
+
+// OQPSK with the delay jumping by half a symbol, which swaps the rail pairing
+task automatic test_rec_oqpsk_pairing();
+  int frames = 6 + 3 * 16;
+  recovery_start(MOD_OQPSK, frames);
+  recovery_segment("acquisition", 0, 5);
+  for (int place = 0; place < 3; place++) begin
+    int hit = 6 + 16 * place;
+    channel[0].jump_at.push_back(recovery_at(hit, recovery_offset(place, MOD_OQPSK)));
+    channel[0].jump_size.push_back((place == 1) ? -2 : 2);
+    recovery_segment($sformatf("half-symbol delay jump %s", recovery_place(place)), hit + 1, hit + 15);
+  end
+  recovery_finish();
+endtask
+
+// Locked at -1% of the symbol rate, the carrier steps to +1% and back
+task automatic test_rec_freq_far();
+  int frames = 8 + 2 * 16;
+  recovery_start(MOD_OQPSK, frames, -0.01);
+  recovery_segment("acquisition at -1%", 0, 7);
+  for (int step = 0; step < 2; step++) begin
+    int hit = 8 + 16 * step;
+    channel[0].freq_step_at.push_back(recovery_at(hit, recovery_offset(0, MOD_OQPSK)));
+    channel[0].freq_step.push_back((step == 0 ? 0.02 : -0.02) / 4.0);
+    recovery_segment(step == 0 ? "step from -1% to +1%" : "step from +1% to -1%", hit + 1, hit + 15);
+  end
+  recovery_finish();
+endtask
+
+task automatic test_rec_slip180();
+  int frames = 6 + 3 * 16;
+  recovery_start(MOD_QPSK, frames);
+  recovery_segment("acquisition", 0, 5);
+  for (int place = 0; place < 3; place++) begin
+    int hit = 6 + 16 * place;
+    channel[0].slips_at.push_back(recovery_at(hit, recovery_offset(place, MOD_QPSK)));
+    channel[0].slips_degrees.push_back(180.0);
+    recovery_segment($sformatf("180 degree slip %s", recovery_place(place)), hit + 1, hit + 15);
+  end
+  recovery_finish();
+endtask
+
+// The noise is set for 10 dB at the low level, so both levels are clean
+task automatic test_rec_step20();
+  int frames = 6 + 2 * 16;
+  recovery_start(MOD_QPSK, frames);
+  channel[0].gain = 0.1;
+  recovery_segment("acquisition", 0, 5);
+  for (int step = 0; step < 2; step++) begin
+    int hit = 6 + 16 * step;
+    channel[0].step_at.push_back(recovery_at(hit, recovery_offset(step == 0 ? 0 : 2, MOD_QPSK)));
+    channel[0].step_db.push_back(step == 0 ? 20.0 : -20.0);
+    recovery_segment(step == 0 ? "20 dB step up in a payload" : "20 dB step down inside a header", hit + 1, hit + 15);
+  end
+  recovery_finish();
+endtask
+
+// The signal leaves the ADC for 6 slots and later for 20, with the noise still there
+task automatic test_rec_midstream_loss();
+  int gaps[2] = '{6, 20};
+  int hit = 6;
+  int frames = 6 + 6 + 16 + 20 + 16 + 2;
+  longint slot = slot_length(MOD_QPSK, 0);
+  recovery_start(MOD_QPSK, frames);
+  recovery_segment("acquisition", 0, 5);
+  foreach (gaps[g]) begin
+    channel[0].gap_at.push_back(recovery_at(hit, slot / 2));
+    channel[0].gap_length.push_back(longint'(gaps[g]) * slot);
+    scoreboard[0].allowed_losses += gaps[g] + 1;
+    recovery_segment($sformatf("signal back after %0d slots", gaps[g]), hit + gaps[g] + 1, hit + gaps[g] + 16);
+    hit += gaps[g] + 17;
+  end
+  recovery_finish();
+endtask
+
+// Frames whose payload is turned by 180 degrees over symbols 30 to 69, which the
+// phase and timing loops do not see. Three failures with a good frame after them,
+// three times, keep the lock. Four in a row end it exactly once.
+task automatic test_rec_failure_count();
+  int failing[$] = '{8, 9, 10, 12, 13, 14, 16, 17, 18, 28, 29, 30, 31};
+  int frames = 48;
+  int loss;
+  int wrong = 0;
+  bit [FRAME_BITS-1:0] pattern;
+  bit [31:0] data;
+  longint slot = slot_length(MOD_QPSK, 0);
+
+  // The flipped bits must not form a codeword
+  pattern = '0;
+  for (int m = 30; m < 70; m++) pattern[2*m+:2] = 2'b11;
+  check(cvt_tb_code::syndrome_weight(pattern[CODE_BITS-1:0], CODE_BITS) > 0,
+        "the payload turn leaves a codeword, so it cannot make a frame fail");
+
+  recovery_start(MOD_QPSK, frames);
+  recovery_segment("acquisition", 0, 7);
+  foreach (failing[n]) begin
+    channel[0].slips_at.push_back(recovery_at(failing[n], (13 + 30) * 4 - 2));
+    channel[0].slips_degrees.push_back(180.0);
+    channel[0].slips_at.push_back(recovery_at(failing[n], (13 + 70) * 4 - 2));
+    channel[0].slips_degrees.push_back(-180.0);
+  end
+  scoreboard[0].allowed_losses += failing.size();
+  recovery_segment("after four failures in a row", 32, frames - 1);
+
+  // Before the results of the four in a row: the lock held
+  wait_samples(recovery_at(28, slot / 2) - strobe_index);
+  read_counter(0, PREG_RX_LOSS, loss);
+  check(loss == 0, $sformatf("%0d losses of lock from failures with good frames between them", loss));
+  read_reg(port_reg(0, PREG_STATUS), data);
+  check(data[1:0] == 2'd2, $sformatf("lock state %0d after failures with good frames between them", data[1:0]));
+  foreach (recovery_frames[n]) begin
+    int seen = 0;
+    if (n != 11 && n != 15 && (n < 19 || n > 27)) continue;
+    foreach (scoreboard[0].good_ids[j]) if (scoreboard[0].good_ids[j] == recovery_frames[n].id) seen++;
+    check(seen == 1, $sformatf("good frame %0d between failures decoded good %0d times", n, seen));
+  end
+
+  recovery_finish();
+  read_counter(0, PREG_RX_LOSS, loss);
+  check(loss == 1, $sformatf("%0d losses of lock after four failures in a row, expected 1", loss));
+  read_reg(REG_IRQ_STATUS, data);
+  check(data[IRQ_LOSS], "IRQ_STATUS LOSS not set after four failures in a row");
+  foreach (scoreboard[0].good_ids[j])
+    foreach (failing[n]) if (scoreboard[0].good_ids[j] == recovery_frames[failing[n]].id) wrong++;
+  check(wrong == 0, $sformatf("%0d turned frames decoded good, so they did not fail", wrong));
+endtask
+
+// Acquisition at 6 dB, OQPSK F = 1, 20 trials at one carrier offset. A trial counts
+// when its first good frame is one of the first eight frames sent.
+task automatic test_acquisition_short(real foff);
+  int trials = 20;
+  int in_target = 0;
+  longint slot = slot_length(MOD_OQPSK, 0);
+  void'($value$plusargs("trials=%d", trials));
+  watchdog_cycles = longint'(trials) * 14 * slot * 15;
+  sim_modulation = MOD_OQPSK;
+  sim_phase = -1.0;
+  for (int trial = 0; trial < trials; trial++) begin
+    real eighth;
+    int frame_number;
+    reset_dut();
+    fresh_models();
+    sim_link(10, 6.0, -1.0, 0.0, foff);
+    scoreboard[0].require_syn_ok = 1'b0;
+    scoreboard[0].check_failed_stamps = 1'b0;
+    scoreboard[0].stamp_bound = 1e9;
+    scoreboard[0].allowed_losses = 10;
+    eighth = channel[0].arrival(index_of_time(tx_queue[0][7].launch));
+    while (!scoreboard[0].started && real'(strobe_index) < eighth + real'(3 * slot)) wait_samples(64);
+    frame_number = scoreboard[0].started ? scoreboard[0].skipped_before_lock + 1 : -1;
+    if (frame_number > 0 && frame_number <= 8) in_target++;
+    $display("acq: trial %0d, offset %.4f of the symbol rate: %s", trial, foff,
+             frame_number > 0 ? $sformatf("first good frame is frame %0d", frame_number) :
+                                "no good frame within eight frames");
+    enable_port(0, 1'b0, 1'b0);
+  end
+  $display("acq: %0d of %0d trials decoded within eight frames, target at least 95%%", in_target, trials);
+  check(in_target * 100 >= 95 * trials, $sformatf("acquisition: %0d of %0d trials within eight frames", in_target,
+                                                     trials));
+endtask
+
+// Frame error rate of OQPSK F = 1 at the model's 1e-2 point plus 0.3 dB
+task automatic test_fer_short();
+  real ebn0 = 4.15;
+  int frames = 300;
+  int frames_seen, errors_seen;
+  void'($value$plusargs("fer_frames=%d", frames));
+  watchdog_cycles = longint'(frames + 16) * slot_length(MOD_OQPSK, 0) * 15 * 2;
+  sim_modulation = MOD_OQPSK;
+  sim_phase = -1.0;
+  reset_dut();
+  fresh_models();
+  sim_link(frames + 4, ebn0, -1.0, 0.0, 0.0);
+  scoreboard[0].require_syn_ok = 1'b0;
+  scoreboard[0].stamp_bound = 1e9;
+  scoreboard[0].allowed_losses = frames;
+  wait_packets(longint'(frames + 8) * slot_length(MOD_OQPSK, 0));
+  frames_seen = frames + 4 - scoreboard[0].skipped_before_lock;
+  errors_seen = frames_seen - scoreboard[0].received_ok;
+  $display("fer: Eb/N0 %.2f dB: %0d frame errors in %0d frames after the first good one, FER %.4g (limit 0.01)", ebn0,
+           errors_seen, frames_seen, real'(errors_seen) / frames_seen);
+  check(scoreboard[0].started, "fer: no good frame at all");
+  check(scoreboard[0].skipped_before_lock <= 8,
+        $sformatf("fer: first good frame after %0d frames", scoreboard[0].skipped_before_lock));
+  check(real'(errors_seen) <= 0.01 * real'(frames_seen),
+        $sformatf("fer: %0d errors in %0d frames, above 1e-2", errors_seen, frames_seen));
+endtask
