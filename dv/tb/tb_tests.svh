@@ -42,6 +42,7 @@ task automatic run_test(string name);
     "tb_rec_step20": test_rec_step20();
     "tb_rec_midstream_loss": test_rec_midstream_loss();
     "tb_rec_failure_count": test_rec_failure_count();
+    "tb_rec_missing_headers": test_rec_missing_headers();
     "tb_acquisition_plus": test_acquisition_short(0.01);
     "tb_acquisition_minus": test_acquisition_short(-0.01);
     "tb_fer_short": test_fer_short();

@@ -303,6 +303,50 @@ task automatic test_rec_failure_count();
   check(wrong == 0, $sformatf("%0d turned frames decoded good, so they did not fail", wrong));
 endtask
 
+// Headers taken off the air, with the noise kept: two in a row keep the lock, three
+// in a row end it once
+task automatic test_rec_missing_headers();
+  int blanked[$] = '{8, 9, 20, 21, 22};
+  int frames = 40;
+  int loss;
+  bit [31:0] data;
+  longint slot = slot_length(MOD_QPSK, 0);
+  recovery_start(MOD_QPSK, frames);
+  recovery_segment("acquisition", 0, 7);
+  foreach (blanked[n]) begin
+    channel[0].gap_at.push_back(recovery_at(blanked[n], -16));
+    channel[0].gap_length.push_back(12 * 4 + 32);
+  end
+  scoreboard[0].allowed_losses += blanked.size();
+  recovery_segment("after two missing headers", 10, 19);
+  recovery_segment("after three missing headers", 23, frames - 1);
+
+  wait_samples(recovery_at(11, slot / 2) - strobe_index);
+  read_counter(0, PREG_RX_LOSS, loss);
+  check(loss == 0, $sformatf("%0d losses of lock after two missing headers", loss));
+  read_reg(port_reg(0, PREG_STATUS), data);
+  check(data[1:0] == 2'd2, $sformatf("lock state %0d after two missing headers", data[1:0]));
+
+  recovery_finish();
+  read_counter(0, PREG_RX_LOSS, loss);
+  check(loss == 1, $sformatf("%0d losses of lock after three missing headers in a row, expected 1", loss));
+  read_reg(REG_IRQ_STATUS, data);
+  check(data[IRQ_LOSS], "IRQ_STATUS LOSS not set after three missing headers");
+endtask
+
+// Port 0 counters and lock state, printed to help find the cause of a miss
+task automatic recovery_counters(string prefix);
+  int rx_frames, decoded, synfail, losses;
+  bit [31:0] status;
+  read_counter(0, PREG_RX_FRAMES, rx_frames);
+  read_counter(0, PREG_DEC_FRAMES, decoded);
+  read_counter(0, PREG_DEC_SYNFAIL, synfail);
+  read_counter(0, PREG_RX_LOSS, losses);
+  read_reg(port_reg(0, PREG_STATUS), status);
+  $display("%s: packets %0d, RX_FRAMES %0d, DEC_FRAMES %0d, DEC_SYNFAIL %0d, RX_LOSS %0d, lock state %0d", prefix,
+           scoreboard[0].received, rx_frames, decoded, synfail, losses, status[1:0]);
+endtask
+
 // Acquisition at 6 dB, OQPSK F = 1, 20 trials at one carrier offset. A trial counts
 // when its first good frame is one of the first eight frames sent.
 task automatic test_acquisition_short(real foff);
@@ -316,9 +360,10 @@ task automatic test_acquisition_short(real foff);
   for (int trial = 0; trial < trials; trial++) begin
     real eighth;
     int frame_number;
+    string link_text;
     reset_dut();
     fresh_models();
-    sim_link(10, 6.0, -1.0, 0.0, foff);
+    sim_link(0, 10, 6.0, -1.0, 0.0, foff, link_text);
     scoreboard[0].require_syn_ok = 1'b0;
     scoreboard[0].check_failed_stamps = 1'b0;
     scoreboard[0].stamp_bound = 1e9;
@@ -326,8 +371,9 @@ task automatic test_acquisition_short(real foff);
     eighth = channel[0].arrival(index_of_time(tx_queue[0][7].launch));
     while (!scoreboard[0].started && real'(strobe_index) < eighth + real'(3 * slot)) wait_samples(64);
     frame_number = scoreboard[0].started ? scoreboard[0].skipped_before_lock + 1 : -1;
+    if (frame_number < 0 || frame_number > 8) recovery_counters("acq");
     if (frame_number > 0 && frame_number <= 8) in_target++;
-    $display("acq: trial %0d, offset %.4f of the symbol rate: %s", trial, foff,
+    $display("acq: trial %0d: %s: %s", trial, link_text,
              frame_number > 0 ? $sformatf("first good frame is frame %0d", frame_number) :
                                 "no good frame within eight frames");
     enable_port(0, 1'b0, 1'b0);
@@ -342,20 +388,22 @@ task automatic test_fer_short();
   real ebn0 = 4.15;
   int frames = 300;
   int frames_seen, errors_seen;
+  string link_text;
   void'($value$plusargs("fer_frames=%d", frames));
   watchdog_cycles = longint'(frames + 16) * slot_length(MOD_OQPSK, 0) * 15 * 2;
   sim_modulation = MOD_OQPSK;
   sim_phase = -1.0;
   reset_dut();
   fresh_models();
-  sim_link(frames + 4, ebn0, -1.0, 0.0, 0.0);
+  sim_link(0, frames + 4, ebn0, -1.0, 0.0, 0.0, link_text);
   scoreboard[0].require_syn_ok = 1'b0;
   scoreboard[0].stamp_bound = 1e9;
   scoreboard[0].allowed_losses = frames;
   wait_packets(longint'(frames + 8) * slot_length(MOD_OQPSK, 0));
+  recovery_counters("fer");
   frames_seen = frames + 4 - scoreboard[0].skipped_before_lock;
   errors_seen = frames_seen - scoreboard[0].received_ok;
-  $display("fer: Eb/N0 %.2f dB: %0d frame errors in %0d frames after the first good one, FER %.4g (limit 0.01)", ebn0,
+  $display("fer: %s: %0d frame errors in %0d frames after the first good one, FER %.4g (limit 0.01)", link_text,
            errors_seen, frames_seen, real'(errors_seen) / frames_seen);
   check(scoreboard[0].started, "fer: no good frame at all");
   check(scoreboard[0].skipped_before_lock <= 8,
