@@ -304,6 +304,10 @@ tb_rec_failure_count          payload symbols 30 to 69 of chosen frames turned b
                               times, keep the lock (RX_LOSS 0, lock state 2, the good
                               frames decoded), four in a row end it once (RX_LOSS 1,
                               IRQ LOSS), then recovery within the bound
+tb_rec_missing_headers        headers of chosen frames taken off the air, the noise   three missing headers in a row
+                              kept; two in a row keep the lock (RX_LOSS 0, lock state
+                              2), three in a row end it once (RX_LOSS 1, IRQ LOSS),
+                              recovery within the bound after each
 tb_acquisition_plus           small and large build, 20 acquisition trials at +1%,    requirements: acquisition
                               see Short target runs                                   (short form)
 tb_acquisition_minus          the same at -1%                                         requirements: acquisition
@@ -629,25 +633,19 @@ missed too, and these weaknesses are known.
        complement payload (the inverted payload below). Slips in a payload or
        inside a header cost one frame. This is data corruption.
    * - ``tb_rec_oqpsk_pairing``
-     - The first two or three packets after each half-symbol delay jump carry
-       arrival times 0.4 to 1.8 samples off the plant's, against a bound of 0.4.
-       The next frame after each jump decodes.
-   * - ``tb_rec_freq_far``
-     - After the carrier steps from -1% to +1% of the symbol rate no frame of
-       the next 15 decodes. After the step back the first good packet leaves
-       12.07 slots (small build) and 13.07 slots (large build) after the first
-       clean slot, against 12.
-   * - ``tb_rec_failure_count``
-     - Three failed frames, a good one and three more failed end the lock, so
-       the good frame after them is lost. This is the failure count below.
+     - After two of the three half-symbol delay jumps (three in the large
+       build) the first good packet carries an arrival time 0.5 to 0.8 samples
+       off the plant's, against a bound of 0.4. The next frame after each jump
+       decodes.
    * - ``tb_acquisition_plus``, ``tb_acquisition_minus``
-     - 16 and 17 of 20 trials (small build), 14 and 15 of 20 (large build)
+     - 17 and 9 of 20 trials (small build), 15 and 17 of 20 (large build)
        have a good frame within eight frames, limit 19. This is the
        acquisition target below.
    * - ``tb_fer_short``
-     - FER 0.083 at 4.15 dB in the small build, with no loss of lock. In the
-       large build the first good frame comes after 38 frames and the FER is
-       0.92. This is the FER target below.
+     - At 4.15 dB the small build delivers 8 failed packets, loses lock twice
+       and then stays in search for the remaining 290 frames. The large build
+       has an FER of 0.36 with three losses of lock. This is the FER target
+       below.
    * - acquisition target
      - 64% of trials find a good frame within eight frames at +1% and 6 dB
        (``make sim TEST=acq``), target 95%. The coarse frequency word settles
