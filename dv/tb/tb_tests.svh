@@ -34,6 +34,18 @@ task automatic run_test(string name);
       sink_ready_percent = 50;
       test_throughput(frames_or(2000));
     end
+    "tb_rec_barker_payload": test_rec_barker_payload();
+    "tb_rec_rotation": test_rec_rotation();
+    "tb_rec_oqpsk_pairing": test_rec_oqpsk_pairing();
+    "tb_rec_freq_far": test_rec_freq_far();
+    "tb_rec_slip180": test_rec_slip180();
+    "tb_rec_step20": test_rec_step20();
+    "tb_rec_midstream_loss": test_rec_midstream_loss();
+    "tb_rec_failure_count": test_rec_failure_count();
+    "tb_rec_missing_headers": test_rec_missing_headers();
+    "tb_acquisition_plus": test_acquisition_short(0.01);
+    "tb_acquisition_minus": test_acquisition_short(-0.01);
+    "tb_fer_short": test_fer_short();
     "sim_range": sim_range();
     "sim_acq": sim_acq();
     "sim_fer": sim_fer();
