@@ -21,3 +21,8 @@ run-dec_reset:
 run-dec_rate:
 	$(call sim,dec_rate,dv/unit/dec/dec.f,tb_dec,$(BUILD_PARAMS) +test=rate +frames=12)
 	$(PYTHON) dv/model/check_dec.py $(OUT)/dec_rate --min-jobs $(if $(filter large,$(BUILD)),48,12)
+
+# A deliberate test bug on a copy of the tree, which the decoder state check must catch
+.PHONY: dec-planted-saturation
+dec-planted-saturation:
+	$(PYTHON) dv/unit/dec/planted_fault.py saturation --build $(BUILD) --seed $(SEED)
