@@ -301,6 +301,66 @@ while it waits for the encoder behind other ports is not provoked either. The
 2,000-frame throughput run takes long and is a measurement run, not part of the
 regression.
 
+Decoder state
+-------------
+
+The decoder's unit testbench (``tb_dec``) checks more than the packets. In the
+CHECK cycle after the load and after every iteration, when the posterior store
+is back at offset zero, it dumps the 255 posteriors and the 80 words of the
+message RAM, read hierarchically from ``cvt_dec_core``. The model's fixed-point
+decoder returns its state at the same points (``decode_batch`` with ``trace``),
+and ``dv/model/check_dec.py`` compares every posterior and every row's m1s,
+m2s, idx and sgn exactly. This covers every job the core takes, including those
+whose packet the host drops, and a job cut short by a reset is compared up to
+the reset. The job must also finish with the model's iteration count and
+SYN_OK, and the dump must hold at least one state. In ``dec_random`` the check
+also demands states of every frame kind (noisy codewords, saturated frames,
+erased frames and random codes) and at least one posterior at the saturation
+level. The model's own trace is compared with the row-by-row reference decoder
+of ``dv/unit/model`` in ``model_decoder``, on noisy, saturated and erased frames
+at K = 2 and 6.
+
+The following figures come from ``make run-dec_random BUILD=small SEED=7`` and
+``BUILD=large``.
+
+======= ====== ================ ========== ======== ====== ============= ==========
+build   jobs   states compared  saturated  erased   random posteriors at mismatches
+                                                    codes  ±255
+======= ====== ================ ========== ======== ====== ============= ==========
+small   120    1,127            116        76       155    26,946        0
+large   240    2,177            215        157      315    46,685        0
+======= ====== ================ ========== ======== ====== ============= ==========
+
+The other decoder tests run the same comparison (in the large build,
+``dec_jobq`` 128 states of 96 jobs, ``dec_slots`` 673, ``dec_reset`` 307 and
+``dec_rate`` 816), all without a mismatch.
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+The faults in this table are deliberate test bugs. Each one is applied by its
+command to a copy of the tree in ``build/planted``, never to the design, and
+the command passes only when the named test catches the fault in the way the
+table gives.
+
+================= ============================== ================================= ========================================
+fault             change in the copy             command                           result
+================= ============================== ================================= ========================================
+posterior         ``POST_MAX`` 255 becomes 254   ``make dec-planted-saturation``   small build: ``dec_random`` fails with
+saturation level  in ``cvt_dec_post``            ``BUILD=small``                   37 of 120 jobs differing in the
+                                                                                   posterior, while every payload,
+                                                                                   iteration count and SYN_OK matches
+================= ============================== ================================= ========================================
+
+In the large build (``BUILD=large``) the same fault makes 69 of 240 jobs differ
+in the posterior and also changes 8 payload bits of one packet, so there the
+packet comparison alone would catch it too, and the command reports that a
+decision changed.
+
+The posterior's saturation level changes no decision in these frames, because
+Q is clamped to 63 on its way into the row and a saturated posterior stays far
+above that. Before the state check the same fault passed every test.
+
 Results
 -------
 
@@ -480,9 +540,6 @@ and these weaknesses are known.
      - The decoder reports only syndrome failures, so the frame synchronizer's
        count of four failures in a row also counts failures with good frames
        between them, up to four frames apart.
-   * - decoder posterior
-     - The decoder check compares decoded bits, iterations and SYN_OK. A fault
-       in the posterior's saturation level that never changes a decision passes.
    * - loosened unit bounds
      - The timing and frequency unit tests' OQPSK bias, acquisition bias and
        decision-error bounds were widened after runs exceeded them. The reasons

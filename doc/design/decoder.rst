@@ -292,7 +292,9 @@ and sequence number of every packet against its own scoreboard, and the rules
 of the schedule that hold whatever the arithmetic. It dumps every delivered
 job's LLRs, MAX_ITER, ET and packet, and a script (dv/model/check_dec.py)
 decodes each job with the model at the build's K and compares the payload, the
-iteration count and SYN_OK.
+iteration count and SYN_OK. It also dumps the posterior store and the message
+RAM after the load and after every iteration of every job, and the script
+compares them with the model's state at the same points.
 
 ============== ======================================================================
 test           content
@@ -345,8 +347,7 @@ large     89,527    204 ps            load counter through the LLR RAM read mult
 small     43,821    82 ps             ``llr_start`` input to the slot state
 ========= ========= ================= ==================================================
 
-The output-level comparison with the model cannot see every internal fault.
-A posterior that saturates one step early (254 instead of 255) decodes the
-same bits in all our frames, because a saturated posterior stays far above
-the clamp of 63 that Q goes through. Comparing the final posteriors would need
-the model to return them.
+The output-level comparison alone cannot see every internal fault. A
+posterior that saturates one step early (254 instead of 255) decodes the same
+bits in the small build's frames, because a saturated posterior stays far
+above the clamp of 63 that Q goes through. The state comparison catches it.
