@@ -2,5 +2,6 @@
 +incdir+dv/tb
 dv/checkers/cvt_top_checker.sv
 dv/checkers/cvt_enc_syndrome_checker.sv
+dv/checkers/cvt_cover_points.sv
 dv/tb/cvt_tb_pkg.sv
 dv/tb/tb_top.sv
