@@ -490,9 +490,18 @@ both. A test that starts the design from random register values gets
 Verilator model, the testbench's included, at time zero. The target is 90% of
 the lines and 90% of the branches of the RTL.
 
-The generated C++ is compiled with ``-O0``, because the top-level testbench
-took over 20 minutes to compile with Verilator's default optimization. The
-simulations run slower for it.
+The run keeps at most ``JOBS`` cores busy. A model build counts as two of them
+(one when ``JOBS`` is below 4), and a test as one. Ready work starts longest
+path first: a build goes ahead of the tests waiting for it, ranked by its own
+time plus that of its longest test, and the tests then go longest first. The
+times come from ``durations.json`` of the previous run in the same output
+folder, and before any run from fixed first estimates that put the top-level
+testbench first. A test starts as soon as all its models are built. New tests
+join through ``make list-tests`` with no change to the coverage scripts.
+
+The top-level testbench and the bare design are compiled at ``-O0``, because
+the top level took over 20 minutes to compile with Verilator's default
+optimization. The unit testbenches are compiled at ``-O1``.
 
 .. code-block:: sh
 
@@ -539,10 +548,12 @@ Pass and fail
 ~~~~~~~~~~~~~
 
 The run fails when a testbench does not build in Verilator, when a test fails
-in Verilator, or when a data file cannot be read. A test listed in
+in Verilator, when a data file or a line of the exclusion or cover-point lists
+cannot be read, when a cover point of the test plan is missing from the data,
+or when lines or branches are below 90%. A test listed in
 ``dv/known_issues.txt`` that fails is reported as known and does not fail the
-run, but a testbench that does not build always does. Figures below the target
-are printed with the target and do not fail the run.
+run, but a testbench that does not build always does. The last line of the
+summary gives every reason for a failure, or says that the run passed.
 
 Exclusions
 ~~~~~~~~~~
@@ -558,11 +569,40 @@ the run stops.
 Cover points
 ~~~~~~~~~~~~
 
-The covergroups of ``tb_top`` and the ``cover property`` statements of the
-checkers are collected with ``--coverage-user``, and the summary lists every bin
-and property with its count. Note that ``get_coverage()`` returns 0 in
-Verilator and ``binsof`` is ignored, so the figures are read from the data
-files and not from the testbench.
+The covergroups of ``tb_top`` and of ``dv/checkers/cvt_cover_points.sv`` and
+the ``cover property`` statements of the checkers are collected with
+``--coverage-user``. The cover-point checkers are bound in the top-level
+testbench only, to unit ports where these show the point: the frame
+synchronizer's lock state and first payload symbol, the decoder core's take
+and finish, the decoder's events and the register file's AXI4-Lite channels.
+The carrier rotation is read from the frame synchronizer's rotation register,
+because no port carries it.
+
+``dv/cov/cover_points.txt`` lists the cover points of the test plan, each with
+a pattern for its bins and their number. The summary gives each point's bins as
+hit or missed, and a point whose bins are not all found in the data fails the
+run. A missed bin is reported but does not fail the run. All other bins and
+properties are listed after them with their counts. Note that
+``get_coverage()`` returns 0 in Verilator and ``binsof`` is ignored, so the
+figures are read from the data files and not from the testbench.
+
+==================================== ============================================== ======
+cover point                          bins                                           source
+==================================== ============================================== ======
+launch modes by F                    MOD x LOG2F of frames the DAC monitor checked  tb_top
+lock states                          search, verify, locked                         fsync
+lock transitions                     search to verify, verify to search, verify to  fsync
+                                     locked, locked to search
+ambiguity hypotheses                 QPSK and OQPSK at 0, 90, 180 and 270 degrees,  fsync
+                                     OQPSK at 90 and 270 with its rails swapped;
+                                     BPSK at 0 and 180 listed apart
+decoder iteration counts             0, 1 to 4, 5 to 15, 16                         decoder
+early termination                    ET off, ET stopped before MAX_ITER, ET ran out decoder
+host drops                           packet written, packet dropped                 decoder
+register access types                reads and writes of RO, RW, W1C, WO and        registers
+                                     unmapped addresses, writes with all or some
+                                     byte strobes
+==================================== ============================================== ======
 
 Output
 ~~~~~~
@@ -575,6 +615,7 @@ file in ``build/cov``       contents
 ``merged.dat``              merged data of the passing tests and the bare design
 ``annotate/``               sources annotated by ``verilator_coverage``
 ``models/``                 one Verilator build per testbench, with its log
+``durations.json``          each build's and test's time, to order the next run
 ``small/run``                each test's logs, dumps and ``coverage.dat``
 ``large/run``                the same for the large build
 =========================== ====================================================

@@ -17,6 +17,7 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 SCRIPT = pathlib.Path(__file__).resolve()
 EXCLUSIONS = ROOT / "dv" / "cov" / "exclusions.txt"
+COVER_POINTS = ROOT / "dv" / "cov" / "cover_points.txt"
 KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
 FILELIST = ROOT / "rtl" / "cvt.f"
 TARGET_PERCENT = 90.0
@@ -28,8 +29,16 @@ VERILATOR = ["verilator", "--binary", "--timing", "--assert", "--coverage-line",
 
 
 # The generated code of the top-level testbench takes over 20 minutes to compile with the
-# default optimization, so we build without it and accept slower simulations.
-COMPILER_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS", "OPT_GLOBAL=-O0"]
+# default optimization, so it is built without it. Unit testbenches compile in a minute or two
+# at -O1 and then simulate several times faster than at -O0.
+def compiler_flags(model):
+    level = "-O0" if model["top"] in ("tb_top", "cvt_top") else "-O1"
+    return ["-MAKEFLAGS", f"OPT_FAST={level}", "-MAKEFLAGS", f"OPT_GLOBAL={level}"]
+
+
+# First estimates of seconds on one core, for the order of work before any run has been timed
+FIRST_BUILD_S = {"tb_top": 300, "cvt_top": 120}
+FIRST_TEST_S = {"tb_top": 300}
 
 
 class PlanError(Exception):
@@ -111,7 +120,7 @@ def build_model(model, models_dir, build_jobs):
     obj = models_dir / model["name"]
     log = models_dir / f"{model['name']}.log"
     command = VERILATOR + ["-f", model["filelist"], "--top-module", model["top"]] + model["params"] + [
-        "--Mdir", str(obj), "-o", "sim", "-j", str(build_jobs)] + COMPILER_FLAGS
+        "--Mdir", str(obj), "-o", "sim", "-j", str(build_jobs)] + compiler_flags(model)
     start = time.monotonic()
     with open(log, "w") as handle:
         handle.write(" ".join(command) + "\n")
@@ -309,6 +318,22 @@ def read_exclusions():
     return rules
 
 
+def read_cover_points():
+    """Each line names a cover point of the test plan, a pattern for its bins and their number."""
+    points = []
+    for number, line in enumerate(COVER_POINTS.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        parts = [part.strip() for part in line.split("|")]
+        if len(parts) != 3 or not parts[0] or not parts[1] or not parts[2].isdigit():
+            raise PlanError(f"{COVER_POINTS.name}:{number}: expected 'point | bin pattern | number of bins'")
+        points.append({"point": parts[0], "pattern": parts[1], "bins": int(parts[2]),
+                       "where": f"{COVER_POINTS.name}:{number}"})
+    if not points:
+        raise PlanError(f"{COVER_POINTS.name} lists no cover point")
+    return points
+
+
 def excluded_by(rules, fields):
     for rule in rules:
         if not fnmatch.fnmatch(fields["f"], rule["pattern"]):
@@ -367,8 +392,10 @@ def figure(hit, total):
     return f"{hit:5d}/{total:<5d} {value:5.1f}%" if value is not None else f"{'':5s} {'no points':>12s}"
 
 
-def report(tests, design, user, rules, args, seconds):
+def report(tests, design, user, rules, cover_points, models, args, seconds):
+    """Returns the summary's lines and the reasons for which the run fails."""
     lines = []
+    failures = []
     lines.append(f"Coverage of the RTL in Verilator, seed {args.seed}, builds {' '.join(args.builds)}")
     lines.append("Lines are Verilator's line points (statement blocks, case items included). Branches are its "
                  "branch points (both arms of if and ?:) and its case items.")
@@ -406,17 +433,40 @@ def report(tests, design, user, rules, args, seconds):
         value = percent(*totals[kind])
         if value is None or value < TARGET_PERCENT:
             verdicts.append(f"{label} BELOW the {TARGET_PERCENT:.0f}% target")
+            failures.append(f"{label} below the {TARGET_PERCENT:.0f}% target")
         else:
             verdicts.append(f"{label} meet the {TARGET_PERCENT:.0f}% target")
     lines.append("Result: " + ", ".join(verdicts))
     lines.append("")
 
-    lines.append("Cover points of the testbenches (covergroup bins and cover properties):")
-    if not user:
-        lines.append("  none collected")
+    lines.append("Cover points of the test plan (dv/cov/cover_points.txt):")
+    counts = {}
+    for (_, _, _, name), count in user.items():
+        counts[name] = counts.get(name, 0) + count
+    planned = set()
+    for point in cover_points:
+        bins = sorted(name for name in counts if fnmatch.fnmatchcase(name, point["pattern"]))
+        planned.update(bins)
+        hit = sum(1 for name in bins if counts[name])
+        if len(bins) != point["bins"]:
+            lines.append(f"  MISSING {point['point']}: {len(bins)} bins found for {point['pattern']}, "
+                         f"{point['bins']} expected")
+            failures.append(f"cover point '{point['point']}' has {len(bins)} of its {point['bins']} bins "
+                            f"in the data ({point['where']})")
+        else:
+            lines.append(f"  {point['point']}: {hit}/{len(bins)} bins hit")
+        for name in bins:
+            lines.append(f"    {'hit   ' if counts[name] else 'MISSED'} {name:56s} {counts[name]}")
+    lines.append("")
+
+    lines.append("Other cover points of the testbenches (covergroup bins and cover properties):")
     groups = {}
     for (where, line, page, comment), count in sorted(user.items()):
+        if comment in planned:
+            continue
         groups.setdefault((where, page), []).append((line, comment, count))
+    if not groups:
+        lines.append("  none collected")
     for (where, page), points in groups.items():
         hit = sum(1 for _, _, count in points if count)
         lines.append(f"  {where} {page}: {hit}/{len(points)} hit")
@@ -445,8 +495,18 @@ def report(tests, design, user, rules, args, seconds):
         ("pass", "passed"), ("build", "did not build"), ("run", "failed in simulation"),
         ("check", "failed a check after simulation"), ("known", "failed as known issues"),
         ("none", "run no simulation (not counted)"))))
+    lines.append("")
+    lines.append("Slowest tests and testbench builds:")
+    timed = sorted((test for test in tests if test.get("seconds")), key=lambda test: -test["seconds"])
+    for test in timed[:12]:
+        lines.append(f"  {test['seconds']:7.1f} s  test {test['build']} {test['name']}")
+    for model in sorted(models.values(), key=lambda model: -model.get("seconds", 0))[:6]:
+        lines.append(f"  {model.get('seconds', 0):7.1f} s  build {model['name']}")
+    lines.append(f"Simulation time {sum(test.get('seconds', 0) for test in tests) / 60:.1f} min, "
+                 f"build time {sum(model.get('seconds', 0) for model in models.values()) / 60:.1f} min, "
+                 f"summed over jobs")
     lines.append(f"Wall time {seconds / 60:.1f} min with {args.jobs} jobs")
-    return lines
+    return lines, failures
 
 
 def main():
@@ -473,6 +533,7 @@ def main():
     # Plan
     try:
         rules = read_exclusions()
+        cover_points = read_cover_points()
         tests = []
         for build in args.builds:
             names = list_tests(build)
@@ -535,33 +596,84 @@ def main():
                             reason=f"same recipe as in the {test['build']} build"
                             + (f" ({test['reason']})" if test["reason"] else ""))
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as builders, \
-            concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as runners:
-        # The top-level testbench and the bare design take longest, so they start first
-        order = sorted(models, key=lambda name: not name.startswith(("tb_top", "cvt_top")))
-        builds = {builders.submit(build_model, models[name], models_dir, build_jobs): name
-                  for name in order}
-        runs = []
-        for future in concurrent.futures.as_completed(builds):
-            name = builds[future]
-            models[name].update(future.result())
-            state = "built" if models[name]["built"] else "FAILED: " + models[name]["reason"]
-            print(f"  {name:32s} {models[name]['seconds']:6.0f} s  {state}", flush=True)
-            temporary = manifest.with_suffix(".tmp")
-            temporary.write_text(json.dumps(models, indent=1))
-            temporary.replace(manifest)
-            if name in references:
-                try:
-                    zeros.append(run_reference(models[name], out))
-                except PlanError as error:
-                    problems.append(str(error))
-            ready = [test for test in waiting
-                     if all("built" in models[sim["model"]] for sim in test["sims"])]
-            for test in ready:
-                waiting.remove(test)
-                runs.append(runners.submit(tested, test))
-        for future in runs:
-            future.result()
+    durations_path = out / "durations.json"
+    try:
+        durations = json.loads(durations_path.read_text())
+    except (OSError, ValueError):
+        durations = {}
+
+    def test_estimate(test):
+        key = f"test {test['build']} {test['name']}"
+        if key in durations:
+            return durations[key]
+        return max(FIRST_TEST_S.get(sim["top"], 60) for sim in test["sims"])
+
+    def build_estimate(name):
+        return durations.get(f"build {name}", FIRST_BUILD_S.get(models[name]["top"], 100))
+
+    # Work runs on at most args.jobs cores, a model build counting build_jobs of them. Ready
+    # work goes longest path first: a build ahead of its tests, by its time plus its longest test.
+    longest = {name: 0 for name in models}
+    for test in waiting:
+        for sim in test["sims"]:
+            longest[sim["model"]] = max(longest[sim["model"]], test_estimate(test))
+    pending_builds = sorted(models, key=lambda name: -(build_estimate(name) + longest[name]))
+    ready_tests = []
+    running = {}
+    free = args.jobs
+
+    def finish_build(name, result):
+        models[name].update(result)
+        state = "built" if models[name]["built"] else "FAILED: " + models[name]["reason"]
+        print(f"  {name:32s} {models[name]['seconds']:6.0f} s  {state}", flush=True)
+        durations[f"build {name}"] = models[name]["seconds"] * build_jobs
+        temporary = manifest.with_suffix(".tmp")
+        temporary.write_text(json.dumps(models, indent=1))
+        temporary.replace(manifest)
+        if name in references:
+            try:
+                zeros.append(run_reference(models[name], out))
+            except PlanError as error:
+                problems.append(str(error))
+        for test in [test for test in waiting
+                     if all("built" in models[sim["model"]] for sim in test["sims"])]:
+            waiting.remove(test)
+            ready_tests.append(test)
+        ready_tests.sort(key=lambda test: -test_estimate(test))
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        while pending_builds or ready_tests or running:
+            started = True
+            while started:
+                started = False
+                build_first = pending_builds and (not ready_tests or build_estimate(pending_builds[0])
+                                                  + longest[pending_builds[0]]
+                                                  >= test_estimate(ready_tests[0]))
+                if build_first and (free >= build_jobs or not running):
+                    name = pending_builds.pop(0)
+                    future = pool.submit(build_model, models[name], models_dir, build_jobs)
+                    running[future] = ("build", name, build_jobs)
+                    free -= build_jobs
+                    started = True
+                elif ready_tests and free >= 1:
+                    test = ready_tests.pop(0)
+                    running[pool.submit(tested, test)] = ("test", test, 1)
+                    free -= 1
+                    started = True
+            if not running:
+                break
+            done, _ = concurrent.futures.wait(list(running), return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, item, weight = running.pop(future)
+                free += weight
+                if kind == "build":
+                    finish_build(item, future.result())
+                else:
+                    future.result()
+                    durations[f"test {item['build']} {item['name']}"] = item["seconds"]
+    durations_path.write_text(json.dumps(durations, indent=1, sort_keys=True))
+    if waiting:
+        sys.exit(f"coverage: {len(waiting)} tests were never started")
 
     # Merge the passing tests
     dats = [record["dat"] for test in tests if test["status"] == "pass" and "same_as" not in test
@@ -582,14 +694,17 @@ def main():
         detail = getattr(error, "stderr", "") or ""
         sys.exit(f"coverage: {error} {detail}")
 
-    lines = report(tests, design, user, rules, args, time.monotonic() - start)
-    lines += [f"Incomplete denominator: {problem}" for problem in problems]
+    lines, failures = report(tests, design, user, rules, cover_points, models, args,
+                             time.monotonic() - start)
+    failures += [f"incomplete denominator: {problem}" for problem in problems]
+    if failed:
+        failures.append(f"{len(failed)} tests did not build or did not pass in Verilator")
+    lines.append("")
+    lines += [f"FAIL: {failure}" for failure in failures] or ["PASS: every check of the coverage run is met"]
     (out / "summary.txt").write_text("\n".join(lines) + "\n")
     print("\n".join(lines))
     print(f"Summary in {args.out}/summary.txt, annotated sources in {args.out}/annotate")
-    if failed:
-        print(f"coverage: {len(failed)} tests did not build or did not pass in Verilator")
-    if failed or problems:
+    if failures:
         sys.exit(1)
 
 
