@@ -476,6 +476,66 @@ while it waits for the encoder behind other ports is not provoked either. The
 2,000-frame throughput run takes long and is a measurement run, not part of the
 regression.
 
+Decoder state
+-------------
+
+The decoder's unit testbench (``tb_dec``) checks more than the packets. In the
+CHECK cycle after the load and after every iteration, when the posterior store
+is back at offset zero, it dumps the 255 posteriors and the 80 words of the
+message RAM, read hierarchically from ``cvt_dec_core``. The model's fixed-point
+decoder returns its state at the same points (``decode_batch`` with ``trace``),
+and ``dv/model/check_dec.py`` compares every posterior and every row's m1s,
+m2s, idx and sgn exactly. This covers every job the core takes, including those
+whose packet the host drops, and a job cut short by a reset is compared up to
+the reset. The job must also finish with the model's iteration count and
+SYN_OK, and the dump must hold at least one state. In ``dec_random`` the check
+also demands states of every frame kind (noisy codewords, saturated frames,
+erased frames and random codes) and at least one posterior at the saturation
+level. The model's own trace is compared with the row-by-row reference decoder
+of ``dv/unit/model`` in ``model_decoder``, on noisy, saturated and erased frames
+at K = 2 and 6.
+
+The following figures come from ``make run-dec_random BUILD=small SEED=7`` and
+``BUILD=large``.
+
+======= ====== ================ ========== ======== ====== ============= ==========
+build   jobs   states compared  saturated  erased   random posteriors at mismatches
+                                                    codes  ±255
+======= ====== ================ ========== ======== ====== ============= ==========
+small   120    1,127            116        76       155    26,946        0
+large   240    2,177            215        157      315    46,685        0
+======= ====== ================ ========== ======== ====== ============= ==========
+
+The other decoder tests run the same comparison (in the large build,
+``dec_jobq`` 128 states of 96 jobs, ``dec_slots`` 673, ``dec_reset`` 307 and
+``dec_rate`` 816), all without a mismatch.
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+The faults in this table are deliberate test bugs. Each one is applied by its
+command to a copy of the tree in ``build/planted``, never to the design, and
+the command passes only when the named test catches the fault in the way the
+table gives.
+
+================= ============================== ================================= ========================================
+fault             change in the copy             command                           result
+================= ============================== ================================= ========================================
+posterior         ``POST_MAX`` 255 becomes 254   ``make dec-planted-saturation``   small build: ``dec_random`` fails with
+saturation level  in ``cvt_dec_post``            ``BUILD=small``                   37 of 120 jobs differing in the
+                                                                                   posterior, while every payload,
+                                                                                   iteration count and SYN_OK matches
+================= ============================== ================================= ========================================
+
+In the large build (``BUILD=large``) the same fault makes 69 of 240 jobs differ
+in the posterior and also changes 8 payload bits of one packet, so there the
+packet comparison alone would catch it too, and the command reports that a
+decision changed.
+
+The posterior's saturation level changes no decision in these frames, because
+Q is clamped to 63 on its way into the row and a saturated posterior stays far
+above that. Before the state check the same fault passed every test.
+
 Results
 -------
 
@@ -525,9 +585,18 @@ both. A test that starts the design from random register values gets
 Verilator model, the testbench's included, at time zero. The target is 90% of
 the lines and 90% of the branches of the RTL.
 
-The generated C++ is compiled with ``-O0``, because the top-level testbench
-took over 20 minutes to compile with Verilator's default optimization. The
-simulations run slower for it.
+The run keeps at most ``JOBS`` cores busy. A model build counts as two of them
+(one when ``JOBS`` is below 4), and a test as one. Ready work starts longest
+path first: a build goes ahead of the tests waiting for it, ranked by its own
+time plus that of its longest test, and the tests then go longest first. The
+times come from ``durations.json`` of the previous run in the same output
+folder, and before any run from fixed first estimates that put the top-level
+testbench first. A test starts as soon as all its models are built. New tests
+join through ``make list-tests`` with no change to the coverage scripts.
+
+The top-level testbench and the bare design are compiled at ``-O0``, because
+the top level took over 20 minutes to compile with Verilator's default
+optimization. The unit testbenches are compiled at ``-O1``.
 
 .. code-block:: sh
 
@@ -574,10 +643,12 @@ Pass and fail
 ~~~~~~~~~~~~~
 
 The run fails when a testbench does not build in Verilator, when a test fails
-in Verilator, or when a data file cannot be read. A test listed in
+in Verilator, when a data file or a line of the exclusion or cover-point lists
+cannot be read, when a cover point of the test plan is missing from the data,
+or when lines or branches are below 90%. A test listed in
 ``dv/known_issues.txt`` that fails is reported as known and does not fail the
-run, but a testbench that does not build always does. Figures below the target
-are printed with the target and do not fail the run.
+run, but a testbench that does not build always does. The last line of the
+summary gives every reason for a failure, or says that the run passed.
 
 Exclusions
 ~~~~~~~~~~
@@ -593,11 +664,40 @@ the run stops.
 Cover points
 ~~~~~~~~~~~~
 
-The covergroups of ``tb_top`` and the ``cover property`` statements of the
-checkers are collected with ``--coverage-user``, and the summary lists every bin
-and property with its count. Note that ``get_coverage()`` returns 0 in
-Verilator and ``binsof`` is ignored, so the figures are read from the data
-files and not from the testbench.
+The covergroups of ``tb_top`` and of ``dv/checkers/cvt_cover_points.sv`` and
+the ``cover property`` statements of the checkers are collected with
+``--coverage-user``. The cover-point checkers are bound in the top-level
+testbench only, to unit ports where these show the point: the frame
+synchronizer's lock state and first payload symbol, the decoder core's take
+and finish, the decoder's events and the register file's AXI4-Lite channels.
+The carrier rotation is read from the frame synchronizer's rotation register,
+because no port carries it.
+
+``dv/cov/cover_points.txt`` lists the cover points of the test plan, each with
+a pattern for its bins and their number. The summary gives each point's bins as
+hit or missed, and a point whose bins are not all found in the data fails the
+run. A missed bin is reported but does not fail the run. All other bins and
+properties are listed after them with their counts. Note that
+``get_coverage()`` returns 0 in Verilator and ``binsof`` is ignored, so the
+figures are read from the data files and not from the testbench.
+
+==================================== ============================================== ======
+cover point                          bins                                           source
+==================================== ============================================== ======
+launch modes by F                    MOD x LOG2F of frames the DAC monitor checked  tb_top
+lock states                          search, verify, locked                         fsync
+lock transitions                     search to verify, verify to search, verify to  fsync
+                                     locked, locked to search
+ambiguity hypotheses                 QPSK and OQPSK at 0, 90, 180 and 270 degrees,  fsync
+                                     OQPSK at 90 and 270 with its rails swapped;
+                                     BPSK at 0 and 180 listed apart
+decoder iteration counts             0, 1 to 4, 5 to 15, 16                         decoder
+early termination                    ET off, ET stopped before MAX_ITER, ET ran out decoder
+host drops                           packet written, packet dropped                 decoder
+register access types                reads and writes of RO, RW, W1C, WO and        registers
+                                     unmapped addresses, writes with all or some
+                                     byte strobes
+==================================== ============================================== ======
 
 Output
 ~~~~~~
@@ -610,6 +710,7 @@ file in ``build/cov``       contents
 ``merged.dat``              merged data of the passing tests and the bare design
 ``annotate/``               sources annotated by ``verilator_coverage``
 ``models/``                 one Verilator build per testbench, with its log
+``durations.json``          each build's and test's time, to order the next run
 ``small/run``                each test's logs, dumps and ``coverage.dat``
 ``large/run``                the same for the large build
 =========================== ====================================================
@@ -691,9 +792,6 @@ missed too, and these weaknesses are known.
        the rotation turned by 180 degrees, but a frame before a missing header
        is passed unchecked, so a slip just after a header followed by a missing
        header still leaves an inverted payload with SYN_OK.
-   * - decoder posterior
-     - The decoder check compares decoded bits, iterations and SYN_OK. A fault
-       in the posterior's saturation level that never changes a decision passes.
    * - loosened unit bounds
      - The timing and frequency unit tests' OQPSK bias, acquisition bias and
        decision-error bounds were widened after runs exceeded them. The reasons
