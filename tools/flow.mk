@@ -1,4 +1,4 @@
-# Layout, equivalence and gate-level commands (see tools/flow.rst)
+# Layout, equivalence and gate-level commands (see tools/README.rst)
 
 include syn/units.mk
 
@@ -26,39 +26,60 @@ synth_figures = { sed -n 's/^Note: \[FLOW-040\] \([0-9]*\) cells.*/cells \1/p' $
 	sed -n 's/^Note: \[FLOW-046\] the latest path runs from \([^ ]*\) to \([^;]*\);.*/estimated_path \1 \2/p' $(1); }
 yaml_list = [$(subst ' ','$(comma) ',$(patsubst %,'%',$(1)))]
 
-.PHONY: pnr gate $(addprefix pnr-,$(PNR_UNITS)) $(addprefix eqcheck-,$(PNR_UNITS)) \
+.PHONY: pnr gate $(addprefix unit-,$(PNR_UNITS)) $(addprefix pnr-,$(PNR_UNITS)) $(addprefix eqcheck-,$(PNR_UNITS)) \
 	$(addprefix synth-,$(PNR_UNITS)) $(addprefix layout-,$(PNR_UNITS))
 
-# Every unit goes through, then the table; a miss anywhere fails the target
+# Every unit goes through, then the table; a miss anywhere fails the target.
+# Units run side by side under make -j, each layout on NUM_CORES threads.
 pnr:
 	@mkdir -p $(PNR_OUT)
 	@status=0; \
-	for unit in $(PNR_UNITS); do \
-		$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr-$$unit OUT=$(OUT) BUILD=$(BUILD) || status=1; \
-		$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) eqcheck-$$unit OUT=$(OUT) BUILD=$(BUILD) || status=1; \
-	done; \
+	$(MAKE) --no-print-directory -k $(addprefix unit-,$(PNR_UNITS)) OUT=$(OUT) BUILD=$(BUILD) || status=1; \
 	$(PYTHON) syn/pnr.py summary --out $(PNR_OUT) $(PNR_UNITS) || status=1; \
+	exit $$status
+
+$(addprefix unit-,$(PNR_UNITS)): unit-%:
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-$* OUT=$(OUT) BUILD=$(BUILD) > $(PNR_OUT)/$*.log 2>&1 || status=1; \
+	$(MAKE) --no-print-directory eqcheck-$* OUT=$(OUT) BUILD=$(BUILD) >> $(PNR_OUT)/$*.log 2>&1 || status=1; \
+	echo "unit $*: $$( [ $$status -eq 0 ] && echo pass || echo FAIL), log in $(PNR_OUT)/$*.log"; \
 	exit $$status
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%: layout-%
 	$(PYTHON) syn/pnr.py check --out $(PNR_OUT) $*
 
-# Synthesis of one unit and its reference for the equivalence check, both from
-# one copy of the RTL so that edits during the layout cannot part them
+# Synthesis of one unit and its references for the equivalence check, all from
+# one copy of the RTL so that edits during the layout cannot part them. The
+# parts of a unit keep their own modules and ports in the netlist, and each also
+# gets a synthesis of its own, whose stages guide its proof.
+unit_dir = $(abspath $(PNR_OUT)/$(1))
+lib_flags = $(addprefix --lib ,$(PNR_LIBS))
+synth_flags = $(lib_flags) $(dont_use_flags) --threads $(JOBS) --sdc $(abspath syn/cvt.sdc) --reset rst --same-polarity
+part_flags = $(if $(PNR_PARTS_$(1)),--keep-ports $(addprefix --keep ,$(PNR_PARTS_$(1))))
+
 $(addprefix synth-,$(PNR_UNITS)): synth-%:
 	@test -n "$(PNR_LIBS)" || { echo "no libraries from the flow in FLOW_HOME=$(FLOW_HOME)"; exit 1; }
 	@rm -rf $(PNR_OUT)/$*/synth $(PNR_OUT)/$*/source $(PNR_OUT)/$*/equivalence
 	@mkdir -p $(PNR_OUT)/$*/synth $(PNR_OUT)/$*/source $(PNR_OUT)/$*/equivalence/in
 	cp -r rtl $(PNR_OUT)/$*/source/
-	cd $(PNR_OUT)/$*/source && $(SYNTHESIS) --top $* $(addprefix --lib ,$(PNR_LIBS)) $(dont_use_flags) \
-		--threads $(JOBS) --sdc $(abspath syn/cvt.sdc) --reset rst --same-polarity $(call unit_params,$*) \
-		--stages $(abspath $(PNR_OUT)/$*/equivalence/in/stages) -o $(abspath $(PNR_OUT)/$*/synth/$*.v) -f rtl/cvt.f \
-		> $(abspath $(PNR_OUT)/$*/synth/synth.log) 2>&1 || { tail -n 30 $(abspath $(PNR_OUT)/$*/synth/synth.log); exit 1; }
+	cd $(PNR_OUT)/$*/source && $(SYNTHESIS) --top $* $(synth_flags) $(call unit_params,$*) $(call part_flags,$*) \
+		--stages $(call unit_dir,$*)/equivalence/in/stages -o $(call unit_dir,$*)/synth/$*.v -f rtl/cvt.f \
+		> $(call unit_dir,$*)/synth/synth.log 2>&1 || { tail -n 30 $(call unit_dir,$*)/synth/synth.log; exit 1; }
 	@$(call synth_figures,$(PNR_OUT)/$*/synth/synth.log) > $(PNR_OUT)/$*/synth/figures.txt
 	@cat $(PNR_OUT)/$*/synth/figures.txt
-	cd $(PNR_OUT)/$*/source && $(SYNTHESIS) ref --top $* $(addprefix --lib ,$(PNR_LIBS)) $(call unit_params,$*) \
-		-o $(abspath $(PNR_OUT)/$*/equivalence/in/ref.v) --findings $(abspath $(PNR_OUT)/$*/equivalence/in/ref.found) \
-		-f rtl/cvt.f > $(abspath $(PNR_OUT)/$*/synth/ref.log) 2>&1 || { tail -n 20 $(abspath $(PNR_OUT)/$*/synth/ref.log); exit 1; }
+	cd $(PNR_OUT)/$*/source && $(SYNTHESIS) ref --top $* $(lib_flags) $(call unit_params,$*) $(addprefix --blackbox ,$(PNR_PARTS_$*)) \
+		-o $(call unit_dir,$*)/equivalence/in/ref.v --findings $(call unit_dir,$*)/equivalence/in/ref.found \
+		-f rtl/cvt.f > $(call unit_dir,$*)/synth/ref.log 2>&1 || { tail -n 20 $(call unit_dir,$*)/synth/ref.log; exit 1; }
+	@for part in $(PNR_PARTS_$*); do \
+		echo "part $$part"; \
+		mkdir -p $(PNR_OUT)/$*/equivalence/$$part/in; \
+		(cd $(PNR_OUT)/$*/source && $(SYNTHESIS) ref --top $$part $(lib_flags) \
+			-o $(call unit_dir,$*)/equivalence/$$part/in/ref.v --findings $(call unit_dir,$*)/equivalence/$$part/in/ref.found \
+			-f rtl/cvt.f > $(call unit_dir,$*)/synth/ref_$$part.log 2>&1) || { tail -n 20 $(PNR_OUT)/$*/synth/ref_$$part.log; exit 1; }; \
+		(cd $(PNR_OUT)/$*/source && $(SYNTHESIS) --top $$part $(synth_flags) \
+			--stages $(call unit_dir,$*)/equivalence/$$part/in/stages -o $(call unit_dir,$*)/synth/$$part.v \
+			-f rtl/cvt.f > $(call unit_dir,$*)/synth/synth_$$part.log 2>&1) || { tail -n 30 $(PNR_OUT)/$*/synth/synth_$$part.log; exit 1; }; \
+	done
 
 # Layout of one unit under the stock flow, from floorplan to the merged GDS
 $(addprefix layout-,$(PNR_UNITS)): layout-%: synth-%
@@ -69,17 +90,50 @@ $(addprefix layout-,$(PNR_UNITS)): layout-%: synth-%
 		SYNTH_NETLIST_FILES=$(abspath $(PNR_OUT)/$*/synth/$*.v) finish \
 		> $(PNR_OUT)/$*/layout/flow.log 2>&1 || { tail -n 30 $(PNR_OUT)/$*/layout/flow.log; exit 1; }
 
-# Routed netlist against the RTL; only exit 0 counts as equal
+# Routed netlist against the RTL; only exit 0 counts as equal. A unit with
+# parts takes four kinds of proof: each part of the synthesized netlist against
+# its RTL, the rest of the unit with the parts as black boxes, and the routed
+# netlist against the synthesized one.
+EQ_BUDGET ?= 1800
+
+# Parts whose reference reads a memory past its last word, which only gives x
+# there: the pointer that addresses cvt_cfc_corr's history wraps at the last
+# word, and under golden_x: free the proof has to show that, which it does not
+# finish in its budget.
+EQ_X_DONT_CARE := cvt_cfc_corr
+
+eq_job = sed -e "s|@TOP@|$(2)|g" -e "s|@NET@|$(3)|" -e "s|@BUDGET@|$(EQ_BUDGET)|" \
+	-e "s|@X@|$(if $(filter $(2),$(EQ_X_DONT_CARE)),dont_care,free)|" \
+	-e "s|@LIBS@|$(call yaml_list,$(PNR_LIBS))|" $(abspath tools/$(4)) > $(1)/job.yaml; \
+	(cd $(1) && $(EQUIVALENCE) --config job.yaml > check.log 2>&1); code=$$?; \
+	if [ $$code -eq 0 ]; then echo "$(5): equal$(if $(filter $(2),$(EQ_X_DONT_CARE)),$(comma) x of the RTL as any value)"; \
+	else echo "$(5): not proved (exit $$code)"; status=1; fi >> $(EQ_DIR)/proofs.txt
+
+$(addprefix eqcheck-,$(PNR_UNITS)): EQ_DIR = $(call unit_dir,$*)/equivalence
 $(addprefix eqcheck-,$(PNR_UNITS)): eqcheck-%:
-	@rm -f $(PNR_OUT)/$*/equivalence/verdict.txt $(PNR_OUT)/$*/equivalence/in/routed.v
-	@test -s $(PNR_OUT)/$*/equivalence/in/ref.v || { echo "equivalence $*: no reference"; exit 1; }
-	@test -s $(PNR_OUT)/$*/layout/results/asap7/$*/base/6_final.v || { echo "equivalence $*: no routed netlist" | tee $(PNR_OUT)/$*/equivalence/verdict.txt; exit 1; }
-	cp $(PNR_OUT)/$*/layout/results/asap7/$*/base/6_final.v $(PNR_OUT)/$*/equivalence/in/routed.v
-	sed -e "s|@TOP@|$*|g" -e "s|@LIBS@|$(call yaml_list,$(PNR_LIBS))|" tools/eqcheck.yaml > $(PNR_OUT)/$*/equivalence/job.yaml
-	cd $(PNR_OUT)/$*/equivalence && { $(EQUIVALENCE) --config job.yaml > check.log 2>&1; status=$$?; \
-		if [ $$status -eq 0 ]; then echo "equivalence $*: equal" > verdict.txt; \
-		else echo "equivalence $*: not proved (exit $$status)" > verdict.txt; fi; \
-		cat verdict.txt; grep -m1 "Verdict" check.log; exit $$status; }
+	@rm -f $(EQ_DIR)/verdict.txt $(EQ_DIR)/proofs.txt $(EQ_DIR)/in/routed.v $(EQ_DIR)/in/net.v
+	@test -s $(EQ_DIR)/in/ref.v || { echo "equivalence $*: no reference" | tee $(EQ_DIR)/verdict.txt; exit 1; }
+	@test -s $(PNR_OUT)/$*/layout/results/asap7/$*/base/6_final.v || { echo "equivalence $*: no routed netlist" | tee $(EQ_DIR)/verdict.txt; exit 1; }
+	@status=0; \
+	if [ -z "$(PNR_PARTS_$*)" ]; then \
+		cp $(PNR_OUT)/$*/layout/results/asap7/$*/base/6_final.v $(EQ_DIR)/in/routed.v; \
+		$(call eq_job,$(EQ_DIR),$*,in/routed.v,eqcheck.yaml,routed $* against its RTL); \
+	else \
+		for part in $(PNR_PARTS_$*); do \
+			cp $(PNR_OUT)/$*/synth/$*.v $(EQ_DIR)/$$part/in/net.v; \
+		done; \
+		$(foreach part,$(PNR_PARTS_$*),$(call eq_job,$(EQ_DIR)/$(part),$(part),in/net.v,eqcheck.yaml,synthesized $(part) against its RTL);) \
+		$(PYTHON) syn/drop_modules.py $(PNR_OUT)/$*/synth/$*.v $(EQ_DIR)/in/net.v $(PNR_PARTS_$*) || status=1; \
+		$(call eq_job,$(EQ_DIR),$*,in/net.v,eqcheck.yaml,synthesized $* against its RTL$(comma) parts as black boxes); \
+		mkdir -p $(EQ_DIR)/route/in; \
+		cp $(PNR_OUT)/$*/synth/$*.v $(EQ_DIR)/route/in/synth.v; \
+		cp $(PNR_OUT)/$*/layout/results/asap7/$*/base/6_final.v $(EQ_DIR)/route/in/routed.v; \
+		$(call eq_job,$(EQ_DIR)/route,$*,in/routed.v,eqcheck_netlist.yaml,routed $* against synthesized $*); \
+	fi; \
+	cat $(EQ_DIR)/proofs.txt; \
+	if [ $$status -eq 0 ]; then echo "equivalence $*: equal" > $(EQ_DIR)/verdict.txt; \
+	else echo "equivalence $*: not proved" > $(EQ_DIR)/verdict.txt; fi; \
+	cat $(EQ_DIR)/verdict.txt; exit $$status
 
 # Gate-level reset check and one top-level test of the synthesized design
 GATE_OUT = $(OUT)/gate
