@@ -440,6 +440,38 @@ file in ``build/cov``       contents
 =========================== ====================================================
 
 
+Layout, equivalence and gate level
+----------------------------------
+
+The small build is laid out unit by unit on ASAP7 (``make pnr BUILD=small``),
+each unit module as its own top with the build's parameters. Each unit is
+synthesized at the slow corner, placed, routed and timed after extraction at the
+slow and fast corners against ``syn/cvt.sdc``. A unit passes when every net is
+routed, the router reports no violation, no path has negative setup or hold
+slack at either corner, and its routed netlist is proved equal to its RTL.
+``syn/pnr.py`` reads the reports and prints one line per unit into
+``build/small/pnr/summary.txt``, and a missing report or a line it cannot read
+fails the target.
+
+The equivalence proof starts both designs from two cycles of reset. The proof
+of the coarse frequency unit as a whole gave no answer in 30 minutes, so its
+power, correlation and arctangent modules keep their own modules and ports in
+the unit's netlist and are proved alone. The rest of the unit is proved with them as black boxes, and
+the routed netlist is proved against the synthesized one. In the correlation
+module an unknown value of the RTL may take any value in the netlist. The only
+one is a read of the 40-word history memory past its last word, which the
+history pointer never makes because it wraps at the last word.
+
+The gate-level check (``make gate BUILD=small``) synthesizes the whole small
+build and simulates the netlist with every register unknown at the start and no
+cell delays. ``tb_gate_reset`` holds reset for 8 cycles with idle inputs and
+checks that the handshake outputs and ``irq`` are known in the last reset
+cycle and for 200 cycles after it. ``tb_top`` then runs ``tb_smoke`` on the same
+netlist. The netlist keeps no inner names, so that run has no LLR dump and no
+bound checkers. Both testbenches take their reset sequence from
+``dv/tb/tb_reset.svh``.
+
+
 Known issues
 ------------
 
