@@ -58,7 +58,7 @@ def unit_figures(out, unit):
     figures = {"cells": int(number(synth, "cells", synth_path))}
 
     signoff_path = reports / "signoff.txt"
-    signoff = read_pairs(signoff_path, SLACKS + ["nets", "unrouted"])
+    signoff = read_pairs(signoff_path, SLACKS + ["nets", "unrouted", "untimed"])
     for key in SLACKS:
         figures[key] = number(signoff, key, signoff_path)
         if len(signoff[key]) != 3:
@@ -66,6 +66,7 @@ def unit_figures(out, unit):
         figures[key + "_path"] = " to ".join(signoff[key][1:3])
     figures["nets"] = int(number(signoff, "nets", signoff_path))
     figures["unrouted"] = int(number(signoff, "unrouted", signoff_path))
+    figures["untimed"] = int(number(signoff, "untimed", signoff_path))
 
     # Router violations, from its metrics and from its report
     drc_report = reports / "5_route_drc.rpt"
@@ -87,6 +88,8 @@ def faults(figures, with_equivalence):
     found = [f"{key} slack {figures[key]} ps" for key in SLACKS if figures[key] < 0]
     if figures["unrouted"]:
         found.append(f"{figures['unrouted']} unrouted nets")
+    if figures["untimed"]:
+        found.append(f"{figures['untimed']} port delays untimed, listed in untimed_ports.txt")
     if figures["drc"]:
         found.append(f"{figures['drc']} router violations")
     if with_equivalence and figures["equivalence"] != "equal":
@@ -103,7 +106,7 @@ def main():
     summary = arguments.action == "summary"
 
     header = (
-        f"{'unit':<10} {'cells':>6} {'placed':>6} {'nets':>6} {'unrouted':>8} {'drc':>4} "
+        f"{'unit':<10} {'cells':>6} {'placed':>6} {'nets':>6} {'unrouted':>8} {'drc':>4} {'untimed':>7} "
         f"{'setup WC':>9} {'hold WC':>8} {'setup BC':>9} {'hold BC':>8}  equivalence"
     )
     lines = [header, "-" * len(header)]
@@ -118,7 +121,7 @@ def main():
             continue
         lines.append(
             f"{unit:<10} {figures['cells']:>6} {figures['placed']:>6} {figures['nets']:>6} "
-            f"{figures['unrouted']:>8} {figures['drc']:>4} "
+            f"{figures['unrouted']:>8} {figures['drc']:>4} {figures['untimed']:>7} "
             + " ".join(f"{figures[key]:>{len(key) + 1}.1f}" for key in SLACKS)
             + f"  {figures['equivalence']}"
         )
