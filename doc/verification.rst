@@ -505,9 +505,16 @@ and these weaknesses are known.
        miss from 195 ps to 91 ps. Registering the strobe once at the top would
        remove the path but moves every unit's sample timing by a cycle. Every
        unit meets the clock alone after layout (``make pnr BUILD=small``).
-   * - one layout unproved
-     - The equivalence check of the routed coarse frequency unit gave no answer
-       within its 30-minute budget. The other eleven units are proved equal.
+   * - unknown read taken as any value
+     - The correlation module of the coarse frequency unit is proved equal with
+       an unknown value of the RTL allowed to take any value in the netlist,
+       because the proof that its history pointer never reads past the last
+       word gave no answer in 10 minutes. A netlist that differs only on such a
+       read passes.
+   * - gate level
+     - The gate-level runs take the synthesized netlist of the whole small build,
+       not the routed units, and simulate no cell delays. Only ``tb_smoke`` runs
+       on it, without the LLR dump and the bound checkers.
    * - failures counted in a row
      - The decoder reports only syndrome failures, so the frame synchronizer's
        count of four failures in a row also counts failures with good frames
