@@ -25,6 +25,9 @@ task automatic run_test(string name);
     "tb_static_phase": test_static_phase();
     "tb_tset_rx": test_tset_rx();
     "tb_commit_rx": test_commit_rx();
+    "tb_launch_sweep": test_launch_sweep(1'b0);
+    "tb_launch_sweep_random_start": test_launch_sweep(1'b1);
+    "tb_launch_tset_limit": test_launch_tset_limit();
     "tb_throughput": test_throughput(frames_or(40));
     "sim_throughput": begin
       // Random host backpressure, with the receive host ready half of the time
