@@ -535,15 +535,26 @@ weaknesses are known.
      - reason
    * - acquisition target
      - 64% of trials find a good frame within eight frames at +1% and 6 dB
-       (``make sim TEST=acq``), target 95%. The coarse frequency word settles
+       (``make sim TEST=acq``), target 95%. With the changed lock and loss
+       rules ``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=40 JOBS=2`` gives
+       23 of 40 (58%), a different set of trials. The coarse frequency word settles
        at 0.45% to 0.84% for a 1% offset, so failed trials lose lock after failed
        frames or stay in verify. The floating-point model of the documented
        design predicts a miss too.
    * - FER target
-     - The receiver's FER is far above the model's from 3.5 to 5.5 dB
-       (``make sim TEST=fer``). The decoder matches the model on every dumped
-       frame, so the loss lies in the synchronization, which can hold a false
-       lock that it does not leave.
+     - The receiver's FER is far above the model's from 3.5 to 5.5 dB. ``make
+       sim BUILD=small TEST=fer EBN0=3.5:0.25:5.5 FRAMES=200`` gives 0.62, 1,
+       0.26, 0.18, 0.040, 1, 0.085, 0.045 and 0, and FER 1e-2 at 5.5 dB against
+       the model's 3.86 dB. The frame synchronizer now holds its lock through
+       failures with good frames between them. In the two points where every
+       frame fails, the carrier turns by about a quarter turn a slot after the
+       phase loop and the header drifts by a symbol every few slots, and the
+       restart of the loops at each loss does not bring them back. Where the
+       rotation is resolved correctly, the signs of the LLR frames that ``make
+       sim BUILD=small TEST=fer EBN0=3.75 FRAMES=60`` dumps disagree with the
+       transmitted coded bits on about 5% of the bits of each rail, against
+       1.5% for the channel's noise alone, so the loss lies ahead of the frame
+       synchronizer.
    * - tb_launch_sweep, tb_launch_sweep_random_start
      - A time set whose TSET_HI handshake falls one cycle before a strobe edge
        takes effect one strobe late, and every frame launched after it leaves one
