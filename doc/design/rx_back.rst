@@ -118,8 +118,9 @@ keeps the held rotation and pairing when its held metric reaches the lock (or
 shifted) threshold. It takes the best rotation and pairing instead when that
 metric reaches the search threshold and is strictly above the held metric. We
 hold the choice because a noisy OQPSK header can score 14 to 18 at the aligned
-pairing, with a 4-error sidelobe on the Q rail, when the true pairing is
-shifted, and a frame derotated that way loses about half its decisions. A 180
+pairing, when two symbol errors lift a Q-rail sidelobe to 5 while the true
+pairing is shifted, and a frame derotated that way loses about half its
+decisions. A 180
 degree slip shows the next header at 26 with a held metric of 0, so it still
 spoils at most the frame in which it happens. When the modulation changes in
 lock, a held BPSK rotation is 0 or 180 degrees (the sign of its I rail), and a
