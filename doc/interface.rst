@@ -250,14 +250,20 @@ loaded. The ingest test therefore uses the minimum lead ``LEAD_MIN = LEAD(mode) 
 8`` samples: a frame whose launch is less than LEAD_MIN samples ahead of the time
 base at the edge that takes its second word (launch bits 63:32), as defined
 under converter timing, is refused at once. A frame exactly LEAD_MIN ahead is
-sent when the encoder is free. A frame that has fallen behind when it reaches the head, for instance after waiting for
-the encoder behind other ports, is refused there.
+sent when the encoder is free. A frame that has fallen behind when it reaches
+the head, for instance after waiting for the encoder behind other ports, is
+refused there.
 Refused frames are counted in TX_REFUSED and set IRQ_STATUS bit REFUSED of the
 port. Their encoder time is not spent where the refusal is known at ingest.
 
 A time set refuses every frame the port has accepted but not started (ingest
-buffer, encoder, launch queue, armed launch). A frame already being sent
-finishes, and the stream ends after it.
+buffer, encoder, launch queue, armed launch). With S the edge that samples the
+strobe which gets the set value, this is every frame with a word taken at edge
+S + 2 or earlier. A frame whose first word is taken later is checked and
+launched in the new time base. A frame already being sent finishes, and the
+stream ends after it. The first frame after that starts a new stream under
+the same limit as a mode change, ``L - LEAD(new) >= E + FLUSH(old)`` with E the
+end of the last frame sent, and is refused if its launch is earlier.
 
 LEAD and FLUSH are constants per mode, given in the table below in samples.
 

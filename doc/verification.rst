@@ -544,14 +544,11 @@ weaknesses are known.
        (``make sim TEST=fer``). The decoder matches the model on every dumped
        frame, so the loss lies in the synchronization, which can hold a false
        lock that it does not leave.
-   * - tb_launch_sweep, tb_launch_sweep_random_start
-     - A time set whose TSET_HI handshake falls one cycle before a strobe edge
-       takes effect one strobe late, and every frame launched after it leaves one
-       sample late. The other 14 phases are right.
    * - tb_launch_tset_limit
-     - After a time set ends a stream, a frame of another mode at exactly
-       ``E + FLUSH(old) + LEAD(new)`` is refused. It is sent from four samples
-       later, and without the time set it is sent at the limit.
+     - The test queues its frame right after the strobe that takes the time
+       set, and the first word lands within two edges of that strobe, where
+       the specification refuses it. With the first word three edges later,
+       every pair is sent at exactly ``E + FLUSH(old) + LEAD(new)``.
    * - whole-design timing
      - ``make synth BUILD=large`` estimates a miss of 164 ps at 600 MHz
        (332,791 cells). The converter inputs are registered at the top, which

@@ -82,9 +82,12 @@ refuses such a frame and leaves the old stream running.
 
 A time set refuses the held frame (armed or committed to the next slot),
 clears the compare channel, lets the frame being sent finish and then ends
-the stream. After a stream ends this way, the next frame is armed only once
-``LEAD + FLUSH + 2`` strobes have passed, so a new start cannot cut off the
-old tail. Clearing the enable holds the whole modulator in reset: the DAC
+the stream. After a stream ends this way, the next frame is armed once
+``LEAD + FLUSH - 2`` strobes of the old mode have passed since the last
+boundary tick, which is the strobe before E + FLUSH (E the end of the last
+frame). Its first compare is then at E + FLUSH, so the compare channel itself
+refuses a start that would cut off the old tail, and a frame exactly at the
+mode-change limit is sent. Clearing the enable holds the whole modulator in reset: the DAC
 outputs go to zero at the next clock edge and the compare channel is cleared.
 A frame that is held but not started (armed, or committed to the next slot)
 is dropped and refused, with one ``ev_refused`` pulse in the first disabled

@@ -101,7 +101,7 @@ module cvt_mod_ctrl (
   reg [15:0] hold_lead_reg;
   reg [15:0] hold_tail_reg;
 
-  // Drain time of the running stream: LEAD + FLUSH + 2 of its mode
+  // Drain time of the running stream, LEAD + FLUSH - 2 strobes of its mode
   reg [15:0] stream_tail_reg;
 
   // Launch of the next slot, its carry rippling one 16-bit chunk per cycle
@@ -383,6 +383,9 @@ module cvt_mod_ctrl (
   end
 
   // Tail of the stream that just ended, in strobes
+  // The drain runs out at the strobe before E + FLUSH, where E ends the last
+  // frame. A frame armed then is first compared at E + FLUSH, so the compare
+  // channel itself refuses a new stream that would cut the tail.
   always @(posedge clk) begin
     if (rst) begin
       drain_reg <= 16'd0;
@@ -420,7 +423,7 @@ module cvt_mod_ctrl (
           s_frame_mod, s_frame_log2f
       ) + cvt_flush(
           s_frame_mod, s_frame_log2f
-      ) + 16'd2;
+      ) - 16'd2;
     end
   end
 
