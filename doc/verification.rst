@@ -550,15 +550,15 @@ weaknesses are known.
        the specification refuses it. With the first word three edges later,
        every pair is sent at exactly ``E + FLUSH(old) + LEAD(new)``.
    * - whole-design timing
-     - ``make synth BUILD=large`` estimates a miss of 164 ps at 600 MHz
-       (332,791 cells). The converter inputs are registered at the top, which
+     - ``make synth BUILD=large`` estimates a miss of 194 ps at 600 MHz
+       (332,864 cells). The converter inputs are registered at the top, which
        removed the path from ``adc_strobe``, but the constraints now time
-       ``rst`` too, and the worst paths run from ``rst`` through the reset
-       tree of some 91,000 registers to the combinational ready and valid
-       gates at the AXI outputs (estimated slack -42 ps to -67 ps) and into
-       the coarse frequency unit's multipliers. With ``rst`` untimed the miss
-       is 61 ps, on the receive decimator's 32-bit tag subtraction. Every unit
-       meets the clock alone after layout (``make pnr BUILD=small``).
+       ``rst`` too. The worst paths run from ``rst`` through the reset tree of
+       some 91,000 registers into the coarse frequency unit's multipliers, and
+       to the combinational ready and valid gates at the AXI outputs. A run
+       with ``rst`` untimed missed by 61 ps, on the receive decimator's 32-bit
+       tag subtraction. Every unit meets the clock alone after layout
+       (``make pnr BUILD=small``).
    * - one layout unproved
      - The equivalence check of the routed coarse frequency unit gave no answer
        within its 30-minute budget. The other eleven units are proved equal.
