@@ -555,10 +555,8 @@ weaknesses are known.
        removed the path from ``adc_strobe``, but the constraints now time
        ``rst`` too. The worst paths run from ``rst`` through the reset tree of
        some 91,000 registers into the coarse frequency unit's multipliers, and
-       to the combinational ready and valid gates at the AXI outputs. A run
-       with ``rst`` untimed missed by 61 ps, on the receive decimator's 32-bit
-       tag subtraction. Every unit meets the clock alone after layout
-       (``make pnr BUILD=small``).
+       to the combinational ready and valid gates at the AXI outputs. Every
+       unit meets the clock alone after layout (``make pnr BUILD=small``).
    * - one layout unproved
      - The equivalence check of the routed coarse frequency unit gave no answer
        within its 30-minute budget. The other eleven units are proved equal.
