@@ -28,17 +28,20 @@ VERILATOR = ["verilator", "--binary", "--timing", "--assert", "--coverage-line",
              "--coverage-user", "-Wno-fatal"]
 
 
-# The generated code of the top-level testbench takes over 20 minutes to compile with the
-# default optimization, so it is built without it. Unit testbenches compile in a minute or two
-# at -O1 and then simulate several times faster than at -O0.
+# At -O1 the top-level testbench simulates about ten times faster than at -O0 and takes a few
+# minutes more to compile; Verilator's default -Os took over 20 minutes. The bare design only
+# runs for no time, so it stays at -O0.
+OPTIMIZED_TOPS = {"tb_top"}
+
+
 def compiler_flags(model):
-    level = "-O0" if model["top"] in ("tb_top", "cvt_top") else "-O1"
+    level = "-O1" if model["top"] in OPTIMIZED_TOPS else "-O0"
     return ["-MAKEFLAGS", f"OPT_FAST={level}", "-MAKEFLAGS", f"OPT_GLOBAL={level}"]
 
 
 # First estimates of seconds on one core, for the order of work before any run has been timed
-FIRST_BUILD_S = {"tb_top": 300, "cvt_top": 120}
-FIRST_TEST_S = {"tb_top": 300}
+FIRST_BUILD_S = {"tb_top": 600, "cvt_top": 120}
+FIRST_TEST_S = {"tb_top": 120}
 
 
 class PlanError(Exception):
@@ -85,6 +88,15 @@ def build_params(build):
     return result.stdout.split()
 
 
+def simulator_command():
+    result = subprocess.run(["make", "-s", "--no-print-directory", "--eval",
+                             "cov-simulator: ; @echo $(SIMULATOR)", "cov-simulator"],
+                            cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0 or not result.stdout.strip():
+        raise PlanError(f"cannot read the simulator's command from make:\n{result.stderr}")
+    return result.stdout.strip()
+
+
 def list_tests(build):
     result = subprocess.run(["make", "-s", "--no-print-directory", "list-tests", f"BUILD={build}"],
                             cwd=ROOT, capture_output=True, text=True)
@@ -93,7 +105,7 @@ def list_tests(build):
     return list(dict.fromkeys(result.stdout.split()))
 
 
-def plan_test(name, build, seed, out):
+def plan_test(name, build, seed, out, simulator):
     """Runs the test's recipe dry, with sim printing its arguments instead of simulating."""
     marker = f"sim={MARK}|$(1)|$(2)|$(3)|$(4)|"
     result = subprocess.run(make_command(f"run-{name}", build, seed, out, marker, dry=True),
@@ -111,6 +123,10 @@ def plan_test(name, build, seed, out):
         params, plusargs = split_options(options)
         sims.append({"name": sim_name, "filelist": filelist, "top": top, "params": params,
                      "plusargs": plusargs, "model": model_name(filelist, top, params)})
+    # A recipe that calls the simulator itself would pass here without a measurement
+    for line in result.stdout.splitlines():
+        if MARK + "|" not in line and simulator in line.split():
+            raise PlanError(f"run-{name} runs the simulator outside the sim macro: {line.strip()[:120]}")
     return sims, result.stdout.replace(out, "$(OUT)")
 
 
@@ -543,8 +559,9 @@ def main():
         if not tests:
             raise PlanError("no tests selected")
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            simulator = simulator_command()
             plans = pool.map(lambda test: plan_test(test["name"], test["build"], args.seed,
-                                                    f"{args.out}/{test['build']}/run"), tests)
+                                                    f"{args.out}/{test['build']}/run", simulator), tests)
             recipes = {}
             for test, (sims, recipe) in zip(tests, plans):
                 test["sims"] = sims
@@ -581,7 +598,11 @@ def main():
             test.update(status="none", reason="no simulation in its recipe", records=[])
     waiting = [test for test in tests if test["sims"] and "same_as" not in test]
     zeros, problems = [], []
-    build_jobs = 2 if args.jobs >= 4 else 1
+    # The top-level testbench's builds are the long pole, so they get up to four cores
+    def build_jobs(name):
+        if models[name]["top"] == "tb_top":
+            return max(1, min(4, args.jobs // 2))
+        return 2 if args.jobs >= 4 else 1
 
     def tested(test):
         run_test(test, args, models_dir)
@@ -611,12 +632,17 @@ def main():
     def build_estimate(name):
         return durations.get(f"build {name}", FIRST_BUILD_S.get(models[name]["top"], 100))
 
-    # Work runs on at most args.jobs cores, a model build counting build_jobs of them. Ready
-    # work goes longest path first: a build ahead of its tests, by its time plus its longest test.
+    # Work runs on at most args.jobs cores, a model build counting as its build jobs. Ready
+    # work goes longest path first: a build ahead of its tests, by its time plus its longest test
+    # or, when more, its tests' time spread over every core.
     longest = {name: 0 for name in models}
+    summed = {name: 0 for name in models}
     for test in waiting:
-        for sim in test["sims"]:
-            longest[sim["model"]] = max(longest[sim["model"]], test_estimate(test))
+        for model in {sim["model"] for sim in test["sims"]}:
+            longest[model] = max(longest[model], test_estimate(test))
+            summed[model] += test_estimate(test)
+    for name in models:
+        longest[name] = max(longest[name], summed[name] / args.jobs)
     pending_builds = sorted(models, key=lambda name: -(build_estimate(name) + longest[name]))
     ready_tests = []
     running = {}
@@ -626,7 +652,7 @@ def main():
         models[name].update(result)
         state = "built" if models[name]["built"] else "FAILED: " + models[name]["reason"]
         print(f"  {name:32s} {models[name]['seconds']:6.0f} s  {state}", flush=True)
-        durations[f"build {name}"] = models[name]["seconds"] * build_jobs
+        durations[f"build {name}"] = models[name]["seconds"]
         temporary = manifest.with_suffix(".tmp")
         temporary.write_text(json.dumps(models, indent=1))
         temporary.replace(manifest)
@@ -649,11 +675,15 @@ def main():
                 build_first = pending_builds and (not ready_tests or build_estimate(pending_builds[0])
                                                   + longest[pending_builds[0]]
                                                   >= test_estimate(ready_tests[0]))
-                if build_first and (free >= build_jobs or not running):
+                weight = build_jobs(pending_builds[0]) if pending_builds else 0
+                if build_first:
+                    # A build that does not fit yet waits for cores instead of letting tests pass it
+                    if free < weight and running:
+                        break
                     name = pending_builds.pop(0)
-                    future = pool.submit(build_model, models[name], models_dir, build_jobs)
-                    running[future] = ("build", name, build_jobs)
-                    free -= build_jobs
+                    future = pool.submit(build_model, models[name], models_dir, weight)
+                    running[future] = ("build", name, weight)
+                    free -= weight
                     started = True
                 elif ready_tests and free >= 1:
                     test = ready_tests.pop(0)
