@@ -95,7 +95,7 @@ def matched_filter(samples):
 
 # AGC
 
-def agc(samples, mu=0.1, reference=0.5, start_gain=1.0, limit=32767 / 16384, delay=2):
+def agc(samples, mu=0.1, reference=0.5, start_gain=1.0, limit=32767 / 16384, delay=2, gains=None):
     """Multiplicative AGC on |L| + 0.3125|S| of its own output, step limited to +-0.5.
 
     Full scale 1.0 is 16,384 codes and the output saturates at 16 bits. The update from sample n
@@ -108,6 +108,8 @@ def agc(samples, mu=0.1, reference=0.5, start_gain=1.0, limit=32767 / 16384, del
         y = gain * x
         y = complex(min(limit, max(-limit, y.real)), min(limit, max(-limit, y.imag)))
         out[n] = y
+        if gains is not None:
+            gains.append(gain)
         a, b = abs(y.real), abs(y.imag)
         step = mu * (reference - (max(a, b) + 0.3125 * min(a, b)))
         steps.append(min(0.5, max(-0.5, step)))
@@ -128,6 +130,20 @@ def signal_steps(samples, reference=0.5, high=0.625, low=0.53125):
             armed = False
         elif not armed and average < low:
             armed = True
+    return steps
+
+
+def gain_steps(gains, block=256, drop_db=1.5, hold=1024):
+    """Indices where the AGC gain, averaged in dB over a block of samples, has fallen by more than drop_db
+    against the block two before; at most one step every hold samples. A step of input power shows as a
+    lasting fall of the gain, where the envelope of a steady signal only makes it flicker."""
+    levels = 20 * np.log10(np.maximum(np.abs(np.asarray(gains)), 1e-12))
+    steps = []
+    means = []
+    for end in range(block, len(levels) + 1, block):
+        means.append(levels[end - block:end].mean())
+        if len(means) >= 3 and means[-3] - means[-1] > drop_db and (not steps or end - 1 - steps[-1] >= hold):
+            steps.append(end - 1)
     return steps
 
 
@@ -510,7 +526,7 @@ def header_correlation(symbols, start, mod, rotation, pairing):
 
 def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, phase=None, lags=LAGS,
          gains=None, noise=True, decode_k=None, frontend="design", level=0.25, sync="aided", idle=(), log2f=0,
-         restart_rule="every", adc_bits=None):
+         restart_rule="every", adc_bits=None, step_detector="average", settle_on_step=False):
     """Random frames through the channel and the floating-point loops.
 
     offset is in cycles per symbol and ramp in cycles per symbol squared, delay in converter samples.
@@ -522,7 +538,9 @@ def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, 
     frontend "design" runs the AGC loop and the front end's matched-filter taps on a signal of the
     given level (signal RMS per rail, full scale 1.0), and its signal steps restart the loops'
     acquisition; "ideal" uses a settled AGC and the level table of the front end. adc_bits rounds and
-    clips the converter input to that many bits, with frontend "design".
+    clips the converter input to that many bits, with frontend "design". step_detector "average" is the
+    AGC's documented signal step, "gain" the fall of the block-averaged AGC gain (gain_steps). With
+    settle_on_step a signal step also starts frame synchronization's 512-symbol wait, as a loss does.
     sync "aided" looks for each header near its true slot; "search" runs FrameSync, and then the
     result also lists the delivered frames with the transmitted frame each one matches.
     restart_rule "every" restarts the loops on every signal step, "never" on none, and "search" (with
@@ -547,8 +565,9 @@ def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, 
             step = 2.0 ** (1 - adc_bits)
             converter = (np.clip(np.round(converter.real / step) * step, -1, 1 - step)
                          + 1j * np.clip(np.round(converter.imag / step) * step, -1, 1 - step))
-        regulated = agc(converter)
-        restarts = signal_steps(regulated)
+        gain_trace = []
+        regulated = agc(converter, gains=gain_trace)
+        restarts = signal_steps(regulated) if step_detector == "average" else gain_steps(gain_trace)
         filtered = design_matched_filter(regulated)
     else:
         filtered = matched_filter(ideal_agc(rx)) * _mf_gain(mod, rng)
@@ -569,11 +588,19 @@ def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, 
         # A loss of lock restarts the loops as a signal step does, and the rule "search" keeps only the
         # steps that fall outside lock. Both depend on the frame synchronizer's result, so the loops are
         # run again with the restarts found until the set no longer changes.
+        def sample_of(index):
+            return symbols[index][2] + (cvt_model.RRC_TAPS - 1) // 2 * spacing
+
+        def waits_for(kept):
+            # symbols from which frame synchronization waits again, when a signal step starts the wait
+            if not settle_on_step:
+                return ()
+            times = np.array([sample_of(n) for n in range(len(symbols))])
+            return [int(np.searchsorted(times, r)) for r in kept if r in steps]
+
         kept = steps
-        result = _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, spacing)
+        result = _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, spacing, waits_for(kept))
         for _ in range(12):
-            def sample_of(index):
-                return symbols[index][2] + (cvt_model.RRC_TAPS - 1) // 2 * spacing
             spans = [(sample_of(a), sample_of(b) if b is not None else np.inf) for a, b in result["lock_spans"]]
             allowed = steps if restart_rule != "search" else [
                 r for r in steps if not any(a <= r < b for a, b in spans)]
@@ -582,7 +609,8 @@ def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, 
                 break
             kept = wanted
             symbols, coarse, fine, timing = loops(kept)
-            result = _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, spacing)
+            result = _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, spacing,
+                                  waits_for(kept))
         result["restarts"] = kept
         result["steps"] = list(restarts)
         return result
@@ -857,7 +885,7 @@ class FrameSync:
                 "rails": self.payload(symbols, n, rotation, shifted)}
 
 
-def _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, spacing):
+def _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, spacing, waits=()):
     demapper = cvt_demap.Demapper()
     stamps = np.full(len(truth), np.nan)
     decoded = np.zeros(len(truth), dtype=bool)
@@ -879,7 +907,7 @@ def _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, 
         return bool(syn_ok)
 
     sync = FrameSync(mod)
-    delivered = sync.run(symbols, decode)
+    delivered = sync.run(symbols, decode, waits)
     return {"truth": truth, "stamps": stamps, "rotations": np.array([f["rotation"] for f in delivered]),
             "losses": sync.losses, "synfail": sync.failures, "lock_spans": sync.lock_spans,
             "loss_symbols": sync.loss_symbols,

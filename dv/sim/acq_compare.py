@@ -21,9 +21,9 @@ SLOTS = 16
 
 TRIAL = re.compile(r"acq: trial (?P<trial>\d+): (?P<mod>\w+), Eb/N0 (?P<ebn0>[-\d.]+) dB, offset (?P<foff>[-\d.]+), "
                    r"(?P<ppm>[-\d.]+) ppm, delay (?P<delay>[\d.]+) samples, phase (?P<phase>[\d.]+) degrees, "
-                   r"launch (?P<lead>-?\d+) after enable at (?P<launch>\d+): (?P<outcome>.*) \(packets (?P<packets>\d+), "
+                   r"(?:gain [\d.]+, )?launch (?P<lead>-?\d+) after enable at (?P<launch>\d+): (?P<outcome>.*) \(packets (?P<packets>\d+), "
                    r"RX_FRAMES (?P<rx>\d+), DEC_FRAMES (?P<dec>\d+), DEC_SYNFAIL (?P<synfail>\d+), RX_LOSS (?P<loss>\d+), "
-                   r"lock state (?P<lock>\d)\)")
+                   r"lock state (?P<lock>\d)(?:, clipped \d+)?\)")
 
 
 def first_good(outcome):
@@ -66,14 +66,15 @@ def rtl_frames(trial):
 
 
 def model_trial(job):
-    trial, seed, k, rule = job
+    trial, seed, k, rule, detector, settle = job
     rng = np.random.default_rng(seed)
     mod = MODES[trial["mod"]]
     reference = cvt_model.shape_symbols(np.ones(1), mod, 0)[1]
     delay = int(trial["lead"]) + float(trial["delay"]) - reference
     result = cvt_chain.link(SLOTS, mod, float(trial["ebn0"]), rng, delay=delay, offset=float(trial["foff"]),
                             phase=np.deg2rad(float(trial["phase"])), decode_k=k, sync="search",
-                            idle=tuple(range(DATA_FRAMES, SLOTS)), restart_rule=rule)
+                            idle=tuple(range(DATA_FRAMES, SLOTS)), restart_rule=rule,
+                            step_detector=detector, settle_on_step=settle)
     slot = cvt_model.slot_samples(mod, 0)
     level = cvt_demap.A_NOM[mod] / 32768
     frames = []
@@ -106,6 +107,10 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--trials", type=int, default=0, help="only the first so many trials")
     parser.add_argument("--detail", default="", help="file for the frame-by-frame listing")
+    parser.add_argument("--step-detector", choices=("average", "gain"), default="average",
+                        help="the AGC's documented signal step, or a fall of the block-averaged AGC gain")
+    parser.add_argument("--settle-on-step", action="store_true",
+                        help="a signal step also starts frame synchronization's 512-symbol wait")
     parser.add_argument("--restart-rule", choices=("every", "search", "never"), default="every",
                         help="signal steps that restart the loops: every one (the documented design), only "
                              "those out of lock, or none")
@@ -116,7 +121,9 @@ def main():
         trials = trials[:args.trials]
     if not trials:
         sys.exit(f"acq_compare: no trial found in {args.run}")
-    jobs = [(trial, args.seed * 100000 + int(trial["trial"]), args.k, args.restart_rule) for trial in trials]
+    jobs = [(trial, args.seed * 100000 + int(trial["trial"]), args.k, args.restart_rule, args.step_detector,
+             args.settle_on_step)
+            for trial in trials]
     with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         models = list(pool.map(model_trial, jobs))
 
@@ -143,7 +150,7 @@ def main():
     if args.detail:
         pathlib.Path(args.detail).write_text("\n".join(detail) + "\n")
     count = len(trials)
-    print(f"acq_compare: {count} trials of {args.run}, restarts on {args.restart_rule} signal step, frame entries are frame+/-(EVM, timestamp error in symbols)")
+    print(f"acq_compare: {count} trials of {args.run}, restarts on {args.restart_rule} signal step ({args.step_detector}{', wait after a step' if args.settle_on_step else ''}), frame entries are frame+/-(EVM, timestamp error in symbols)")
     print(f"acq_compare: design {rtl_within} of {count} within eight frames ({100 * rtl_within / count:.1f}%), "
           f"model of the documented design {model_within} ({100 * model_within / count:.1f}%), target 95%")
     print(f"acq_compare: both within eight {table[(True, True)]}, design only {table[(True, False)]}, "

@@ -669,6 +669,7 @@ int sim_modulation = MOD_OQPSK;
 real sim_phase = -1.0;
 int sim_ports = 1;
 longint sim_rx_late = -1;
+int clipped_before[NUM_PORTS];
 
 // Timing loop gains for a noise bandwidth of 0.5% of the symbol rate (the synchronization design's defaults)
 localparam bit [31:0] TIM_HALF_PERCENT = 32'h73EE_3C9B;
@@ -703,6 +704,11 @@ task automatic sim_link(int port, int frames, real ebn0_db, real delay, real ppm
   channel[port].phase = (sim_phase >= 0.0) ? sim_phase : uniform(0.0, 360.0);
   channel[port].origin = strobe_index;
 
+  // The converter gets signal plus noise at a quarter of full scale RMS per rail (-12 dBFS), so
+  // that it does not clip at the low Eb/N0 of these runs, where the noise is larger than the signal
+  channel[port].gain = 512.0 / $sqrt(channel[port].signal_power() / 2.0 + channel[port].noise_sigma() ** 2);
+  clipped_before[port] = channel[port].clipped;
+
   // With rx_late the receive half is enabled that many samples after the first frame reaches the
   // converter, so the loops start on the signal rather than on noise
   if (sim_rx_late >= 0) begin
@@ -721,9 +727,9 @@ task automatic sim_link(int port, int frames, real ebn0_db, real delay, real ppm
   end
   phase_at_enable = channel[port].phase + 360.0 * channel[port].freq * real'(strobe_index);
   phase_at_enable -= 360.0 * $floor(phase_at_enable / 360.0);
-  text = $sformatf("%s, Eb/N0 %.2f dB, offset %.4f, %.1f ppm, delay %.3f samples, phase %.2f degrees, launch %0d after enable at %0d",
+  text = $sformatf("%s, Eb/N0 %.2f dB, offset %.4f, %.1f ppm, delay %.3f samples, phase %.2f degrees, gain %.3f, launch %0d after enable at %0d",
                    mod_name(sim_modulation), ebn0_db, foff, ppm, channel[port].delay, phase_at_enable,
-                   first - enabled, first);
+                   channel[port].gain, first - enabled, first);
 endtask
 
 // Timestamps of every port over trials that each start from reset with fresh delays
@@ -751,8 +757,9 @@ task automatic sim_range();
     for (int p = 0; p < sim_ports; p++) begin
       foreach (scoreboard[p].stamp_errors[j])
         if (fd != 0) $fwrite(fd, "%.1f %0d %0d %.7f\n", sim_ppm, p, trial, scoreboard[p].stamp_errors[j]);
-      $display("range: trial %0d port %0d, %.1f ppm: %0d timestamps, bias %.5f, RMS %.5f symbols", trial, p, sim_ppm,
-               scoreboard[p].stamp_errors.size(), scoreboard[p].stamp_bias(), scoreboard[p].stamp_rms());
+      $display("range: trial %0d port %0d, %.1f ppm: %0d timestamps, bias %.5f, RMS %.5f symbols, clipped %0d", trial,
+               p, sim_ppm, scoreboard[p].stamp_errors.size(), scoreboard[p].stamp_bias(), scoreboard[p].stamp_rms(),
+               channel[p].clipped - clipped_before[p]);
       check(scoreboard[p].stamp_errors.size() > 0, $sformatf("range: trial %0d port %0d measured no timestamp", trial, p));
       enable_port(p, 1'b0, 1'b0);
     end
@@ -785,9 +792,10 @@ task automatic sim_acq();
     read_counter(0, PREG_DEC_SYNFAIL, synfail);
     read_counter(0, PREG_RX_LOSS, losses);
     read_reg(port_reg(0, PREG_STATUS), status);
-    $display("acq: trial %0d: %s: %s (packets %0d, RX_FRAMES %0d, DEC_FRAMES %0d, DEC_SYNFAIL %0d, RX_LOSS %0d, lock state %0d)",
+    $display("acq: trial %0d: %s: %s (packets %0d, RX_FRAMES %0d, DEC_FRAMES %0d, DEC_SYNFAIL %0d, RX_LOSS %0d, lock state %0d, clipped %0d)",
              trial, link_text, (needed > 0) ? $sformatf("first good frame is frame %0d", needed) : "no good frame in 12 frames",
-             scoreboard[0].received, rx_frames, decoded, synfail, losses, status[1:0]);
+             scoreboard[0].received, rx_frames, decoded, synfail, losses, status[1:0],
+             channel[0].clipped - clipped_before[0]);
     if (needed > 0 && needed <= 8) in_target++;
     enable_port(0, 1'b0, 1'b0);
   end
@@ -827,9 +835,10 @@ task automatic sim_fer();
     wait_packets(longint'(sim_frames + 8) * slot_length(sim_modulation, 0));
     frames_seen = sim_frames + 4 - scoreboard[0].skipped_before_lock;
     errors_seen = frames_seen - scoreboard[0].received_ok;
-    $display("fer: %s: %0d frame errors in %0d frames, FER %.4g, %s", link_text, errors_seen, frames_seen,
-             real'(errors_seen) / frames_seen, scoreboard[0].started ?
-             $sformatf("first good frame %0d", scoreboard[0].skipped_before_lock + 1) : "no good frame");
+    $display("fer: %s: %0d frame errors in %0d frames, FER %.4g, %s, clipped %0d", link_text, errors_seen,
+             frames_seen, real'(errors_seen) / frames_seen, scoreboard[0].started ?
+             $sformatf("first good frame %0d", scoreboard[0].skipped_before_lock + 1) : "no good frame",
+             channel[0].clipped - clipped_before[0]);
     if (fd != 0) $fwrite(fd, "%.4f %0d %0d\n", ebn0, errors_seen, frames_seen);
     enable_port(0, 1'b0, 1'b0);
   end
