@@ -49,6 +49,8 @@ def plan(args):
         common.append(f"+rx_late={args.rx_late}")
     if args.ebn0 and args.test != "fer":
         common.append(f"+ebn0={args.ebn0}")
+    if args.gain:
+        common.append(f"+gain={args.gain}")
     parts = []
     if args.test == "acq":
         for first, count in split(int(args.seeds or 200), max(args.jobs, 1) * 2):
@@ -210,6 +212,7 @@ def main():
     parser.add_argument("--phase", default="-1")
     parser.add_argument("--seeds", default="")
     parser.add_argument("--frames", default="")
+    parser.add_argument("--gain", default="", help="channel gain ahead of the converters (default 1)")
     parser.add_argument("--rx-late", default="", help="enable the receive half this many samples after the "
                         "first frame reaches the converter, rather than before the first launch")
     args = parser.parse_args()

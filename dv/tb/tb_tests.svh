@@ -34,6 +34,18 @@ task automatic run_test(string name);
       sink_ready_percent = 50;
       test_throughput(frames_or(2000));
     end
+    "tb_rec_barker_payload": test_rec_barker_payload();
+    "tb_rec_rotation": test_rec_rotation();
+    "tb_rec_oqpsk_pairing": test_rec_oqpsk_pairing();
+    "tb_rec_freq_far": test_rec_freq_far();
+    "tb_rec_slip180": test_rec_slip180();
+    "tb_rec_step20": test_rec_step20();
+    "tb_rec_midstream_loss": test_rec_midstream_loss();
+    "tb_rec_failure_count": test_rec_failure_count();
+    "tb_rec_missing_headers": test_rec_missing_headers();
+    "tb_acquisition_plus": test_acquisition_short(0.01);
+    "tb_acquisition_minus": test_acquisition_short(-0.01);
+    "tb_fer_short": test_fer_short();
     "sim_range": sim_range();
     "sim_acq": sim_acq();
     "sim_fer": sim_fer();
@@ -72,7 +84,7 @@ task automatic test_smoke();
   int met;
   bit [31:0] data, low, high;
   bit [1:0] resp;
-  longint time_before, time_after;
+  longint time_before, time_after, strobe_at, address_at;
   watchdog_cycles = 200_000;
   reset_with_access(REG_ID, ID_VALUE, "ID");
   expect_reg(REG_ID, ID_VALUE, "ID");
@@ -110,12 +122,20 @@ task automatic test_smoke();
   expect_reg(port_reg(0, PREG_MODE), 32'h0001_1002, "MODE after a one-byte write");
   write_reg(port_reg(0, PREG_MODE), MODE_RESET);
 
-  // Time base runs on the strobe and reads without tearing
+  // Time base runs on the strobe and reads without tearing. A read whose
+  // address is taken on the edge after the strobe's edge returns the count
+  // before that strobe (specification, converter timing).
   wait_strobe();
   time_before = tb_time;
+  strobe_at = strobe_cycle;
   read_reg(REG_TIME_LO, low);
+  address_at = ar_accept_cycle;
   read_reg(REG_TIME_HI, high);
   time_after = tb_time;
+  if (address_at - strobe_at < 2) begin
+    time_before = time_before - 1;
+    time_after = time_before;
+  end
   check({high, low} >= time_before && {high, low} <= time_after,
         $sformatf("TIME read %0d outside the strobe count %0d..%0d", {high, low}, time_before, time_after));
 
@@ -123,9 +143,15 @@ task automatic test_smoke();
   set_time(64'h1_FFFF_FFF0);
   wait_samples(40);
   time_before = tb_time;
+  strobe_at = strobe_cycle;
   read_reg(REG_TIME_LO, low);
+  address_at = ar_accept_cycle;
   read_reg(REG_TIME_HI, high);
   time_after = tb_time;
+  if (address_at - strobe_at < 2) begin
+    time_before = time_before - 1;
+    time_after = time_before;
+  end
   check({high, low} >= time_before && {high, low} <= time_after,
         $sformatf("TIME after set read 0x%016x, expected 0x%016x..0x%016x", {high, low}, time_before, time_after));
 
@@ -667,6 +693,8 @@ int sim_first_trial = 0;
 int sim_frames = 40;
 int sim_modulation = MOD_OQPSK;
 real sim_phase = -1.0;
+// Channel gain ahead of the converters, which sets the input power
+real sim_gain = 1.0;
 int sim_ports = 1;
 longint sim_rx_late = -1;
 int clipped_before[NUM_PORTS];
@@ -685,6 +713,7 @@ task automatic sim_arguments();
   void'($value$plusargs("mod=%d", sim_modulation));
   void'($value$plusargs("phase=%f", sim_phase));
   void'($value$plusargs("ports=%d", sim_ports));
+  void'($value$plusargs("gain=%f", sim_gain));
   void'($value$plusargs("rx_late=%d", sim_rx_late));
   if (sim_ports < 1 || sim_ports > NUM_PORTS) fail($sformatf("%0d ports asked of a build with %0d", sim_ports, NUM_PORTS));
 endtask
@@ -697,6 +726,7 @@ task automatic sim_link(int port, int frames, real ebn0_db, real delay, real ppm
   real phase_at_enable;
   configure_port(port, sim_modulation, 0);
   channel[port].noise_on = 1;
+  channel[port].gain = sim_gain;
   channel[port].ebn0_db = ebn0_db;
   channel[port].delay = (delay >= 0.0) ? delay : uniform(20.0, 200.0);
   channel[port].ppm = ppm;
