@@ -585,8 +585,10 @@ both. A test that starts the design from random register values gets
 Verilator model, the testbench's included, at time zero. The target is 90% of
 the lines and 90% of the branches of the RTL.
 
-The run keeps at most ``JOBS`` cores busy. A model build counts as two of them
-(one when ``JOBS`` is below 4), and a test as one. Ready work starts longest
+The run keeps at most ``JOBS`` cores busy. A test counts as one of them. A
+model build counts as one and may run two compiler processes, because most of
+its time goes into one large file, and a build of the top-level testbench
+counts as two and may run four (one and two when ``JOBS`` is below 4). Ready work starts longest
 path first: a build goes ahead of the tests waiting for it, ranked by its own
 time plus that of its longest test, and the tests then go longest first. The
 times come from ``durations.json`` of the previous run in the same output
@@ -594,9 +596,10 @@ folder, and before any run from fixed first estimates that put the top-level
 testbench first. A test starts as soon as all its models are built. New tests
 join through ``make list-tests`` with no change to the coverage scripts.
 
-The top-level testbench and the bare design are compiled at ``-O0``, because
-the top level took over 20 minutes to compile with Verilator's default
-optimization. The unit testbenches are compiled at ``-O1``.
+The top-level testbench is compiled at ``-O1``. It took over 20 minutes to
+compile with Verilator's default ``-Os``, and at ``-O0`` it simulated ten times
+slower (``tb_loopback_qpsk_f1`` took 90 s of processor time at ``-O0`` and 9 s
+at ``-O1``). The unit testbenches and the bare design are compiled at ``-O0``.
 
 .. code-block:: sh
 

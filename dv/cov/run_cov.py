@@ -219,6 +219,7 @@ def run_sim(args):
             returncode = None
     record["seconds"] = time.monotonic() - start
     text = log.read_text(errors="replace")
+    record["cpu"] = simulation_cpu(text)
     errors = [line.strip() for line in text.splitlines() if "%Error" in line]
     record["dat"] = str(dat)
 
@@ -234,6 +235,12 @@ def run_sim(args):
         finish("wrote no coverage data")
     record["passed"] = True
     finish()
+
+
+def simulation_cpu(text):
+    """The processor seconds that Verilator reports at the end of a simulation's log."""
+    match = re.search(r"Verilator: cpu ([0-9.]+) s", text)
+    return float(match.group(1)) if match else None
 
 
 # Tests
@@ -270,6 +277,7 @@ def run_test(test, args, models_dir):
         path = ROOT / out / sim["name"] / "cov_result.json"
         records.append(json.loads(path.read_text()) if path.exists() else None)
     test["records"] = records
+    test["cpu"] = sum(record.get("cpu") or 0.0 for record in records if record)
     failed = [record for record in records if record is not None and not record["passed"]]
     if failed:
         record = failed[0]
@@ -515,9 +523,11 @@ def report(tests, design, user, rules, cover_points, models, args, seconds):
     lines.append("Slowest tests and testbench builds:")
     timed = sorted((test for test in tests if test.get("seconds")), key=lambda test: -test["seconds"])
     for test in timed[:12]:
-        lines.append(f"  {test['seconds']:7.1f} s  test {test['build']} {test['name']}")
+        lines.append(f"  {test['seconds']:7.1f} s  test {test['build']} {test['name']} "
+                     f"({test.get('cpu', 0):.1f} s of processor time)")
     for model in sorted(models.values(), key=lambda model: -model.get("seconds", 0))[:6]:
         lines.append(f"  {model.get('seconds', 0):7.1f} s  build {model['name']}")
+    lines.append(f"Processor time of the simulations {sum(test.get('cpu', 0) for test in tests) / 60:.1f} min")
     lines.append(f"Simulation time {sum(test.get('seconds', 0) for test in tests) / 60:.1f} min, "
                  f"build time {sum(model.get('seconds', 0) for model in models.values()) / 60:.1f} min, "
                  f"summed over jobs")
@@ -598,11 +608,13 @@ def main():
             test.update(status="none", reason="no simulation in its recipe", records=[])
     waiting = [test for test in tests if test["sims"] and "same_as" not in test]
     zeros, problems = [], []
-    # The top-level testbench's builds are the long pole, so they get up to four cores
+    # Most of a build's time goes into one large file, so a build counts as one core and may use
+    # two. The top-level testbench's builds are the long pole and count as two, using up to four.
+    def build_weight(name):
+        return 2 if models[name]["top"] == "tb_top" and args.jobs >= 4 else 1
+
     def build_jobs(name):
-        if models[name]["top"] == "tb_top":
-            return max(1, min(4, args.jobs // 2))
-        return 2 if args.jobs >= 4 else 1
+        return 2 * build_weight(name) if args.jobs >= 2 else 1
 
     def tested(test):
         run_test(test, args, models_dir)
@@ -675,13 +687,13 @@ def main():
                 build_first = pending_builds and (not ready_tests or build_estimate(pending_builds[0])
                                                   + longest[pending_builds[0]]
                                                   >= test_estimate(ready_tests[0]))
-                weight = build_jobs(pending_builds[0]) if pending_builds else 0
+                weight = build_weight(pending_builds[0]) if pending_builds else 0
                 if build_first:
                     # A build that does not fit yet waits for cores instead of letting tests pass it
                     if free < weight and running:
                         break
                     name = pending_builds.pop(0)
-                    future = pool.submit(build_model, models[name], models_dir, weight)
+                    future = pool.submit(build_model, models[name], models_dir, build_jobs(name))
                     running[future] = ("build", name, weight)
                     free -= weight
                     started = True
