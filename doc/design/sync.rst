@@ -171,18 +171,21 @@ noise block that passes can cost the whole acquisition.
 Leaving and restarting acquisition
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Tracking returns to acquisition when six applied blocks in a row have been
+Tracking returns to acquisition when eight applied blocks in a row have been
 limited with the same sign. This happens when the offset has moved by more
-than the tracking gear follows (0.031 % of the symbol rate per block), for
-example when a new signal with a different offset is taken after a loss of
-lock. It takes six blocks to notice and four to acquire, where the tracking
-gear alone would take about 32 blocks for a 1 % step. On a steady signal at
-6 dB the rule fires rarely, because a limited estimate has a probability of
-about 0.18 per sign for OQPSK, and six in a row about 3e-5.
+than the tracking gear follows (0.031 % of the symbol rate per block) without
+a loss of lock, which would restart acquisition anyway. It takes eight blocks
+to notice and four to acquire, where the tracking gear alone would take about
+32 blocks for a 1 % step. The count of eight keeps the rule quiet on a steady
+signal. With the open-loop spread of the ``cfc_offset`` test (OQPSK, 0.25 %)
+an estimate is limited with a probability of about 0.16 per sign at 6 dB,
+and eight in a row come about once in 1e6 blocks. At 3.5 dB (spread about
+0.7 % in the floating-point study) the probability is 0.36 and the rule fires
+about once in 1,800 blocks, where six in a row would fire once in 230.
 
-``restart`` starts acquisition again at once. It comes from the AGC's
-``signal_step`` (see filters.rst), which fires on a rise in input power of
-about 20 dB, such as a strong signal appearing:
+``restart`` starts acquisition again at once. ``cvt_rx_port`` drives it with
+the AGC's ``signal_step`` (see filters.rst), which fires on a rise in input
+power of about 20 dB, and with a loss of lock of the frame synchronizer:
 
 ========== ==================================================================
 unit       effect of ``restart``
@@ -196,13 +199,25 @@ cvt_cfc    W and the block count are cleared, the block in progress and any
 W is cleared because a restart means a new signal, whose offset need not be
 near the old one, and acquisition from zero covers +-2.27 % as after reset.
 
-``cvt_cfc`` pulses ``acquire_start`` for one cycle when it applies the first
-block of an acquisition (after reset, a restart or a return from tracking).
-``cvt_rx_port`` routes it to the ``restart`` input of ``cvt_ffc`` and
-``cvt_tim``, whose acquisition gears (4,096 input samples, see below) then
-start again with their NCO, integrator and detector kept. The gears thus run
-while the coarse loop takes its large steps on a signal, and not on noise
-before it appears.
+Two outputs of ``cvt_cfc`` tell the phase and timing loops about
+acquisition. ``acquiring`` is high while the coarse loop acquires (fewer than
+four blocks applied since reset, a restart or a return from tracking), and
+``acquired`` pulses for one cycle when the fourth block has been applied.
+``cvt_rx_port`` routes ``acquiring`` to the ``hold`` input of ``cvt_ffc``,
+which holds the phase loop's integrator at zero, and ``acquired`` to the
+``restart`` input of ``cvt_ffc`` and ``cvt_tim``, whose acquisition gears
+(4,096 input samples, see below) then start again with their NCO and
+detector kept.
+
+The hold keeps the phase loop from winding its integrator up while the
+residual offset is still large and moving. Each acquisition block is a step
+of up to 0.5 % of the symbol rate, far outside the phase loop's lock-in range
+(0.21 % in its gear, see Where the bounds come from), and without the hold
+the integrator was often left 0.5 % away from the residual when acquisition
+ended, from where the loop pulls in only after many frames. With the hold the
+proportional path alone follows the phase during acquisition, and the
+integrator starts from zero when the residual is within the coarse loop's
+accuracy.
 
 Choice of M
 ~~~~~~~~~~~
@@ -338,13 +353,14 @@ The default gains give a loop noise bandwidth of 1 % of the symbol rate
 The bandwidth scales with Kd, so it is 1.4 % at 8 dB, and BPSK runs about
 0.93 times as wide as QPSK.
 
-For the first 4,096 input samples after reset or a ``restart`` (about seven
-frames) the loop
+While ``hold`` is high the integrator is held at zero, so v = kp e_f (see
+Leaving and restarting acquisition). For the first 4,096 input samples after
+reset or a ``restart`` (about seven frames) the loop
 runs in an acquisition gear about twice as wide: the shift of kp is one less
 and that of ki two less (kp doubled, ki four times, the same damping), down to
 a shift of zero. The integrator carries over, so the change to the tracking
-gains is smooth. ``restart`` is the coarse unit's ``acquire_start``, so the
-gear starts again with every acquisition of the coarse loop.
+gains is smooth. ``restart`` is the coarse unit's ``acquired``, so the gear
+starts again at the end of every acquisition of the coarse loop.
 
 The sample leaves 4 cycles after it arrives, as in ``cvt_cfc``.
 
@@ -412,7 +428,7 @@ damping of 0.707 for QPSK at 8 dB: ``kp`` = 0.008995 (code 0x3C9B) and
 ``ki`` = 5.996e-5 (code 0x73EE), from ``K1 = 2 kp Kd = 0.01324`` and
 ``K2 = 2 ki Kd = 8.83e-5``. The timing loop has the same acquisition gear as the
 phase loop, twice as wide for the first 4,096 input samples after reset or a
-``restart`` (``acquire_start`` of the coarse unit). v
+``restart`` (``acquired`` of the coarse unit). v
 and I are in units of 2^-32 and saturate at +-2^28.
 
 Output and alignment
@@ -473,9 +489,10 @@ m_valid      out   1      one output sample (one symbol for ``cvt_tim``)
 m_i, m_q     out   16     output, Q1.15
 ============ ===== ====== =====================================================
 
-``cvt_cfc`` also has the output ``acquire_start`` (one cycle, see Leaving and
-restarting acquisition). In ``cvt_ffc`` and ``cvt_tim`` the ``restart`` input
-starts only the acquisition gear.
+``cvt_cfc`` also has the outputs ``acquiring`` and ``acquired`` and
+``cvt_ffc`` the input ``hold`` (see Leaving and restarting acquisition). In
+``cvt_ffc`` and ``cvt_tim`` the ``restart`` input starts only the
+acquisition gear.
 
 Default gains
 -------------
@@ -610,8 +627,8 @@ Known limits
   in 40 for OQPSK more than 1 % off). During the four acquisition blocks such a
   block is applied at half its size and can cost a frame.
 * A new signal at the same power with an offset more than 0.25 % away from the
-  old one, taken without a restart, needs six tracking blocks to send the loop
-  back to acquisition, about five frames. An offset more than 2.27 % away from
+  old one, taken without a restart, needs eight tracking blocks to send the
+  loop back to acquisition, about seven frames. An offset more than 2.27 % away from
   the old W reads aliased and never sends it back.
 * Clipping at the converter biases the coarse estimate towards zero in the
   converter's own frame. Clipping each rail separately leaves the rails nearly

@@ -13,7 +13,7 @@ module cvt_cfc_checker (
     input logic        block_valid,
     input logic        angle_valid,
     input logic        apply,
-    input logic        acquire_start,
+    input logic        acquired,
     input logic [ 2:0] blocks_reg
 );
 
@@ -59,11 +59,11 @@ module cvt_cfc_checker (
   ))
   else $error("cvt_cfc: frequency word moved without an applied block");
 
-  // Acquisition restarts the gears downstream with its first applied block
-  assert property (@(posedge clk) disable iff (!active) acquire_start |-> $past(
-      apply && (blocks_reg == 3'd0)
+  // The gears downstream restart with the last applied acquisition block
+  assert property (@(posedge clk) disable iff (!active) acquired |-> $past(
+      apply && (blocks_reg == 3'd3)
   ))
-  else $error("cvt_cfc: gear restart without a first acquisition block");
+  else $error("cvt_cfc: gear restart without a last acquisition block");
 
   assert property (@(posedge clk) disable iff (!active) (blocks_reg <= 3'd4))
   else $error("cvt_cfc: block count past the acquisition blocks");
@@ -91,6 +91,6 @@ bind cvt_cfc cvt_cfc_checker u_cvt_cfc_checker (
     .block_valid  (block_valid),
     .angle_valid  (angle_valid),
     .apply        (apply),
-    .acquire_start(acquire_start),
+    .acquired     (acquired),
     .blocks_reg   (blocks_reg)
 );

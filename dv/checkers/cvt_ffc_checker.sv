@@ -10,7 +10,8 @@ module cvt_ffc_checker (
     input logic [15:0] m_q,
     input logic [31:0] step_reg,
     input logic [31:0] integral_reg,
-    input logic [ 3:0] loop_reg
+    input logic [ 3:0] loop_reg,
+    input logic        hold
 );
 
   wire active = !rst && enable;
@@ -38,6 +39,10 @@ module cvt_ffc_checker (
   assert property (@(posedge clk) disable iff (!active) !$isunknown({step_reg, integral_reg}))
   else $error("cvt_ffc: unknown loop state");
 
+  // The integrator stays at zero while the coarse loop acquires
+  assert property (@(posedge clk) disable iff (!active) hold |=> (integral_reg == '0))
+  else $error("cvt_ffc: integrator moved while held");
+
 endmodule
 
 bind cvt_ffc cvt_ffc_checker u_cvt_ffc_checker (
@@ -50,5 +55,6 @@ bind cvt_ffc cvt_ffc_checker u_cvt_ffc_checker (
     .m_q         (m_q),
     .step_reg    (step_reg),
     .integral_reg(integral_reg),
-    .loop_reg    (loop_reg)
+    .loop_reg    (loop_reg),
+    .hold        (hold)
 );

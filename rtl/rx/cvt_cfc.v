@@ -31,7 +31,8 @@ module cvt_cfc #(
     output wire [`CVT_SAMPLE_W-1:0] m_q,
     output wire [   `CVT_TAG_W-1:0] m_tag,
 
-    output reg acquire_start
+    output reg  acquired,
+    output wire acquiring
 );
 
   localparam SAMPLE_W = `CVT_SAMPLE_W;
@@ -272,16 +273,16 @@ module cvt_cfc #(
     end
   end
 
-  // Limited estimates in a row, all of one sign
-  localparam REACQUIRE_BLOCKS = 6;
+  // Limited estimates in a row, all of one sign; eight send the loop back
   localparam RUN_W = 3;
+  localparam [RUN_W-1:0] RUN_LAST = 3'd7;
   reg over_reg;
   reg under_reg;
   reg [RUN_W-1:0] run_reg;
   reg run_negative_reg;
   wire limited = over_reg || under_reg;
   wire same_sign = (run_reg != {RUN_W{1'b0}}) && (under_reg == run_negative_reg);
-  wire reacquire = same_sign && (run_reg == REACQUIRE_BLOCKS[RUN_W-1:0] - 1'b1);
+  wire reacquire = same_sign && (run_reg == RUN_LAST);
   wire apply = update_reg[6] && line_reg && !block_rst;
 
   always @(posedge clk) begin
@@ -319,15 +320,19 @@ module cvt_cfc #(
     end
   end
 
-  // The first block applied in acquisition starts the gears of the phase and
-  // timing loops.
+  // The last block applied in acquisition starts the gears of the phase and
+  // timing loops, and the phase loop's integrator is held at zero until then.
+  localparam [2:0] LAST_ACQUIRE_BLOCK = ACQUIRE_BLOCKS - 1;
+
   always @(posedge clk) begin
     if (block_rst) begin
-      acquire_start <= 1'b0;
+      acquired <= 1'b0;
     end else begin
-      acquire_start <= apply && (blocks_reg == 3'd0);
+      acquired <= apply && (blocks_reg == LAST_ACQUIRE_BLOCK);
     end
   end
+
+  assign acquiring = !tracking;
 
   // A restart clears the frequency word as well, so that acquisition after a
   // loss or a new signal starts from zero as after reset.

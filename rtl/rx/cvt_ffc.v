@@ -11,6 +11,7 @@ module cvt_ffc (
     input wire rst,
     input wire enable,
     input wire restart,
+    input wire hold,
     // cfg carries the fields of every receive unit, and this one reads only its own
     // verilator lint_off UNUSEDSIGNAL
     input wire [`CVT_CFG_W-1:0] cfg,
@@ -187,7 +188,9 @@ module cvt_ffc (
       if (loop_reg[2]) begin
         step_reg <= clip(step_sum);
       end
-      if (loop_reg[3]) begin
+      if (hold) begin
+        integral_reg <= {PHASE_W{1'b0}};
+      end else if (loop_reg[3]) begin
         integral_reg <= clip(integral_sum);
       end
     end

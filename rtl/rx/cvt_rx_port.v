@@ -91,7 +91,8 @@ module cvt_rx_port (
   wire [`CVT_SAMPLE_W-1:0] cfc_i;
   wire [`CVT_SAMPLE_W-1:0] cfc_q;
   wire [   `CVT_TAG_W-1:0] cfc_tag;
-  wire                     acquire_start;
+  wire                     acquired;
+  wire                     acquiring;
 
   cvt_cfc u_cfc (
       .clk    (clk),
@@ -108,7 +109,8 @@ module cvt_rx_port (
       .m_q    (cfc_q),
       .m_tag  (cfc_tag),
 
-      .acquire_start(acquire_start)
+      .acquired (acquired),
+      .acquiring(acquiring)
   );
 
   // Fine frequency and phase
@@ -121,7 +123,8 @@ module cvt_rx_port (
       .clk    (clk),
       .rst    (rst),
       .enable (enable),
-      .restart(acquire_start),
+      .restart(acquired),
+      .hold   (acquiring),
       .cfg    (active_cfg_reg),
       .s_valid(cfc_valid),
       .s_i    (cfc_i),
@@ -146,7 +149,7 @@ module cvt_rx_port (
       .clk     (clk),
       .rst     (rst),
       .enable  (enable),
-      .restart (acquire_start),
+      .restart (acquired),
       .cfg     (active_cfg_reg),
       .s_valid (ffc_valid),
       .s_i     (ffc_i),

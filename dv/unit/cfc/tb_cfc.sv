@@ -19,7 +19,8 @@ module tb_cfc;
   wire [SAMPLE_W-1:0] m_i;
   wire [SAMPLE_W-1:0] m_q;
   wire [TAG_W-1:0] m_tag;
-  wire acquire_start;
+  wire acquired;
+  wire acquiring;
 
   always #1 clk = ~clk;
 
@@ -38,7 +39,8 @@ module tb_cfc;
       .m_q    (m_q),
       .m_tag  (m_tag),
 
-      .acquire_start(acquire_start)
+      .acquired (acquired),
+      .acquiring(acquiring)
   );
 
   string outdir;

@@ -38,7 +38,8 @@ module tb_tim;
 
   // Ahead of the timing loop the carrier units can be bypassed
   reg bypass = 1'b0;
-  wire acquire_start;
+  wire acquired;
+  wire acquiring;
 
   cvt_cfc u_cfc (
       .clk    (clk),
@@ -55,14 +56,16 @@ module tb_tim;
       .m_q    (cfc_q),
       .m_tag  (cfc_tag),
 
-      .acquire_start(acquire_start)
+      .acquired (acquired),
+      .acquiring(acquiring)
   );
 
   cvt_ffc u_ffc (
       .clk    (clk),
       .rst    (rst),
       .enable (enable),
-      .restart(acquire_start),
+      .restart(acquired),
+      .hold   (acquiring),
       .cfg    (cfg),
       .s_valid(cfc_valid),
       .s_i    (cfc_i),
@@ -78,7 +81,7 @@ module tb_tim;
       .clk     (clk),
       .rst     (rst),
       .enable  (enable),
-      .restart (acquire_start && !bypass),
+      .restart (acquired && !bypass),
       .cfg     (cfg),
       .s_valid (bypass ? s_valid : ffc_valid),
       .s_i     (bypass ? s_i : ffc_i),
