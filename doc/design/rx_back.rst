@@ -638,6 +638,10 @@ fsync_beacon_*_quick     the beacon with failures after 100 symbols, so the
 fsync_fail_runs_*        QPSK and OQPSK streams whose true frames fail in runs of
                          three with a good frame between, reported 2.4 slots
                          late; the lock must hold (one loss, the planned one)
+fsync_oqpsk_weak_header  OQPSK at 90 degrees with one data header carrying five
+                         symbol errors, so that the held rotation and pairing
+                         score 16 and the aligned pairing at 180 degrees 18; the
+                         frame must arrive with its payload right
 fsync_beacon_qpsk_lag    the QPSK beacon with results 5.4 slots late and true
                          frames failing in runs of three, so the false frames'
                          last failures arrive in the true lock and must be

@@ -139,6 +139,8 @@ module tb_fsync;
   int mod;
   int rotation;
   bit beacon;
+  bit weak_header;
+  int weak_frame;
   int num_frames;
   int amplitude;
   int sigma;
@@ -220,6 +222,16 @@ module tb_fsync;
           ideal_i = LOST_I[12-k] ? 1 : -1;
           ideal_q = (mod == 0) ? 0 : (LOST_Q[12-k] ? 1 : -1);
         end
+        // A weak OQPSK header at 90 degrees: five symbol errors leave the
+        // true rotation and shifted pairing at 16 and lift the aligned pairing
+        // at 180 degrees to 18, between the lock and search thresholds.
+        if (weak_header && number == weak_frame) begin
+          if (k <= 3) ideal_i = -ideal_i;
+          if (k == 0) ideal_q = -ideal_q;
+        end
+      end else if (weak_header && number == weak_frame && k == 13) begin
+        ideal_i = -1;
+        ideal_q = $urandom_range(1) ? 1 : -1;
       end else if (beacon && k >= 43 && k < 56) begin
         // The repeated beacon carries the Barker code in its payload
         ideal_i = header_symbol(k - 43, 1'b0);
@@ -275,7 +287,7 @@ module tb_fsync;
       if (beacon) idle = 1'b0;
       else if (f == skip_frame - 1 || f == stuff_frame - 1) idle = 1'b1;
       else if (f == skip_frame || f == stuff_frame || f == slip_frame || f == set_frame ||
-               f == wrap_frame || f == miss_frame + 2 || f == disable_frame)
+               f == wrap_frame || f == miss_frame + 2 || f == disable_frame || f == weak_frame)
         idle = 1'b0;
       else if (idle_run > 0) begin
         idle = 1'b1;
@@ -583,6 +595,7 @@ module tb_fsync;
     if (!$value$plusargs("noise=%d", noise)) noise = 6;
     if (!$value$plusargs("fail_delay=%d", fail_delay)) fail_delay = 2000;
     if (!$value$plusargs("fail_runs=%d", fail_runs)) fail_runs = 0;
+    if (!$value$plusargs("weak_header=%d", weak_header)) weak_header = 1'b0;
     if (mod == 0) rotation = rotation & 2;
     slot = (mod == 0) ? 269 : 141;
     payload_symbols = (mod == 0) ? 256 : 128;
@@ -599,6 +612,7 @@ module tb_fsync;
     miss_frame = beacon ? -1 : 6;
     wrap_frame = 4;
     disable_frame = beacon ? -1 : 42;
+    weak_frame = weak_header ? 19 : -1;
     // The beacon's return to search after four failing frames is its one loss
     expected_losses = 1;
     // The beacon stream starts so that the settling time after reset ends
@@ -652,6 +666,7 @@ module tb_fsync;
           "demapper: %0d aborts for %0d frame_abort", llr_aborts, aborts));
     check(boundaries >= num_frames - 12, $sformatf("only %0d frame boundaries", boundaries));
     if (set_frame >= 0) check(tset_checked == 1, "time-set frame not seen");
+    if (weak_header) check(frame_received[weak_frame] == 1, "frame with the weak_header header not received");
     if (beacon) begin
       check(tripped, "no return to search after four failing frames");
       check(true_after_trip >= 4, $sformatf(
