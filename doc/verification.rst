@@ -46,11 +46,13 @@ cross-wiring is selectable) first passes an amplifier with Rapp compression of
 smoothness 2. It is then resampled at ``n - D(n)`` with a 32-tap
 Blackman-windowed sinc (cut off at 0.45 of the sample rate, 256 phases with linear
 interpolation between them), where ``D(n)`` is the delay plus the sample-clock
-error times the elapsed count plus the sample skips (-1) and stuffs (+1)
-inserted so far. The delay must be at least 17 samples, because the ADC sample
+error times the elapsed count plus the delay jumps inserted so far (a sample
+skip is -1, a stuff +1, half a symbol at F = 1 is 2). The delay must be at least 17 samples, because the ADC sample
 of strobe ``n`` is computed from DAC samples up to ``n - 1``. The carrier then
 rotates the signal by a forced phase, a frequency offset and a Doppler ramp,
-with phase slips at chosen samples, and power steps scale it. The noise is white
+with phase slips and phase-continuous frequency steps at chosen samples. Power
+steps scale it, and gaps remove it for a chosen number of samples while the
+noise stays. The noise is white
 and complex, with ``N0 = Es / (b R 10^(Eb/N0 / 10))``, where ``Es`` is the
 nominal DAC power times ``4F`` samples per symbol, ``b`` is 1 for BPSK and 2
 otherwise and ``R = 175/256``. The header is not counted, as in the model. The
@@ -94,9 +96,10 @@ still on the list to leave the DAC, checks them, and fails every frame that is
 still unchecked. DAC outputs that are unknown after the first reset fail the run
 as well.
 
-The history runs on across resets, and after every sample its count must equal
-the strobe count. The monitor used to be rebuilt after each reset with its count
-set to the strobe count. When the reset was released one cycle after a strobe,
+The DAC is read two edges after each strobe's edge, and the sample is filed
+under the index of that strobe, so the history runs on across resets and nothing
+the test does between a strobe and the read can shift it. The monitor used to be
+rebuilt after each reset with its count set to the strobe count. When the reset was released one cycle after a strobe,
 that could happen just before the sample of that strobe was stored, and the
 history then lay one sample late. The channel, which reads the same history,
 moved the ADC by one sample as well. This showed as every frame one sample late
@@ -124,8 +127,10 @@ tb_zero_payload, is matched to the frame whose true arrival lies nearest the
 packet's timestamp. The first packet after lock may skip
 the frames sent before lock (at most four in the tests). After that each packet
 is the next expected frame, unless its sequence number jumps by ``g``, in which
-case exactly ``g`` frames were dropped (the first number after reset is 0), and
-drops must equal RX_OVERFLOW plus DEC_HOSTDROP at the end. Tests that disturb
+case exactly ``g`` frames were dropped (the first number after reset is 0). At
+the end the gaps must add up to at least RX_OVERFLOW plus DEC_HOSTDROP and to no
+more than that plus RX_LOSS, because a frame discarded at a loss of lock has had
+its header and keeps its number. Tests that disturb
 the link allow a stated number of lost frames, which carry no sequence number.
 The arrival timestamp must lie within 0.1 of a symbol (``0.4F`` samples) of the
 plant's true arrival, except on a packet with TSET. Packets of all ports must
@@ -276,6 +281,40 @@ tb_launch_tset_limit          for the four mode pairs of tb_mode_limit, a time s
                               frame of the new mode at exactly ``E + FLUSH(old) +
                               LEAD(new)`` in the new time base; all frames on their
                               samples, none refused
+tb_rec_barker_payload         QPSK stream whose first 20 frames repeat one payload,   recovery bound: lock on a
+                              its whitened bits carrying the Barker header at payload false header
+                              symbol 40 (payload from the model's encoder and
+                              whitening); the receive half is enabled so that the
+                              false header is the first it may lock to; counted from
+                              the first slot after the 512-symbol hold
+tb_rec_rotation               90 degree carrier jumps after lock, in a payload, just  recovery bound: wrong rotation
+                              after a header and inside a header, 16 frames apart
+tb_rec_oqpsk_pairing          OQPSK with the plant delay jumping by half a symbol at  recovery bound: wrong OQPSK
+                              the same three places                                   pairing
+tb_rec_freq_far               OQPSK locked at -1% of the symbol rate, then the        recovery bound: loops settled
+                              carrier steps to +1% and later back, phase continuous   on another signal
+tb_rec_slip180                180 degree carrier slips at the same three places       recovery bound, corner case:
+                                                                                      180 degree slip after lock
+tb_rec_step20                 noise set for 10 dB at a gain of -20 dB, a 20 dB step   recovery bound, corner case:
+                              up in a payload and later down inside a header          20 dB power step
+tb_rec_midstream_loss         the signal gone from the ADC for 6 slots and later for  recovery bound after missing
+                              20, the noise kept                                      headers
+tb_rec_failure_count          payload symbols 30 to 69 of chosen frames turned by 180 four failures in a row, a good
+                              degrees, which the loops do not see and which leaves no frame clears the count
+                              codeword; three failed frames and a good one, three
+                              times, keep the lock (RX_LOSS 0, lock state 2, the good
+                              frames decoded), four in a row end it once (RX_LOSS 1,
+                              IRQ LOSS), then recovery within the bound
+tb_rec_missing_headers        headers of chosen frames taken off the air, the noise   three missing headers in a row
+                              kept; two in a row keep the lock (RX_LOSS 0, lock state
+                              2), three in a row end it once (RX_LOSS 1, IRQ LOSS),
+                              recovery within the bound after each
+tb_acquisition_plus           small and large build, 20 acquisition trials at +1%,    requirements: acquisition
+                              see Short target runs                                   (short form)
+tb_acquisition_minus          the same at -1%                                         requirements: acquisition
+                                                                                      (short form)
+tb_fer_short                  small and large build, 300 frames at one Eb/N0, see     requirements: FER (short form)
+                              Short target runs
 ============================= ======================================================= ==============================
 
 Launch phase sweep
@@ -343,6 +382,62 @@ receive backpressure, packets    top checker
 encoder jobs back to back        encoder checker
 ================================ ==================================================
 
+Recovery tests
+~~~~~~~~~~~~~~
+
+The ``tb_rec`` tests check the recovery bound of the specification. Each runs
+port 0 in loopback at Eb/N0 10 dB with a random delay and phase, disturbs the
+link after lock, and cuts the stream into clean stretches. A stretch begins
+with the first frame whose slot starts after the disturbance, and its first
+slot starts at the plant's true arrival of that frame's reference point. The
+first packet with SYN_OK that carries a frame of the stretch must leave on
+``m_axis_rx`` (its first word) no later than 12 slots after that point, and
+every later frame of the stretch must then decode. The frames after the receive
+enable form a stretch too. The log gives each stretch's recovery in frames and
+slots on a line that starts with ``recovery:``.
+
+The scoreboard's checks stay on, with three changes. Packets without SYN_OK are
+allowed, they are not held to the timestamp bound because a disturbed frame may
+be found off its arrival, and each stretch may lose 12 frames. The model check
+runs as in the loopback tests. In the large build only port 0 carries traffic,
+and the other ports must deliver nothing.
+
+Short target runs
+~~~~~~~~~~~~~~~~~
+
+Two targets of the requirements have short fixed-seed forms that ``make test``
+runs on each build. Their limits come from the targets as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 35 45
+
+   * - test
+     - run
+     - pass limit and where it comes from
+   * - ``tb_acquisition_plus``, ``tb_acquisition_minus``
+     - 20 trials at +1% and 20 at -1% of the symbol rate, Eb/N0 6 dB, OQPSK
+       F = 1, random delay and phase, the port reset and enabled before each
+       trial and the frames launched from two slots after the enable
+     - At least 19 of 20 trials have their first good frame among the first
+       eight frames sent. The target is 95% of 200 trials, and 95% of 20 is 19.
+   * - ``tb_fer_short``
+     - 304 frames of OQPSK F = 1 at Eb/N0 4.15 dB, random delay and phase, no
+       carrier offset
+     - The FER over the frames from the first good one on is at most 1e-2, so
+       300 frames allow 3 errors. The target puts the receiver's 1e-2 point
+       within 0.3 dB of the floating-point model's with ideal synchronization.
+       The model's min-sum decoder (16 iterations, ``cvt_fer.fer_point``,
+       40,000 frames per point) gives 1.01e-2 at 3.85 dB and 8.2e-3 at 3.90
+       dB, so its 1e-2 point is 3.85 dB, and the receiver must reach 1e-2 by
+       4.15 dB.
+
+These runs screen for a miss and do not measure the targets. A receiver exactly
+at the acquisition target passes 20 trials with a probability of 0.74, and one
+exactly at the FER target passes 300 frames with a probability of about 0.65.
+Their seeds are fixed, so a result does not change between runs of one design.
+The measurements stay with ``make sim TEST=acq`` and ``make sim TEST=fer``.
+
 Measurement runs
 ----------------
 
@@ -381,6 +476,66 @@ while it waits for the encoder behind other ports is not provoked either. The
 2,000-frame throughput run takes long and is a measurement run, not part of the
 regression.
 
+Decoder state
+-------------
+
+The decoder's unit testbench (``tb_dec``) checks more than the packets. In the
+CHECK cycle after the load and after every iteration, when the posterior store
+is back at offset zero, it dumps the 255 posteriors and the 80 words of the
+message RAM, read hierarchically from ``cvt_dec_core``. The model's fixed-point
+decoder returns its state at the same points (``decode_batch`` with ``trace``),
+and ``dv/model/check_dec.py`` compares every posterior and every row's m1s,
+m2s, idx and sgn exactly. This covers every job the core takes, including those
+whose packet the host drops, and a job cut short by a reset is compared up to
+the reset. The job must also finish with the model's iteration count and
+SYN_OK, and the dump must hold at least one state. In ``dec_random`` the check
+also demands states of every frame kind (noisy codewords, saturated frames,
+erased frames and random codes) and at least one posterior at the saturation
+level. The model's own trace is compared with the row-by-row reference decoder
+of ``dv/unit/model`` in ``model_decoder``, on noisy, saturated and erased frames
+at K = 2 and 6.
+
+The following figures come from ``make run-dec_random BUILD=small SEED=7`` and
+``BUILD=large``.
+
+======= ====== ================ ========== ======== ====== ============= ==========
+build   jobs   states compared  saturated  erased   random posteriors at mismatches
+                                                    codes  ±255
+======= ====== ================ ========== ======== ====== ============= ==========
+small   120    1,127            116        76       155    26,946        0
+large   240    2,177            215        157      315    46,685        0
+======= ====== ================ ========== ======== ====== ============= ==========
+
+The other decoder tests run the same comparison (in the large build,
+``dec_jobq`` 128 states of 96 jobs, ``dec_slots`` 673, ``dec_reset`` 307 and
+``dec_rate`` 816), all without a mismatch.
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+The faults in this table are deliberate test bugs. Each one is applied by its
+command to a copy of the tree in ``build/planted``, never to the design, and
+the command passes only when the named test catches the fault in the way the
+table gives.
+
+================= ============================== ================================= ========================================
+fault             change in the copy             command                           result
+================= ============================== ================================= ========================================
+posterior         ``POST_MAX`` 255 becomes 254   ``make dec-planted-saturation``   small build: ``dec_random`` fails with
+saturation level  in ``cvt_dec_post``            ``BUILD=small``                   37 of 120 jobs differing in the
+                                                                                   posterior, while every payload,
+                                                                                   iteration count and SYN_OK matches
+================= ============================== ================================= ========================================
+
+In the large build (``BUILD=large``) the same fault makes 69 of 240 jobs differ
+in the posterior and also changes 8 payload bits of one packet, so there the
+packet comparison alone would catch it too, and the command reports that a
+decision changed.
+
+The posterior's saturation level changes no decision in these frames, because
+Q is clamped to 63 on its way into the row and a saturated posterior stays far
+above that. Before the state check the same fault passed every test.
+
 Results
 -------
 
@@ -398,9 +553,9 @@ and FER figures come from the design just before it.
    * - run
      - result
    * - ``make test BUILD=small SEED=7``
-     - every registered test passes
+     - every registered test passes except the known issues below
    * - ``make test BUILD=large SEED=7``
-     - every registered test passes
+     - every registered test passes except the known issues below
    * - ``make sim TEST=throughput BUILD=large``
      - 1,998 packets per port of 2,000 frames at 16 iterations, no RX_OVERFLOW and no DEC_HOSTDROP
    * - ``make sim TEST=acq BUILD=large FOFF=0.01 SEEDS=200``
@@ -430,9 +585,18 @@ both. A test that starts the design from random register values gets
 Verilator model, the testbench's included, at time zero. The target is 90% of
 the lines and 90% of the branches of the RTL.
 
-The generated C++ is compiled with ``-O0``, because the top-level testbench
-took over 20 minutes to compile with Verilator's default optimization. The
-simulations run slower for it.
+The run keeps at most ``JOBS`` cores busy. A model build counts as two of them
+(one when ``JOBS`` is below 4), and a test as one. Ready work starts longest
+path first: a build goes ahead of the tests waiting for it, ranked by its own
+time plus that of its longest test, and the tests then go longest first. The
+times come from ``durations.json`` of the previous run in the same output
+folder, and before any run from fixed first estimates that put the top-level
+testbench first. A test starts as soon as all its models are built. New tests
+join through ``make list-tests`` with no change to the coverage scripts.
+
+The top-level testbench and the bare design are compiled at ``-O0``, because
+the top level took over 20 minutes to compile with Verilator's default
+optimization. The unit testbenches are compiled at ``-O1``.
 
 .. code-block:: sh
 
@@ -479,10 +643,12 @@ Pass and fail
 ~~~~~~~~~~~~~
 
 The run fails when a testbench does not build in Verilator, when a test fails
-in Verilator, or when a data file cannot be read. A test listed in
+in Verilator, when a data file or a line of the exclusion or cover-point lists
+cannot be read, when a cover point of the test plan is missing from the data,
+or when lines or branches are below 90%. A test listed in
 ``dv/known_issues.txt`` that fails is reported as known and does not fail the
-run, but a testbench that does not build always does. Figures below the target
-are printed with the target and do not fail the run.
+run, but a testbench that does not build always does. The last line of the
+summary gives every reason for a failure, or says that the run passed.
 
 Exclusions
 ~~~~~~~~~~
@@ -498,11 +664,40 @@ the run stops.
 Cover points
 ~~~~~~~~~~~~
 
-The covergroups of ``tb_top`` and the ``cover property`` statements of the
-checkers are collected with ``--coverage-user``, and the summary lists every bin
-and property with its count. Note that ``get_coverage()`` returns 0 in
-Verilator and ``binsof`` is ignored, so the figures are read from the data
-files and not from the testbench.
+The covergroups of ``tb_top`` and of ``dv/checkers/cvt_cover_points.sv`` and
+the ``cover property`` statements of the checkers are collected with
+``--coverage-user``. The cover-point checkers are bound in the top-level
+testbench only, to unit ports where these show the point: the frame
+synchronizer's lock state and first payload symbol, the decoder core's take
+and finish, the decoder's events and the register file's AXI4-Lite channels.
+The carrier rotation is read from the frame synchronizer's rotation register,
+because no port carries it.
+
+``dv/cov/cover_points.txt`` lists the cover points of the test plan, each with
+a pattern for its bins and their number. The summary gives each point's bins as
+hit or missed, and a point whose bins are not all found in the data fails the
+run. A missed bin is reported but does not fail the run. All other bins and
+properties are listed after them with their counts. Note that
+``get_coverage()`` returns 0 in Verilator and ``binsof`` is ignored, so the
+figures are read from the data files and not from the testbench.
+
+==================================== ============================================== ======
+cover point                          bins                                           source
+==================================== ============================================== ======
+launch modes by F                    MOD x LOG2F of frames the DAC monitor checked  tb_top
+lock states                          search, verify, locked                         fsync
+lock transitions                     search to verify, verify to search, verify to  fsync
+                                     locked, locked to search
+ambiguity hypotheses                 QPSK and OQPSK at 0, 90, 180 and 270 degrees,  fsync
+                                     OQPSK at 90 and 270 with its rails swapped;
+                                     BPSK at 0 and 180 listed apart
+decoder iteration counts             0, 1 to 4, 5 to 15, 16                         decoder
+early termination                    ET off, ET stopped before MAX_ITER, ET ran out decoder
+host drops                           packet written, packet dropped                 decoder
+register access types                reads and writes of RO, RW, W1C, WO and        registers
+                                     unmapped addresses, writes with all or some
+                                     byte strobes
+==================================== ============================================== ======
 
 Output
 ~~~~~~
@@ -515,17 +710,50 @@ file in ``build/cov``       contents
 ``merged.dat``              merged data of the passing tests and the bare design
 ``annotate/``               sources annotated by ``verilator_coverage``
 ``models/``                 one Verilator build per testbench, with its log
+``durations.json``          each build's and test's time, to order the next run
 ``small/run``                each test's logs, dumps and ``coverage.dat``
 ``large/run``                the same for the large build
 =========================== ====================================================
 
 
+Layout, equivalence and gate level
+----------------------------------
+
+The small build is laid out unit by unit on ASAP7 (``make pnr BUILD=small``),
+each unit module as its own top with the build's parameters. Each unit is
+synthesized at the slow corner, placed, routed and timed after extraction at the
+slow and fast corners against ``syn/cvt.sdc``. A unit passes when every net is
+routed, the router reports no violation, no path has negative setup or hold
+slack at either corner, and its routed netlist is proved equal to its RTL.
+``syn/pnr.py`` reads the reports and prints one line per unit into
+``build/small/pnr/summary.txt``, and a missing report or a line it cannot read
+fails the target.
+
+The equivalence proof starts both designs from two cycles of reset. The proof
+of the coarse frequency unit as a whole gave no answer in 30 minutes, so its
+power, correlation and arctangent modules keep their own modules and ports in
+the unit's netlist and are proved alone. The rest of the unit is proved with them as black boxes, and
+the routed netlist is proved against the synthesized one. In the correlation
+module an unknown value of the RTL may take any value in the netlist. The only
+one is a read of the 40-word history memory past its last word, which the
+history pointer never makes because it wraps at the last word.
+
+The gate-level check (``make gate BUILD=small``) synthesizes the whole small
+build and simulates the netlist with every register unknown at the start and no
+cell delays. ``tb_gate_reset`` holds reset for 8 cycles with idle inputs and
+checks that the handshake outputs and ``irq`` are known in the last reset
+cycle and for 200 cycles after it. ``tb_top`` then runs ``tb_smoke`` on the same
+netlist. The netlist keeps no inner names, so that run has no LLR dump and no
+bound checkers. Both testbenches take their reset sequence from
+``dv/tb/tb_reset.svh``.
+
+
 Known issues
 ------------
 
-Three registered tests fail on the committed design and are listed in
-``dv/known_issues.txt``. These tests fail, these targets are missed, and these
-weaknesses are known.
+The tests below fail on the committed design and are listed in
+``dv/known_issues.txt``, so they do not fail ``make test``. These targets are
+missed too, and these weaknesses are known.
 
 .. list-table::
    :header-rows: 1
@@ -533,6 +761,30 @@ weaknesses are known.
 
    * - issue
      - reason
+   * - cfc_offset
+     - The open-loop QPSK block estimate at 6 dB spreads 0.23 to 0.26 % of the
+       symbol rate (``make run-cfc_offset SEED=7``), above the bound of 0.2 %
+       that the test had before the stimulus changed to Eb/N0 per information
+       bit. The bound stays, and the test is a known issue.
+   * - ``tb_rec_slip180``
+     - The second of its three slips, just after a header, inverts every payload
+       bit but the first four, and the packet leaves with SYN_OK and the
+       complement payload (the inverted payload below). Slips in a payload or
+       inside a header cost one frame. This is data corruption.
+   * - ``tb_rec_oqpsk_pairing``
+     - After two of the three half-symbol delay jumps (three in the large
+       build) the first good packet carries an arrival time 0.5 to 0.8 samples
+       off the plant's, against a bound of 0.4. The next frame after each jump
+       decodes.
+   * - ``tb_acquisition_plus``, ``tb_acquisition_minus``
+     - 17 and 9 of 20 trials (small build), 15 and 17 of 20 (large build)
+       have a good frame within eight frames, limit 19. This is the
+       acquisition target below.
+   * - ``tb_fer_short``
+     - At 4.15 dB the small build delivers 8 failed packets, loses lock twice
+       and then stays in search for the remaining 290 frames. The large build
+       has an FER of 0.36 with three losses of lock. This is the FER target
+       below.
    * - acquisition target
      - 64% of trials find a good frame within eight frames at +1% and 6 dB
        (``make sim TEST=acq``), target 95%. With the changed lock and loss
@@ -564,15 +816,23 @@ weaknesses are known.
        ``E + FLUSH(old) + LEAD(new)`` is refused. It is sent from four samples
        later, and without the time set it is sent at the limit.
    * - whole-design timing
-     - ``make synth BUILD=large`` estimates a miss of 91 ps at 600 MHz on the
-       path from the ``adc_strobe`` input, with its fanout to every port, into
-       the modulator's slot arithmetic. Registering the launch event took the
-       miss from 195 ps to 91 ps. Registering the strobe once at the top would
-       remove the path but moves every unit's sample timing by a cycle. Every
+     - ``make synth BUILD=large`` estimates a miss of 194 ps at 600 MHz
+       (332,864 cells). The converter inputs are registered at the top, which
+       removed the path from ``adc_strobe``, but the constraints now time
+       ``rst`` too. The worst paths run from ``rst`` through the reset tree of
+       some 91,000 registers into the coarse frequency unit's multipliers, and
+       to the combinational ready and valid gates at the AXI outputs. Every
        unit meets the clock alone after layout (``make pnr BUILD=small``).
-   * - one layout unproved
-     - The equivalence check of the routed coarse frequency unit gave no answer
-       within its 30-minute budget. The other eleven units are proved equal.
+   * - unknown read taken as any value
+     - The correlation module of the coarse frequency unit is proved equal with
+       an unknown value of the RTL allowed to take any value in the netlist,
+       because the proof that its history pointer never reads past the last
+       word gave no answer in 10 minutes. A netlist that differs only on such a
+       read passes.
+   * - gate level
+     - The gate-level runs take the synthesized netlist of the whole small build,
+       not the routed units, and simulate no cell delays. Only ``tb_smoke`` runs
+       on it, without the LLR dump and the bound checkers.
    * - inverted payload passes
      - A payload derotated by a wrong 180 degrees is the complement of a
        codeword, which has zero syndrome because every row of the code has even
@@ -580,12 +840,6 @@ weaknesses are known.
        the rotation turned by 180 degrees, but a frame before a missing header
        is passed unchecked, so a slip just after a header followed by a missing
        header still leaves an inverted payload with SYN_OK.
-   * - recovery bound not measured
-     - The bound of 12 slots from a clean signal to its first good packet is
-       argued in the back-end design, and no top-level test measures it yet.
-   * - decoder posterior
-     - The decoder check compares decoded bits, iterations and SYN_OK. A fault
-       in the posterior's saturation level that never changes a decision passes.
    * - loosened unit bounds
      - The timing and frequency unit tests' OQPSK bias, acquisition bias and
        decision-error bounds were widened after runs exceeded them. The reasons

@@ -222,10 +222,45 @@ module tb_top #(
     end
   end
 
-  // One cycle after a strobe the DAC holds the sample of index strobe_index - 1,
-  // and the ADC sample of the next strobe is computed from it.
+  // TX_EN of each port as the pins set it, and as it stood before the last strobe
+  // edge. A write takes effect at the end of its later handshake, so a sample loaded
+  // on that same edge still belongs to the enabled half.
+  bit [NUM_PORTS-1:0] ctrl_tx_enable = '0;
+  bit [NUM_PORTS-1:0] tx_enable_at_strobe = '0;
+  bit ctrl_aw_taken = 1'b0;
+  bit ctrl_w_taken = 1'b0;
+  bit [11:0] ctrl_address = '0;
+  bit [31:0] ctrl_data = '0;
+  bit [3:0] ctrl_strobe = '0;
+
+  always @(posedge clk) begin
+    if (adc_strobe) tx_enable_at_strobe = ctrl_tx_enable;
+    if (s_axil_awvalid && s_axil_awready === 1'b1) begin
+      ctrl_aw_taken = 1'b1;
+      ctrl_address = s_axil_awaddr;
+    end
+    if (s_axil_wvalid && s_axil_wready === 1'b1) begin
+      ctrl_w_taken = 1'b1;
+      ctrl_data = s_axil_wdata;
+      ctrl_strobe = s_axil_wstrb;
+    end
+    if (ctrl_aw_taken && ctrl_w_taken) begin
+      for (int p = 0; p < NUM_PORTS; p++)
+        if (ctrl_address[11:2] == port_reg(p, PREG_CTRL) >> 2 && ctrl_strobe[0]) ctrl_tx_enable[p] = ctrl_data[0];
+      ctrl_aw_taken = 1'b0;
+      ctrl_w_taken = 1'b0;
+    end
+    if (rst) ctrl_tx_enable = '0;
+  end
+
+  // Two edges after a strobe's edge the DAC holds the sample of index
+  // strobe_index - 1, and the ADC sample of the next strobe is computed from it.
+  logic strobe_seen = 1'b0;
   logic strobe_delayed = 1'b0;
-  always @(posedge clk) strobe_delayed <= adc_strobe;
+  always @(posedge clk) begin
+    strobe_seen <= adc_strobe;
+    strobe_delayed <= strobe_seen;
+  end
 
   always @(posedge clk) begin
     if (strobe_delayed) begin
@@ -238,11 +273,8 @@ module tb_top #(
           source_q = 0;
           if (reset_done && !rst) dac_unknown_samples[p]++;
         end
-        dac_monitor[p].push(source_i, source_q);
-        if (dac_monitor[p].pushed != strobe_index)
-          fail($sformatf("port %0d DAC history holds %0d samples after strobe %0d", p, dac_monitor[p].pushed,
-                         strobe_index));
-        if (!tx_enabled[p] && !rst && (source_i != 0 || source_q != 0)) dac_nonzero_while_disabled++;
+        dac_monitor[p].push_at(strobe_index - 1, source_i, source_q);
+        if (!tx_enable_at_strobe[p] && !rst && (source_i != 0 || source_q != 0)) dac_nonzero_while_disabled++;
         if (source_i != 0 || source_q != 0) dac_active_samples[p]++;
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -548,15 +580,18 @@ module tb_top #(
   int sink_packets = 0;
   int packet_file = 0;
   longint last_packet_cycle = 0;
+  longint sink_first_index = 0;
 
   always @(posedge clk) begin
     if (m_axis_rx_tvalid === 1'b1 && m_axis_rx_tready) begin
       if (sink_beat < RX_WORDS) sink_words[sink_beat] = m_axis_rx_tdata;
+      if (sink_beat == 0) sink_first_index = strobe_index;
       sink_beat++;
       if (m_axis_rx_tlast === 1'b1) begin
         if (sink_beat == RX_WORDS && m_axis_rx_tid < NUM_PORTS) begin
           packet_coverage.sample(int'(sink_words[0][3:2]), int'(sink_words[0][8:4]), sink_words[0][9],
                                  sink_words[0][31:16] != 16'(scoreboard[m_axis_rx_tid].last_sequence + 1));
+          scoreboard[m_axis_rx_tid].packet_index = sink_first_index;
           scoreboard[m_axis_rx_tid].packet(sink_words, int'(m_axis_rx_tid));
           if (decoder_job_port.size() > 0)
             check_decoder_order(int'(m_axis_rx_tid), {sink_words[3], sink_words[2], sink_words[1][15:0]});
@@ -752,9 +787,10 @@ module tb_top #(
     check(refused == expected_refused[port] + dac_monitor[port].optional_not_launched,
           $sformatf("port %0d TX_REFUSED %0d, expected %0d", port, refused,
                     expected_refused[port] + dac_monitor[port].optional_not_launched));
-    check(overflow + hostdrop == scoreboard[port].dropped,
-          $sformatf("port %0d sequence gaps %0d, RX_OVERFLOW %0d + DEC_HOSTDROP %0d", port,
-                    scoreboard[port].dropped, overflow, hostdrop));
+    // A frame discarded at a loss of lock had its header and keeps its number
+    check(overflow + hostdrop <= scoreboard[port].dropped && scoreboard[port].dropped <= overflow + hostdrop + loss,
+          $sformatf("port %0d sequence gaps %0d, RX_OVERFLOW %0d + DEC_HOSTDROP %0d, RX_LOSS %0d", port,
+                    scoreboard[port].dropped, overflow, hostdrop, loss));
     check(synfail >= scoreboard[port].received - scoreboard[port].received_ok &&
           synfail <= scoreboard[port].received - scoreboard[port].received_ok + hostdrop,
           $sformatf("port %0d DEC_SYNFAIL %0d, packets failing %0d, host drops %0d", port, synfail,
@@ -796,6 +832,7 @@ module tb_top #(
   endtask
 
   `include "tb_tests.svh"
+  `include "tb_tests_recovery.svh"
   `include "tb_tests_launch.svh"
 
   // Test selection
