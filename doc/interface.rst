@@ -289,10 +289,10 @@ its loops can settle first.
 A data frame whose next header shows the carrier turned by 180 degrees from its
 own header (at the same OQPSK rail pairing) is discarded, because a carrier
 slip during the frame may have inverted its payload, and the complement of a
-codeword is also a codeword. The discard counts in RX_LOSS and IRQ_STATUS bit LOSS. The lock
-and the loops are kept. Every frame is therefore handed to the decoder only at
-the next header position, 13 symbols after its last payload symbol (14 when
-the next header is missing).
+codeword is also a codeword. The discard counts in RX_LOSS and IRQ_STATUS bit
+LOSS. The lock and the loops are kept. Every frame is therefore handed to the
+decoder only at the next header position, 13 symbols after its last payload
+symbol (14 when the next header is missing).
 
 The failure rule counts the port's frames in the order of their headers, as
 the decoder finishes them, also when a packet is then dropped for want of

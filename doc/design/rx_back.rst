@@ -163,9 +163,12 @@ is delivered. In the top-level loopback tests at Eb/N0 10 dB (seed 7, F = 1)
 the first frame in lock then decodes, where it used to fail its syndrome with
 an EVM ratio of 0.20 to 0.24.
 
-A loss of lock restarts the loops. ``cvt_rx_port`` ORs ``ev_loss`` into the
-``restart`` pulse of ``cvt_cfc``, ``cvt_ffc`` and ``cvt_tim`` that the AGC's
-signal step also drives. We restart because the loops can settle where frames
+A loss of lock restarts the loops. ``cvt_rx_port`` ORs the unit's loss of
+lock into the ``restart`` pulse of ``cvt_cfc`` that the AGC's signal step also
+drives, and the phase and timing loops start their acquisition gear again when
+the coarse frequency loop applies its first block after the restart (see the
+synchronization design). A frame discarded after a half turn does not restart
+them. We restart because the loops can settle where frames
 keep failing while headers are still found. In ``make sim BUILD=small
 TEST=fer EBN0=3.5:0.25:5.5`` without the restart, the chosen rotation of the
 3.75 dB point alternated between 0 and 180 degrees from one header to the
