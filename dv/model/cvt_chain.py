@@ -117,7 +117,7 @@ def agc(samples, mu=0.1, reference=0.5, start_gain=1.0, limit=32767 / 16384, del
     return out
 
 
-def signal_steps(samples, reference=0.5, high=0.625, low=0.53125):
+def signal_steps(samples, reference=0.5, high=1.0, low=0.53125):
     """Indices of the AGC output where signal_step pulses: the average of the magnitude estimate
     (a <- a + (m - a) / 16) rises above high after it has been below low. Reset disarms."""
     average = reference
@@ -295,16 +295,23 @@ def power_of(mod):
     return 2 if mod == cvt_model.BPSK else 4
 
 
+# Carrier line thresholds on the hardware block sum 2^15 * sum z conj(S), fourth power and square
+LINE_THRESHOLD = {4: 6144, 2: 32768}
+RETURN_BLOCKS = 6
+
+
 class CoarseFrequency:
     """Block Luise estimator with symbol-spaced lags driving the NCO of a frequency-locked loop.
 
-    A number g applies g of each block estimate for the first four blocks and g / 4 afterwards. A list
-    gives the gain of each block instead, its last entry holding from then on. From the fifth block on
-    every estimate is first limited to +-limit of the symbol rate.
+    Only blocks whose sum holds a carrier line (line test) are applied. A number g applies g of each
+    block estimate for the first four applied blocks and g / 4 afterwards, with the estimate limited to
+    +-limit of the symbol rate. A list gives the gain of each applied block instead, its last entry
+    holding from then on. Six limited estimates of one sign in a row return the loop to acquisition.
+    acquire_starts lists the samples at which the first block of an acquisition took effect.
     """
 
     def __init__(self, mod, lags=LAGS, gain=DEFAULT_GAINS["cfc"], block=LUISE_BLOCK, update_delay=3,
-                 limit=TRACKING_LIMIT):
+                 limit=TRACKING_LIMIT, line_test=True):
         self.power = power_of(mod)
         self.lags = lags
         if np.ndim(gain) == 0:
@@ -313,14 +320,18 @@ class CoarseFrequency:
         self.limit = limit / SAMPLES_PER_SYMBOL
         self.block = block
         self.update_delay = update_delay
+        self.line_test = line_test
         self.history = np.zeros(SAMPLES_PER_SYMBOL * (lags + 1), dtype=complex)
         self.word = 0.0
         self.phase = 0.0
         self.pending = None
         self.words = []
+        self.acquire_starts = []
+        self.rejected = 0
 
     def estimate(self, z):
-        """Estimate (cycles per input sample) of one block of z, lags reaching into the previous block."""
+        """Estimate (cycles per input sample) of one block of z, lags reaching into the previous block,
+        and whether the block sum passes the carrier line test."""
         extended = np.concatenate([self.history, z])
         start = len(self.history)
         total = np.zeros(len(z), dtype=complex)
@@ -328,7 +339,8 @@ class CoarseFrequency:
             total += extended[start - SAMPLES_PER_SYMBOL * m:len(extended) - SAMPLES_PER_SYMBOL * m]
         r = np.sum(z * np.conj(total))
         self.history = extended[-len(self.history):]
-        return np.angle(r) / (2 * np.pi) / (2 * self.power * (self.lags + 1))
+        line = magnitude_estimate(np.array([r * 2.0 ** 15]))[0] >= LINE_THRESHOLD[self.power]
+        return np.angle(r) / (2 * np.pi) / (2 * self.power * (self.lags + 1)), line or not self.line_test
 
     def run(self, x, restarts=()):
         """Derotated samples; at each restart index W, the block count and the lag history are cleared
@@ -336,7 +348,8 @@ class CoarseFrequency:
         out = np.empty(len(x), dtype=complex)
         restarts = sorted(r for r in restarts if 0 < r < len(x))
         start = 0
-        blocks = 0
+        applied = 0
+        same_sign = (0, 0)
         while start < len(x):
             end = min(start + self.block, len(x))
             cut = next((r for r in restarts if start < r < end), None)
@@ -352,16 +365,28 @@ class CoarseFrequency:
             if cut is not None:
                 self.word = 0.0
                 self.history[:] = 0
-                blocks = 0
+                applied = 0
+                same_sign = (0, 0)
             elif stop - start == self.block:
-                self.pending = self.word
-                gain = self.gain[min(blocks, len(self.gain) - 1)]
-                estimate = self.estimate(y ** self.power)
-                if blocks >= ACQUISITION_BLOCKS:
-                    estimate = float(np.clip(estimate, -self.limit, self.limit))
-                self.word = float(np.clip(self.word + gain * estimate, -1 / 16, 1 / 16))
-                self.words.append(self.word)
-                blocks += 1
+                z = y ** 2 / 2 if self.power == 2 else y ** 4
+                estimate, line = self.estimate(z)
+                if not line:
+                    self.rejected += 1
+                else:
+                    self.pending = self.word
+                    gain = self.gain[min(applied, len(self.gain) - 1)]
+                    if applied == 0:
+                        self.acquire_starts.append(stop + self.update_delay)
+                    if applied >= ACQUISITION_BLOCKS:
+                        sign = int(np.sign(estimate)) if abs(estimate) > self.limit else 0
+                        same_sign = (sign, same_sign[1] + 1 if sign and sign == same_sign[0] else int(sign != 0))
+                        estimate = float(np.clip(estimate, -self.limit, self.limit))
+                    self.word = float(np.clip(self.word + gain * estimate, -1 / 16, 1 / 16))
+                    self.words.append(self.word)
+                    applied += 1
+                    if same_sign[1] >= RETURN_BLOCKS:
+                        applied = 0
+                        same_sign = (0, 0)
             start = stop
         return out
 
@@ -576,10 +601,14 @@ def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, 
     times = times - spacing * (cvt_model.RRC_TAPS - 1) / 2
 
     def loops(kept):
+        # Restarts reach the coarse unit, and the gears of the phase and timing loops start with every
+        # first applied block of an acquisition (acquire_start)
         coarse = CoarseFrequency(mod, lags, gains["cfc"])
         fine = PhaseLoop(mod, gains["ffc_kp"], gains["ffc_ki"])
         timing = TimingLoop(mod, gains["tim_kp"], gains["tim_ki"], spacing)
-        return timing.run(fine.run(coarse.run(filtered, kept), kept), times, kept), coarse, fine, timing
+        derotated = coarse.run(filtered, kept)
+        gears = coarse.acquire_starts
+        return timing.run(fine.run(derotated, gears), times, gears), coarse, fine, timing
 
     steps = list(restarts) if restart_rule != "never" else []
     symbols, coarse, fine, timing = loops(steps)
@@ -784,9 +813,12 @@ class FrameSync:
     def run(self, symbols, decode=None, restarts=()):
         """Delivered data frames; decode(frame) -> bool reports the decoder's result of each frame.
 
-        A failed frame in lock adds one to the failure count and a good one clears it. Four in a row,
-        or three missing headers, return to search. No lock is entered within 512 symbols of the start
-        or of a loss (restarts lists further symbols that start such a wait).
+        A data frame waits for the decision at the next header position. It is discarded when that
+        header turns the rotation by 180 degrees at the same pairing, and decoded otherwise. A failed
+        frame in lock adds one to the failure count and a good one clears it. Four in a row, or three
+        missing headers, return to search, and four failures discard the frame just begun. No lock is
+        entered within 512 symbols of the start or of a loss (restarts lists further symbols that start
+        such a wait).
         """
         metrics = self.metrics(symbols)
         state = "search"
@@ -800,6 +832,7 @@ class FrameSync:
         delivered = []
         self.losses = 0
         self.failures = 0
+        self.discards = 0
         self.lock_spans = []
         self.loss_symbols = []
         n = 13
@@ -811,6 +844,18 @@ class FrameSync:
             self.loss_symbols.append(at)
             settle_from.append(at)
 
+        def close(frame, counted):
+            """Decode a waiting frame; returns True when the failure rule returns to search."""
+            nonlocal failures
+            delivered.append(frame)
+            ok = decode(frame) if decode else True
+            self.failures += not ok
+            if not counted:
+                return False
+            failures = 0 if ok else failures + 1
+            return failures >= 4
+
+        waiting = None
         while n <= last:
             if state == "locked":
                 found = None
@@ -821,28 +866,35 @@ class FrameSync:
                         break
                 if found is None:
                     missing += 1
-                    if missing == 3:
+                    lost = missing == 3
+                    if waiting is not None:
+                        frame, waiting = waiting, None
+                        lost |= close(frame, not lost)
+                    if lost:
                         lose(nominal + 1)
                         state, candidates = "search", []
+                        if missing < 3:
+                            barred = {nominal % self.slot: 4}
                         n = nominal + 1
                         continue
                     nominal += self.slot
                     n = nominal
                     continue
                 missing = 0
-                position, (kind, rotation, shifted) = found
-                if kind == "data":
-                    frame = self._frame(symbols, position, rotation, shifted)
-                    delivered.append(frame)
-                    ok = decode(frame) if decode else True
-                    self.failures += not ok
-                    failures = 0 if ok else failures + 1
-                    if failures >= 4:
+                position, (kind, new_rotation, new_shifted) = found
+                if waiting is not None:
+                    frame, waiting = waiting, None
+                    if new_shifted == shifted and new_rotation == (rotation + 2) % 4:
+                        self.discards += 1
+                    elif close(frame, True):
                         lose(position + 1)
                         state, candidates = "search", []
                         barred = {position % self.slot: 4}
                         n = position + 1
                         continue
+                rotation, shifted = new_rotation, new_shifted
+                if kind == "data":
+                    waiting = self._frame(symbols, position, rotation, shifted)
                 nominal = position + self.slot
                 n = nominal
                 continue
@@ -861,11 +913,7 @@ class FrameSync:
                 state, missing, failures = "locked", 0, 0
                 self.lock_spans.append((n, None))
                 if kind == "data":
-                    frame = self._frame(symbols, n, rotation, shifted)
-                    delivered.append(frame)
-                    ok = decode(frame) if decode else True
-                    self.failures += not ok
-                    failures = 0 if ok else 1
+                    waiting = self._frame(symbols, n, rotation, shifted)
                 nominal = n + self.slot
                 n = nominal
                 continue
@@ -910,7 +958,7 @@ def _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, 
     delivered = sync.run(symbols, decode, waits)
     return {"truth": truth, "stamps": stamps, "rotations": np.array([f["rotation"] for f in delivered]),
             "losses": sync.losses, "synfail": sync.failures, "lock_spans": sync.lock_spans,
-            "loss_symbols": sync.loss_symbols,
+            "loss_symbols": sync.loss_symbols, "discards": sync.discards,
             "symbols": symbols, "decoded": decoded, "delivered": delivered, "cfc_words": np.array(coarse.words),
             "ffc_frequency": fine.frequency, "tim_errors": timing.errors}
 

@@ -212,7 +212,7 @@ def main():
     parser.add_argument("--phase", default="-1")
     parser.add_argument("--seeds", default="")
     parser.add_argument("--frames", default="")
-    parser.add_argument("--gain", default="", help="channel gain ahead of the converters (default 1)")
+    parser.add_argument("--gain", default="", help="channel gain ahead of the converters (default: signal and noise at -12 dBFS RMS per rail)")
     parser.add_argument("--rx-late", default="", help="enable the receive half this many samples after the "
                         "first frame reaches the converter, rather than before the first launch")
     args = parser.parse_args()

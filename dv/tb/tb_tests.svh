@@ -693,8 +693,8 @@ int sim_first_trial = 0;
 int sim_frames = 40;
 int sim_modulation = MOD_OQPSK;
 real sim_phase = -1.0;
-// Channel gain ahead of the converters, which sets the input power
-real sim_gain = 1.0;
+// Channel gain ahead of the converters, which sets the input power; negative picks the back-off below
+real sim_gain = -1.0;
 int sim_ports = 1;
 longint sim_rx_late = -1;
 int clipped_before[NUM_PORTS];
@@ -726,7 +726,6 @@ task automatic sim_link(int port, int frames, real ebn0_db, real delay, real ppm
   real phase_at_enable;
   configure_port(port, sim_modulation, 0);
   channel[port].noise_on = 1;
-  channel[port].gain = sim_gain;
   channel[port].ebn0_db = ebn0_db;
   channel[port].delay = (delay >= 0.0) ? delay : uniform(20.0, 200.0);
   channel[port].ppm = ppm;
@@ -734,9 +733,11 @@ task automatic sim_link(int port, int frames, real ebn0_db, real delay, real ppm
   channel[port].phase = (sim_phase >= 0.0) ? sim_phase : uniform(0.0, 360.0);
   channel[port].origin = strobe_index;
 
-  // The converter gets signal plus noise at a quarter of full scale RMS per rail (-12 dBFS), so
-  // that it does not clip at the low Eb/N0 of these runs, where the noise is larger than the signal
-  channel[port].gain = 512.0 / $sqrt(channel[port].signal_power() / 2.0 + channel[port].noise_sigma() ** 2);
+  // Unless GAIN is given, the converter gets signal plus noise at a quarter of full scale RMS per
+  // rail (-12 dBFS), so that it does not clip at the low Eb/N0 of these runs, where the noise is
+  // larger than the signal
+  channel[port].gain = (sim_gain >= 0.0) ? sim_gain :
+                       512.0 / $sqrt(channel[port].signal_power() / 2.0 + channel[port].noise_sigma() ** 2);
   clipped_before[port] = channel[port].clipped;
 
   // With rx_late the receive half is enabled that many samples after the first frame reaches the

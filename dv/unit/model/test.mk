@@ -1,6 +1,6 @@
 # Reference model self-tests
 
-TESTS += model_code model_decoder model_demap model_luise model_chain model_chain_targets model_fsync
+TESTS += model_code model_decoder model_demap model_luise model_chain model_chain_targets model_fsync model_coarse
 
 run-model_code:
 	@mkdir -p $(OUT)/model_code
@@ -37,3 +37,8 @@ run-model_fsync:
 	@mkdir -p $(OUT)/model_fsync
 	$(PYTHON) dv/unit/model/test_fsync.py $(SEED) > $(OUT)/model_fsync/test.log 2>&1 || { cat $(OUT)/model_fsync/test.log; exit 1; }
 	@tail -n 1 $(OUT)/model_fsync/test.log
+
+run-model_coarse:
+	@mkdir -p $(OUT)/model_coarse
+	$(PYTHON) dv/unit/model/test_coarse.py $(SEED) > $(OUT)/model_coarse/test.log 2>&1 || { cat $(OUT)/model_coarse/test.log; exit 1; }
+	@tail -n 1 $(OUT)/model_coarse/test.log

@@ -27,13 +27,15 @@ rng = np.random.default_rng(int(sys.argv[1]) if len(sys.argv) > 1 else 7)
 SLOT = cvt_model.frame_length_symbols(cvt_model.QPSK)
 
 
-def stream(frames, header_q_errors=None):
+def stream(frames, header_q_errors=None, inverted_from=None):
     """Clean QPSK frames as timing-loop symbols; header_q_errors maps a frame to the header symbols whose
-    Q rail is inverted."""
+    Q rail is inverted, and from frame inverted_from on the whole signal is turned by 180 degrees."""
     symbols = []
     for f in range(frames):
         values = cvt_model.frame_symbols(rng.integers(0, 2, cvt_model.INFO_BITS, dtype=np.uint8), cvt_model.QPSK)
         values = np.array(values, dtype=complex) * 0.34
+        if inverted_from is not None and f >= inverted_from:
+            values = -values
         for k in (header_q_errors or {}).get(f, ()):
             values[k] = complex(values[k].real, -values[k].imag)
         symbols.extend((z.real, z.imag, 0.0, 0.0) for z in values)
@@ -50,9 +52,9 @@ bad = {5, 6, 7, 9, 10, 11, 14, 15, 16, 17}
 sync = cvt_chain.FrameSync(cvt_model.QPSK)
 delivered = sync.run(stream(30), lambda frame: frame_of(frame) not in bad)
 indices = [frame_of(f) for f in delivered]
-check(sync.losses == 1 and sync.loss_symbols and (sync.loss_symbols[0] - 13) // SLOT == 17,
-      f"one loss, after the fourth failure in a row (frame 17): losses {sync.losses}, "
-      f"at symbol {sync.loss_symbols}")
+check(sync.losses == 1 and sync.loss_symbols and (sync.loss_symbols[0] - 13) // SLOT == 18,
+      f"one loss, at the next header after the fourth failure in a row (frame 17 closed at header 18): "
+      f"losses {sync.losses}, at symbol {sync.loss_symbols}")
 check(indices[:indices.index(17) + 1] == list(range(indices[0], 18)) and indices[0] == 4,
       f"frames 4 to 17 delivered in order before the loss: {indices[:15]}")
 
@@ -84,6 +86,15 @@ check(rotations.get(8) == 3 and rotations.get(9) == 0,
 sync = cvt_chain.FrameSync(cvt_model.QPSK)
 delivered = sync.run(stream(14, {8: range(4)}), lambda frame: True)
 check(8 in [frame_of(f) for f in delivered], "header with held metric 18 found at the nominal position")
+
+# A 180 degree slip just before header 8: the frame waiting for that header is discarded, because
+# its payload could be a complemented codeword, and lock holds at the new rotation
+sync = cvt_chain.FrameSync(cvt_model.QPSK)
+delivered = sync.run(stream(14, inverted_from=8), lambda frame: True)
+rotations = {frame_of(f): f["rotation"] for f in delivered}
+check(7 not in rotations and rotations.get(8) == 2 and rotations.get(6) == 0 and sync.discards == 1
+      and sync.losses == 0, f"frame 7 discarded at the half turn, 8 on at 180 degrees: {rotations}, "
+      f"discards {sync.discards}, losses {sync.losses}")
 
 print(f"model_fsync: {checks} checks, {len(failures)} failures")
 sys.exit(1 if failures else 0)
