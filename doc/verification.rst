@@ -441,30 +441,62 @@ The measurements stay with ``make sim TEST=acq`` and ``make sim TEST=fer``.
 Measurement runs
 ----------------
 
-``make sim TEST=range|acq|fer|throughput`` runs the testbench with the channel
-settings of the make variables EBN0, PPM, DELAY (a negative value draws a random
-delay from 20 to 200 samples), FOFF (a fraction of the symbol rate), PHASE (a
-forced carrier phase in degrees, random when negative), SEEDS and FRAMES. They
-print their results against the targets of the requirements. They keep the
-scoreboard's order and payload checks, but not its per-frame timestamp bound or
-its demand that every frame decodes, so they fail only on wrong data or when
-they cannot run. The throughput run is the exception: it keeps every check of
-tb_throughput, so a failed first frame after lock fails it too.
+``make sim TEST=range|acq|fer|throughput`` sends frames through the channel
+model and prints the results against the targets of the requirements. A run is
+split into simulations that run side by side, JOBS of them and at most four,
+each with its own simulator seed (1,000 times SEED plus the number of the
+part), and ``dv/tb/sim_run.py`` merges their output into one result. The runs
+keep the scoreboard's order and payload checks, but not its per-frame
+timestamp bound or its demand that every frame decodes, so they fail only on
+wrong data or when a simulation cannot run or report.
 
-========== =======================================================================
-run        prints
-========== =======================================================================
-range      timestamp bias and RMS error against the plant's true delay, in symbols,
-           of OQPSK at F = 1, with the timing loop gains of the synchronization
-           design for a noise bandwidth of 0.5% of the symbol rate
-acq        per trial, the frames up to and including the first good frame at Eb/N0
-           6 dB unless EBN0 is given, and the share of trials within eight frames
-fer        frame errors per Eb/N0 point of the range ``start:step:stop``, next to
-           the model's floating-point min-sum decoder with ideal synchronization
-           at the same points
-throughput the throughput test above with 2,000 frames per port (FRAMES), printing
-           each port's decoded frames and drops
-========== =======================================================================
+Every trial or link starts from reset with its own random delay (20 to 200
+samples, or DELAY when it is not negative) and carrier phase (or PHASE), and
+the first frame is launched two slots after the receive half is enabled, so
+the receiver sees noise first. The channel gain puts signal plus noise at a
+quarter of full scale RMS per rail at the converter, so it does not clip at
+the low Eb/N0 of these runs (GAIN sets it instead). Each trial line gives the
+channel, the result, the port counters and the clipped converter samples.
+
+=========== ================================================================================
+run         trials and what it prints
+=========== ================================================================================
+acq         SEEDS trials (200 by default) at Eb/N0 6 dB unless EBN0 is given, each with 12
+            data frames and then idle frames for 16 slots. It prints per trial the frame
+            that first decodes, the count of trials per frame, and the share of trials
+            within eight frames with its 95% interval.
+fer         the points of EBN0 (``start:step:stop`` or one value), each with FRAMES counted
+            frames (1,000 by default) in links of up to 250 frames. Frames before a link's
+            first good frame are acquisition and are not counted, and a link that never
+            decodes counts every frame as an error. A point left short of FRAMES gets more
+            links once. It prints each point's FER and 95% interval next to the model's
+            floating-point min-sum and bit-exact decoders with ideal synchronization (5,000
+            frames a point or more, QPSK symbols, which have the same bit error rate per
+            Eb/N0 as the other modulations), the Eb/N0 from which each FER stays below
+            1e-2, and their gap against the 0.3 dB target.
+range       SEEDS trials (20 by default) per PPM value (a comma list), on every port of
+            the build, FRAMES frames (20 by default) per port and trial at Eb/N0 8 dB unless
+            EBN0 is given, with the timing loop gains of the synchronization design for a
+            noise bandwidth of 0.5% of the symbol rate. Every decoded frame counts. It
+            prints bias and RMS error per value and port, per value, per port and overall.
+throughput  tb_throughput with FRAMES frames per port (2,000 by default) and the receive
+            host ready half of the time, printing each port's decoded frames and drops. It
+            keeps every check of tb_throughput.
+=========== ================================================================================
+
+MOD selects BPSK, QPSK or OQPSK (the default), and FOFF the carrier offset as a
+fraction of the symbol rate. RX_LATE enables the receive half that many samples
+after the first frame reaches the converter, which takes the noise-first start
+out of an acquisition run.
+
+The model reruns the same trials. ``dv/sim/acq_compare.py`` reads the trial
+lines and packets of an acquisition run, runs the floating-point chain of
+``dv/model/cvt_chain.py`` (the documented AGC, loops, frame synchronizer,
+demapper and decoder) on the same channel, delay, phase and launch, and
+compares the two trial by trial, with the EVM and timestamp error of every
+frame. ``dv/sim/fer_chain.py`` gives the model chain's own FER, counted as the
+FER run counts it, and ``dv/sim/agc_bias.py`` its timestamp bias across the
+input level.
 
 Not yet covered
 ---------------
