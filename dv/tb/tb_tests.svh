@@ -38,6 +38,7 @@ task automatic run_test(string name);
     "tb_rec_rotation": test_rec_rotation();
     "tb_rec_oqpsk_pairing": test_rec_oqpsk_pairing();
     "tb_rec_freq_far": test_rec_freq_far();
+    "tb_rec_freq_transient": test_rec_freq_transient();
     "tb_rec_slip180": test_rec_slip180();
     "tb_rec_step20": test_rec_step20();
     "tb_rec_midstream_loss": test_rec_midstream_loss();

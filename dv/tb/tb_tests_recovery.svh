@@ -205,6 +205,21 @@ task automatic test_rec_freq_far();
   recovery_finish();
 endtask
 
+// Locked at -1%, the carrier visits -5% for two slots to pull the coarse estimate
+// far off, and comes back to -1%
+task automatic test_rec_freq_transient();
+  int frames = 8 + 3 + 16;
+  recovery_start(MOD_OQPSK, frames, -0.01);
+  recovery_segment("acquisition at -1%", 0, 7);
+  channel[0].freq_step_at.push_back(recovery_at(8, recovery_offset(0, MOD_OQPSK)));
+  channel[0].freq_step.push_back(-0.04 / 4.0);
+  channel[0].freq_step_at.push_back(recovery_at(10, recovery_offset(0, MOD_OQPSK)));
+  channel[0].freq_step.push_back(0.04 / 4.0);
+  scoreboard[0].allowed_losses += 3;
+  recovery_segment("back to -1% after two slots at -5%", 11, frames - 1);
+  recovery_finish();
+endtask
+
 task automatic test_rec_slip180();
   int frames = 6 + 3 * 16;
   recovery_start(MOD_QPSK, frames);
