@@ -292,6 +292,8 @@ tb_rec_oqpsk_pairing          OQPSK with the plant delay jumping by half a symbo
                               the same three places                                   pairing
 tb_rec_freq_far               OQPSK locked at -1% of the symbol rate, then the        recovery bound: loops settled
                               carrier steps to +1% and later back, phase continuous   on another signal
+tb_rec_freq_transient         OQPSK locked at -1%, the carrier at -5% for two slots   recovery bound: loops pulled
+                              to pull the coarse estimate far off, then back at -1%   off by a transient
 tb_rec_slip180                180 degree carrier slips at the same three places       recovery bound, corner case:
                                                                                       180 degree slip after lock
 tb_rec_step20                 noise set for 10 dB at a gain of -20 dB, a 20 dB step   recovery bound, corner case:
@@ -637,6 +639,10 @@ missed too, and these weaknesses are known.
        build) the first good packet carries an arrival time 0.5 to 0.8 samples
        off the plant's, against a bound of 0.4. The next frame after each jump
        decodes.
+   * - ``tb_rec_freq_transient``
+     - The first good packet after two slots at -5% of the symbol rate carries
+       an arrival time 1.4 to 1.5 samples off the plant's, against a bound of
+       0.4. It is the next frame after the excursion, and the lock holds.
    * - ``tb_acquisition_plus``, ``tb_acquisition_minus``
      - 17 and 9 of 20 trials (small build), 15 and 17 of 20 (large build)
        have a good frame within eight frames, limit 19. This is the
