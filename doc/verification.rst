@@ -96,9 +96,10 @@ still on the list to leave the DAC, checks them, and fails every frame that is
 still unchecked. DAC outputs that are unknown after the first reset fail the run
 as well.
 
-The history runs on across resets, and after every sample its count must equal
-the strobe count. The monitor used to be rebuilt after each reset with its count
-set to the strobe count. When the reset was released one cycle after a strobe,
+The DAC is read two edges after each strobe's edge, and the sample is filed
+under the index of that strobe, so the history runs on across resets and nothing
+the test does between a strobe and the read can shift it. The monitor used to be
+rebuilt after each reset with its count set to the strobe count. When the reset was released one cycle after a strobe,
 that could happen just before the sample of that strobe was stored, and the
 history then lay one sample late. The channel, which reads the same history,
 moved the ADC by one sample as well. This showed as every frame one sample late
@@ -477,6 +478,66 @@ while it waits for the encoder behind other ports is not provoked either. The
 2,000-frame throughput run takes long and is a measurement run, not part of the
 regression.
 
+Decoder state
+-------------
+
+The decoder's unit testbench (``tb_dec``) checks more than the packets. In the
+CHECK cycle after the load and after every iteration, when the posterior store
+is back at offset zero, it dumps the 255 posteriors and the 80 words of the
+message RAM, read hierarchically from ``cvt_dec_core``. The model's fixed-point
+decoder returns its state at the same points (``decode_batch`` with ``trace``),
+and ``dv/model/check_dec.py`` compares every posterior and every row's m1s,
+m2s, idx and sgn exactly. This covers every job the core takes, including those
+whose packet the host drops, and a job cut short by a reset is compared up to
+the reset. The job must also finish with the model's iteration count and
+SYN_OK, and the dump must hold at least one state. In ``dec_random`` the check
+also demands states of every frame kind (noisy codewords, saturated frames,
+erased frames and random codes) and at least one posterior at the saturation
+level. The model's own trace is compared with the row-by-row reference decoder
+of ``dv/unit/model`` in ``model_decoder``, on noisy, saturated and erased frames
+at K = 2 and 6.
+
+The following figures come from ``make run-dec_random BUILD=small SEED=7`` and
+``BUILD=large``.
+
+======= ====== ================ ========== ======== ====== ============= ==========
+build   jobs   states compared  saturated  erased   random posteriors at mismatches
+                                                    codes  ±255
+======= ====== ================ ========== ======== ====== ============= ==========
+small   120    1,127            116        76       155    26,946        0
+large   240    2,177            215        157      315    46,685        0
+======= ====== ================ ========== ======== ====== ============= ==========
+
+The other decoder tests run the same comparison (in the large build,
+``dec_jobq`` 128 states of 96 jobs, ``dec_slots`` 673, ``dec_reset`` 307 and
+``dec_rate`` 816), all without a mismatch.
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+The faults in this table are deliberate test bugs. Each one is applied by its
+command to a copy of the tree in ``build/planted``, never to the design, and
+the command passes only when the named test catches the fault in the way the
+table gives.
+
+================= ============================== ================================= ========================================
+fault             change in the copy             command                           result
+================= ============================== ================================= ========================================
+posterior         ``POST_MAX`` 255 becomes 254   ``make dec-planted-saturation``   small build: ``dec_random`` fails with
+saturation level  in ``cvt_dec_post``            ``BUILD=small``                   37 of 120 jobs differing in the
+                                                                                   posterior, while every payload,
+                                                                                   iteration count and SYN_OK matches
+================= ============================== ================================= ========================================
+
+In the large build (``BUILD=large``) the same fault makes 69 of 240 jobs differ
+in the posterior and also changes 8 payload bits of one packet, so there the
+packet comparison alone would catch it too, and the command reports that a
+decision changed.
+
+The posterior's saturation level changes no decision in these frames, because
+Q is clamped to 63 on its way into the row and a saturated posterior stays far
+above that. Before the state check the same fault passed every test.
+
 Results
 -------
 
@@ -526,9 +587,18 @@ both. A test that starts the design from random register values gets
 Verilator model, the testbench's included, at time zero. The target is 90% of
 the lines and 90% of the branches of the RTL.
 
-The generated C++ is compiled with ``-O0``, because the top-level testbench
-took over 20 minutes to compile with Verilator's default optimization. The
-simulations run slower for it.
+The run keeps at most ``JOBS`` cores busy. A model build counts as two of them
+(one when ``JOBS`` is below 4), and a test as one. Ready work starts longest
+path first: a build goes ahead of the tests waiting for it, ranked by its own
+time plus that of its longest test, and the tests then go longest first. The
+times come from ``durations.json`` of the previous run in the same output
+folder, and before any run from fixed first estimates that put the top-level
+testbench first. A test starts as soon as all its models are built. New tests
+join through ``make list-tests`` with no change to the coverage scripts.
+
+The top-level testbench and the bare design are compiled at ``-O0``, because
+the top level took over 20 minutes to compile with Verilator's default
+optimization. The unit testbenches are compiled at ``-O1``.
 
 .. code-block:: sh
 
@@ -575,10 +645,12 @@ Pass and fail
 ~~~~~~~~~~~~~
 
 The run fails when a testbench does not build in Verilator, when a test fails
-in Verilator, or when a data file cannot be read. A test listed in
+in Verilator, when a data file or a line of the exclusion or cover-point lists
+cannot be read, when a cover point of the test plan is missing from the data,
+or when lines or branches are below 90%. A test listed in
 ``dv/known_issues.txt`` that fails is reported as known and does not fail the
-run, but a testbench that does not build always does. Figures below the target
-are printed with the target and do not fail the run.
+run, but a testbench that does not build always does. The last line of the
+summary gives every reason for a failure, or says that the run passed.
 
 Exclusions
 ~~~~~~~~~~
@@ -594,11 +666,40 @@ the run stops.
 Cover points
 ~~~~~~~~~~~~
 
-The covergroups of ``tb_top`` and the ``cover property`` statements of the
-checkers are collected with ``--coverage-user``, and the summary lists every bin
-and property with its count. Note that ``get_coverage()`` returns 0 in
-Verilator and ``binsof`` is ignored, so the figures are read from the data
-files and not from the testbench.
+The covergroups of ``tb_top`` and of ``dv/checkers/cvt_cover_points.sv`` and
+the ``cover property`` statements of the checkers are collected with
+``--coverage-user``. The cover-point checkers are bound in the top-level
+testbench only, to unit ports where these show the point: the frame
+synchronizer's lock state and first payload symbol, the decoder core's take
+and finish, the decoder's events and the register file's AXI4-Lite channels.
+The carrier rotation is read from the frame synchronizer's rotation register,
+because no port carries it.
+
+``dv/cov/cover_points.txt`` lists the cover points of the test plan, each with
+a pattern for its bins and their number. The summary gives each point's bins as
+hit or missed, and a point whose bins are not all found in the data fails the
+run. A missed bin is reported but does not fail the run. All other bins and
+properties are listed after them with their counts. Note that
+``get_coverage()`` returns 0 in Verilator and ``binsof`` is ignored, so the
+figures are read from the data files and not from the testbench.
+
+==================================== ============================================== ======
+cover point                          bins                                           source
+==================================== ============================================== ======
+launch modes by F                    MOD x LOG2F of frames the DAC monitor checked  tb_top
+lock states                          search, verify, locked                         fsync
+lock transitions                     search to verify, verify to search, verify to  fsync
+                                     locked, locked to search
+ambiguity hypotheses                 QPSK and OQPSK at 0, 90, 180 and 270 degrees,  fsync
+                                     OQPSK at 90 and 270 with its rails swapped;
+                                     BPSK at 0 and 180 listed apart
+decoder iteration counts             0, 1 to 4, 5 to 15, 16                         decoder
+early termination                    ET off, ET stopped before MAX_ITER, ET ran out decoder
+host drops                           packet written, packet dropped                 decoder
+register access types                reads and writes of RO, RW, W1C, WO and        registers
+                                     unmapped addresses, writes with all or some
+                                     byte strobes
+==================================== ============================================== ======
 
 Output
 ~~~~~~
@@ -611,9 +712,42 @@ file in ``build/cov``       contents
 ``merged.dat``              merged data of the passing tests and the bare design
 ``annotate/``               sources annotated by ``verilator_coverage``
 ``models/``                 one Verilator build per testbench, with its log
+``durations.json``          each build's and test's time, to order the next run
 ``small/run``                each test's logs, dumps and ``coverage.dat``
 ``large/run``                the same for the large build
 =========================== ====================================================
+
+
+Layout, equivalence and gate level
+----------------------------------
+
+The small build is laid out unit by unit on ASAP7 (``make pnr BUILD=small``),
+each unit module as its own top with the build's parameters. Each unit is
+synthesized at the slow corner, placed, routed and timed after extraction at the
+slow and fast corners against ``syn/cvt.sdc``. A unit passes when every net is
+routed, the router reports no violation, no path has negative setup or hold
+slack at either corner, and its routed netlist is proved equal to its RTL.
+``syn/pnr.py`` reads the reports and prints one line per unit into
+``build/small/pnr/summary.txt``, and a missing report or a line it cannot read
+fails the target.
+
+The equivalence proof starts both designs from two cycles of reset. The proof
+of the coarse frequency unit as a whole gave no answer in 30 minutes, so its
+power, correlation and arctangent modules keep their own modules and ports in
+the unit's netlist and are proved alone. The rest of the unit is proved with them as black boxes, and
+the routed netlist is proved against the synthesized one. In the correlation
+module an unknown value of the RTL may take any value in the netlist. The only
+one is a read of the 40-word history memory past its last word, which the
+history pointer never makes because it wraps at the last word.
+
+The gate-level check (``make gate BUILD=small``) synthesizes the whole small
+build and simulates the netlist with every register unknown at the start and no
+cell delays. ``tb_gate_reset`` holds reset for 8 cycles with idle inputs and
+checks that the handshake outputs and ``irq`` are known in the last reset
+cycle and for 200 cycles after it. ``tb_top`` then runs ``tb_smoke`` on the same
+netlist. The netlist keeps no inner names, so that run has no LLR dump and no
+bound checkers. Both testbenches take their reset sequence from
+``dv/tb/tb_reset.svh``.
 
 
 Known issues
@@ -629,6 +763,11 @@ missed too, and these weaknesses are known.
 
    * - issue
      - reason
+   * - cfc_offset
+     - The open-loop QPSK block estimate at 6 dB spreads 0.23 to 0.26 % of the
+       symbol rate (``make run-cfc_offset SEED=7``), above the bound of 0.2 %
+       that the test had before the stimulus changed to Eb/N0 per information
+       bit. The bound stays, and the test is a known issue.
    * - ``tb_rec_slip180``
      - The second of its three slips, just after a header, inverts every payload
        bit but the first four, and the packet leaves with SYN_OK and the
@@ -654,15 +793,26 @@ missed too, and these weaknesses are known.
        below.
    * - acquisition target
      - 64% of trials find a good frame within eight frames at +1% and 6 dB
-       (``make sim TEST=acq``), target 95%. The coarse frequency word settles
+       (``make sim TEST=acq``), target 95%. With the changed lock and loss
+       rules ``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=40 JOBS=2`` gives
+       23 of 40 (58%), a different set of trials. The coarse frequency word settles
        at 0.45% to 0.84% for a 1% offset, so failed trials lose lock after failed
        frames or stay in verify. The floating-point model of the documented
        design predicts a miss too.
    * - FER target
-     - The receiver's FER is far above the model's from 3.5 to 5.5 dB
-       (``make sim TEST=fer``). The decoder matches the model on every dumped
-       frame, so the loss lies in the synchronization, which can hold a false
-       lock that it does not leave.
+     - The receiver's FER is far above the model's from 3.5 to 5.5 dB. ``make
+       sim BUILD=small TEST=fer EBN0=3.5:0.25:5.5 FRAMES=200`` gives 0.62, 1,
+       0.26, 0.18, 0.040, 1, 0.085, 0.045 and 0, and FER 1e-2 at 5.5 dB against
+       the model's 3.86 dB. The frame synchronizer now holds its lock through
+       failures with good frames between them. In the two points where every
+       frame fails, the carrier turns by about a quarter turn a slot after the
+       phase loop and the header drifts by a symbol every few slots, and the
+       restart of the loops at each loss does not bring them back. Where the
+       rotation is resolved correctly, the signs of the LLR frames that ``make
+       sim BUILD=small TEST=fer EBN0=3.75 FRAMES=60`` dumps disagree with the
+       transmitted coded bits on about 5% of the bits of each rail, against
+       1.5% for the channel's noise alone, so the loss lies ahead of the frame
+       synchronizer.
    * - tb_launch_sweep, tb_launch_sweep_random_start
      - A time set whose TSET_HI handshake falls one cycle before a strobe edge
        takes effect one strobe late, and every frame launched after it leaves one
@@ -672,23 +822,30 @@ missed too, and these weaknesses are known.
        ``E + FLUSH(old) + LEAD(new)`` is refused. It is sent from four samples
        later, and without the time set it is sent at the limit.
    * - whole-design timing
-     - ``make synth BUILD=large`` estimates a miss of 91 ps at 600 MHz on the
-       path from the ``adc_strobe`` input, with its fanout to every port, into
-       the modulator's slot arithmetic. Registering the launch event took the
-       miss from 195 ps to 91 ps. Registering the strobe once at the top would
-       remove the path but moves every unit's sample timing by a cycle. Every
+     - ``make synth BUILD=large`` estimates a miss of 194 ps at 600 MHz
+       (332,864 cells). The converter inputs are registered at the top, which
+       removed the path from ``adc_strobe``, but the constraints now time
+       ``rst`` too. The worst paths run from ``rst`` through the reset tree of
+       some 91,000 registers into the coarse frequency unit's multipliers, and
+       to the combinational ready and valid gates at the AXI outputs. Every
        unit meets the clock alone after layout (``make pnr BUILD=small``).
-   * - one layout unproved
-     - The equivalence check of the routed coarse frequency unit gave no answer
-       within its 30-minute budget. The other eleven units are proved equal.
+   * - unknown read taken as any value
+     - The correlation module of the coarse frequency unit is proved equal with
+       an unknown value of the RTL allowed to take any value in the netlist,
+       because the proof that its history pointer never reads past the last
+       word gave no answer in 10 minutes. A netlist that differs only on such a
+       read passes.
+   * - gate level
+     - The gate-level runs take the synthesized netlist of the whole small build,
+       not the routed units, and simulate no cell delays. Only ``tb_smoke`` runs
+       on it, without the LLR dump and the bound checkers.
    * - inverted payload passes
      - A payload derotated by a wrong 180 degrees is the complement of a
        codeword, which has zero syndrome because every row of the code has even
-       weight. It leaves with SYN_OK and clears the failure count. Only a
-       carrier slip between a header and its payload causes it.
-   * - decoder posterior
-     - The decoder check compares decoded bits, iterations and SYN_OK. A fault
-       in the posterior's saturation level that never changes a decision passes.
+       weight. The frame synchronizer discards a frame whose next header shows
+       the rotation turned by 180 degrees, but a frame before a missing header
+       is passed unchecked, so a slip just after a header followed by a missing
+       header still leaves an inverted payload with SYN_OK.
    * - loosened unit bounds
      - The timing and frequency unit tests' OQPSK bias, acquisition bias and
        decision-error bounds were widened after runs exceeded them. The reasons

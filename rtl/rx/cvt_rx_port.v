@@ -68,7 +68,9 @@ module cvt_rx_port (
 
   // The loops start acquisition again on a signal step and on a loss of lock,
   // because a new signal at the same power may sit at another frequency.
-  wire                     restart = signal_step || ev_loss;
+  wire                     lock_lost;
+  wire                     frame_discard;
+  wire                     restart = signal_step || lock_lost;
 
   cvt_rxfe u_rxfe (
       .clk        (clk),
@@ -91,6 +93,7 @@ module cvt_rx_port (
   wire [`CVT_SAMPLE_W-1:0] cfc_i;
   wire [`CVT_SAMPLE_W-1:0] cfc_q;
   wire [   `CVT_TAG_W-1:0] cfc_tag;
+  wire                     acquire_start;
 
   cvt_cfc u_cfc (
       .clk    (clk),
@@ -105,7 +108,9 @@ module cvt_rx_port (
       .m_valid(cfc_valid),
       .m_i    (cfc_i),
       .m_q    (cfc_q),
-      .m_tag  (cfc_tag)
+      .m_tag  (cfc_tag),
+
+      .acquire_start(acquire_start)
   );
 
   // Fine frequency and phase
@@ -118,7 +123,7 @@ module cvt_rx_port (
       .clk    (clk),
       .rst    (rst),
       .enable (enable),
-      .restart(restart),
+      .restart(acquire_start),
       .cfg    (active_cfg_reg),
       .s_valid(cfc_valid),
       .s_i    (cfc_i),
@@ -143,7 +148,7 @@ module cvt_rx_port (
       .clk     (clk),
       .rst     (rst),
       .enable  (enable),
-      .restart (restart),
+      .restart (acquire_start),
       .cfg     (active_cfg_reg),
       .s_valid (ffc_valid),
       .s_i     (ffc_i),
@@ -202,8 +207,13 @@ module cvt_rx_port (
       .frame_boundary(frame_boundary),
       .lock_state    (lock_state),
       .ev_frame      (ev_frame),
-      .ev_loss       (ev_loss)
+      .ev_loss       (lock_lost),
+      .ev_discard    (frame_discard)
   );
+
+  // A frame discarded after a rotation change counts with the losses of lock,
+  // because it has a sequence number and is never decoded.
+  assign ev_loss = lock_lost || frame_discard;
 
   // Soft demapping
   cvt_demap u_demap (
