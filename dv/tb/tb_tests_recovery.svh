@@ -233,6 +233,25 @@ task automatic test_rec_slip180();
   recovery_finish();
 endtask
 
+// A 180 degree slip just after a header, and the next header taken off the air, so
+// the inverted payload is not judged by the header after it
+task automatic test_rec_slip_missing_header();
+  int frames = 6 + 2 * 16;
+  recovery_start(MOD_QPSK, frames);
+  recovery_segment("acquisition", 0, 5);
+  for (int round = 0; round < 2; round++) begin
+    int hit = 6 + 16 * round;
+    channel[0].slips_at.push_back(recovery_at(hit, recovery_offset(1, MOD_QPSK)));
+    channel[0].slips_degrees.push_back(180.0);
+    channel[0].gap_at.push_back(recovery_at(hit + 1, -16));
+    channel[0].gap_length.push_back(12 * 4 + 32);
+    scoreboard[0].allowed_losses += 2;
+    recovery_segment($sformatf("180 degree slip just after a header, next header missing (%0d)", round + 1), hit + 2,
+                     hit + 15);
+  end
+  recovery_finish();
+endtask
+
 // The noise is set for 10 dB at the low level, so both levels are clean
 task automatic test_rec_step20();
   int frames = 6 + 2 * 16;
