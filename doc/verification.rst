@@ -297,6 +297,8 @@ tb_rec_freq_transient         OQPSK locked at -1%, the carrier at -5% for two sl
                               to pull the coarse estimate far off, then back at -1%   off by a transient
 tb_rec_slip180                180 degree carrier slips at the same three places       recovery bound, corner case:
                                                                                       180 degree slip after lock
+tb_rec_slip_missing_header    a 180 degree slip just after a header with the next     inverted payload before a
+                              header taken off the air, twice                         missing header
 tb_rec_step20                 noise set for 10 dB at a gain of -20 dB, a 20 dB step   recovery bound, corner case:
                               up in a payload and later down inside a header          20 dB power step
 tb_rec_midstream_loss         the signal gone from the ADC for 6 slots and later for  recovery bound after missing
@@ -768,29 +770,29 @@ missed too, and these weaknesses are known.
        symbol rate (``make run-cfc_offset SEED=7``), above the bound of 0.2 %
        that the test had before the stimulus changed to Eb/N0 per information
        bit. The bound stays, and the test is a known issue.
-   * - ``tb_rec_slip180``
-     - The second of its three slips, just after a header, inverts every payload
-       bit but the first four, and the packet leaves with SYN_OK and the
-       complement payload (the inverted payload below). Slips in a payload or
-       inside a header cost one frame. This is data corruption.
    * - ``tb_rec_oqpsk_pairing``
-     - After two of the three half-symbol delay jumps (three in the large
-       build) the first good packet carries an arrival time 0.5 to 0.8 samples
-       off the plant's, against a bound of 0.4. The next frame after each jump
-       decodes.
+     - After some of the three half-symbol delay jumps the first good packet
+       carries an arrival time 0.6 to 0.9 samples (small build) and 1.5 samples
+       (large build) off the plant's, against a bound of 0.4. The next frame
+       after each jump decodes.
+   * - ``tb_rec_freq_far``
+     - In the small build the first good packet after the carrier steps back
+       from +1% to -1% of the symbol rate leaves 12.16 slots after the first
+       clean slot, against 12, with six losses of lock on the way. The large
+       build recovers in 9 and 11 slots.
    * - ``tb_rec_freq_transient``
-     - The first good packet after two slots at -5% of the symbol rate carries
-       an arrival time 1.4 to 1.5 samples off the plant's, against a bound of
-       0.4. It is the next frame after the excursion, and the lock holds.
-   * - ``tb_acquisition_plus``, ``tb_acquisition_minus``
-     - 17 and 9 of 20 trials (small build), 15 and 17 of 20 (large build)
-       have a good frame within eight frames, limit 19. This is the
-       acquisition target below.
+     - In the small build the first good packet after two slots at -5% of the
+       symbol rate carries an arrival time 1.4 samples off the plant's, against
+       a bound of 0.4. It is the next frame after the excursion, and the lock
+       holds. The large build passes.
+   * - ``tb_rec_slip_missing_header``
+     - Both builds deliver the complement payload with SYN_OK for a frame
+       slipped by 180 degrees just after its header when the next header is
+       missing (the inverted payload below). This is data corruption.
    * - ``tb_fer_short``
-     - At 4.15 dB the small build delivers 8 failed packets, loses lock twice
-       and then stays in search for the remaining 290 frames. The large build
-       has an FER of 0.36 with three losses of lock. This is the FER target
-       below.
+     - The small build has 9 frame errors in 302 frames at 4.15 dB (FER 0.030)
+       with no loss of lock. The large build passes with 3 errors in 300, at
+       the limit. This is the FER target below.
    * - acquisition target
      - 64% of trials find a good frame within eight frames at +1% and 6 dB
        (``make sim TEST=acq``), target 95%. With the changed lock and loss
