@@ -129,9 +129,10 @@ the frames sent before lock (at most four in the tests). After that each packet
 is the next expected frame, unless its sequence number jumps by ``g``, in which
 case exactly ``g`` frames were dropped (the first number after reset is 0). At
 the end the gaps must add up to at least RX_OVERFLOW plus DEC_HOSTDROP and to no
-more than that plus RX_LOSS, because a frame discarded at a loss of lock has had
-its header and keeps its number. Tests that disturb
-the link allow a stated number of lost frames, which carry no sequence number.
+more than that plus RX_LOSS, because a frame that the receive half discards (at
+a loss of lock, or before a header that turned the rotation) keeps its number.
+Tests that disturb the link allow a stated number of lost frames, which carry no
+sequence number.
 The arrival timestamp must lie within 0.1 of a symbol (``0.4F`` samples) of the
 plant's true arrival, except on a packet with TSET. Packets of all ports must
 also leave in the order in which their LLR frames reached the decoder, with
