@@ -205,6 +205,21 @@ task automatic test_rec_freq_far();
   recovery_finish();
 endtask
 
+// Locked at -1%, the carrier visits -5% for two slots to pull the coarse estimate
+// far off, and comes back to -1%
+task automatic test_rec_freq_transient();
+  int frames = 8 + 3 + 16;
+  recovery_start(MOD_OQPSK, frames, -0.01);
+  recovery_segment("acquisition at -1%", 0, 7);
+  channel[0].freq_step_at.push_back(recovery_at(8, recovery_offset(0, MOD_OQPSK)));
+  channel[0].freq_step.push_back(-0.04 / 4.0);
+  channel[0].freq_step_at.push_back(recovery_at(10, recovery_offset(0, MOD_OQPSK)));
+  channel[0].freq_step.push_back(0.04 / 4.0);
+  scoreboard[0].allowed_losses += 3;
+  recovery_segment("back to -1% after two slots at -5%", 11, frames - 1);
+  recovery_finish();
+endtask
+
 task automatic test_rec_slip180();
   int frames = 6 + 3 * 16;
   recovery_start(MOD_QPSK, frames);
@@ -214,6 +229,25 @@ task automatic test_rec_slip180();
     channel[0].slips_at.push_back(recovery_at(hit, recovery_offset(place, MOD_QPSK)));
     channel[0].slips_degrees.push_back(180.0);
     recovery_segment($sformatf("180 degree slip %s", recovery_place(place)), hit + 1, hit + 15);
+  end
+  recovery_finish();
+endtask
+
+// A 180 degree slip just after a header, and the next header taken off the air, so
+// the inverted payload is not judged by the header after it
+task automatic test_rec_slip_missing_header();
+  int frames = 6 + 2 * 16;
+  recovery_start(MOD_QPSK, frames);
+  recovery_segment("acquisition", 0, 5);
+  for (int round = 0; round < 2; round++) begin
+    int hit = 6 + 16 * round;
+    channel[0].slips_at.push_back(recovery_at(hit, recovery_offset(1, MOD_QPSK)));
+    channel[0].slips_degrees.push_back(180.0);
+    channel[0].gap_at.push_back(recovery_at(hit + 1, -16));
+    channel[0].gap_length.push_back(12 * 4 + 32);
+    scoreboard[0].allowed_losses += 2;
+    recovery_segment($sformatf("180 degree slip just after a header, next header missing (%0d)", round + 1), hit + 2,
+                     hit + 15);
   end
   recovery_finish();
 endtask
