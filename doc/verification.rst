@@ -278,9 +278,11 @@ tb_launch_sweep_random_start  both builds; the sweep from random register values
                               seed
 tb_launch_tset_limit          for the four mode pairs of tb_mode_limit, a time set    launch after a time set ends
                               while the last frame of a stream is on the DAC, then a  a stream
-                              frame of the new mode at exactly ``E + FLUSH(old) +
-                              LEAD(new)`` in the new time base; all frames on their
-                              samples, none refused
+                              frame of the new mode, its first word taken three or
+                              more edges after the edge of the strobe that gets the
+                              set, at exactly ``E + FLUSH(old) + LEAD(new)`` in the
+                              new time base; all frames on their samples, none
+                              refused
 tb_rec_barker_payload         QPSK stream whose first 20 frames repeat one payload,   recovery bound: lock on a
                               its whitened bits carrying the Barker header at payload false header
                               symbol 40 (payload from the model's encoder and
@@ -796,10 +798,6 @@ missed too, and these weaknesses are known.
        (``make sim TEST=fer``). The decoder matches the model on every dumped
        frame, so the loss lies in the synchronization, which can hold a false
        lock that it does not leave.
-   * - tb_launch_sweep, tb_launch_sweep_random_start
-     - A time set whose TSET_HI handshake falls one cycle before a strobe edge
-       takes effect one strobe late, and every frame launched after it leaves one
-       sample late. The other 14 phases are right.
    * - tb_launch_tset_limit
      - After a time set ends a stream, a frame of another mode at exactly
        ``E + FLUSH(old) + LEAD(new)`` is refused. It is sent from four samples

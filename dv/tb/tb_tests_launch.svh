@@ -173,7 +173,9 @@ endtask
 
 // One frame whose last word is accepted at the given phase, launched lead_extra
 // samples beyond LEAD_MIN. The launch high word is accepted six edges earlier, and
-// the launch is set from the time base in that cycle.
+// the launch is set from the time base that its check uses: the count of a strobe
+// from two edges after that strobe's edge up to and including the edge after the
+// next strobe's edge.
 task automatic send_at_phase(cvt_tb_frame frame, int phase, int lead_extra, output longint word1_edge,
                              output longint last_edge);
   int gap = tx_gap_percent;
@@ -183,7 +185,7 @@ task automatic send_at_phase(cvt_tb_frame frame, int phase, int lead_extra, outp
   start_edge = strobe_cycle;
   start_time = tb_time;
   offset = ((phase - 9) % 15 + 15) % 15 + 3;
-  word1_time = start_time + ((offset > 15) ? 1 : 0);
+  word1_time = start_time + ((offset > 16) ? 1 : 0);
   frame.launch = word1_time + lead_min_of(frame.modulation, frame.log2f) + lead_extra;
   tx_gap_percent = 0;
   repeat (offset - 3) @(posedge clk);
@@ -367,7 +369,7 @@ endtask
 task automatic test_launch_tset_limit();
   int pairs[4][4] = '{'{MOD_QPSK, 0, MOD_QPSK, 1}, '{MOD_QPSK, 1, MOD_OQPSK, 0}, '{MOD_OQPSK, 0, MOD_BPSK, 2},
                       '{MOD_BPSK, 1, MOD_OQPSK, 3}};
-  longint first, last_index, limit;
+  longint first, last_index, limit, set_edge;
   int sent, refused, frames_expected = 0;
   cvt_tb_frame frame;
   watchdog_cycles = 8_000_000;
@@ -384,6 +386,10 @@ task automatic test_launch_tset_limit();
     wait_samples(last_index + 4 - strobe_index);
     set_time(tb_time + 100_000 + 1000 * n);
 
+    // The set refuses frames with a word taken up to two edges after its strobe's edge
+    set_edge = strobe_cycle;
+    while (cycle < set_edge + 2) @(posedge clk);
+    @(negedge clk);
     limit = last_index + slot_length(pairs[n][0], pairs[n][1]) + flush_of(pairs[n][0], pairs[n][1]) +
         lead_of(pairs[n][2], pairs[n][3]) + time_offset;
     frame = new_frame(0, limit);
