@@ -262,6 +262,28 @@ module tb_top #(
     strobe_delayed <= strobe_seen;
   end
 
+  // The DAC changes only on the edge after a strobe's edge, except to zero in reset
+  // or once the transmit half is disabled
+  logic [NUM_PORTS*ADC_W-1:0] dac_i_before = 'x;
+  logic [NUM_PORTS*ADC_W-1:0] dac_q_before = 'x;
+  logic rst_before = 1'b1;
+  longint dac_off_edge_changes[NUM_PORTS];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++)
+      if ({dac_i[p*ADC_W+:ADC_W], dac_q[p*ADC_W+:ADC_W]} !== {dac_i_before[p*ADC_W+:ADC_W], dac_q_before[p*ADC_W+:ADC_W]} &&
+          !strobe_delayed && !rst && !rst_before &&
+          !({dac_i[p*ADC_W+:ADC_W], dac_q[p*ADC_W+:ADC_W]} === '0 && !ctrl_tx_enable[p])) begin
+        dac_off_edge_changes[p]++;
+        if (dac_off_edge_changes[p] <= 3)
+          $display("tb_top: port %0d DAC changed %0d edges after the strobe edge (cycle %0d)", p,
+                   cycle - 1 - strobe_cycle, cycle - 1);
+      end
+    dac_i_before = dac_i;
+    dac_q_before = dac_q;
+    rst_before = rst;
+  end
+
   always @(posedge clk) begin
     if (strobe_delayed) begin
       int sample_i, sample_q, source_i, source_q;
@@ -348,6 +370,8 @@ module tb_top #(
                        dac_monitor[p].pending[j].launch));
       check(dac_unknown_samples[p] == 0, $sformatf("port %0d DAC outputs unknown on %0d samples after reset", p,
                                                    dac_unknown_samples[p]));
+      check(dac_off_edge_changes[p] == 0, $sformatf("port %0d DAC changed on %0d edges other than the one after a strobe",
+                                                    p, dac_off_edge_changes[p]));
       total_dac_counts(p);
       $display("tb_top: DAC monitor port %0d: %0d frames and %0d idle frames checked, %0d released by a reset or disable",
                p, dac_total_frames[p], dac_total_idle[p], dac_total_released[p]);
@@ -863,6 +887,7 @@ module tb_top #(
       tx_accepted[p] = 0;
       dac_active_samples[p] = 0;
       dac_unknown_samples[p] = 0;
+      dac_off_edge_changes[p] = 0;
       dac_total_frames[p] = 0;
       dac_total_idle[p] = 0;
       dac_total_released[p] = 0;
