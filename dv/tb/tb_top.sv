@@ -233,6 +233,16 @@ module tb_top #(
   bit [31:0] ctrl_data = '0;
   bit [3:0] ctrl_strobe = '0;
 
+  // The DAC changes only on the edge after a strobe's edge, except to zero in reset
+  // or once the transmit half is disabled. The check shares the block of the TX_EN
+  // tracking, which it reads.
+  logic [NUM_PORTS*ADC_W-1:0] dac_i_before = 'x;
+  logic [NUM_PORTS*ADC_W-1:0] dac_q_before = 'x;
+  logic rst_before = 1'b1;
+  logic strobe_two_edges_ago = 1'b0;
+  logic strobe_one_edge_ago = 1'b0;
+  longint dac_off_edge_changes[NUM_PORTS];
+
   always @(posedge clk) begin
     if (adc_strobe) tx_enable_at_strobe = ctrl_tx_enable;
     if (s_axil_awvalid && s_axil_awready === 1'b1) begin
@@ -251,28 +261,10 @@ module tb_top #(
       ctrl_w_taken = 1'b0;
     end
     if (rst) ctrl_tx_enable = '0;
-  end
 
-  // Two edges after a strobe's edge the DAC holds the sample of index
-  // strobe_index - 1, and the ADC sample of the next strobe is computed from it.
-  logic strobe_seen = 1'b0;
-  logic strobe_delayed = 1'b0;
-  always @(posedge clk) begin
-    strobe_seen <= adc_strobe;
-    strobe_delayed <= strobe_seen;
-  end
-
-  // The DAC changes only on the edge after a strobe's edge, except to zero in reset
-  // or once the transmit half is disabled
-  logic [NUM_PORTS*ADC_W-1:0] dac_i_before = 'x;
-  logic [NUM_PORTS*ADC_W-1:0] dac_q_before = 'x;
-  logic rst_before = 1'b1;
-  longint dac_off_edge_changes[NUM_PORTS];
-
-  always @(posedge clk) begin
     for (int p = 0; p < NUM_PORTS; p++)
       if ({dac_i[p*ADC_W+:ADC_W], dac_q[p*ADC_W+:ADC_W]} !== {dac_i_before[p*ADC_W+:ADC_W], dac_q_before[p*ADC_W+:ADC_W]} &&
-          !strobe_delayed && !rst && !rst_before &&
+          !strobe_two_edges_ago && !rst && !rst_before &&
           !({dac_i[p*ADC_W+:ADC_W], dac_q[p*ADC_W+:ADC_W]} === '0 && !ctrl_tx_enable[p])) begin
         dac_off_edge_changes[p]++;
         if (dac_off_edge_changes[p] <= 3)
@@ -282,6 +274,17 @@ module tb_top #(
     dac_i_before = dac_i;
     dac_q_before = dac_q;
     rst_before = rst;
+    strobe_two_edges_ago = strobe_one_edge_ago;
+    strobe_one_edge_ago = adc_strobe;
+  end
+
+  // Two edges after a strobe's edge the DAC holds the sample of index
+  // strobe_index - 1, and the ADC sample of the next strobe is computed from it.
+  logic strobe_seen = 1'b0;
+  logic strobe_delayed = 1'b0;
+  always @(posedge clk) begin
+    strobe_seen <= adc_strobe;
+    strobe_delayed <= strobe_seen;
   end
 
   always @(posedge clk) begin
