@@ -94,7 +94,10 @@ many were taken off this way. A frame fails when any sample that its check reads
 has left the history. At the end of a run the testbench waits for the frames
 still on the list to leave the DAC, checks them, and fails every frame that is
 still unchecked. DAC outputs that are unknown after the first reset fail the run
-as well.
+as well, and so does a DAC output that changes on any edge other than the one
+after a strobe's edge, unless it changes to zero in reset or with the port's
+TX_EN cleared. The testbench follows TX_EN from the CTRL writes it sees at the
+pins.
 
 The DAC is read two edges after each strobe's edge, and the sample is filed
 under the index of that strobe, so the history runs on across resets and nothing
@@ -566,6 +569,22 @@ and FER figures come from the design just before it.
      - 139 of 200 trials (69.5%), before the restart change
    * - ``make sim TEST=range BUILD=large EBN0=8 PPM=-180 DELAY=37.42``
      - OQPSK, 38 frames: bias -0.0014 and RMS 0.0130 of a symbol, targets 0.01 and 0.03
+   * - ``make run-tb_launch_sweep BUILD=small SEED=7``
+     - 225 steps, 450 frames on their samples, every event phase with every
+       modulation and F; 60 s with one other simulation running
+   * - ``make run-tb_launch_sweep BUILD=large SEED=7``
+     - the same on ports 0 to 3 in turn; 306 s with one other simulation running
+   * - ``make run-tb_launch_sweep_random_start BUILD=small SEED=7``
+     - 225 steps, 450 frames on their samples; 95 s
+   * - ``make run-tb_launch_sweep_random_start BUILD=large SEED=7``
+     - 225 steps, 450 frames on their samples; 99 s
+   * - ``make sim TEST=range BUILD=small EBN0=8 PPM=-180 DELAY=37.42 JOBS=1``
+     - OQPSK, 20 trials, 354 timestamps: bias 0.00071 and RMS 0.02068 of a
+       symbol; all 400 frames on their samples at the DAC monitor
+   * - ``make sim TEST=range BUILD=large EBN0=8 PPM=-180 DELAY=37.42 JOBS=2``
+     - OQPSK, 20 trials per port, 1,412 timestamps: bias -0.00008 and RMS
+       0.02456 of a symbol over all ports, port 1 RMS 0.03002 against the
+       target of 0.03; all 1,600 frames on their samples at the DAC monitor
    * - ``make sim TEST=fer EBN0=3.5:0.25:5.5``
      - FER 0.60, 1.0, 0.25, 0.29, 1.0, 0.74, 0.074, 0.065 and 0.21 against the model's 4.2e-2 at 3.5 dB and 0 from 4.75 dB on
 
