@@ -808,29 +808,38 @@ missed too, and these weaknesses are known.
        below.
    * - acquisition target
      - 64% of trials find a good frame within eight frames at +1% and 6 dB
-       (``make sim TEST=acq``), target 95%. The coarse frequency word settles
+       (``make sim TEST=acq``), target 95%. With the changed lock and loss
+       rules ``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=40 JOBS=2`` gives
+       23 of 40 (58%), a different set of trials. The coarse frequency word settles
        at 0.45% to 0.84% for a 1% offset, so failed trials lose lock after failed
        frames or stay in verify. The floating-point model of the documented
        design predicts a miss too.
    * - FER target
-     - The receiver's FER is far above the model's from 3.5 to 5.5 dB
-       (``make sim TEST=fer``). The decoder matches the model on every dumped
-       frame, so the loss lies in the synchronization, which can hold a false
-       lock that it does not leave.
+     - The receiver's FER is far above the model's from 3.5 to 5.5 dB. ``make
+       sim BUILD=small TEST=fer EBN0=3.5:0.25:5.5 FRAMES=200`` gives 0.62, 1,
+       0.26, 0.18, 0.040, 1, 0.085, 0.045 and 0, and FER 1e-2 at 5.5 dB against
+       the model's 3.86 dB. The frame synchronizer now holds its lock through
+       failures with good frames between them. In the two points where every
+       frame fails, the carrier turns by about a quarter turn a slot after the
+       phase loop and the header drifts by a symbol every few slots, and the
+       restart of the loops at each loss does not bring them back. Where the
+       rotation is resolved correctly, the signs of the LLR frames that ``make
+       sim BUILD=small TEST=fer EBN0=3.75 FRAMES=60`` dumps disagree with the
+       transmitted coded bits on about 5% of the bits of each rail, against
+       1.5% for the channel's noise alone, so the loss lies ahead of the frame
+       synchronizer.
    * - tb_launch_tset_limit
      - After a time set ends a stream, a frame of another mode at exactly
        ``E + FLUSH(old) + LEAD(new)`` is refused. It is sent from four samples
        later, and without the time set it is sent at the limit.
    * - whole-design timing
-     - ``make synth BUILD=large`` estimates a miss of 164 ps at 600 MHz
-       (332,791 cells). The converter inputs are registered at the top, which
+     - ``make synth BUILD=large`` estimates a miss of 194 ps at 600 MHz
+       (332,864 cells). The converter inputs are registered at the top, which
        removed the path from ``adc_strobe``, but the constraints now time
-       ``rst`` too, and the worst paths run from ``rst`` through the reset
-       tree of some 91,000 registers to the combinational ready and valid
-       gates at the AXI outputs (estimated slack -42 ps to -67 ps) and into
-       the coarse frequency unit's multipliers. With ``rst`` untimed the miss
-       is 61 ps, on the receive decimator's 32-bit tag subtraction. Every unit
-       meets the clock alone after layout (``make pnr BUILD=small``).
+       ``rst`` too. The worst paths run from ``rst`` through the reset tree of
+       some 91,000 registers into the coarse frequency unit's multipliers, and
+       to the combinational ready and valid gates at the AXI outputs. Every
+       unit meets the clock alone after layout (``make pnr BUILD=small``).
    * - unknown read taken as any value
      - The correlation module of the coarse frequency unit is proved equal with
        an unknown value of the RTL allowed to take any value in the netlist,
