@@ -279,13 +279,14 @@ tb_launch_sweep               both builds; six events placed on every phase agai
 tb_launch_sweep_random_start  both builds; the sweep from random register values,     random start
                               the phases of each event in an order drawn from the
                               seed
-tb_launch_tset_limit          for the four mode pairs of tb_mode_limit, a time set    launch after a time set ends
-                              while the last frame of a stream is on the DAC, then a  a stream
-                              frame of the new mode, its first word taken three or
-                              more edges after the edge of the strobe that gets the
-                              set, at exactly ``E + FLUSH(old) + LEAD(new)`` in the
-                              new time base; all frames on their samples, none
-                              refused
+tb_launch_tset_limit          both builds; for the four mode pairs of tb_mode_limit,  launch after a time set ends
+                              a time set while the last frame of a stream is on the   a stream
+                              DAC, then a frame of the new mode in the new time
+                              base, its first word taken three or more edges after
+                              the edge of the strobe that gets the set: one sample
+                              before ``E + FLUSH(old) + LEAD(new)`` it is refused and
+                              counted, at that limit it is sent on its sample, and
+                              the old frames pass the DAC monitor every time
 tb_rec_barker_payload         QPSK stream whose first 20 frames repeat one payload,   recovery bound: lock on a
                               its whitened bits carrying the Barker header at payload false header
                               symbol 40 (payload from the model's encoder and
@@ -828,10 +829,6 @@ missed too, and these weaknesses are known.
        transmitted coded bits on about 5% of the bits of each rail, against
        1.5% for the channel's noise alone, so the loss lies ahead of the frame
        synchronizer.
-   * - tb_launch_tset_limit
-     - After a time set ends a stream, a frame of another mode at exactly
-       ``E + FLUSH(old) + LEAD(new)`` is refused. It is sent from four samples
-       later, and without the time set it is sent at the limit.
    * - whole-design timing
      - ``make synth BUILD=large`` estimates a miss of 194 ps at 600 MHz
        (332,864 cells). The converter inputs are registered at the top, which

@@ -363,48 +363,57 @@ task automatic test_launch_sweep(bit random_plan);
 endtask
 
 // A time set while the last frame of a stream is on the DAC ends the stream after
-// that frame. A frame of another mode handed over in the new time base at exactly
-// E + FLUSH(old) + LEAD(new) must leave on its sample, as it would after a mode
-// change without the set.
+// that frame. The first frame after it, of another mode and handed over in the new
+// time base, is sent at exactly E + FLUSH(old) + LEAD(new) on its sample, and one
+// sample earlier it is refused, as after a mode change without the set.
 task automatic test_launch_tset_limit();
   int pairs[4][4] = '{'{MOD_QPSK, 0, MOD_QPSK, 1}, '{MOD_QPSK, 1, MOD_OQPSK, 0}, '{MOD_OQPSK, 0, MOD_BPSK, 2},
                       '{MOD_BPSK, 1, MOD_OQPSK, 3}};
   longint first, last_index, limit, set_edge;
-  int sent, refused, frames_expected = 0;
+  int frames_expected = 0;
   cvt_tb_frame frame;
-  watchdog_cycles = 8_000_000;
+  watchdog_cycles = 12_000_000;
   reset_dut();
   channels_on = 1'b0;
   foreach (pairs[n]) begin
-    configure_port(0, pairs[n][0], pairs[n][1]);
-    enable_port(0, 1'b1, 1'b0);
-    first = launch_ahead(0, 2);
-    queue_stream(0, 2, first);
-    wait_source_empty(0);
-    last_index = index_of_time(first + slot_length(pairs[n][0], pairs[n][1]));
-    configure_port(0, pairs[n][2], pairs[n][3]);
-    wait_samples(last_index + 4 - strobe_index);
-    set_time(tb_time + 100_000 + 1000 * n);
+    for (int early = 1; early >= 0; early--) begin
+      configure_port(0, pairs[n][0], pairs[n][1]);
+      enable_port(0, 1'b1, 1'b0);
+      first = launch_ahead(0, 2);
+      queue_stream(0, 2, first);
+      wait_source_empty(0);
+      frames_expected += 2;
+      last_index = index_of_time(first + slot_length(pairs[n][0], pairs[n][1]));
+      configure_port(0, pairs[n][2], pairs[n][3]);
+      wait_samples(last_index + 4 - strobe_index);
+      set_time(tb_time + 100_000 + 1000 * n);
 
-    // The set refuses frames with a word taken up to two edges after its strobe's edge
-    set_edge = strobe_cycle;
-    while (cycle < set_edge + 2) @(posedge clk);
-    @(negedge clk);
-    limit = last_index + slot_length(pairs[n][0], pairs[n][1]) + flush_of(pairs[n][0], pairs[n][1]) +
-        lead_of(pairs[n][2], pairs[n][3]) + time_offset;
-    frame = new_frame(0, limit);
-    queue_frame(frame);
-    wait_source_empty(0);
-    frames_expected += 3;
-    wait_samples(index_of_time(limit) - strobe_index + (longint'(frame_symbols(pairs[n][2]) + 12) << (pairs[n][3] + 2)));
-    read_counter(0, PREG_TX_REFUSED, refused);
-    check(refused == 0, $sformatf("TX_REFUSED %0d after a %s F=%0d frame at the flush limit of %s F=%0d after a time set",
-                                  refused, mod_name(pairs[n][2]), 1 << pairs[n][3], mod_name(pairs[n][0]),
-                                  1 << pairs[n][1]));
-    check(dac_monitor[0].checked_frames == frames_expected,
-          $sformatf("%0d frames checked at the DAC, expected %0d", dac_monitor[0].checked_frames, frames_expected));
-    enable_port(0, 1'b0, 1'b0);
-    wait_samples(8);
+      // The set refuses frames with a word taken up to two edges after its strobe's edge
+      set_edge = strobe_cycle;
+      while (cycle < set_edge + 2) @(posedge clk);
+      @(negedge clk);
+      limit = last_index + slot_length(pairs[n][0], pairs[n][1]) + flush_of(pairs[n][0], pairs[n][1]) +
+          lead_of(pairs[n][2], pairs[n][3]) + time_offset;
+      if (early) begin
+        frame = refused_frame(0);
+        frame.launch = limit - 1;
+      end else begin
+        frame = new_frame(0, limit);
+        frames_expected++;
+      end
+      queue_frame(frame);
+      wait_source_empty(0);
+      wait_samples(index_of_time(limit) - strobe_index +
+                   (longint'(frame_symbols(pairs[n][2]) + 12) << (pairs[n][3] + 2)));
+      expect_reg(port_reg(0, PREG_TX_REFUSED), 32'(expected_refused[0]),
+                 $sformatf("TX_REFUSED after a %s F=%0d frame %0s the flush limit of %s F=%0d after a time set",
+                           mod_name(pairs[n][2]), 1 << pairs[n][3], early ? "one sample before" : "at",
+                           mod_name(pairs[n][0]), 1 << pairs[n][1]));
+      check(dac_monitor[0].checked_frames == frames_expected,
+            $sformatf("%0d frames checked at the DAC, expected %0d", dac_monitor[0].checked_frames, frames_expected));
+      enable_port(0, 1'b0, 1'b0);
+      wait_samples(8);
+    end
   end
   check_port_counters(0, 1'b0);
 endtask

@@ -27,7 +27,7 @@ TESTS_small += tb_launch_armed tb_mode_change tb_idle_gaps tb_oqpsk_phases tb_st
 TESTS_small += tb_mode_limit tb_zero_payload tb_smoke_random_start tb_reset_halves_random_start
 TESTS_large += tb_large_smoke tb_ports_finish_stall tb_throughput
 TESTS_small += tb_launch_sweep tb_launch_sweep_random_start tb_launch_tset_limit
-TESTS_large += tb_launch_sweep tb_launch_sweep_random_start
+TESTS_large += tb_launch_sweep tb_launch_sweep_random_start tb_launch_tset_limit
 
 .PHONY: run-tb_smoke run-tb_pps run-tb_strobe_error run-tb_tx_launch run-tb_launch_one_ahead
 .PHONY: run-tb_mode_limit run-tb_zero_payload run-tb_smoke_random_start run-tb_reset_halves_random_start
