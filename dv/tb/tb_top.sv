@@ -233,6 +233,16 @@ module tb_top #(
   bit [31:0] ctrl_data = '0;
   bit [3:0] ctrl_strobe = '0;
 
+  // The DAC changes only on the edge after a strobe's edge, except to zero in reset
+  // or once the transmit half is disabled. The check shares the block of the TX_EN
+  // tracking, which it reads.
+  logic [NUM_PORTS*ADC_W-1:0] dac_i_before = 'x;
+  logic [NUM_PORTS*ADC_W-1:0] dac_q_before = 'x;
+  logic rst_before = 1'b1;
+  logic strobe_two_edges_ago = 1'b0;
+  logic strobe_one_edge_ago = 1'b0;
+  longint dac_off_edge_changes[NUM_PORTS];
+
   always @(posedge clk) begin
     if (adc_strobe) tx_enable_at_strobe = ctrl_tx_enable;
     if (s_axil_awvalid && s_axil_awready === 1'b1) begin
@@ -251,6 +261,21 @@ module tb_top #(
       ctrl_w_taken = 1'b0;
     end
     if (rst) ctrl_tx_enable = '0;
+
+    for (int p = 0; p < NUM_PORTS; p++)
+      if ({dac_i[p*ADC_W+:ADC_W], dac_q[p*ADC_W+:ADC_W]} !== {dac_i_before[p*ADC_W+:ADC_W], dac_q_before[p*ADC_W+:ADC_W]} &&
+          !strobe_two_edges_ago && !rst && !rst_before &&
+          !({dac_i[p*ADC_W+:ADC_W], dac_q[p*ADC_W+:ADC_W]} === '0 && !ctrl_tx_enable[p])) begin
+        dac_off_edge_changes[p]++;
+        if (dac_off_edge_changes[p] <= 3)
+          $display("tb_top: port %0d DAC changed %0d edges after the strobe edge (cycle %0d)", p,
+                   cycle - 1 - strobe_cycle, cycle - 1);
+      end
+    dac_i_before = dac_i;
+    dac_q_before = dac_q;
+    rst_before = rst;
+    strobe_two_edges_ago = strobe_one_edge_ago;
+    strobe_one_edge_ago = adc_strobe;
   end
 
   // Two edges after a strobe's edge the DAC holds the sample of index
@@ -348,6 +373,8 @@ module tb_top #(
                        dac_monitor[p].pending[j].launch));
       check(dac_unknown_samples[p] == 0, $sformatf("port %0d DAC outputs unknown on %0d samples after reset", p,
                                                    dac_unknown_samples[p]));
+      check(dac_off_edge_changes[p] == 0, $sformatf("port %0d DAC changed on %0d edges other than the one after a strobe",
+                                                    p, dac_off_edge_changes[p]));
       total_dac_counts(p);
       $display("tb_top: DAC monitor port %0d: %0d frames and %0d idle frames checked, %0d released by a reset or disable",
                p, dac_total_frames[p], dac_total_idle[p], dac_total_released[p]);
@@ -863,6 +890,7 @@ module tb_top #(
       tx_accepted[p] = 0;
       dac_active_samples[p] = 0;
       dac_unknown_samples[p] = 0;
+      dac_off_edge_changes[p] = 0;
       dac_total_frames[p] = 0;
       dac_total_idle[p] = 0;
       dac_total_released[p] = 0;
