@@ -176,6 +176,7 @@ module tb_top #(
   longint tset_value = 0;
   longint strobe_cycle = 0;
   longint dac_nonzero_while_disabled = 0;
+  longint tx_disabled_cycle[NUM_PORTS];
   longint dac_active_samples[NUM_PORTS];
   longint dac_unknown_samples[NUM_PORTS];
   int dac_total_frames[NUM_PORTS];
@@ -246,7 +247,9 @@ module tb_top #(
         if (dac_monitor[p].pushed != strobe_index)
           fail($sformatf("port %0d DAC history holds %0d samples after strobe %0d", p, dac_monitor[p].pushed,
                          strobe_index));
-        if (!tx_enabled[p] && !rst && (source_i != 0 || source_q != 0)) dac_nonzero_while_disabled++;
+        // The DAC may still show its last sample on the edge that ends the disabling write
+        if (!tx_enabled[p] && cycle > tx_disabled_cycle[p] && !rst && (source_i != 0 || source_q != 0))
+          dac_nonzero_while_disabled++;
         if (source_i != 0 || source_q != 0) dac_active_samples[p]++;
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -672,6 +675,7 @@ module tb_top #(
     write_reg(port_reg(port, PREG_CTRL), {30'd0, rx, tx});
     if (!tx) stream_running[port] = 1'b0;
     if (!tx && tx_enabled[port]) release_dac_frames(port, index, "transmit disable");
+    if (!tx) tx_disabled_cycle[port] = cycle;
     tx_enabled[port] = tx;
     rx_listening[port] = rx;
   endtask
