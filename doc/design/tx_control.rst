@@ -242,9 +242,9 @@ index, and a trial that renewed the monitor in that cycle set the index before
 the sample was recorded. Every later sample was then filed one index late, and
 the channel model, which reads the monitor's record, delayed the signal by one
 sample as well, so the arrival stamps of that trial looked one sample late
-too. The design launched every frame on its sample. The monitor now keeps its
-record across resets and checks its sample count against the strobe count at
-every sample, and the launch sweep (``tb_launch_sweep``) starts every event at
+too. The design launched every frame on its sample. The monitor now files
+each sample under the index of the strobe that produced it, so no renewal can
+shift its record, and the launch sweep (``tb_launch_sweep``) starts every event at
 each of the 15 strobe phases on both builds.
 
 Verification
