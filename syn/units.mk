@@ -1,7 +1,7 @@
-# Units laid out one at a time, each as its own top
+# Units laid out each as its own top, the decoder first because it takes longest
 
-PNR_UNITS := cvt_regs cvt_tbase cvt_txq cvt_enc cvt_mod cvt_rxfe cvt_cfc cvt_ffc cvt_tim \
-	cvt_fsync cvt_demap cvt_dec
+PNR_UNITS := cvt_dec cvt_regs cvt_tbase cvt_txq cvt_enc cvt_mod cvt_rxfe cvt_cfc cvt_ffc cvt_tim \
+	cvt_fsync cvt_demap
 
 # Parameters that a unit takes from the build
 PNR_PARAMS_cvt_regs = NUM_PORTS=$(NUM_PORTS) NUM_LANES=$(NUM_LANES)
