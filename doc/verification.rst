@@ -747,6 +747,37 @@ netlist. The netlist keeps no inner names, so that run has no LLR dump and no
 bound checkers. Both testbenches take their reset sequence from
 ``dv/tb/tb_reset.svh``.
 
+Results
+~~~~~~~
+
+The last full run (``make -j3 pnr BUILD=small NUM_CORES=1``) routed every net
+of every unit with no router violation and no port delay left untimed, met
+setup and hold at both corners and proved every unit equal to its RTL. Slacks
+are in picoseconds after extraction, WC being the slow corner and BC the fast
+one, and cells are counted after synthesis.
+
+============== ====== ====== ======== ======= ======== ======= ===========
+unit           cells  nets   setup WC hold WC setup BC hold BC equivalence
+============== ====== ====== ======== ======= ======== ======= ===========
+``cvt_regs``   3613   7316   67.3     80.6    303.4    10.0    equal
+``cvt_tbase``  1519   3435   254.9    81.2    714.2    9.2     equal
+``cvt_txq``    4713   9529   24.5     75.9    296.0    9.2     equal
+``cvt_enc``    2836   5254   141.3    75.1    335.9    9.6     equal
+``cvt_mod``    8841   17985  55.1     76.9    322.5    7.7     equal
+``cvt_rxfe``   17052  28218  75.3     70.1    316.8    8.9     equal
+``cvt_cfc``    12589  18931  43.3     74.2    577.1    8.5     equal
+``cvt_ffc``    4467   6711   21.1     74.6    570.1    9.5     equal
+``cvt_tim``    5691   9136   24.6     72.4    571.6    9.3     equal
+``cvt_fsync``  12903  20555  49.4     77.6    589.3    10.3    equal
+``cvt_demap``  2780   5503   108.8    79.0    407.9    9.0     equal
+``cvt_dec``    43726  69520  151.3    73.5    342.8    9.0     equal
+============== ====== ====== ======== ======= ======== ======= ===========
+
+``make gate BUILD=small`` synthesized 120,279 cells, and both gate-level runs
+passed: the reset test's 1,608 checks of the control outputs and the 164 checks
+of ``tb_smoke``. The data outputs were known after reset too, but for
+``m_axis_rx_tdata``, which holds no reset.
+
 
 Known issues
 ------------
