@@ -25,6 +25,5 @@ export SETUP_SLACK_MARGIN = 0
 export HOLD_SLACK_MARGIN = 10
 
 # Hooks
-export PRE_CTS_TCL = $(abspath $(SYN_DIR)reset_delay.tcl)
 export POST_CTS_TCL = $(abspath $(SYN_DIR)hold_repair.tcl)
 export POST_FINAL_REPORT_TCL = $(abspath $(SYN_DIR)signoff.tcl)
