@@ -655,10 +655,11 @@ folder, and before any run from fixed first estimates that put the top-level
 testbench first. A test starts as soon as all its models are built. New tests
 join through ``make list-tests`` with no change to the coverage scripts.
 
-The top-level testbench is compiled at ``-O1``. It took over 20 minutes to
-compile with Verilator's default ``-Os``, and at ``-O0`` it simulated ten times
-slower (``tb_loopback_qpsk_f1`` took 90 s of processor time at ``-O0`` and 9 s
-at ``-O1``). The unit testbenches and the bare design are compiled at ``-O0``.
+The testbenches are compiled at ``-O1``. The top level took over 20 minutes
+to compile with Verilator's default ``-Os``, and at ``-O0`` the testbenches
+simulate seven to ten times slower (``tb_loopback_qpsk_f1`` took 90 s of
+processor time at ``-O0`` and 9 s at ``-O1``, ``fsync_qpsk_r1`` 7.5 s and
+1.1 s). The bare design only runs for no time and is compiled at ``-O0``.
 
 .. code-block:: sh
 

@@ -28,14 +28,11 @@ VERILATOR = ["verilator", "--binary", "--timing", "--assert", "--coverage-line",
              "--coverage-user", "-Wno-fatal"]
 
 
-# At -O1 the top-level testbench simulates about ten times faster than at -O0 and takes a few
-# minutes more to compile; Verilator's default -Os took over 20 minutes. The bare design only
-# runs for no time, so it stays at -O0.
-OPTIMIZED_TOPS = {"tb_top"}
-
-
+# At -O1 the testbenches simulate seven to ten times faster than at -O0 for a few minutes more
+# of compiling; the top level took over 20 minutes at Verilator's default -Os. The bare design
+# only runs for no time, so it stays at -O0.
 def compiler_flags(model):
-    level = "-O1" if model["top"] in OPTIMIZED_TOPS else "-O0"
+    level = "-O0" if model["top"] == "cvt_top" else "-O1"
     return ["-MAKEFLAGS", f"OPT_FAST={level}", "-MAKEFLAGS", f"OPT_GLOBAL={level}"]
 
 
