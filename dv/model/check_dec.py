@@ -143,8 +143,17 @@ def state_faults(rtl, model):
 def check_outputs(jobs, k):
     """Payload, iteration count and SYN_OK of every delivered packet."""
     mismatches = 0
+    groups = {}
     for job in jobs:
-        bits, iterations, syn_ok = cvt_decoder.decode(np.array(job["llr"]), job["max_iter"], job["et"], k)
+        groups.setdefault((job["max_iter"], job["et"]), []).append(job)
+    decoded = {}
+    for (max_iter, et), group in groups.items():
+        results = cvt_decoder.decode_batch(np.array([job["llr"] for job in group]), max_iter, et, k)
+        for position, job in enumerate(group):
+            decoded[id(job)] = tuple(result[position] for result in results)
+    for job in jobs:
+        bits, iterations, syn_ok = decoded[id(job)]
+        iterations, syn_ok = int(iterations), bool(syn_ok)
         payload = np.array([(job["payload"] >> i) & 1 for i in range(cvt_decoder.INFO_BITS)], dtype=np.uint8)
         faults = []
         if not np.array_equal(payload, bits):
