@@ -936,6 +936,12 @@ missed too, and these weaknesses are known.
        are given in the synchronization design, and the requirement-level targets
        are unchanged.
    * - coverage run
-     - ``make coverage`` was run over 69 of the registered tests only (lines
-       95.6%, branches 96.5% over them). A full run of both builds takes over an
-       hour and is not yet in CI.
+     - ``make coverage`` has not yet completed over the full test list, so the
+       90% line and branch targets and the test plan's cover points are not
+       shown for it, and neither is the half-hour aim of CI. It was run with
+       ``JOBS=4`` on a machine loaded about five times over by other work. There
+       each build of the top-level testbench took about 30 minutes and 16 of 185
+       tests finished within an hour. The 15 top-level simulations that passed
+       reach 86.8% of the lines and 81.6% of the branches between them, and they
+       took 0.2 to 53 s of processor time each. An earlier run over 69 tests,
+       with the top level at ``-O0``, reached 95.6% and 96.5%.
