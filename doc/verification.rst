@@ -647,10 +647,10 @@ the lines and 90% of the branches of the RTL.
 The run keeps at most ``JOBS`` cores busy. A test counts as one of them. A
 model build counts as one and may run two compiler processes, because most of
 its time goes into one large file, and a build of the top-level testbench
-counts as two and may run four (one and two when ``JOBS`` is below 4). Ready work starts longest
-path first: a build goes ahead of the tests waiting for it, ranked by its own
-time plus that of its longest test, and the tests then go longest first. The
-times come from ``durations.json`` of the previous run in the same output
+counts as two and may run four (one and two when ``JOBS`` is below 4). Ready
+work starts longest path first. A build is ranked by its own time plus that of
+its longest test, or of all its tests spread over ``JOBS`` cores when that is
+more, and a test by its own time. The times come from ``durations.json`` of the previous run in the same output
 folder, and before any run from fixed first estimates that put the top-level
 testbench first. A test starts as soon as all its models are built. New tests
 join through ``make list-tests`` with no change to the coverage scripts.
