@@ -354,8 +354,8 @@ time set          later handshake of the TSET_HI write, made while the first fra
 ================= =================================================================
 
 Each step resets the design, commits a mode, enables the transmit half and sends
-a frame LEAD_MIN to LEAD_MIN + 2 samples ahead of the time base at its second
-word. While that frame is on the DAC, the next mode (another modulation, F = 1 or
+a frame LEAD_MIN to LEAD_MIN + 2 samples ahead of the time base that the launch
+check sees at the edge that takes its second word. While that frame is on the DAC, the next mode (another modulation, F = 1 or
 2) is committed and the time is set to a random 48-bit value. Once the first
 frame and its flush are out, a frame of the new mode starts a new stream in the
 new time base, again LEAD_MIN to LEAD_MIN + 2 ahead. Both frames must leave on
@@ -609,13 +609,18 @@ and FER figures come from the design just before it.
      - OQPSK, 38 frames: bias -0.0014 and RMS 0.0130 of a symbol, targets 0.01 and 0.03
    * - ``make run-tb_launch_sweep BUILD=small SEED=7``
      - 225 steps, 450 frames on their samples, every event phase with every
-       modulation and F; 60 s with one other simulation running
+       modulation and F; 30 s alone, 120 s with another simulation running
    * - ``make run-tb_launch_sweep BUILD=large SEED=7``
-     - the same on ports 0 to 3 in turn; 306 s with one other simulation running
+     - the same on ports 0 to 3 in turn; 345 s with another simulation running
    * - ``make run-tb_launch_sweep_random_start BUILD=small SEED=7``
-     - 225 steps, 450 frames on their samples; 95 s
+     - 225 steps, 450 frames on their samples; 95 s with another simulation
+       running (the random start runs the design two-state, which is faster)
    * - ``make run-tb_launch_sweep_random_start BUILD=large SEED=7``
-     - 225 steps, 450 frames on their samples; 99 s
+     - 225 steps, 450 frames on their samples; 83 s with another simulation
+       running
+   * - ``make run-tb_launch_tset_limit``
+     - four mode pairs, refused one sample early and sent at the limit; 12 s
+       (small) and 19 s (large)
    * - ``make sim TEST=range BUILD=small EBN0=8 PPM=-180 DELAY=37.42 JOBS=1``
      - OQPSK, 20 trials, 354 timestamps: bias 0.00071 and RMS 0.02068 of a
        symbol; all 400 frames on their samples at the DAC monitor
