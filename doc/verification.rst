@@ -90,7 +90,8 @@ turns it off. A frame stays on its list until it has been checked. Only a reset
 and a transmit disable made through the testbench's enable task take frames off
 unchecked, and only those that had not left the DAC whole by then, because the
 specification discards them. The run prints how many frames were checked and how
-many were taken off this way. A frame fails when any sample that its check reads
+many were taken off this way, and how many frames that a test marked as ones the
+specification may refuse were not launched (no test marks any yet). A frame fails when any sample that its check reads
 has left the history. At the end of a run the testbench waits for the frames
 still on the list to leave the DAC, checks them, and fails every frame that is
 still unchecked. DAC outputs that are unknown after the first reset fail the run

@@ -181,6 +181,7 @@ module tb_top #(
   int dac_total_frames[NUM_PORTS];
   int dac_total_idle[NUM_PORTS];
   int dac_total_released[NUM_PORTS];
+  int dac_total_optional[NUM_PORTS];
   bit reset_done = 1'b0;
   bit [NUM_PORTS-1:0] tx_enabled = '0;
   bit channels_on = 1'b1;
@@ -340,6 +341,7 @@ module tb_top #(
   endfunction
 
   function automatic void total_dac_counts(int p);
+    dac_total_optional[p] += dac_monitor[p].optional_not_launched;
     dac_total_frames[p] += dac_monitor[p].checked_frames;
     dac_total_idle[p] += dac_monitor[p].idle_frames;
     dac_total_released[p] += dac_monitor[p].released;
@@ -376,8 +378,8 @@ module tb_top #(
       check(dac_off_edge_changes[p] == 0, $sformatf("port %0d DAC changed on %0d edges other than the one after a strobe",
                                                     p, dac_off_edge_changes[p]));
       total_dac_counts(p);
-      $display("tb_top: DAC monitor port %0d: %0d frames and %0d idle frames checked, %0d released by a reset or disable",
-               p, dac_total_frames[p], dac_total_idle[p], dac_total_released[p]);
+      $display("tb_top: DAC monitor port %0d: %0d frames and %0d idle frames checked, %0d released by a reset or disable, %0d optional frames not launched",
+               p, dac_total_frames[p], dac_total_idle[p], dac_total_released[p], dac_total_optional[p]);
     end
   endtask
 
@@ -894,6 +896,7 @@ module tb_top #(
       dac_total_frames[p] = 0;
       dac_total_idle[p] = 0;
       dac_total_released[p] = 0;
+      dac_total_optional[p] = 0;
       expected_malformed[p] = 0;
       expected_refused[p] = 0;
     end
