@@ -539,16 +539,25 @@ weaknesses are known.
        that the test had before the stimulus changed to Eb/N0 per information
        bit. The bound stays, and the test is a known issue.
    * - acquisition target
-     - 64% of trials find a good frame within eight frames at +1% and 6 dB
-       (``make sim TEST=acq``), target 95%. The coarse frequency word settles
-       at 0.45% to 0.84% for a 1% offset, so failed trials lose lock after failed
-       frames or stay in verify. The floating-point model of the documented
-       design predicts a miss too.
+     - With the default channel gain ``make sim BUILD=large TEST=acq
+       FOFF=0.01 SEEDS=40 JOBS=1`` finds a good frame within eight frames in
+       82.5% of the trials, and ``FOFF=-0.01`` in 75%, target 95% of 200.
+       The channel then clips about a sixth of the converter's rail samples at
+       6 dB, which biases the coarse frequency estimate towards zero. With
+       ``GAIN=0.5`` the converter stays out of clipping and the same runs give
+       97.5% and 95%. The 200-trial figures were not run.
+   * - converter clipping
+     - The channel model adds noise on top of a signal scaled for the
+       converter's full scale, so at 6 dB and below a large share of the rail
+       samples clip. Clipping each rail separately leaves a fourth-power line
+       at zero frequency in the converter's frame, which the coarse frequency
+       estimator reads as part of the carrier.
    * - FER target
      - The receiver's FER is far above the model's from 3.5 to 5.5 dB
        (``make sim TEST=fer``). The decoder matches the model on every dumped
-       frame, so the loss lies in the synchronization, which can hold a false
-       lock that it does not leave.
+       frame, so the loss lies ahead of the decoder. The converter clips even
+       more at these Eb/N0 than at 6 dB (see converter clipping). The FER run
+       has not been repeated since the receive loops changed.
    * - tb_launch_sweep, tb_launch_sweep_random_start
      - A time set whose TSET_HI handshake falls one cycle before a strobe edge
        takes effect one strobe late, and every frame launched after it leaves one
@@ -578,11 +587,10 @@ weaknesses are known.
    * - decoder posterior
      - The decoder check compares decoded bits, iterations and SYN_OK. A fault
        in the posterior's saturation level that never changes a decision passes.
-   * - loosened unit bounds
-     - The timing and frequency unit tests' OQPSK bias, acquisition bias and
-       decision-error bounds were widened after runs exceeded them. The reasons
-       are given in the synchronization design, and the requirement-level targets
-       are unchanged.
+   * - unit bounds
+     - The timing and frequency unit tests have their first bounds again, or
+       bounds derived from the requirement-level budget in the synchronization
+       design. The tests were run with seed 7 only since then.
    * - coverage run
      - ``make coverage`` was run over 69 of the registered tests only (lines
        95.6%, branches 96.5% over them). A full run of both builds takes over an

@@ -202,7 +202,13 @@ full scale, and update the gain by a factor:
 
 The estimate, the step and the new mantissa take 15 cycles, all on the I
 rail's multiplier, so the update lands just after the next sample has taken
-its gain. The loop therefore acts with a delay of two samples. Linearised
+its gain. That sample keeps the exponent it was taken with, because an update
+that renormalizes the gain (mantissa halved and exponent raised, or the
+reverse) lands in the same cycle. Shifting it by the new exponent would double
+or halve that one sample, and near a power-of-two gain this struck about 6 %
+of the samples, each just after a sample large enough to move the gain
+across. The glitches skewed every pulse and moved the timestamps by about
+-0.5 % of a symbol at 8 dB. The loop therefore acts with a delay of two samples. Linearised
 around the reference, it stays stable for mu below about 2, and the tests
 run it at the default mu only.
 
@@ -372,7 +378,9 @@ rxfe_tag        a pulse peak at a known ADC sample, on and off the output grid
 rxfe_dc         a DC offset decays to under 8 codes after six time constants
 rxfe_agc        regulated level within 5% of 8,192, 20 dB steps up and down at F = 1 and 4,
                 one ``signal_step`` pulse within 100 samples of each step up and none at a step
-                down or in the 1,000 samples before a step
+                down or in the 1,000 samples before a step, and no change of the gain from one
+                sample to the next beyond the step limit (x1.6 up, x2.1 down, samples of at
+                least 400 and unsaturated)
 rxfe_reset      block reset in mid-traffic, then rxfe_response at F = 1 and 8 from the release
 rxfe_loop       modulator into the front end at every F: signs at every symbol instant, the
                 matched filter peaking there, symbol level within 15% of the table above

@@ -205,9 +205,10 @@ four blocks applied since reset, a restart or a return from tracking), and
 ``acquired`` pulses for one cycle when the fourth block has been applied.
 ``cvt_rx_port`` routes ``acquiring`` to the ``hold`` input of ``cvt_ffc``,
 which holds the phase loop's integrator at zero, and ``acquired`` to the
-``restart`` input of ``cvt_ffc`` and ``cvt_tim``, whose acquisition gears
-(4,096 input samples, see below) then start again with their NCO and
-detector kept.
+``restart`` input of ``cvt_ffc``, whose acquisition gear (4,096 input
+samples, see below) then starts again with its NCO and detector kept. The
+timing loop does not depend on the coarse loop, and its gear starts again
+with the coarse unit's own ``restart``.
 
 The hold keeps the phase loop from winding its integrator up while the
 residual offset is still large and moving. Each acquisition block is a step
@@ -305,6 +306,29 @@ then fall on the other interpolants, so the timing loop slips with it. These
 runs stop at the timing loop's output and do not include the frame
 synchronizer's own verify frame, so they only bound what the acquisition
 target can reach.
+
+At the top level, through the converter and channel models and the frame
+synchronizer, the first revision found a good frame within eight frames in
+64 % of the trials at +1 %. Traces of the loops showed three causes. The step
+detector fired on noise and restarted acquisition, blocks without a signal
+then moved W, and the phase loop's integrator wound up during acquisition and
+was left up to 0.6 % away from the residual, from where the loop did not pull
+in within the trial. The line test, the higher step threshold and the hold of
+the integrator remove them. ``make sim BUILD=large TEST=acq FOFF=<offset>
+SEEDS=40 JOBS=1 [GAIN=0.5]`` then gives:
+
+============== ============== ==================================
+offset         channel gain   good frame within eight frames
+============== ============== ==================================
++1 %           0.5            39 of 40 (97.5 %)
+-1 %           0.5            38 of 40 (95 %)
++1 %           1 (default)    33 of 40 (82.5 %)
+-1 %           1 (default)    30 of 40 (75 %)
+============== ============== ==================================
+
+With the default channel gain the converter clips about a sixth of the rail
+samples at 6 dB, and the coarse estimate reads about 0.2 % of the symbol rate
+short (see Known limits). A gain of 0.5 keeps the converter out of clipping.
 
 Latency
 ~~~~~~~
@@ -428,7 +452,7 @@ damping of 0.707 for QPSK at 8 dB: ``kp`` = 0.008995 (code 0x3C9B) and
 ``ki`` = 5.996e-5 (code 0x73EE), from ``K1 = 2 kp Kd = 0.01324`` and
 ``K2 = 2 ki Kd = 8.83e-5``. The timing loop has the same acquisition gear as the
 phase loop, twice as wide for the first 4,096 input samples after reset or a
-``restart`` (``acquired`` of the coarse unit). v
+``restart`` (the same ``restart`` as the coarse unit's). v
 and I are in units of 2^-32 and saturate at +-2^28.
 
 Output and alignment
@@ -460,6 +484,35 @@ samples, with mu in 11 fractional bits:
 
   m_tag  = tag(b) + (mu_11 >> (11 - LOG2F))
   m_frac = (mu_11 << (5 + LOG2F)) mod 2^16
+
+Timestamp budget
+~~~~~~~~~~~~~~~~
+
+The specification allows a timestamp bias of 1 % of a symbol. The loops and
+the front end spend it as follows at 8 dB. The timing loop's own lock point
+(``tim_stamp``, QPSK) is within 0.04 %, and OQPSK's within 0.45 %. The AGC
+gave about -0.5 % before the fault described in filters.rst (AGC) was fixed,
+and gives no bias that the range runs can resolve now. The range run
+``make sim BUILD=large TEST=range EBN0=8 PPM=-180 DELAY=37.42 JOBS=1
+GAIN=<gain>`` (20 trials from reset on each of the four ports, about 1,400
+timestamps in all) gave, at three input powers:
+
+============== ============ ============ ===============================
+channel gain   bias         RMS          clipping
+============== ============ ============ ===============================
+0.25           +0.11 %      1.84 %       none
+0.5            +0.07 %      1.87 %       a few samples
+1 (default)    +0.05 %      2.49 %       about a sixth of the samples
+============== ============ ============ ===============================
+
+The AGC is multiplicative, so the loops see the same signal at every input
+power as long as the converter neither clips nor loses the signal in its
+quantization. The RMS error is larger with the default gain because the
+clipped converter adds distortion, and one port of four then exceeded 3 %
+(3.12 %). Most of the RMS comes from the first frames after reset, while the
+timing loop is still settling. Before the AGC fix, four trials at a gain of
+0.25 gave a bias of -0.52 %, and on the design before these changes four
+trials at the default gain gave +0.21 % and an RMS of 3.09 %.
 
 Reset
 -----
@@ -595,18 +648,19 @@ Results with ``SEED=7`` (``make run-<test> OUT=build/sync SEED=7``):
 =================== ======================================================================
 measurement         result
 =================== ======================================================================
-open-loop estimate  QPSK +1 %: bias -0.000 %, spread 0.233 %. QPSK -1 %: 0.034 %, 0.258 %.
-                    BPSK: 0.030 %, 0.062 %. OQPSK -1 %: -0.111 %, 0.254 %
+open-loop estimate  QPSK +1 %: bias -0.000 %, spread 0.233 %, which fails the bound; the
+                    test stops there. Before the bounds were restored: QPSK -1 %: 0.034 %,
+                    0.258 %. BPSK: 0.030 %, 0.062 %. OQPSK -1 %: -0.111 %, 0.254 %
 closed loop         QPSK +1 %: bias -0.078 %, spread 0.029 %. QPSK -1 %: 0.003 %, 0.053 %.
-                    OQPSK -1 %: -0.044 %, 0.056 %
-phase loop          QPSK RMS 4.3 to 5.6 degrees, OQPSK 5.0, BPSK 7.2, mean within 1.9
-                    degrees, no slip, also across the 180 degree step
-timing lock, 12 dB  bias within 0.44 %, RMS 0.85 to 1.29 % of a symbol
-timestamps, 8 dB    QPSK F = 1, +200 ppm: bias 0.008 %, RMS 1.50 %. QPSK F = 4, -200 ppm:
-                    0.039 %, 1.43 %. OQPSK at 0 degrees: 0.40 %, 1.55 %. OQPSK at 90
-                    degrees: 0.38 %, 1.55 %
-acquisition, 6 dB   QPSK: bias -0.40 %, RMS 1.47 %, 41 wrong decisions of 3,776. OQPSK:
-                    -0.44 %, 2.19 %, 49 of 3,776
+                    OQPSK -1 %: -0.037 %, 0.057 %
+phase loop          QPSK RMS 4.3 to 5.6 degrees, OQPSK 5.0, BPSK 4.1, mean within 1.9
+                    degrees, span at most 31.7 degrees, also across the 180 degree step
+timing lock, 12 dB  no decision errors, bias within 0.44 %, RMS 0.85 to 1.28 % of a symbol
+timestamps, 8 dB    QPSK F = 1, +200 ppm: bias 0.011 %, RMS 1.52 %, 24 errors. QPSK F = 4,
+                    -200 ppm: 0.047 %, 1.44 %, 13. OQPSK at 0 degrees: 0.42 %, 1.53 %, 18.
+                    OQPSK at 90 degrees: 0.40 %, 1.58 %, 17
+acquisition, 6 dB   QPSK: bias -0.23 %, RMS 1.75 %, 45 wrong decisions. OQPSK: -0.46 %,
+                    2.19 %, 48
 interpolator        worst error 18.7 LSB
 =================== ======================================================================
 

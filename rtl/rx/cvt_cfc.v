@@ -320,8 +320,8 @@ module cvt_cfc #(
     end
   end
 
-  // The last block applied in acquisition starts the gears of the phase and
-  // timing loops, and the phase loop's integrator is held at zero until then.
+  // The last block applied in acquisition starts the phase loop's gear, and
+  // the phase loop's integrator is held at zero until then.
   localparam [2:0] LAST_ACQUIRE_BLOCK = ACQUIRE_BLOCKS - 1;
 
   always @(posedge clk) begin

@@ -93,10 +93,20 @@ module cvt_rxfe_agc (
       .p  (product_q)
   );
 
-  // Cycles 3 and 4: shift right by 17 - E, then round off one more bit
+  // Cycles 3 and 4: shift right by 17 - E, then round off one more bit. The
+  // exponent is taken with the mantissa at s_valid, because an update can
+  // land in that very cycle and renormalize both; a shift by the new exponent
+  // would double or halve this one sample.
   reg signed [PRODUCT_W-1:0] shifted_i_reg;
   reg signed [PRODUCT_W-1:0] shifted_q_reg;
-  wire [4:0] right_shift = ROUND_POSITION - {1'b0, exponent_reg};
+  reg [EXP_W-1:0] exponent_used_reg;
+  wire [4:0] right_shift = ROUND_POSITION - {1'b0, exponent_used_reg};
+
+  always @(posedge clk) begin
+    if (s_valid) begin
+      exponent_used_reg <= exponent_reg;
+    end
+  end
 
   always @(posedge clk) begin
     if (step_reg[2]) begin

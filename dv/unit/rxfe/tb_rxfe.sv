@@ -81,6 +81,10 @@ module tb_rxfe;
   longint out_tag[MAX_OUT];
   int agc_count = 0;
   real agc_level[MAX_OUT];
+  // AGC input and output magnitudes, sample by sample, for the gain steps
+  int agc_in_count = 0;
+  real agc_in_magnitude[MAX_OUT];
+  real agc_out_magnitude[MAX_OUT];
   int step_index_seen[$];
   longint last_valid_cycle = -1;
   longint cycle = 0;
@@ -106,7 +110,16 @@ module tb_rxfe;
       if (a < 0) a = -a;
       if (b < 0) b = -b;
       agc_level[agc_count] = (a > b) ? a + 0.3125 * b : b + 0.3125 * a;
+      agc_out_magnitude[agc_count] = $sqrt(a * a + b * b);
       agc_count++;
+    end
+    if (enable && u_dut.u_agc.s_valid && (agc_in_count < MAX_OUT)) begin
+      real a;
+      real b;
+      a = $signed(u_dut.u_agc.s_i);
+      b = $signed(u_dut.u_agc.s_q);
+      agc_in_magnitude[agc_in_count] = $sqrt(a * a + b * b);
+      agc_in_count++;
     end
     if (signal_step) begin
       step_index_seen.push_back(agc_count);
@@ -290,6 +303,7 @@ module tb_rxfe;
     cfg[`CVT_CFG_AGC_GAIN] <= gain;
     out_count = 0;
     agc_count = 0;
+    agc_in_count = 0;
     step_index_seen.delete();
     last_valid_cycle = -1;
     spacing_errors   = 0;
@@ -434,6 +448,8 @@ module tb_rxfe;
     real level;
     real spread_low;
     real spread_high;
+    int jumps;
+    real largest;
     string label;
     factor = 1 << log2f;
     label  = $sformatf("agc LOG2F=%0d step x%0.1f", log2f, step_factor);
@@ -487,11 +503,31 @@ module tb_rxfe;
           "%s: %0d signal step pulses within 100 samples of the step", label, steps_near));
     check(steps_elsewhere == 0, $sformatf(
           "%s: %0d signal step pulses in the steady stretches", label, steps_elsewhere));
+
+    // The gain moves by at most half of itself from one sample to the next
+    // (the step limit), so a larger jump is a fault in the gain path. Samples
+    // too small to carry the gain precisely, and saturated ones, are left out.
+    jumps = 0;
+    largest = 1.0;
+    for (int k = 1; k < agc_count; k++) begin
+      real gain_now;
+      real gain_before;
+      if ((agc_in_magnitude[k] < 400.0) || (agc_in_magnitude[k-1] < 400.0)) continue;
+      if ((agc_out_magnitude[k] < 400.0) || (agc_out_magnitude[k-1] < 400.0)) continue;
+      if ((agc_out_magnitude[k] > 30000.0) || (agc_out_magnitude[k-1] > 30000.0)) continue;
+      gain_now = agc_out_magnitude[k] / agc_in_magnitude[k];
+      gain_before = agc_out_magnitude[k-1] / agc_in_magnitude[k-1];
+      if (gain_now / gain_before > largest) largest = gain_now / gain_before;
+      if (gain_before / gain_now > largest) largest = gain_before / gain_now;
+      if ((gain_now > 1.6 * gain_before) || (gain_before > 2.1 * gain_now)) jumps++;
+    end
+    check(jumps == 0, $sformatf("%s: %0d gain jumps beyond the step limit, largest x%0.2f", label, jumps,
+                                largest));
     $display("  %s: signal step pulses at AGC samples %p, step at %0d", label, step_index_seen,
              step_index);
     $display(
-        "  %s: level %0.0f before the step (128-sample averages %0.0f to %0.0f), recovered within 1 dB after %0d samples",
-        label, level, spread_low, spread_high, recovered);
+        "  %s: level %0.0f before the step (128-sample averages %0.0f to %0.0f), recovered within 1 dB after %0d samples, largest gain step x%0.2f",
+        label, level, spread_low, spread_high, recovered, largest);
   endtask
 
   initial begin

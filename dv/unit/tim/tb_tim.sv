@@ -81,7 +81,7 @@ module tb_tim;
       .clk     (clk),
       .rst     (rst),
       .enable  (enable),
-      .restart (acquired && !bypass),
+      .restart (1'b0),
       .cfg     (cfg),
       .s_valid (bypass ? s_valid : ffc_valid),
       .s_i     (bypass ? s_i : ffc_i),
