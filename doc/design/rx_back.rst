@@ -118,8 +118,9 @@ keeps the held rotation and pairing when its held metric reaches the lock (or
 shifted) threshold. It takes the best rotation and pairing instead when that
 metric reaches the search threshold and is strictly above the held metric. We
 hold the choice because a noisy OQPSK header can score 14 to 18 at the aligned
-pairing, with a 4-error sidelobe on the Q rail, when the true pairing is
-shifted, and a frame derotated that way loses about half its decisions. A 180
+pairing, when two symbol errors lift a Q-rail sidelobe to 5 while the true
+pairing is shifted, and a frame derotated that way loses about half its
+decisions. A 180
 degree slip shows the next header at 26 with a held metric of 0, so it still
 spoils at most the frame in which it happens. When the modulation changes in
 lock, a held BPSK rotation is 0 or 180 degrees (the sign of its I rail), and a
@@ -162,9 +163,12 @@ is delivered. In the top-level loopback tests at Eb/N0 10 dB (seed 7, F = 1)
 the first frame in lock then decodes, where it used to fail its syndrome with
 an EVM ratio of 0.20 to 0.24.
 
-A loss of lock restarts the loops. ``cvt_rx_port`` ORs ``ev_loss`` into the
-``restart`` pulse of ``cvt_cfc``, ``cvt_ffc`` and ``cvt_tim`` that the AGC's
-signal step also drives. We restart because the loops can settle where frames
+A loss of lock restarts the loops. ``cvt_rx_port`` ORs the unit's loss of
+lock into the ``restart`` pulse of ``cvt_cfc`` that the AGC's signal step also
+drives, and the phase and timing loops start their acquisition gear again when
+the coarse frequency loop applies its first block after the restart (see the
+synchronization design). A frame discarded after a half turn does not restart
+them. We restart because the loops can settle where frames
 keep failing while headers are still found. In ``make sim BUILD=small
 TEST=fer EBN0=3.5:0.25:5.5`` without the restart, the chosen rotation of the
 3.75 dB point alternated between 0 and 180 degrees from one header to the
@@ -185,9 +189,52 @@ delivered when it is a data header. Only data headers in lock produce
 ``sym_valid``. A missing header and an idle header pass nothing on.
 ``frame_boundary`` pulses at the last payload position of every slot in lock,
 data, idle or missing, which is where the receive wrapper may take a new mode.
-A loss is declared one symbol after a header position, where no data frame is
-open, so the frame it discards is the slot whose header was missing and
-nothing needs ``frame_abort``.
+
+Closing a frame
+~~~~~~~~~~~~~~~
+
+A data frame is not closed at its last payload symbol. It waits for the
+decision at the next header position, and is then closed (``frame_end``) or
+discarded (``frame_abort``):
+
+================================================ ================================
+decision at the next header position             the waiting frame
+================================================ ================================
+header at the held rotation and pairing          closed
+header that turns the rotation by 180 degrees    discarded, ``ev_discard``
+at the same pairing
+header at any other new rotation or pairing      closed
+no header (missing, also the third miss)         closed
+return to search after four failures            discarded, with the loss
+================================================ ================================
+
+We wait because of the code. Every row has 16 ones, so the all-ones word is a
+codeword, and the complement of a codeword is another one. A carrier slip of
+180 degrees between a header and the start of its payload inverts the whole
+payload, and the decoder would return the complemented information bits with
+SYN_OK set. The only sign of such a slip is the next header, which shows the
+rotation turned by half a turn. A slip in the middle of a payload leaves a word
+that fails, so the discard costs nothing that was not already lost, except
+when the slip falls inside the next header itself. We discard on the half turn
+only. A quarter turn cannot leave a codeword, and while the coarse frequency
+loop still settles the carrier drifts, so the rotation of successive headers
+moves a quarter turn at a time over frames that mostly decode.
+
+The discarded frame has a sequence number and is never decoded, so
+``cvt_rx_port`` counts ``ev_discard`` with the losses of lock (RX_LOSS, IRQ
+LOSS). It does not restart the loops, and the lock holds. A frame before a
+missing header is closed unchecked, so a slip followed by a missing header
+can still pass an inverted payload.
+
+The wait adds 13 symbols (14 before a missing header) to the latency of every
+frame and holds its LLR slot in filling for as long. The decoder still sees one
+frame a slot from each port, so its load does not change. ``frame_end`` (or
+``frame_abort``) comes the cycle after the decision, and ``frame_start`` of a
+data header at that position follows three cycles later, after the demapper
+has closed the old frame. A return to search after three misses is declared at
+the third missing header, where the waiting frame is closed, and one after
+four failures discards the frame that is open or waiting, so the return
+always happens with no frame left open.
 
 Decoder results
 ~~~~~~~~~~~~~~~
@@ -235,13 +282,17 @@ counted in slots of the clean signal:
 
 * Locked on a position where the new signal has no header: three missing
   headers (slots 1 to 3), the 512-symbol wait after the loss (3.6 slots for
-  QPSK and OQPSK, 1.9 for BPSK), the first header after the wait verified from
-  a candidate found during it (slot 7 or 8), and its decoding within the next
-  slot.
-* Locked on a repeated false header: four failed frames (slots 1 to 4, with
-  the last result early in slot 5 or 6 behind the decoder's lag), the wait
-  (to slot 9 or 10), lock on the true header, which was verified during the
-  wait while the false one was barred, and its decoding (slot 10 or 11).
+  QPSK and OQPSK, 1.9 for BPSK), lock at the first header after the wait,
+  verified from a candidate found during it (slot 7), the close of that frame
+  at the next header (slot 8) and its decoding in the same slot.
+* Locked on a repeated false header: four failed frames, each closed at the
+  next false header (slots 2 to 5), the last result in slot 5 or 6 behind the
+  decoder's lag, the wait (to slot 9 or 10), lock on the true header, which was
+  verified during the wait while the false one was barred, and the close and
+  decoding of its frame one slot later (slot 10 or 11).
+
+These are estimates, not measurements. The second case leaves one slot of
+margin, so a decoder lag of more than one further frame would break it.
 
 The hold of the rotation and pairing costs at most one frame after a slip,
 because a clean header at another rotation scores 26 against a held metric
@@ -279,8 +330,9 @@ The EVM error terms of each symbol enter running sums over the last 13
 symbols, which cover the header when it is recognized. A data header starts
 the frame's error sum with these window sums (the Q window of the symbol before
 with the shifted OQPSK pairing), and each payload symbol adds its two terms.
-``frame_end`` follows the last payload symbol by two cycles and carries the two
-sums of "EVM sums" below.
+The frame's sums are copied when it closes, because a data header at the same
+position starts the next frame's sums, and ``frame_end`` carries the two sums of
+"EVM sums" below.
 
 Timing of one symbol
 ~~~~~~~~~~~~~~~~~~~~
@@ -497,12 +549,15 @@ frame_start        1     data header in lock, 57 cycles or more before its
 frame_stamp        80    arrival time, count in 79:16 and fraction in 15:0
 frame_tset         1     a time set fell between the header's tag and its
                          extension
-frame_end          1     two cycles after the last payload symbol
+frame_end          1     the waiting frame is closed, the cycle after the
+                         decision at the next header position
 frame_evm_err/ref  32    EVM sums of the frame, valid with ``frame_end``
-frame_abort        1     the open data frame is abandoned
+frame_abort        1     the open or waiting data frame is abandoned
 frame_boundary     1     last payload position of a slot in lock
 lock_state         2     search 0, verify 1, locked 2
 ev_frame, ev_loss  1     data header in lock, any return from lock to search
+ev_discard         1     the waiting frame is discarded at a header that
+                         turns the rotation by 180 degrees
 ================== ===== ======================================================
 
 ``cvt_demap`` writes the decoder's slot. ``llr_start`` follows ``frame_start``
@@ -548,8 +603,9 @@ acquisition at a rotation 90 degrees on), and a receive disable in mid-frame
 with the next symbol in the first cycle after it. The testbench checks every
 payload symbol against the transmitted value, every stamp against the known
 interpolant time, the time-set flag, the EVM sums computed from "EVM sums",
-that every data frame after acquisition arrives exactly once, and that no idle
-frame starts a frame. The beacon runs repeat one payload with the Barker code
+that every data frame after acquisition arrives exactly once, that no idle
+frame starts a frame, and that the slipped frame, and no other, is discarded
+at the next header (``ev_discard`` with ``frame_abort``). The beacon runs repeat one payload with the Barker code
 in it and start the stream so that the false header is found first. The
 testbench then acts as the decoder and fails every frame taken at a false
 header after a decoding delay, and expects the return to search, the abort of
@@ -576,13 +632,19 @@ fsync_*_noisy            QPSK, OQPSK and BPSK with noise at half the amplitude
 fsync_beacon_*           the repeated beacon for QPSK, OQPSK and BPSK, with a
                          decoder that fails a frame 2,000 cycles after its end,
                          so the return to search aborts a false frame
-fsync_beacon_*_quick     the beacon with failures after 400 cycles, so the
-                         return to search falls between the true and the false
-                         header of one slot and only the barred position keeps
-                         the false header out
+fsync_beacon_*_quick     the beacon with failures after 100 symbols, so the
+                         return to search falls after the true header of a slot
+                         and the wait after it ends between a false and a true
+                         header (with the default delay of 33 symbols the wait
+                         ends between a true and a false header, and only the
+                         barred position keeps the false one out)
 fsync_fail_runs_*        QPSK and OQPSK streams whose true frames fail in runs of
                          three with a good frame between, reported 2.4 slots
                          late; the lock must hold (one loss, the planned one)
+fsync_oqpsk_weak_header  OQPSK at 90 degrees with one data header carrying five
+                         symbol errors, so that the held rotation and pairing
+                         score 16 and the aligned pairing at 180 degrees 18; the
+                         frame must arrive with its payload right
 fsync_beacon_qpsk_lag    the QPSK beacon with results 5.4 slots late and true
                          frames failing in runs of three, so the false frames'
                          last failures arrive in the true lock and must be
@@ -597,10 +659,8 @@ Limitations
   acquisition test at the top level has not been run against this unit.
 * A time set that moves the time base backward by less than a header tag's age
   can leave ``frame_tset`` clear.
-* A frame derotated by a wrong 180 degrees is a valid codeword in complement,
-  because every row of the code has even weight, so it decodes with SYN_OK and
-  counts as good. Only a carrier slip between a header and its payload can
-  cause it, and the next header corrects it.
+* A 180 degree slip just after a header, followed by a missing header, passes
+  the inverted payload with SYN_OK (see "Closing a frame").
 * The recovery bound is argued above and not yet measured at the top level.
 * The EVM reference point is the nominal amplitude, so a gain error of the
   front end shows up in the EVM.

@@ -95,7 +95,7 @@ def matched_filter(samples):
 
 # AGC
 
-def agc(samples, mu=0.1, reference=0.5, start_gain=1.0, limit=32767 / 16384, delay=2):
+def agc(samples, mu=0.1, reference=0.5, start_gain=1.0, limit=32767 / 16384, delay=2, gains=None):
     """Multiplicative AGC on |L| + 0.3125|S| of its own output, step limited to +-0.5.
 
     Full scale 1.0 is 16,384 codes and the output saturates at 16 bits. The update from sample n
@@ -108,6 +108,8 @@ def agc(samples, mu=0.1, reference=0.5, start_gain=1.0, limit=32767 / 16384, del
         y = gain * x
         y = complex(min(limit, max(-limit, y.real)), min(limit, max(-limit, y.imag)))
         out[n] = y
+        if gains is not None:
+            gains.append(gain)
         a, b = abs(y.real), abs(y.imag)
         step = mu * (reference - (max(a, b) + 0.3125 * min(a, b)))
         steps.append(min(0.5, max(-0.5, step)))
@@ -115,7 +117,7 @@ def agc(samples, mu=0.1, reference=0.5, start_gain=1.0, limit=32767 / 16384, del
     return out
 
 
-def signal_steps(samples, reference=0.5, high=0.625, low=0.53125):
+def signal_steps(samples, reference=0.5, high=1.0, low=0.53125):
     """Indices of the AGC output where signal_step pulses: the average of the magnitude estimate
     (a <- a + (m - a) / 16) rises above high after it has been below low. Reset disarms."""
     average = reference
@@ -128,6 +130,20 @@ def signal_steps(samples, reference=0.5, high=0.625, low=0.53125):
             armed = False
         elif not armed and average < low:
             armed = True
+    return steps
+
+
+def gain_steps(gains, block=256, drop_db=1.5, hold=1024):
+    """Indices where the AGC gain, averaged in dB over a block of samples, has fallen by more than drop_db
+    against the block two before; at most one step every hold samples. A step of input power shows as a
+    lasting fall of the gain, where the envelope of a steady signal only makes it flicker."""
+    levels = 20 * np.log10(np.maximum(np.abs(np.asarray(gains)), 1e-12))
+    steps = []
+    means = []
+    for end in range(block, len(levels) + 1, block):
+        means.append(levels[end - block:end].mean())
+        if len(means) >= 3 and means[-3] - means[-1] > drop_db and (not steps or end - 1 - steps[-1] >= hold):
+            steps.append(end - 1)
     return steps
 
 
@@ -279,16 +295,23 @@ def power_of(mod):
     return 2 if mod == cvt_model.BPSK else 4
 
 
+# Carrier line thresholds on the hardware block sum 2^15 * sum z conj(S), fourth power and square
+LINE_THRESHOLD = {4: 6144, 2: 32768}
+RETURN_BLOCKS = 6
+
+
 class CoarseFrequency:
     """Block Luise estimator with symbol-spaced lags driving the NCO of a frequency-locked loop.
 
-    A number g applies g of each block estimate for the first four blocks and g / 4 afterwards. A list
-    gives the gain of each block instead, its last entry holding from then on. From the fifth block on
-    every estimate is first limited to +-limit of the symbol rate.
+    Only blocks whose sum holds a carrier line (line test) are applied. A number g applies g of each
+    block estimate for the first four applied blocks and g / 4 afterwards, with the estimate limited to
+    +-limit of the symbol rate. A list gives the gain of each applied block instead, its last entry
+    holding from then on. Six limited estimates of one sign in a row return the loop to acquisition.
+    acquire_starts lists the samples at which the first block of an acquisition took effect.
     """
 
     def __init__(self, mod, lags=LAGS, gain=DEFAULT_GAINS["cfc"], block=LUISE_BLOCK, update_delay=3,
-                 limit=TRACKING_LIMIT):
+                 limit=TRACKING_LIMIT, line_test=True):
         self.power = power_of(mod)
         self.lags = lags
         if np.ndim(gain) == 0:
@@ -297,14 +320,18 @@ class CoarseFrequency:
         self.limit = limit / SAMPLES_PER_SYMBOL
         self.block = block
         self.update_delay = update_delay
+        self.line_test = line_test
         self.history = np.zeros(SAMPLES_PER_SYMBOL * (lags + 1), dtype=complex)
         self.word = 0.0
         self.phase = 0.0
         self.pending = None
         self.words = []
+        self.acquire_starts = []
+        self.rejected = 0
 
     def estimate(self, z):
-        """Estimate (cycles per input sample) of one block of z, lags reaching into the previous block."""
+        """Estimate (cycles per input sample) of one block of z, lags reaching into the previous block,
+        and whether the block sum passes the carrier line test."""
         extended = np.concatenate([self.history, z])
         start = len(self.history)
         total = np.zeros(len(z), dtype=complex)
@@ -312,7 +339,8 @@ class CoarseFrequency:
             total += extended[start - SAMPLES_PER_SYMBOL * m:len(extended) - SAMPLES_PER_SYMBOL * m]
         r = np.sum(z * np.conj(total))
         self.history = extended[-len(self.history):]
-        return np.angle(r) / (2 * np.pi) / (2 * self.power * (self.lags + 1))
+        line = magnitude_estimate(np.array([r * 2.0 ** 15]))[0] >= LINE_THRESHOLD[self.power]
+        return np.angle(r) / (2 * np.pi) / (2 * self.power * (self.lags + 1)), line or not self.line_test
 
     def run(self, x, restarts=()):
         """Derotated samples; at each restart index W, the block count and the lag history are cleared
@@ -320,7 +348,8 @@ class CoarseFrequency:
         out = np.empty(len(x), dtype=complex)
         restarts = sorted(r for r in restarts if 0 < r < len(x))
         start = 0
-        blocks = 0
+        applied = 0
+        same_sign = (0, 0)
         while start < len(x):
             end = min(start + self.block, len(x))
             cut = next((r for r in restarts if start < r < end), None)
@@ -336,16 +365,28 @@ class CoarseFrequency:
             if cut is not None:
                 self.word = 0.0
                 self.history[:] = 0
-                blocks = 0
+                applied = 0
+                same_sign = (0, 0)
             elif stop - start == self.block:
-                self.pending = self.word
-                gain = self.gain[min(blocks, len(self.gain) - 1)]
-                estimate = self.estimate(y ** self.power)
-                if blocks >= ACQUISITION_BLOCKS:
-                    estimate = float(np.clip(estimate, -self.limit, self.limit))
-                self.word = float(np.clip(self.word + gain * estimate, -1 / 16, 1 / 16))
-                self.words.append(self.word)
-                blocks += 1
+                z = y ** 2 / 2 if self.power == 2 else y ** 4
+                estimate, line = self.estimate(z)
+                if not line:
+                    self.rejected += 1
+                else:
+                    self.pending = self.word
+                    gain = self.gain[min(applied, len(self.gain) - 1)]
+                    if applied == 0:
+                        self.acquire_starts.append(stop + self.update_delay)
+                    if applied >= ACQUISITION_BLOCKS:
+                        sign = int(np.sign(estimate)) if abs(estimate) > self.limit else 0
+                        same_sign = (sign, same_sign[1] + 1 if sign and sign == same_sign[0] else int(sign != 0))
+                        estimate = float(np.clip(estimate, -self.limit, self.limit))
+                    self.word = float(np.clip(self.word + gain * estimate, -1 / 16, 1 / 16))
+                    self.words.append(self.word)
+                    applied += 1
+                    if same_sign[1] >= RETURN_BLOCKS:
+                        applied = 0
+                        same_sign = (0, 0)
             start = stop
         return out
 
@@ -509,7 +550,8 @@ def header_correlation(symbols, start, mod, rotation, pairing):
 
 
 def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, phase=None, lags=LAGS,
-         gains=None, noise=True, decode_k=None, frontend="design", level=0.25, sync="aided", idle=(), log2f=0):
+         gains=None, noise=True, decode_k=None, frontend="design", level=0.25, sync="aided", idle=(), log2f=0,
+         restart_rule="every", adc_bits=None, step_detector="average", settle_on_step=False):
     """Random frames through the channel and the floating-point loops.
 
     offset is in cycles per symbol and ramp in cycles per symbol squared, delay in converter samples.
@@ -519,10 +561,15 @@ def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, 
     whose header was found near its slot (NaN otherwise), the rotation found and the symbol stream.
     With decode_k set, found frames also go through the bit-exact demapper and decoder ("decoded").
     frontend "design" runs the AGC loop and the front end's matched-filter taps on a signal of the
-    given level (full scale 1.0), and its signal steps restart the loops' acquisition; "ideal" uses a
-    settled AGC and the level table of the front end.
+    given level (signal RMS per rail, full scale 1.0), and its signal steps restart the loops'
+    acquisition; "ideal" uses a settled AGC and the level table of the front end. adc_bits rounds and
+    clips the converter input to that many bits, with frontend "design". step_detector "average" is the
+    AGC's documented signal step, "gain" the fall of the block-averaged AGC gain (gain_steps). With
+    settle_on_step a signal step also starts frame synchronization's 512-symbol wait, as a loss does.
     sync "aided" looks for each header near its true slot; "search" runs FrameSync, and then the
     result also lists the delivered frames with the transmitted frame each one matches.
+    restart_rule "every" restarts the loops on every signal step, "never" on none, and "search" (with
+    sync "search") only on steps while the frame synchronizer is out of lock.
     """
     gains = dict(DEFAULT_GAINS, **(gains or {}))
     payloads = rng.integers(0, 2, (frames, cvt_model.INFO_BITS), dtype=np.uint8)
@@ -538,8 +585,14 @@ def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, 
     rx, times = decimate(rx, np.arange(len(rx), dtype=np.float64), log2f)
     restarts = []
     if frontend == "design":
-        regulated = agc(rx * level / np.sqrt(rail_energy(0) / SAMPLES_PER_SYMBOL))
-        restarts = signal_steps(regulated)
+        converter = rx * level / np.sqrt(rail_energy(0) / SAMPLES_PER_SYMBOL)
+        if adc_bits:
+            step = 2.0 ** (1 - adc_bits)
+            converter = (np.clip(np.round(converter.real / step) * step, -1, 1 - step)
+                         + 1j * np.clip(np.round(converter.imag / step) * step, -1, 1 - step))
+        gain_trace = []
+        regulated = agc(converter, gains=gain_trace)
+        restarts = signal_steps(regulated) if step_detector == "average" else gain_steps(gain_trace)
         filtered = design_matched_filter(regulated)
     else:
         filtered = matched_filter(ideal_agc(rx)) * _mf_gain(mod, rng)
@@ -547,13 +600,49 @@ def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, 
     times = np.concatenate([times, times[-1] + spacing * np.arange(1, len(filtered) - len(times) + 1)])
     times = times - spacing * (cvt_model.RRC_TAPS - 1) / 2
 
-    coarse = CoarseFrequency(mod, lags, gains["cfc"])
-    fine = PhaseLoop(mod, gains["ffc_kp"], gains["ffc_ki"])
-    timing = TimingLoop(mod, gains["tim_kp"], gains["tim_ki"], spacing)
-    symbols = timing.run(fine.run(coarse.run(filtered, restarts), restarts), times, restarts)
+    def loops(kept):
+        # Restarts reach the coarse unit, and the gears of the phase and timing loops start with every
+        # first applied block of an acquisition (acquire_start)
+        coarse = CoarseFrequency(mod, lags, gains["cfc"])
+        fine = PhaseLoop(mod, gains["ffc_kp"], gains["ffc_ki"])
+        timing = TimingLoop(mod, gains["tim_kp"], gains["tim_ki"], spacing)
+        derotated = coarse.run(filtered, kept)
+        gears = coarse.acquire_starts
+        return timing.run(fine.run(derotated, gears), times, gears), coarse, fine, timing
+
+    steps = list(restarts) if restart_rule != "never" else []
+    symbols, coarse, fine, timing = loops(steps)
 
     if sync == "search":
-        return _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, spacing)
+        # A loss of lock restarts the loops as a signal step does, and the rule "search" keeps only the
+        # steps that fall outside lock. Both depend on the frame synchronizer's result, so the loops are
+        # run again with the restarts found until the set no longer changes.
+        def sample_of(index):
+            return symbols[index][2] + (cvt_model.RRC_TAPS - 1) // 2 * spacing
+
+        def waits_for(kept):
+            # symbols from which frame synchronization waits again, when a signal step starts the wait
+            if not settle_on_step:
+                return ()
+            times = np.array([sample_of(n) for n in range(len(symbols))])
+            return [int(np.searchsorted(times, r)) for r in kept if r in steps]
+
+        kept = steps
+        result = _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, spacing, waits_for(kept))
+        for _ in range(12):
+            spans = [(sample_of(a), sample_of(b) if b is not None else np.inf) for a, b in result["lock_spans"]]
+            allowed = steps if restart_rule != "search" else [
+                r for r in steps if not any(a <= r < b for a, b in spans)]
+            wanted = sorted(set(allowed) | {int(round(sample_of(n))) for n in result["loss_symbols"]})
+            if wanted == kept:
+                break
+            kept = wanted
+            symbols, coarse, fine, timing = loops(kept)
+            result = _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, spacing,
+                                  waits_for(kept))
+        result["restarts"] = kept
+        result["steps"] = list(restarts)
+        return result
 
     strobe_times = np.array([s[2] for s in symbols])
     stamps = np.full(frames, np.nan)
@@ -667,21 +756,49 @@ class FrameSync:
                     metric = aligned
                     second = cq
             result[kind] = (metric, ci, second, shifted)
+            result[kind + "_q"] = cq
         return result
 
     def header(self, metrics, n, threshold_name):
-        """(kind, rotation, shifted) of a header ending at n, or None."""
+        """(kind, rotation, shifted) of a header ending at n by the best metric, or None."""
         threshold = THRESHOLDS[threshold_name][self.column]
         data, idle = metrics["data"][0][n], metrics["idle"][0][n]
         for kind, own, other in (("data", data, idle), ("idle", idle, data)):
             if own >= threshold and own > other:
-                _, ci, second, shifted = metrics[kind]
-                if self.mod == cvt_model.BPSK:
-                    rotation = 0 if ci[n] > 0 else 2
-                else:
-                    rotation = {(1, 1): 0, (-1, 1): 1, (-1, -1): 2, (1, -1): 3}[(int(np.sign(ci[n])),
-                                                                                  int(np.sign(second[n])))]
-                return kind, rotation, bool(shifted[n])
+                return (kind,) + self._rotation(metrics, kind, n)
+        return None
+
+    def _rotation(self, metrics, kind, n):
+        _, ci, second, shifted = metrics[kind]
+        if self.mod == cvt_model.BPSK:
+            return (0 if ci[n] > 0 else 2), False
+        signs = (int(np.sign(ci[n])), int(np.sign(second[n])))
+        return {(1, 1): 0, (-1, 1): 1, (-1, -1): 2, (1, -1): 3}[signs], bool(shifted[n])
+
+    def held(self, metrics, kind, n, rotation, shifted):
+        """Metric of a header kind at n under the rotation and pairing of the last header."""
+        _, ci, _, _ = metrics[kind]
+        if self.mod == cvt_model.BPSK:
+            value = 2 * (ci[n] if rotation == 0 else -ci[n])
+            return max(int(value), 0)
+        cq = metrics[kind + "_q"]
+        q_value = cq[n - 1] if shifted else cq[n]
+        sign_i, sign_q = {0: (1, 1), 1: (-1, 1), 2: (-1, -1), 3: (1, -1)}[rotation]
+        first, second = sign_i * ci[n], sign_q * q_value
+        return int(first + second) if first >= 5 and second >= 5 else 0
+
+    def header_in_lock(self, metrics, n, nominal, rotation, shifted):
+        """(kind, rotation, shifted) of a header at n in lock, or None. The held rotation and pairing
+        are kept unless the best metric reaches the search threshold and beats the held one."""
+        held_threshold = THRESHOLDS["lock" if n == nominal else "shifted"][self.column]
+        search_threshold = THRESHOLDS["search"][self.column]
+        best = {kind: metrics[kind][0][n] for kind in ("data", "idle")}
+        for kind, other in (("data", "idle"), ("idle", "data")):
+            held = self.held(metrics, kind, n, rotation, shifted)
+            if held >= held_threshold and held > best[other]:
+                return kind, rotation, shifted
+            if best[kind] >= search_threshold and best[kind] > held and best[kind] > best[other]:
+                return (kind,) + self._rotation(metrics, kind, n)
         return None
 
     def payload(self, symbols, n, rotation, shifted):
@@ -693,8 +810,16 @@ class FrameSync:
             rails.append(z)
         return np.array(rails)
 
-    def run(self, symbols, decode=None):
-        """Delivered data frames; decode(frame) -> bool reports a decoder success for the failure rule."""
+    def run(self, symbols, decode=None, restarts=()):
+        """Delivered data frames; decode(frame) -> bool reports the decoder's result of each frame.
+
+        A data frame waits for the decision at the next header position. It is discarded when that
+        header turns the rotation by 180 degrees at the same pairing, and decoded otherwise. A failed
+        frame in lock adds one to the failure count and a good one clears it. Four in a row, or three
+        missing headers, return to search, and four failures discard the frame just begun. No lock is
+        entered within 512 symbols of the start or of a loss (restarts lists further symbols that start
+        such a wait).
+        """
         metrics = self.metrics(symbols)
         state = "search"
         candidates = []
@@ -702,41 +827,74 @@ class FrameSync:
         nominal = None
         missing = 0
         failures = 0
-        since_failure = 0
+        rotation, shifted = 0, False
+        settle_from = [0] + sorted(restarts)
         delivered = []
+        self.losses = 0
+        self.failures = 0
+        self.discards = 0
+        self.lock_spans = []
+        self.loss_symbols = []
         n = 13
         last = len(symbols) - self.slot - 2
+
+        def lose(at):
+            self.losses += 1
+            self.lock_spans[-1] = (self.lock_spans[-1][0], at)
+            self.loss_symbols.append(at)
+            settle_from.append(at)
+
+        def close(frame, counted):
+            """Decode a waiting frame; returns True when the failure rule returns to search."""
+            nonlocal failures
+            delivered.append(frame)
+            ok = decode(frame) if decode else True
+            self.failures += not ok
+            if not counted:
+                return False
+            failures = 0 if ok else failures + 1
+            return failures >= 4
+
+        waiting = None
         while n <= last:
             if state == "locked":
                 found = None
-                for position, name in ((nominal - 1, "shifted"), (nominal, "lock"), (nominal + 1, "shifted")):
-                    hit = self.header(metrics, position, name)
+                for position in (nominal - 1, nominal, nominal + 1):
+                    hit = self.header_in_lock(metrics, position, nominal, rotation, shifted)
                     if hit is not None:
                         found = (position, hit)
                         break
                 if found is None:
                     missing += 1
-                    if missing == 3:
+                    lost = missing == 3
+                    if waiting is not None:
+                        frame, waiting = waiting, None
+                        lost |= close(frame, not lost)
+                    if lost:
+                        lose(nominal + 1)
                         state, candidates = "search", []
+                        if missing < 3:
+                            barred = {nominal % self.slot: 4}
                         n = nominal + 1
                         continue
                     nominal += self.slot
                     n = nominal
                     continue
                 missing = 0
-                position, (kind, rotation, shifted) = found
-                if kind == "data":
-                    frame = self._frame(symbols, position, rotation, shifted)
-                    delivered.append(frame)
-                    ok = decode(frame) if decode else True
-                    failures, since_failure = (failures + 1, 0) if not ok else (failures, since_failure + 1)
-                    if since_failure >= 4:
-                        failures = 0
-                    if failures >= 4:
+                position, (kind, new_rotation, new_shifted) = found
+                if waiting is not None:
+                    frame, waiting = waiting, None
+                    if new_shifted == shifted and new_rotation == (rotation + 2) % 4:
+                        self.discards += 1
+                    elif close(frame, True):
+                        lose(position + 1)
                         state, candidates = "search", []
                         barred = {position % self.slot: 4}
                         n = position + 1
                         continue
+                rotation, shifted = new_rotation, new_shifted
+                if kind == "data":
+                    waiting = self._frame(symbols, position, rotation, shifted)
                 nominal = position + self.slot
                 n = nominal
                 continue
@@ -746,17 +904,16 @@ class FrameSync:
             candidates = [c for c in candidates if c + self.slot > n]
             verified = matured and self.header(metrics, n, "verify") is not None
 
-            # No lock within the first 512 symbols, the verified header waits for the next slot
-            if verified and n + 1 < SETTLE_SYMBOLS:
+            # No lock within 512 symbols of the start or a loss, the verified header waits for the next slot
+            settling = any(start <= n < start + SETTLE_SYMBOLS - 1 for start in settle_from)
+            if verified and settling:
                 candidates.append(n)
             elif verified:
                 kind, rotation, shifted = self.header(metrics, n, "verify")
-                state, missing, failures, since_failure = "locked", 0, 0, 0
+                state, missing, failures = "locked", 0, 0
+                self.lock_spans.append((n, None))
                 if kind == "data":
-                    frame = self._frame(symbols, n, rotation, shifted)
-                    delivered.append(frame)
-                    ok = decode(frame) if decode else True
-                    failures = 0 if ok else 1
+                    waiting = self._frame(symbols, n, rotation, shifted)
                 nominal = n + self.slot
                 n = nominal
                 continue
@@ -776,7 +933,7 @@ class FrameSync:
                 "rails": self.payload(symbols, n, rotation, shifted)}
 
 
-def _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, spacing):
+def _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, spacing, waits=()):
     demapper = cvt_demap.Demapper()
     stamps = np.full(len(truth), np.nan)
     decoded = np.zeros(len(truth), dtype=bool)
@@ -797,8 +954,11 @@ def _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, 
             decoded[frame["frame"]] |= frame["good"]
         return bool(syn_ok)
 
-    delivered = FrameSync(mod).run(symbols, decode)
+    sync = FrameSync(mod)
+    delivered = sync.run(symbols, decode, waits)
     return {"truth": truth, "stamps": stamps, "rotations": np.array([f["rotation"] for f in delivered]),
+            "losses": sync.losses, "synfail": sync.failures, "lock_spans": sync.lock_spans,
+            "loss_symbols": sync.loss_symbols, "discards": sync.discards,
             "symbols": symbols, "decoded": decoded, "delivered": delivered, "cfc_words": np.array(coarse.words),
             "ffc_frequency": fine.frequency, "tim_errors": timing.errors}
 

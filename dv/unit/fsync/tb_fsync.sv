@@ -44,6 +44,7 @@ module tb_fsync;
   wire  [     `CVT_LOCK_W-1:0] lock_state;
   wire                         ev_frame;
   wire                         ev_loss;
+  wire                         ev_discard;
 
   cvt_fsync u_dut (
       .clk           (clk),
@@ -76,7 +77,8 @@ module tb_fsync;
       .frame_boundary(frame_boundary),
       .lock_state    (lock_state),
       .ev_frame      (ev_frame),
-      .ev_loss       (ev_loss)
+      .ev_loss       (ev_loss),
+      .ev_discard    (ev_discard)
   );
 
   // The demapper rides along, so its assertions see the real frame timing
@@ -137,6 +139,8 @@ module tb_fsync;
   int mod;
   int rotation;
   bit beacon;
+  bit weak_header;
+  int weak_frame;
   int num_frames;
   int amplitude;
   int sigma;
@@ -218,6 +222,16 @@ module tb_fsync;
           ideal_i = LOST_I[12-k] ? 1 : -1;
           ideal_q = (mod == 0) ? 0 : (LOST_Q[12-k] ? 1 : -1);
         end
+        // A weak OQPSK header at 90 degrees: five symbol errors leave the
+        // true rotation and shifted pairing at 16 and lift the aligned pairing
+        // at 180 degrees to 18, between the lock and search thresholds.
+        if (weak_header && number == weak_frame) begin
+          if (k <= 3) ideal_i = -ideal_i;
+          if (k == 0) ideal_q = -ideal_q;
+        end
+      end else if (weak_header && number == weak_frame && k == 13) begin
+        ideal_i = -1;
+        ideal_q = $urandom_range(1) ? 1 : -1;
       end else if (beacon && k >= 43 && k < 56) begin
         // The repeated beacon carries the Barker code in its payload
         ideal_i = header_symbol(k - 43, 1'b0);
@@ -273,7 +287,7 @@ module tb_fsync;
       if (beacon) idle = 1'b0;
       else if (f == skip_frame - 1 || f == stuff_frame - 1) idle = 1'b1;
       else if (f == skip_frame || f == stuff_frame || f == slip_frame || f == set_frame ||
-               f == wrap_frame || f == miss_frame + 2 || f == disable_frame)
+               f == wrap_frame || f == miss_frame + 2 || f == disable_frame || f == weak_frame)
         idle = 1'b0;
       else if (idle_run > 0) begin
         idle = 1'b1;
@@ -420,6 +434,7 @@ module tb_fsync;
   int true_after_trip = 0;
   int aborts = 0;
   int losses = 0;
+  int discards = 0;
   int starts = 0;
   int ev_frames = 0;
   int boundaries = 0;
@@ -449,6 +464,11 @@ module tb_fsync;
       if (ev_loss) begin
         losses++;
         check(lock_state == `CVT_LOCK_SEARCH, "ev_loss without a return to search");
+      end
+      if (ev_discard) begin
+        discards++;
+        check(frame_abort && lock_state == `CVT_LOCK_LOCKED, "ev_discard without an abort in lock");
+        check(current >= 0 && current == slip_frame, $sformatf("frame %0d discarded", current));
       end
       if (frame_abort) begin
         aborts++;
@@ -575,6 +595,7 @@ module tb_fsync;
     if (!$value$plusargs("noise=%d", noise)) noise = 6;
     if (!$value$plusargs("fail_delay=%d", fail_delay)) fail_delay = 2000;
     if (!$value$plusargs("fail_runs=%d", fail_runs)) fail_runs = 0;
+    if (!$value$plusargs("weak_header=%d", weak_header)) weak_header = 1'b0;
     if (mod == 0) rotation = rotation & 2;
     slot = (mod == 0) ? 269 : 141;
     payload_symbols = (mod == 0) ? 256 : 128;
@@ -591,6 +612,7 @@ module tb_fsync;
     miss_frame = beacon ? -1 : 6;
     wrap_frame = 4;
     disable_frame = beacon ? -1 : 42;
+    weak_frame = weak_header ? 19 : -1;
     // The beacon's return to search after four failing frames is its one loss
     expected_losses = 1;
     // The beacon stream starts so that the settling time after reset ends
@@ -644,13 +666,19 @@ module tb_fsync;
           "demapper: %0d aborts for %0d frame_abort", llr_aborts, aborts));
     check(boundaries >= num_frames - 12, $sformatf("only %0d frame boundaries", boundaries));
     if (set_frame >= 0) check(tset_checked == 1, "time-set frame not seen");
+    if (weak_header) check(frame_received[weak_frame] == 1, "frame with the weak_header header not received");
     if (beacon) begin
       check(tripped, "no return to search after four failing frames");
       check(true_after_trip >= 4, $sformatf(
             "only %0d true frames after the return to search", true_after_trip));
-      check(aborts == ((fail_delay > 1000) ? 1 : 0), $sformatf("%0d frames aborted", aborts));
+      // Frames follow each other without a gap, so the return to search
+      // always finds one open, in payload or waiting for its close.
+      check(aborts == 1, $sformatf("%0d frames aborted", aborts));
+      check(discards == 0, $sformatf("%0d frames discarded", discards));
     end else begin
-      check(aborts == 0, "frame aborted");
+      // The slipped frame is discarded at the next header, which shows the new rotation
+      check(discards == 1 && aborts == 1, $sformatf(
+            "%0d frames discarded and %0d aborted, expected the slipped one", discards, aborts));
       check(disabled_once, "receive disable not exercised");
     end
     if (errors != 0) $fatal(1, "tb_fsync: %0d of %0d checks failed", errors, checks);

@@ -4,7 +4,8 @@ FSYNC_TESTS := fsync_qpsk_r0 fsync_qpsk_r1 fsync_qpsk_r2 fsync_qpsk_r3 \
 	fsync_oqpsk_r0 fsync_oqpsk_r1 fsync_oqpsk_r2 fsync_oqpsk_r3 \
 	fsync_bpsk_r0 fsync_bpsk_r2 fsync_qpsk_noisy fsync_oqpsk_noisy fsync_bpsk_noisy \
 	fsync_beacon_qpsk fsync_beacon_oqpsk fsync_beacon_bpsk fsync_beacon_qpsk_quick \
-	fsync_beacon_oqpsk_quick fsync_fail_runs_qpsk fsync_fail_runs_oqpsk fsync_beacon_qpsk_lag
+	fsync_beacon_oqpsk_quick fsync_fail_runs_qpsk fsync_fail_runs_oqpsk fsync_beacon_qpsk_lag \
+	fsync_oqpsk_weak_header
 
 TESTS += $(FSYNC_TESTS)
 
@@ -25,10 +26,13 @@ FSYNC_OPTIONS_fsync_beacon_qpsk := +mod=1 +rotation=0 +beacon=1
 FSYNC_OPTIONS_fsync_beacon_oqpsk := +mod=2 +rotation=1 +beacon=1
 FSYNC_OPTIONS_fsync_beacon_bpsk := +mod=0 +rotation=2 +beacon=1
 
-# A quick decoder trips the return to search between the true and the false
-# header of one slot, so only the barred position keeps the false one out.
-FSYNC_OPTIONS_fsync_beacon_qpsk_quick := +mod=1 +rotation=0 +beacon=1 +fail_delay=400
-FSYNC_OPTIONS_fsync_beacon_oqpsk_quick := +mod=2 +rotation=3 +beacon=1 +fail_delay=400
+# A false frame closes at the next false header. With the default decoder
+# delay of 33 symbols the 512-symbol wait after the return to search ends
+# between a true and a false header, so only the barred position keeps the
+# false header out. A delay of 100 symbols ends the wait between a false and
+# a true header instead, and the return falls after the true header.
+FSYNC_OPTIONS_fsync_beacon_qpsk_quick := +mod=1 +rotation=0 +beacon=1 +fail_delay=6000
+FSYNC_OPTIONS_fsync_beacon_oqpsk_quick := +mod=2 +rotation=3 +beacon=1 +fail_delay=6000
 
 # True frames fail in runs of three with one good frame between, reported
 # 2.4 slots late, and the lock must hold through them.
@@ -39,6 +43,10 @@ FSYNC_OPTIONS_fsync_fail_runs_oqpsk := +mod=2 +rotation=1 +fail_runs=3 +fail_del
 # false frames queued before the return to search arrive in the next lock,
 # whose own frames fail in runs of three, and must not be counted there.
 FSYNC_OPTIONS_fsync_beacon_qpsk_lag := +mod=1 +rotation=0 +beacon=1 +fail_runs=3 +fail_delay=46000
+
+# OQPSK at 90 degrees with one data header whose errors make a wrong rotation
+# and pairing score best, below the search threshold; the lock keeps its own.
+FSYNC_OPTIONS_fsync_oqpsk_weak_header := +mod=2 +rotation=1 +weak_header=1
 
 $(addprefix run-,$(FSYNC_TESTS)): run-%:
 	$(call sim,$*,dv/unit/fsync/fsync.f,tb_fsync,$(FSYNC_OPTIONS_$*))
