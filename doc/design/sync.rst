@@ -199,16 +199,19 @@ cvt_cfc    W and the block count are cleared, the block in progress and any
 W is cleared because a restart means a new signal, whose offset need not be
 near the old one, and acquisition from zero covers +-2.27 % as after reset.
 
-Two outputs of ``cvt_cfc`` tell the phase and timing loops about
-acquisition. ``acquiring`` is high while the coarse loop acquires (fewer than
+Two outputs of ``cvt_cfc`` tell the phase loop about acquisition. ``acquiring`` is high while the coarse loop acquires (fewer than
 four blocks applied since reset, a restart or a return from tracking), and
 ``acquired`` pulses for one cycle when the fourth block has been applied.
 ``cvt_rx_port`` routes ``acquiring`` to the ``hold`` input of ``cvt_ffc``,
 which holds the phase loop's integrator at zero, and ``acquired`` to the
 ``restart`` input of ``cvt_ffc``, whose acquisition gear (4,096 input
-samples, see below) then starts again with its NCO and detector kept. The
-timing loop does not depend on the coarse loop, and its gear starts again
-with the coarse unit's own ``restart``.
+samples, see below) then starts again with its NCO and detector kept. A
+third output, ``acquire_start``, pulses when the first block of an
+acquisition has been applied, which is the first sign of a signal after
+reset or a restart. ``cvt_rx_port`` starts the timing loop's gear with it and
+with the coarse unit's own ``restart``. A weak signal that returns after a
+gap gives no signal step, and without this the timing loop met it in its
+tracking gear and the first frame's timestamp was up to 0.8 samples off.
 
 The hold keeps the phase loop from winding its integrator up while the
 residual offset is still large and moving. Each acquisition block is a step
@@ -452,7 +455,7 @@ damping of 0.707 for QPSK at 8 dB: ``kp`` = 0.008995 (code 0x3C9B) and
 ``ki`` = 5.996e-5 (code 0x73EE), from ``K1 = 2 kp Kd = 0.01324`` and
 ``K2 = 2 ki Kd = 8.83e-5``. The timing loop has the same acquisition gear as the
 phase loop, twice as wide for the first 4,096 input samples after reset or a
-``restart`` (the same ``restart`` as the coarse unit's). v
+``restart`` (the coarse unit's ``restart`` or ``acquire_start``). v
 and I are in units of 2^-32 and saturate at +-2^28.
 
 Output and alignment
@@ -542,7 +545,8 @@ m_valid      out   1      one output sample (one symbol for ``cvt_tim``)
 m_i, m_q     out   16     output, Q1.15
 ============ ===== ====== =====================================================
 
-``cvt_cfc`` also has the outputs ``acquiring`` and ``acquired`` and
+``cvt_cfc`` also has the outputs ``acquire_start``, ``acquiring`` and
+``acquired``, and
 ``cvt_ffc`` the input ``hold`` (see Leaving and restarting acquisition). In
 ``cvt_ffc`` and ``cvt_tim`` the ``restart`` input starts only the
 acquisition gear.
@@ -636,7 +640,8 @@ the phase loop in its tracking gear, so that the phase loop takes over the
 remaining offset without slipping cycles. With B_L T_s = 0.0025 and a damping
 of 0.707 the natural frequency is ``8 zeta B_L / (1 + 4 zeta^2) = 0.0047`` rad
 per sample and the lock-in range ``2 zeta omega_n = 0.0067`` rad per sample in
-the fourth-power phase, which is 0.106 % of the symbol rate on the carrier.
+the fourth-power phase, which is 0.106 % of the symbol rate on the carrier,
+and about twice that (0.21 %) in the acquisition gear.
 The loop test therefore allows a bias of 0.1 %. Its spread of 0.1 % and the
 open-loop and phase-loop bounds are the first values chosen for these tests,
 at a time when the stimulus took Eb/N0 per coded bit (1.65 dB easier than

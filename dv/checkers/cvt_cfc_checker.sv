@@ -13,6 +13,7 @@ module cvt_cfc_checker (
     input logic        block_valid,
     input logic        angle_valid,
     input logic        apply,
+    input logic        acquire_start,
     input logic        acquired,
     input logic [ 2:0] blocks_reg
 );
@@ -59,7 +60,13 @@ module cvt_cfc_checker (
   ))
   else $error("cvt_cfc: frequency word moved without an applied block");
 
-  // The gears downstream restart with the last applied acquisition block
+  // The timing loop's gear restarts with the first applied acquisition block,
+  // the phase loop's with the last
+  assert property (@(posedge clk) disable iff (!active) acquire_start |-> $past(
+      apply && (blocks_reg == 3'd0)
+  ))
+  else $error("cvt_cfc: gear restart without a first acquisition block");
+
   assert property (@(posedge clk) disable iff (!active) acquired |-> $past(
       apply && (blocks_reg == 3'd3)
   ))
@@ -91,6 +98,7 @@ bind cvt_cfc cvt_cfc_checker u_cvt_cfc_checker (
     .block_valid  (block_valid),
     .angle_valid  (angle_valid),
     .apply        (apply),
+    .acquire_start(acquire_start),
     .acquired     (acquired),
     .blocks_reg   (blocks_reg)
 );

@@ -31,6 +31,7 @@ module cvt_cfc #(
     output wire [`CVT_SAMPLE_W-1:0] m_q,
     output wire [   `CVT_TAG_W-1:0] m_tag,
 
+    output reg  acquire_start,
     output reg  acquired,
     output wire acquiring
 );
@@ -329,6 +330,16 @@ module cvt_cfc #(
       acquired <= 1'b0;
     end else begin
       acquired <= apply && (blocks_reg == LAST_ACQUIRE_BLOCK);
+    end
+  end
+
+  // The first block applied in acquisition is the first sign of a signal,
+  // which starts the timing loop's gear.
+  always @(posedge clk) begin
+    if (block_rst) begin
+      acquire_start <= 1'b0;
+    end else begin
+      acquire_start <= apply && (blocks_reg == 3'd0);
     end
   end
 

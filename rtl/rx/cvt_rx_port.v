@@ -93,8 +93,13 @@ module cvt_rx_port (
   wire [`CVT_SAMPLE_W-1:0] cfc_i;
   wire [`CVT_SAMPLE_W-1:0] cfc_q;
   wire [   `CVT_TAG_W-1:0] cfc_tag;
+  wire                     acquire_start;
   wire                     acquired;
   wire                     acquiring;
+
+  // The timing loop's gear also starts when the coarse loop first finds a
+  // carrier line, because a weak new signal gives no signal step.
+  wire                     timing_restart = restart || acquire_start;
 
   cvt_cfc u_cfc (
       .clk    (clk),
@@ -111,8 +116,9 @@ module cvt_rx_port (
       .m_q    (cfc_q),
       .m_tag  (cfc_tag),
 
-      .acquired (acquired),
-      .acquiring(acquiring)
+      .acquire_start(acquire_start),
+      .acquired     (acquired),
+      .acquiring    (acquiring)
   );
 
   // Fine frequency and phase
@@ -151,7 +157,7 @@ module cvt_rx_port (
       .clk     (clk),
       .rst     (rst),
       .enable  (enable),
-      .restart (restart),
+      .restart (timing_restart),
       .cfg     (active_cfg_reg),
       .s_valid (ffc_valid),
       .s_i     (ffc_i),

@@ -19,6 +19,7 @@ module tb_cfc;
   wire [SAMPLE_W-1:0] m_i;
   wire [SAMPLE_W-1:0] m_q;
   wire [TAG_W-1:0] m_tag;
+  wire acquire_start;
   wire acquired;
   wire acquiring;
 
@@ -39,8 +40,9 @@ module tb_cfc;
       .m_q    (m_q),
       .m_tag  (m_tag),
 
-      .acquired (acquired),
-      .acquiring(acquiring)
+      .acquire_start(acquire_start),
+      .acquired     (acquired),
+      .acquiring    (acquiring)
   );
 
   string outdir;

@@ -38,6 +38,7 @@ module tb_tim;
 
   // Ahead of the timing loop the carrier units can be bypassed
   reg bypass = 1'b0;
+  wire acquire_start;
   wire acquired;
   wire acquiring;
 
@@ -56,8 +57,9 @@ module tb_tim;
       .m_q    (cfc_q),
       .m_tag  (cfc_tag),
 
-      .acquired (acquired),
-      .acquiring(acquiring)
+      .acquire_start(acquire_start),
+      .acquired     (acquired),
+      .acquiring    (acquiring)
   );
 
   cvt_ffc u_ffc (
@@ -81,7 +83,7 @@ module tb_tim;
       .clk     (clk),
       .rst     (rst),
       .enable  (enable),
-      .restart (1'b0),
+      .restart (acquire_start && !bypass),
       .cfg     (cfg),
       .s_valid (bypass ? s_valid : ffc_valid),
       .s_i     (bypass ? s_i : ffc_i),
