@@ -881,20 +881,19 @@ missed too, and these weaknesses are known.
        with no loss of lock. The large build passes with 3 errors in 300, at
        the limit. This is the FER target below.
    * - acquisition target
-     - With the default channel gain ``make sim BUILD=large TEST=acq
-       FOFF=0.01 SEEDS=40 JOBS=1`` finds a good frame within eight frames in
-       82.5% of the trials, and ``FOFF=-0.01`` in 75%, target 95% of 200.
-       The channel then clips about a sixth of the converter's rail samples at
-       6 dB, which biases the coarse frequency estimate towards zero. With
-       ``GAIN=0.5`` the converter stays out of clipping and the same runs give
-       97.5% and 95%. The 200-trial figures were not run.
+     - ``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=40 JOBS=1`` finds a good
+       frame within eight frames in 97.5% of the trials, and ``FOFF=-0.01`` in
+       100%, target 95% of 200, with the converter backed off to a quarter of
+       full scale. With ``GAIN=0.5`` the same runs give 97.5% and 100%, and with
+       ``GAIN=1``, where about a sixth of the converter's rail samples clip at
+       6 dB, 82.5% and 75% (before the last change of the timing loop's gear).
+       The 200-trial figures were not run.
    * - converter clipping
-     - The channel model adds noise on top of a signal scaled for the
-       converter's full scale, so at 6 dB and below a large share of the rail
-       samples clip. Clipping each rail separately leaves a fourth-power line
-       at zero frequency in the converter's frame, which the coarse frequency
-       estimator reads as part of the carrier, and it adds distortion to every
-       decision.
+     - Clipping each rail of the converter separately leaves a fourth-power
+       line at zero frequency in the converter's frame, which the coarse
+       frequency estimator reads as part of the carrier, and it adds distortion
+       to every decision. The gain ahead of the converter must keep it out of
+       clipping at the lowest Eb/N0 in use.
    * - FER target
      - The receiver's FER is far above the model's from 3.5 to 5.5 dB. ``make
        sim BUILD=small TEST=fer EBN0=3.5:0.25:5.5 FRAMES=200`` gives 0.62, 1,
@@ -908,9 +907,11 @@ missed too, and these weaknesses are known.
        sim BUILD=small TEST=fer EBN0=3.75 FRAMES=60`` dumps disagree with the
        transmitted coded bits on about 5% of the bits of each rail, against
        1.5% for the channel's noise alone, so the loss lies ahead of the frame
-       synchronizer. The converter clips even more at these Eb/N0 than at 6 dB
-       (see converter clipping). These FER figures predate the last changes of
-       the receive loops, and the FER run has not been repeated since.
+       synchronizer. After the last changes of the receive loops, with the
+       converter backed off, ``make sim BUILD=small TEST=fer EBN0=3.5:0.5:5.5
+       FRAMES=100 JOBS=1`` gives 0.15, 0.29, 0.039, 0 and 0 (about 100 frames
+       each), FER 1e-2 at 5.0 dB, 1.16 dB from the model. The frames that fail
+       at 3.5 and 4 dB have not been traced.
    * - whole-design timing
      - ``make synth BUILD=large`` estimates a miss of 194 ps at 600 MHz
        (332,864 cells). The converter inputs are registered at the top, which

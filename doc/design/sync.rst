@@ -317,21 +317,26 @@ detector fired on noise and restarted acquisition, blocks without a signal
 then moved W, and the phase loop's integrator wound up during acquisition and
 was left up to 0.6 % away from the residual, from where the loop did not pull
 in within the trial. The line test, the higher step threshold and the hold of
-the integrator remove them. ``make sim BUILD=large TEST=acq FOFF=<offset>
-SEEDS=40 JOBS=1 [GAIN=0.5]`` then gives:
+the integrator remove them. A fourth cause lay in the channel model, which
+then drove the converter at full scale, so that at 6 dB about a sixth of the
+rail samples clipped and the coarse estimate read about 0.2 % of the symbol
+rate short (see Known limits). The runs now back the converter off to a
+quarter of full scale RMS unless ``GAIN`` is given. ``make sim BUILD=large
+TEST=acq FOFF=<offset> SEEDS=40 JOBS=1 [GAIN=<gain>]`` gives:
 
-============== ============== ==================================
-offset         channel gain   good frame within eight frames
-============== ============== ==================================
-+1 %           0.5            39 of 40 (97.5 %)
--1 %           0.5            38 of 40 (95 %)
-+1 %           1 (default)    33 of 40 (82.5 %)
--1 %           1 (default)    30 of 40 (75 %)
-============== ============== ==================================
+============== ================= ==================================
+offset         channel gain      good frame within eight frames
+============== ================= ==================================
++1 %           back-off          39 of 40 (97.5 %)
+-1 %           back-off          40 of 40 (100 %)
++1 %           0.5               39 of 40 (97.5 %)
+-1 %           0.5               40 of 40 (100 %)
++1 %           1, clipping       33 of 40 (82.5 %)
+-1 %           1, clipping       30 of 40 (75 %)
+============== ================= ==================================
 
-With the default channel gain the converter clips about a sixth of the rail
-samples at 6 dB, and the coarse estimate reads about 0.2 % of the symbol rate
-short (see Known limits). A gain of 0.5 keeps the converter out of clipping.
+The rows with a gain of 1 were run before the timing loop's gear was tied to
+``acquire_start``, and the others after.
 
 Latency
 ~~~~~~~
@@ -498,24 +503,25 @@ gave about -0.5 % before the fault described in filters.rst (AGC) was fixed,
 and gives no bias that the range runs can resolve now. The range run
 ``make sim BUILD=large TEST=range EBN0=8 PPM=-180 DELAY=37.42 JOBS=1
 GAIN=<gain>`` (20 trials from reset on each of the four ports, about 1,400
-timestamps in all) gave, at three input powers:
+timestamps in all) gave, at three input powers, before the timing loop's gear
+was tied to ``acquire_start``:
 
 ============== ============ ============ ===============================
 channel gain   bias         RMS          clipping
 ============== ============ ============ ===============================
 0.25           +0.11 %      1.84 %       none
 0.5            +0.07 %      1.87 %       a few samples
-1 (default)    +0.05 %      2.49 %       about a sixth of the samples
+1              +0.05 %      2.49 %       about a sixth of the samples
 ============== ============ ============ ===============================
 
 The AGC is multiplicative, so the loops see the same signal at every input
 power as long as the converter neither clips nor loses the signal in its
-quantization. The RMS error is larger with the default gain because the
+quantization. The RMS error is larger with a gain of 1 because the
 clipped converter adds distortion, and one port of four then exceeded 3 %
 (3.12 %). Most of the RMS comes from the first frames after reset, while the
 timing loop is still settling. Before the AGC fix, four trials at a gain of
 0.25 gave a bias of -0.52 %, and on the design before these changes four
-trials at the default gain gave +0.21 % and an RMS of 3.09 %.
+trials at a gain of 1 gave +0.21 % and an RMS of 3.09 %.
 
 Reset
 -----
