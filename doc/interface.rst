@@ -297,6 +297,7 @@ symbol (14 when the next header is missing).
 The failure rule counts the port's frames in the order of their headers, as
 the decoder finishes them, also when a packet is then dropped for want of
 output room. A frame with SYN_OK clears the count, and a failed frame adds one.
+A frame discarded after a 180 degree turn adds one when it is discarded.
 Frames that are aborted or dropped for want of an LLR slot are never decoded
 and do not count. Decoding lags reception by up to a few frames, so a frame
 whose header came before the port last entered lock can finish during the new

@@ -222,7 +222,8 @@ moves a quarter turn at a time over frames that mostly decode.
 
 The discarded frame has a sequence number and is never decoded, so
 ``cvt_rx_port`` counts ``ev_discard`` with the losses of lock (RX_LOSS, IRQ
-LOSS). It does not restart the loops, and the lock holds. A frame before a
+LOSS). It does not restart the loops, and the lock holds, but the discard
+counts as a failed frame in the failure count. A frame before a
 missing header is closed unchecked, so a slip followed by a missing header
 can still pass an inverted payload.
 
@@ -247,7 +248,10 @@ the packet's SYN_OK). Aborted frames and frames dropped for want of an LLR
 slot never become jobs and report nothing.
 
 In lock, a failed result adds one to the failure count and a good result clears
-it. Four failures in a row return the unit to search, abort a data frame in
+it. A frame discarded after a half turn (see "Closing a frame") also adds one,
+in the cycle of the discard, ahead of any results still due for earlier
+frames. Without that, a carrier that keeps turning by half a turn would have
+every frame discarded, and the lock would never end. Four failures in a row return the unit to search, abort a data frame in
 progress (``frame_abort``), pulse ``ev_loss``, restart the loops as any loss
 does, and bar the slot phase of the last header for the next four slots of the
 search. The bar keeps a false header (a beacon repeated slot after slot that
@@ -641,6 +645,9 @@ fsync_beacon_*_quick     the beacon with failures after 100 symbols, so the
 fsync_fail_runs_*        QPSK and OQPSK streams whose true frames fail in runs of
                          three with a good frame between, reported 2.4 slots
                          late; the lock must hold (one loss, the planned one)
+fsync_qpsk_spin          from frame 50 the carrier turns half a turn in every
+                         frame; four discards in a row end the lock (two
+                         losses in all, five discards, six aborts)
 fsync_oqpsk_weak_header  OQPSK at 90 degrees with one data header carrying five
                          symbol errors, so that the held rotation and pairing
                          score 16 and the aligned pairing at 180 degrees 18; the

@@ -702,6 +702,13 @@ module cvt_fsync (
   end
 
   // Failures in a row
+  // A frame discarded after a half turn counts as failed when it is
+  // discarded, because it is never decoded. A carrier that keeps turning would
+  // otherwise have every frame discarded and the lock would never end.
+  wire discard_counted = end_resolve && end_discard && !fail_trip;
+  wire result_failed = result_counted && !result_ok;
+  wire [2:0] fail_sum = fail_count_reg + {2'd0, result_failed} + {2'd0, discard_counted};
+
   always @(posedge clk) begin
     if (!run) begin
       fail_count_reg <= 3'd0;
@@ -709,9 +716,10 @@ module cvt_fsync (
       fail_count_reg <= 3'd0;
     end else if (decide && state_reg == LOCKED && fail_trip) begin
       fail_count_reg <= 3'd0;
-    end else if (result_counted) begin
-      if (result_ok) fail_count_reg <= 3'd0;
-      else if (!fail_trip) fail_count_reg <= fail_count_reg + 1'b1;
+    end else if (result_counted && result_ok) begin
+      fail_count_reg <= {2'd0, discard_counted};
+    end else if (result_failed || discard_counted) begin
+      fail_count_reg <= (fail_sum > FAIL_LIMIT) ? FAIL_LIMIT : fail_sum;
     end
   end
 

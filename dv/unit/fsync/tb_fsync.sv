@@ -269,6 +269,7 @@ module tb_fsync;
   int skip_frame;
   int stuff_frame;
   int slip_frame;
+  int spin_from;
   int set_frame;
   int loss_frame;
   int miss_frame;
@@ -287,7 +288,8 @@ module tb_fsync;
       if (beacon) idle = 1'b0;
       else if (f == skip_frame - 1 || f == stuff_frame - 1) idle = 1'b1;
       else if (f == skip_frame || f == stuff_frame || f == slip_frame || f == set_frame ||
-               f == wrap_frame || f == miss_frame + 2 || f == disable_frame || f == weak_frame)
+               f == wrap_frame || f == miss_frame + 2 || f == disable_frame || f == weak_frame ||
+               (spin_from >= 0 && f >= spin_from))
         idle = 1'b0;
       else if (idle_run > 0) begin
         idle = 1'b1;
@@ -312,7 +314,8 @@ module tb_fsync;
       for (int m = first_tx; m < tx_i.size() - 1; m++) begin
         int f = tx_frame[m];
         if (f == skip_frame - 1 && tx_pos[m] == slot - 2) continue;
-        if (f == slip_frame && tx_pos[m] == 70) r = (r + 2) % 4;
+        if ((f == slip_frame || (spin_from >= 0 && f >= spin_from)) && tx_pos[m] == 70)
+          r = (r + 2) % 4;
         if (loss_frame >= 0 && f == loss_frame + 3 && tx_pos[m] == 0)
           r = (mod == 0) ? r : (r + 1) % 4;
         if (f == disable_frame && tx_pos[m] == 50) disable_at = rx_tx.size();
@@ -325,6 +328,7 @@ module tb_fsync;
       end
     end
     if (slip_frame >= 0) frame_slipped[slip_frame] = 1'b1;
+    for (int f = 0; f < num_frames; f++) if (spin_from >= 0 && f >= spin_from) frame_slipped[f] = 1'b1;
 
     // Frames that must arrive: data frames once the stream has been locked
     for (int f = 0; f < num_frames; f++) begin
@@ -340,6 +344,7 @@ module tb_fsync;
       if (loss_frame >= 0 && f >= loss_frame && f < loss_frame + 3 + after_reset) must = 1'b0;
       if (disable_frame >= 0 && f >= disable_frame && f <= disable_frame + after_reset) must = 1'b0;
       if (beacon) must = 1'b0;
+      if (spin_from >= 0 && f >= spin_from) must = 1'b0;
       frame_must[f] = must;
     end
   endtask
@@ -468,7 +473,8 @@ module tb_fsync;
       if (ev_discard) begin
         discards++;
         check(frame_abort && lock_state == `CVT_LOCK_LOCKED, "ev_discard without an abort in lock");
-        check(current >= 0 && current == slip_frame, $sformatf("frame %0d discarded", current));
+        check(current >= 0 && (current == slip_frame || (spin_from >= 0 && current >= spin_from)),
+              $sformatf("frame %0d discarded", current));
       end
       if (frame_abort) begin
         aborts++;
@@ -606,15 +612,18 @@ module tb_fsync;
 
     skip_frame = beacon ? -10 : 10;
     stuff_frame = beacon ? -10 : 16;
-    slip_frame = beacon ? -1 : 21;
+    // A discarded frame counts as failed, so the runs of failures go without
+    // the slip
+    slip_frame = (beacon || fail_runs != 0) ? -1 : 21;
     set_frame = beacon ? -1 : 26;
     loss_frame = beacon ? -1 : 32;
     miss_frame = beacon ? -1 : 6;
     wrap_frame = 4;
     disable_frame = beacon ? -1 : 42;
     weak_frame = weak_header ? 19 : -1;
+    if (!$value$plusargs("spin_from=%d", spin_from)) spin_from = -1;
     // The beacon's return to search after four failing frames is its one loss
-    expected_losses = 1;
+    expected_losses = (spin_from >= 0) ? 2 : 1;
     // The beacon stream starts so that the settling time after reset ends
     // between a true header and the beacon, which then locks first.
     first_tx = !beacon ? 60 : (mod == 0) ? 56 : 82;
@@ -646,7 +655,7 @@ module tb_fsync;
     end
     check(losses == expected_losses, $sformatf(
           "%0d losses of lock, expected %0d", losses, expected_losses));
-    check(lock_state == `CVT_LOCK_LOCKED, "not locked at the end");
+    if (spin_from < 0) check(lock_state == `CVT_LOCK_LOCKED, "not locked at the end");
     check(ev_frames == starts, $sformatf("%0d ev_frame for %0d frame_start", ev_frames, starts));
     check(llr_starts == starts && llr_dones == frame_ends, $sformatf(
           "demapper: %0d starts and %0d done for %0d frames and %0d ends",
@@ -664,7 +673,8 @@ module tb_fsync;
           ));
     check(llr_aborts == aborts + (disabled_once ? 1 : 0), $sformatf(
           "demapper: %0d aborts for %0d frame_abort", llr_aborts, aborts));
-    check(boundaries >= num_frames - 12, $sformatf("only %0d frame boundaries", boundaries));
+    check(boundaries >= num_frames - ((spin_from >= 0) ? 18 : 12), $sformatf(
+          "only %0d frame boundaries", boundaries));
     if (set_frame >= 0) check(tset_checked == 1, "time-set frame not seen");
     if (weak_header) check(frame_received[weak_frame] == 1, "frame with the weak_header header not received");
     if (beacon) begin
@@ -676,9 +686,16 @@ module tb_fsync;
       check(aborts == 1, $sformatf("%0d frames aborted", aborts));
       check(discards == 0, $sformatf("%0d frames discarded", discards));
     end else begin
-      // The slipped frame is discarded at the next header, which shows the new rotation
-      check(discards == 1 && aborts == 1, $sformatf(
-            "%0d frames discarded and %0d aborted, expected the slipped one", discards, aborts));
+      // The slipped frame is discarded at the next header, which shows the new
+      // rotation. A carrier that turns half a turn in every frame has four
+      // frames discarded in a row, and the fourth discard ends the lock and
+      // aborts the frame then open.
+      if (spin_from < 0)
+        check(discards == ((slip_frame >= 0) ? 1 : 0) && aborts == discards, $sformatf(
+              "%0d frames discarded and %0d aborted, expected the slipped one", discards, aborts));
+      else
+        check(discards == 5 && aborts == 6, $sformatf(
+              "%0d frames discarded and %0d aborted, expected 5 and 6", discards, aborts));
       check(disabled_once, "receive disable not exercised");
     end
     if (errors != 0) $fatal(1, "tb_fsync: %0d of %0d checks failed", errors, checks);

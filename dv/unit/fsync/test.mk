@@ -5,7 +5,7 @@ FSYNC_TESTS := fsync_qpsk_r0 fsync_qpsk_r1 fsync_qpsk_r2 fsync_qpsk_r3 \
 	fsync_bpsk_r0 fsync_bpsk_r2 fsync_qpsk_noisy fsync_oqpsk_noisy fsync_bpsk_noisy \
 	fsync_beacon_qpsk fsync_beacon_oqpsk fsync_beacon_bpsk fsync_beacon_qpsk_quick \
 	fsync_beacon_oqpsk_quick fsync_fail_runs_qpsk fsync_fail_runs_oqpsk fsync_beacon_qpsk_lag \
-	fsync_oqpsk_weak_header
+	fsync_oqpsk_weak_header fsync_qpsk_spin
 
 TESTS += $(FSYNC_TESTS)
 
@@ -47,6 +47,10 @@ FSYNC_OPTIONS_fsync_beacon_qpsk_lag := +mod=1 +rotation=0 +beacon=1 +fail_runs=3
 # OQPSK at 90 degrees with one data header whose errors make a wrong rotation
 # and pairing score best, below the search threshold; the lock keeps its own.
 FSYNC_OPTIONS_fsync_oqpsk_weak_header := +mod=2 +rotation=1 +weak_header=1
+
+# From frame 50 the carrier turns half a turn in the middle of every frame, so
+# every frame is discarded at the next header; four discards end the lock.
+FSYNC_OPTIONS_fsync_qpsk_spin := +mod=1 +rotation=2 +frames=60 +spin_from=50
 
 $(addprefix run-,$(FSYNC_TESTS)): run-%:
 	$(call sim,$*,dv/unit/fsync/fsync.f,tb_fsync,$(FSYNC_OPTIONS_$*))
