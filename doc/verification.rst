@@ -766,47 +766,30 @@ missed too, and these weaknesses are known.
        symbol rate (``make run-cfc_offset SEED=7``), above the bound of 0.2 %
        that the test had before the stimulus changed to Eb/N0 per information
        bit. The bound stays, and the test is a known issue.
-   * - ``tb_rec_slip180``
-     - The second of its three slips, just after a header, inverts every payload
-       bit but the first four, and the packet leaves with SYN_OK and the
-       complement payload (the inverted payload below). Slips in a payload or
-       inside a header cost one frame. This is data corruption.
    * - ``tb_rec_oqpsk_pairing``
      - After two of the three half-symbol delay jumps (three in the large
        build) the first good packet carries an arrival time 0.5 to 0.8 samples
        off the plant's, against a bound of 0.4. The next frame after each jump
        decodes.
-   * - ``tb_acquisition_plus``, ``tb_acquisition_minus``
-     - 17 and 9 of 20 trials (small build), 15 and 17 of 20 (large build)
-       have a good frame within eight frames, limit 19. This is the
-       acquisition target below.
    * - ``tb_fer_short``
-     - At 4.15 dB the small build delivers 8 failed packets, loses lock twice
-       and then stays in search for the remaining 290 frames. The large build
-       has an FER of 0.36 with three losses of lock. This is the FER target
-       below.
+     - At 4.15 dB the small build has 9 frame errors in 302 frames (FER
+       0.030) with no loss of lock, against a limit of 1e-2. The large build
+       passes with 3 errors in 300 frames. This is the FER target below.
    * - acquisition target
-     - 64% of trials find a good frame within eight frames at +1% and 6 dB
-       (``make sim TEST=acq``), target 95%. With the changed lock and loss
-       rules ``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=40 JOBS=2`` gives
-       23 of 40 (58%), a different set of trials. The coarse frequency word settles
-       at 0.45% to 0.84% for a 1% offset, so failed trials lose lock after failed
-       frames or stay in verify. The floating-point model of the documented
-       design predicts a miss too.
+     - ``tb_acquisition_plus`` and ``tb_acquisition_minus`` pass on both
+       builds (19 and 20 of 20 trials small, 20 and 20 large), and ``make sim
+       BUILD=large TEST=acq FOFF=0.01 SEEDS=40 JOBS=2`` gives 39 of 40 within
+       eight frames. The target asks for 95% of 200 trials, and the 200-trial
+       run has not been repeated on this design.
    * - FER target
-     - The receiver's FER is far above the model's from 3.5 to 5.5 dB. ``make
-       sim BUILD=small TEST=fer EBN0=3.5:0.25:5.5 FRAMES=200`` gives 0.62, 1,
-       0.26, 0.18, 0.040, 1, 0.085, 0.045 and 0, and FER 1e-2 at 5.5 dB against
-       the model's 3.86 dB. The frame synchronizer now holds its lock through
-       failures with good frames between them. In the two points where every
-       frame fails, the carrier turns by about a quarter turn a slot after the
-       phase loop and the header drifts by a symbol every few slots, and the
-       restart of the loops at each loss does not bring them back. Where the
-       rotation is resolved correctly, the signs of the LLR frames that ``make
-       sim BUILD=small TEST=fer EBN0=3.75 FRAMES=60`` dumps disagree with the
-       transmitted coded bits on about 5% of the bits of each rail, against
-       1.5% for the channel's noise alone, so the loss lies ahead of the frame
-       synchronizer.
+     - The receiver's FER is above the model's from 3.5 to 5.5 dB. ``make sim
+       BUILD=small TEST=fer EBN0=3.5:0.25:5.5 FRAMES=200 JOBS=2`` gives 0.19,
+       0.11, 0.11, 0.010, 0.020, 0.015, 0.015, 0.005 and 0.005, and FER 1e-2
+       at 5.09 dB against the model's 3.86 dB (gap 1.24 dB, target 0.3 dB).
+       In a trace of the 4.0 dB point (its run's seed 7002) the lock holds
+       with no loss or discard, the rotation follows one 90 degree slip, and
+       the 22 failures are single frames that the decoder does not correct,
+       which points to the symbols ahead of the frame synchronizer.
    * - tb_launch_sweep, tb_launch_sweep_random_start
      - A time set whose TSET_HI handshake falls one cycle before a strobe edge
        takes effect one strobe late, and every frame launched after it leaves one
