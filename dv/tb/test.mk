@@ -27,7 +27,7 @@ TESTS_small += tb_launch_armed tb_mode_change tb_idle_gaps tb_oqpsk_phases tb_st
 TESTS_small += tb_mode_limit tb_zero_payload tb_smoke_random_start tb_reset_halves_random_start
 TESTS_large += tb_large_smoke tb_ports_finish_stall tb_throughput
 TESTS_small += tb_launch_sweep tb_launch_sweep_random_start tb_launch_tset_limit
-TESTS_large += tb_launch_sweep tb_launch_sweep_random_start
+TESTS_large += tb_launch_sweep tb_launch_sweep_random_start tb_launch_tset_limit
 
 .PHONY: run-tb_smoke run-tb_pps run-tb_strobe_error run-tb_tx_launch run-tb_launch_one_ahead
 .PHONY: run-tb_mode_limit run-tb_zero_payload run-tb_smoke_random_start run-tb_reset_halves_random_start
@@ -135,7 +135,8 @@ run-tb_launch_tset_limit:
 	$(call tb_run,tb_launch_tset_limit,)
 
 # Recovery from bad states of the receive chain, and short acquisition and frame error rate runs
-TB_RECOVERY := tb_rec_rotation tb_rec_oqpsk_pairing tb_rec_freq_far tb_rec_slip180 tb_rec_step20
+TB_RECOVERY := tb_rec_rotation tb_rec_oqpsk_pairing tb_rec_freq_far tb_rec_freq_transient tb_rec_slip180
+TB_RECOVERY += tb_rec_slip_missing_header tb_rec_step20
 TB_RECOVERY += tb_rec_midstream_loss tb_rec_failure_count tb_rec_missing_headers
 TB_TARGETS := tb_acquisition_plus tb_acquisition_minus tb_fer_short
 
