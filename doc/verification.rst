@@ -861,11 +861,6 @@ missed too, and these weaknesses are known.
        carries an arrival time 0.6 to 0.9 samples (small build) and 1.5 samples
        (large build) off the plant's, against a bound of 0.4. The next frame
        after each jump decodes.
-   * - ``tb_rec_freq_far``
-     - In the small build the first good packet after the carrier steps back
-       from +1% to -1% of the symbol rate leaves 12.16 slots after the first
-       clean slot, against 12, with six losses of lock on the way. The large
-       build recovers in 9 and 11 slots.
    * - ``tb_rec_freq_transient``
      - In the small build the first good packet after two slots at -5% of the
        symbol rate carries an arrival time 1.4 samples off the plant's, against
