@@ -881,13 +881,11 @@ missed too, and these weaknesses are known.
        with no loss of lock. The large build passes with 3 errors in 300, at
        the limit. This is the FER target below.
    * - acquisition target
-     - ``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=40 JOBS=1`` finds a good
-       frame within eight frames in 97.5% of the trials, and ``FOFF=-0.01`` in
-       100%, target 95% of 200, with the converter backed off to a quarter of
-       full scale. With ``GAIN=0.5`` the same runs give 97.5% and 100%, and with
-       ``GAIN=1``, where about a sixth of the converter's rail samples clip at
-       6 dB, 82.5% and 75% (before the last change of the timing loop's gear).
-       The 200-trial figures were not run.
+     - ``tb_acquisition_plus`` and ``tb_acquisition_minus`` pass on both
+       builds (19 and 20 of 20 trials small, 20 and 20 large), and ``make sim
+       BUILD=large TEST=acq FOFF=0.01 SEEDS=40 JOBS=2`` gives 39 of 40 within
+       eight frames. The target asks for 95% of 200 trials, and the 200-trial
+       run has not been repeated on this design.
    * - converter clipping
      - Clipping each rail of the converter separately leaves a fourth-power
        line at zero frequency in the converter's frame, which the coarse
@@ -895,23 +893,14 @@ missed too, and these weaknesses are known.
        to every decision. The gain ahead of the converter must keep it out of
        clipping at the lowest Eb/N0 in use.
    * - FER target
-     - The receiver's FER is far above the model's from 3.5 to 5.5 dB. ``make
-       sim BUILD=small TEST=fer EBN0=3.5:0.25:5.5 FRAMES=200`` gives 0.62, 1,
-       0.26, 0.18, 0.040, 1, 0.085, 0.045 and 0, and FER 1e-2 at 5.5 dB against
-       the model's 3.86 dB. The frame synchronizer now holds its lock through
-       failures with good frames between them. In the two points where every
-       frame fails, the carrier turns by about a quarter turn a slot after the
-       phase loop and the header drifts by a symbol every few slots, and the
-       restart of the loops at each loss does not bring them back. Where the
-       rotation is resolved correctly, the signs of the LLR frames that ``make
-       sim BUILD=small TEST=fer EBN0=3.75 FRAMES=60`` dumps disagree with the
-       transmitted coded bits on about 5% of the bits of each rail, against
-       1.5% for the channel's noise alone, so the loss lies ahead of the frame
-       synchronizer. After the last changes of the receive loops, with the
-       converter backed off, ``make sim BUILD=small TEST=fer EBN0=3.5:0.5:5.5
-       FRAMES=100 JOBS=1`` gives 0.15, 0.29, 0.039, 0 and 0 (about 100 frames
-       each), FER 1e-2 at 5.0 dB, 1.16 dB from the model. The frames that fail
-       at 3.5 and 4 dB have not been traced.
+     - The receiver's FER is above the model's from 3.5 to 5.5 dB. ``make sim
+       BUILD=small TEST=fer EBN0=3.5:0.25:5.5 FRAMES=200 JOBS=2`` gives 0.19,
+       0.11, 0.11, 0.010, 0.020, 0.015, 0.015, 0.005 and 0.005, and FER 1e-2
+       at 5.09 dB against the model's 3.86 dB (gap 1.24 dB, target 0.3 dB).
+       In a trace of the 4.0 dB point (its run's seed 7002) the lock holds
+       with no loss or discard, the rotation follows one 90 degree slip, and
+       the 22 failures are single frames that the decoder does not correct,
+       which points to the symbols ahead of the frame synchronizer.
    * - whole-design timing
      - ``make synth BUILD=large`` estimates a miss of 194 ps at 600 MHz
        (332,864 cells). The converter inputs are registered at the top, which
