@@ -583,11 +583,11 @@ Results
 -------
 
 The regression figures come from ``make test BUILD=small SEED=7`` and ``make
-test BUILD=large SEED=7`` on the committed design. The measurement runs below
-were made with seed 7 while the receive chain's acquisition was still being
-changed. The last change (the restart of coarse acquisition on a signal step)
-was measured again only with the acquisition and range runs, so the throughput
-and FER figures come from the design just before it.
+test BUILD=large SEED=7`` on the committed design. The measurement runs ran
+with SEED=7 on main at de14b12 with the measurement runs of this test plan
+(the converter back-off and the split runs), which main holds from a07c696 on.
+Main changed after de14b12 only in the modulator's handling of a time set,
+which these runs do not use. Each row names the exact command.
 
 .. list-table::
    :header-rows: 1
@@ -599,14 +599,6 @@ and FER figures come from the design just before it.
      - every registered test passes except the known issues below
    * - ``make test BUILD=large SEED=7``
      - every registered test passes except the known issues below
-   * - ``make sim TEST=throughput BUILD=large``
-     - 1,998 packets per port of 2,000 frames at 16 iterations, no RX_OVERFLOW and no DEC_HOSTDROP
-   * - ``make sim TEST=acq BUILD=large FOFF=0.01 SEEDS=200``
-     - 128 of 200 trials (64%) with a good frame within eight frames, target 95%
-   * - ``make sim TEST=acq BUILD=large FOFF=-0.01 SEEDS=200``
-     - 139 of 200 trials (69.5%), before the restart change
-   * - ``make sim TEST=range BUILD=large EBN0=8 PPM=-180 DELAY=37.42``
-     - OQPSK, 38 frames: bias -0.0014 and RMS 0.0130 of a symbol, targets 0.01 and 0.03
    * - ``make run-tb_launch_sweep BUILD=small SEED=7``
      - 225 steps, 450 frames on their samples, every event phase with every
        modulation and F; 60 s with one other simulation running
@@ -623,9 +615,44 @@ and FER figures come from the design just before it.
      - OQPSK, 20 trials per port, 1,412 timestamps: bias -0.00008 and RMS
        0.02456 of a symbol over all ports, port 1 RMS 0.03002 against the
        target of 0.03; all 1,600 frames on their samples at the DAC monitor
-   * - ``make sim TEST=fer EBN0=3.5:0.25:5.5``
-     - FER 0.60, 1.0, 0.25, 0.29, 1.0, 0.74, 0.074, 0.065 and 0.21 against the model's 4.2e-2 at 3.5 dB and 0 from 4.75 dB on
-
+   * - ``make sim TEST=throughput BUILD=large JOBS=1``
+     - 1,998 packets per port of 2,000 frames at 16 iterations (the first two
+       frames of each port arrive before lock), receive host ready half of the
+       time, no RX_OVERFLOW and no DEC_HOSTDROP: met
+   * - ``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200 JOBS=3``
+     - 193 of 200 trials (96.5%, 95% interval 93.0 to 98.3%) decode within
+       eight frames, target 95%: met. First good frame 3 in 95 trials, 4 in
+       54, 5 in 30, 6 to 8 in 14, 9 to 11 in 3, none in 12 frames in 4
+   * - ``make sim BUILD=large TEST=acq FOFF=-0.01 SEEDS=200 JOBS=3``
+     - 198 of 200 trials (99.0%, 95% interval 96.4 to 99.7%): met
+   * - ``python3 dv/sim/acq_compare.py`` on the +1% run
+     - the model of the documented chain decodes 196 of the same 200 trials
+       (98.0%) within eight frames. The design misses 7 of the trials that the
+       model decodes and the model 4 of those that the design decodes
+   * - ``make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200 SEEDS=20 JOBS=3``
+     - OQPSK, 20 trials per ppm value, four ports, 5,740 timestamps: bias
+       0.0006 and RMS error 0.0187 of a symbol overall, targets 0.01 and 0.03:
+       met. Worst ppm value and port: bias 0.0030 (-200 ppm, port 3), RMS
+       0.0228 (0 ppm, port 0)
+   * - ``make sim BUILD=small TEST=fer EBN0=3.5:0.25:5.5 JOBS=3``
+     - about 1,000 counted frames a point: FER 0.22, 0.10, 0.057, 0.050,
+       0.026, 0.021, 0.0030, 0.0030 and 0.0010 from 3.5 to 5.5 dB. The
+       receiver reaches 1e-2 at 4.84 dB and the model with ideal
+       synchronization at 3.86 dB, a gap of 0.99 dB against 0.3 dB: missed
+FER_LARGE_ROW
+QPSK_BPSK_ROWS
+   * - ``python3 dv/sim/fer_chain.py --ebn0 3.75,4.0,4.25,4.5 --links 4 --frames 120``
+     - the model's own chain (its AGC, loops and frame synchronizer) gives FER
+       0.13, 0.40, 0.045 and 0.036, against 0.017, 0.005, 0.0012 and 0.0002
+       with ideal synchronization, so the documented loops miss the FER target
+       by themselves (about 480 frames a point, one link at 4.0 dB with seven
+       losses of lock)
+   * - ``python3 dv/sim/agc_bias.py --runs 12 --frames 24``
+     - model timestamp bias with the AGC loop at 8 dB, OQPSK, 12-bit converter,
+       signal from -54 to -9 dBFS RMS per rail: +0.10% to +0.53% of a symbol,
+       each within 0.23% (95%), with no trend against the level. A settled AGC
+       gives +0.32%, so the AGC adds no bias that these 192 timestamps a level
+       can resolve
 
 Coverage
 ~~~~~~~~

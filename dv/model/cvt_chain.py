@@ -307,7 +307,8 @@ class CoarseFrequency:
     block estimate for the first four applied blocks and g / 4 afterwards, with the estimate limited to
     +-limit of the symbol rate. A list gives the gain of each applied block instead, its last entry
     holding from then on. Six limited estimates of one sign in a row return the loop to acquisition.
-    acquire_starts lists the samples at which the first block of an acquisition took effect.
+    acquire_starts lists the samples at which the first block of an acquisition took effect, acquired
+    those at which the fourth did, and acquiring_spans the spans in between (acquiring high).
     """
 
     def __init__(self, mod, lags=LAGS, gain=DEFAULT_GAINS["cfc"], block=LUISE_BLOCK, update_delay=3,
@@ -327,6 +328,8 @@ class CoarseFrequency:
         self.pending = None
         self.words = []
         self.acquire_starts = []
+        self.acquired = []
+        self.acquiring_from = [0]
         self.rejected = 0
 
     def estimate(self, z):
@@ -367,6 +370,8 @@ class CoarseFrequency:
                 self.history[:] = 0
                 applied = 0
                 same_sign = (0, 0)
+                if len(self.acquiring_from) == len(self.acquired):
+                    self.acquiring_from.append(cut)
             elif stop - start == self.block:
                 z = y ** 2 / 2 if self.power == 2 else y ** 4
                 estimate, line = self.estimate(z)
@@ -384,17 +389,27 @@ class CoarseFrequency:
                     self.word = float(np.clip(self.word + gain * estimate, -1 / 16, 1 / 16))
                     self.words.append(self.word)
                     applied += 1
+                    if applied == ACQUISITION_BLOCKS:
+                        self.acquired.append(stop + self.update_delay)
                     if same_sign[1] >= RETURN_BLOCKS:
                         applied = 0
                         same_sign = (0, 0)
+                        self.acquiring_from.append(stop + self.update_delay)
             start = stop
         return out
+
+
+def _acquiring_spans(coarse):
+    """[start, end) of every span with the coarse loop acquiring, the last one open when unfinished."""
+    ends = list(coarse.acquired) + [np.inf] * (len(coarse.acquiring_from) - len(coarse.acquired))
+    return list(zip(coarse.acquiring_from, ends))
 
 
 class PhaseLoop:
     """Fourth-power (second-power for BPSK) PLL with a PI filter; the error of sample k acts at k + 2.
 
-    For the first gear_samples input samples kp is doubled and ki multiplied by four.
+    For the first gear_samples input samples after reset or a restart kp is doubled and ki multiplied by
+    four. Within a hold span the integrator is held at zero. The BPSK error is a quarter of Im(y^2).
     """
 
     def __init__(self, mod, kp=DEFAULT_GAINS["ffc_kp"], ki=DEFAULT_GAINS["ffc_ki"], gear_samples=GEAR_SAMPLES):
@@ -403,8 +418,11 @@ class PhaseLoop:
         self.ki = ki
         self.gear_samples = gear_samples
 
-    def run(self, x, restarts=()):
+    def run(self, x, restarts=(), holds=()):
         restarts = set(restarts)
+        held = np.zeros(len(x) + 1, dtype=bool)
+        for start, end in holds:
+            held[int(start):int(min(end, len(x)))] = True
         gear_start = 0
         theta = np.zeros(len(x) + 2)
         integral = 0.0
@@ -414,14 +432,17 @@ class PhaseLoop:
             y = sample * np.exp(-2j * np.pi * theta[k])
             out[k] = y
             if self.mod == cvt_model.BPSK:
-                error = (y * y).imag
+                error = (y * y).imag / 4
             else:
                 error = -(y ** 4).imag
             if k in restarts:
                 gear_start = k
             gear = k - gear_start < self.gear_samples
+            if held[k]:
+                integral = 0.0
             v = self.kp * (2 if gear else 1) * error + integral
-            integral += self.ki * (4 if gear else 1) * error
+            if not held[k]:
+                integral += self.ki * (4 if gear else 1) * error
             theta[k + 2] = theta[k + 1] + v
             self.frequency[k] = integral
         self.theta = theta[:len(x)]
@@ -601,14 +622,16 @@ def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, 
     times = times - spacing * (cvt_model.RRC_TAPS - 1) / 2
 
     def loops(kept):
-        # Restarts reach the coarse unit, and the gears of the phase and timing loops start with every
-        # first applied block of an acquisition (acquire_start)
+        # Restarts reach the coarse unit. The phase loop holds its integrator while the coarse loop
+        # acquires and starts its gear when it has acquired, and the timing loop's gear starts at
+        # every restart and every first applied block of an acquisition (acquire_start)
         coarse = CoarseFrequency(mod, lags, gains["cfc"])
         fine = PhaseLoop(mod, gains["ffc_kp"], gains["ffc_ki"])
         timing = TimingLoop(mod, gains["tim_kp"], gains["tim_ki"], spacing)
         derotated = coarse.run(filtered, kept)
-        gears = coarse.acquire_starts
-        return timing.run(fine.run(derotated, gears), times, gears), coarse, fine, timing
+        phase = fine.run(derotated, coarse.acquired, _acquiring_spans(coarse))
+        timing_gears = sorted(set(kept) | set(coarse.acquire_starts))
+        return timing.run(phase, times, timing_gears), coarse, fine, timing
 
     steps = list(restarts) if restart_rule != "never" else []
     symbols, coarse, fine, timing = loops(steps)
@@ -814,8 +837,8 @@ class FrameSync:
         """Delivered data frames; decode(frame) -> bool reports the decoder's result of each frame.
 
         A data frame waits for the decision at the next header position. It is discarded when that
-        header turns the rotation by 180 degrees at the same pairing, and decoded otherwise. A failed
-        frame in lock adds one to the failure count and a good one clears it. Four in a row, or three
+        header turns the rotation by 180 degrees at the same pairing, and decoded otherwise. A failed or
+        discarded frame in lock adds one to the failure count and a good one clears it. Four in a row, or three
         missing headers, return to search, and four failures discard the frame just begun. No lock is
         entered within 512 symbols of the start or of a loss (restarts lists further symbols that start
         such a wait).
@@ -886,7 +909,10 @@ class FrameSync:
                     frame, waiting = waiting, None
                     if new_shifted == shifted and new_rotation == (rotation + 2) % 4:
                         self.discards += 1
-                    elif close(frame, True):
+                        failures += 1
+                    else:
+                        close(frame, True)
+                    if failures >= 4:
                         lose(position + 1)
                         state, candidates = "search", []
                         barred = {position % self.slot: 4}

@@ -105,7 +105,8 @@ for mod, name in ((cvt_model.QPSK, "QPSK"), (cvt_model.OQPSK, "OQPSK"), (cvt_mod
     slot = cvt_model.frame_length_symbols(mod)
     for quarter in range(4 if mod != cvt_model.BPSK else 2):
         phase = 0.3 + quarter * np.pi / (2 if mod != cvt_model.BPSK else 1)
-        count = 10 if mod != cvt_model.BPSK else 7
+        # A frame is delivered at the next header, so the last frame of the stream never is
+        count = 10 if mod != cvt_model.BPSK else 8
         result = cvt_chain.link(count, mod, 20.0, rng, delay=60.0, phase=phase, decode_k=2, frontend="ideal",
                                 sync="search")
         frames = [f["frame"] for f in result["delivered"]]

@@ -27,14 +27,14 @@ rng = np.random.default_rng(int(sys.argv[1]) if len(sys.argv) > 1 else 7)
 SLOT = cvt_model.frame_length_symbols(cvt_model.QPSK)
 
 
-def stream(frames, header_q_errors=None, inverted_from=None):
+def stream(frames, header_q_errors=None, inverted_from=None, inverted=()):
     """Clean QPSK frames as timing-loop symbols; header_q_errors maps a frame to the header symbols whose
     Q rail is inverted, and from frame inverted_from on the whole signal is turned by 180 degrees."""
     symbols = []
     for f in range(frames):
         values = cvt_model.frame_symbols(rng.integers(0, 2, cvt_model.INFO_BITS, dtype=np.uint8), cvt_model.QPSK)
         values = np.array(values, dtype=complex) * 0.34
-        if inverted_from is not None and f >= inverted_from:
+        if (inverted_from is not None and f >= inverted_from) or f in inverted:
             values = -values
         for k in (header_q_errors or {}).get(f, ()):
             values[k] = complex(values[k].real, -values[k].imag)
@@ -95,6 +95,14 @@ rotations = {frame_of(f): f["rotation"] for f in delivered}
 check(7 not in rotations and rotations.get(8) == 2 and rotations.get(6) == 0 and sync.discards == 1
       and sync.losses == 0, f"frame 7 discarded at the half turn, 8 on at 180 degrees: {rotations}, "
       f"discards {sync.discards}, losses {sync.losses}")
+
+# Discards count as failures: the signal turning by half a turn at each of headers 8 to 11 discards
+# frames 7 to 10, and the fourth discard in a row returns to search
+sync = cvt_chain.FrameSync(cvt_model.QPSK)
+delivered = sync.run(stream(16, inverted=(8, 10)), lambda frame: True)
+check(sync.discards == 4 and sync.losses == 1 and (sync.loss_symbols[0] - 13) // SLOT == 11,
+      f"four discards in a row return to search at header 11: discards {sync.discards}, losses {sync.losses} "
+      f"at {sync.loss_symbols}")
 
 print(f"model_fsync: {checks} checks, {len(failures)} failures")
 sys.exit(1 if failures else 0)
