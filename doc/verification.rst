@@ -862,13 +862,14 @@ missed too, and these weaknesses are known.
        (large build) off the plant's, against a bound of 0.4. The next frame
        after each jump decodes.
    * - ``tb_rec_freq_far``
-     - In the small build the first good packet after the carrier steps back
-       from +1% to -1% of the symbol rate leaves 12.16 slots after the first
-       clean slot, against 12, with six losses of lock on the way. The large
-       build recovers in 9 and 11 slots.
+     - After a carrier step between -1% and +1% of the symbol rate the first
+       good packet leaves 13.16 and 14.16 slots (small build) and 12.16 slots
+       (large build) after the first clean slot, against 12, with five to seven
+       losses of lock on the way. In the large build two of the first good
+       packets also carry arrival times 0.5 and 1.3 samples off.
    * - ``tb_rec_freq_transient``
      - In the small build the first good packet after two slots at -5% of the
-       symbol rate carries an arrival time 1.4 samples off the plant's, against
+       symbol rate carries an arrival time 0.87 samples off the plant's, against
        a bound of 0.4. It is the next frame after the excursion, and the lock
        holds. The large build passes.
    * - ``tb_rec_slip_missing_header``
@@ -876,9 +877,9 @@ missed too, and these weaknesses are known.
        slipped by 180 degrees just after its header when the next header is
        missing (the inverted payload below). This is data corruption.
    * - ``tb_fer_short``
-     - The small build has 9 frame errors in 302 frames at 4.15 dB (FER 0.030)
-       with no loss of lock. The large build passes with 3 errors in 300, at
-       the limit. This is the FER target below.
+     - At 4.15 dB the small build has 8 frame errors in 302 frames and the large
+       build 3 in 299, just above the limit of 1e-2. This is the FER target
+       below.
    * - acquisition target
      - 64% of trials find a good frame within eight frames at +1% and 6 dB
        (``make sim TEST=acq``), target 95%. With the changed lock and loss
