@@ -816,8 +816,8 @@ missed too, and these weaknesses are known.
        ``E + FLUSH(old) + LEAD(new)`` is refused. It is sent from four samples
        later, and without the time set it is sent at the limit.
    * - whole-design timing
-     - ``make synth BUILD=large`` estimates a miss of 194 ps at 600 MHz
-       (332,864 cells). The converter inputs are registered at the top, which
+     - ``make synth BUILD=large`` estimates a miss of 212 ps at 600 MHz
+       (337,410 cells). The converter inputs are registered at the top, which
        removed the path from ``adc_strobe``, but the constraints now time
        ``rst`` too. The worst paths run from ``rst`` through the reset tree of
        some 91,000 registers into the coarse frequency unit's multipliers, and
