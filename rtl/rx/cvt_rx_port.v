@@ -93,7 +93,8 @@ module cvt_rx_port (
   wire [`CVT_SAMPLE_W-1:0] cfc_i;
   wire [`CVT_SAMPLE_W-1:0] cfc_q;
   wire [   `CVT_TAG_W-1:0] cfc_tag;
-  wire                     acquire_start;
+  wire                     acquired;
+  wire                     acquiring;
 
   cvt_cfc u_cfc (
       .clk    (clk),
@@ -110,7 +111,8 @@ module cvt_rx_port (
       .m_q    (cfc_q),
       .m_tag  (cfc_tag),
 
-      .acquire_start(acquire_start)
+      .acquired (acquired),
+      .acquiring(acquiring)
   );
 
   // Fine frequency and phase
@@ -123,7 +125,8 @@ module cvt_rx_port (
       .clk    (clk),
       .rst    (rst),
       .enable (enable),
-      .restart(acquire_start),
+      .restart(acquired),
+      .hold   (acquiring),
       .cfg    (active_cfg_reg),
       .s_valid(cfc_valid),
       .s_i    (cfc_i),
@@ -148,7 +151,7 @@ module cvt_rx_port (
       .clk     (clk),
       .rst     (rst),
       .enable  (enable),
-      .restart (acquire_start),
+      .restart (acquired),
       .cfg     (active_cfg_reg),
       .s_valid (ffc_valid),
       .s_i     (ffc_i),
