@@ -56,45 +56,7 @@ module cvt_top #(
              `GATE_NUM_PORTS, `GATE_NUM_LANES, NUM_PORTS, NUM_LANES);
   end
 
-  cvt_top_netlist u_netlist (
-      .clk             (clk),
-      .rst             (rst),
-      .adc_strobe      (adc_strobe),
-      .adc_i           (adc_i),
-      .adc_q           (adc_q),
-      .dac_i           (dac_i),
-      .dac_q           (dac_q),
-      .pps_async       (pps_async),
-      .s_axil_awaddr   (s_axil_awaddr),
-      .s_axil_awprot   (s_axil_awprot),
-      .s_axil_awvalid  (s_axil_awvalid),
-      .s_axil_awready  (s_axil_awready),
-      .s_axil_wdata    (s_axil_wdata),
-      .s_axil_wstrb    (s_axil_wstrb),
-      .s_axil_wvalid   (s_axil_wvalid),
-      .s_axil_wready   (s_axil_wready),
-      .s_axil_bresp    (s_axil_bresp),
-      .s_axil_bvalid   (s_axil_bvalid),
-      .s_axil_bready   (s_axil_bready),
-      .s_axil_araddr   (s_axil_araddr),
-      .s_axil_arprot   (s_axil_arprot),
-      .s_axil_arvalid  (s_axil_arvalid),
-      .s_axil_arready  (s_axil_arready),
-      .s_axil_rdata    (s_axil_rdata),
-      .s_axil_rresp    (s_axil_rresp),
-      .s_axil_rvalid   (s_axil_rvalid),
-      .s_axil_rready   (s_axil_rready),
-      .s_axis_tx_tdata (s_axis_tx_tdata),
-      .s_axis_tx_tvalid(s_axis_tx_tvalid),
-      .s_axis_tx_tready(s_axis_tx_tready),
-      .s_axis_tx_tlast (s_axis_tx_tlast),
-      .m_axis_rx_tdata (m_axis_rx_tdata),
-      .m_axis_rx_tvalid(m_axis_rx_tvalid),
-      .m_axis_rx_tready(m_axis_rx_tready),
-      .m_axis_rx_tlast (m_axis_rx_tlast),
-      .m_axis_rx_tid   (m_axis_rx_tid),
-      .irq             (irq)
-  );
+  cvt_top_netlist u_netlist (.*);
 
   // Decoder input taps that tb_top reads for its LLR dump. The netlist keeps no
   // inner names, so they are held idle and a gate-level run dumps no LLR frames.
