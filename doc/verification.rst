@@ -94,7 +94,10 @@ many were taken off this way. A frame fails when any sample that its check reads
 has left the history. At the end of a run the testbench waits for the frames
 still on the list to leave the DAC, checks them, and fails every frame that is
 still unchecked. DAC outputs that are unknown after the first reset fail the run
-as well.
+as well, and so does a DAC output that changes on any edge other than the one
+after a strobe's edge, unless it changes to zero in reset or with the port's
+TX_EN cleared. The testbench follows TX_EN from the CTRL writes it sees at the
+pins.
 
 The DAC is read two edges after each strobe's edge, and the sample is filed
 under the index of that strobe, so the history runs on across resets and nothing
@@ -129,9 +132,10 @@ the frames sent before lock (at most four in the tests). After that each packet
 is the next expected frame, unless its sequence number jumps by ``g``, in which
 case exactly ``g`` frames were dropped (the first number after reset is 0). At
 the end the gaps must add up to at least RX_OVERFLOW plus DEC_HOSTDROP and to no
-more than that plus RX_LOSS, because a frame discarded at a loss of lock has had
-its header and keeps its number. Tests that disturb
-the link allow a stated number of lost frames, which carry no sequence number.
+more than that plus RX_LOSS, because a frame that the receive half discards (at
+a loss of lock, or before a header that turned the rotation) keeps its number.
+Tests that disturb the link allow a stated number of lost frames, which carry no
+sequence number.
 The arrival timestamp must lie within 0.1 of a symbol (``0.4F`` samples) of the
 plant's true arrival, except on a packet with TSET. Packets of all ports must
 also leave in the order in which their LLR frames reached the decoder, with
@@ -276,11 +280,14 @@ tb_launch_sweep               both builds; six events placed on every phase agai
 tb_launch_sweep_random_start  both builds; the sweep from random register values,     random start
                               the phases of each event in an order drawn from the
                               seed
-tb_launch_tset_limit          for the four mode pairs of tb_mode_limit, a time set    launch after a time set ends
-                              while the last frame of a stream is on the DAC, then a  a stream
-                              frame of the new mode at exactly ``E + FLUSH(old) +
-                              LEAD(new)`` in the new time base; all frames on their
-                              samples, none refused
+tb_launch_tset_limit          both builds; for the four mode pairs of tb_mode_limit,  launch after a time set ends
+                              a time set while the last frame of a stream is on the   a stream
+                              DAC, then a frame of the new mode in the new time
+                              base, its first word taken three or more edges after
+                              the edge of the strobe that gets the set: one sample
+                              before ``E + FLUSH(old) + LEAD(new)`` it is refused and
+                              counted, at that limit it is sent on its sample, and
+                              the old frames pass the DAC monitor every time
 tb_rec_barker_payload         QPSK stream whose first 20 frames repeat one payload,   recovery bound: lock on a
                               its whitened bits carrying the Barker header at payload false header
                               symbol 40 (payload from the model's encoder and
@@ -293,8 +300,12 @@ tb_rec_oqpsk_pairing          OQPSK with the plant delay jumping by half a symbo
                               the same three places                                   pairing
 tb_rec_freq_far               OQPSK locked at -1% of the symbol rate, then the        recovery bound: loops settled
                               carrier steps to +1% and later back, phase continuous   on another signal
+tb_rec_freq_transient         OQPSK locked at -1%, the carrier at -5% for two slots   recovery bound: loops pulled
+                              to pull the coarse estimate far off, then back at -1%   off by a transient
 tb_rec_slip180                180 degree carrier slips at the same three places       recovery bound, corner case:
                                                                                       180 degree slip after lock
+tb_rec_slip_missing_header    a 180 degree slip just after a header with the next     inverted payload before a
+                              header taken off the air, twice                         missing header
 tb_rec_step20                 noise set for 10 dB at a gain of -20 dB, a 20 dB step   recovery bound, corner case:
                               up in a payload and later down inside a header          20 dB power step
 tb_rec_midstream_loss         the signal gone from the ADC for 6 slots and later for  recovery bound after missing
@@ -441,30 +452,62 @@ The measurements stay with ``make sim TEST=acq`` and ``make sim TEST=fer``.
 Measurement runs
 ----------------
 
-``make sim TEST=range|acq|fer|throughput`` runs the testbench with the channel
-settings of the make variables EBN0, PPM, DELAY (a negative value draws a random
-delay from 20 to 200 samples), FOFF (a fraction of the symbol rate), PHASE (a
-forced carrier phase in degrees, random when negative), SEEDS and FRAMES. They
-print their results against the targets of the requirements. They keep the
-scoreboard's order and payload checks, but not its per-frame timestamp bound or
-its demand that every frame decodes, so they fail only on wrong data or when
-they cannot run. The throughput run is the exception: it keeps every check of
-tb_throughput, so a failed first frame after lock fails it too.
+``make sim TEST=range|acq|fer|throughput`` sends frames through the channel
+model and prints the results against the targets of the requirements. A run is
+split into simulations that run side by side, JOBS of them and at most four,
+each with its own simulator seed (1,000 times SEED plus the number of the
+part), and ``dv/tb/sim_run.py`` merges their output into one result. The runs
+keep the scoreboard's order and payload checks, but not its per-frame
+timestamp bound or its demand that every frame decodes, so they fail only on
+wrong data or when a simulation cannot run or report.
 
-========== =======================================================================
-run        prints
-========== =======================================================================
-range      timestamp bias and RMS error against the plant's true delay, in symbols,
-           of OQPSK at F = 1, with the timing loop gains of the synchronization
-           design for a noise bandwidth of 0.5% of the symbol rate
-acq        per trial, the frames up to and including the first good frame at Eb/N0
-           6 dB unless EBN0 is given, and the share of trials within eight frames
-fer        frame errors per Eb/N0 point of the range ``start:step:stop``, next to
-           the model's floating-point min-sum decoder with ideal synchronization
-           at the same points
-throughput the throughput test above with 2,000 frames per port (FRAMES), printing
-           each port's decoded frames and drops
-========== =======================================================================
+Every trial or link starts from reset with its own random delay (20 to 200
+samples, or DELAY when it is not negative) and carrier phase (or PHASE), and
+the first frame is launched two slots after the receive half is enabled, so
+the receiver sees noise first. The channel gain puts signal plus noise at a
+quarter of full scale RMS per rail at the converter, so it does not clip at
+the low Eb/N0 of these runs (GAIN sets it instead). Each trial line gives the
+channel, the result, the port counters and the clipped converter samples.
+
+=========== ================================================================================
+run         trials and what it prints
+=========== ================================================================================
+acq         SEEDS trials (200 by default) at Eb/N0 6 dB unless EBN0 is given, each with 12
+            data frames and then idle frames for 16 slots. It prints per trial the frame
+            that first decodes, the count of trials per frame, and the share of trials
+            within eight frames with its 95% interval.
+fer         the points of EBN0 (``start:step:stop`` or one value), each with FRAMES counted
+            frames (1,000 by default) in links of up to 250 frames. Frames before a link's
+            first good frame are acquisition and are not counted, and a link that never
+            decodes counts every frame as an error. A point left short of FRAMES gets more
+            links once. It prints each point's FER and 95% interval next to the model's
+            floating-point min-sum and bit-exact decoders with ideal synchronization (5,000
+            frames a point or more, QPSK symbols, which have the same bit error rate per
+            Eb/N0 as the other modulations), the Eb/N0 from which each FER stays below
+            1e-2, and their gap against the 0.3 dB target.
+range       SEEDS trials (20 by default) per PPM value (a comma list), on every port of
+            the build, FRAMES frames (20 by default) per port and trial at Eb/N0 8 dB unless
+            EBN0 is given, with the timing loop gains of the synchronization design for a
+            noise bandwidth of 0.5% of the symbol rate. Every decoded frame counts. It
+            prints bias and RMS error per value and port, per value, per port and overall.
+throughput  tb_throughput with FRAMES frames per port (2,000 by default) and the receive
+            host ready half of the time, printing each port's decoded frames and drops. It
+            keeps every check of tb_throughput.
+=========== ================================================================================
+
+MOD selects BPSK, QPSK or OQPSK (the default), and FOFF the carrier offset as a
+fraction of the symbol rate. RX_LATE enables the receive half that many samples
+after the first frame reaches the converter, which takes the noise-first start
+out of an acquisition run.
+
+The model reruns the same trials. ``dv/sim/acq_compare.py`` reads the trial
+lines and packets of an acquisition run, runs the floating-point chain of
+``dv/model/cvt_chain.py`` (the documented AGC, loops, frame synchronizer,
+demapper and decoder) on the same channel, delay, phase and launch, and
+compares the two trial by trial, with the EVM and timestamp error of every
+frame. ``dv/sim/fer_chain.py`` gives the model chain's own FER, counted as the
+FER run counts it, and ``dv/sim/agc_bias.py`` its timestamp bias across the
+input level.
 
 Not yet covered
 ---------------
@@ -564,6 +607,22 @@ and FER figures come from the design just before it.
      - 139 of 200 trials (69.5%), before the restart change
    * - ``make sim TEST=range BUILD=large EBN0=8 PPM=-180 DELAY=37.42``
      - OQPSK, 38 frames: bias -0.0014 and RMS 0.0130 of a symbol, targets 0.01 and 0.03
+   * - ``make run-tb_launch_sweep BUILD=small SEED=7``
+     - 225 steps, 450 frames on their samples, every event phase with every
+       modulation and F; 60 s with one other simulation running
+   * - ``make run-tb_launch_sweep BUILD=large SEED=7``
+     - the same on ports 0 to 3 in turn; 306 s with one other simulation running
+   * - ``make run-tb_launch_sweep_random_start BUILD=small SEED=7``
+     - 225 steps, 450 frames on their samples; 95 s
+   * - ``make run-tb_launch_sweep_random_start BUILD=large SEED=7``
+     - 225 steps, 450 frames on their samples; 99 s
+   * - ``make sim TEST=range BUILD=small EBN0=8 PPM=-180 DELAY=37.42 JOBS=1``
+     - OQPSK, 20 trials, 354 timestamps: bias 0.00071 and RMS 0.02068 of a
+       symbol; all 400 frames on their samples at the DAC monitor
+   * - ``make sim TEST=range BUILD=large EBN0=8 PPM=-180 DELAY=37.42 JOBS=2``
+     - OQPSK, 20 trials per port, 1,412 timestamps: bias -0.00008 and RMS
+       0.02456 of a symbol over all ports, port 1 RMS 0.03002 against the
+       target of 0.03; all 1,600 frames on their samples at the DAC monitor
    * - ``make sim TEST=fer EBN0=3.5:0.25:5.5``
      - FER 0.60, 1.0, 0.25, 0.29, 1.0, 0.74, 0.074, 0.065 and 0.21 against the model's 4.2e-2 at 3.5 dB and 0 from 4.75 dB on
 
@@ -797,25 +856,29 @@ missed too, and these weaknesses are known.
        symbol rate (``make run-cfc_offset SEED=7``), above the bound of 0.2 %
        that the test had before the stimulus changed to Eb/N0 per information
        bit. The bound stays, and the test is a known issue.
-   * - ``tb_rec_slip180``
-     - The second of its three slips, just after a header, inverts every payload
-       bit but the first four, and the packet leaves with SYN_OK and the
-       complement payload (the inverted payload below). Slips in a payload or
-       inside a header cost one frame. This is data corruption.
    * - ``tb_rec_oqpsk_pairing``
-     - After two of the three half-symbol delay jumps (three in the large
-       build) the first good packet carries an arrival time 0.5 to 0.8 samples
-       off the plant's, against a bound of 0.4. The next frame after each jump
-       decodes.
-   * - ``tb_acquisition_plus``, ``tb_acquisition_minus``
-     - 17 and 9 of 20 trials (small build), 15 and 17 of 20 (large build)
-       have a good frame within eight frames, limit 19. This is the
-       acquisition target below.
+     - After some of the three half-symbol delay jumps the first good packet
+       carries an arrival time 0.6 to 0.9 samples (small build) and 1.5 samples
+       (large build) off the plant's, against a bound of 0.4. The next frame
+       after each jump decodes.
+   * - ``tb_rec_freq_far``
+     - In the small build the first good packet after the carrier steps back
+       from +1% to -1% of the symbol rate leaves 12.16 slots after the first
+       clean slot, against 12, with six losses of lock on the way. The large
+       build recovers in 9 and 11 slots.
+   * - ``tb_rec_freq_transient``
+     - In the small build the first good packet after two slots at -5% of the
+       symbol rate carries an arrival time 1.4 samples off the plant's, against
+       a bound of 0.4. It is the next frame after the excursion, and the lock
+       holds. The large build passes.
+   * - ``tb_rec_slip_missing_header``
+     - Both builds deliver the complement payload with SYN_OK for a frame
+       slipped by 180 degrees just after its header when the next header is
+       missing (the inverted payload below). This is data corruption.
    * - ``tb_fer_short``
-     - At 4.15 dB the small build delivers 8 failed packets, loses lock twice
-       and then stays in search for the remaining 290 frames. The large build
-       has an FER of 0.36 with three losses of lock. This is the FER target
-       below.
+     - The small build has 9 frame errors in 302 frames at 4.15 dB (FER 0.030)
+       with no loss of lock. The large build passes with 3 errors in 300, at
+       the limit. This is the FER target below.
    * - acquisition target
      - 64% of trials find a good frame within eight frames at +1% and 6 dB
        (``make sim TEST=acq``), target 95%. With the changed lock and loss
@@ -838,14 +901,6 @@ missed too, and these weaknesses are known.
        transmitted coded bits on about 5% of the bits of each rail, against
        1.5% for the channel's noise alone, so the loss lies ahead of the frame
        synchronizer.
-   * - tb_launch_sweep, tb_launch_sweep_random_start
-     - A time set whose TSET_HI handshake falls one cycle before a strobe edge
-       takes effect one strobe late, and every frame launched after it leaves one
-       sample late. The other 14 phases are right.
-   * - tb_launch_tset_limit
-     - After a time set ends a stream, a frame of another mode at exactly
-       ``E + FLUSH(old) + LEAD(new)`` is refused. It is sent from four samples
-       later, and without the time set it is sent at the limit.
    * - whole-design timing
      - ``make synth BUILD=large`` estimates a miss of 194 ps at 600 MHz
        (332,864 cells). The converter inputs are registered at the top, which
