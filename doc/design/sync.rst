@@ -146,7 +146,7 @@ tells a signal from noise without a power sum. We test
 
   max(|R_i|, |R_q|) + 0.3125 min(|R_i|, |R_q|)  >=  T
 
-with T = 6,144 for the fourth power and 32,768 for the square, in the units of
+with T = 6,144 for the fourth power and 65,536 for the square, in the units of
 the hardware sums (a 32-bit sum of ``(z >>> 4)(S >>> 4) >>> 3``). The test runs
 in four register stages while the CORDIC works, one add per stage. A block
 that fails it changes neither W nor the block count. The study
@@ -164,7 +164,13 @@ noise alone           0.002      0          0
 3.5 dB, 1 % offset    0.769      0.665      1
 ===================== ========== ========== ==========
 
-The fourth-power sum of noise alone has long tails, so T is a compromise. A
+The square's threshold was first 32,768. At F = 2 the halfband decimator
+colours the noise ahead of the matched filter, and in ``tb_loopback_bpsk_f2``
+the first blocks after the signal appeared then passed with estimates of up to
+4.5 % of the symbol rate, which left W aliased. A BPSK line at 3 dB still
+gives sums above 58,000 in the study, so the threshold of 65,536 costs little.
+The table was run with 65,536 for the square and covers F = 1 only. The
+fourth-power sum of noise alone has long tails, so T is a compromise. A
 signal block that fails the test only delays acquisition by one block, while a
 noise block that passes can cost the whole acquisition.
 

@@ -152,7 +152,7 @@ module cvt_cfc #(
   // threshold, one add per stage. Noise alone gives block sums below it, and
   // the AGC fixes the scale of R, so no power sum is needed.
   localparam [ACC_W-1:0] LINE_FOURTH = 32'd6144;
-  localparam [ACC_W-1:0] LINE_SECOND = 32'd32768;
+  localparam [ACC_W-1:0] LINE_SECOND = 32'd65536;
   localparam GATE_STEPS = 4;
 
   reg [GATE_STEPS-1:0] gate_reg;

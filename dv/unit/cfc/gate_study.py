@@ -15,7 +15,7 @@ BLOCK = chain.LUISE_BLOCK
 LAGS = chain.LAGS
 SPS = chain.SAMPLES_PER_SYMBOL
 # Line thresholds of cvt_cfc in units of the block sum (see the synchronization design)
-THRESHOLD = {4: 6144, 2: 32768}
+THRESHOLD = {4: 6144, 2: 65536}
 # Scale of the hardware block sum: z and S are Q3.13 taken >>> 4, products >>> 3
 SUM_SCALE = 2.0 ** 15
 
