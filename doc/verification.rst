@@ -892,25 +892,18 @@ missed too, and these weaknesses are known.
        carries an arrival time 0.6 to 0.9 samples (small build) and 1.5 samples
        (large build) off the plant's, against a bound of 0.4. The next frame
        after each jump decodes.
-   * - ``tb_rec_freq_far``
-     - After a carrier step between -1% and +1% of the symbol rate the first
-       good packet leaves 13.16 and 14.16 slots (small build) and 12.16 slots
-       (large build) after the first clean slot, against 12, with five to seven
-       losses of lock on the way. In the large build two of the first good
-       packets also carry arrival times 0.5 and 1.3 samples off.
    * - ``tb_rec_freq_transient``
-     - In the small build the first good packet after two slots at -5% of the
-       symbol rate carries an arrival time 0.87 samples off the plant's, against
-       a bound of 0.4. It is the next frame after the excursion, and the lock
-       holds. The large build passes.
+     - In the large build the first good packet after two slots at -5% of the
+       symbol rate carries an arrival time 0.62 samples off the plant's, against
+       a bound of 0.4. The lock holds, and the small build passes.
    * - ``tb_rec_slip_missing_header``
      - Both builds deliver the complement payload with SYN_OK for a frame
        slipped by 180 degrees just after its header when the next header is
        missing (the inverted payload below). This is data corruption.
    * - ``tb_fer_short``
-     - At 4.15 dB the small build has 8 frame errors in 302 frames and the large
-       build 3 in 299, just above the limit of 1e-2. This is the FER target
-       below.
+     - At 4.15 dB the small build has 11 frame errors in 302 frames and the
+       large build 3 in 299, just above the limit of 1e-2. This is the FER
+       target below.
    * - acquisition target
      - ``tb_acquisition_plus`` and ``tb_acquisition_minus`` pass on both
        builds (19 and 20 of 20 trials small, 20 and 20 large), and ``make sim
