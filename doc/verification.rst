@@ -90,7 +90,8 @@ turns it off. A frame stays on its list until it has been checked. Only a reset
 and a transmit disable made through the testbench's enable task take frames off
 unchecked, and only those that had not left the DAC whole by then, because the
 specification discards them. The run prints how many frames were checked and how
-many were taken off this way. A frame fails when any sample that its check reads
+many were taken off this way, and how many frames that a test marked as ones the
+specification may refuse were not launched (no test marks any yet). A frame fails when any sample that its check reads
 has left the history. At the end of a run the testbench waits for the frames
 still on the list to leave the DAC, checks them, and fails every frame that is
 still unchecked. DAC outputs that are unknown after the first reset fail the run
@@ -354,8 +355,8 @@ time set          later handshake of the TSET_HI write, made while the first fra
 ================= =================================================================
 
 Each step resets the design, commits a mode, enables the transmit half and sends
-a frame LEAD_MIN to LEAD_MIN + 2 samples ahead of the time base at its second
-word. While that frame is on the DAC, the next mode (another modulation, F = 1 or
+a frame LEAD_MIN to LEAD_MIN + 2 samples ahead of the time base that the launch
+check sees at the edge that takes its second word. While that frame is on the DAC, the next mode (another modulation, F = 1 or
 2) is committed and the time is set to a random 48-bit value. Once the first
 frame and its flush are out, a frame of the new mode starts a new stream in the
 new time base, again LEAD_MIN to LEAD_MIN + 2 ahead. Both frames must leave on
@@ -601,13 +602,18 @@ which these runs do not use. Each row names the exact command.
      - every registered test passes except the known issues below
    * - ``make run-tb_launch_sweep BUILD=small SEED=7``
      - 225 steps, 450 frames on their samples, every event phase with every
-       modulation and F; 60 s with one other simulation running
+       modulation and F; 30 s alone, 120 s with another simulation running
    * - ``make run-tb_launch_sweep BUILD=large SEED=7``
-     - the same on ports 0 to 3 in turn; 306 s with one other simulation running
+     - the same on ports 0 to 3 in turn; 345 s with another simulation running
    * - ``make run-tb_launch_sweep_random_start BUILD=small SEED=7``
-     - 225 steps, 450 frames on their samples; 95 s
+     - 225 steps, 450 frames on their samples; 95 s with another simulation
+       running (the random start runs the design two-state, which is faster)
    * - ``make run-tb_launch_sweep_random_start BUILD=large SEED=7``
-     - 225 steps, 450 frames on their samples; 99 s
+     - 225 steps, 450 frames on their samples; 83 s with another simulation
+       running
+   * - ``make run-tb_launch_tset_limit``
+     - four mode pairs, refused one sample early and sent at the limit; 12 s
+       (small) and 19 s (large)
    * - ``make sim TEST=range BUILD=small EBN0=8 PPM=-180 DELAY=37.42 JOBS=1``
      - OQPSK, 20 trials, 354 timestamps: bias 0.00071 and RMS 0.02068 of a
        symbol; all 400 frames on their samples at the DAC monitor
