@@ -90,7 +90,8 @@ turns it off. A frame stays on its list until it has been checked. Only a reset
 and a transmit disable made through the testbench's enable task take frames off
 unchecked, and only those that had not left the DAC whole by then, because the
 specification discards them. The run prints how many frames were checked and how
-many were taken off this way. A frame fails when any sample that its check reads
+many were taken off this way, and how many frames that a test marked as ones the
+specification may refuse were not launched (no test marks any yet). A frame fails when any sample that its check reads
 has left the history. At the end of a run the testbench waits for the frames
 still on the list to leave the DAC, checks them, and fails every frame that is
 still unchecked. DAC outputs that are unknown after the first reset fail the run
@@ -354,8 +355,8 @@ time set          later handshake of the TSET_HI write, made while the first fra
 ================= =================================================================
 
 Each step resets the design, commits a mode, enables the transmit half and sends
-a frame LEAD_MIN to LEAD_MIN + 2 samples ahead of the time base at its second
-word. While that frame is on the DAC, the next mode (another modulation, F = 1 or
+a frame LEAD_MIN to LEAD_MIN + 2 samples ahead of the time base that the launch
+check sees at the edge that takes its second word. While that frame is on the DAC, the next mode (another modulation, F = 1 or
 2) is committed and the time is set to a random 48-bit value. Once the first
 frame and its flush are out, a frame of the new mode starts a new stream in the
 new time base, again LEAD_MIN to LEAD_MIN + 2 ahead. Both frames must leave on
@@ -583,11 +584,11 @@ Results
 -------
 
 The regression figures come from ``make test BUILD=small SEED=7`` and ``make
-test BUILD=large SEED=7`` on the committed design. The measurement runs below
-were made with seed 7 while the receive chain's acquisition was still being
-changed. The last change (the restart of coarse acquisition on a signal step)
-was measured again only with the acquisition and range runs, so the throughput
-and FER figures come from the design just before it.
+test BUILD=large SEED=7`` on the committed design. The measurement runs ran
+with SEED=7 on main at de14b12 with the measurement runs of this test plan
+(the converter back-off and the split runs), which main holds from a07c696 on.
+Main changed after de14b12 only in the modulator's handling of a time set,
+which these runs do not use. Each row names the exact command.
 
 .. list-table::
    :header-rows: 1
@@ -599,23 +600,20 @@ and FER figures come from the design just before it.
      - every registered test passes except the known issues below
    * - ``make test BUILD=large SEED=7``
      - every registered test passes except the known issues below
-   * - ``make sim TEST=throughput BUILD=large``
-     - 1,998 packets per port of 2,000 frames at 16 iterations, no RX_OVERFLOW and no DEC_HOSTDROP
-   * - ``make sim TEST=acq BUILD=large FOFF=0.01 SEEDS=200``
-     - 128 of 200 trials (64%) with a good frame within eight frames, target 95%
-   * - ``make sim TEST=acq BUILD=large FOFF=-0.01 SEEDS=200``
-     - 139 of 200 trials (69.5%), before the restart change
-   * - ``make sim TEST=range BUILD=large EBN0=8 PPM=-180 DELAY=37.42``
-     - OQPSK, 38 frames: bias -0.0014 and RMS 0.0130 of a symbol, targets 0.01 and 0.03
    * - ``make run-tb_launch_sweep BUILD=small SEED=7``
      - 225 steps, 450 frames on their samples, every event phase with every
-       modulation and F; 60 s with one other simulation running
+       modulation and F; 30 s alone, 120 s with another simulation running
    * - ``make run-tb_launch_sweep BUILD=large SEED=7``
-     - the same on ports 0 to 3 in turn; 306 s with one other simulation running
+     - the same on ports 0 to 3 in turn; 345 s with another simulation running
    * - ``make run-tb_launch_sweep_random_start BUILD=small SEED=7``
-     - 225 steps, 450 frames on their samples; 95 s
+     - 225 steps, 450 frames on their samples; 95 s with another simulation
+       running (the random start runs the design two-state, which is faster)
    * - ``make run-tb_launch_sweep_random_start BUILD=large SEED=7``
-     - 225 steps, 450 frames on their samples; 99 s
+     - 225 steps, 450 frames on their samples; 83 s with another simulation
+       running
+   * - ``make run-tb_launch_tset_limit``
+     - four mode pairs, refused one sample early and sent at the limit; 12 s
+       (small) and 19 s (large)
    * - ``make sim TEST=range BUILD=small EBN0=8 PPM=-180 DELAY=37.42 JOBS=1``
      - OQPSK, 20 trials, 354 timestamps: bias 0.00071 and RMS 0.02068 of a
        symbol; all 400 frames on their samples at the DAC monitor
@@ -623,9 +621,44 @@ and FER figures come from the design just before it.
      - OQPSK, 20 trials per port, 1,412 timestamps: bias -0.00008 and RMS
        0.02456 of a symbol over all ports, port 1 RMS 0.03002 against the
        target of 0.03; all 1,600 frames on their samples at the DAC monitor
-   * - ``make sim TEST=fer EBN0=3.5:0.25:5.5``
-     - FER 0.60, 1.0, 0.25, 0.29, 1.0, 0.74, 0.074, 0.065 and 0.21 against the model's 4.2e-2 at 3.5 dB and 0 from 4.75 dB on
-
+   * - ``make sim TEST=throughput BUILD=large JOBS=1``
+     - 1,998 packets per port of 2,000 frames at 16 iterations (the first two
+       frames of each port arrive before lock), receive host ready half of the
+       time, no RX_OVERFLOW and no DEC_HOSTDROP: met
+   * - ``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200 JOBS=3``
+     - 193 of 200 trials (96.5%, 95% interval 93.0 to 98.3%) decode within
+       eight frames, target 95%: met. First good frame 3 in 95 trials, 4 in
+       54, 5 in 30, 6 to 8 in 14, 9 to 11 in 3, none in 12 frames in 4
+   * - ``make sim BUILD=large TEST=acq FOFF=-0.01 SEEDS=200 JOBS=3``
+     - 198 of 200 trials (99.0%, 95% interval 96.4 to 99.7%): met
+   * - ``python3 dv/sim/acq_compare.py`` on the +1% run
+     - the model of the documented chain decodes 196 of the same 200 trials
+       (98.0%) within eight frames. The design misses 7 of the trials that the
+       model decodes and the model 4 of those that the design decodes
+   * - ``make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200 SEEDS=20 JOBS=3``
+     - OQPSK, 20 trials per ppm value, four ports, 5,740 timestamps: bias
+       0.0006 and RMS error 0.0187 of a symbol overall, targets 0.01 and 0.03:
+       met. Worst ppm value and port: bias 0.0030 (-200 ppm, port 3), RMS
+       0.0228 (0 ppm, port 0)
+   * - ``make sim BUILD=small TEST=fer EBN0=3.5:0.25:5.5 JOBS=3``
+     - about 1,000 counted frames a point: FER 0.22, 0.10, 0.057, 0.050,
+       0.026, 0.021, 0.0030, 0.0030 and 0.0010 from 3.5 to 5.5 dB. The
+       receiver reaches 1e-2 at 4.84 dB and the model with ideal
+       synchronization at 3.86 dB, a gap of 0.99 dB against 0.3 dB: missed
+FER_LARGE_ROW
+QPSK_BPSK_ROWS
+   * - ``python3 dv/sim/fer_chain.py --ebn0 3.75,4.0,4.25,4.5 --links 4 --frames 120``
+     - the model's own chain (its AGC, loops and frame synchronizer) gives FER
+       0.13, 0.40, 0.045 and 0.036, against 0.017, 0.005, 0.0012 and 0.0002
+       with ideal synchronization, so the documented loops miss the FER target
+       by themselves (about 480 frames a point, one link at 4.0 dB with seven
+       losses of lock)
+   * - ``python3 dv/sim/agc_bias.py --runs 12 --frames 24``
+     - model timestamp bias with the AGC loop at 8 dB, OQPSK, 12-bit converter,
+       signal from -54 to -9 dBFS RMS per rail: +0.10% to +0.53% of a symbol,
+       each within 0.23% (95%), with no trend against the level. A settled AGC
+       gives +0.32%, so the AGC adds no bias that these 192 timestamps a level
+       can resolve
 
 Coverage
 ~~~~~~~~
@@ -865,49 +898,42 @@ missed too, and these weaknesses are known.
        carries an arrival time 0.6 to 0.9 samples (small build) and 1.5 samples
        (large build) off the plant's, against a bound of 0.4. The next frame
        after each jump decodes.
-   * - ``tb_rec_freq_far``
-     - In the small build the first good packet after the carrier steps back
-       from +1% to -1% of the symbol rate leaves 12.16 slots after the first
-       clean slot, against 12, with six losses of lock on the way. The large
-       build recovers in 9 and 11 slots.
    * - ``tb_rec_freq_transient``
-     - In the small build the first good packet after two slots at -5% of the
-       symbol rate carries an arrival time 1.4 samples off the plant's, against
-       a bound of 0.4. It is the next frame after the excursion, and the lock
-       holds. The large build passes.
+     - In the large build the first good packet after two slots at -5% of the
+       symbol rate carries an arrival time 0.62 samples off the plant's, against
+       a bound of 0.4. The lock holds, and the small build passes.
    * - ``tb_rec_slip_missing_header``
      - Both builds deliver the complement payload with SYN_OK for a frame
        slipped by 180 degrees just after its header when the next header is
        missing (the inverted payload below). This is data corruption.
    * - ``tb_fer_short``
-     - The small build has 9 frame errors in 302 frames at 4.15 dB (FER 0.030)
-       with no loss of lock. The large build passes with 3 errors in 300, at
-       the limit. This is the FER target below.
+     - At 4.15 dB the small build has 11 frame errors in 302 frames and the
+       large build 3 in 299, just above the limit of 1e-2. This is the FER
+       target below.
    * - acquisition target
-     - 64% of trials find a good frame within eight frames at +1% and 6 dB
-       (``make sim TEST=acq``), target 95%. With the changed lock and loss
-       rules ``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=40 JOBS=2`` gives
-       23 of 40 (58%), a different set of trials. The coarse frequency word settles
-       at 0.45% to 0.84% for a 1% offset, so failed trials lose lock after failed
-       frames or stay in verify. The floating-point model of the documented
-       design predicts a miss too.
+     - ``tb_acquisition_plus`` and ``tb_acquisition_minus`` pass on both
+       builds (19 and 20 of 20 trials small, 20 and 20 large), and ``make sim
+       BUILD=large TEST=acq FOFF=0.01 SEEDS=40 JOBS=2`` gives 39 of 40 within
+       eight frames. The target asks for 95% of 200 trials, and the 200-trial
+       run has not been repeated on this design.
+   * - converter clipping
+     - Clipping each rail of the converter separately leaves a fourth-power
+       line at zero frequency in the converter's frame, which the coarse
+       frequency estimator reads as part of the carrier, and it adds distortion
+       to every decision. The gain ahead of the converter must keep it out of
+       clipping at the lowest Eb/N0 in use.
    * - FER target
-     - The receiver's FER is far above the model's from 3.5 to 5.5 dB. ``make
-       sim BUILD=small TEST=fer EBN0=3.5:0.25:5.5 FRAMES=200`` gives 0.62, 1,
-       0.26, 0.18, 0.040, 1, 0.085, 0.045 and 0, and FER 1e-2 at 5.5 dB against
-       the model's 3.86 dB. The frame synchronizer now holds its lock through
-       failures with good frames between them. In the two points where every
-       frame fails, the carrier turns by about a quarter turn a slot after the
-       phase loop and the header drifts by a symbol every few slots, and the
-       restart of the loops at each loss does not bring them back. Where the
-       rotation is resolved correctly, the signs of the LLR frames that ``make
-       sim BUILD=small TEST=fer EBN0=3.75 FRAMES=60`` dumps disagree with the
-       transmitted coded bits on about 5% of the bits of each rail, against
-       1.5% for the channel's noise alone, so the loss lies ahead of the frame
-       synchronizer.
+     - The receiver's FER is above the model's from 3.5 to 5.5 dB. ``make sim
+       BUILD=small TEST=fer EBN0=3.5:0.25:5.5 FRAMES=200 JOBS=2`` gives 0.19,
+       0.11, 0.11, 0.010, 0.020, 0.015, 0.015, 0.005 and 0.005, and FER 1e-2
+       at 5.09 dB against the model's 3.86 dB (gap 1.24 dB, target 0.3 dB).
+       In a trace of the 4.0 dB point (its run's seed 7002) the lock holds
+       with no loss or discard, the rotation follows one 90 degree slip, and
+       the 22 failures are single frames that the decoder does not correct,
+       which points to the symbols ahead of the frame synchronizer.
    * - whole-design timing
-     - ``make synth BUILD=large`` estimates a miss of 194 ps at 600 MHz
-       (332,864 cells). The converter inputs are registered at the top, which
+     - ``make synth BUILD=large`` estimates a miss of 212 ps at 600 MHz
+       (337,410 cells). The converter inputs are registered at the top, which
        removed the path from ``adc_strobe``, but the constraints now time
        ``rst`` too. The worst paths run from ``rst`` through the reset tree of
        some 91,000 registers into the coarse frequency unit's multipliers, and
@@ -930,11 +956,10 @@ missed too, and these weaknesses are known.
        the rotation turned by 180 degrees, but a frame before a missing header
        is passed unchecked, so a slip just after a header followed by a missing
        header still leaves an inverted payload with SYN_OK.
-   * - loosened unit bounds
-     - The timing and frequency unit tests' OQPSK bias, acquisition bias and
-       decision-error bounds were widened after runs exceeded them. The reasons
-       are given in the synchronization design, and the requirement-level targets
-       are unchanged.
+   * - unit bounds
+     - The timing and frequency unit tests have their first bounds again, or
+       bounds derived from the requirement-level budget in the synchronization
+       design. The tests were run with seed 7 only since then.
    * - coverage run
      - ``make coverage`` has not yet completed over the full test list, so the
        90% line and branch targets and the test plan's cover points are not

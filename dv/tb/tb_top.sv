@@ -88,45 +88,7 @@ module tb_top #(
   cvt_top #(
       .NUM_PORTS(NUM_PORTS),
       .NUM_LANES(NUM_LANES)
-  ) u_dut (
-      .clk             (clk),
-      .rst             (rst),
-      .adc_strobe      (adc_strobe),
-      .adc_i           (adc_i),
-      .adc_q           (adc_q),
-      .dac_i           (dac_i),
-      .dac_q           (dac_q),
-      .pps_async       (pps_async),
-      .s_axil_awaddr   (s_axil_awaddr),
-      .s_axil_awprot   (s_axil_awprot),
-      .s_axil_awvalid  (s_axil_awvalid),
-      .s_axil_awready  (s_axil_awready),
-      .s_axil_wdata    (s_axil_wdata),
-      .s_axil_wstrb    (s_axil_wstrb),
-      .s_axil_wvalid   (s_axil_wvalid),
-      .s_axil_wready   (s_axil_wready),
-      .s_axil_bresp    (s_axil_bresp),
-      .s_axil_bvalid   (s_axil_bvalid),
-      .s_axil_bready   (s_axil_bready),
-      .s_axil_araddr   (s_axil_araddr),
-      .s_axil_arprot   (s_axil_arprot),
-      .s_axil_arvalid  (s_axil_arvalid),
-      .s_axil_arready  (s_axil_arready),
-      .s_axil_rdata    (s_axil_rdata),
-      .s_axil_rresp    (s_axil_rresp),
-      .s_axil_rvalid   (s_axil_rvalid),
-      .s_axil_rready   (s_axil_rready),
-      .s_axis_tx_tdata (s_axis_tx_tdata),
-      .s_axis_tx_tvalid(s_axis_tx_tvalid),
-      .s_axis_tx_tready(s_axis_tx_tready),
-      .s_axis_tx_tlast (s_axis_tx_tlast),
-      .m_axis_rx_tdata (m_axis_rx_tdata),
-      .m_axis_rx_tvalid(m_axis_rx_tvalid),
-      .m_axis_rx_tready(m_axis_rx_tready),
-      .m_axis_rx_tlast (m_axis_rx_tlast),
-      .m_axis_rx_tid   (m_axis_rx_tid),
-      .irq             (irq)
-  );
+  ) u_dut (.*);
 
   // Models
   cvt_tb_channel channel[NUM_PORTS];
@@ -181,6 +143,7 @@ module tb_top #(
   int dac_total_frames[NUM_PORTS];
   int dac_total_idle[NUM_PORTS];
   int dac_total_released[NUM_PORTS];
+  int dac_total_optional[NUM_PORTS];
   bit reset_done = 1'b0;
   bit [NUM_PORTS-1:0] tx_enabled = '0;
   bit channels_on = 1'b1;
@@ -340,6 +303,7 @@ module tb_top #(
   endfunction
 
   function automatic void total_dac_counts(int p);
+    dac_total_optional[p] += dac_monitor[p].optional_not_launched;
     dac_total_frames[p] += dac_monitor[p].checked_frames;
     dac_total_idle[p] += dac_monitor[p].idle_frames;
     dac_total_released[p] += dac_monitor[p].released;
@@ -376,8 +340,8 @@ module tb_top #(
       check(dac_off_edge_changes[p] == 0, $sformatf("port %0d DAC changed on %0d edges other than the one after a strobe",
                                                     p, dac_off_edge_changes[p]));
       total_dac_counts(p);
-      $display("tb_top: DAC monitor port %0d: %0d frames and %0d idle frames checked, %0d released by a reset or disable",
-               p, dac_total_frames[p], dac_total_idle[p], dac_total_released[p]);
+      $display("tb_top: DAC monitor port %0d: %0d frames and %0d idle frames checked, %0d released by a reset or disable, %0d optional frames not launched",
+               p, dac_total_frames[p], dac_total_idle[p], dac_total_released[p], dac_total_optional[p]);
     end
   endtask
 
@@ -894,6 +858,7 @@ module tb_top #(
       dac_total_frames[p] = 0;
       dac_total_idle[p] = 0;
       dac_total_released[p] = 0;
+      dac_total_optional[p] = 0;
       expected_malformed[p] = 0;
       expected_refused[p] = 0;
     end

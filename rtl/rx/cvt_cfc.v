@@ -31,6 +31,7 @@ module cvt_cfc #(
     output wire [`CVT_SAMPLE_W-1:0] m_q,
     output wire [   `CVT_TAG_W-1:0] m_tag,
 
+    output reg  acquire_start,
     output reg  acquired,
     output wire acquiring
 );
@@ -151,7 +152,7 @@ module cvt_cfc #(
   // threshold, one add per stage. Noise alone gives block sums below it, and
   // the AGC fixes the scale of R, so no power sum is needed.
   localparam [ACC_W-1:0] LINE_FOURTH = 32'd6144;
-  localparam [ACC_W-1:0] LINE_SECOND = 32'd32768;
+  localparam [ACC_W-1:0] LINE_SECOND = 32'd65536;
   localparam GATE_STEPS = 4;
 
   reg [GATE_STEPS-1:0] gate_reg;
@@ -320,8 +321,8 @@ module cvt_cfc #(
     end
   end
 
-  // The last block applied in acquisition starts the gears of the phase and
-  // timing loops, and the phase loop's integrator is held at zero until then.
+  // The last block applied in acquisition starts the phase loop's gear, and
+  // the phase loop's integrator is held at zero until then.
   localparam [2:0] LAST_ACQUIRE_BLOCK = ACQUIRE_BLOCKS - 1;
 
   always @(posedge clk) begin
@@ -329,6 +330,16 @@ module cvt_cfc #(
       acquired <= 1'b0;
     end else begin
       acquired <= apply && (blocks_reg == LAST_ACQUIRE_BLOCK);
+    end
+  end
+
+  // The first block applied in acquisition is the first sign of a signal,
+  // which starts the timing loop's gear.
+  always @(posedge clk) begin
+    if (block_rst) begin
+      acquire_start <= 1'b0;
+    end else begin
+      acquire_start <= apply && (blocks_reg == 3'd0);
     end
   end
 
