@@ -283,8 +283,10 @@ counts as a loss of lock (RX_LOSS, IRQ_STATUS bit LOSS), and the frame in
 progress is discarded. After the four failures the header position that failed
 is not accepted again for the next four slots. A loss of lock restarts the
 port's frequency, phase and timing loops as a signal step does. A port does not
-lock within 512 symbols of a reset, a receive enable or a loss of lock, so that
-its loops can settle first.
+lock within 512 symbols of a reset, a receive enable, a signal step or a loss of
+lock, nor within 320 symbols of the coarse frequency loop's first acquisition
+block (which restarts the timing loop), so that its loops can settle first and
+the first frame in lock carries a settled arrival time.
 
 A data frame whose next header shows the carrier turned by 180 degrees from its
 own header (at the same OQPSK rail pairing) is discarded, because a carrier

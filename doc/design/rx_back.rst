@@ -152,9 +152,14 @@ locked    At the nominal position the lock threshold applies, one symbol early o
           pulse ``ev_loss``.
 ========= =========================================================================
 
-After a reset (``rst`` or a cleared ``enable``) or a loss of lock the unit
-does not enter lock before it has seen 512 symbols. A header that verifies
-earlier stays a candidate for the next slot. The 512 symbols are the 2,048
+After a reset (``rst`` or a cleared ``enable``), a loss of lock or a signal
+step (the loops' ``restart``, input ``loops_restart``) the unit does not enter
+lock before it has seen 512 symbols. The coarse loop's first acquisition block
+(input ``acquire_start``) restarts the timing loop's gear, and the unit then
+waits at least 320 more symbols, or the rest of the 512 if that is longer. In
+``tb_large_smoke`` (seed 7) a port used to lock 223 symbols after that block
+and stamp its first frame 1.0 sample late, where the bound is 0.4 sample. A
+header that verifies earlier stays a candidate for the next slot. The 512 symbols are the 2,048
 input samples of the coarse frequency loop's acquisition blocks, and its last
 large steps would otherwise fall into the first frames taken in lock. The phase
 and timing loops run in their wider acquisition gear over the same span (see
@@ -545,6 +550,10 @@ result_queued      1     input: a frame of the port became a decoder job
 result_valid       1     input: the decoder finished a frame of the port
 result_ok          1     input: that frame has zero syndrome, with
                          ``result_valid``
+loops_restart      1     input: the loops restart (signal step or loss of
+                         lock), a new 512-symbol wait
+acquire_start      1     input: the coarse loop's first acquisition block,
+                         at least 320 more symbols of wait
 sym_valid          1     one payload symbol of a data frame in lock
 sym_i, sym_q       16    the symbol, derotated into the transmitter's frame
 sym_index          8     payload symbol index, 0 to 127 (255 for BPSK)

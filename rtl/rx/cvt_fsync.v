@@ -24,6 +24,8 @@ module cvt_fsync (
     input wire                   result_queued,
     input wire                   result_valid,
     input wire                   result_ok,
+    input wire                   loops_restart,
+    input wire                   acquire_start,
 
     input wire                     s_valid,
     input wire [`CVT_SAMPLE_W-1:0] s_i,
@@ -85,6 +87,7 @@ module cvt_fsync (
   localparam CANDIDATES = 4;
   localparam SETTLE_W = 9;
   localparam [SETTLE_W-1:0] SETTLE_LAST = {SETTLE_W{1'b1}};
+  localparam [SETTLE_W-1:0] SETTLE_ACQUIRE = 9'd192;
 
   // EVM reference points
   localparam [SAMPLE_W-1:0] AMPLITUDE_QPSK = 16'd11180;
@@ -479,18 +482,22 @@ module cvt_fsync (
   wire [1:0] chosen_rotation = held_choice ? held_rotation : free_rotation;
 
   // Loop settling
-  // Lock is declared no earlier than 512 symbols after reset or a loss of
-  // lock, when the coarse frequency loop has left its acquisition blocks. A
-  // loss restarts the loops, and their last large steps would otherwise fall
-  // in the first frames taken in lock. A header verified before then stays a
-  // candidate for the next slot.
+  // Lock is declared no earlier than 512 symbols after reset, a signal step or
+  // a loss of lock, and no earlier than 320 symbols after the coarse loop's
+  // first acquisition block, which restarts the timing loop's gear. The timing
+  // loop's first large steps would otherwise fall in the first frame taken in
+  // lock and spoil its stamp. A header verified before then stays a candidate
+  // for the next slot.
   always @(posedge clk) begin
     if (!run) begin
       settle_count_reg <= {SETTLE_W{1'b0}};
       settled_reg      <= 1'b0;
-    end else if (decide && lost) begin
+    end else if (loops_restart || (decide && lost)) begin
       settle_count_reg <= {SETTLE_W{1'b0}};
       settled_reg      <= 1'b0;
+    end else if (acquire_start) begin
+      if (settled_reg || settle_count_reg > SETTLE_ACQUIRE) settle_count_reg <= SETTLE_ACQUIRE;
+      settled_reg <= 1'b0;
     end else if (decide && !settled_reg) begin
       settle_count_reg <= settle_count_reg + 1'b1;
       if (settle_count_reg == SETTLE_LAST) settled_reg <= 1'b1;

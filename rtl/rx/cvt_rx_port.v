@@ -195,6 +195,8 @@ module cvt_rx_port (
       .result_queued (result_queued),
       .result_valid  (result_valid),
       .result_ok     (result_ok),
+      .loops_restart (restart),
+      .acquire_start (acquire_start),
       .s_valid       (tim_valid),
       .s_i           (tim_i),
       .s_q           (tim_q),

@@ -56,6 +56,8 @@ module tb_fsync;
       .result_queued (result_queued),
       .result_valid  (result_valid),
       .result_ok     (result_ok),
+      .loops_restart (1'b0),
+      .acquire_start (1'b0),
       .s_valid       (s_valid),
       .s_i           (s_i),
       .s_q           (s_q),
