@@ -286,7 +286,10 @@ port's frequency, phase and timing loops as a signal step does. A port does not
 lock within 512 symbols of a reset, a receive enable, a signal step or a loss of
 lock, nor within 320 symbols of the coarse frequency loop's first acquisition
 block (which restarts the timing loop), so that its loops can settle first and
-the first frame in lock carries a settled arrival time.
+the first frame in lock carries a settled arrival time. A port that has not
+locked within three slots (423 symbols, 807 for BPSK) after that wait ends
+restarts its loops as on a loss of lock and waits again. This restart is not a
+loss of lock and is not counted in RX_LOSS.
 
 A data frame whose next header shows the carrier turned by 180 degrees from its
 own header (at the same OQPSK rail pairing) is discarded, because a carrier

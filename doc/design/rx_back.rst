@@ -300,6 +300,24 @@ counted in slots of the clean signal:
   verified during the wait while the false one was barred, and the close and
   decoding of its frame one slot later (slot 10 or 11).
 
+* Out of lock with the coarse loop on an earlier signal: a port whose wait
+  has ended and whose loops hold the frequency of a signal that has gone (for
+  example one at +2% of the symbol rate, followed by a clean signal at -1%
+  of the same power, so no signal step) may see every header of the new signal
+  below the search threshold. Since it never locked, it cannot lose lock. The
+  unit therefore pulses ``restart_request`` after three slots (423 symbols, 807
+  for BPSK) past the wait without lock, and ``cvt_rx_port`` ORs it into the
+  loops' ``restart`` with the signal step and the loss, which clears the coarse
+  frequency word and starts a new wait. In the worst case the clean signal
+  starts just as the count begins: the restart (slot 3), the 512-symbol wait
+  and the 320 symbols after the coarse loop's first block (to about slot 8
+  when that block comes 390 symbols after the restart), lock at the next
+  header verified during the wait (slot 9), and the close and decoding of its
+  frame one slot later (slot 10). The unit tests
+  ``fsync_dark_restart_qpsk`` and ``fsync_dark_restart_oqpsk`` feed 14 frames
+  that turn too fast for any header to pass and check the two restarts and the
+  lock after them.
+
 These are estimates, not measurements. The second case leaves one slot of
 margin, so a decoder lag of more than one further frame would break it.
 
@@ -554,6 +572,8 @@ loops_restart      1     input: the loops restart (signal step or loss of
                          lock), a new 512-symbol wait
 acquire_start      1     input: the coarse loop's first acquisition block,
                          at least 320 more symbols of wait
+restart_request    1     three slots past the wait without lock, restart the
+                         loops
 sym_valid          1     one payload symbol of a data frame in lock
 sym_i, sym_q       16    the symbol, derotated into the transmitter's frame
 sym_index          8     payload symbol index, 0 to 127 (255 for BPSK)

@@ -52,7 +52,8 @@ module cvt_fsync (
     output wire [`CVT_LOCK_W-1:0] lock_state,
     output wire                   ev_frame,
     output wire                   ev_loss,
-    output wire                   ev_discard
+    output wire                   ev_discard,
+    output wire                   restart_request
 );
 
   localparam SAMPLE_W = `CVT_SAMPLE_W;
@@ -88,6 +89,9 @@ module cvt_fsync (
   localparam SETTLE_W = 9;
   localparam [SETTLE_W-1:0] SETTLE_LAST = {SETTLE_W{1'b1}};
   localparam [SETTLE_W-1:0] SETTLE_ACQUIRE = 9'd192;
+  localparam UNLOCKED_W = 10;
+  localparam [UNLOCKED_W-1:0] UNLOCKED_QPSK = 10'd422;
+  localparam [UNLOCKED_W-1:0] UNLOCKED_BPSK = 10'd806;
 
   // EVM reference points
   localparam [SAMPLE_W-1:0] AMPLITUDE_QPSK = 16'd11180;
@@ -504,6 +508,31 @@ module cvt_fsync (
     end
   end
 
+  // Restart of a port that does not lock
+  // Three slots after the wait without a lock the loops are restarted as on
+  // a loss. Only a step or a loss restarts them otherwise, and a coarse loop
+  // still holding the frequency of an earlier signal may keep every header
+  // of a new one below the search threshold, so the port would never lock.
+  reg [UNLOCKED_W-1:0] unlocked_count_reg;
+  reg restart_request_reg;
+  wire [UNLOCKED_W-1:0] unlocked_last = bpsk ? UNLOCKED_BPSK : UNLOCKED_QPSK;
+  wire unlocked_expired = decide && settled_reg && (state_reg != LOCKED) &&
+      (state_next != LOCKED) && (unlocked_count_reg == unlocked_last);
+
+  always @(posedge clk) begin
+    if (!run) begin
+      unlocked_count_reg  <= {UNLOCKED_W{1'b0}};
+      restart_request_reg <= 1'b0;
+    end else begin
+      restart_request_reg <= unlocked_expired;
+      if (!settled_reg || state_reg == LOCKED || unlocked_expired) begin
+        unlocked_count_reg <= {UNLOCKED_W{1'b0}};
+      end else if (decide) begin
+        unlocked_count_reg <= unlocked_count_reg + 1'b1;
+      end
+    end
+  end
+
   // Derotation into the transmitter's frame
   reg  [SAMPLE_W-1:0] out_i;
   reg  [SAMPLE_W-1:0] out_q;
@@ -799,21 +828,22 @@ module cvt_fsync (
     end
   end
 
-  assign sym_valid      = sym_valid_reg;
-  assign sym_i          = sym_i_reg;
-  assign sym_q          = sym_q_reg;
-  assign sym_index      = sym_index_reg;
-  assign frame_start    = frame_start_reg;
-  assign frame_stamp    = frame_stamp_reg;
-  assign frame_tset     = frame_tset_reg;
-  assign frame_end      = frame_end_reg;
-  assign frame_evm_err  = end_evm_err_reg;
-  assign frame_evm_ref  = end_evm_ref_reg;
-  assign frame_abort    = abort_reg;
-  assign frame_boundary = boundary_reg;
-  assign lock_state     = state_reg;
-  assign ev_frame       = ev_frame_reg;
-  assign ev_loss        = ev_loss_reg;
-  assign ev_discard     = ev_discard_reg;
+  assign sym_valid       = sym_valid_reg;
+  assign sym_i           = sym_i_reg;
+  assign sym_q           = sym_q_reg;
+  assign sym_index       = sym_index_reg;
+  assign frame_start     = frame_start_reg;
+  assign frame_stamp     = frame_stamp_reg;
+  assign frame_tset      = frame_tset_reg;
+  assign frame_end       = frame_end_reg;
+  assign frame_evm_err   = end_evm_err_reg;
+  assign frame_evm_ref   = end_evm_ref_reg;
+  assign frame_abort     = abort_reg;
+  assign frame_boundary  = boundary_reg;
+  assign lock_state      = state_reg;
+  assign restart_request = restart_request_reg;
+  assign ev_frame        = ev_frame_reg;
+  assign ev_loss         = ev_loss_reg;
+  assign ev_discard      = ev_discard_reg;
 
 endmodule

@@ -66,11 +66,13 @@ module cvt_rx_port (
   wire [   `CVT_TAG_W-1:0] fe_tag;
   wire                     signal_step;
 
-  // The loops start acquisition again on a signal step and on a loss of lock,
-  // because a new signal at the same power may sit at another frequency.
+  // The loops start acquisition again on a signal step, on a loss of lock and
+  // when the port has not locked for a while, because a new signal at the same
+  // power may sit at another frequency.
   wire                     lock_lost;
   wire                     frame_discard;
-  wire                     restart = signal_step || lock_lost;
+  wire                     unlocked_restart;
+  wire                     restart = signal_step || lock_lost || unlocked_restart;
 
   cvt_rxfe u_rxfe (
       .clk        (clk),
@@ -186,40 +188,41 @@ module cvt_rx_port (
   wire                        frame_abort;
 
   cvt_fsync u_fsync (
-      .clk           (clk),
-      .rst           (rst),
-      .enable        (enable),
-      .cfg           (active_cfg_reg),
-      .time_now      (time_now),
-      .time_set_event(time_set_event),
-      .result_queued (result_queued),
-      .result_valid  (result_valid),
-      .result_ok     (result_ok),
-      .loops_restart (restart),
-      .acquire_start (acquire_start),
-      .s_valid       (tim_valid),
-      .s_i           (tim_i),
-      .s_q           (tim_q),
-      .s_tag_i       (tim_tag_i),
-      .s_frac_i      (tim_frac_i),
-      .s_tag_q       (tim_tag_q),
-      .s_frac_q      (tim_frac_q),
-      .sym_valid     (sym_valid),
-      .sym_i         (sym_i),
-      .sym_q         (sym_q),
-      .sym_index     (sym_index),
-      .frame_start   (frame_start),
-      .frame_stamp   (frame_stamp),
-      .frame_tset    (frame_tset),
-      .frame_end     (frame_end),
-      .frame_evm_err (frame_evm_err),
-      .frame_evm_ref (frame_evm_ref),
-      .frame_abort   (frame_abort),
-      .frame_boundary(frame_boundary),
-      .lock_state    (lock_state),
-      .ev_frame      (ev_frame),
-      .ev_loss       (lock_lost),
-      .ev_discard    (frame_discard)
+      .clk            (clk),
+      .rst            (rst),
+      .enable         (enable),
+      .cfg            (active_cfg_reg),
+      .time_now       (time_now),
+      .time_set_event (time_set_event),
+      .result_queued  (result_queued),
+      .result_valid   (result_valid),
+      .result_ok      (result_ok),
+      .loops_restart  (restart),
+      .acquire_start  (acquire_start),
+      .s_valid        (tim_valid),
+      .s_i            (tim_i),
+      .s_q            (tim_q),
+      .s_tag_i        (tim_tag_i),
+      .s_frac_i       (tim_frac_i),
+      .s_tag_q        (tim_tag_q),
+      .s_frac_q       (tim_frac_q),
+      .sym_valid      (sym_valid),
+      .sym_i          (sym_i),
+      .sym_q          (sym_q),
+      .sym_index      (sym_index),
+      .frame_start    (frame_start),
+      .frame_stamp    (frame_stamp),
+      .frame_tset     (frame_tset),
+      .frame_end      (frame_end),
+      .frame_evm_err  (frame_evm_err),
+      .frame_evm_ref  (frame_evm_ref),
+      .frame_abort    (frame_abort),
+      .frame_boundary (frame_boundary),
+      .lock_state     (lock_state),
+      .ev_frame       (ev_frame),
+      .ev_loss        (lock_lost),
+      .ev_discard     (frame_discard),
+      .restart_request(unlocked_restart)
   );
 
   // A frame discarded after a rotation change counts with the losses of lock,

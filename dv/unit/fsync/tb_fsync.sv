@@ -45,42 +45,44 @@ module tb_fsync;
   wire                         ev_frame;
   wire                         ev_loss;
   wire                         ev_discard;
+  wire                         restart_request;
 
   cvt_fsync u_dut (
-      .clk           (clk),
-      .rst           (rst),
-      .enable        (enable),
-      .cfg           (cfg),
-      .time_now      (time_now),
-      .time_set_event(time_set_event),
-      .result_queued (result_queued),
-      .result_valid  (result_valid),
-      .result_ok     (result_ok),
-      .loops_restart (1'b0),
-      .acquire_start (1'b0),
-      .s_valid       (s_valid),
-      .s_i           (s_i),
-      .s_q           (s_q),
-      .s_tag_i       (s_tag_i),
-      .s_frac_i      (s_frac_i),
-      .s_tag_q       (s_tag_q),
-      .s_frac_q      (s_frac_q),
-      .sym_valid     (sym_valid),
-      .sym_i         (sym_i),
-      .sym_q         (sym_q),
-      .sym_index     (sym_index),
-      .frame_start   (frame_start),
-      .frame_stamp   (frame_stamp),
-      .frame_tset    (frame_tset),
-      .frame_end     (frame_end),
-      .frame_evm_err (frame_evm_err),
-      .frame_evm_ref (frame_evm_ref),
-      .frame_abort   (frame_abort),
-      .frame_boundary(frame_boundary),
-      .lock_state    (lock_state),
-      .ev_frame      (ev_frame),
-      .ev_loss       (ev_loss),
-      .ev_discard    (ev_discard)
+      .clk            (clk),
+      .rst            (rst),
+      .enable         (enable),
+      .cfg            (cfg),
+      .time_now       (time_now),
+      .time_set_event (time_set_event),
+      .result_queued  (result_queued),
+      .result_valid   (result_valid),
+      .result_ok      (result_ok),
+      .loops_restart  (restart_request),
+      .acquire_start  (1'b0),
+      .s_valid        (s_valid),
+      .s_i            (s_i),
+      .s_q            (s_q),
+      .s_tag_i        (s_tag_i),
+      .s_frac_i       (s_frac_i),
+      .s_tag_q        (s_tag_q),
+      .s_frac_q       (s_frac_q),
+      .sym_valid      (sym_valid),
+      .sym_i          (sym_i),
+      .sym_q          (sym_q),
+      .sym_index      (sym_index),
+      .frame_start    (frame_start),
+      .frame_stamp    (frame_stamp),
+      .frame_tset     (frame_tset),
+      .frame_end      (frame_end),
+      .frame_evm_err  (frame_evm_err),
+      .frame_evm_ref  (frame_evm_ref),
+      .frame_abort    (frame_abort),
+      .frame_boundary (frame_boundary),
+      .lock_state     (lock_state),
+      .ev_frame       (ev_frame),
+      .ev_loss        (ev_loss),
+      .ev_discard     (ev_discard),
+      .restart_request(restart_request)
   );
 
   // The demapper rides along, so its assertions see the real frame timing
@@ -144,6 +146,7 @@ module tb_fsync;
   bit weak_header;
   int weak_frame;
   int num_frames;
+  int dark_slots;
   int amplitude;
   int sigma;
   int noise;
@@ -322,7 +325,8 @@ module tb_fsync;
           r = (mod == 0) ? r : (r + 1) % 4;
         if (f == disable_frame && tx_pos[m] == 50) disable_at = rx_tx.size();
         rx_tx.push_back(m);
-        rx_rot.push_back(r);
+        // A dark frame turns a quarter every four symbols, so no header passes
+        rx_rot.push_back((f < dark_slots) ? (r + m / 4) % 4 : r);
         if (f == stuff_frame - 1 && tx_pos[m] == slot - 2) begin
           rx_tx.push_back(m);
           rx_rot.push_back(r);
@@ -330,7 +334,8 @@ module tb_fsync;
       end
     end
     if (slip_frame >= 0) frame_slipped[slip_frame] = 1'b1;
-    for (int f = 0; f < num_frames; f++) if (spin_from >= 0 && f >= spin_from) frame_slipped[f] = 1'b1;
+    for (int f = 0; f < num_frames; f++)
+      if (spin_from >= 0 && f >= spin_from) frame_slipped[f] = 1'b1;
 
     // Frames that must arrive: data frames once the stream has been locked
     for (int f = 0; f < num_frames; f++) begin
@@ -347,6 +352,8 @@ module tb_fsync;
       if (disable_frame >= 0 && f >= disable_frame && f <= disable_frame + after_reset) must = 1'b0;
       if (beacon) must = 1'b0;
       if (spin_from >= 0 && f >= spin_from) must = 1'b0;
+      // The last restart in the dark may fall just before its end
+      if (f <= dark_slots + after_reset) must = 1'b0;
       frame_must[f] = must;
     end
   endtask
@@ -441,6 +448,7 @@ module tb_fsync;
   int true_after_trip = 0;
   int aborts = 0;
   int losses = 0;
+  int restarts = 0;
   int discards = 0;
   int starts = 0;
   int ev_frames = 0;
@@ -468,6 +476,10 @@ module tb_fsync;
       if (frame_end) frame_ends++;
       if (ev_frame) ev_frames++;
       if (frame_boundary) boundaries++;
+      if (restart_request) begin
+        restarts++;
+        check(lock_state != `CVT_LOCK_LOCKED, "restart request in lock");
+      end
       if (ev_loss) begin
         losses++;
         check(lock_state == `CVT_LOCK_SEARCH, "ev_loss without a return to search");
@@ -604,6 +616,7 @@ module tb_fsync;
     if (!$value$plusargs("fail_delay=%d", fail_delay)) fail_delay = 2000;
     if (!$value$plusargs("fail_runs=%d", fail_runs)) fail_runs = 0;
     if (!$value$plusargs("weak_header=%d", weak_header)) weak_header = 1'b0;
+    if (!$value$plusargs("dark_slots=%d", dark_slots)) dark_slots = 0;
     if (mod == 0) rotation = rotation & 2;
     slot = (mod == 0) ? 269 : 141;
     payload_symbols = (mod == 0) ? 256 : 128;
@@ -655,6 +668,21 @@ module tb_fsync;
         check(frame_received[f] == 1, $sformatf(
               "data frame %0d (head %0d) not received", f, frame_head[f]));
     end
+    // Without a lock the loops restart 512 + 3 slots after the enable and
+    // again every 512 + 3 slots. The lock after the dark frames comes before
+    // the next restart when the dark ends early enough in the period.
+    begin
+      int period;
+      int dark_end;
+      int expected_restarts;
+      period = 512 + 3 * slot;
+      dark_end = dark_slots * slot - first_tx;
+      expected_restarts = (dark_slots > 0) ? dark_end / period : 0;
+      if (dark_slots > 0 && dark_end % period > period - 2 * slot - 40)
+        $fatal(1, "tb_fsync: dark_slots %0d ends too late in a restart period", dark_slots);
+      check(restarts == expected_restarts, $sformatf(
+            "%0d restarts of an unlocked port, expected %0d", restarts, expected_restarts));
+    end
     check(losses == expected_losses, $sformatf(
           "%0d losses of lock, expected %0d", losses, expected_losses));
     if (spin_from < 0) check(lock_state == `CVT_LOCK_LOCKED, "not locked at the end");
@@ -675,10 +703,11 @@ module tb_fsync;
           ));
     check(llr_aborts == aborts + (disabled_once ? 1 : 0), $sformatf(
           "demapper: %0d aborts for %0d frame_abort", llr_aborts, aborts));
-    check(boundaries >= num_frames - ((spin_from >= 0) ? 18 : 12), $sformatf(
+    check(boundaries >= num_frames - dark_slots - ((spin_from >= 0) ? 18 : 12), $sformatf(
           "only %0d frame boundaries", boundaries));
     if (set_frame >= 0) check(tset_checked == 1, "time-set frame not seen");
-    if (weak_header) check(frame_received[weak_frame] == 1, "frame with the weak_header header not received");
+    if (weak_header)
+      check(frame_received[weak_frame] == 1, "frame with the weak_header header not received");
     if (beacon) begin
       check(tripped, "no return to search after four failing frames");
       check(true_after_trip >= 4, $sformatf(

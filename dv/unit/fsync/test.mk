@@ -5,7 +5,7 @@ FSYNC_TESTS := fsync_qpsk_r0 fsync_qpsk_r1 fsync_qpsk_r2 fsync_qpsk_r3 \
 	fsync_bpsk_r0 fsync_bpsk_r2 fsync_qpsk_noisy fsync_oqpsk_noisy fsync_bpsk_noisy \
 	fsync_beacon_qpsk fsync_beacon_oqpsk fsync_beacon_bpsk fsync_beacon_qpsk_quick \
 	fsync_beacon_oqpsk_quick fsync_fail_runs_qpsk fsync_fail_runs_oqpsk fsync_beacon_qpsk_lag \
-	fsync_oqpsk_weak_header fsync_qpsk_spin
+	fsync_oqpsk_weak_header fsync_qpsk_spin fsync_dark_restart_qpsk fsync_dark_restart_oqpsk
 
 TESTS += $(FSYNC_TESTS)
 
@@ -51,6 +51,11 @@ FSYNC_OPTIONS_fsync_oqpsk_weak_header := +mod=2 +rotation=1 +weak_header=1
 # From frame 50 the carrier turns half a turn in the middle of every frame, so
 # every frame is discarded at the next header; four discards end the lock.
 FSYNC_OPTIONS_fsync_qpsk_spin := +mod=1 +rotation=2 +frames=60 +spin_from=50
+
+# The first 14 frames turn too fast for any header to pass, so the port stays
+# out of lock and restarts its loops twice, then locks on the frames after.
+FSYNC_OPTIONS_fsync_dark_restart_qpsk := +mod=1 +rotation=1 +dark_slots=14
+FSYNC_OPTIONS_fsync_dark_restart_oqpsk := +mod=2 +rotation=3 +dark_slots=14
 
 $(addprefix run-,$(FSYNC_TESTS)): run-%:
 	$(call sim,$*,dv/unit/fsync/fsync.f,tb_fsync,$(FSYNC_OPTIONS_$*))
