@@ -92,9 +92,12 @@ CTRL register. A cleared enable holds that half alone in reset:
   counted in TX_REFUSED, a frame being sent stops at once, the stream ends and
   the DAC outputs are zero;
 * receive half disabled: the chain from the converter to the demapper is held in
-  reset, a frame being written into an LLR slot is abandoned and its slot freed,
-  and frames already complete (their last LLR written before the disable) are
-  still decoded and delivered.
+  reset, a frame that is not yet complete is abandoned and its slot freed, and
+  frames already complete are still decoded and delivered. A frame is complete
+  once it has been closed at the decision on the next header position (13
+  symbols after its last payload symbol, 14 when that header is missing, see
+  "Receive"). A frame whose last LLR has been written but that still waits for
+  this decision is abandoned like one still being received.
 
 Setting the enable again starts the half from its reset state. The first frame
 after a transmit enable starts a new stream.
@@ -323,10 +326,11 @@ port's two LLR slots. A data header that finds no free slot drops its frame and
 counts RX_OVERFLOW (IRQ_STATUS bit OVERFLOW). Every data header gets the port's
 next 16-bit receive sequence number, dropped frames included, so a gap in the
 numbers shows a drop. A gap comes from a frame dropped for want of an LLR slot
-(RX_OVERFLOW) or output room (DEC_HOSTDROP), or from a frame that the receive
+(RX_OVERFLOW) or output room (DEC_HOSTDROP), from a frame that the receive
 half discarded, which counts in RX_LOSS (at most one frame for each count: the
 frame in progress at a loss of lock, or the frame before a header that turned
-the rotation by 180 degrees).
+the rotation by 180 degrees), or from the one frame abandoned by a receive
+disable (see "Reset").
 
 The receive half takes a newly committed mode at the end of a frame, or at once
 when it is not locked.

@@ -211,7 +211,15 @@ at the same pairing
 header at any other new rotation or pairing      closed
 no header (missing, also the third miss)         closed
 return to search after four failures            discarded, with the loss
+receive disable before the decision              abandoned (``llr_abort``)
 ================================================ ================================
+
+A receive disable holds the unit and the demapper in reset from the next cycle,
+so a frame still waiting for its decision is abandoned with its LLR slot, as a
+frame in progress is. We do not close it unchecked at the disable, because the
+demapper has no cycle left in which to finish it and the frame has not passed
+the half-turn check. The specification counts a frame as complete only once it
+is closed.
 
 We wait because of the code. Every row has 16 ones, so the all-ones word is a
 codeword, and the complement of a codeword is another one. A carrier slip of
