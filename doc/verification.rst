@@ -584,10 +584,11 @@ Results
 
 The regression figures come from ``make test BUILD=small SEED=7`` and ``make
 test BUILD=large SEED=7`` on the committed design. The measurement runs ran
-with SEED=7 on main at de14b12 with the measurement runs of this test plan
-(the converter back-off and the split runs), which main holds from a07c696 on.
-Main changed after de14b12 only in the modulator's handling of a time set,
-which these runs do not use. Each row names the exact command.
+with SEED=7, each on the main commit its row names. Those on de14b12 were not
+repeated on 42a54d5 for lack of time. Between the two, the receive loops
+changed (the phase loop's integrator held while the coarse loop acquires, the
+BPSK phase error scale and the AGC's exponent timing) and so did the
+modulator's handling of a time set.
 
 .. list-table::
    :header-rows: 1
@@ -615,38 +616,56 @@ which these runs do not use. Each row names the exact command.
      - OQPSK, 20 trials per port, 1,412 timestamps: bias -0.00008 and RMS
        0.02456 of a symbol over all ports, port 1 RMS 0.03002 against the
        target of 0.03; all 1,600 frames on their samples at the DAC monitor
-   * - ``make sim TEST=throughput BUILD=large JOBS=1``
-     - 1,998 packets per port of 2,000 frames at 16 iterations (the first two
-       frames of each port arrive before lock), receive host ready half of the
-       time, no RX_OVERFLOW and no DEC_HOSTDROP: met
-   * - ``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200 JOBS=3``
-     - 193 of 200 trials (96.5%, 95% interval 93.0 to 98.3%) decode within
-       eight frames, target 95%: met. First good frame 3 in 95 trials, 4 in
-       54, 5 in 30, 6 to 8 in 14, 9 to 11 in 3, none in 12 frames in 4
-   * - ``make sim BUILD=large TEST=acq FOFF=-0.01 SEEDS=200 JOBS=3``
+   * - ``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200 JOBS=4``, main 42a54d5
+     - 198 of 200 trials (99.0%, 95% interval 96.4 to 99.7%) decode within
+       eight frames, target 95%: met. First good frame 3 in 59 trials, 4 in
+       69, 5 in 44, 6 to 8 in 26, 9 and 10 in 2. The model of the documented
+       chain (``python3 dv/sim/acq_compare.py``) decodes 198 of the same 200
+       trials, and each misses two that the other decodes
+   * - ``make sim BUILD=small TEST=fer EBN0=3.5:0.25:5.5 JOBS=4``, main 42a54d5
+     - about 1,000 counted frames a point: FER 0.30, 0.15, 0.093, 0.053,
+       0.025, 0.012, 0.0079, 0.0010 and 0.0010 from 3.5 to 5.5 dB. The
+       receiver reaches 1e-2 at 4.86 dB and the model with ideal
+       synchronization at 3.86 dB, a gap of 1.00 dB against 0.3 dB: missed
+   * - ``make sim BUILD=large TEST=acq FOFF=-0.01 SEEDS=200 JOBS=4``, main 42a54d5
      - 198 of 200 trials (99.0%, 95% interval 96.4 to 99.7%): met
-   * - ``python3 dv/sim/acq_compare.py`` on the +1% run
-     - the model of the documented chain decodes 196 of the same 200 trials
-       (98.0%) within eight frames. The design misses 7 of the trials that the
-       model decodes and the model 4 of those that the design decodes
-   * - ``make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200 SEEDS=20 JOBS=3``
+   * - ``make sim BUILD=large TEST=acq MOD=QPSK FOFF=0.01 SEEDS=200 JOBS=4``, main 42a54d5
+     - 200 of 200 trials (100%, 95% interval 98.1 to 100%): met
+   * - ``make sim BUILD=large TEST=acq MOD=BPSK FOFF=0.01 SEEDS=200 JOBS=4``, main 42a54d5
+     - 191 of 200 trials (95.5%, 95% interval 91.7 to 97.6%): met, with 4
+       trials that find no good frame in 12
+   * - ``make sim BUILD=small TEST=fer MOD=QPSK EBN0=4.15 JOBS=4``, main 42a54d5
+     - 39 errors in 1,008 frames (FER 0.039) at the model's 1e-2 point plus
+       0.3 dB, where the model with ideal synchronization has 0.003: missed
+   * - ``make sim BUILD=small TEST=fer MOD=BPSK EBN0=4.15 JOBS=4``, main 42a54d5
+     - 12 errors in 1,004 frames (FER 0.012, 95% interval 0.007 to 0.021)
+       against the model's 0.003, at the limit of 1e-2
+   * - ``make sim BUILD=large TEST=fer EBN0=3.5:0.25:5.5 JOBS=3``, main de14b12
+     - about 1,000 counted frames a point: FER 0.29, 0.13, 0.082, 0.029,
+       0.010, 0.0100, 0.0060, 0.0099 and 0.0099. The FER stays near 1e-2 from
+       4.5 to 5.5 dB, so the crossing at 4.50 dB (a gap of 0.64 dB against
+       0.3 dB: missed) rests on points at the limit
+   * - ``make sim BUILD=small TEST=fer EBN0=3.5:0.25:5.5 JOBS=3``, main de14b12
+     - FER 0.22, 0.10, 0.057, 0.050, 0.026, 0.021, 0.0030, 0.0030 and
+       0.0010, 1e-2 at 4.84 dB, a gap of 0.99 dB: missed
+   * - ``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200 JOBS=3``, main de14b12
+     - 193 of 200 trials (96.5%, 95% interval 93.0 to 98.3%): met. The model
+       decodes 196 of the same trials
+   * - ``make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200 SEEDS=20 JOBS=3``, main de14b12
      - OQPSK, 20 trials per ppm value, four ports, 5,740 timestamps: bias
        0.0006 and RMS error 0.0187 of a symbol overall, targets 0.01 and 0.03:
        met. Worst ppm value and port: bias 0.0030 (-200 ppm, port 3), RMS
        0.0228 (0 ppm, port 0)
-   * - ``make sim BUILD=small TEST=fer EBN0=3.5:0.25:5.5 JOBS=3``
-     - about 1,000 counted frames a point: FER 0.22, 0.10, 0.057, 0.050,
-       0.026, 0.021, 0.0030, 0.0030 and 0.0010 from 3.5 to 5.5 dB. The
-       receiver reaches 1e-2 at 4.84 dB and the model with ideal
-       synchronization at 3.86 dB, a gap of 0.99 dB against 0.3 dB: missed
-FER_LARGE_ROW
-QPSK_BPSK_ROWS
+   * - ``make sim TEST=throughput BUILD=large JOBS=1``, main de14b12
+     - 1,998 packets per port of 2,000 frames at 16 iterations (the first two
+       frames of each port arrive before lock), receive host ready half of the
+       time, no RX_OVERFLOW and no DEC_HOSTDROP: met
    * - ``python3 dv/sim/fer_chain.py --ebn0 3.75,4.0,4.25,4.5 --links 4 --frames 120``
-     - the model's own chain (its AGC, loops and frame synchronizer) gives FER
-       0.13, 0.40, 0.045 and 0.036, against 0.017, 0.005, 0.0012 and 0.0002
-       with ideal synchronization, so the documented loops miss the FER target
-       by themselves (about 480 frames a point, one link at 4.0 dB with seven
-       losses of lock)
+     - the model's own chain (its AGC, loops and frame synchronizer, lock rules
+       of de14b12) gives FER 0.13, 0.40, 0.045 and 0.036, against 0.017,
+       0.005, 0.0012 and 0.0002 with ideal synchronization, so the documented
+       loops miss the FER target by themselves (about 480 frames a point, one
+       link at 4.0 dB with seven losses of lock)
    * - ``python3 dv/sim/agc_bias.py --runs 12 --frames 24``
      - model timestamp bias with the AGC loop at 8 dB, OQPSK, 12-bit converter,
        signal from -54 to -9 dBFS RMS per rail: +0.10% to +0.53% of a symbol,
@@ -911,12 +930,6 @@ missed too, and these weaknesses are known.
      - At 4.15 dB the small build has 8 frame errors in 302 frames and the large
        build 3 in 299, just above the limit of 1e-2. This is the FER target
        below.
-   * - acquisition target
-     - ``tb_acquisition_plus`` and ``tb_acquisition_minus`` pass on both
-       builds (19 and 20 of 20 trials small, 20 and 20 large), and ``make sim
-       BUILD=large TEST=acq FOFF=0.01 SEEDS=40 JOBS=2`` gives 39 of 40 within
-       eight frames. The target asks for 95% of 200 trials, and the 200-trial
-       run has not been repeated on this design.
    * - converter clipping
      - Clipping each rail of the converter separately leaves a fourth-power
        line at zero frequency in the converter's frame, which the coarse
@@ -924,14 +937,18 @@ missed too, and these weaknesses are known.
        to every decision. The gain ahead of the converter must keep it out of
        clipping at the lowest Eb/N0 in use.
    * - FER target
-     - The receiver's FER is above the model's from 3.5 to 5.5 dB. ``make sim
-       BUILD=small TEST=fer EBN0=3.5:0.25:5.5 FRAMES=200 JOBS=2`` gives 0.19,
-       0.11, 0.11, 0.010, 0.020, 0.015, 0.015, 0.005 and 0.005, and FER 1e-2
-       at 5.09 dB against the model's 3.86 dB (gap 1.24 dB, target 0.3 dB).
-       In a trace of the 4.0 dB point (its run's seed 7002) the lock holds
-       with no loss or discard, the rotation follows one 90 degree slip, and
-       the 22 failures are single frames that the decoder does not correct,
-       which points to the symbols ahead of the frame synchronizer.
+     - The receiver reaches FER 1e-2 at 4.86 dB (small build, main 42a54d5)
+       and 4.50 dB (large build, main de14b12) against 3.86 dB for the model
+       with ideal synchronization, a gap of 1.00 and 0.64 dB where 0.3 dB is
+       allowed (``make sim TEST=fer EBN0=3.5:0.25:5.5``). QPSK at 4.15 dB has
+       FER 0.039 against the model's 0.003. The model of the documented chain
+       with its own loops and frame synchronizer loses about as much (FER
+       0.045 at 4.25 dB and 0.036 at 4.5 dB with ``dv/sim/fer_chain.py``), so
+       the documented loops themselves miss the target. The bit-exact demapper
+       costs nothing measurable. In a trace of a 4.0 dB link the lock holds
+       with no loss or discard, and the failures are single frames that the
+       decoder does not correct, which points to the symbols ahead of the frame
+       synchronizer. No change that meets the target has been shown yet.
    * - whole-design timing
      - ``make synth BUILD=large`` estimates a miss of 212 ps at 600 MHz
        (337,410 cells). The converter inputs are registered at the top, which
