@@ -584,8 +584,9 @@ Results
 
 The regression figures come from ``make test BUILD=small SEED=7`` and ``make
 test BUILD=large SEED=7`` on the committed design. The measurement runs ran
-with SEED=7, each on the main commit its row names. Those on de14b12 were not
-repeated on 42a54d5 for lack of time. Between the two, the receive loops
+with SEED=7, each on the main commit its row names. The throughput run and
+the large build's FER run on de14b12 were not repeated on 42a54d5 for lack of
+time. Between the two, the receive loops
 changed (the phase loop's integrator held while the coarse loop acquires, the
 BPSK phase error scale and the AGC's exponent timing) and so did the
 modulator's handling of a time set.
@@ -651,11 +652,12 @@ modulator's handling of a time set.
    * - ``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200 JOBS=3``, main de14b12
      - 193 of 200 trials (96.5%, 95% interval 93.0 to 98.3%): met. The model
        decodes 196 of the same trials
-   * - ``make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200 SEEDS=20 JOBS=3``, main de14b12
-     - OQPSK, 20 trials per ppm value, four ports, 5,740 timestamps: bias
-       0.0006 and RMS error 0.0187 of a symbol overall, targets 0.01 and 0.03:
-       met. Worst ppm value and port: bias 0.0030 (-200 ppm, port 3), RMS
-       0.0228 (0 ppm, port 0)
+   * - ``make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200 SEEDS=20 JOBS=4``, main 42a54d5
+     - OQPSK, 20 trials per ppm value, four ports, 5,728 timestamps: bias
+       0.0008 and RMS error 0.0211 of a symbol overall, targets 0.01 and 0.03:
+       met. Worst ppm value and port: bias 0.0022 (-200 ppm, port 1), RMS
+       0.0260 (+200 ppm, port 0). On main de14b12 the same run gave 0.0006
+       and 0.0187
    * - ``make sim TEST=throughput BUILD=large JOBS=1``, main de14b12
      - 1,998 packets per port of 2,000 frames at 16 iterations (the first two
        frames of each port arrive before lock), receive host ready half of the
