@@ -90,7 +90,8 @@ turns it off. A frame stays on its list until it has been checked. Only a reset
 and a transmit disable made through the testbench's enable task take frames off
 unchecked, and only those that had not left the DAC whole by then, because the
 specification discards them. The run prints how many frames were checked and how
-many were taken off this way. A frame fails when any sample that its check reads
+many were taken off this way, and how many frames that a test marked as ones the
+specification may refuse were not launched (no test marks any yet). A frame fails when any sample that its check reads
 has left the history. At the end of a run the testbench waits for the frames
 still on the list to leave the DAC, checks them, and fails every frame that is
 still unchecked. DAC outputs that are unknown after the first reset fail the run
@@ -354,8 +355,8 @@ time set          later handshake of the TSET_HI write, made while the first fra
 ================= =================================================================
 
 Each step resets the design, commits a mode, enables the transmit half and sends
-a frame LEAD_MIN to LEAD_MIN + 2 samples ahead of the time base at its second
-word. While that frame is on the DAC, the next mode (another modulation, F = 1 or
+a frame LEAD_MIN to LEAD_MIN + 2 samples ahead of the time base that the launch
+check sees at the edge that takes its second word. While that frame is on the DAC, the next mode (another modulation, F = 1 or
 2) is committed and the time is set to a random 48-bit value. Once the first
 frame and its flush are out, a frame of the new mode starts a new stream in the
 new time base, again LEAD_MIN to LEAD_MIN + 2 ahead. Both frames must leave on
@@ -603,13 +604,18 @@ modulator's handling of a time set.
      - every registered test passes except the known issues below
    * - ``make run-tb_launch_sweep BUILD=small SEED=7``
      - 225 steps, 450 frames on their samples, every event phase with every
-       modulation and F; 60 s with one other simulation running
+       modulation and F; 30 s alone, 120 s with another simulation running
    * - ``make run-tb_launch_sweep BUILD=large SEED=7``
-     - the same on ports 0 to 3 in turn; 306 s with one other simulation running
+     - the same on ports 0 to 3 in turn; 345 s with another simulation running
    * - ``make run-tb_launch_sweep_random_start BUILD=small SEED=7``
-     - 225 steps, 450 frames on their samples; 95 s
+     - 225 steps, 450 frames on their samples; 95 s with another simulation
+       running (the random start runs the design two-state, which is faster)
    * - ``make run-tb_launch_sweep_random_start BUILD=large SEED=7``
-     - 225 steps, 450 frames on their samples; 99 s
+     - 225 steps, 450 frames on their samples; 83 s with another simulation
+       running
+   * - ``make run-tb_launch_tset_limit``
+     - four mode pairs, refused one sample early and sent at the limit; 12 s
+       (small) and 19 s (large)
    * - ``make sim TEST=range BUILD=small EBN0=8 PPM=-180 DELAY=37.42 JOBS=1``
      - OQPSK, 20 trials, 354 timestamps: bias 0.00071 and RMS 0.02068 of a
        symbol; all 400 frames on their samples at the DAC monitor
@@ -913,25 +919,18 @@ missed too, and these weaknesses are known.
        carries an arrival time 0.6 to 0.9 samples (small build) and 1.5 samples
        (large build) off the plant's, against a bound of 0.4. The next frame
        after each jump decodes.
-   * - ``tb_rec_freq_far``
-     - After a carrier step between -1% and +1% of the symbol rate the first
-       good packet leaves 13.16 and 14.16 slots (small build) and 12.16 slots
-       (large build) after the first clean slot, against 12, with five to seven
-       losses of lock on the way. In the large build two of the first good
-       packets also carry arrival times 0.5 and 1.3 samples off.
    * - ``tb_rec_freq_transient``
-     - In the small build the first good packet after two slots at -5% of the
-       symbol rate carries an arrival time 0.87 samples off the plant's, against
-       a bound of 0.4. It is the next frame after the excursion, and the lock
-       holds. The large build passes.
+     - In the large build the first good packet after two slots at -5% of the
+       symbol rate carries an arrival time 0.62 samples off the plant's, against
+       a bound of 0.4. The lock holds, and the small build passes.
    * - ``tb_rec_slip_missing_header``
      - Both builds deliver the complement payload with SYN_OK for a frame
        slipped by 180 degrees just after its header when the next header is
        missing (the inverted payload below). This is data corruption.
    * - ``tb_fer_short``
-     - At 4.15 dB the small build has 8 frame errors in 302 frames and the large
-       build 3 in 299, just above the limit of 1e-2. This is the FER target
-       below.
+     - At 4.15 dB the small build has 11 frame errors in 302 frames and the
+       large build 3 in 299, just above the limit of 1e-2. This is the FER
+       target below.
    * - converter clipping
      - Clipping each rail of the converter separately leaves a fourth-power
        line at zero frequency in the converter's frame, which the coarse
