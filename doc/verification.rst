@@ -902,8 +902,8 @@ missed too, and these weaknesses are known.
        1.5% for the channel's noise alone, so the loss lies ahead of the frame
        synchronizer.
    * - whole-design timing
-     - ``make synth BUILD=large`` estimates a miss of 212 ps at 600 MHz
-       (337,410 cells). The converter inputs are registered at the top, which
+     - ``make synth BUILD=large`` estimates a miss of 139 ps at 600 MHz
+       (336,915 cells). The converter inputs are registered at the top, which
        removed the path from ``adc_strobe``, but the constraints now time
        ``rst`` too. The worst paths run from ``rst`` through the reset tree of
        some 91,000 registers into the coarse frequency unit's multipliers, and

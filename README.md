@@ -74,7 +74,7 @@ known-issues list in `doc/verification.rst` gives the details.
 | first good frame within eight frames at +1%, 6 dB | 95% of 200 | 64% | `make sim TEST=acq BUILD=large FOFF=0.01 SEEDS=200` |
 | timestamp bias / RMS at 8 dB, -180 ppm, OQPSK | 1% / 3% of a symbol | 0.14% / 1.30% | `make sim TEST=range BUILD=large EBN0=8 PPM=-180 DELAY=37.42` |
 | FER at 1e-2 against the model with ideal sync | within 0.3 dB | missed (FER 0.07 to 1 up to 5.5 dB) | `make sim TEST=fer EBN0=3.5:0.25:5.5` |
-| clock, whole large build, synthesis estimate | 600 MHz | missed by 212 ps, 337,410 cells (paths from `rst` through the reset tree) | `make synth BUILD=large` |
+| clock, whole large build, synthesis estimate | 600 MHz | missed by 139 ps, 336,915 cells (paths from `rst` through the reset tree) | `make synth BUILD=large` |
 | clock, every unit after layout, slow and fast corners | no negative slack | met, no router violation | `make pnr BUILD=small` |
 | routed units proved equal to the RTL | 12 | 11 (one without an answer) | `make pnr BUILD=small` |
 | line / branch coverage | 90% / 90% | 95.6% / 96.5% over 69 tests | `make coverage` |
