@@ -583,11 +583,11 @@ Results
 -------
 
 The regression figures come from ``make test BUILD=small SEED=7`` and ``make
-test BUILD=large SEED=7`` on the committed design. The measurement runs below
-were made with seed 7 while the receive chain's acquisition was still being
-changed. The last change (the restart of coarse acquisition on a signal step)
-was measured again only with the acquisition and range runs, so the throughput
-and FER figures come from the design just before it.
+test BUILD=large SEED=7`` on the committed design. The measurement runs ran
+with SEED=7 on main at de14b12 with the measurement runs of this test plan
+(the converter back-off and the split runs), which main holds from a07c696 on.
+Main changed after de14b12 only in the modulator's handling of a time set,
+which these runs do not use. Each row names the exact command.
 
 .. list-table::
    :header-rows: 1
@@ -599,14 +599,6 @@ and FER figures come from the design just before it.
      - every registered test passes except the known issues below
    * - ``make test BUILD=large SEED=7``
      - every registered test passes except the known issues below
-   * - ``make sim TEST=throughput BUILD=large``
-     - 1,998 packets per port of 2,000 frames at 16 iterations, no RX_OVERFLOW and no DEC_HOSTDROP
-   * - ``make sim TEST=acq BUILD=large FOFF=0.01 SEEDS=200``
-     - 128 of 200 trials (64%) with a good frame within eight frames, target 95%
-   * - ``make sim TEST=acq BUILD=large FOFF=-0.01 SEEDS=200``
-     - 139 of 200 trials (69.5%), before the restart change
-   * - ``make sim TEST=range BUILD=large EBN0=8 PPM=-180 DELAY=37.42``
-     - OQPSK, 38 frames: bias -0.0014 and RMS 0.0130 of a symbol, targets 0.01 and 0.03
    * - ``make run-tb_launch_sweep BUILD=small SEED=7``
      - 225 steps, 450 frames on their samples, every event phase with every
        modulation and F; 60 s with one other simulation running
@@ -623,9 +615,44 @@ and FER figures come from the design just before it.
      - OQPSK, 20 trials per port, 1,412 timestamps: bias -0.00008 and RMS
        0.02456 of a symbol over all ports, port 1 RMS 0.03002 against the
        target of 0.03; all 1,600 frames on their samples at the DAC monitor
-   * - ``make sim TEST=fer EBN0=3.5:0.25:5.5``
-     - FER 0.60, 1.0, 0.25, 0.29, 1.0, 0.74, 0.074, 0.065 and 0.21 against the model's 4.2e-2 at 3.5 dB and 0 from 4.75 dB on
-
+   * - ``make sim TEST=throughput BUILD=large JOBS=1``
+     - 1,998 packets per port of 2,000 frames at 16 iterations (the first two
+       frames of each port arrive before lock), receive host ready half of the
+       time, no RX_OVERFLOW and no DEC_HOSTDROP: met
+   * - ``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200 JOBS=3``
+     - 193 of 200 trials (96.5%, 95% interval 93.0 to 98.3%) decode within
+       eight frames, target 95%: met. First good frame 3 in 95 trials, 4 in
+       54, 5 in 30, 6 to 8 in 14, 9 to 11 in 3, none in 12 frames in 4
+   * - ``make sim BUILD=large TEST=acq FOFF=-0.01 SEEDS=200 JOBS=3``
+     - 198 of 200 trials (99.0%, 95% interval 96.4 to 99.7%): met
+   * - ``python3 dv/sim/acq_compare.py`` on the +1% run
+     - the model of the documented chain decodes 196 of the same 200 trials
+       (98.0%) within eight frames. The design misses 7 of the trials that the
+       model decodes and the model 4 of those that the design decodes
+   * - ``make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200 SEEDS=20 JOBS=3``
+     - OQPSK, 20 trials per ppm value, four ports, 5,740 timestamps: bias
+       0.0006 and RMS error 0.0187 of a symbol overall, targets 0.01 and 0.03:
+       met. Worst ppm value and port: bias 0.0030 (-200 ppm, port 3), RMS
+       0.0228 (0 ppm, port 0)
+   * - ``make sim BUILD=small TEST=fer EBN0=3.5:0.25:5.5 JOBS=3``
+     - about 1,000 counted frames a point: FER 0.22, 0.10, 0.057, 0.050,
+       0.026, 0.021, 0.0030, 0.0030 and 0.0010 from 3.5 to 5.5 dB. The
+       receiver reaches 1e-2 at 4.84 dB and the model with ideal
+       synchronization at 3.86 dB, a gap of 0.99 dB against 0.3 dB: missed
+FER_LARGE_ROW
+QPSK_BPSK_ROWS
+   * - ``python3 dv/sim/fer_chain.py --ebn0 3.75,4.0,4.25,4.5 --links 4 --frames 120``
+     - the model's own chain (its AGC, loops and frame synchronizer) gives FER
+       0.13, 0.40, 0.045 and 0.036, against 0.017, 0.005, 0.0012 and 0.0002
+       with ideal synchronization, so the documented loops miss the FER target
+       by themselves (about 480 frames a point, one link at 4.0 dB with seven
+       losses of lock)
+   * - ``python3 dv/sim/agc_bias.py --runs 12 --frames 24``
+     - model timestamp bias with the AGC loop at 8 dB, OQPSK, 12-bit converter,
+       signal from -54 to -9 dBFS RMS per rail: +0.10% to +0.53% of a symbol,
+       each within 0.23% (95%), with no trend against the level. A settled AGC
+       gives +0.32%, so the AGC adds no bias that these 192 timestamps a level
+       can resolve
 
 Coverage
 ~~~~~~~~
@@ -644,8 +671,10 @@ both. A test that starts the design from random register values gets
 Verilator model, the testbench's included, at time zero. The target is 90% of
 the lines and 90% of the branches of the RTL.
 
-The run keeps at most ``JOBS`` cores busy. A model build counts as two of them
-(one when ``JOBS`` is below 4), and a test as one. Ready work starts longest
+The run keeps at most ``JOBS`` cores busy. A test counts as one of them. A
+model build counts as one and may run two compiler processes, because most of
+its time goes into one large file, and a build of the top-level testbench
+counts as two and may run four (one and two when ``JOBS`` is below 4). Ready work starts longest
 path first: a build goes ahead of the tests waiting for it, ranked by its own
 time plus that of its longest test, and the tests then go longest first. The
 times come from ``durations.json`` of the previous run in the same output
@@ -653,9 +682,11 @@ folder, and before any run from fixed first estimates that put the top-level
 testbench first. A test starts as soon as all its models are built. New tests
 join through ``make list-tests`` with no change to the coverage scripts.
 
-The top-level testbench and the bare design are compiled at ``-O0``, because
-the top level took over 20 minutes to compile with Verilator's default
-optimization. The unit testbenches are compiled at ``-O1``.
+The testbenches are compiled at ``-O1``. The top level took over 20 minutes
+to compile with Verilator's default ``-Os``, and at ``-O0`` the testbenches
+simulate seven to ten times slower (``tb_loopback_qpsk_f1`` took 90 s of
+processor time at ``-O0`` and 9 s at ``-O1``, ``fsync_qpsk_r1`` 7.5 s and
+1.1 s). The bare design only runs for no time and is compiled at ``-O0``.
 
 .. code-block:: sh
 
@@ -862,13 +893,14 @@ missed too, and these weaknesses are known.
        (large build) off the plant's, against a bound of 0.4. The next frame
        after each jump decodes.
    * - ``tb_rec_freq_far``
-     - In the small build the first good packet after the carrier steps back
-       from +1% to -1% of the symbol rate leaves 12.16 slots after the first
-       clean slot, against 12, with six losses of lock on the way. The large
-       build recovers in 9 and 11 slots.
+     - After a carrier step between -1% and +1% of the symbol rate the first
+       good packet leaves 13.16 and 14.16 slots (small build) and 12.16 slots
+       (large build) after the first clean slot, against 12, with five to seven
+       losses of lock on the way. In the large build two of the first good
+       packets also carry arrival times 0.5 and 1.3 samples off.
    * - ``tb_rec_freq_transient``
      - In the small build the first good packet after two slots at -5% of the
-       symbol rate carries an arrival time 1.4 samples off the plant's, against
+       symbol rate carries an arrival time 0.87 samples off the plant's, against
        a bound of 0.4. It is the next frame after the excursion, and the lock
        holds. The large build passes.
    * - ``tb_rec_slip_missing_header``
@@ -876,31 +908,30 @@ missed too, and these weaknesses are known.
        slipped by 180 degrees just after its header when the next header is
        missing (the inverted payload below). This is data corruption.
    * - ``tb_fer_short``
-     - The small build has 9 frame errors in 302 frames at 4.15 dB (FER 0.030)
-       with no loss of lock. The large build passes with 3 errors in 300, at
-       the limit. This is the FER target below.
+     - At 4.15 dB the small build has 8 frame errors in 302 frames and the large
+       build 3 in 299, just above the limit of 1e-2. This is the FER target
+       below.
    * - acquisition target
-     - 64% of trials find a good frame within eight frames at +1% and 6 dB
-       (``make sim TEST=acq``), target 95%. With the changed lock and loss
-       rules ``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=40 JOBS=2`` gives
-       23 of 40 (58%), a different set of trials. The coarse frequency word settles
-       at 0.45% to 0.84% for a 1% offset, so failed trials lose lock after failed
-       frames or stay in verify. The floating-point model of the documented
-       design predicts a miss too.
+     - ``tb_acquisition_plus`` and ``tb_acquisition_minus`` pass on both
+       builds (19 and 20 of 20 trials small, 20 and 20 large), and ``make sim
+       BUILD=large TEST=acq FOFF=0.01 SEEDS=40 JOBS=2`` gives 39 of 40 within
+       eight frames. The target asks for 95% of 200 trials, and the 200-trial
+       run has not been repeated on this design.
+   * - converter clipping
+     - Clipping each rail of the converter separately leaves a fourth-power
+       line at zero frequency in the converter's frame, which the coarse
+       frequency estimator reads as part of the carrier, and it adds distortion
+       to every decision. The gain ahead of the converter must keep it out of
+       clipping at the lowest Eb/N0 in use.
    * - FER target
-     - The receiver's FER is far above the model's from 3.5 to 5.5 dB. ``make
-       sim BUILD=small TEST=fer EBN0=3.5:0.25:5.5 FRAMES=200`` gives 0.62, 1,
-       0.26, 0.18, 0.040, 1, 0.085, 0.045 and 0, and FER 1e-2 at 5.5 dB against
-       the model's 3.86 dB. The frame synchronizer now holds its lock through
-       failures with good frames between them. In the two points where every
-       frame fails, the carrier turns by about a quarter turn a slot after the
-       phase loop and the header drifts by a symbol every few slots, and the
-       restart of the loops at each loss does not bring them back. Where the
-       rotation is resolved correctly, the signs of the LLR frames that ``make
-       sim BUILD=small TEST=fer EBN0=3.75 FRAMES=60`` dumps disagree with the
-       transmitted coded bits on about 5% of the bits of each rail, against
-       1.5% for the channel's noise alone, so the loss lies ahead of the frame
-       synchronizer.
+     - The receiver's FER is above the model's from 3.5 to 5.5 dB. ``make sim
+       BUILD=small TEST=fer EBN0=3.5:0.25:5.5 FRAMES=200 JOBS=2`` gives 0.19,
+       0.11, 0.11, 0.010, 0.020, 0.015, 0.015, 0.005 and 0.005, and FER 1e-2
+       at 5.09 dB against the model's 3.86 dB (gap 1.24 dB, target 0.3 dB).
+       In a trace of the 4.0 dB point (its run's seed 7002) the lock holds
+       with no loss or discard, the rotation follows one 90 degree slip, and
+       the 22 failures are single frames that the decoder does not correct,
+       which points to the symbols ahead of the frame synchronizer.
    * - whole-design timing
      - ``make synth BUILD=large`` estimates a miss of 139 ps at 600 MHz
        (336,915 cells). The converter inputs are registered at the top, which
@@ -926,11 +957,10 @@ missed too, and these weaknesses are known.
        the rotation turned by 180 degrees, but a frame before a missing header
        is passed unchecked, so a slip just after a header followed by a missing
        header still leaves an inverted payload with SYN_OK.
-   * - loosened unit bounds
-     - The timing and frequency unit tests' OQPSK bias, acquisition bias and
-       decision-error bounds were widened after runs exceeded them. The reasons
-       are given in the synchronization design, and the requirement-level targets
-       are unchanged.
+   * - unit bounds
+     - The timing and frequency unit tests have their first bounds again, or
+       bounds derived from the requirement-level budget in the synchronization
+       design. The tests were run with seed 7 only since then.
    * - coverage run
      - ``make coverage`` was run over 69 of the registered tests only (lines
        95.6%, branches 96.5% over them). A full run of both builds takes over an
