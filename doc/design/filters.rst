@@ -374,7 +374,11 @@ mod_disable     disable with a frame armed and with one committed to the next sl
                 refused once, in the cycle the enable falls), no frame taken while disabled,
                 restart
 mod_tbase_*     mod_launch at F = 2 and mod_timeset with the project's time base driving the
-                compare channel, checked cycle by cycle against the testbench's model
+                compare channel, checked cycle by cycle against the testbench's model. In
+                mod_tbase_timeset_take the head frame is taken 1 to 4 cycles before the set
+                event with no stream running (QPSK at F = 1, BPSK at F = 2). It must be refused
+                once, with no compare load or armed channel after the set and nothing sent,
+                and the next frame must start its stream on its own sample
 rxfe_response   every output at every F against a floating-point model of the chain at its own
                 tag, with and without a DC offset
 rxfe_tag        a pulse peak at a known ADC sample, on and off the output grid

@@ -766,6 +766,90 @@ module tb_mod;
     check(sent_count == 2, $sformatf("%s: new stream not started", label));
   endtask
 
+  // Compare loads and armed cycles from the set event on
+  longint set_event_cycle = -1;
+  int load_count = 0;
+  int armed_cycles = 0;
+
+  always @(posedge clk) begin
+    if (!rst) begin
+      if (dut_time_set_event) set_event_cycle = cycle;
+      if (cmp_load && set_event_cycle >= 0) load_count++;
+      if (cmp_armed && set_event_cycle >= 0) armed_cycles++;
+    end
+  end
+
+  // Head frame taken into the hold 1 to 4 cycles ahead of the set event,
+  // with no stream running. The set lands the new count 30 samples short of
+  // the frame's old compare value, so a stale load would arm the channel and
+  // fire in the new time base. The frame must be refused once and nothing
+  // sent, and the next frame must start its stream on its own sample.
+  task automatic scenario_time_set_take(input int modulation, input int log2f, input int ahead);
+    longint launch;
+    longint base;
+    longint slot;
+    longint set_sample;
+    longint stop;
+    logic [`CVT_FRAME_BITS-1:0] bits;
+    string label;
+    label = $sformatf("time set, take %0d before the event, MOD=%0d LOG2F=%0d", ahead, modulation,
+                      log2f);
+    restart(label);
+    slot   = slot_samples(modulation, log2f);
+    launch = time_of(sample_index + 400);
+
+    // Request the set just after strobe S0, so that it applies at S0 + 15
+    @(posedge clk iff strobe);
+    @(negedge clk);
+    set_value   = launch - lead_samples(log2f) - 30;
+    set_pending = 1'b1;
+
+    // The head shows in the cycle after the push, which is the take
+    repeat (CYCLES_PER_SAMPLE - 1 - ahead) @(negedge clk);
+    set_event_cycle = -1;
+    load_count = 0;
+    armed_cycles = 0;
+    push_frame(launch, modulation, log2f, random_bits());
+    wait_samples(2);
+    set_sample = sample_index;
+    check(popped_count == 1 && set_event_cycle - last_pop_cycle == ahead, $sformatf(
+          "%s: take %0d cycles before the set event, %0d frames taken",
+          label,
+          set_event_cycle - last_pop_cycle,
+          popped_count
+          ));
+    check(refused_count == 1 && clear_count == 1, $sformatf(
+          "%s: %0d refusals and %0d clears at the set, expected 1 and 1",
+          label,
+          refused_count,
+          clear_count
+          ));
+
+    // Nothing reaches the compare channel in the new time base
+    wait_samples(30 + 2 * lead_samples(log2f) + 40);
+    check(load_count == 0 && armed_cycles == 0, $sformatf(
+          "%s: %0d loads and %0d armed cycles after the set", label, load_count, armed_cycles));
+    check(sent_count == 0 && refused_count == 1 && popped_count == 1, $sformatf(
+          "%s: %0d sent, %0d refused, expected 0 and 1", label, sent_count, refused_count));
+    check(!streaming, $sformatf("%s: stream running after the set", label));
+
+    // Next frame on the new count
+    base = sample_index + 40 + lead_samples(log2f);
+    bits = random_bits();
+    push_frame(time_of(base), modulation, log2f, bits);
+    clear_expected(set_sample - 16, base + 2 * slot);
+    add_frame(base, modulation, log2f, 1'b0, bits);
+    add_frame(base + slot, modulation, log2f, 1'b1, '0);
+    stop = base + slot + slot / 2;
+    wait_until_sample(stop);
+    compare_window(set_sample, stop, label);
+    check_reference(base, modulation, log2f, 1'b0, {label, " next frame"});
+    check(
+        sent_count == 1 && refused_count == 1 && popped_count == 2, $sformatf(
+        "%s: next frame: %0d sent, %0d refused, expected 1 and 1", label, sent_count, refused_count
+        ));
+  endtask
+
   // Disable with a frame armed, then with one committed to the next slot; each
   // held frame is refused once, in the cycle the enable falls
   task automatic scenario_disable(input int modulation, input int log2f);
@@ -1030,6 +1114,11 @@ module tb_mod;
     end else if (scenario == "timeset") begin
       scenario_time_set(`CVT_MOD_QPSK, 0);
       scenario_time_set(`CVT_MOD_OQPSK, 2);
+    end else if (scenario == "timeset_take") begin
+      for (int ahead = 1; ahead <= 4; ahead++) begin
+        scenario_time_set_take(`CVT_MOD_QPSK, 0, ahead);
+        scenario_time_set_take(`CVT_MOD_BPSK, 1, ahead);
+      end
     end else if (scenario == "random") begin
       for (int run = 0; run < 4; run++) scenario_random(16);
     end else if (scenario == "reset") begin

@@ -28,10 +28,13 @@ run-mod_disable:
 	$(call sim,mod_disable,dv/unit/mod/mod.f,tb_mod,+scenario=disable)
 
 # The same modulator checks against the project's time base, with the model alongside
-TESTS += mod_tbase_launch mod_tbase_timeset
+TESTS += mod_tbase_launch mod_tbase_timeset mod_tbase_timeset_take
 
 run-mod_tbase_launch:
 	$(call sim,mod_tbase_launch,dv/unit/mod/mod_tbase.f,tb_mod,+scenario=launch +log2f=1)
 
 run-mod_tbase_timeset:
 	$(call sim,mod_tbase_timeset,dv/unit/mod/mod_tbase.f,tb_mod,+scenario=timeset)
+
+run-mod_tbase_timeset_take:
+	$(call sim,mod_tbase_timeset_take,dv/unit/mod/mod_tbase.f,tb_mod,+scenario=timeset_take)
