@@ -9,6 +9,9 @@ module cvt_mod_checker (
     input logic                  cmp_load,
     input logic                  cmp_clear,
     input logic                  cmp_fire,
+    input logic                  cmp_armed,
+    input logic                  holding,
+    input logic                  time_set_event,
     input logic [`CVT_DAC_W-1:0] dac_i,
     input logic [`CVT_DAC_W-1:0] dac_q,
     input logic                  streaming,
@@ -74,20 +77,31 @@ module cvt_mod_checker (
   assert property (@(posedge clk) disable iff (rst || !enable) $rose(streaming) |-> fired)
   else $error("cvt_mod: stream started without a compare fire");
 
+  // The compare channel only ever carries the held frame's value, and a value
+  // worked out in the old time base is never loaded on or after a set
+  assert property (@(posedge clk) disable iff (rst) cmp_load |-> holding && !time_set_event)
+  else $error("cvt_mod: compare value loaded without a held frame");
+
+  assert property (@(posedge clk) disable iff (rst) cmp_armed |-> holding)
+  else $error("cvt_mod: compare channel armed without a held frame");
+
 endmodule
 
 bind cvt_mod cvt_mod_checker u_cvt_mod_checker (
-    .clk          (clk),
-    .rst          (rst),
-    .enable       (enable),
-    .s_frame_valid(s_frame_valid),
-    .s_frame_ready(s_frame_ready),
-    .cmp_load     (cmp_load),
-    .cmp_clear    (cmp_clear),
-    .cmp_fire     (cmp_fire),
-    .dac_i        (dac_i),
-    .dac_q        (dac_q),
-    .streaming    (streaming),
-    .ev_sent      (ev_sent),
-    .ev_refused   (ev_refused)
+    .clk           (clk),
+    .rst           (rst),
+    .enable        (enable),
+    .s_frame_valid (s_frame_valid),
+    .s_frame_ready (s_frame_ready),
+    .cmp_load      (cmp_load),
+    .cmp_clear     (cmp_clear),
+    .cmp_fire      (cmp_fire),
+    .cmp_armed     (cmp_armed),
+    .holding       (ctrl_holding),
+    .time_set_event(time_set_event),
+    .dac_i         (dac_i),
+    .dac_q         (dac_q),
+    .streaming     (streaming),
+    .ev_sent       (ev_sent),
+    .ev_refused    (ev_refused)
 );
