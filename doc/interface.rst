@@ -302,10 +302,16 @@ LOSS. The lock and the loops are kept. Every frame is therefore handed to the
 decoder only at the next header position, 13 symbols after its last payload
 symbol (14 when the next header is missing).
 
-The failure rule counts the port's frames in the order of their headers, as
-the decoder finishes them, also when a packet is then dropped for want of
-output room. A frame with SYN_OK clears the count, and a failed frame adds one.
-A frame discarded after a 180 degree turn adds one when it is discarded.
+The failure rule takes the port's events in the order in which they happen.
+A decoder result counts when the decoder finishes the frame (results come in
+the order of the frames' headers), also when the packet is then dropped for
+want of output room. A frame with SYN_OK clears the count, and a failed frame
+adds one. A frame discarded after a 180 degree turn adds one at the header that
+discards it, which can come before the results still due for earlier frames.
+The fourth failure returns the port to search at the next symbol. When it is
+a discard, the header that decided it has already started its own data frame
+in lock (counted in RX_FRAMES, with a sequence number), and that frame is then
+abandoned as the frame in progress at the loss.
 Frames that are aborted or dropped for want of an LLR slot are never decoded
 and do not count. Decoding lags reception by up to a few frames, so a frame
 whose header came before the port last entered lock can finish during the new
