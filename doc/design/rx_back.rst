@@ -693,10 +693,22 @@ fsync_beacon_qpsk_lag    the QPSK beacon with results 5.4 slots late and true
                          frames failing in runs of three, so the false frames'
                          last failures arrive in the true lock and must be
                          skipped
+fsync_dark_restart_*     QPSK and OQPSK whose first 14 frames turn a quarter
+                         every four symbols, so no header passes; the unit must
+                         ask for exactly two restarts (512 + 423 symbols apart,
+                         fed back as ``loops_restart``) and then lock; every
+                         other test must ask for none
 ======================== ==========================================================
 
 Limitations
 -----------
+
+* The 320 symbols of wait after the coarse loop's first block were chosen from
+  one trace (a stamp 1.0 sample off at 223 symbols, within bound at 364), not
+  from a sweep. They cost acquisition time: ``make sim BUILD=large TEST=acq
+  FOFF=0.01 SEEDS=40`` gives 38 of 40 trials within eight frames (most at frame
+  4), against 39 of 40 (most at frames 3 and 4) with the wait counted from the
+  enable alone.
 
 * The correlators use hard decisions. The thresholds were set by counting
   errors, not with the floating-point model at the acquisition target, and the
