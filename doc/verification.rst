@@ -822,8 +822,9 @@ fails the target.
 The equivalence proof starts both designs from two cycles of reset. The proof
 of the coarse frequency unit as a whole gave no answer in 30 minutes, so its
 power, correlation and arctangent modules keep their own modules and ports in
-the unit's netlist and are proved alone. The rest of the unit is proved with them as black boxes, and
-the routed netlist is proved against the synthesized one. In the correlation
+the unit's netlist and are proved alone. The rest of the unit is proved with
+them as black boxes, and the routed netlist is proved against the synthesized
+one. In the correlation
 module an unknown value of the RTL may take any value in the netlist. The only
 one is a read of the 40-word history memory past its last word, which the
 history pointer never makes because it wraps at the last word.
@@ -840,8 +841,8 @@ bound checkers. Both testbenches take their reset sequence from
 Results
 ~~~~~~~
 
-The last full run (``make -j3 pnr BUILD=small NUM_CORES=1``) routed every net
-of every unit with no router violation and no port delay left untimed, met
+The last full run (``make -j3 pnr BUILD=small NUM_CORES=1``, 38 minutes on
+three cores of a loaded machine) routed every net of every unit with no router violation and no port delay left untimed, met
 setup and hold at both corners and proved every unit equal to its RTL. Slacks
 are in picoseconds after extraction, WC being the slow corner and BC the fast
 one, and cells are counted after synthesis.
@@ -849,22 +850,22 @@ one, and cells are counted after synthesis.
 ============== ====== ====== ======== ======= ======== ======= ===========
 unit           cells  nets   setup WC hold WC setup BC hold BC equivalence
 ============== ====== ====== ======== ======= ======== ======= ===========
-``cvt_regs``   3613   7316   67.3     80.6    303.4    10.0    equal
-``cvt_tbase``  1519   3435   254.9    81.2    714.2    9.2     equal
-``cvt_txq``    4713   9529   24.5     75.9    296.0    9.2     equal
-``cvt_enc``    2836   5254   141.3    75.1    335.9    9.6     equal
-``cvt_mod``    8841   17985  55.1     76.9    322.5    7.7     equal
-``cvt_rxfe``   17052  28218  75.3     70.1    316.8    8.9     equal
-``cvt_cfc``    12589  18931  43.3     74.2    577.1    8.5     equal
-``cvt_ffc``    4467   6711   21.1     74.6    570.1    9.5     equal
-``cvt_tim``    5691   9136   24.6     72.4    571.6    9.3     equal
-``cvt_fsync``  12903  20555  49.4     77.6    589.3    10.3    equal
-``cvt_demap``  2780   5503   108.8    79.0    407.9    9.0     equal
-``cvt_dec``    43726  69520  151.3    73.5    342.8    9.0     equal
+``cvt_dec``    43642  70297  58.8     76.0    299.5    9.2     equal
+``cvt_regs``   3636   6940   74.7     79.0    327.3    8.0     equal
+``cvt_tbase``  1452   3427   226.2    78.8    716.6    10.1    equal
+``cvt_txq``    4707   8563   42.6     77.6    299.6    11.5    equal
+``cvt_enc``    2835   5141   152.0    80.0    341.8    9.3     equal
+``cvt_mod``    9655   18239  33.1     73.9    291.9    9.4     equal
+``cvt_rxfe``   17121  28522  59.0     67.9    313.5    7.9     equal
+``cvt_cfc``    13437  20225  38.5     68.7    579.3    8.6     equal
+``cvt_ffc``    4483   6676   21.2     74.6    563.8    10.0    equal
+``cvt_tim``    5726   9054   19.5     71.3    568.8    8.9     equal
+``cvt_fsync``  13072  21634  69.7     75.8    603.1    8.4     equal
+``cvt_demap``  2790   5448   71.5     77.4    328.4    8.8     equal
 ============== ====== ====== ======== ======= ======== ======= ===========
 
-``make gate BUILD=small`` synthesized 120,279 cells, and both gate-level runs
-passed: the reset test's 1,608 checks of the control outputs and the 164 checks
+``make gate BUILD=small`` synthesized 120,062 cells, and both gate-level runs
+passed: the reset test's 1,608 checks of the control outputs and the 165 checks
 of ``tb_smoke``. The data outputs were known after reset too, but for
 ``m_axis_rx_tdata``, which holds no reset.
 
