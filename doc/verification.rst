@@ -852,10 +852,11 @@ three cores of a loaded machine) routed every net of every unit with no router
 violation and no port delay left untimed, met setup and hold at both corners
 and proved every unit equal to its RTL. Slacks
 are in picoseconds after extraction, WC being the slow corner and BC the fast
-one, and cells are counted after synthesis. The rows of ``cvt_rxfe``,
-``cvt_cfc`` and ``cvt_fsync`` come from a later run of these units alone
-(``make -j3 unit-cvt_rxfe unit-cvt_fsync unit-cvt_cfc BUILD=small
-NUM_CORES=1``), after their RTL had changed.
+one, and cells are counted after synthesis. The rows of ``cvt_rxfe`` and
+``cvt_fsync`` come from a later run of the changed units alone (``make -j3
+unit-cvt_rxfe unit-cvt_fsync unit-cvt_cfc BUILD=small NUM_CORES=1``), and the
+row of ``cvt_cfc`` from one after its last change (``make unit-cvt_cfc
+BUILD=small NUM_CORES=3``).
 
 ============== ====== ====== ======== ======= ======== ======= ===========
 unit           cells  nets   setup WC hold WC setup BC hold BC equivalence
@@ -867,14 +868,14 @@ unit           cells  nets   setup WC hold WC setup BC hold BC equivalence
 ``cvt_enc``    2835   5141   152.0    80.0    341.8    9.3     equal
 ``cvt_mod``    9655   18239  33.1     73.9    291.9    9.4     equal
 ``cvt_rxfe``   17177  28126  69.3     72.6    306.7    8.7     equal
-``cvt_cfc``    13405  20212  28.1     70.7    571.0    9.0     equal
+``cvt_cfc``    13420  20113  38.1     69.2    573.7    9.5     equal
 ``cvt_ffc``    4483   6676   21.2     74.6    563.8    10.0    equal
 ``cvt_tim``    5726   9054   19.5     71.3    568.8    8.9     equal
 ``cvt_fsync``  13097  21568  91.7     77.4    605.6    9.1     equal
 ``cvt_demap``  2790   5448   71.5     77.4    328.4    8.8     equal
 ============== ====== ====== ======== ======= ======== ======= ===========
 
-``make gate BUILD=small`` synthesized 120,391 cells, and both gate-level runs
+``make gate BUILD=small`` synthesized 120,169 cells, and both gate-level runs
 passed: the reset test's 1,608 checks of the control outputs and the 165 checks
 of ``tb_smoke``. The data outputs were known after reset too, but for
 ``m_axis_rx_tdata``, which holds no reset.
