@@ -92,9 +92,12 @@ CTRL register. A cleared enable holds that half alone in reset:
   counted in TX_REFUSED, a frame being sent stops at once, the stream ends and
   the DAC outputs are zero;
 * receive half disabled: the chain from the converter to the demapper is held in
-  reset, a frame being written into an LLR slot is abandoned and its slot freed,
-  and frames already complete (their last LLR written before the disable) are
-  still decoded and delivered.
+  reset, a frame that is not yet complete is abandoned and its slot freed, and
+  frames already complete are still decoded and delivered. A frame is complete
+  once it has been closed at the decision on the next header position (13
+  symbols after its last payload symbol, 14 when that header is missing, see
+  "Receive"). A frame whose last LLR has been written but that still waits for
+  this decision is abandoned like one still being received.
 
 Setting the enable again starts the half from its reset state. The first frame
 after a transmit enable starts a new stream.
@@ -283,8 +286,13 @@ counts as a loss of lock (RX_LOSS, IRQ_STATUS bit LOSS), and the frame in
 progress is discarded. After the four failures the header position that failed
 is not accepted again for the next four slots. A loss of lock restarts the
 port's frequency, phase and timing loops as a signal step does. A port does not
-lock within 512 symbols of a reset, a receive enable or a loss of lock, so that
-its loops can settle first.
+lock within 512 symbols of a reset, a receive enable, a signal step or a loss of
+lock, nor within 320 symbols of the coarse frequency loop's first acquisition
+block (which restarts the timing loop), so that its loops can settle first and
+the first frame in lock carries a settled arrival time. A port that has not
+locked within three slots (423 symbols, 807 for BPSK) after that wait ends
+restarts its loops as on a loss of lock and waits again. This restart is not a
+loss of lock and is not counted in RX_LOSS.
 
 A data frame whose next header shows the carrier turned by 180 degrees from its
 own header (at the same OQPSK rail pairing) is discarded, because a carrier
@@ -294,10 +302,16 @@ LOSS. The lock and the loops are kept. Every frame is therefore handed to the
 decoder only at the next header position, 13 symbols after its last payload
 symbol (14 when the next header is missing).
 
-The failure rule counts the port's frames in the order of their headers, as
-the decoder finishes them, also when a packet is then dropped for want of
-output room. A frame with SYN_OK clears the count, and a failed frame adds one.
-A frame discarded after a 180 degree turn adds one when it is discarded.
+The failure rule takes the port's events in the order in which they happen.
+A decoder result counts when the decoder finishes the frame (results come in
+the order of the frames' headers), also when the packet is then dropped for
+want of output room. A frame with SYN_OK clears the count, and a failed frame
+adds one. A frame discarded after a 180 degree turn adds one at the header that
+discards it, which can come before the results still due for earlier frames.
+The fourth failure returns the port to search at the next symbol. When it is
+a discard, the header that decided it has already started its own data frame
+in lock (counted in RX_FRAMES, with a sequence number), and that frame is then
+abandoned as the frame in progress at the loss.
 Frames that are aborted or dropped for want of an LLR slot are never decoded
 and do not count. Decoding lags reception by up to a few frames, so a frame
 whose header came before the port last entered lock can finish during the new
@@ -318,10 +332,11 @@ port's two LLR slots. A data header that finds no free slot drops its frame and
 counts RX_OVERFLOW (IRQ_STATUS bit OVERFLOW). Every data header gets the port's
 next 16-bit receive sequence number, dropped frames included, so a gap in the
 numbers shows a drop. A gap comes from a frame dropped for want of an LLR slot
-(RX_OVERFLOW) or output room (DEC_HOSTDROP), or from a frame that the receive
+(RX_OVERFLOW) or output room (DEC_HOSTDROP), from a frame that the receive
 half discarded, which counts in RX_LOSS (at most one frame for each count: the
 frame in progress at a loss of lock, or the frame before a header that turned
-the rotation by 180 degrees).
+the rotation by 180 degrees), or from the one frame abandoned by a receive
+disable (see "Reset").
 
 The receive half takes a newly committed mode at the end of a frame, or at once
 when it is not locked.

@@ -152,9 +152,14 @@ locked    At the nominal position the lock threshold applies, one symbol early o
           pulse ``ev_loss``.
 ========= =========================================================================
 
-After a reset (``rst`` or a cleared ``enable``) or a loss of lock the unit
-does not enter lock before it has seen 512 symbols. A header that verifies
-earlier stays a candidate for the next slot. The 512 symbols are the 2,048
+After a reset (``rst`` or a cleared ``enable``), a loss of lock or a signal
+step (the loops' ``restart``, input ``loops_restart``) the unit does not enter
+lock before it has seen 512 symbols. The coarse loop's first acquisition block
+(input ``acquire_start``) restarts the timing loop's gear, and the unit then
+waits at least 320 more symbols, or the rest of the 512 if that is longer. In
+``tb_large_smoke`` (seed 7) a port used to lock 223 symbols after that block
+and stamp its first frame 1.0 sample late, where the bound is 0.4 sample. A
+header that verifies earlier stays a candidate for the next slot. The 512 symbols are the 2,048
 input samples of the coarse frequency loop's acquisition blocks, and its last
 large steps would otherwise fall into the first frames taken in lock. The phase
 and timing loops run in their wider acquisition gear over the same span (see
@@ -206,7 +211,15 @@ at the same pairing
 header at any other new rotation or pairing      closed
 no header (missing, also the third miss)         closed
 return to search after four failures            discarded, with the loss
+receive disable before the decision              abandoned (``llr_abort``)
 ================================================ ================================
+
+A receive disable holds the unit and the demapper in reset from the next cycle,
+so a frame still waiting for its decision is abandoned with its LLR slot, as a
+frame in progress is. We do not close it unchecked at the disable, because the
+demapper has no cycle left in which to finish it and the frame has not passed
+the half-turn check. The specification counts a frame as complete only once it
+is closed.
 
 We wait because of the code. Every row has 16 ones, so the all-ones word is a
 codeword, and the complement of a codeword is another one. A carrier slip of
@@ -294,6 +307,24 @@ counted in slots of the clean signal:
   decoder's lag, the wait (to slot 9 or 10), lock on the true header, which was
   verified during the wait while the false one was barred, and the close and
   decoding of its frame one slot later (slot 10 or 11).
+
+* Out of lock with the coarse loop on an earlier signal: a port whose wait
+  has ended and whose loops hold the frequency of a signal that has gone (for
+  example one at +2% of the symbol rate, followed by a clean signal at -1%
+  of the same power, so no signal step) may see every header of the new signal
+  below the search threshold. Since it never locked, it cannot lose lock. The
+  unit therefore pulses ``restart_request`` after three slots (423 symbols, 807
+  for BPSK) past the wait without lock, and ``cvt_rx_port`` ORs it into the
+  loops' ``restart`` with the signal step and the loss, which clears the coarse
+  frequency word and starts a new wait. In the worst case the clean signal
+  starts just as the count begins: the restart (slot 3), the 512-symbol wait
+  and the 320 symbols after the coarse loop's first block (to about slot 8
+  when that block comes 390 symbols after the restart), lock at the next
+  header verified during the wait (slot 9), and the close and decoding of its
+  frame one slot later (slot 10). The unit tests
+  ``fsync_dark_restart_qpsk`` and ``fsync_dark_restart_oqpsk`` feed 14 frames
+  that turn too fast for any header to pass and check the two restarts and the
+  lock after them.
 
 These are estimates, not measurements. The second case leaves one slot of
 margin, so a decoder lag of more than one further frame would break it.
@@ -545,6 +576,12 @@ result_queued      1     input: a frame of the port became a decoder job
 result_valid       1     input: the decoder finished a frame of the port
 result_ok          1     input: that frame has zero syndrome, with
                          ``result_valid``
+loops_restart      1     input: the loops restart (signal step or loss of
+                         lock), a new 512-symbol wait
+acquire_start      1     input: the coarse loop's first acquisition block,
+                         at least 320 more symbols of wait
+restart_request    1     three slots past the wait without lock, restart the
+                         loops
 sym_valid          1     one payload symbol of a data frame in lock
 sym_i, sym_q       16    the symbol, derotated into the transmitter's frame
 sym_index          8     payload symbol index, 0 to 127 (255 for BPSK)
@@ -656,10 +693,22 @@ fsync_beacon_qpsk_lag    the QPSK beacon with results 5.4 slots late and true
                          frames failing in runs of three, so the false frames'
                          last failures arrive in the true lock and must be
                          skipped
+fsync_dark_restart_*     QPSK and OQPSK whose first 14 frames turn a quarter
+                         every four symbols, so no header passes; the unit must
+                         ask for exactly two restarts (512 + 423 symbols apart,
+                         fed back as ``loops_restart``) and then lock; every
+                         other test must ask for none
 ======================== ==========================================================
 
 Limitations
 -----------
+
+* The 320 symbols of wait after the coarse loop's first block were chosen from
+  one trace (a stamp 1.0 sample off at 223 symbols, within bound at 364), not
+  from a sweep. They cost acquisition time: ``make sim BUILD=large TEST=acq
+  FOFF=0.01 SEEDS=40`` gives 38 of 40 trials within eight frames (most at frame
+  4), against 39 of 40 (most at frames 3 and 4) with the wait counted from the
+  enable alone.
 
 * The correlators use hard decisions. The thresholds were set by counting
   errors, not with the floating-point model at the acquisition target, and the

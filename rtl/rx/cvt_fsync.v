@@ -24,6 +24,8 @@ module cvt_fsync (
     input wire                   result_queued,
     input wire                   result_valid,
     input wire                   result_ok,
+    input wire                   loops_restart,
+    input wire                   acquire_start,
 
     input wire                     s_valid,
     input wire [`CVT_SAMPLE_W-1:0] s_i,
@@ -50,7 +52,8 @@ module cvt_fsync (
     output wire [`CVT_LOCK_W-1:0] lock_state,
     output wire                   ev_frame,
     output wire                   ev_loss,
-    output wire                   ev_discard
+    output wire                   ev_discard,
+    output wire                   restart_request
 );
 
   localparam SAMPLE_W = `CVT_SAMPLE_W;
@@ -85,6 +88,10 @@ module cvt_fsync (
   localparam CANDIDATES = 4;
   localparam SETTLE_W = 9;
   localparam [SETTLE_W-1:0] SETTLE_LAST = {SETTLE_W{1'b1}};
+  localparam [SETTLE_W-1:0] SETTLE_ACQUIRE = 9'd192;
+  localparam UNLOCKED_W = 10;
+  localparam [UNLOCKED_W-1:0] UNLOCKED_QPSK = 10'd422;
+  localparam [UNLOCKED_W-1:0] UNLOCKED_BPSK = 10'd806;
 
   // EVM reference points
   localparam [SAMPLE_W-1:0] AMPLITUDE_QPSK = 16'd11180;
@@ -479,21 +486,50 @@ module cvt_fsync (
   wire [1:0] chosen_rotation = held_choice ? held_rotation : free_rotation;
 
   // Loop settling
-  // Lock is declared no earlier than 512 symbols after reset or a loss of
-  // lock, when the coarse frequency loop has left its acquisition blocks. A
-  // loss restarts the loops, and their last large steps would otherwise fall
-  // in the first frames taken in lock. A header verified before then stays a
-  // candidate for the next slot.
+  // Lock is declared no earlier than 512 symbols after reset, a signal step or
+  // a loss of lock, and no earlier than 320 symbols after the coarse loop's
+  // first acquisition block, which restarts the timing loop's gear. The timing
+  // loop's first large steps would otherwise fall in the first frame taken in
+  // lock and spoil its stamp. A header verified before then stays a candidate
+  // for the next slot.
   always @(posedge clk) begin
     if (!run) begin
       settle_count_reg <= {SETTLE_W{1'b0}};
       settled_reg      <= 1'b0;
-    end else if (decide && lost) begin
+    end else if (loops_restart || (decide && lost)) begin
       settle_count_reg <= {SETTLE_W{1'b0}};
       settled_reg      <= 1'b0;
+    end else if (acquire_start) begin
+      if (settled_reg || settle_count_reg > SETTLE_ACQUIRE) settle_count_reg <= SETTLE_ACQUIRE;
+      settled_reg <= 1'b0;
     end else if (decide && !settled_reg) begin
       settle_count_reg <= settle_count_reg + 1'b1;
       if (settle_count_reg == SETTLE_LAST) settled_reg <= 1'b1;
+    end
+  end
+
+  // Restart of a port that does not lock
+  // Three slots after the wait without a lock the loops are restarted as on
+  // a loss. Only a step or a loss restarts them otherwise, and a coarse loop
+  // still holding the frequency of an earlier signal may keep every header
+  // of a new one below the search threshold, so the port would never lock.
+  reg [UNLOCKED_W-1:0] unlocked_count_reg;
+  reg restart_request_reg;
+  wire [UNLOCKED_W-1:0] unlocked_last = bpsk ? UNLOCKED_BPSK : UNLOCKED_QPSK;
+  wire unlocked_expired = decide && settled_reg && (state_reg != LOCKED) &&
+      (state_next != LOCKED) && (unlocked_count_reg == unlocked_last);
+
+  always @(posedge clk) begin
+    if (!run) begin
+      unlocked_count_reg  <= {UNLOCKED_W{1'b0}};
+      restart_request_reg <= 1'b0;
+    end else begin
+      restart_request_reg <= unlocked_expired;
+      if (!settled_reg || state_reg == LOCKED || unlocked_expired) begin
+        unlocked_count_reg <= {UNLOCKED_W{1'b0}};
+      end else if (decide) begin
+        unlocked_count_reg <= unlocked_count_reg + 1'b1;
+      end
     end
   end
 
@@ -792,21 +828,22 @@ module cvt_fsync (
     end
   end
 
-  assign sym_valid      = sym_valid_reg;
-  assign sym_i          = sym_i_reg;
-  assign sym_q          = sym_q_reg;
-  assign sym_index      = sym_index_reg;
-  assign frame_start    = frame_start_reg;
-  assign frame_stamp    = frame_stamp_reg;
-  assign frame_tset     = frame_tset_reg;
-  assign frame_end      = frame_end_reg;
-  assign frame_evm_err  = end_evm_err_reg;
-  assign frame_evm_ref  = end_evm_ref_reg;
-  assign frame_abort    = abort_reg;
-  assign frame_boundary = boundary_reg;
-  assign lock_state     = state_reg;
-  assign ev_frame       = ev_frame_reg;
-  assign ev_loss        = ev_loss_reg;
-  assign ev_discard     = ev_discard_reg;
+  assign sym_valid       = sym_valid_reg;
+  assign sym_i           = sym_i_reg;
+  assign sym_q           = sym_q_reg;
+  assign sym_index       = sym_index_reg;
+  assign frame_start     = frame_start_reg;
+  assign frame_stamp     = frame_stamp_reg;
+  assign frame_tset      = frame_tset_reg;
+  assign frame_end       = frame_end_reg;
+  assign frame_evm_err   = end_evm_err_reg;
+  assign frame_evm_ref   = end_evm_ref_reg;
+  assign frame_abort     = abort_reg;
+  assign frame_boundary  = boundary_reg;
+  assign lock_state      = state_reg;
+  assign restart_request = restart_request_reg;
+  assign ev_frame        = ev_frame_reg;
+  assign ev_loss         = ev_loss_reg;
+  assign ev_discard      = ev_discard_reg;
 
 endmodule
