@@ -63,7 +63,7 @@ First review
      - high
      - The Luise estimator at 1 to 3-sample lags is biased and noisy through the
        matched filter's correlated noise, so a 1% offset could not be acquired.
-     - Symbol-spaced lags, M = 12, chosen on the floating-point model.
+     - Symbol-spaced lags, M = 10, chosen on the floating-point model.
      - model_luise, cfc_offset, cfc_loop
    * - 7
      - high
@@ -126,3 +126,94 @@ Second review
      - A time set refuses and counts every frame accepted under the old time and
        clears the compare channel.
      - txq_directed, tbase_directed, mod_timeset, mod_tbase_timeset
+
+Third review
+------------
+
+The changes to the receive rules and the converter timing (decoder results
+reported to the frame synchronizer, frames closed at the next header, the held
+rotation, the restart on a loss, the recovery bound, the registered converter
+inputs and the coarse loop's line test) were reviewed from the specification and
+the design descriptions alone, by a reviewer who had no part in them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 8 40 40 24
+
+   * - case
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - 1
+     - high
+     - A port that has not locked cannot lose lock, so nothing restarted its
+       coarse loop. The loop acquired a signal at +2% of the symbol rate, that
+       signal stopped before lock, and a clean signal at -1% of the same power
+       was never decoded, because the residual turned every header by 140
+       degrees and no header reached the search threshold.
+     - A port not locked within three slots after its lock wait pulses the same
+       restart as a loss, which clears the coarse word and starts a new wait. It
+       is not counted as a loss.
+     - fsync_dark_restart_qpsk, fsync_dark_restart_oqpsk
+   * - 2
+     - medium
+     - Locked on a false header, with the first true header up to one slot
+       after the wait and a decoder lag of 0.8 slot (large build, three other
+       ports busy), the first good packet can leave 12.2 slots after the clean
+       signal starts, against a bound of 12.
+     - None yet. The bound stands and is listed among the known issues.
+     - tb_rec_barker_payload (one case, within the bound)
+   * - 3
+     - medium
+     - A receive disable during the 13 symbols in which a complete frame waits
+       for its next header lost the frame, where the specification said it was
+       delivered.
+     - The specification now calls a frame complete only once it is closed at
+       the next header position. A disable abandons a waiting frame and its
+       sequence-number gap is listed.
+     - tb_reset_halves (a disable in mid-frame, not at this position)
+   * - 4
+     - medium
+     - A frame taken one to four cycles before a time set could leave its
+       compare value loaded in the new time base.
+     - No fault. The load requires the held frame and is blocked in the cycle of
+       the time set, and the held frame is refused in that cycle.
+     - mod_tbase_timeset_take
+   * - 5
+     - low
+     - Failures were counted in header order, but a discard counted when it was
+       made, so the two rules disagreed when a good result was still pending.
+     - The specification states one order for the failure count's events.
+     - fsync_fail_runs_qpsk, fsync_fail_runs_oqpsk
+   * - 6
+     - low
+     - The specification did not say whether the frame of the header that
+       brings the fourth failure is received in lock.
+     - The specification now says what happens to that frame.
+     - none
+   * - 7
+     - low
+     - "End of a frame" for a mode commit became ambiguous once frames close at
+       the next header.
+     - None yet. The commit is taken at the last payload position.
+     - tb_commit_rx
+   * - 8
+     - low
+     - The specification does not say where the 12-slot recovery count starts
+       after a reset or a receive enable.
+     - None yet. The recovery tests count from the first slot after the lock
+       wait.
+     - none
+   * - 9
+     - low
+     - The specification does not say what the plant delay of an arrival is
+       measured from, now that a DAC sample appears one edge after its strobe.
+     - None yet. The testbench counts the delay from the DAC sample index.
+     - range runs
+   * - 10
+     - low
+     - The design descriptions disagreed on the loops' gears during the lock
+       wait, and the first review named 12 lags where the design uses 10.
+     - Both texts now follow the synchronization design.
+     - none

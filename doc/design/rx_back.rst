@@ -161,8 +161,9 @@ waits at least 320 more symbols, or the rest of the 512 if that is longer. In
 and stamp its first frame 1.0 sample late, where the bound is 0.4 sample. A
 header that verifies earlier stays a candidate for the next slot. The 512 symbols are the 2,048
 input samples of the coarse frequency loop's acquisition blocks, and its last
-large steps would otherwise fall into the first frames taken in lock. The phase
-and timing loops run in their wider acquisition gear over the same span (see
+large steps would otherwise fall into the first frames taken in lock. Over the
+same span the phase loop holds its integrator while the coarse loop acquires,
+and the phase and timing loops then run in their wider acquisition gears (see
 the synchronization design), so they have caught up by the time the first frame
 is delivered. In the top-level loopback tests at Eb/N0 10 dB (seed 7, F = 1)
 the first frame in lock then decodes, where it used to fail its syndrome with
