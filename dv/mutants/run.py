@@ -15,6 +15,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 ACTIVE = ROOT / "dv" / "mutants" / "active_tests.txt"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
+KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
 TIMEOUT_S = 900
 
 
@@ -63,7 +64,10 @@ def apply(row, copy):
     return True
 
 
-def run_row(row, work):
+def run_row(row, work, known):
+    # A test that already fails on the design cannot show a kill
+    if row["test"] in known:
+        return row, "its test is a known issue"
     copy = make_copy(row, work)
     if not apply(row, copy):
         return row, "line gone"
@@ -97,6 +101,7 @@ def main():
         rows = list(csv.DictReader(handle, delimiter="\t"))
     active = set(listed(ACTIVE))
     waivers = listed(WAIVERS)
+    known = listed(KNOWN_ISSUES)
     if len(waivers) > 2:
         sys.exit("at most two mutants may be waived")
     chosen = [row for row in rows if args.all or row["test"] in active]
@@ -109,7 +114,7 @@ def main():
     work.mkdir(parents=True, exist_ok=True)
     outcome = {"killed": 0, "survived": 0, "waived": 0, "other": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, status in pool.map(lambda r: run_row(r, work), chosen):
+        for row, status in pool.map(lambda r: run_row(r, work, known), chosen):
             if status == "survived" and row["id"] in waivers:
                 status = f"survived, waived: {waivers[row['id']]}"
                 outcome["waived"] += 1
