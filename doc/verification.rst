@@ -303,6 +303,15 @@ tb_rec_freq_far               OQPSK locked at -1% of the symbol rate, then the  
                               carrier steps to +1% and later back, phase continuous   on another signal
 tb_rec_freq_transient         OQPSK locked at -1%, the carrier at -5% for two slots   recovery bound: loops pulled
                               to pull the coarse estimate far off, then back at -1%   off by a transient
+tb_rec_unlocked_far           OQPSK signal A at +2% of the symbol rate on the air     recovery bound: unlocked
+                              when the receive half is enabled, stopped by a signal   port with its coarse loop
+                              gap at the end of the 512-symbol lock wait, so the      on another signal
+                              port never locks to A (A stopped early, its frames
+                              are ordinary), then signal B at -1% at the same power
+                              from the next whole frame. RX_LOSS must stay 0 for the
+                              restart, and the first good frame may come after the
+                              frames of A plus 12
+                              (both builds by hand; small build in ``make test``)
 tb_rec_slip180                180 degree carrier slips at the same three places       recovery bound, corner case:
                                                                                       180 degree slip after lock
 tb_rec_slip_missing_header    a 180 degree slip just after a header with the next     inverted payload before a
@@ -406,7 +415,9 @@ first packet with SYN_OK that carries a frame of the stretch must leave on
 ``m_axis_rx`` (its first word) no later than 12 slots after that point, and
 every later frame of the stretch must then decode. The frames after the receive
 enable form a stretch too. The log gives each stretch's recovery in frames and
-slots on a line that starts with ``recovery:``.
+slots on a line that starts with ``recovery:``. The one exception is
+``tb_rec_unlocked_far``, which never locks before its disturbance. Its receive
+half is enabled one slot into signal A, and its only stretch is signal B.
 
 The scoreboard's checks stay on, with three changes. Packets without SYN_OK are
 allowed, they are not held to the timestamp bound because a disturbed frame may

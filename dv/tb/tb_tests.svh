@@ -39,6 +39,7 @@ task automatic run_test(string name);
     "tb_rec_oqpsk_pairing": test_rec_oqpsk_pairing();
     "tb_rec_freq_far": test_rec_freq_far();
     "tb_rec_freq_transient": test_rec_freq_transient();
+    "tb_rec_unlocked_far": test_rec_unlocked_far();
     "tb_rec_slip180": test_rec_slip180();
     "tb_rec_slip_missing_header": test_rec_slip_missing_header();
     "tb_rec_step20": test_rec_step20();

@@ -285,6 +285,58 @@ task automatic test_rec_midstream_loss();
   recovery_finish();
 endtask
 
+// Signal A at +2% of the symbol rate is on the air when the receive half is enabled and
+// stops at the end of the 512-symbol lock wait, so the coarse loop holds A but the port
+// never locks to it. A gap then runs to the next frame, from which signal B at -1% goes
+// on at the same power. The port has to restart its loops by itself, which is not a
+// loss of lock.
+task automatic test_rec_unlocked_far();
+  int frames = 34;
+  int first_b = 0;
+  int losses;
+  longint slot = slot_length(MOD_OQPSK, 0);
+  longint cut;
+  reset_dut();
+  fresh_models();
+  recovery_frames.delete();
+  recovery_first_clean.delete();
+  recovery_last_clean.delete();
+  recovery_names.delete();
+  watchdog_cycles = longint'(frames + 12) * slot * 15 * 2;
+  configure_port(0, MOD_OQPSK, 0);
+  channel[0].noise_on = 1;
+  channel[0].ebn0_db = 10.0;
+  channel[0].delay = uniform(20.0, 200.0);
+  channel[0].phase = uniform(0.0, 360.0);
+  channel[0].freq = 0.02 / 4.0;
+
+  // The transmit half runs alone for a slot of signal A, with the scoreboard listening
+  write_reg(port_reg(0, PREG_CTRL), 32'h1);
+  tx_enabled[0] = 1'b1;
+  rx_listening[0] = 1'b1;
+  queue_stream(0, frames, launch_ahead(0, 2));
+  for (int n = 0; n < tx_queue[0].size(); n++) recovery_frames.push_back(tx_queue[0][n]);
+  scoreboard[0].require_syn_ok = 1'b0;
+  scoreboard[0].check_failed_stamps = 1'b0;
+  wait_samples(recovery_at(1, 0) - strobe_index);
+  write_reg(port_reg(0, PREG_CTRL), 32'h3);
+
+  // Signal A ends with the lock wait, signal B starts with the next whole frame
+  cut = strobe_index + 512 * 4;
+  while (recovery_at(first_b, -8) <= cut) first_b++;
+  channel[0].gap_at.push_back(cut);
+  channel[0].gap_length.push_back(recovery_at(first_b, -8) - cut);
+  channel[0].freq_step_at.push_back(cut);
+  channel[0].freq_step.push_back(-0.03 / 4.0);
+  $display("tb_top: receive half enabled at sample %0d, signal A cut at sample %0d, signal B from frame %0d",
+           strobe_index, cut, first_b);
+  recovery_segment("signal B at -1% after an unlocked port held signal A at +2%", first_b, frames - 1);
+  scoreboard[0].allowed_losses += first_b;
+  recovery_finish(first_b + RECOVERY_SLOTS);
+  read_counter(0, PREG_RX_LOSS, losses);
+  check(losses == 0, $sformatf("RX_LOSS %0d after the restart of an unlocked port, expected 0", losses));
+endtask
+
 // Frames whose payload is turned by 180 degrees over symbols 30 to 69, which the
 // phase and timing loops do not see. Three failures with a good frame after them,
 // three times, keep the lock. Four in a row end it exactly once.
