@@ -712,10 +712,10 @@ the lines and 90% of the branches of the RTL.
 The run keeps at most ``JOBS`` cores busy. A test counts as one of them. A
 model build counts as one and may run two compiler processes, because most of
 its time goes into one large file, and a build of the top-level testbench
-counts as two and may run four (one and two when ``JOBS`` is below 4). Ready work starts longest
-path first: a build goes ahead of the tests waiting for it, ranked by its own
-time plus that of its longest test, and the tests then go longest first. The
-times come from ``durations.json`` of the previous run in the same output
+counts as two and may run four (one and two when ``JOBS`` is below 4). Ready
+work starts longest path first. A build is ranked by its own time plus that of
+its longest test, or of all its tests spread over ``JOBS`` cores when that is
+more, and a test by its own time. The times come from ``durations.json`` of the previous run in the same output
 folder, and before any run from fixed first estimates that put the top-level
 testbench first. A test starts as soon as all its models are built. New tests
 join through ``make list-tests`` with no change to the coverage scripts.
@@ -997,6 +997,12 @@ missed too, and these weaknesses are known.
        bounds derived from the requirement-level budget in the synchronization
        design. The tests were run with seed 7 only since then.
    * - coverage run
-     - ``make coverage`` was run over 69 of the registered tests only (lines
-       95.6%, branches 96.5% over them). A full run of both builds takes over an
-       hour and is not yet in CI.
+     - ``make coverage`` has not yet completed over the full test list, so the
+       90% line and branch targets and the test plan's cover points are not
+       shown for it, and neither is the half-hour aim of CI. It was run with
+       ``JOBS=4`` on a machine loaded about five times over by other work. There
+       each build of the top-level testbench took about 30 minutes and 16 of 185
+       tests finished within an hour. The 15 top-level simulations that passed
+       reach 86.8% of the lines and 81.6% of the branches between them, and they
+       took 0.2 to 53 s of processor time each. An earlier run over 69 tests,
+       with the top level at ``-O0``, reached 95.6% and 96.5%.
