@@ -308,9 +308,11 @@ tb_rec_unlocked_far           OQPSK signal A at +2% of the symbol rate on the ai
                               gap at the end of the 512-symbol lock wait, so the      on another signal
                               port never locks to A (A stopped early, its frames
                               are ordinary), then signal B at -1% at the same power
-                              from the next whole frame. RX_LOSS must stay 0 for the
-                              restart, and the first good frame may come after the
-                              frames of A plus 12
+                              from the next whole frame. The restart of the loops
+                              must not count in RX_LOSS, so RX_LOSS is at most a
+                              quarter of DEC_SYNFAIL (a lock to B before the restart
+                              may end after four failed frames). The first good
+                              frame may come after the frames of A plus 12
                               (both builds by hand; small build in ``make test``)
 tb_rec_slip180                180 degree carrier slips at the same three places       recovery bound, corner case:
                                                                                       180 degree slip after lock

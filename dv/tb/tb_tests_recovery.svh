@@ -293,7 +293,7 @@ endtask
 task automatic test_rec_unlocked_far();
   int frames = 34;
   int first_b = 0;
-  int losses;
+  int losses, synfail;
   longint slot = slot_length(MOD_OQPSK, 0);
   longint cut;
   reset_dut();
@@ -333,8 +333,13 @@ task automatic test_rec_unlocked_far();
   recovery_segment("signal B at -1% after an unlocked port held signal A at +2%", first_b, frames - 1);
   scoreboard[0].allowed_losses += first_b;
   recovery_finish(first_b + RECOVERY_SLOTS);
+
+  // A lock to signal B before the restart may end after four failed frames, which
+  // counts. A restart counted as a loss would show without the failures.
   read_counter(0, PREG_RX_LOSS, losses);
-  check(losses == 0, $sformatf("RX_LOSS %0d after the restart of an unlocked port, expected 0", losses));
+  read_counter(0, PREG_DEC_SYNFAIL, synfail);
+  check(losses * 4 <= synfail, $sformatf("RX_LOSS %0d with DEC_SYNFAIL %0d: a loss without four failed frames",
+                                         losses, synfail));
 endtask
 
 // Frames whose payload is turned by 180 degrees over symbols 30 to 69, which the
