@@ -8,19 +8,13 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 
+from selftest import SelfTest  # noqa: E402
+
 import cvt_chain  # noqa: E402
 import cvt_model  # noqa: E402
 
-failures = []
-checks = 0
-
-
-def check(condition, message):
-    global checks
-    checks += 1
-    print(("PASS " if condition else "FAIL ") + message)
-    if not condition:
-        failures.append(message)
+selftest = SelfTest("model_chain")
+check = selftest.check
 
 
 rng = np.random.default_rng(int(sys.argv[1]) if len(sys.argv) > 1 else 7)
@@ -123,5 +117,4 @@ frames = [f["frame"] for f in result["delivered"]]
 check(not set(frames) & {5, 6, 8} and {4, 7, 9} <= set(frames) and all(f["good"] for f in result["delivered"]),
       f"idle frames 5, 6 and 8 skipped, delivered {frames}")
 
-print(f"model_chain: {checks} checks, {len(failures)} failures")
-sys.exit(1 if failures else 0)
+selftest.finish()

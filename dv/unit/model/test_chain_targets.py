@@ -8,19 +8,13 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 
+from selftest import SelfTest  # noqa: E402
+
 import cvt_chain  # noqa: E402
 import cvt_model  # noqa: E402
 
-failures = []
-checks = 0
-
-
-def check(condition, message):
-    global checks
-    checks += 1
-    print(("PASS " if condition else "FAIL ") + message)
-    if not condition:
-        failures.append(message)
+selftest = SelfTest("model_chain_targets")
+check = selftest.check
 
 
 rng = np.random.default_rng(int(sys.argv[1]) if len(sys.argv) > 1 else 7)
@@ -40,5 +34,4 @@ for mod, name in ((cvt_model.QPSK, "QPSK"), (cvt_model.OQPSK, "OQPSK")):
     check(abs(bias) <= 0.01, f"{name}: timestamp bias {bias:+.4f} +- {bound:.4f} symbols, target at most 0.01")
     check(rms <= 0.03, f"{name}: timestamp RMS {rms:.4f} symbols, target at most 0.03")
 
-print(f"model_chain_targets: {checks} checks, {len(failures)} failures")
-sys.exit(1 if failures else 0)
+selftest.finish()

@@ -8,19 +8,13 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 
+from selftest import SelfTest  # noqa: E402
+
 import cvt_chain  # noqa: E402
 import cvt_model  # noqa: E402
 
-failures = []
-checks = 0
-
-
-def check(condition, message):
-    global checks
-    checks += 1
-    print(("PASS " if condition else "FAIL ") + message)
-    if not condition:
-        failures.append(message)
+selftest = SelfTest("model_coarse")
+check = selftest.check
 
 
 rng = np.random.default_rng(int(sys.argv[1]) if len(sys.argv) > 1 else 7)
@@ -76,5 +70,4 @@ coarse.run(front_end(signal([0.01] * 16, 6.0)), restarts=[10 * BLOCK + 100])
 check(len(coarse.acquire_starts) == 2 and coarse.acquire_starts[1] == 11 * BLOCK + 100 + coarse.update_delay,
       f"restart at {10 * BLOCK + 100}: acquisitions start at {coarse.acquire_starts}")
 
-print(f"model_coarse: {checks} checks, {len(failures)} failures")
-sys.exit(1 if failures else 0)
+selftest.finish()

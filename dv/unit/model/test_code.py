@@ -8,19 +8,13 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 
+from selftest import SelfTest  # noqa: E402
+
 import cvt_code  # noqa: E402
 import cvt_model  # noqa: E402
 
-failures = []
-checks = 0
-
-
-def check(condition, message):
-    global checks
-    checks += 1
-    if not condition:
-        failures.append(message)
-        print("FAIL", message)
+selftest = SelfTest("model_code", quiet=True)
+check = selftest.check
 
 
 # Ranks
@@ -132,5 +126,4 @@ for log2f in range(5):
 waveform, reference = cvt_model.tx_waveform(payloads[40], cvt_model.QPSK, 2)
 check(len(waveform) > 141 * 16 and np.abs(waveform.real).max() <= 1989, "frame waveform within the DAC range")
 
-print(f"model_code: {checks} checks, {len(failures)} failures")
-sys.exit(1 if failures else 0)
+selftest.finish()

@@ -9,21 +9,15 @@ import numpy as np
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
+from selftest import SelfTest  # noqa: E402
+
 import cvt_decoder  # noqa: E402
 import cvt_fer  # noqa: E402
 import cvt_model  # noqa: E402
 import reference_decoder  # noqa: E402
 
-failures = []
-checks = 0
-
-
-def check(condition, message):
-    global checks
-    checks += 1
-    if not condition:
-        failures.append(message)
-        print("FAIL", message)
+selftest = SelfTest("model_decoder", quiet=True)
+check = selftest.check
 
 
 seed = int(sys.argv[1]) if len(sys.argv) > 1 else 7
@@ -146,5 +140,4 @@ for name in ("fixed", "minsum", "bp"):
 check(high["fixed"]["mean_iterations"] < 3, "mean iterations at 4.5 dB")
 check(low["fixed"]["fer"] >= low["bp"]["fer"] - 0.05, "fixed point not better than sum-product")
 
-print(f"model_decoder: {checks} checks, {len(failures)} failures, K variants differing {differ_by_k}")
-sys.exit(1 if failures else 0)
+selftest.finish(f", K variants differing {differ_by_k}")

@@ -8,19 +8,13 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 
+from selftest import SelfTest  # noqa: E402
+
 import cvt_demap  # noqa: E402
 import cvt_model  # noqa: E402
 
-failures = []
-checks = 0
-
-
-def check(condition, message):
-    global checks
-    checks += 1
-    if not condition:
-        failures.append(message)
-        print("FAIL", message)
+selftest = SelfTest("model_demap", quiet=True)
+check = selftest.check
 
 
 rng = np.random.default_rng(int(sys.argv[1]) if len(sys.argv) > 1 else 7)
@@ -123,5 +117,4 @@ noisy_q = (-11180 + 1118 * rng.standard_normal(141)).round().astype(int)
 error, reference = cvt_demap.evm_sums(noisy_i, noisy_q, cvt_model.QPSK)
 check(abs(np.sqrt(error / reference) - 0.1) < 0.02, f"EVM of 10% noise reads {np.sqrt(error / reference):.3f}")
 
-print(f"model_demap: {checks} checks, {len(failures)} failures")
-sys.exit(1 if failures else 0)
+selftest.finish()

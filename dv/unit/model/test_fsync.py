@@ -8,19 +8,13 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 
+from selftest import SelfTest  # noqa: E402
+
 import cvt_chain  # noqa: E402
 import cvt_model  # noqa: E402
 
-failures = []
-checks = 0
-
-
-def check(condition, message):
-    global checks
-    checks += 1
-    print(("PASS " if condition else "FAIL ") + message)
-    if not condition:
-        failures.append(message)
+selftest = SelfTest("model_fsync")
+check = selftest.check
 
 
 rng = np.random.default_rng(int(sys.argv[1]) if len(sys.argv) > 1 else 7)
@@ -104,5 +98,4 @@ check(sync.discards == 4 and sync.losses == 1 and (sync.loss_symbols[0] - 13) //
       f"four discards in a row return to search at header 11: discards {sync.discards}, losses {sync.losses} "
       f"at {sync.loss_symbols}")
 
-print(f"model_fsync: {checks} checks, {len(failures)} failures")
-sys.exit(1 if failures else 0)
+selftest.finish()

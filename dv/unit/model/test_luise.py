@@ -9,6 +9,8 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
 
+from selftest import SelfTest  # noqa: E402
+
 import cvt_chain  # noqa: E402
 import cvt_model  # noqa: E402
 
@@ -22,16 +24,8 @@ args = parser.parse_args()
 BIAS_LIMIT = 0.001
 SPREAD_LIMIT = {cvt_model.QPSK: 0.0035, cvt_model.OQPSK: 0.0055}
 
-failures = []
-checks = 0
-
-
-def check(condition, message):
-    global checks
-    checks += 1
-    print(("PASS " if condition else "FAIL ") + message)
-    if not condition:
-        failures.append(message)
+selftest = SelfTest("model_luise")
+check = selftest.check
 
 
 def estimates(offset, ebn0, mod, lags, lag_step, rng):
@@ -66,5 +60,4 @@ for mod, name in ((cvt_model.QPSK, "QPSK"), (cvt_model.OQPSK, "OQPSK")):
 error = estimates(0.01, 6.0, cvt_model.QPSK, 3, 1, rng) - 0.01
 check(error.mean() < -0.002, f"1, 2 and 3-sample lags read {error.mean():+.4%} low at +1%")
 
-print(f"model_luise: {checks} checks, {len(failures)} failures, M = {lags}")
-sys.exit(1 if failures else 0)
+selftest.finish(f", M = {lags}")
