@@ -598,12 +598,10 @@ Results
 
 The regression figures come from ``make test BUILD=small SEED=7`` and ``make
 test BUILD=large SEED=7`` on the committed design. The measurement runs ran
-with SEED=7, each on the main commit its row names. The throughput run and
-the large build's FER run on de14b12 were not repeated on 42a54d5 for lack of
-time. Between the two, the receive loops
-changed (the phase loop's integrator held while the coarse loop acquires, the
-BPSK phase error scale and the AGC's exponent timing) and so did the
-modulator's handling of a time set.
+with SEED=7. The rows marked "committed RTL" were measured on the RTL as it is
+committed. The other rows name the main commit they ran on and are kept to
+show how the figures moved with the receive changes; the launch sweep and
+single-delay range rows ran on RTL whose transmit side is unchanged since.
 
 .. list-table::
    :header-rows: 1
@@ -615,6 +613,26 @@ modulator's handling of a time set.
      - every registered test passes except the known issues below
    * - ``make test BUILD=large SEED=7``
      - every registered test passes except the known issues below
+   * - ``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200 JOBS=2``, committed RTL
+     - 192 of 200 trials (96.0%, 95% interval 92.3 to 98.0%) decode within
+       eight frames, target 95%: met
+   * - ``make sim BUILD=large TEST=acq FOFF=-0.01 SEEDS=200 JOBS=2``, committed RTL
+     - 191 of 200 trials (95.5%, 95% interval 91.7 to 97.6%): met
+   * - ``make sim BUILD=small TEST=fer EBN0=3.5:0.25:5.5 JOBS=3``, committed RTL
+     - about 1,000 frames a point: FER 0.23, 0.17, 0.070, 0.043, 0.019,
+       0.016, 0.0040, 0.0010 and 0.0010 from 3.5 to 5.5 dB. The receiver
+       reaches 1e-2 at 4.83 dB and the model with ideal synchronization at
+       3.86 dB, a gap of 0.98 dB against 0.3 dB: missed
+   * - ``make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200 SEEDS=20 JOBS=3``, committed RTL
+     - OQPSK, 20 trials per ppm value, four ports, 5,519 timestamps: bias
+       0.00066 and RMS 0.0191 of a symbol overall: met. Worst ppm value and
+       port: bias 0.0031 (-200 ppm, port 3), RMS 0.0244 (-200 ppm, port 1)
+   * - ``make sim TEST=throughput BUILD=large JOBS=1``, committed RTL
+     - 1,997 packets per port of 2,000 frames at 16 iterations (the first three
+       frames of each port arrive before lock), receive host ready half of the
+       time, no RX_OVERFLOW and no DEC_HOSTDROP: met
+   * - ``make synth BUILD=large``, committed RTL
+     - 336,646 cells, the clock estimated met with 0 ps to spare
    * - ``make run-tb_launch_sweep BUILD=small SEED=7``
      - 225 steps, 450 frames on their samples, every event phase with every
        modulation and F; 30 s alone, 120 s with another simulation running
@@ -890,7 +908,10 @@ one, and cells are counted after synthesis. The rows of ``cvt_rxfe`` and
 ``cvt_fsync`` come from a later run of the changed units alone (``make -j3
 unit-cvt_rxfe unit-cvt_fsync unit-cvt_cfc BUILD=small NUM_CORES=1``), and the
 row of ``cvt_cfc`` from one after its last change (``make unit-cvt_cfc
-BUILD=small NUM_CORES=3``).
+BUILD=small NUM_CORES=3``). The frame synchronizer changed once more after
+those runs, and its row comes from ``make pnr-cvt_fsync eqcheck-cvt_fsync
+BUILD=small NUM_CORES=2`` on the committed RTL. No other unit's RTL changed
+after its run.
 
 ============== ====== ====== ======== ======= ======== ======= ===========
 unit           cells  nets   setup WC hold WC setup BC hold BC equivalence
@@ -905,11 +926,11 @@ unit           cells  nets   setup WC hold WC setup BC hold BC equivalence
 ``cvt_cfc``    13420  20113  38.1     69.2    573.7    9.5     equal
 ``cvt_ffc``    4483   6676   21.2     74.6    563.8    10.0    equal
 ``cvt_tim``    5726   9054   19.5     71.3    568.8    8.9     equal
-``cvt_fsync``  13097  21568  91.7     77.4    605.6    9.1     equal
+``cvt_fsync``  13173  21810  64.4     77.3    596.7    9.9     equal
 ``cvt_demap``  2790   5448   71.5     77.4    328.4    8.8     equal
 ============== ====== ====== ======== ======= ======== ======= ===========
 
-``make gate BUILD=small`` synthesized 120,169 cells, and both gate-level runs
+``make gate BUILD=small`` on the committed RTL synthesized 120,067 cells, and both gate-level runs
 passed: the reset test's 1,608 checks of the control outputs and the 165 checks
 of ``tb_smoke``. The data outputs were known after reset too, but for
 ``m_axis_rx_tdata``, which holds no reset.
@@ -969,14 +990,24 @@ missed too, and these weaknesses are known.
        with no loss or discard, and the failures are single frames that the
        decoder does not correct, which points to the symbols ahead of the frame
        synchronizer. No change that meets the target has been shown yet.
-   * - whole-design timing
-     - ``make synth BUILD=large`` estimates a miss of 139 ps at 600 MHz
-       (336,915 cells). The converter inputs are registered at the top, which
-       removed the path from ``adc_strobe``, but the constraints now time
-       ``rst`` too. The worst paths run from ``rst`` through the reset tree of
-       some 91,000 registers into the coarse frequency unit's multipliers, and
-       to the combinational ready and valid gates at the AXI outputs. Every
-       unit meets the clock alone after layout (``make pnr BUILD=small``).
+   * - whole-design timing margin
+     - ``make synth BUILD=large`` on the committed RTL estimates the clock met
+       with 0 ps to spare (336,646 cells), the latest path running from a port's
+       active configuration into the phase loop's multiplier. Runs on earlier
+       RTL, on a heavily loaded machine, estimated misses of 139 to 212 ps on
+       paths from ``rst`` through the reset tree of some 92,000 registers. The
+       margin is nil. A registered and replicated reset at the top would remove
+       those paths, but it delays the first accepted transfer after reset by a
+       cycle, which the specification's reset rules would have to follow.
+   * - recovery bound margin
+     - Worked step by step, a port locked on a false header can deliver its
+       first good packet 12.2 slots after a clean signal starts when the first
+       true header falls just after the lock wait and the decoder is busy with
+       three other ports, against the bound of 12. The recovery tests measure
+       8.2 to 11.2 slots in their cases and run on the small build only.
+   * - frame synchronizer size
+     - ``rtl/rx/cvt_fsync.v`` has grown to about 850 lines, past the size at
+       which a module should be split.
    * - unknown read taken as any value
      - The correlation module of the coarse frequency unit is proved equal with
        an unknown value of the RTL allowed to take any value in the netlist,

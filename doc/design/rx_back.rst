@@ -207,11 +207,10 @@ discarded (``frame_abort``):
 decision at the next header position             the waiting frame
 ================================================ ================================
 header at the held rotation and pairing          closed
-header that turns the rotation by 180 degrees    discarded, ``ev_discard``
-at the same pairing
+same pairing, rotation turned by 180 degrees     discarded, ``ev_discard``
 header at any other new rotation or pairing      closed
 no header (missing, also the third miss)         closed
-return to search after four failures            discarded, with the loss
+return to search after four failures             discarded, with the loss
 receive disable before the decision              abandoned (``llr_abort``)
 ================================================ ================================
 

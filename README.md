@@ -13,9 +13,10 @@ SystemVerilog and the reference model is Python.
                     v
                   cvt_mod[p] ----------------------------------------------> dac_i/q[p]
 
- adc_i/q[p] --> cvt_rxfe --> cvt_cfc --> cvt_ffc --> cvt_tim --> cvt_fsync --> cvt_demap
-                                                                   | stamps     | LLRs
-                                                                   v            v
+ adc_strobe, adc_i/q[p] --> input registers (one strobe copy per unit half)
+   --> cvt_rxfe --> cvt_cfc --> cvt_ffc --> cvt_tim --> cvt_fsync --> cvt_demap
+                                                          ^  | stamps    | LLRs
+                                        per-frame results |  v           v
                                            cvt_dec (shared): slots, job queue, core --> m_axis_rx
  s_axil <--> cvt_regs --> modes, enables, gains; counters and interrupts --> irq
 ```
@@ -36,15 +37,18 @@ SystemVerilog and the reference model is Python.
 | `make elab` | synthesis front end: no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the encoder arbiter and the decoder job queue |
 | `make mutants` | the 30 one-line RTL faults of `dv/mutants/mutants.tsv`, each against its test |
-| `make coverage` | line and branch coverage of the RTL in Verilator over the same tests |
+| `make coverage` | line and branch coverage of the RTL and the test plan's cover points, in Verilator over the tests of both builds |
+| `make dec-planted-saturation BUILD=small` | a deliberate test bug on a copy of the tree, caught by the decoder state check |
 | `make pnr BUILD=small` | synthesis, layout and equivalence of the small build, unit by unit |
-| `make synth BUILD=large` | synthesis at the ASAP7 slow corner |
-| `make sim TEST=range\|acq\|fer ...` | measurement runs of the top-level testbench |
+| `make gate BUILD=small` | the synthesized small build from unknown state through reset, then `tb_smoke` |
+| `make synth BUILD=large` | synthesis of the whole large build at the ASAP7 slow corner |
+| `make sim TEST=range\|acq\|fer\|throughput ...` | measurement runs of the top-level testbench (`dv/tb/sim.mk`) |
 
-The whole small build synthesizes to about 118,000 cells, so `make pnr BUILD=small`
-lays it out unit by unit: each of the twelve unit modules is synthesized, placed
-and routed as its own top from one config (`syn/config.mk`) and one SDC
-(`syn/cvt.sdc`).
+`.ci/run` runs the tables check, lint, both regressions, elab, the proofs, the
+mutants and the coverage run. The whole small build synthesizes to about 120,000
+cells, so `make pnr BUILD=small` lays it out unit by unit: each of the twelve
+unit modules is synthesized, placed and routed as its own top from one config
+(`syn/config.mk`) and one SDC (`syn/cvt.sdc`).
 
 Python 3 with NumPy, SciPy and galois runs the reference model (`.ci/run`
 installs them). The commands of the simulator and of synthesis are kept in
@@ -54,31 +58,36 @@ installs them). The commands of the simulator and of synthesis are kept in
 
 - `doc/interface.rst`: ports, registers, packets, frames, launch and arrival
 - `doc/design.rst`: the microarchitecture unit by unit
-- `doc/verification.rst`: the test plan and the known issues
+- `doc/verification.rst`: the test plan, the results and the known issues
 - `doc/design_review.rst`: the review cases and their tests
 - `include/cvt_regs.h`: the register map for software
 
 ## Status and measured results
 
-Every unit is built at its final microarchitecture, and the small and large
-builds pass their regressions (`make test`, unit and top-level tests with the
-bit-exact model checks of the encoder, demapper and decoder). The receive
-chain's acquisition and frame error rate still miss their targets; the
-known-issues list in `doc/verification.rst` gives the details.
+Every unit is built at its final microarchitecture, and both builds pass their
+regressions with the bit-exact model checks of the encoder, demapper and
+decoder (the decoder's posterior and check messages included). The figures
+below were measured on the RTL as committed, unless the row says otherwise.
 
 | quantity | target | measured | make target |
 |---|---|---|---|
-| decoder cycles per iteration, large / small | about 100 / 340 | 89 / 331 | `make test` (`dec_rate`, `dec_random`) |
+| decoder cycles per iteration, large / small | about 100 / 340 | 89 / 331 | `make test` (`dec_rate`) |
 | decoder cycles per frame at 16 iterations, large / small | 2,115 / 8,460 | 1,696 / 5,568 | `make test` (`dec_rate`) |
-| four ports back to back, 16 iterations, 2,000 frames | no drop | no drop | `make sim TEST=throughput BUILD=large` |
-| first good frame within eight frames at +1%, 6 dB | 95% of 200 | 64% | `make sim TEST=acq BUILD=large FOFF=0.01 SEEDS=200` |
-| timestamp bias / RMS at 8 dB, -180 ppm, OQPSK | 1% / 3% of a symbol | 0.14% / 1.30% | `make sim TEST=range BUILD=large EBN0=8 PPM=-180 DELAY=37.42` |
-| FER at 1e-2 against the model with ideal sync | within 0.3 dB | missed (FER 0.07 to 1 up to 5.5 dB) | `make sim TEST=fer EBN0=3.5:0.25:5.5` |
-| clock, whole large build, synthesis estimate | 600 MHz | missed by 139 ps, 336,915 cells (paths from `rst` through the reset tree) | `make synth BUILD=large` |
-| clock, every unit after layout, slow and fast corners | no negative slack | met, no router violation | `make pnr BUILD=small` |
-| routed units proved equal to the RTL | 12 | 11 (one without an answer) | `make pnr BUILD=small` |
-| line / branch coverage | 90% / 90% | 95.6% / 96.5% over 69 tests | `make coverage` |
+| four ports back to back, 16 iterations, 2,000 frames | no drop | 1,997 of 2,000 packets per port (the first three arrive before lock), no RX_OVERFLOW and no DEC_HOSTDROP | `make sim TEST=throughput BUILD=large JOBS=1` |
+| every header on its programmed sample | every frame | 450 frames per build, every event phase against the strobe, all on their samples | `make test` (`tb_launch_sweep`) |
+| first good frame within eight frames at +1% / -1%, 6 dB, OQPSK | 95% of 200 | 96.0% / 95.5% | `make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200` (and `FOFF=-0.01`) |
+| timestamp bias / RMS at 8 dB, -200 to +200 ppm, 20 random delays each, four ports | 1% / 3% of a symbol | 0.07% / 1.91% over 5,519 stamps; worst port and ppm value 0.31% / 2.44% | `make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200 SEEDS=20` |
+| FER 1e-2 against the model with ideal sync, small build | within 0.3 dB | missed: 1e-2 at 4.83 dB against the model's 3.86 dB, a gap of 0.98 dB | `make sim TEST=fer EBN0=3.5:0.25:5.5` |
+| clock, whole large build, synthesis estimate | 600 MHz | met with 0 ps to spare, 336,646 cells | `make synth BUILD=large` |
+| clock, every unit after layout, slow and fast corners | no negative slack | met; worst setup 19.5 ps (`cvt_tim`, slow), worst hold 8.0 ps (`cvt_regs`, fast); every net routed, no router violation | `make pnr BUILD=small` |
+| routed units proved equal to the RTL | 12 | 12 (the coarse frequency unit in five proofs, one of them with unknown RTL values free) | `make pnr BUILD=small` |
+| gate level, small build | known control outputs after reset, one test | 1,608 reset checks and `tb_smoke` pass | `make gate BUILD=small` |
+| line / branch coverage | 90% / 90% | COVFIG | `make coverage` |
 
-The layouts, the coverage, the throughput and the FER were measured before the
-last changes to the receive chain's acquisition (the restart on a signal step and
-the pipelined stamp, gain and tag paths) and have not been measured again since.
+## Release
+
+This is not release 1.0. A 180 degree carrier slip just after a header that is
+followed by a missing header still delivers the complement of the payload with
+SYN_OK, which is data corruption, and the receiver's FER misses its target by
+about 1 dB. The known issues of `doc/verification.rst` list these and the
+rest.
