@@ -909,8 +909,9 @@ one, and cells are counted after synthesis. The rows of ``cvt_rxfe`` and
 unit-cvt_rxfe unit-cvt_fsync unit-cvt_cfc BUILD=small NUM_CORES=1``), and the
 row of ``cvt_cfc`` from one after its last change (``make unit-cvt_cfc
 BUILD=small NUM_CORES=3``). The frame synchronizer changed once more after
-those runs, and its row comes from ``make pnr-cvt_fsync eqcheck-cvt_fsync
-BUILD=small NUM_CORES=2`` on the committed RTL. No other unit's RTL changed
+those runs, and its row comes from its layout and equivalence steps run alone
+on the committed RTL (the steps of ``make unit-cvt_fsync BUILD=small``, on two
+cores). No other unit's RTL changed
 after its run.
 
 ============== ====== ====== ======== ======= ======== ======= ===========
