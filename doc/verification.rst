@@ -1031,12 +1031,14 @@ missed too, and these weaknesses are known.
        bounds derived from the requirement-level budget in the synchronization
        design. The tests were run with seed 7 only since then.
    * - coverage run
-     - ``make coverage`` has not yet completed over the full test list, so the
+     - ``make coverage`` is not in CI and has not completed over the full test
+       list. On a mostly idle machine with eight cores, the Verilator build
+       of the top-level testbench at ``-O1`` took 26 minutes for each build
+       (one 13 MB source file), and the top-level tests run far slower than in
+       the project's simulator: ``tb_tx_launch`` took 950 s against 57 s, and
+       the large build's ``tb_launch_sweep`` had run over 21 minutes when the
+       run was stopped. After 48 minutes the run had passed 137 of its tests
+       with none failing. The whole of CI would then exceed its time, so the
        90% line and branch targets and the test plan's cover points are not
-       shown for it, and neither is the half-hour aim of CI. It was run with
-       ``JOBS=4`` on a machine loaded about five times over by other work. There
-       each build of the top-level testbench took about 30 minutes and 16 of 185
-       tests finished within an hour. The 15 top-level simulations that passed
-       reach 86.8% of the lines and 81.6% of the branches between them, and they
-       took 0.2 to 53 s of processor time each. An earlier run over 69 tests,
-       with the top level at ``-O0``, reached 95.6% and 96.5%.
+       shown. Splitting the top-level testbench's generated code, or a shorter
+       sweep for the coverage run, would be needed first.

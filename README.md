@@ -44,8 +44,9 @@ SystemVerilog and the reference model is Python.
 | `make synth BUILD=large` | synthesis of the whole large build at the ASAP7 slow corner |
 | `make sim TEST=range\|acq\|fer\|throughput ...` | measurement runs of the top-level testbench (`dv/tb/sim.mk`) |
 
-`.ci/run` runs the tables check, lint, both regressions, elab, the proofs, the
-mutants and the coverage run. The whole small build synthesizes to about 120,000
+`.ci/run` runs the tables check, lint, both regressions, elab, the proofs and
+the mutants. The coverage run is not in it yet, because it takes longer than
+CI allows (see the known issues). The whole small build synthesizes to about 120,000
 cells, so `make pnr BUILD=small` lays it out unit by unit: each of the twelve
 unit modules is synthesized, placed and routed as its own top from one config
 (`syn/config.mk`) and one SDC (`syn/cvt.sdc`).
@@ -82,7 +83,7 @@ below were measured on the RTL as committed, unless the row says otherwise.
 | clock, every unit after layout, slow and fast corners | no negative slack | met; worst setup 19.5 ps (`cvt_tim`, slow), worst hold 8.0 ps (`cvt_regs`, fast); every net routed, no router violation | `make pnr BUILD=small` |
 | routed units proved equal to the RTL | 12 | 12 (the coarse frequency unit in five proofs, one of them with unknown RTL values free) | `make pnr BUILD=small` |
 | gate level, small build | known control outputs after reset, one test | 1,608 reset checks and `tb_smoke` pass | `make gate BUILD=small` |
-| line / branch coverage | 90% / 90% | COVFIG | `make coverage` |
+| line / branch coverage | 90% / 90% | not measured over the full test list (the run takes over an hour) | `make coverage` |
 
 ## Release
 
