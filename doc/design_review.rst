@@ -155,7 +155,7 @@ the design descriptions alone, by a reviewer who had no part in them.
      - A port not locked within three slots after its lock wait pulses the same
        restart as a loss, which clears the coarse word and starts a new wait. It
        is not counted as a loss.
-     - fsync_dark_restart_qpsk, fsync_dark_restart_oqpsk
+     - fsync_dark_restart_qpsk, fsync_dark_restart_oqpsk, tb_rec_unlocked_far
    * - 2
      - medium
      - Locked on a false header, with the first true header up to one slot
