@@ -2,58 +2,58 @@
 
 task automatic run_test(string name);
   case (name)
-    "tb_smoke": test_smoke();
-    "tb_tx_launch": test_tx_launch();
-    "tb_launch_one_ahead": test_launch_one_ahead();
-    "tb_reset_halves": test_reset_halves();
-    "tb_backpressure": test_backpressure();
-    "tb_large_smoke": test_large_smoke();
-    "tb_skip_stuff_header": test_skip_stuff_header();
-    "tb_ports_finish_stall": test_ports_finish_stall();
-    "tb_power_step": test_power_step();
-    "tb_slip180": test_slip180();
-    "tb_strobe_error": test_strobe_error();
-    "tb_pps": test_pps();
-    "tb_launch_armed": test_launch_armed();
-    "tb_mode_change": test_mode_change();
-    "tb_mode_limit": test_mode_limit();
-    "tb_zero_payload": test_zero_payload();
-    "tb_smoke_random_start": test_smoke();
-    "tb_reset_halves_random_start": test_reset_halves();
-    "tb_idle_gaps": test_idle_gaps();
-    "tb_oqpsk_phases": test_oqpsk_phases();
-    "tb_static_phase": test_static_phase();
-    "tb_tset_rx": test_tset_rx();
-    "tb_commit_rx": test_commit_rx();
-    "tb_launch_sweep": test_launch_sweep(1'b0);
-    "tb_launch_sweep_random_start": test_launch_sweep(1'b1);
-    "tb_launch_tset_limit": test_launch_tset_limit();
-    "tb_throughput": test_throughput(frames_or(40));
-    "sim_throughput": begin
+    "tb_smoke": fork test_smoke(); join
+    "tb_tx_launch": fork test_tx_launch(); join
+    "tb_launch_one_ahead": fork test_launch_one_ahead(); join
+    "tb_reset_halves": fork test_reset_halves(); join
+    "tb_backpressure": fork test_backpressure(); join
+    "tb_large_smoke": fork test_large_smoke(); join
+    "tb_skip_stuff_header": fork test_skip_stuff_header(); join
+    "tb_ports_finish_stall": fork test_ports_finish_stall(); join
+    "tb_power_step": fork test_power_step(); join
+    "tb_slip180": fork test_slip180(); join
+    "tb_strobe_error": fork test_strobe_error(); join
+    "tb_pps": fork test_pps(); join
+    "tb_launch_armed": fork test_launch_armed(); join
+    "tb_mode_change": fork test_mode_change(); join
+    "tb_mode_limit": fork test_mode_limit(); join
+    "tb_zero_payload": fork test_zero_payload(); join
+    "tb_smoke_random_start": fork test_smoke(); join
+    "tb_reset_halves_random_start": fork test_reset_halves(); join
+    "tb_idle_gaps": fork test_idle_gaps(); join
+    "tb_oqpsk_phases": fork test_oqpsk_phases(); join
+    "tb_static_phase": fork test_static_phase(); join
+    "tb_tset_rx": fork test_tset_rx(); join
+    "tb_commit_rx": fork test_commit_rx(); join
+    "tb_launch_sweep": fork test_launch_sweep(1'b0); join
+    "tb_launch_sweep_random_start": fork test_launch_sweep(1'b1); join
+    "tb_launch_tset_limit": fork test_launch_tset_limit(); join
+    "tb_throughput": fork test_throughput(frames_or(40)); join
+    "sim_throughput": fork begin
       // Random host backpressure, with the receive host ready half of the time
       sink_ready_percent = 50;
       test_throughput(frames_or(2000));
-    end
-    "tb_rec_barker_payload": test_rec_barker_payload();
-    "tb_rec_rotation": test_rec_rotation();
-    "tb_rec_oqpsk_pairing": test_rec_oqpsk_pairing();
-    "tb_rec_freq_far": test_rec_freq_far();
-    "tb_rec_freq_transient": test_rec_freq_transient();
-    "tb_rec_unlocked_far": test_rec_unlocked_far();
-    "tb_rec_slip180": test_rec_slip180();
-    "tb_rec_slip_missing_header": test_rec_slip_missing_header();
-    "tb_rec_step20": test_rec_step20();
-    "tb_rec_midstream_loss": test_rec_midstream_loss();
-    "tb_rec_failure_count": test_rec_failure_count();
-    "tb_rec_missing_headers": test_rec_missing_headers();
-    "tb_acquisition_plus": test_acquisition_short(0.01);
-    "tb_acquisition_minus": test_acquisition_short(-0.01);
-    "tb_fer_short": test_fer_short();
-    "sim_range": sim_range();
-    "sim_acq": sim_acq();
-    "sim_fer": sim_fer();
+    end join
+    "tb_rec_barker_payload": fork test_rec_barker_payload(); join
+    "tb_rec_rotation": fork test_rec_rotation(); join
+    "tb_rec_oqpsk_pairing": fork test_rec_oqpsk_pairing(); join
+    "tb_rec_freq_far": fork test_rec_freq_far(); join
+    "tb_rec_freq_transient": fork test_rec_freq_transient(); join
+    "tb_rec_unlocked_far": fork test_rec_unlocked_far(); join
+    "tb_rec_slip180": fork test_rec_slip180(); join
+    "tb_rec_slip_missing_header": fork test_rec_slip_missing_header(); join
+    "tb_rec_step20": fork test_rec_step20(); join
+    "tb_rec_midstream_loss": fork test_rec_midstream_loss(); join
+    "tb_rec_failure_count": fork test_rec_failure_count(); join
+    "tb_rec_missing_headers": fork test_rec_missing_headers(); join
+    "tb_acquisition_plus": fork test_acquisition_short(0.01); join
+    "tb_acquisition_minus": fork test_acquisition_short(-0.01); join
+    "tb_fer_short": fork test_fer_short(); join
+    "sim_range": fork sim_range(); join
+    "sim_acq": fork sim_acq(); join
+    "sim_fer": fork sim_fer(); join
     default: begin
-      if (name.substr(0, 11) == "tb_loopback_") test_loopback_one(name);
+      if (name.substr(0, 11) == "tb_loopback_") fork test_loopback_one(name); join
       else fail($sformatf("unknown test %s", name));
     end
   endcase
