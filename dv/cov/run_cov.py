@@ -24,8 +24,8 @@ TARGET_PERCENT = 90.0
 SIM_TIMEOUT_S = 7200
 MARK = "COVSIM"
 
-VERILATOR = ["verilator", "--binary", "--timing", "--assert", "--coverage-line",
-             "--coverage-user", "-Wno-fatal"]
+VERILATE = ["verilator", "--main", "--exe", "--timing", "--assert", "--coverage-line",
+            "--coverage-user", "-Wno-fatal"]
 
 
 # At -O1 the testbenches simulate seven to ten times faster than at -O0 for a few minutes more
@@ -33,12 +33,14 @@ VERILATOR = ["verilator", "--binary", "--timing", "--assert", "--coverage-line",
 # only runs for no time, so it stays at -O0.
 def compiler_flags(model):
     level = "-O0" if model["top"] == "cvt_top" else "-O1"
-    return ["-MAKEFLAGS", f"OPT_FAST={level}", "-MAKEFLAGS", f"OPT_GLOBAL={level}"]
+    return [f"OPT_FAST={level}", f"OPT_GLOBAL={level}"]
 
 
-# First estimates of seconds on one core, for the order of work before any run has been timed
-FIRST_BUILD_S = {"tb_top": 600, "cvt_top": 120}
-FIRST_TEST_S = {"tb_top": 120}
+# First estimates of seconds on one core, for the order of work before any run has been timed.
+# They start the top-level testbench's builds first and its tests ahead of the unit builds.
+FIRST_BUILD_S = {"tb_top": 900, "cvt_top": 200}
+FIRST_BUILD_OTHER_S = 40
+FIRST_TEST_S = {"tb_top": 300}
 
 
 class PlanError(Exception):
@@ -129,23 +131,52 @@ def plan_test(name, build, seed, out, simulator):
 
 # Models
 
+def runtime_folder(model, models_dir):
+    """Verilator's own runtime objects, compiled once for every model of the same compiler flags."""
+    key = hashlib.sha1(" ".join(VERILATE + compiler_flags(model)).encode()).hexdigest()[:10]
+    return models_dir / f"runtime_{key}"
+
+
 def build_model(model, models_dir, build_jobs):
+    """Verilates, then compiles with make, taking Verilator's runtime objects from an earlier model."""
     obj = models_dir / model["name"]
     log = models_dir / f"{model['name']}.log"
-    command = VERILATOR + ["-f", model["filelist"], "--top-module", model["top"]] + model["params"] + [
-        "--Mdir", str(obj), "-o", "sim", "-j", str(build_jobs)] + compiler_flags(model)
+    verilate = VERILATE + ["-f", model["filelist"], "--top-module", model["top"]] + model["params"] + [
+        "--Mdir", str(obj), "-o", "sim", "-j", str(build_jobs)]
+    compile_command = ["make", "-C", str(obj), "-f", f"V{model['top']}.mk", "-j", str(build_jobs)]
+    compile_command += compiler_flags(model)
+    runtime = runtime_folder(model, models_dir)
     start = time.monotonic()
     with open(log, "w") as handle:
-        handle.write(" ".join(command) + "\n")
+        handle.write(" ".join(verilate) + "\n")
         handle.flush()
-        result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+        result = subprocess.run(verilate, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+        if result.returncode == 0:
+            # Copied after verilating, so that the objects are newer than the makefile they depend on
+            if runtime.is_dir():
+                for path in sorted(runtime.iterdir()):
+                    shutil.copyfile(path, obj / path.name)
+                handle.write(f"runtime objects from {runtime.name}\n")
+            handle.write(" ".join(compile_command) + "\n")
+            handle.flush()
+            result = subprocess.run(compile_command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
     seconds = time.monotonic() - start
     binary = obj / "sim"
     if result.returncode == 0 and binary.exists():
+        if not runtime.is_dir():
+            staging = models_dir / f"{runtime.name}.{model['name']}"
+            shutil.rmtree(staging, ignore_errors=True)
+            staging.mkdir()
+            for path in obj.glob("verilated*.o"):
+                shutil.copyfile(path, staging / path.name)
+            try:
+                staging.rename(runtime)
+            except OSError:
+                shutil.rmtree(staging, ignore_errors=True)
         return {"built": True, "binary": str(binary), "log": str(log), "seconds": seconds}
     errors = [line.rstrip() for line in log.read_text(errors="replace").splitlines()
               if line.startswith("%Error") or " error: " in line]
-    reason = errors[0] if errors else f"verilator exited with {result.returncode}"
+    reason = errors[0] if errors else f"the build exited with {result.returncode}"
     return {"built": False, "log": str(log), "seconds": seconds, "reason": reason,
             "errors": errors[:10]}
 
@@ -605,13 +636,13 @@ def main():
             test.update(status="none", reason="no simulation in its recipe", records=[])
     waiting = [test for test in tests if test["sims"] and "same_as" not in test]
     zeros, problems = [], []
-    # Most of a build's time goes into one large file, so a build counts as one core and may use
-    # two. The top-level testbench's builds are the long pole and count as two, using up to four.
+    # A build counts as the compiler processes it runs. Verilator groups the generated files into
+    # as many as that, so the top-level testbench runs four and the bare design two.
     def build_weight(name):
-        return 2 if models[name]["top"] == "tb_top" and args.jobs >= 4 else 1
+        return min(args.jobs, {"tb_top": 4, "cvt_top": 2}.get(models[name]["top"], 1))
 
     def build_jobs(name):
-        return 2 * build_weight(name) if args.jobs >= 2 else 1
+        return build_weight(name)
 
     def tested(test):
         run_test(test, args, models_dir)
@@ -639,7 +670,7 @@ def main():
         return max(FIRST_TEST_S.get(sim["top"], 60) for sim in test["sims"])
 
     def build_estimate(name):
-        return durations.get(f"build {name}", FIRST_BUILD_S.get(models[name]["top"], 100))
+        return durations.get(f"build {name}", FIRST_BUILD_S.get(models[name]["top"], FIRST_BUILD_OTHER_S))
 
     # Work runs on at most args.jobs cores, a model build counting as its build jobs. Ready
     # work goes longest path first: a build ahead of its tests, by its time plus its longest test
