@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/unit/common
 rtl/common/cvt_mul12x16.v
 rtl/rx/cvt_cfc_sine.v
 rtl/rx/cvt_cfc_power.v

@@ -3,21 +3,9 @@
 // Receive chain from the coarse frequency unit to timing recovery, driven from a stimulus file
 module tb_tim;
 
-  localparam SAMPLE_W = `CVT_SAMPLE_W;
-  localparam TAG_W = `CVT_TAG_W;
+  `include "tb_sync_stim.svh"
+
   localparam FRAC_W = `CVT_FRAC_W;
-  localparam MAX_SAMPLES = 1 << 20;
-
-  reg clk = 1'b0;
-  reg rst = 1'b1;
-  reg enable = 1'b0;
-  reg [`CVT_CFG_W-1:0] cfg;
-  reg s_valid = 1'b0;
-  reg [SAMPLE_W-1:0] s_i = '0;
-  reg [SAMPLE_W-1:0] s_q = '0;
-  reg [TAG_W-1:0] s_tag = '0;
-
-  always #1 clk = ~clk;
 
   // Chain
   wire cfc_valid;
@@ -98,20 +86,8 @@ module tb_tim;
       .m_frac_q(m_frac_q)
   );
 
-  string outdir;
-  string stim_path;
-  integer mod_code;
-  integer log2f;
-  integer kp;
-  integer ki;
-  integer cfc_gain;
-  integer spacing;
-  integer checks = 0;
-  integer errors = 0;
-  integer sent = 0;
-  integer symbols = 0;
   integer reset_at;
-  integer dump;
+  integer symbols = 0;
   reg [TAG_W-1:0] last_tag;
   integer settle = 64;
 
@@ -137,49 +113,14 @@ module tb_tim;
   end
 
   initial begin
-    integer fd;
-    integer code;
-    integer value_i;
-    integer value_q;
-    integer value_tag;
-    integer cycle;
     integer expected;
 
-    if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
-    if (!$value$plusargs("stim=%s", stim_path)) stim_path = {outdir, "/stim.hex"};
-    if (!$value$plusargs("mod=%d", mod_code)) mod_code = 1;
-    if (!$value$plusargs("log2f=%d", log2f)) log2f = 0;
-    if (!$value$plusargs("tim_kp=%h", kp)) kp = `CVT_DEF_TIM_KP;
-    if (!$value$plusargs("tim_ki=%h", ki)) ki = `CVT_DEF_TIM_KI;
-    if (!$value$plusargs("cfc_gain=%h", cfc_gain)) cfc_gain = `CVT_DEF_CFC_GAIN;
+    stim_open("tb_tim", "symbols.txt");
     if ($test$plusargs("bypass")) bypass = 1'b1;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
-    spacing = 15 << log2f;
+    stim_reset();
 
-    cfg = '0;
-    cfg[`CVT_CFG_MOD] = mod_code[1:0];
-    cfg[`CVT_CFG_LOG2F] = log2f[2:0];
-    cfg[`CVT_CFG_CFC_GAIN] = cfc_gain[15:0];
-    cfg[`CVT_CFG_FFC_KP] = `CVT_DEF_FFC_KP;
-    cfg[`CVT_CFG_FFC_KI] = `CVT_DEF_FFC_KI;
-    cfg[`CVT_CFG_TIM_KP] = kp[15:0];
-    cfg[`CVT_CFG_TIM_KI] = ki[15:0];
-
-    dump = $fopen({outdir, "/symbols.txt"}, "w");
-    fd = $fopen(stim_path, "r");
-    if (fd == 0) $fatal(1, "cannot open %s", stim_path);
-
-    repeat (5) @(posedge clk);
-    rst <= 1'b0;
-    enable <= 1'b1;
-    repeat (3) @(posedge clk);
-
-    while (!$feof(
-        fd
-    ) && sent < MAX_SAMPLES) begin
-      code = $fscanf(fd, "%h %h %h\n", value_i, value_q, value_tag);
-      if (code != 3) break;
-
+    while (stim_read()) begin
       // Receive disable in mid-traffic: two samples go by in reset, and the
       // next one arrives in the first cycle after the enable returns
       if (sent == reset_at) begin
@@ -188,19 +129,9 @@ module tb_tim;
         enable <= 1'b1;
         settle = symbols + 64;
       end
-
-      s_valid <= 1'b1;
-      s_i <= value_i[15:0];
-      s_q <= value_q[15:0];
-      s_tag <= value_tag[31:0];
-      sent = sent + 1;
-      @(posedge clk);
-      s_valid <= 1'b0;
-      for (cycle = 1; cycle < spacing; cycle = cycle + 1) @(posedge clk);
+      stim_send();
     end
-    $fclose(fd);
-    repeat (200) @(posedge clk);
-    $fclose(dump);
+    stim_drain(200);
 
     // One symbol for every four samples, within a few symbols
     expected = sent / 4;
@@ -209,15 +140,7 @@ module tb_tim;
       errors = errors + 1;
       $error("%0d symbols for %0d samples", symbols, sent);
     end
-    if (sent == 0) $fatal(1, "empty stimulus %s", stim_path);
-    if (errors != 0) $error("tb_tim: %0d of %0d checks failed", errors, checks);
-    else $display("tb_tim: %0d checks passed, %0d samples, %0d symbols", checks, sent, symbols);
-    $finish;
-  end
-
-  initial begin
-    #(64'd2 * 15 * 16 * MAX_SAMPLES);
-    $fatal(1, "tb_tim: watchdog expired");
+    stim_report($sformatf(", %0d symbols", symbols));
   end
 
 endmodule

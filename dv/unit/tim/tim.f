@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/unit/common
 rtl/common/cvt_mul12x16.v
 rtl/common/cvt_ram_1r1w.v
 dv/checkers/cvt_ram_1r1w_checker.sv
