@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/unit/common
 rtl/common/cvt_ram_sp.v
 rtl/common/cvt_ram_1r1w.v
 dv/checkers/cvt_ram_sp_checker.sv

@@ -47,21 +47,13 @@ module tb_common_fifo;
 
   // Reference queues
   logic [WIDTH-1:0] model[NUM_FIFOS][$];
-  int checks = 0;
-  int errors = 0;
+  `include "tb_check.svh"
+
   int pushes[NUM_FIFOS];
   int pops[NUM_FIFOS];
   int full_seen[NUM_FIFOS];
   int push_prob = 50;
   int pop_prob = 50;
-
-  task automatic check(input bit ok, input string what);
-    checks++;
-    if (!ok) begin
-      errors++;
-      $error("%s", what);
-    end
-  endtask
 
   // Drive on the falling edge, check on the rising edge
   task automatic drive();

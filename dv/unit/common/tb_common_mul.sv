@@ -36,19 +36,11 @@ module tb_common_mul;
       .q  (q)
   );
 
-  int checks = 0;
-  int errors = 0;
+  `include "tb_check.svh"
+
   logic signed [27:0] stage1;
   logic signed [27:0] stage2;
   logic [SYNC_W-1:0] d_history[$];
-
-  task automatic check(input bit ok, input string what);
-    checks++;
-    if (!ok) begin
-      errors++;
-      $error("%s", what);
-    end
-  endtask
 
   function automatic logic signed [11:0] pick_a();
     case ($urandom_range(

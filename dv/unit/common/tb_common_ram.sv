@@ -58,17 +58,9 @@ module tb_common_ram;
   logic [WIDTH-1:0] tp_expected;
   bit sp_known = 1'b0;
   bit tp_known = 1'b0;
-  int checks = 0;
-  int errors = 0;
-  int collisions = 0;
+  `include "tb_check.svh"
 
-  task automatic check(input bit ok, input string what);
-    checks++;
-    if (!ok) begin
-      errors++;
-      $error("%s", what);
-    end
-  endtask
+  int collisions = 0;
 
   task automatic fill();
     // Write every word once so that reads compare known data

@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/unit/common
 rtl/common/cvt_fifo.v
 rtl/common/cvt_ram_1r1w.v
 rtl/dec/cvt_dec_jobq.v

@@ -127,22 +127,14 @@ module tb_dec #(
   );
 
   // Bookkeeping
-  int checks = 0;
-  int errors = 0;
+  `include "tb_check.svh"
+
   longint cycle = 0;
   longint max_cycles = 20000000;
   string test_name = "random";
   string outdir = ".";
   int dump_fd = 0;
   int jobs_dumped = 0;
-
-  task automatic check(input bit ok, input string what);
-    checks++;
-    if (!ok) begin
-      errors++;
-      $error("tb_dec: %s", what);
-    end
-  endtask
 
   // Frames, indexed by id
   logic signed [6:0] frame_llr[MAX_FRAMES][256];

@@ -70,18 +70,10 @@ module tb_demap;
       .llr_abort    (llr_abort)
   );
 
-  int checks = 0;
-  int errors = 0;
+  `include "tb_check.svh"
+
   int symbols_file;
   int llrs_file;
-
-  task automatic check(input bit ok, input string what);
-    checks++;
-    if (!ok) begin
-      errors++;
-      $error("%s", what);
-    end
-  endtask
 
   // Expected outcome of the frame being driven
   typedef enum {

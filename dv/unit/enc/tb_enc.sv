@@ -2,14 +2,10 @@
 
 module tb_enc;
 
-  localparam INFO_W = 175;
-  localparam PARITY_W = 80;
-  localparam CODE_N = 255;
+  `include "tb_code.svh"
+
   localparam WATCHDOG = 400000;
   localparam LATENCY = 83;
-
-  // Row 0 of the cyclic parity-check matrix, from the code's line table
-  localparam int COLUMNS[16] = '{0, 9, 25, 32, 46, 74, 129, 130, 141, 149, 201, 207, 211, 237, 240, 242};
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -35,22 +31,14 @@ module tb_enc;
       .m_tag   (m_tag)
   );
 
-  int checks = 0;
-  int errors = 0;
+  `include "tb_check.svh"
+
   int frames = 200;
   int gap_prob = 30;
   int dump;
   string outdir = ".";
   string test = "random";
   int expected_done = 0;
-
-  task automatic check(input bit ok, input string what);
-    checks++;
-    if (!ok) begin
-      errors++;
-      $error("tb_enc: %s", what);
-    end
-  endtask
 
   // Jobs in flight
   typedef struct {
@@ -70,16 +58,6 @@ module tb_enc;
   int     done_count = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
-
-  // Zero syndrome under all 255 cyclic rows
-  function automatic bit syndrome_zero(input logic [CODE_N-1:0] word);
-    for (int r = 0; r < CODE_N; r++) begin
-      bit sum = 1'b0;
-      for (int j = 0; j < 16; j++) sum ^= word[(COLUMNS[j]+r)%CODE_N];
-      if (sum) return 1'b0;
-    end
-    return 1'b1;
-  endfunction
 
   // Results
   always @(posedge clk) begin

@@ -50,16 +50,7 @@ module tb_tbase #(
       .cmp_late    (cmp_late)
   );
 
-  int checks = 0;
-  int errors = 0;
-
-  task automatic check(input bit ok, input string what);
-    checks++;
-    if (!ok) begin
-      errors++;
-      $error("tb_tbase: %s", what);
-    end
-  endtask
+  `include "tb_check.svh"
 
   // Reference count from the stimulus
   // Inputs change at the falling edge; the model and the monitors sample at

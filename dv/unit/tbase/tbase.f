@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/unit/common
 rtl/common/cvt_sync.v
 rtl/tx/cvt_tbase.v
 dv/checkers/cvt_tbase_checker.sv

@@ -6,14 +6,12 @@ module tb_txq #(
 
   `include "cvt_lead.vh"
 
-  localparam INFO_W = 175;
-  localparam PARITY_W = 80;
-  localparam CODE_N = 255;
+  `include "tb_code.svh"
+
   localparam CFG_W = 128;
   localparam SPACING = 15;
   localparam SLOTS = 3;
   localparam WATCHDOG = 4000000;
-  localparam int COLUMNS[16] = '{0, 9, 25, 32, 46, 74, 129, 130, 141, 149, 201, 207, 211, 237, 240, 242};
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -88,27 +86,10 @@ module tb_txq #(
       .m_tag   (enc_done_tag)
   );
 
-  int checks = 0;
-  int errors = 0;
+  `include "tb_check.svh"
+
   int dump;
   string outdir = ".";
-
-  task automatic check(input bit ok, input string what);
-    checks++;
-    if (!ok) begin
-      errors++;
-      $error("tb_txq: %s", what);
-    end
-  endtask
-
-  function automatic bit syndrome_zero(input logic [CODE_N-1:0] word);
-    for (int r = 0; r < CODE_N; r++) begin
-      bit sum = 1'b0;
-      for (int j = 0; j < 16; j++) sum ^= word[(COLUMNS[j]+r)%CODE_N];
-      if (sum) return 1'b0;
-    end
-    return 1'b1;
-  endfunction
 
   // Scoreboard
   // The model follows the packet rules word by word at the rising edge and

@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/unit/common
 rtl/tx/cvt_txq_arb.v
 rtl/tx/cvt_txq_port.v
 rtl/tx/cvt_txq.v
