@@ -61,6 +61,8 @@ sim: sim-$(TEST)
 
 tables:
 	$(PYTHON) dv/model/gen_code_tables.py --check
+	$(PYTHON) dv/model/gen_demap_recip.py --check
+	$(PYTHON) dv/model/gen_cfc_sine.py --check
 
 synth:
 	$(call synth_run,$(OUT)/synth,$(BUILD_PARAMS))

@@ -3,7 +3,8 @@
 
 import argparse
 import math
-import sys
+
+from gen_output import write_or_check
 
 ENTRIES = 256
 AMPLITUDE = 2047
@@ -69,15 +70,7 @@ def main():
     parser.add_argument("--out", default="rtl/rx/cvt_cfc_sine.v")
     parser.add_argument("--check", action="store_true", help="compare with the committed table")
     args = parser.parse_args()
-    text = render()
-    if args.check:
-        with open(args.out) as f:
-            if f.read() != text:
-                print("%s differs from its generator" % args.out)
-                sys.exit(1)
-        return
-    with open(args.out, "w") as f:
-        f.write(text)
+    write_or_check(args.out, render(), args.check)
 
 
 if __name__ == "__main__":
