@@ -313,7 +313,6 @@ tb_rec_unlocked_far           OQPSK signal A at +2% of the symbol rate on the ai
                               quarter of DEC_SYNFAIL (a lock to B before the restart
                               may end after four failed frames). The first good
                               frame may come after the frames of A plus 12
-                              (both builds by hand; small build in ``make test``)
 tb_rec_slip180                180 degree carrier slips at the same three places       recovery bound, corner case:
                                                                                       180 degree slip after lock
 tb_rec_slip_missing_header    a 180 degree slip just after a header with the next     inverted payload before a
@@ -408,16 +407,16 @@ encoder jobs back to back        encoder checker
 Recovery tests
 ~~~~~~~~~~~~~~
 
-The ``tb_rec`` tests check the recovery bound of the specification. Each runs
-port 0 in loopback at Eb/N0 10 dB with a random delay and phase, disturbs the
-link after lock, and cuts the stream into clean stretches. A stretch begins
-with the first frame whose slot starts after the disturbance, and its first
-slot starts at the plant's true arrival of that frame's reference point. The
-first packet with SYN_OK that carries a frame of the stretch must leave on
-``m_axis_rx`` (its first word) no later than 12 slots after that point, and
-every later frame of the stretch must then decode. The frames after the receive
-enable form a stretch too. The log gives each stretch's recovery in frames and
-slots on a line that starts with ``recovery:``. The one exception is
+The ``tb_rec`` tests check the recovery bound of the specification on both
+builds. Each runs port 0 in loopback at Eb/N0 10 dB with a random delay and
+phase, disturbs the link after lock, and cuts the stream into clean stretches.
+A stretch begins with the first frame whose slot starts after the disturbance,
+and its first slot starts at the plant's true arrival of that frame's reference
+point. The first packet with SYN_OK that carries a frame of the stretch must
+leave on ``m_axis_rx`` (its first word) no later than 12 slots after that
+point, and every later frame of the stretch must then decode. The frames after
+the receive enable form a stretch too. The log gives each stretch's recovery in
+frames and slots on a line that starts with ``recovery:``. The one exception is
 ``tb_rec_unlocked_far``, which never locks before its disturbance. Its receive
 half is enabled one slot into signal A, and its only stretch is signal B.
 
@@ -613,6 +612,11 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
      - every registered test passes except the known issues below
    * - ``make test BUILD=large SEED=7``
      - every registered test passes except the known issues below
+   * - ``python3 dv/regress.py --build large --seed 7 --jobs 2`` with the 12 ``tb_rec`` tests, committed RTL
+     - 9 pass in 15 to 40 s each. ``tb_rec_oqpsk_pairing`` (arrival 1.54
+       samples off), ``tb_rec_freq_transient`` (0.62 samples off) and
+       ``tb_rec_slip_missing_header`` (complement payload with SYN_OK) fail as
+       listed below
    * - ``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200 JOBS=2``, committed RTL
      - 192 of 200 trials (96.0%, 95% interval 92.3 to 98.0%) decode within
        eight frames, target 95%: met
@@ -1005,7 +1009,9 @@ missed too, and these weaknesses are known.
        first good packet 12.2 slots after a clean signal starts when the first
        true header falls just after the lock wait and the decoder is busy with
        three other ports, against the bound of 12. The recovery tests measure
-       8.2 to 11.2 slots in their cases and run on the small build only.
+       8.2 to 11.2 slots in their cases on the small build, and at most 11.16
+       slots on the large build (``make test BUILD=large SEED=7``). Only port 0
+       carries traffic in them, so the decoder is never busy with other ports.
    * - frame synchronizer size
      - ``rtl/rx/cvt_fsync.v`` has grown to about 850 lines, past the size at
        which a module should be split.

@@ -141,7 +141,7 @@ TB_RECOVERY += tb_rec_midstream_loss tb_rec_failure_count tb_rec_missing_headers
 TB_TARGETS := tb_acquisition_plus tb_acquisition_minus tb_fer_short
 
 TESTS_small += tb_rec_barker_payload $(TB_RECOVERY) $(TB_TARGETS)
-TESTS_large += $(TB_TARGETS)
+TESTS_large += tb_rec_barker_payload $(TB_RECOVERY) $(TB_TARGETS)
 
 .PHONY: run-tb_rec_barker_payload $(addprefix run-,$(TB_RECOVERY) $(TB_TARGETS))
 
