@@ -337,6 +337,9 @@ tb_acquisition_minus          the same at -1%                                   
                                                                                       (short form)
 tb_fer_short                  small and large build, 300 frames at one Eb/N0, see     requirements: FER (short form)
                               Short target runs
+tb_range_short                small and large build, the range measurement run on     requirements: arrival time
+                              fixed seeds at -200, 0 and +200 ppm on every port, see  bias and RMS (short form)
+                              Short target runs
 ============================= ======================================================= ==============================
 
 Launch phase sweep
@@ -429,7 +432,7 @@ and the other ports must deliver nothing.
 Short target runs
 ~~~~~~~~~~~~~~~~~
 
-Two targets of the requirements have short fixed-seed forms that ``make test``
+Three targets of the requirements have short fixed-seed forms that ``make test``
 runs on each build. Their limits come from the targets as follows.
 
 .. list-table::
@@ -455,6 +458,23 @@ runs on each build. Their limits come from the targets as follows.
        40,000 frames per point) gives 1.01e-2 at 3.85 dB and 8.2e-3 at 3.90
        dB, so its 1e-2 point is 3.85 dB, and the receiver must reach 1e-2 by
        4.15 dB.
+
+   * - ``tb_range_short``
+     - ``make sim TEST=range`` with CHECK=1, EBN0=8, PPM=-200,0,200, SEEDS=3
+       and FRAMES=20: three trials from reset per ppm value, each with a fresh
+       random delay and carrier phase on every port of the build, OQPSK F = 1,
+       the timing loop at 0.5% of the symbol rate. The simulations and the
+       arithmetic are those of the measurement run.
+     - Bias at most 0.01 and RMS at most 0.03 of a symbol for every ppm value
+       and port, every ppm value, every port and overall, as the measurement
+       run prints them. Every port and trial stamps at least 13 of its 20
+       frames, so its first good frame is among the first eight (the
+       acquisition target). From the first good frame on every frame must
+       decode with SYN_OK and none may be lost, with no loss of lock, and the
+       port counters must agree with the scoreboard. The model's min-sum
+       decoder with ideal synchronization (``cvt_fer.fer_point``, 16
+       iterations) has no frame error in 20,000 frames at 5 dB nor at 8 dB,
+       where the run has about 150 frames (small build) or 620 (large).
 
 These runs screen for a miss and do not measure the targets. A receiver exactly
 at the acquisition target passes 20 trials with a probability of 0.74, and one
@@ -511,7 +531,11 @@ throughput  tb_throughput with FRAMES frames per port (2,000 by default) and the
 MOD selects BPSK, QPSK or OQPSK (the default), and FOFF the carrier offset as a
 fraction of the symbol rate. RX_LATE enables the receive half that many samples
 after the first frame reaches the converter, which takes the noise-first start
-out of an acquisition run.
+out of an acquisition run. CHECK=1 turns a range run into a test. It then fails
+on a bias or RMS figure above its target, on a port and trial with fewer than
+FRAMES - 7 timestamps, and on any frame from the first good one on that does
+not decode with SYN_OK or is lost, and it checks the port counters after each
+trial. ``tb_range_short`` is such a run.
 
 The model reruns the same trials. ``dv/sim/acq_compare.py`` reads the trial
 lines and packets of an acquisition run, runs the floating-point chain of
@@ -612,6 +636,14 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
      - every registered test passes except the known issues below
    * - ``make test BUILD=large SEED=7``
      - every registered test passes except the known issues below
+   * - ``make run-tb_range_short BUILD=small SEED=7``, committed RTL
+     - 154 timestamps over 9 trials: bias -0.0015 and RMS 0.0171 of a symbol
+       overall, worst ppm value RMS 0.0196 (+200 ppm): passes in 55 s with
+       another simulation running
+   * - ``make run-tb_range_short BUILD=large SEED=7``, committed RTL
+     - 622 timestamps over 9 trials on four ports: bias 0.0005 and RMS 0.0199
+       of a symbol overall, but RMS 0.0301 at -200 ppm on port 3 against 0.03:
+       fails (a known issue below), 81 s with another simulation running
    * - ``python3 dv/regress.py --build large --seed 7 --jobs 2`` with the 12 ``tb_rec`` tests, committed RTL
      - 9 pass in 15 to 40 s each. ``tb_rec_oqpsk_pairing`` (arrival 1.54
        samples off), ``tb_rec_freq_transient`` (0.62 samples off) and
@@ -972,6 +1004,14 @@ missed too, and these weaknesses are known.
      - Both builds deliver the complement payload with SYN_OK for a frame
        slipped by 180 degrees just after its header when the next header is
        missing (the inverted payload below). This is data corruption.
+   * - ``tb_range_short``
+     - In the large build the arrival RMS error at -200 ppm on port 3 is 0.0301
+       of a symbol over 52 timestamps, against 0.03. Two first frames in lock
+       (port 3 in trial 0 and port 2 in trial 2 at -200 ppm) carry arrival
+       times 0.67 samples off the plant's, where every other frame of the run
+       is within 0.27 samples. The specification holds the lock back so that the
+       first frame in lock carries a settled arrival time. The small build
+       passes, and so do the overall figures of both builds.
    * - ``tb_fer_short``
      - At 4.15 dB the small build has 11 frame errors in 302 frames and the
        large build 3 in 299, just above the limit of 1e-2. This is the FER

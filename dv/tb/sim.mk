@@ -10,6 +10,7 @@ PHASE ?= -1
 MOD ?= OQPSK
 GAIN ?=
 RX_LATE ?=
+CHECK ?=
 
 # A run is split into parts that run side by side, at most four at once
 SIM_JOBS := $(shell j=$(JOBS); [ "$$j" -gt 4 ] 2>/dev/null && j=4; echo $$j)
@@ -21,7 +22,7 @@ sim-range sim-acq sim-fer sim-throughput:
 		--jobs $(SIM_JOBS) --k="$(TB_DEC_K_$(BUILD))" --mod="$(MOD)" --ebn0="$(EBN0)" --ppm="$(PPM)" \
 		--delay="$(DELAY)" --foff="$(FOFF)" --phase="$(PHASE)" --seeds="$(SEEDS)" --frames="$(FRAMES)" \
 		--gain="$(GAIN)" \
-		--rx-late="$(RX_LATE)"
+		--rx-late="$(RX_LATE)" $(if $(CHECK),--check)
 
 # One part of a run, called by dv/tb/sim_run.py with its own OUT, SEED and plusargs
 sim-part:

@@ -19,6 +19,9 @@ FER_CHUNK = 250
 RANGE_CHUNK = 5
 BIAS_TARGET = 0.01
 RMS_TARGET = 0.03
+# A checked range run wants the first good frame among the first eight sent (the
+# acquisition target), so each port and trial stamps at least FRAMES - 7 frames
+FIRST_GOOD_WITHIN = 8
 
 
 def modulation(text):
@@ -62,6 +65,8 @@ def plan(args):
                 parts.append(common + [f"+ebn0={ebn0}", f"+frames={count}"])
     elif args.test == "range":
         trials = int(args.seeds or 20)
+        if args.check:
+            common.append("+range_check")
         for ppm in (float(v) for v in str(args.ppm).split(",")):
             for first, count in split(trials, max(1, -(-trials // RANGE_CHUNK))):
                 parts.append(common + [f"+ppm={ppm}", f"+first_trial={first}", f"+seeds={count}"]
@@ -186,7 +191,34 @@ def report_range(directories, args):
     count, bias, rms = statistics(data[:, 3])
     print(f"range: overall {count} timestamps, bias {bias:.5f}, RMS {rms:.5f} symbols: {verdict(bias, rms)}"
           + ("" if met else ", and missed at one or more ports or ppm values above"))
+    if args.check:
+        return check_range(data, args, met and verdict(bias, rms) == "met")
     return True
+
+
+def check_range(data, args, met):
+    """Limits of a checked run: every port of every trial stamps enough frames, and every
+    bias and RMS figure printed above meets its target."""
+    frames = int(args.frames or 20)
+    least = frames - (FIRST_GOOD_WITHIN - 1)
+    trials = int(args.seeds or 20)
+    ports = {"small": 1, "large": 4}[args.build]
+    failures = []
+    for ppm in (float(v) for v in str(args.ppm).split(",")):
+        for port in range(ports):
+            for trial in range(trials):
+                stamps = int(((data[:, 0] == ppm) & (data[:, 1] == port) & (data[:, 2] == trial)).sum())
+                if stamps < least:
+                    failures.append(f"{ppm:.1f} ppm, port {port}, trial {trial}: {stamps} timestamps, "
+                                    f"at least {least} wanted")
+    if not met:
+        failures.append(f"bias or RMS above its target of {BIAS_TARGET} or {RMS_TARGET} symbols")
+    for failure in failures:
+        print(f"range: check failed: {failure}")
+    if not failures:
+        print(f"range: check passed: every port and trial has at least {least} of {frames} frames stamped, "
+              f"and every bias and RMS figure meets its target")
+    return not failures
 
 
 def report_throughput(directories, args):
@@ -213,6 +245,8 @@ def main():
     parser.add_argument("--seeds", default="")
     parser.add_argument("--frames", default="")
     parser.add_argument("--gain", default="", help="channel gain ahead of the converters (default: signal and noise at -12 dBFS RMS per rail)")
+    parser.add_argument("--check", action="store_true", help="range: fail on a missed target, a frame "
+                        "that does not decode after the first good one, or too few timestamps")
     parser.add_argument("--rx-late", default="", help="enable the receive half this many samples after the "
                         "first frame reaches the converter, rather than before the first launch")
     args = parser.parse_args()
@@ -262,7 +296,8 @@ def main():
         print(f"sim_run: simulation {index} failed ({' '.join(parts[index])}), log in {log}")
         print("".join(open(log).readlines()[-15:]))
     if failed or not complete:
-        sys.exit(f"sim_run: {args.test} run incomplete: {len(failed)} of {len(parts)} simulations failed")
+        sys.exit(f"sim_run: {args.test} run failed: {len(failed)} of {len(parts)} simulations failed"
+                 + ("" if complete else ", and the results are incomplete or miss a checked limit"))
 
 
 if __name__ == "__main__":

@@ -766,10 +766,13 @@ task automatic sim_link(int port, int frames, real ebn0_db, real delay, real ppm
                    channel[port].gain, first - enabled, first);
 endtask
 
-// Timestamps of every port over trials that each start from reset with fresh delays
+// Timestamps of every port over trials that each start from reset with fresh delays.
+// With +range_check every frame from the first good one on must decode with SYN_OK
+// and none may be lost, and the port counters are checked after each trial.
 task automatic sim_range();
   string link_text;
   int fd;
+  bit strict = $test$plusargs("range_check");
   sim_arguments();
   if (!$test$plusargs("frames=")) sim_frames = 20;
   if (!$test$plusargs("ports=")) sim_ports = NUM_PORTS;
@@ -784,11 +787,12 @@ task automatic sim_range();
       sim_link(p, sim_frames, sim_ebn0, sim_delay, sim_ppm, sim_foff, link_text);
       $display("range: trial %0d port %0d: %s", trial, p, link_text);
       scoreboard[p].stamp_bound = 1e9;
-      scoreboard[p].require_syn_ok = 1'b0;
-      scoreboard[p].allowed_losses = sim_frames;
+      scoreboard[p].require_syn_ok = strict;
+      scoreboard[p].allowed_losses = strict ? 0 : sim_frames;
     end
     wait_packets(longint'(sim_frames + 6) * slot_length(sim_modulation, 0));
     for (int p = 0; p < sim_ports; p++) begin
+      if (strict) check_port_counters(p, 1'b1);
       foreach (scoreboard[p].stamp_errors[j])
         if (fd != 0) $fwrite(fd, "%.1f %0d %0d %.7f\n", sim_ppm, p, trial, scoreboard[p].stamp_errors[j]);
       $display("range: trial %0d port %0d, %.1f ppm: %0d timestamps, bias %.5f, RMS %.5f symbols, clipped %0d", trial,

@@ -162,3 +162,15 @@ run-tb_acquisition_plus run-tb_acquisition_minus:
 run-tb_fer_short:
 	$(call tb_run,tb_fer_short,)
 	$(call tb_check,tb_fer_short,200)
+
+# Short range run: the measurement run of make sim TEST=range on fixed seeds, every
+# port of the build, failing on a missed bias or RMS target, too few timestamps, or a
+# frame after the first good one that does not decode
+TESTS_small += tb_range_short
+TESTS_large += tb_range_short
+
+.PHONY: run-tb_range_short
+
+run-tb_range_short:
+	@$(MAKE) --no-print-directory sim-range BUILD=$(BUILD) SEED=$(SEED) OUT=$(OUT)/tb_range_short JOBS=1 \
+		EBN0=8 PPM=-200,0,200 SEEDS=3 FRAMES=20 DELAY=-1 PHASE=-1 FOFF=0 MOD=OQPSK GAIN= RX_LATE= CHECK=1
