@@ -313,7 +313,6 @@ tb_rec_unlocked_far           OQPSK signal A at +2% of the symbol rate on the ai
                               quarter of DEC_SYNFAIL (a lock to B before the restart
                               may end after four failed frames). The first good
                               frame may come after the frames of A plus 12
-                              (both builds by hand; small build in ``make test``)
 tb_rec_slip180                180 degree carrier slips at the same three places       recovery bound, corner case:
                                                                                       180 degree slip after lock
 tb_rec_slip_missing_header    a 180 degree slip just after a header with the next     inverted payload before a
@@ -337,6 +336,9 @@ tb_acquisition_plus           small and large build, 20 acquisition trials at +1
 tb_acquisition_minus          the same at -1%                                         requirements: acquisition
                                                                                       (short form)
 tb_fer_short                  small and large build, 300 frames at one Eb/N0, see     requirements: FER (short form)
+                              Short target runs
+tb_range_short                small and large build, the range measurement run on     requirements: arrival time
+                              fixed seeds at -200, 0 and +200 ppm on every port, see  bias and RMS (short form)
                               Short target runs
 ============================= ======================================================= ==============================
 
@@ -408,16 +410,16 @@ encoder jobs back to back        encoder checker
 Recovery tests
 ~~~~~~~~~~~~~~
 
-The ``tb_rec`` tests check the recovery bound of the specification. Each runs
-port 0 in loopback at Eb/N0 10 dB with a random delay and phase, disturbs the
-link after lock, and cuts the stream into clean stretches. A stretch begins
-with the first frame whose slot starts after the disturbance, and its first
-slot starts at the plant's true arrival of that frame's reference point. The
-first packet with SYN_OK that carries a frame of the stretch must leave on
-``m_axis_rx`` (its first word) no later than 12 slots after that point, and
-every later frame of the stretch must then decode. The frames after the receive
-enable form a stretch too. The log gives each stretch's recovery in frames and
-slots on a line that starts with ``recovery:``. The one exception is
+The ``tb_rec`` tests check the recovery bound of the specification on both
+builds. Each runs port 0 in loopback at Eb/N0 10 dB with a random delay and
+phase, disturbs the link after lock, and cuts the stream into clean stretches.
+A stretch begins with the first frame whose slot starts after the disturbance,
+and its first slot starts at the plant's true arrival of that frame's reference
+point. The first packet with SYN_OK that carries a frame of the stretch must
+leave on ``m_axis_rx`` (its first word) no later than 12 slots after that
+point, and every later frame of the stretch must then decode. The frames after
+the receive enable form a stretch too. The log gives each stretch's recovery in
+frames and slots on a line that starts with ``recovery:``. The one exception is
 ``tb_rec_unlocked_far``, which never locks before its disturbance. Its receive
 half is enabled one slot into signal A, and its only stretch is signal B.
 
@@ -430,7 +432,7 @@ and the other ports must deliver nothing.
 Short target runs
 ~~~~~~~~~~~~~~~~~
 
-Two targets of the requirements have short fixed-seed forms that ``make test``
+Three targets of the requirements have short fixed-seed forms that ``make test``
 runs on each build. Their limits come from the targets as follows.
 
 .. list-table::
@@ -456,6 +458,23 @@ runs on each build. Their limits come from the targets as follows.
        40,000 frames per point) gives 1.01e-2 at 3.85 dB and 8.2e-3 at 3.90
        dB, so its 1e-2 point is 3.85 dB, and the receiver must reach 1e-2 by
        4.15 dB.
+
+   * - ``tb_range_short``
+     - ``make sim TEST=range`` with CHECK=1, EBN0=8, PPM=-200,0,200, SEEDS=3
+       and FRAMES=20: three trials from reset per ppm value, each with a fresh
+       random delay and carrier phase on every port of the build, OQPSK F = 1,
+       the timing loop at 0.5% of the symbol rate. The simulations and the
+       arithmetic are those of the measurement run.
+     - Bias at most 0.01 and RMS at most 0.03 of a symbol for every ppm value
+       and port, every ppm value, every port and overall, as the measurement
+       run prints them. Every port and trial stamps at least 13 of its 20
+       frames, so its first good frame is among the first eight (the
+       acquisition target). From the first good frame on every frame must
+       decode with SYN_OK and none may be lost, with no loss of lock, and the
+       port counters must agree with the scoreboard. The model's min-sum
+       decoder with ideal synchronization (``cvt_fer.fer_point``, 16
+       iterations) has no frame error in 20,000 frames at 5 dB nor at 8 dB,
+       where the run has about 150 frames (small build) or 620 (large).
 
 These runs screen for a miss and do not measure the targets. A receiver exactly
 at the acquisition target passes 20 trials with a probability of 0.74, and one
@@ -512,7 +531,11 @@ throughput  tb_throughput with FRAMES frames per port (2,000 by default) and the
 MOD selects BPSK, QPSK or OQPSK (the default), and FOFF the carrier offset as a
 fraction of the symbol rate. RX_LATE enables the receive half that many samples
 after the first frame reaches the converter, which takes the noise-first start
-out of an acquisition run.
+out of an acquisition run. CHECK=1 turns a range run into a test. It then fails
+on a bias or RMS figure above its target, on a port and trial with fewer than
+FRAMES - 7 timestamps, and on any frame from the first good one on that does
+not decode with SYN_OK or is lost, and it checks the port counters after each
+trial. ``tb_range_short`` is such a run.
 
 The model reruns the same trials. ``dv/sim/acq_compare.py`` reads the trial
 lines and packets of an acquisition run, runs the floating-point chain of
@@ -613,6 +636,19 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
      - every registered test passes except the known issues below
    * - ``make test BUILD=large SEED=7``
      - every registered test passes except the known issues below
+   * - ``make run-tb_range_short BUILD=small SEED=7``, committed RTL
+     - 154 timestamps over 9 trials: bias -0.0015 and RMS 0.0171 of a symbol
+       overall, worst ppm value RMS 0.0196 (+200 ppm): passes in 55 s with
+       another simulation running
+   * - ``make run-tb_range_short BUILD=large SEED=7``, committed RTL
+     - 622 timestamps over 9 trials on four ports: bias 0.0005 and RMS 0.0199
+       of a symbol overall, but RMS 0.0301 at -200 ppm on port 3 against 0.03:
+       fails (a known issue below), 81 s with another simulation running
+   * - ``python3 dv/regress.py --build large --seed 7 --jobs 2`` with the 12 ``tb_rec`` tests, committed RTL
+     - 9 pass in 15 to 40 s each. ``tb_rec_oqpsk_pairing`` (arrival 1.54
+       samples off), ``tb_rec_freq_transient`` (0.62 samples off) and
+       ``tb_rec_slip_missing_header`` (complement payload with SYN_OK) fail as
+       listed below
    * - ``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200 JOBS=2``, committed RTL
      - 192 of 200 trials (96.0%, 95% interval 92.3 to 98.0%) decode within
        eight frames, target 95%: met
@@ -968,6 +1004,14 @@ missed too, and these weaknesses are known.
      - Both builds deliver the complement payload with SYN_OK for a frame
        slipped by 180 degrees just after its header when the next header is
        missing (the inverted payload below). This is data corruption.
+   * - ``tb_range_short``
+     - In the large build the arrival RMS error at -200 ppm on port 3 is 0.0301
+       of a symbol over 52 timestamps, against 0.03. Two first frames in lock
+       (port 3 in trial 0 and port 2 in trial 2 at -200 ppm) carry arrival
+       times 0.67 samples off the plant's, where every other frame of the run
+       is within 0.27 samples. The specification holds the lock back so that the
+       first frame in lock carries a settled arrival time. The small build
+       passes, and so do the overall figures of both builds.
    * - ``tb_fer_short``
      - At 4.15 dB the small build has 11 frame errors in 302 frames and the
        large build 3 in 299, just above the limit of 1e-2. This is the FER
@@ -1005,7 +1049,9 @@ missed too, and these weaknesses are known.
        first good packet 12.2 slots after a clean signal starts when the first
        true header falls just after the lock wait and the decoder is busy with
        three other ports, against the bound of 12. The recovery tests measure
-       8.2 to 11.2 slots in their cases and run on the small build only.
+       8.2 to 11.2 slots in their cases on the small build, and at most 11.16
+       slots on the large build (``make test BUILD=large SEED=7``). Only port 0
+       carries traffic in them, so the decoder is never busy with other ports.
    * - frame synchronizer size
      - ``rtl/rx/cvt_fsync.v`` has grown to about 850 lines, past the size at
        which a module should be split.
