@@ -54,6 +54,7 @@ task automatic run_test(string name);
     "sim_fer": sim_fer();
     default: begin
       if (name.substr(0, 11) == "tb_loopback_") test_loopback_one(name);
+      else if (name.substr(0, 8) == "tb_probe_") run_probe_test(name);
       else fail($sformatf("unknown test %s", name));
     end
   endcase

@@ -825,6 +825,7 @@ module tb_top #(
   `include "tb_tests.svh"
   `include "tb_tests_recovery.svh"
   `include "tb_tests_launch.svh"
+  `include "tb_tests_probe.svh"
 
   // Test selection
   initial begin

@@ -162,3 +162,21 @@ run-tb_acquisition_plus run-tb_acquisition_minus:
 run-tb_fer_short:
 	$(call tb_run,tb_fer_short,)
 	$(call tb_check,tb_fer_short,200)
+
+# Register, time base, time set and receive enable rules at their exact edges
+TB_PROBE := tb_probe_regs tb_probe_pps tb_probe_tset_ports tb_probe_rx_disable
+TESTS_small += $(TB_PROBE) tb_probe_bad_commit
+TESTS_large += $(TB_PROBE) tb_probe_mode_ports tb_probe_port_rates
+
+.PHONY: $(addprefix run-,$(TB_PROBE) tb_probe_mode_ports tb_probe_port_rates tb_probe_bad_commit)
+
+run-tb_probe_regs run-tb_probe_pps run-tb_probe_tset_ports:
+	$(call tb_run,$(patsubst run-%,%,$@),)
+
+run-tb_probe_rx_disable run-tb_probe_mode_ports run-tb_probe_port_rates:
+	$(call tb_run,$(patsubst run-%,%,$@),)
+	$(call tb_check,$(patsubst run-%,%,$@),16)
+
+run-tb_probe_bad_commit:
+	$(call tb_run,tb_probe_bad_commit,)
+	$(call tb_check,tb_probe_bad_commit,12)

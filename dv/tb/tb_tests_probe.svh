@@ -1,0 +1,695 @@
+// Top-level tests of register, time base and receive rules at their exact edges, included in tb_top
+
+task automatic run_probe_test(string name);
+  case (name)
+    "tb_probe_regs": probe_regs();
+    "tb_probe_pps": probe_pps();
+    "tb_probe_tset_ports": probe_tset_ports();
+    "tb_probe_rx_disable": probe_rx_disable();
+    "tb_probe_mode_ports": probe_mode_ports();
+    "tb_probe_port_rates": probe_port_rates();
+    "tb_probe_bad_commit": probe_bad_commit();
+    default: fail($sformatf("unknown test %s", name));
+  endcase
+endtask
+
+// Edges of the first word of each port's transmit packets, and of the later
+// handshake of the last TSET_HI write
+longint probe_first_word_edge[NUM_PORTS];
+bit probe_in_packet[NUM_PORTS];
+bit probe_aw_done = 1'b0;
+bit probe_w_done = 1'b0;
+bit [11:0] probe_aw_address = '0;
+longint probe_tset_edge = -1;
+bit probe_irq_after[64];
+
+always @(posedge clk) begin
+  probe_irq_after[(cycle-1)%64] = irq;
+  if (s_axil_awvalid && s_axil_awready === 1'b1) begin
+    probe_aw_done = 1'b1;
+    probe_aw_address = s_axil_awaddr;
+  end
+  if (s_axil_wvalid && s_axil_wready === 1'b1) probe_w_done = 1'b1;
+  if (probe_aw_done && probe_w_done) begin
+    if (probe_aw_address[11:2] == REG_TSET_HI[11:2]) probe_tset_edge = cycle;
+    probe_aw_done = 1'b0;
+    probe_w_done  = 1'b0;
+  end
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    if (rst) probe_in_packet[p] = 1'b0;
+    else if (s_axis_tx_tvalid[p] && s_axis_tx_tready[p] === 1'b1) begin
+      if (!probe_in_packet[p]) probe_first_word_edge[p] = cycle;
+      probe_in_packet[p] = !s_axis_tx_tlast[p];
+    end
+  end
+end
+
+// Moves to just after the given edge, when the design's outputs of that edge are settled
+task automatic probe_after_edge(longint at_edge);
+  #0.1;
+  while (cycle <= at_edge) begin
+    @(posedge clk);
+    #0.1;
+  end
+endtask
+
+// A write with AW and W presented together; returns the edge of the later handshake.
+// A time set enters the testbench time base right after the handshake.
+task automatic probe_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strobe, output longint at_edge,
+                           output bit [1:0] resp, input bit time_set = 1'b0, input longint set_value = 0);
+  bit aw_open = 1'b1, w_open = 1'b1;
+  s_axil_awaddr  <= addr;
+  s_axil_awprot  <= 3'($urandom);
+  s_axil_awvalid <= 1'b1;
+  s_axil_wdata   <= data;
+  s_axil_wstrb   <= strobe;
+  s_axil_wvalid  <= 1'b1;
+  s_axil_bready  <= 1'b1;
+  while (aw_open || w_open) begin
+    @(posedge clk);
+    at_edge = cycle;
+    if (aw_open && s_axil_awready === 1'b1) begin
+      aw_open = 1'b0;
+      s_axil_awvalid <= 1'b0;
+    end
+    if (w_open && s_axil_wready === 1'b1) begin
+      w_open = 1'b0;
+      s_axil_wvalid <= 1'b0;
+    end
+  end
+  if (time_set) begin
+    tset_value   = set_value;
+    tset_pending = 1'b1;
+    for (int p = 0; p < NUM_PORTS; p++) stream_running[p] = 1'b0;
+  end
+  while (s_axil_bvalid !== 1'b1) @(posedge clk);
+  resp = s_axil_bresp;
+  s_axil_bready <= 1'b0;
+  @(posedge clk);
+endtask
+
+task automatic probe_write_strobe(bit [11:0] addr, bit [31:0] data, bit [3:0] strobe);
+  longint at_edge;
+  bit [1:0] resp;
+  probe_write(addr, data, strobe, at_edge, resp);
+  check(resp == RESP_OKAY, $sformatf("write of 0x%08x to 0x%03x with strobes %b answered %0d", data, addr, strobe,
+                                     resp));
+endtask
+
+// Writable bits of a register: all ones reads back as the field mask, zero as zero,
+// and the old value is restored
+task automatic probe_field(bit [11:0] addr, bit [31:0] mask, string name);
+  bit [31:0] old_value;
+  read_reg(addr, old_value);
+  write_reg(addr, 32'hFFFF_FFFF);
+  expect_reg(addr, mask, $sformatf("%s after writing all ones", name));
+  write_reg(addr, 32'h0);
+  expect_reg(addr, 32'h0, $sformatf("%s after writing zero", name));
+  write_reg(addr, old_value);
+  expect_reg(addr, old_value, $sformatf("%s restored", name));
+endtask
+
+// A read-only register keeps its value under a write, which is answered OKAY
+task automatic probe_read_only(bit [11:0] addr, string name);
+  bit [31:0] before_value;
+  read_reg(addr, before_value);
+  write_reg(addr, ~before_value);
+  expect_reg(addr, before_value, $sformatf("%s after a write", name));
+endtask
+
+task automatic probe_unmapped(bit [11:0] addr);
+  bit [31:0] data;
+  bit [1:0] resp;
+  axil_read(addr, data, resp);
+  check(resp == RESP_SLVERR && data == 0, $sformatf("read of unmapped 0x%03x answered %0d with 0x%08x", addr, resp,
+                                                    data));
+  axil_write(addr, 32'h0000_0002, resp);
+  check(resp == RESP_SLVERR, $sformatf("write to unmapped 0x%03x answered %0d", addr, resp));
+endtask
+
+// 1PPS edge first sampled high by the edge after the current one; returns the
+// time base after that edge, which is the time the capture must hold
+task automatic probe_pps_edge(int high_cycles, output longint expected, output longint at_edge);
+  #0.3 pps_async = 1'b1;
+  @(posedge clk);
+  #0.1 expected = tb_time;
+  at_edge = cycle - 1;
+  repeat (high_cycles - 1) @(posedge clk);
+  #0.3 pps_async = 1'b0;
+endtask
+
+task automatic probe_expect_pps(longint expected, string text);
+  bit [31:0] low, high;
+  read_reg(REG_PPS_LO, low);
+  read_reg(REG_PPS_HI, high);
+  check({high, low} == expected, $sformatf("PPS capture 0x%016x, expected 0x%016x (%s)", {high, low}, expected,
+                                           text));
+endtask
+
+// Time set written right after a strobe, so its strobe S is the next one. Returns
+// the edge of S, taken from the edge of the strobe before and the fixed period.
+task automatic probe_set_time(longint value, output longint set_edge);
+  longint at_edge, earlier;
+  bit [1:0] resp;
+  write_reg(REG_TSET_LO, value[31:0]);
+  wait_strobe();
+  earlier = strobe_cycle;
+  probe_write(REG_TSET_HI, value[63:32], 4'hF, at_edge, resp, 1'b1, value);
+  check(resp == RESP_OKAY, "TSET_HI write not answered OKAY");
+  check(at_edge < earlier + strobe_period && at_edge == probe_tset_edge,
+        $sformatf("TSET_HI write taken at edge %0d, strobe at %0d", at_edge, earlier));
+  set_edge = earlier + strobe_period;
+endtask
+
+// Reads every register with a specification value: field masks, read-only writes,
+// byte strobes on W1C registers, unmapped pages, address bits 1:0, irq one cycle after
+// IRQ_STATUS, and the 64-bit time read across a carry of its low word
+task automatic probe_regs();
+  bit [31:0] data, low, high, enables;
+  bit [1:0] resp;
+  longint at_edge, earlier, later;
+  watchdog_cycles = 1_500_000;
+  reset_dut();
+  channels_on = 1'b0;
+
+  // Field masks
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    probe_field(port_reg(p, PREG_MODE), 32'h0001_1F73, $sformatf("port %0d MODE", p));
+    probe_field(port_reg(p, PREG_AGC), 32'h0000_FFFF, $sformatf("port %0d AGC", p));
+    probe_field(port_reg(p, PREG_CFC), 32'h0000_FFFF, $sformatf("port %0d CFC", p));
+    probe_field(port_reg(p, PREG_FFC), 32'hFFFF_FFFF, $sformatf("port %0d FFC", p));
+    probe_field(port_reg(p, PREG_TIM), 32'hFFFF_FFFF, $sformatf("port %0d TIM", p));
+    write_reg(port_reg(p, PREG_CTRL), 32'hFFFF_FFFE);
+    expect_reg(port_reg(p, PREG_CTRL), 32'h2, $sformatf("port %0d CTRL after writing ones above TX_EN", p));
+    write_reg(port_reg(p, PREG_CTRL), 32'h0);
+  end
+  probe_field(REG_TSET_LO, 32'hFFFF_FFFF, "TSET_LO");
+
+  // IRQ_ENABLE has one bit per IRQ_STATUS bit. The enables of absent ports are not checked.
+  write_reg(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
+  read_reg(REG_IRQ_ENABLE, enables);
+  check(enables[31:18] == 0 && enables[17:16] == 2'b11,
+        $sformatf("IRQ_ENABLE 0x%08x after writing all ones", enables));
+  for (int p = 0; p < NUM_PORTS; p++)
+    check(enables[4*p+:4] == 4'hF, $sformatf("IRQ_ENABLE 0x%08x lacks the bits of port %0d", enables, p));
+  write_reg(REG_IRQ_ENABLE, 32'h0);
+
+  // A write with no byte strobe changes nothing, and COMMIT reads zero
+  probe_write_strobe(port_reg(0, PREG_MODE), 32'hFFFF_FFFF, 4'b0000);
+  expect_reg(port_reg(0, PREG_MODE), MODE_RESET, "MODE after a write without byte strobes");
+  write_reg(port_reg(0, PREG_COMMIT), 32'h1);
+  expect_reg(port_reg(0, PREG_COMMIT), 32'h0, "COMMIT");
+  expect_reg(REG_ERROR, 32'h0, "ERROR after a valid commit");
+
+  // Read-only registers
+  probe_read_only(REG_ID, "ID");
+  probe_read_only(REG_VERSION, "VERSION");
+  probe_read_only(REG_BUILD, "BUILD");
+  probe_read_only(REG_PPS_LO, "PPS_LO");
+  probe_read_only(REG_PPS_HI, "PPS_HI");
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    probe_read_only(port_reg(p, PREG_STATUS), $sformatf("port %0d STATUS", p));
+    for (int offset = 'h20; offset <= 'h40; offset += 4)
+      probe_read_only(port_reg(p, 8'(offset)), $sformatf("port %0d counter 0x%02x", p, offset));
+  end
+
+  // Address bits 1:0 are ignored
+  for (int low_bits = 1; low_bits < 4; low_bits++) expect_reg(REG_ID | 12'(low_bits), ID_VALUE, "ID at an odd address");
+  write_reg(port_reg(0, PREG_MODE) | 12'h3, 32'h0000_0302);
+  expect_reg(port_reg(0, PREG_MODE), 32'h0000_0302, "MODE written at an address with bits 1:0 set");
+  write_reg(port_reg(0, PREG_MODE), MODE_RESET);
+
+  // Unmapped addresses, absent port pages and the page above the last port. A write
+  // there must not reach port 0, whose page has the same low bits.
+  probe_unmapped(12'h00C);
+  probe_unmapped(12'h034);
+  probe_unmapped(12'h080);
+  probe_unmapped(port_reg(0, 8'h44));
+  probe_unmapped(port_reg(0, 8'hFC));
+  for (int page = NUM_PORTS; page < 15; page++) probe_unmapped(port_reg(page, PREG_MODE));
+  expect_reg(port_reg(0, PREG_MODE), MODE_RESET, "port 0 MODE after writes to absent pages");
+
+  // Three event bits: REFUSED of port 0, PPS and ERROR
+  configure_port(0, MOD_QPSK, 0);
+  enable_port(0, 1'b1, 1'b0);
+  send_ahead(refused_frame(0), 1);
+  wait_samples(10);
+  @(posedge clk);
+  probe_pps_edge(4, earlier, at_edge);
+  strobe_close = 1'b1;
+  wait_samples(40);
+  expect_reg(REG_IRQ_STATUS, (32'h1 << IRQ_ERROR) | (32'h1 << IRQ_PPS) | (32'h1 << IRQ_REFUSED), "IRQ_STATUS events");
+  expect_reg(REG_ERROR, 32'h1 << ERR_STROBE, "ERROR after a close strobe");
+
+  // Byte strobes on W1C registers
+  probe_write_strobe(REG_IRQ_STATUS, 32'hFFFF_FFFF, 4'b0000);
+  probe_write_strobe(REG_IRQ_STATUS, 32'hFFFF_FFFF, 4'b1000);
+  probe_write_strobe(REG_IRQ_STATUS, 32'h0000_0000, 4'b1111);
+  expect_reg(REG_IRQ_STATUS, (32'h1 << IRQ_ERROR) | (32'h1 << IRQ_PPS) | (32'h1 << IRQ_REFUSED),
+             "IRQ_STATUS after writes of no effect");
+  probe_write_strobe(REG_ERROR, 32'hFFFF_FFFF, 4'b1110);
+  expect_reg(REG_ERROR, 32'h1 << ERR_STROBE, "ERROR after a write without byte 0");
+
+  // irq follows IRQ_STATUS and IRQ_ENABLE one cycle after the write's edge
+  probe_write(REG_IRQ_ENABLE, 32'h1 << IRQ_PPS, 4'hF, at_edge, resp);
+  probe_check_irq(at_edge, 1'b0, 1'b1, "IRQ_ENABLE write");
+  probe_write(REG_IRQ_STATUS, 32'hFFFF_FFFF, 4'b0100, at_edge, resp);
+  probe_check_irq(at_edge, 1'b1, 1'b0, "W1C of PPS");
+  expect_reg(REG_IRQ_STATUS, 32'h1 << IRQ_REFUSED, "IRQ_STATUS after clearing byte 2");
+  write_reg(REG_IRQ_ENABLE, 32'h1 << IRQ_REFUSED);
+  repeat (2) @(posedge clk);
+  check(irq === 1'b1, "irq low with REFUSED set and enabled");
+  probe_write(REG_IRQ_STATUS, 32'h1, 4'b0001, at_edge, resp);
+  probe_check_irq(at_edge, 1'b1, 1'b0, "W1C of REFUSED");
+  probe_write_strobe(REG_ERROR, 32'hFFFF_FFFF, 4'b0001);
+  expect_reg(REG_ERROR, 32'h0, "ERROR after clearing byte 0");
+  expect_reg(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after clearing");
+  write_reg(REG_IRQ_ENABLE, 32'h0);
+
+  // TIME_HI holds the high word captured by the last TIME_LO read across a carry
+  set_time(64'h0000_0002_FFFF_FF00);
+  wait_samples(64'hF4 - 1);
+  earlier = tb_time;
+  read_reg(REG_TIME_LO, low);
+  later = tb_time;
+  check(low >= 32'(earlier - 1) && low <= 32'(later) && low < 32'hFFFF_FFFF,
+        $sformatf("TIME_LO 0x%08x before the carry, time base 0x%016x..0x%016x", low, earlier, later));
+  wait_samples(24);
+  check(tb_time > 64'h0000_0003_0000_0000, "time base has not carried before the TIME_HI read");
+  expect_reg(REG_TIME_HI, 32'h2, "TIME_HI read after the carry, captured before it");
+  expect_reg(REG_TIME_HI, 32'h2, "TIME_HI read twice without a TIME_LO read");
+  read_reg(REG_TIME_LO, low);
+  check(low < 32'h100, $sformatf("TIME_LO 0x%08x after the carry", low));
+  expect_reg(REG_TIME_HI, 32'h3, "TIME_HI after a TIME_LO read past the carry");
+  disable_all_ports();
+endtask
+
+task automatic disable_all_ports();
+  for (int p = 0; p < NUM_PORTS; p++) if (tx_enabled[p] || rx_listening[p]) enable_port(p, 1'b0, 1'b0);
+endtask
+
+// irq as it stood after the edge of a write and after the edge that follows
+task automatic probe_check_irq(longint at_edge, bit before_value, bit after_value, string text);
+  probe_after_edge(at_edge + 2);
+  check(probe_irq_after[at_edge%64] === before_value,
+        $sformatf("irq %b right after the edge of the %s, expected %b until one cycle later", probe_irq_after[at_edge%64],
+                  text, before_value));
+  check(probe_irq_after[(at_edge+1)%64] === after_value,
+        $sformatf("irq %b one edge after the %s, expected %b", probe_irq_after[(at_edge+1)%64], text, after_value));
+endtask
+
+// 1PPS at every phase against the strobe, on the strobe of a time set, across a
+// carry between the PPS_LO and PPS_HI reads, and edges exactly 16 cycles apart
+task automatic probe_pps();
+  longint expected, set_edge, strobe_edge, count, at_edge, second_edge, value;
+  bit [31:0] data;
+  watchdog_cycles = 1_500_000;
+  reset_dut();
+  wait_samples(20);
+
+  // Every phase: a strobe sampled on the edge that first samples 1PPS high counts before it
+  for (int phase = 0; phase < 15; phase++) begin
+    wait_strobe();
+    strobe_edge = strobe_cycle;
+    count = tb_time;
+    probe_after_edge(strobe_edge + ((phase == 0) ? 15 : phase) - 1);
+    probe_pps_edge(3, expected, at_edge);
+    check(at_edge == strobe_edge + ((phase == 0) ? 15 : phase) && expected == ((phase == 0) ? count + 1 : count),
+          $sformatf("1PPS edge meant for phase %0d sampled at edge %0d, strobe at %0d", phase, at_edge, strobe_edge));
+    wait_samples(4);
+    probe_expect_pps(expected, $sformatf("edge first sampled at strobe phase %0d", phase));
+    read_reg(REG_IRQ_STATUS, data);
+    check(data[IRQ_PPS], $sformatf("IRQ_STATUS PPS not set by an edge at phase %0d", phase));
+    write_reg(REG_IRQ_STATUS, 32'h1 << IRQ_PPS);
+  end
+
+  // The strobe of a time set: sampled one edge before it, on it and one after it
+  for (int offset = -1; offset <= 1; offset++) begin
+    wait_samples(10);
+    value = 64'h0000_0040_0000_0000 + 64'(offset + 1) * 64'h1000;
+    count = tb_time;
+    probe_set_time(value, set_edge);
+    probe_after_edge(set_edge + offset - 1);
+    probe_pps_edge(3, expected, at_edge);
+    check(at_edge == set_edge + offset && ((offset < 0) ? (expected < 64'h0000_0040_0000_0000) : (expected == value)),
+          $sformatf("testbench time base 0x%016x at edge %0d, time set strobe at %0d", expected, at_edge, set_edge));
+    wait_samples(4);
+    probe_expect_pps(expected, $sformatf("edge sampled %0d edges from the strobe that takes a time set", offset));
+  end
+
+  // PPS_HI holds the high word captured by the last PPS_LO read
+  set_time(64'h0000_0005_FFFF_FF80);
+  wait_samples(64'h60);
+  @(posedge clk);
+  probe_pps_edge(4, expected, at_edge);
+  check(expected[63:32] == 5, "1PPS edge meant to come before the carry");
+  wait_samples(4);
+  read_reg(REG_PPS_LO, data);
+  check(data == expected[31:0], $sformatf("PPS_LO 0x%08x, expected 0x%08x", data, expected[31:0]));
+  wait_samples(64'h40);
+  @(posedge clk);
+  probe_pps_edge(4, count, at_edge);
+  check(count[63:32] == 6, "1PPS edge meant to come after the carry");
+  wait_samples(4);
+  expect_reg(REG_PPS_HI, 32'h5, "PPS_HI after a later capture past the carry, without a PPS_LO read");
+  read_reg(REG_PPS_LO, data);
+  check(data == count[31:0], $sformatf("PPS_LO 0x%08x, expected 0x%08x", data, count[31:0]));
+  expect_reg(REG_PPS_HI, 32'h6, "PPS_HI after a PPS_LO read past the carry");
+
+  // Two rising edges exactly 16 cycles apart with a strobe between them are both captured
+  for (int trial = 0; trial < 4; trial++) begin
+    wait_strobe();
+    probe_after_edge(strobe_cycle + 2 + 3 * trial);
+    probe_pps_edge(8, expected, at_edge);
+    probe_after_edge(at_edge + 15);
+    probe_pps_edge(8, count, second_edge);
+    check(second_edge == at_edge + 16 && count == expected + 1,
+          $sformatf("1PPS edges sampled at %0d and %0d, time base %0d and %0d", at_edge, second_edge, expected, count));
+    wait_samples(4);
+    probe_expect_pps(count, "second of two edges 16 cycles apart");
+  end
+endtask
+
+// Time set while every port holds frames in every stage: the frame on the DAC
+// finishes, the stream ends with the filter's tail and zeros, and every other frame
+// is refused and counted once. Then a frame whose first word is taken on the edge
+// S + 2 of the strobe S that gets the set is refused, and one on S + 3 is launched
+// in the new time base.
+task automatic probe_tset_ports();
+  int modes[4][2] = '{'{MOD_QPSK, 0}, '{MOD_OQPSK, 0}, '{MOD_BPSK, 0}, '{MOD_QPSK, 1}};
+  longint first, first_index, set_edge, value;
+  int sent_expected[NUM_PORTS];
+  bit refused;
+  cvt_tb_frame frame;
+  bit [31:0] data;
+  watchdog_cycles = 6_000_000;
+  reset_dut();
+  channels_on = 1'b0;
+
+  // Four frames a port, the first ones launched together
+  first = tb_time + 2400;
+  first_index = index_of_time(first);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    configure_port(p, modes[p][0], modes[p][1]);
+    enable_port(p, 1'b1, 1'b0);
+    sent_expected[p] = 1;
+  end
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    queue_frame(new_frame(p, first));
+    for (int n = 1; n < 4; n++) begin
+      frame = refused_frame(p);
+      frame.launch = first + n * slot_length(modes[p][0], modes[p][1]);
+      queue_frame(frame);
+    end
+  end
+  wait_samples(first_index + 300 - strobe_index);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    read_reg(port_reg(p, PREG_STATUS), data);
+    check(data[2], $sformatf("port %0d: STATUS shows no stream with its first frame on the DAC", p));
+  end
+  set_time(tb_time + 1_000_000);
+
+  // The frame on the DAC ends whole, then only the flush. No idle frame follows.
+  wait_samples(3 * slot_length(MOD_QPSK, 1));
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    check(tx_queue[p].size() == 0 && tx_current[p] == null, $sformatf("port %0d host still holds frames", p));
+    probe_dac_zero(p, first_index + slot_length(modes[p][0], modes[p][1]) + flush_of(modes[p][0], modes[p][1]) + 1,
+                   2 * slot_length(modes[p][0], modes[p][1]), "after the last frame of a stream ended by a time set");
+    read_reg(port_reg(p, PREG_STATUS), data);
+    check(!data[2], $sformatf("port %0d: STATUS shows a stream after a time set ended it", p));
+    expect_reg(port_reg(p, PREG_TX_REFUSED), 32'(expected_refused[p]), $sformatf("port %0d TX_REFUSED", p));
+    expect_reg(port_reg(p, PREG_TX_SENT), 32'(sent_expected[p]), $sformatf("port %0d TX_SENT", p));
+  end
+  read_reg(REG_IRQ_STATUS, data);
+  for (int p = 0; p < NUM_PORTS; p++)
+    check(data[4*p+IRQ_REFUSED], $sformatf("port %0d: IRQ_STATUS REFUSED not set by the time set", p));
+
+  // A new stream on every port in the new time base
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    queue_stream(p, 2, launch_ahead(p, 2));
+    sent_expected[p] += 2;
+  end
+  wait_samples(5 * slot_length(MOD_QPSK, 1));
+
+  // First word on S + 2 or S + 3, on each port with its stream stopped. The frame
+  // is judged by the edge its first word was taken on.
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    enable_port(p, 1'b0, 1'b0);
+    wait_samples(8);
+    enable_port(p, 1'b1, 1'b0);
+    for (int offset = 2; offset <= 3; offset++) begin
+      value = tb_time + 5_000_000 + 100_000 * offset;
+      frame = new_frame(p, value + 2 * slot_length(modes[p][0], modes[p][1]));
+      probe_set_time(value, set_edge);
+      probe_after_edge(set_edge + offset - 2);
+      tx_gap_percent = 0;
+      queue_frame(frame);
+      while (!probe_in_packet[p] || probe_first_word_edge[p] < set_edge) @(posedge clk);
+      refused = probe_first_word_edge[p] <= set_edge + 2;
+      if (refused) begin
+        frame.expect_refused = 1'b1;
+        expected_refused[p]++;
+      end else sent_expected[p]++;
+      wait_source_empty(p);
+      tx_gap_percent = 20;
+      check(probe_first_word_edge[p] == set_edge + offset,
+            $sformatf("port %0d: first word taken at edge %0d, meant for S + %0d = %0d", p, probe_first_word_edge[p],
+                      offset, set_edge + offset));
+      wait_samples(index_of_time(frame.launch) - strobe_index + 2 * slot_length(modes[p][0], modes[p][1]));
+      if (refused)
+        probe_dac_zero(p, index_of_time(frame.launch) - 2 * slot_length(modes[p][0], modes[p][1]),
+                       4 * slot_length(modes[p][0], modes[p][1]), "for a frame with its first word on S + 2");
+      expect_reg(port_reg(p, PREG_TX_REFUSED), 32'(expected_refused[p]),
+                 $sformatf("port %0d TX_REFUSED after a first word on S + %0d", p, offset));
+      expect_reg(port_reg(p, PREG_TX_SENT), 32'(sent_expected[p]),
+                 $sformatf("port %0d TX_SENT after a first word on S + %0d", p, offset));
+    end
+  end
+  for (int p = 0; p < NUM_PORTS; p++) check_port_counters(p, 1'b0);
+endtask
+
+// DAC samples of a port from history index first_index for length samples, all zero
+task automatic probe_dac_zero(int port, longint first_index, longint length, string text);
+  longint nonzero = 0, first_nonzero = -1;
+  if (first_index + length >= dac_monitor[port].pushed) wait_samples(first_index + length - dac_monitor[port].pushed + 1);
+  for (longint index = first_index; index < first_index + length; index++)
+    if (dac_monitor[port].history_i[index%dac_monitor[port].HISTORY] != 0.0 ||
+        dac_monitor[port].history_q[index%dac_monitor[port].HISTORY] != 0.0) begin
+      if (first_nonzero < 0) first_nonzero = index - first_index;
+      nonzero++;
+    end
+  check(nonzero == 0, $sformatf("port %0d: DAC nonzero on %0d of %0d samples %s, first at +%0d", port, nonzero, length,
+                                text, first_nonzero));
+endtask
+
+// Receive disable in the decision window of a frame and just after its decision.
+// A frame not yet closed at its next header position is abandoned, one already
+// closed is still decoded and delivered, the counters are kept, the lock state
+// returns to search, the port does not lock within 512 symbols of the enable, and
+// no disable counts as a loss of lock.
+task automatic probe_rx_disable();
+  int port = NUM_PORTS - 1;
+  int frames = 30;
+  int windows[2] = '{8, 19};
+  int abandoned_ids[$], delivered_ids[$], base_id, received_before, sequence_before, frames_before, value;
+  longint slot, first, arrival, disable_at, enable_at;
+  bit [31:0] data;
+  bit locked_early;
+  watchdog_cycles = longint'(frames + 10) * 564 * 15 * 2;
+  reset_dut();
+  slot = slot_length(MOD_QPSK, 0);
+  configure_port(port, MOD_QPSK, 0, 16, 1'b0);
+  scoreboard[port].change_time = 0.0;
+  scoreboard[port].change_iterations = 16;
+  channel[port].noise_on = 1;
+  channel[port].ebn0_db = 10.0;
+  channel[port].delay = uniform(20.0, 200.0);
+  channel[port].phase = uniform(0.0, 360.0);
+  enable_port(port, 1'b1, 1'b1);
+  first = launch_ahead(port, 2);
+  base_id = frame_serial;
+  queue_stream(port, frames, first);
+
+  foreach (windows[w]) begin
+    // Header of frame k at arrival; its last payload symbol 140 symbols later, the
+    // next header ends 153 symbols after it
+    arrival = longint'(channel[port].arrival(index_of_time(first + windows[w] * slot)));
+    if (w == 0) begin
+      disable_at = arrival + 140 * 4 + 30;
+      abandoned_ids.push_back(base_id + windows[w]);
+      delivered_ids.push_back(base_id + windows[w] - 1);
+    end else begin
+      disable_at = arrival + 153 * 4 + 200;
+      abandoned_ids.push_back(base_id + windows[w] + 1);
+      delivered_ids.push_back(base_id + windows[w]);
+    end
+    wait_samples(disable_at - strobe_index);
+    read_reg(port_reg(port, PREG_STATUS), data);
+    check(data[1:0] == 2, $sformatf("port %0d not locked before receive disable %0d (lock state %0d)", port, w,
+                                    data[1:0]));
+    read_counter(port, PREG_RX_FRAMES, frames_before);
+    write_reg(port_reg(port, PREG_CTRL), 32'h1);
+    read_reg(port_reg(port, PREG_STATUS), data);
+    check(data[1:0] == 0, $sformatf("lock state %0d after the receive disable", data[1:0]));
+    read_counter(port, PREG_RX_FRAMES, value);
+    check(value == frames_before, $sformatf("RX_FRAMES %0d after the receive disable, %0d before", value,
+                                            frames_before));
+    wait_samples(slot);
+    received_before = scoreboard[port].received;
+    sequence_before = scoreboard[port].last_sequence;
+
+    // No lock within 512 symbols of the enable
+    write_reg(port_reg(port, PREG_CTRL), 32'h3);
+    enable_at = strobe_index;
+    scoreboard[port].started = 1'b0;
+    scoreboard[port].sequence_known = 1'b0;
+    locked_early = 1'b0;
+    while (strobe_index < enable_at + 500 * 4) begin
+      read_reg(port_reg(port, PREG_STATUS), data);
+      if (data[1:0] == 2) locked_early = 1'b1;
+      wait_samples(16);
+    end
+    check(!locked_early, $sformatf("port %0d locked within 500 symbols of a receive enable", port));
+
+    // Numbering goes on after the enable, with a gap of the one abandoned frame
+    while (scoreboard[port].received == received_before && strobe_index < enable_at + 12 * slot) @(posedge clk);
+    check(scoreboard[port].received > received_before, "no packet within 12 slots of the receive enable");
+    $display("tb_top: receive disable %0d: last number before it %0d, first after the enable %0d", w, sequence_before,
+             scoreboard[port].last_sequence);
+    if (scoreboard[port].received > received_before)
+      check(scoreboard[port].last_sequence == ((sequence_before + 2) & 16'hFFFF),
+            $sformatf("first packet after receive enable %0d has sequence number %0d, the last before it %0d", w,
+                      scoreboard[port].last_sequence, sequence_before));
+  end
+  wait_packets(8 * slot);
+
+  foreach (abandoned_ids[j])
+    foreach (scoreboard[port].good_ids[n])
+      check(scoreboard[port].good_ids[n] != abandoned_ids[j],
+            $sformatf("frame %0d, abandoned by receive disable %0d, was delivered", abandoned_ids[j], j));
+  foreach (delivered_ids[j]) begin
+    bit found = 1'b0;
+    foreach (scoreboard[port].good_ids[n]) if (scoreboard[port].good_ids[n] == delivered_ids[j]) found = 1'b1;
+    check(found, $sformatf("frame %0d, closed before receive disable %0d, was not delivered", delivered_ids[j], j));
+  end
+
+  // Exactly one frame abandoned per disable, and none counted as a loss of lock
+  begin
+    int rx_frames, decoded, overflow, loss;
+    read_counter(port, PREG_RX_FRAMES, rx_frames);
+    read_counter(port, PREG_DEC_FRAMES, decoded);
+    read_counter(port, PREG_RX_OVERFLOW, overflow);
+    read_counter(port, PREG_RX_LOSS, loss);
+    check(loss == 0, $sformatf("RX_LOSS %0d after receive disables", loss));
+    check(rx_frames == decoded + overflow + abandoned_ids.size(),
+          $sformatf("RX_FRAMES %0d, DEC_FRAMES %0d + RX_OVERFLOW %0d + %0d abandoned", rx_frames, decoded, overflow,
+                    abandoned_ids.size()));
+    read_reg(REG_IRQ_STATUS, data);
+    check(!data[4*port+IRQ_LOSS], "IRQ_STATUS LOSS set by receive disables");
+  end
+  scoreboard[port].allowed_losses = 0;
+  check_port_counters(port, 1'b1);
+endtask
+
+// Large build: one port changes its mode while the others carry traffic, which must
+// reach the host whole and in order, with every header on its sample. The changed
+// port's new stream starts clear of the old stream's idle frame on the DAC.
+task automatic probe_mode_ports();
+  int changed = NUM_PORTS / 2;
+  int frames = 30;
+  longint slot, first, launch;
+  int loss;
+  watchdog_cycles = longint'(frames + 12) * 564 * 15 * 2;
+  reset_dut();
+  slot = slot_length(MOD_QPSK, 0);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    configure_port(p, MOD_QPSK, 0);
+    channel[p].noise_on = 1;
+    channel[p].ebn0_db = 10.0;
+    channel[p].delay = uniform(20.0, 200.0);
+    channel[p].phase = uniform(0.0, 360.0);
+    enable_port(p, 1'b1, 1'b1);
+  end
+  first = launch_ahead(0, 2);
+  for (int p = 0; p < NUM_PORTS; p++) queue_stream(p, (p == changed) ? 8 : frames, first);
+
+  // The changed port's old frames are all delivered before its commit
+  wait_samples(index_of_time(first) + 12 * slot - strobe_index);
+  check(scoreboard[changed].expected.size() == 0,
+        $sformatf("port %0d: %0d old-mode frames not delivered before the commit", changed,
+                  scoreboard[changed].expected.size()));
+  configure_port(changed, MOD_OQPSK, 1);
+  scoreboard[changed].started = 1'b0;
+  scoreboard[changed].sequence_known = 1'b0;
+  scoreboard[changed].allowed_losses = 1;
+  stream_running[changed] = 1'b0;
+  launch = tb_time + 3 * slot;
+  queue_stream(changed, 12, launch);
+  wait_packets(longint'(frames) * slot);
+
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    check(tx_queue[p].size() == 0 && tx_current[p] == null, $sformatf("port %0d: frames never taken", p));
+    check_port_counters(p, 1'b1);
+    if (p != changed) begin
+      read_counter(p, PREG_RX_LOSS, loss);
+      check(loss == 0, $sformatf("port %0d RX_LOSS %0d while port %0d changed its mode", p, loss, changed));
+      check(scoreboard[p].lost == 0, $sformatf("port %0d lost %0d frames", p, scoreboard[p].lost));
+      check(scoreboard[p].skipped_before_lock <= 4, $sformatf("port %0d: first good frame after %0d frames", p,
+                                                               scoreboard[p].skipped_before_lock));
+    end else begin
+      check(scoreboard[p].skipped_before_lock <= 8,
+            $sformatf("port %0d: first good frame of the new mode after %0d frames", p,
+                      scoreboard[p].skipped_before_lock));
+    end
+  end
+endtask
+
+// Every port of the large build receives at its own modulation and F, with BPSK at
+// F = 1 and 8 and OQPSK at F = 16 among them
+task automatic probe_port_rates();
+  int modes[4][3] = '{'{MOD_BPSK, 0, 20}, '{MOD_QPSK, 2, 20}, '{MOD_BPSK, 3, 7}, '{MOD_OQPSK, 4, 7}};
+  longint longest = 0;
+  reset_dut();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    loopback(p, modes[p][0], modes[p][1], modes[p][2], 10.0);
+    if (modes[p][2] * slot_length(modes[p][0], modes[p][1]) > longest)
+      longest = modes[p][2] * slot_length(modes[p][0], modes[p][1]);
+  end
+  watchdog_cycles = (longest + 4 * slot_length(MOD_OQPSK, 4)) * 15 * 2;
+  wait_packets(longest + 4 * slot_length(MOD_OQPSK, 4));
+  finish_loopback(4);
+endtask
+
+// A commit with MOD = 3, LOG2F above 4 or MAX_ITER outside 1..16 changes nothing that
+// the hardware uses: frames keep their launch mode and the decoder its MAX_ITER
+task automatic probe_bad_commit();
+  bit [31:0] bad_modes[5] = '{32'h0000_0303, 32'h0000_0351, 32'h0000_0071, 32'h0000_0001, 32'h0000_1101};
+  longint slot;
+  bit [31:0] data;
+  watchdog_cycles = 6_000_000;
+  reset_dut();
+  slot = slot_length(MOD_QPSK, 0);
+  configure_port(0, MOD_QPSK, 0, 3, 1'b0);
+  scoreboard[0].change_time = 0.0;
+  scoreboard[0].change_iterations = 3;
+  channel[0].noise_on = 1;
+  channel[0].ebn0_db = 10.0;
+  channel[0].delay = uniform(20.0, 200.0);
+  channel[0].phase = uniform(0.0, 360.0);
+  enable_port(0, 1'b1, 1'b1);
+  queue_stream(0, 6, launch_ahead(0, 2));
+  wait_packets(10 * slot);
+
+  // Each invalid commit while frames are on the link
+  foreach (bad_modes[j]) begin
+    write_reg(port_reg(0, PREG_MODE), bad_modes[j]);
+    write_reg(port_reg(0, PREG_COMMIT), 32'h1);
+    read_reg(REG_ERROR, data);
+    check(data[ERR_MODE], $sformatf("ERROR MODE not set by a commit of MODE 0x%08x", bad_modes[j]));
+    write_reg(REG_ERROR, 32'h1 << ERR_MODE);
+    queue_stream(0, 2, launch_ahead(0, 1));
+    wait_samples(2 * slot);
+  end
+  wait_packets(10 * slot);
+  finish_loopback(4);
+endtask
