@@ -9,6 +9,7 @@ task automatic run_probe_test(string name);
     "tb_probe_mode_ports": probe_mode_ports();
     "tb_probe_port_rates": probe_port_rates();
     "tb_probe_bad_commit": probe_bad_commit();
+    "tb_probe_tset_inflight": probe_tset_inflight();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
@@ -692,4 +693,107 @@ task automatic probe_bad_commit();
   end
   wait_packets(10 * slot);
   finish_loopback(4);
+endtask
+
+// Decoded packets per port, kept apart from the scoreboard
+bit [INFO_BITS-1:0] probe_packet_info[NUM_PORTS][$];
+bit probe_packet_tset[NUM_PORTS][$];
+bit [31:0] probe_words[RX_WORDS];
+int probe_rx_beat = 0;
+
+always @(posedge clk) begin
+  if (m_axis_rx_tvalid === 1'b1 && m_axis_rx_tready) begin
+    if (probe_rx_beat < RX_WORDS) probe_words[probe_rx_beat] = m_axis_rx_tdata;
+    probe_rx_beat++;
+    if (m_axis_rx_tlast === 1'b1) begin
+      if (probe_rx_beat == RX_WORDS && m_axis_rx_tid < NUM_PORTS) begin
+        bit [191:0] payload;
+        for (int w = 0; w < 6; w++) payload[w*32+:32] = probe_words[6+w];
+        probe_packet_info[m_axis_rx_tid].push_back(payload[INFO_BITS-1:0]);
+        probe_packet_tset[m_axis_rx_tid].push_back(probe_words[0][10]);
+      end
+      probe_rx_beat = 0;
+    end
+  end
+end
+
+// A time set while the last frame of each port's stream is between the DAC and the
+// ADC, on some ports before its header reaches the ADC and on others after. A header
+// that reaches the ADC after the set must carry a stamp in the new time base and no
+// TSET. The set puts the time just below 2^32, and the stream that follows on the
+// same slot grid carries the carry of the low word between the headers of its frames
+// and their packets, where every stamp must extend to 64 bits correctly.
+task automatic probe_tset_inflight();
+  int rounds = (NUM_PORTS == 1) ? 2 : 1;
+  longint slot, first, last_index, set_index, grid_index, old_offset, value;
+  real delay[4];
+  cvt_tb_frame last_frame[NUM_PORTS];
+  bit after_set[NUM_PORTS];
+  int position;
+  slot = slot_length(MOD_QPSK, 0);
+  watchdog_cycles = longint'(rounds) * 40 * slot * 15;
+  for (int round = 0; round < rounds; round++) begin
+    reset_dut();
+    fresh_models();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      probe_packet_info[p].delete();
+      probe_packet_tset[p].delete();
+      delay[p] = (NUM_PORTS == 1) ? ((round == 0) ? 160.0 : 45.0) : 40.0 + 40.0 * p;
+      configure_port(p, MOD_QPSK, 0);
+      channel[p].noise_on = 1;
+      channel[p].ebn0_db = 10.0;
+      channel[p].delay = delay[p] + uniform(0.0, 1.0);
+      channel[p].phase = uniform(0.0, 360.0);
+      enable_port(p, 1'b1, 1'b1);
+    end
+    first = launch_ahead(0, 2);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      queue_stream(p, 10, first);
+      last_frame[p] = tx_queue[p][$];
+    end
+    last_index = index_of_time(first + 9 * slot);
+
+    // The set 100 samples after the last launch, so the headers of ports with a delay
+    // of 40 or 80 samples are in before it and those of 120 and 160 after
+    wait_samples(last_index + 98 - strobe_index);
+    old_offset = time_offset;
+    value = 64'h0000_0000_FFFF_FFFF - 5 * slot - 300;
+    set_time(value);
+    set_index = strobe_index - 1;
+    check(set_index > last_index + 90 && set_index < last_index + 110,
+          $sformatf("time set at sample %0d, meant for %0d", set_index, last_index + 100));
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      after_set[p] = channel[p].arrival(last_index) > real'(set_index);
+      if (after_set[p]) begin
+        position = scoreboard[p].expected.size() - 1;
+        check(position >= 0 && scoreboard[p].expected[position] == last_frame[p],
+              $sformatf("port %0d: last frame not awaited by the scoreboard at the time set", p));
+        if (position >= 0) scoreboard[p].expected_arrival[position] += real'(time_offset - old_offset);
+      end
+
+      // A packet whose header came before the set may carry TSET: the last frame's
+      // when its header is in before the set, and the one before it
+      scoreboard[p].allowed_tset = after_set[p] ? 1 : 2;
+    end
+
+    // A new stream on the old grid after one empty slot, so the lock holds. Its
+    // words must come later than two edges after the edge of the set's strobe.
+    probe_after_edge(strobe_cycle + 3);
+    grid_index = last_index + 2 * slot;
+    for (int p = 0; p < NUM_PORTS; p++) queue_stream(p, 12, grid_index + time_offset);
+    wait_packets(16 * slot);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int found = -1;
+      foreach (probe_packet_info[p][j]) if (probe_packet_info[p][j] == last_frame[p].info) found = j;
+      check(found >= 0, $sformatf("port %0d: the frame in flight at the time set was not delivered", p));
+      if (found >= 0 && after_set[p])
+        check(!probe_packet_tset[p][found],
+              $sformatf("port %0d: TSET on a frame whose header reached the converter %.1f samples after the set", p,
+                        channel[p].arrival(last_index) - real'(set_index)));
+      $display("tb_top: port %0d, delay %.1f: header of the last frame %s the time set, TSET on %0d packets", p,
+               channel[p].delay, after_set[p] ? "after" : "before", scoreboard[p].tset_seen);
+    end
+    check(tb_time > 64'h0000_0001_0000_0000, "the time base did not carry into bit 32 during the stream");
+    finish_loopback(4);
+  end
 endtask
