@@ -338,6 +338,64 @@ tb_acquisition_minus          the same at -1%                                   
                                                                                       (short form)
 tb_fer_short                  small and large build, 300 frames at one Eb/N0, see     requirements: FER (short form)
                               Short target runs
+tb_probe_regs                 both builds; every writable field read back after       register map, access timing,
+                              writing all ones, zero and its old value; writes to     64-bit reads
+                              read-only registers, and a write without byte strobes,
+                              change nothing; address bits 1:0 ignored; unmapped
+                              addresses and every absent port page up to 0xF00 answer
+                              SLVERR and reach no port; byte strobes on the W1C bits
+                              of IRQ_STATUS and ERROR; irq one edge after the write
+                              that changes IRQ_ENABLE or IRQ_STATUS; TIME_HI as
+                              captured by TIME_LO across a carry of the low word
+tb_probe_pps                  both builds; a 1PPS edge first sampled at each of the   1PPS capture, time set
+                              15 phases against the strobe, a strobe on that edge
+                              counted before it; edges sampled one edge before, on
+                              and one after the strobe that takes a time set; PPS_HI
+                              as captured by PPS_LO across a carry; two edges exactly
+                              16 cycles apart, both captured
+tb_probe_tset_ports           both builds; four frames on every port (QPSK, OQPSK,    time set with frames queued on
+                              BPSK at F = 1 and QPSK at F = 2) and a time set while   every port
+                              the first is on the DAC: it ends whole, the DAC is zero
+                              after its FLUSH, STATUS shows no stream and the other
+                              three are refused and counted once; a new stream on
+                              every port; then per port a frame with its first word
+                              on edge S + 2 of the set's strobe S (refused, nothing
+                              on the DAC) and one on S + 3 (launched in the new time
+                              base)
+tb_probe_rx_disable           both builds, last port, 16 iterations without early     receive disable around the
+                              termination; receive disabled 30 samples after a        decision on the next header
+                              frame's last payload symbol reaches the converter (that
+                              frame abandoned, the one before delivered) and 200
+                              samples after the next header ends (that frame
+                              delivered, the next abandoned); lock state 0 and
+                              counters kept at each disable; no lock within 500
+                              symbols of the enable; the first number after it skips
+                              exactly the abandoned frame; RX_FRAMES is DEC_FRAMES
+                              plus the two abandoned frames and RX_LOSS stays 0
+tb_probe_tset_inflight        both builds; a time set 100 samples after the last      TSET, 64-bit arrival time
+                              launch of a stream, over delays of 40 to 160 samples
+                              (two runs in the small build), so that some headers
+                              reach the converter before it and some after; those
+                              after carry no TSET and a stamp in the new time base;
+                              then a stream on the same grid whose stamps carry into
+                              bit 32
+tb_probe_silent_slots         both builds; six time sets in lock, each while a        lock and stamps across silent
+                              stream's last frame is on the DAC, and new streams on   slots
+                              the old grid after one or two silent slots; no frame
+                              lost, every stamp within the bound
+tb_probe_bad_commit           commits with MOD 3, LOG2F 5 and 7 and MAX_ITER 0 and 17 invalid commit ignored
+                              while frames run at MAX_ITER 3 without early
+                              termination; ERROR MODE set each time, frames still
+                              launched and decoded in the old mode, every packet with
+                              3 iterations
+tb_probe_mode_ports           large build; port 2 changes from QPSK F = 1 to OQPSK    mode change beside traffic
+                              F = 2 while the other ports carry 30 frames each; those
+                              lose nothing, keep RX_LOSS 0 and every header on its
+                              sample, and port 2 decodes its new frames after at most
+                              8
+tb_probe_port_rates           large build; every port in loopback at its own          every port at its own F
+                              modulation and F (BPSK F = 1, QPSK F = 4, BPSK F = 8,
+                              OQPSK F = 16)
 ============================= ======================================================= ==============================
 
 Launch phase sweep
@@ -964,6 +1022,12 @@ missed too, and these weaknesses are known.
      - In the large build the first good packet after two slots at -5% of the
        symbol rate carries an arrival time 0.62 samples off the plant's, against
        a bound of 0.4. The lock holds, and the small build passes.
+   * - ``tb_probe_silent_slots``
+     - The first frame after two silent slots in lock (a time set ends the
+       stream, and the next one goes on along the old grid) carries an arrival
+       time up to 1.07 samples off the plant's, against a bound of 0.4, with
+       SYN_OK and no TSET. The large build shows it at seed 7 and the small
+       build at seeds 1 to 3. Frames after one silent slot stay in bound.
    * - ``tb_rec_slip_missing_header``
      - Both builds deliver the complement payload with SYN_OK for a frame
        slipped by 180 degrees just after its header when the next header is

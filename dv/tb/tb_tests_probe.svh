@@ -10,6 +10,7 @@ task automatic run_probe_test(string name);
     "tb_probe_port_rates": probe_port_rates();
     "tb_probe_bad_commit": probe_bad_commit();
     "tb_probe_tset_inflight": probe_tset_inflight();
+    "tb_probe_silent_slots": probe_silent_slots();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
@@ -796,4 +797,40 @@ task automatic probe_tset_inflight();
     check(tb_time > 64'h0000_0001_0000_0000, "the time base did not carry into bit 32 during the stream");
     finish_loopback(4);
   end
+endtask
+
+// Time sets in lock: each ends the streams after their frame on the DAC, and new
+// streams go on along the old slot grid after one or two silent slots, so the lock
+// holds. Every frame of the new streams must decode with its arrival time in bound.
+task automatic probe_silent_slots();
+  int silent[6] = '{1, 2, 1, 2, 2, 1};
+  longint slot, first, last_index;
+  slot = slot_length(MOD_QPSK, 0);
+  watchdog_cycles = 60 * slot * 15;
+  reset_dut();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    configure_port(p, MOD_QPSK, 0);
+    channel[p].noise_on = 1;
+    channel[p].ebn0_db = 10.0;
+    channel[p].delay = uniform(20.0, 200.0);
+    channel[p].phase = uniform(0.0, 360.0);
+    scoreboard[p].allowed_tset = 2 * $size(silent);
+    enable_port(p, 1'b1, 1'b1);
+  end
+  first = launch_ahead(0, 2);
+  for (int p = 0; p < NUM_PORTS; p++) queue_stream(p, 8, first);
+  last_index = index_of_time(first + 7 * slot);
+  foreach (silent[j]) begin
+    // Every header is in before the set, which comes while the last frame is on the DAC
+    wait_samples(last_index + 240 - strobe_index);
+    set_time(tb_time + 10_000_000);
+    probe_after_edge(strobe_cycle + 3);
+    for (int p = 0; p < NUM_PORTS; p++) queue_stream(p, 4, last_index + (silent[j] + 1) * slot + time_offset);
+    last_index += (silent[j] + 4) * slot;
+  end
+  wait_packets(8 * slot);
+  for (int p = 0; p < NUM_PORTS; p++)
+    check(scoreboard[p].lost == 0, $sformatf("port %0d lost %0d frames across the silent slots", p,
+                                             scoreboard[p].lost));
+  finish_loopback(4);
 endtask
