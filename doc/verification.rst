@@ -396,6 +396,14 @@ tb_probe_mode_ports           large build; port 2 changes from QPSK F = 1 to OQP
 tb_probe_port_rates           large build; every port in loopback at its own          every port at its own F
                               modulation and F (BPSK F = 1, QPSK F = 4, BPSK F = 8,
                               OQPSK F = 16)
+tb_probe_disable_busy         large build, every port at 16 iterations without early  receive disable against a busy
+                              termination; the receive half of port 1 disabled 2 to   decoder
+                              300 cycles after a frame of it is handed to the
+                              decoder, six times, while the job queue holds frames of
+                              the other ports; the handed frame is delivered and the
+                              next abandoned, the first number after the enable skips
+                              only that one, RX_FRAMES is DEC_FRAMES plus six, and no
+                              port has RX_OVERFLOW or RX_LOSS or loses a frame
 ============================= ======================================================= ==============================
 
 Launch phase sweep

@@ -11,6 +11,7 @@ task automatic run_probe_test(string name);
     "tb_probe_bad_commit": probe_bad_commit();
     "tb_probe_tset_inflight": probe_tset_inflight();
     "tb_probe_silent_slots": probe_silent_slots();
+    "tb_probe_disable_busy": probe_disable_busy();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
@@ -833,4 +834,127 @@ task automatic probe_silent_slots();
     check(scoreboard[p].lost == 0, $sformatf("port %0d lost %0d frames across the silent slots", p,
                                              scoreboard[p].lost));
   finish_loopback(4);
+endtask
+
+// Frames handed to the decoder, seen on the wires that the LLR dump taps: the edge of
+// the last hand-over of each port and its arrival stamp
+longint probe_handover_edge[NUM_PORTS];
+int probe_handovers[NUM_PORTS];
+bit [79:0] probe_handover_stamp[NUM_PORTS];
+bit [79:0] probe_open_stamp[NUM_PORTS];
+
+always @(posedge clk) begin
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    if (u_dut.llr_start[p] === 1'b1) probe_open_stamp[p] = u_dut.llr_stamp[p*80+:80];
+    if (u_dut.llr_done[p] === 1'b1) begin
+      probe_handover_edge[p] = cycle;
+      probe_handover_stamp[p] = probe_open_stamp[p];
+      probe_handovers[p]++;
+    end
+  end
+end
+
+// Large build at full decoder load: the receive half of one port is disabled a few
+// cycles to a few hundred after a frame of it is handed to the decoder, while the
+// job queue holds frames of the other ports. The handed frame must still be decoded
+// and delivered, the next one is abandoned, and the other ports lose nothing.
+task automatic probe_disable_busy();
+  int port = 1;
+  int offsets[6] = '{2, 3, 5, 15, 60, 300};
+  int frames = 64;
+  int handed_id[$], next_id[$], count, received_before, sequence_before, position;
+  longint slot, first, handover;
+  real stamp, best;
+  bit [31:0] data;
+  slot = slot_length(MOD_OQPSK, 0);
+  watchdog_cycles = longint'(frames + 10) * slot * 15;
+  reset_dut();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    configure_port(p, MOD_OQPSK, 0, 16, 1'b0);
+    scoreboard[p].change_time = 0.0;
+    scoreboard[p].change_iterations = 16;
+    channel[p].noise_on = 1;
+    channel[p].ebn0_db = 10.0;
+    channel[p].delay = uniform(20.0, 200.0);
+    channel[p].phase = uniform(0.0, 360.0);
+    enable_port(p, 1'b1, 1'b1);
+  end
+  first = launch_ahead(0, 2);
+  for (int p = 0; p < NUM_PORTS; p++) queue_stream(p, frames, first);
+  wait_samples(index_of_time(first) + 8 * slot - strobe_index);
+
+  foreach (offsets[j]) begin
+    read_reg(port_reg(port, PREG_STATUS), data);
+    check(data[1:0] == 2, $sformatf("port %0d not locked before disable %0d", port, j));
+
+    // The disable's write is placed so that its handshake comes the given cycles
+    // after a hand-over
+    count = probe_handovers[port];
+    while (probe_handovers[port] == count) @(posedge clk);
+    handover = probe_handover_edge[port];
+    stamp = real'(probe_handover_stamp[port][79:16]) + real'(probe_handover_stamp[port][15:0]) / 65536.0;
+    position = -1;
+    best = 1e9;
+    foreach (scoreboard[port].expected[n])
+      if (magnitude(scoreboard[port].expected_arrival[n] - stamp) < best) begin
+        best = magnitude(scoreboard[port].expected_arrival[n] - stamp);
+        position = n;
+      end
+    check(position >= 0 && best < 2.0, $sformatf("no frame of port %0d awaited at the handed stamp %.2f", port, stamp));
+    if (position >= 0) begin
+      handed_id.push_back(scoreboard[port].expected[position].id);
+      if (position + 1 < scoreboard[port].expected.size()) next_id.push_back(scoreboard[port].expected[position+1].id);
+    end
+    probe_after_edge(handover + offsets[j] - 2);
+    begin
+      longint write_edge;
+      bit [1:0] resp;
+      probe_write(port_reg(port, PREG_CTRL), 32'h1, 4'hF, write_edge, resp);
+      check(write_edge - handover <= offsets[j] + 2,
+            $sformatf("receive disable taken %0d cycles after the hand-over, meant for %0d", write_edge - handover,
+                      offsets[j]));
+      $display("tb_top: receive disable %0d taken %0d cycles after the hand-over of frame %0d", j,
+               write_edge - handover, handed_id[$]);
+    end
+    wait_samples(slot);
+    received_before = scoreboard[port].received;
+    sequence_before = scoreboard[port].last_sequence;
+    write_reg(port_reg(port, PREG_CTRL), 32'h3);
+    scoreboard[port].started = 1'b0;
+    scoreboard[port].sequence_known = 1'b0;
+    while (scoreboard[port].received == received_before) @(posedge clk);
+    check(scoreboard[port].last_sequence == ((sequence_before + 2) & 16'hFFFF),
+          $sformatf("first packet after receive enable %0d has number %0d, the last before it %0d", j,
+                    scoreboard[port].last_sequence, sequence_before));
+    wait_samples(slot);
+  end
+  wait_packets(longint'(frames) * slot);
+
+  foreach (handed_id[j]) begin
+    bit found = 1'b0;
+    foreach (scoreboard[port].good_ids[n]) if (scoreboard[port].good_ids[n] == handed_id[j]) found = 1'b1;
+    check(found, $sformatf("frame %0d, handed to the decoder before receive disable %0d, was not delivered",
+                           handed_id[j], j));
+  end
+  foreach (next_id[j])
+    foreach (scoreboard[port].good_ids[n])
+      check(scoreboard[port].good_ids[n] != next_id[j],
+            $sformatf("frame %0d, in progress at receive disable %0d, was delivered", next_id[j], j));
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    int overflow, loss;
+    read_counter(p, PREG_RX_OVERFLOW, overflow);
+    read_counter(p, PREG_RX_LOSS, loss);
+    check(overflow == 0 && loss == 0, $sformatf("port %0d: RX_OVERFLOW %0d, RX_LOSS %0d", p, overflow, loss));
+    if (p != port) begin
+      check(scoreboard[p].lost == 0, $sformatf("port %0d lost %0d frames", p, scoreboard[p].lost));
+      check_port_counters(p, 1'b1);
+    end
+  end
+  begin
+    int rx_frames, decoded;
+    read_counter(port, PREG_RX_FRAMES, rx_frames);
+    read_counter(port, PREG_DEC_FRAMES, decoded);
+    check(rx_frames == decoded + $size(offsets), $sformatf("port %0d: RX_FRAMES %0d, DEC_FRAMES %0d, %0d disables",
+                                                          port, rx_frames, decoded, $size(offsets)));
+  end
 endtask
