@@ -12,6 +12,7 @@ task automatic run_probe_test(string name);
     "tb_probe_tset_inflight": probe_tset_inflight();
     "tb_probe_silent_slots": probe_silent_slots();
     "tb_probe_disable_busy": probe_disable_busy();
+    "tb_probe_tx_disable_encoder": probe_tx_disable_encoder();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
@@ -957,4 +958,58 @@ task automatic probe_disable_busy();
     check(rx_frames == decoded + $size(offsets), $sformatf("port %0d: RX_FRAMES %0d, DEC_FRAMES %0d, %0d disables",
                                                           port, rx_frames, decoded, $size(offsets)));
   end
+endtask
+
+// Every port hands three frames to the shared encoder at once, and one port's
+// transmit half is disabled 0 to 1,200 cycles after its last word, so its frames sit
+// anywhere between the ingest buffer and the armed launch. They are refused and
+// counted once each, the other ports send every frame on its sample, and a frame
+// sent right after the enable goes out whole and alone.
+task automatic probe_tx_disable_encoder();
+  int delays[9] = '{0, 1, 3, 10, 40, 100, 250, 600, 1200};
+  int victim = (NUM_PORTS > 2) ? 2 : 0;
+  int sent_expected[NUM_PORTS];
+  longint slot;
+  cvt_tb_frame frame;
+  slot = slot_length(MOD_QPSK, 0);
+  watchdog_cycles = longint'($size(delays)) * 8 * slot * 15;
+  reset_dut();
+  channels_on = 1'b0;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    configure_port(p, MOD_QPSK, 0);
+    enable_port(p, 1'b1, 1'b0);
+    sent_expected[p] = 0;
+  end
+  foreach (delays[r]) begin
+    wait_strobe();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int n = 0; n < 3; n++) begin
+        if (p == victim) begin
+          frame = refused_frame(p);
+          frame.launch = launch_ahead(p, 2) + n * slot;
+        end else begin
+          frame = new_frame(p, launch_ahead(p, 2) + n * slot);
+          sent_expected[p]++;
+        end
+        queue_frame(frame);
+      end
+    end
+    wait_source_empty(victim);
+    repeat (delays[r]) @(posedge clk);
+    enable_port(victim, 1'b0, 1'b0);
+    repeat (20) @(posedge clk);
+    enable_port(victim, 1'b1, 1'b0);
+    queue_frame(new_frame(victim, launch_ahead(victim, 2)));
+    sent_expected[victim]++;
+    wait_samples(6 * slot);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      expect_reg(port_reg(p, PREG_TX_REFUSED), 32'(expected_refused[p]),
+                 $sformatf("port %0d TX_REFUSED after a disable %0d cycles after the last word of port %0d", p,
+                           delays[r], victim));
+      expect_reg(port_reg(p, PREG_TX_SENT), 32'(sent_expected[p]),
+                 $sformatf("port %0d TX_SENT after a disable %0d cycles after the last word of port %0d", p,
+                           delays[r], victim));
+    end
+  end
+  for (int p = 0; p < NUM_PORTS; p++) check_port_counters(p, 1'b0);
 endtask
