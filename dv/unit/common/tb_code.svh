@@ -16,3 +16,10 @@ function automatic bit syndrome_zero(input logic [CODE_N-1:0] word);
   end
   return 1'b1;
 endfunction
+
+// Random information word
+function automatic logic [INFO_W-1:0] random_info();
+  logic [INFO_W-1:0] value;
+  for (int w = 0; w < 6; w++) value[w*32+:32] = $urandom;
+  return value;
+endfunction

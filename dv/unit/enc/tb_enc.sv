@@ -108,12 +108,6 @@ module tb_enc;
     s_valid = 1'b0;
   endtask
 
-  function automatic logic [INFO_W-1:0] random_info();
-    logic [INFO_W-1:0] value;
-    for (int w = 0; w < 6; w++) value[w*32+:32] = $urandom;
-    return value;
-  endfunction
-
   real per_frame;
 
   initial begin

@@ -264,12 +264,6 @@ module tb_txq #(
     repeat (cycles) @(negedge clk);
   endtask
 
-  function automatic logic [INFO_W-1:0] random_info();
-    logic [INFO_W-1:0] value;
-    for (int w = 0; w < 6; w++) value[w*32+:32] = $urandom;
-    return value;
-  endfunction
-
   // Minimum lead of the ingest test: LEAD of the frame's mode plus 8 samples
   function automatic logic [15:0] lead_min(input logic [1:0] mode, input logic [2:0] log2f);
     return cvt_lead(mode, log2f) + 16'd8;
