@@ -115,3 +115,16 @@ def fer_bound(errors, frames, z=1.96):
     centre = (p + z * z / (2 * frames)) / denominator
     half = z * np.sqrt(p * (1 - p) / frames + z * z / (4 * frames * frames)) / denominator
     return max(0.0, centre - half), min(1.0, centre + half)
+
+
+def crossing(points, target=1e-2):
+    """Eb/N0 from which the FER stays below target, interpolated in log FER between the last point at
+    or above target and the next one. None when the last point is still at or above target, or when
+    the first point is already below it."""
+    above = [i for i, (_, fer) in enumerate(points) if fer >= target]
+    if not above or above[-1] == len(points) - 1:
+        return None
+    (x0, f0), (x1, f1) = points[above[-1]], points[above[-1] + 1]
+    if f1 <= 0:
+        return x1
+    return x0 + (np.log(target) - np.log(f0)) / (np.log(f1) - np.log(f0)) * (x1 - x0)

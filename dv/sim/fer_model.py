@@ -12,16 +12,6 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
 import cvt_fer  # noqa: E402
 
 
-def crossing(points, target=1e-2):
-    """Eb/N0 where the FER falls through target, interpolated in log FER."""
-    for (x0, f0), (x1, f1) in zip(points, points[1:]):
-        if f0 >= target > f1:
-            if f1 <= 0:
-                return x1
-            return x0 + (np.log(target) - np.log(f0)) / (np.log(f1) - np.log(f0)) * (x1 - x0)
-    return None
-
-
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--ebn0", default="3.5:0.25:5.5")
@@ -47,7 +37,7 @@ def main():
             cells.append(f"{result[name]['fer']:9.2e} [{low:7.1e},{high:7.1e}] {result[name]['mean_iterations']:5.2f}")
         print(f"{ebn0:6.2f} " + " ".join(cells), flush=True)
     for name in names:
-        point = crossing(curves[name])
+        point = cvt_fer.crossing(curves[name])
         print(f"{name}: FER 1e-2 at " + (f"{point:.2f} dB" if point is not None else "no crossing in range"))
 
 

@@ -15,19 +15,6 @@ TARGET_FER = 1e-2
 TARGET_GAP_DB = 0.3
 
 
-def crossing(points, target=TARGET_FER):
-    """Eb/N0 from which the FER stays below target, interpolated in log FER between the last point at
-    or above target and the next one. None when the last point is still at or above target, or when
-    the first point is already below it."""
-    above = [i for i, (_, fer) in enumerate(points) if fer >= target]
-    if not above or above[-1] == len(points) - 1:
-        return None
-    (x0, f0), (x1, f1) = points[above[-1]], points[above[-1] + 1]
-    if f1 <= 0:
-        return x1
-    return x0 + (np.log(target) - np.log(f0)) / (np.log(f1) - np.log(f0)) * (x1 - x0)
-
-
 def _model_point(job):
     ebn0, frames, max_iter, k, seed = job
     decoders = ("minsum", "fixed") if k is not None else ("minsum",)
@@ -71,8 +58,8 @@ def report(rows, k=None, model_frames=5000, max_iter=16, jobs=1, seed=1):
             line += f" {result['fixed']['fer']:12.4g}"
         print(line)
 
-    receiver_point = crossing(receiver)
-    model_point = crossing(model)
+    receiver_point = cvt_fer.crossing(receiver, TARGET_FER)
+    model_point = cvt_fer.crossing(model, TARGET_FER)
     print("fer: receiver FER 1e-2 at " + (f"{receiver_point:.2f} dB" if receiver_point is not None
                                           else "no crossing in the range (FER at or above 1e-2 at its last point)"))
     print("fer: model with ideal synchronization FER 1e-2 at " + (f"{model_point:.2f} dB" if model_point is not None
