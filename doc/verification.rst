@@ -1011,7 +1011,11 @@ missed too, and these weaknesses are known.
        times 0.67 samples off the plant's, where every other frame of the run
        is within 0.27 samples. The specification holds the lock back so that the
        first frame in lock carries a settled arrival time. The small build
-       passes, and so do the overall figures of both builds.
+       passes, and so do the overall figures of both builds. The full range
+       measurement run (``make sim BUILD=large TEST=range EBN0=8
+       PPM=-200,-180,0,200 SEEDS=20``) meets its targets but has 9 of its
+       5,519 timestamps more than 0.4 samples off, 6 of them on the first
+       frame in lock and 3 in mid-stream (up to 0.84 samples).
    * - ``tb_fer_short``
      - At 4.15 dB the small build has 11 frame errors in 302 frames and the
        large build 3 in 299, just above the limit of 1e-2. This is the FER
