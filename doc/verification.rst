@@ -331,6 +331,11 @@ tb_rec_missing_headers        headers of chosen frames taken off the air, the no
                               kept; two in a row keep the lock (RX_LOSS 0, lock state
                               2), three in a row end it once (RX_LOSS 1, IRQ LOSS),
                               recovery within the bound after each
+tb_rec_barker_payload_busy    large build; tb_rec_barker_payload with ports 1 to 3    recovery bound with the
+                              carrying clean streams at 16 iterations without early   decoder busy with three
+                              termination, see Recovery tests                         other ports
+tb_rec_freq_far_busy          the same for tb_rec_freq_far                            the same
+tb_rec_missing_headers_busy   the same for tb_rec_missing_headers                     the same
 tb_acquisition_plus           small and large build, 20 acquisition trials at +1%,    requirements: acquisition
                               see Short target runs                                   (short form)
 tb_acquisition_minus          the same at -1%                                         requirements: acquisition
@@ -422,6 +427,15 @@ the receive enable form a stretch too. The log gives each stretch's recovery in
 frames and slots on a line that starts with ``recovery:``. The one exception is
 ``tb_rec_unlocked_far``, which never locks before its disturbance. Its receive
 half is enabled one slot into signal A, and its only stretch is signal B.
+
+The ``_busy`` tests of the large build repeat three of them with the decoder
+kept busy. Ports 1 to 3 carry clean streams of their own at Eb/N0 10 dB with
+MAX_ITER 16 and early termination off, over the delay of port 0, each launched
+12p samples ahead of port 0 (p being the port). Their frames reach the decoder
+just ahead of port 0's, so every frame of port 0 waits behind three jobs of 16
+iterations, which adds about half a slot to its recovery. The busy ports keep
+every check of a loopback test and must decode every frame from their first
+good one on.
 
 The scoreboard's checks stay on, with three changes. Packets without SYN_OK are
 allowed, they are not held to the timestamp bound because a disturbed frame may
@@ -636,6 +650,11 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
      - every registered test passes except the known issues below
    * - ``make test BUILD=large SEED=7``
      - every registered test passes except the known issues below
+   * - ``python3 dv/regress.py --build large --seed 7 --jobs 2`` with the three ``_busy`` tests, committed RTL
+     - ``tb_rec_barker_payload_busy`` and ``tb_rec_missing_headers_busy`` pass
+       (123 and 102 s), recovery in at most 9.69 and 4.69 slots.
+       ``tb_rec_freq_far_busy`` fails on the arrival time of the first frame
+       in lock (below), with recovery in at most 10.69 slots
    * - ``make run-tb_range_short BUILD=small SEED=7``, committed RTL
      - 154 timestamps over 9 trials: bias -0.0015 and RMS 0.0171 of a symbol
        overall, worst ppm value RMS 0.0196 (+200 ppm): passes in 55 s with
@@ -1016,6 +1035,12 @@ missed too, and these weaknesses are known.
        PPM=-200,-180,0,200 SEEDS=20``) meets its targets but has 9 of its
        5,519 timestamps more than 0.4 samples off, 6 of them on the first
        frame in lock and 3 in mid-stream (up to 0.84 samples).
+   * - ``tb_rec_freq_far_busy``
+     - The first frame in lock of port 0 carries an arrival time 0.424 samples
+       off the plant's, against the per-frame bound of 0.4 samples (0.1 of a
+       symbol). Recovery stays within its bound (10.69 slots at most), and the
+       busy ports decode every frame. This is the same fault as in
+       ``tb_range_short``.
    * - ``tb_fer_short``
      - At 4.15 dB the small build has 11 frame errors in 302 frames and the
        large build 3 in 299, just above the limit of 1e-2. This is the FER
@@ -1054,8 +1079,12 @@ missed too, and these weaknesses are known.
        true header falls just after the lock wait and the decoder is busy with
        three other ports, against the bound of 12. The recovery tests measure
        8.2 to 11.2 slots in their cases on the small build, and at most 11.16
-       slots on the large build (``make test BUILD=large SEED=7``). Only port 0
-       carries traffic in them, so the decoder is never busy with other ports.
+       slots on the large build (``make test BUILD=large SEED=7``). With the
+       decoder busy with three other ports (the ``_busy`` tests) the same
+       cases take 0.53 slots more, 9.69 slots for the false header and 10.69
+       for the frequency step. None of them places the first true header
+       just after the lock wait as the case above does, so that case is still
+       not simulated.
    * - frame synchronizer size
      - ``rtl/rx/cvt_fsync.v`` has grown to about 850 lines, past the size at
        which a module should be split.

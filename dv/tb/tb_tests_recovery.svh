@@ -7,6 +7,7 @@ cvt_tb_frame recovery_frames[$];
 int recovery_first_clean[$];
 int recovery_last_clean[$];
 string recovery_names[$];
+bit recovery_busy = 1'b0;
 
 // Port 0 in loopback at Eb/N0 10 dB, with a stream of frames held for the recovery checks
 task automatic recovery_start(int modulation, int frames, real foff = 0.0);
@@ -22,6 +23,38 @@ task automatic recovery_start(int modulation, int frames, real foff = 0.0);
   scoreboard[0].require_syn_ok = 1'b0;
   scoreboard[0].check_failed_stamps = 1'b0;
   watchdog_cycles = longint'(frames + 12) * slot_length(modulation, 0) * 15 * 2;
+  recovery_load(modulation, frames);
+endtask
+
+// With recovery_busy the other ports carry clean streams of their own at 16 iterations
+// with early termination off. Each is launched a few samples ahead of port 0 over the
+// same delay, so every frame of port 0 reaches the decoder just behind three others.
+task automatic recovery_load(int modulation, int frames);
+  if (!recovery_busy) return;
+  if (NUM_PORTS < 2) begin
+    fail("a recovery test with the decoder busy needs the large build");
+    return;
+  end
+  for (int p = 1; p < NUM_PORTS; p++) begin
+    configure_port(p, modulation, 0, 16, 1'b0);
+    channel[p].noise_on = 1;
+    channel[p].ebn0_db = 10.0;
+    channel[p].delay = channel[0].delay;
+    channel[p].phase = uniform(0.0, 360.0);
+    enable_port(p, 1'b1, 1'b1);
+    queue_stream(p, frames + 2, recovery_frames[0].launch - 12 * p);
+  end
+endtask
+
+// A recovery test with the decoder kept busy by the other ports
+task automatic test_rec_busy(string name);
+  recovery_busy = 1'b1;
+  case (name)
+    "barker_payload": test_rec_barker_payload();
+    "freq_far": test_rec_freq_far();
+    "missing_headers": test_rec_missing_headers();
+    default: fail($sformatf("no recovery test %s", name));
+  endcase
 endtask
 
 // Strobe index at which the reference point of frame n of the stream reaches the ADC
@@ -74,9 +107,10 @@ task automatic recovery_finish(int lock_frames = RECOVERY_SLOTS);
                     last_id - scoreboard[0].good_ids[found]));
   end
 
-  // Only port 0 carries traffic, and the other ports of the large build must stay silent
+  // Only port 0 carries traffic, and the other ports of the large build must stay
+  // silent unless they keep the decoder busy, when they must decode every frame
   check(tx_queue[0].size() == 0 && tx_current[0] == null, "frames never taken by the transmit port");
-  for (int p = 0; p < NUM_PORTS; p++) check_port_counters(p, p == 0);
+  for (int p = 0; p < NUM_PORTS; p++) check_port_counters(p, p == 0 || recovery_busy);
   check(scoreboard[0].skipped_before_lock <= lock_frames,
         $sformatf("first good frame after %0d frames, allowed %0d", scoreboard[0].skipped_before_lock, lock_frames));
 endtask
@@ -145,6 +179,7 @@ task automatic test_rec_barker_payload();
     if (n < repeated) tx_queue[0][n].info = padded[INFO_BITS-1:0];
     recovery_frames.push_back(tx_queue[0][n]);
   end
+  recovery_load(MOD_QPSK, total);
   scoreboard[0].require_syn_ok = 1'b0;
   scoreboard[0].check_failed_stamps = 1'b0;
 

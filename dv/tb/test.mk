@@ -174,3 +174,19 @@ TESTS_large += tb_range_short
 run-tb_range_short:
 	@$(MAKE) --no-print-directory sim-range BUILD=$(BUILD) SEED=$(SEED) OUT=$(OUT)/tb_range_short JOBS=1 \
 		EBN0=8 PPM=-200,0,200 SEEDS=3 FRAMES=20 DELAY=-1 PHASE=-1 FOFF=0 MOD=OQPSK GAIN= RX_LATE= CHECK=1
+
+# Recovery with the decoder kept busy by the other three ports
+TB_RECOVERY_BUSY := tb_rec_freq_far_busy tb_rec_missing_headers_busy
+TESTS_large += tb_rec_barker_payload_busy $(TB_RECOVERY_BUSY)
+
+.PHONY: run-tb_rec_barker_payload_busy $(addprefix run-,$(TB_RECOVERY_BUSY))
+
+$(addprefix run-,$(TB_RECOVERY_BUSY)): run-%:
+	$(call tb_run,$*,)
+	$(call tb_check,$*,16)
+
+run-tb_rec_barker_payload_busy:
+	@mkdir -p $(OUT)/tb_rec_barker_payload_busy
+	$(PYTHON) dv/tb/barker_payload.py $(OUT)/tb_rec_barker_payload_busy/barker_payload.txt
+	$(call tb_run,tb_rec_barker_payload_busy,+barker_payload=$(OUT)/tb_rec_barker_payload_busy/barker_payload.txt)
+	$(call tb_check,tb_rec_barker_payload_busy,16)
