@@ -717,18 +717,17 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
    * - ``make test BUILD=large SEED=7``
      - every registered test passes except the known issues below
    * - ``python3 dv/regress.py --build large --seed 7 --jobs 2`` with the three ``_busy`` tests, committed RTL
-     - ``tb_rec_barker_payload_busy`` and ``tb_rec_missing_headers_busy`` pass
-       (123 and 102 s), recovery in at most 9.69 and 4.69 slots.
-       ``tb_rec_freq_far_busy`` fails on the arrival time of the first frame
-       in lock (below), with recovery in at most 10.69 slots
+     - all three pass (136, 75 and 60 s), recovery in at most 9.69 slots
+       (false header), 11.69 (frequency steps) and 4.69 (missing headers)
    * - ``make run-tb_range_short BUILD=small SEED=7``, committed RTL
      - 154 timestamps over 9 trials: bias -0.0015 and RMS 0.0171 of a symbol
        overall, worst ppm value RMS 0.0196 (+200 ppm): passes in 55 s with
        another simulation running
    * - ``make run-tb_range_short BUILD=large SEED=7``, committed RTL
-     - 622 timestamps over 9 trials on four ports: bias 0.0005 and RMS 0.0199
-       of a symbol overall, but RMS 0.0301 at -200 ppm on port 3 against 0.03:
-       fails (a known issue below), 81 s with another simulation running
+     - 616 timestamps over 9 trials on four ports: bias 0.0014 and RMS 0.0185
+       of a symbol overall, worst ppm value and port RMS 0.0224, but one first
+       frame in lock fails its syndrome: fails (a known issue below), 110 s
+       with another simulation running
    * - ``python3 dv/regress.py --build large --seed 7 --jobs 2`` with the 12 ``tb_rec`` tests, committed RTL
      - 9 pass in 15 to 40 s each. ``tb_rec_oqpsk_pairing`` (arrival 1.54
        samples off), ``tb_rec_freq_transient`` (0.62 samples off) and
@@ -1096,23 +1095,23 @@ missed too, and these weaknesses are known.
        slipped by 180 degrees just after its header when the next header is
        missing (the inverted payload below). This is data corruption.
    * - ``tb_range_short``
-     - In the large build the arrival RMS error at -200 ppm on port 3 is 0.0301
-       of a symbol over 52 timestamps, against 0.03. Two first frames in lock
-       (port 3 in trial 0 and port 2 in trial 2 at -200 ppm) carry arrival
-       times 0.67 samples off the plant's, where every other frame of the run
-       is within 0.27 samples. The specification holds the lock back so that the
-       first frame in lock carries a settled arrival time. The small build
-       passes, and so do the overall figures of both builds. The full range
+     - In the large build the first frame in lock of port 2 (0 ppm, trial 0,
+       delay 83.08 samples) fails its syndrome at 8 dB, where the model's
+       decoder has no error in 20,000 frames. Every bias and RMS figure is met
+       (overall 0.0014 and 0.0185 of a symbol). The outcome moves with the
+       testbench's random stream, which other testbench changes shift. With
+       the stream of main 10581f7 the run failed on its RMS instead, 0.0301 of
+       a symbol at -200 ppm on port 3 over 52 timestamps, because two first
+       frames in lock (port 3 in trial 0 and port 2 in trial 2 at -200 ppm)
+       carried arrival times 0.67 samples off the plant's, where every other
+       frame was within 0.27 samples, and ``tb_rec_freq_far_busy`` failed with
+       an arrival time 0.424 samples off on its first frame in lock (bound
+       0.4). The specification holds the lock back so that the first frame in
+       lock carries a settled arrival time. The small build passes. The full range
        measurement run (``make sim BUILD=large TEST=range EBN0=8
        PPM=-200,-180,0,200 SEEDS=20``) meets its targets but has 9 of its
        5,519 timestamps more than 0.4 samples off, 6 of them on the first
        frame in lock and 3 in mid-stream (up to 0.84 samples).
-   * - ``tb_rec_freq_far_busy``
-     - The first frame in lock of port 0 carries an arrival time 0.424 samples
-       off the plant's, against the per-frame bound of 0.4 samples (0.1 of a
-       symbol). Recovery stays within its bound (10.69 slots at most), and the
-       busy ports decode every frame. The symptom is that of
-       ``tb_range_short``, an unsettled arrival time on the first frame in lock.
    * - ``tb_fer_short``
      - At 4.15 dB the small build has 11 frame errors in 302 frames and the
        large build 3 in 299, just above the limit of 1e-2. This is the FER
@@ -1152,9 +1151,8 @@ missed too, and these weaknesses are known.
        three other ports, against the bound of 12. The recovery tests measure
        8.2 to 11.2 slots in their cases on the small build, and at most 11.16
        slots on the large build (``make test BUILD=large SEED=7``). With the
-       decoder busy with three other ports (the ``_busy`` tests) the same
-       cases take 0.53 slots more, 9.69 slots for the false header and 10.69
-       for the frequency step. None of them places the first true header
+       decoder busy with three other ports (the ``_busy`` tests) they take
+       9.69 slots for the false header and 11.69 for the frequency steps. None of them places the first true header
        just after the lock wait as the case above does, so that case is still
        not simulated.
    * - frame synchronizer size
