@@ -728,11 +728,10 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
        of a symbol overall, worst ppm value and port RMS 0.0224, but one first
        frame in lock fails its syndrome: fails (a known issue below), 110 s
        with another simulation running
-   * - ``python3 dv/regress.py --build large --seed 7 --jobs 2`` with the 12 ``tb_rec`` tests, committed RTL
-     - 9 pass in 15 to 40 s each. ``tb_rec_oqpsk_pairing`` (arrival 1.54
-       samples off), ``tb_rec_freq_transient`` (0.62 samples off) and
-       ``tb_rec_slip_missing_header`` (complement payload with SYN_OK) fail as
-       listed below
+   * - ``python3 dv/regress.py --build large --seed 7 --jobs 1`` with the 12 ``tb_rec`` tests, committed RTL
+     - 8 pass in 18 to 47 s each. ``tb_rec_oqpsk_pairing``,
+       ``tb_rec_freq_transient``, ``tb_rec_slip_missing_header`` and
+       ``tb_rec_freq_far`` fail as listed below
    * - ``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200 JOBS=2``, committed RTL
      - 192 of 200 trials (96.0%, 95% interval 92.3 to 98.0%) decode within
        eight frames, target 95%: met
@@ -1112,6 +1111,12 @@ missed too, and these weaknesses are known.
        PPM=-200,-180,0,200 SEEDS=20``) meets its targets but has 9 of its
        5,519 timestamps more than 0.4 samples off, 6 of them on the first
        frame in lock and 3 in mid-stream (up to 0.84 samples).
+   * - ``tb_rec_freq_far``
+     - In the large build the first frame in lock carries an arrival time 0.68
+       samples off the plant's, and the first good frame after the step back
+       to -1% 0.45 samples, against the per-frame bound of 0.4 samples (0.1 of
+       a symbol). Recovery stays within its bound (8.17 slots at most). The
+       small build passes. The symptom is that of ``tb_range_short``.
    * - ``tb_fer_short``
      - At 4.15 dB the small build has 11 frame errors in 302 frames and the
        large build 3 in 299, just above the limit of 1e-2. This is the FER
