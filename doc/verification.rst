@@ -1106,7 +1106,9 @@ missed too, and these weaknesses are known.
        frame was within 0.27 samples, and ``tb_rec_freq_far_busy`` failed with
        an arrival time 0.424 samples off on its first frame in lock (bound
        0.4). The specification holds the lock back so that the first frame in
-       lock carries a settled arrival time. The small build passes. The full range
+       lock carries a settled arrival time. The small build passes, and the
+       large build passes at seeds 1 to 4, but three of those runs have a
+       first frame in lock 0.47 to 0.60 samples off. The full range
        measurement run (``make sim BUILD=large TEST=range EBN0=8
        PPM=-200,-180,0,200 SEEDS=20``) meets its targets but has 9 of its
        5,519 timestamps more than 0.4 samples off, 6 of them on the first
