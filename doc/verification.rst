@@ -1156,12 +1156,12 @@ missed too, and these weaknesses are known.
        first good packet 12.2 slots after a clean signal starts when the first
        true header falls just after the lock wait and the decoder is busy with
        three other ports, against the bound of 12. The recovery tests measure
-       8.2 to 11.2 slots in their cases on the small build, and at most 11.16
+       8.2 to 11.2 slots in their cases on the small build, and at most 9.16
        slots on the large build (``make test BUILD=large SEED=7``). With the
        decoder busy with three other ports (the ``_busy`` tests) they take
-       9.69 slots for the false header and 11.69 for the frequency steps. None of them places the first true header
-       just after the lock wait as the case above does, so that case is still
-       not simulated.
+       9.69 slots for the false header and 11.69 for the frequency steps.
+       None of them places the first true header just after the lock wait as
+       the case above does, so that case is still not simulated.
    * - frame synchronizer size
      - ``rtl/rx/cvt_fsync.v`` has grown to about 850 lines, past the size at
        which a module should be split.
