@@ -331,6 +331,11 @@ tb_rec_missing_headers        headers of chosen frames taken off the air, the no
                               kept; two in a row keep the lock (RX_LOSS 0, lock state
                               2), three in a row end it once (RX_LOSS 1, IRQ LOSS),
                               recovery within the bound after each
+tb_rec_barker_payload_busy    large build; tb_rec_barker_payload with ports 1 to 3    recovery bound with the
+                              carrying clean streams at 16 iterations without early   decoder busy with three
+                              termination, see Recovery tests                         other ports
+tb_rec_freq_far_busy          the same for tb_rec_freq_far                            the same
+tb_rec_missing_headers_busy   the same for tb_rec_missing_headers                     the same
 tb_acquisition_plus           small and large build, 20 acquisition trials at +1%,    requirements: acquisition
                               see Short target runs                                   (short form)
 tb_acquisition_minus          the same at -1%                                         requirements: acquisition
@@ -488,6 +493,15 @@ the receive enable form a stretch too. The log gives each stretch's recovery in
 frames and slots on a line that starts with ``recovery:``. The one exception is
 ``tb_rec_unlocked_far``, which never locks before its disturbance. Its receive
 half is enabled one slot into signal A, and its only stretch is signal B.
+
+The ``_busy`` tests of the large build repeat three of them with the decoder
+kept busy. Ports 1 to 3 carry clean streams of their own at Eb/N0 10 dB with
+MAX_ITER 16 and early termination off, over the delay of port 0, each launched
+12p samples ahead of port 0 (p being the port). Their frames reach the decoder
+just ahead of port 0's, so every frame of port 0 waits behind three jobs of 16
+iterations, which adds about half a slot to its recovery. The busy ports keep
+every check of a loopback test and must decode every frame from their first
+good one on.
 
 The scoreboard's checks stay on, with three changes. Packets without SYN_OK are
 allowed, they are not held to the timestamp bound because a disturbed frame may
@@ -702,19 +716,22 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
      - every registered test passes except the known issues below
    * - ``make test BUILD=large SEED=7``
      - every registered test passes except the known issues below
+   * - ``python3 dv/regress.py --build large --seed 7 --jobs 2`` with the three ``_busy`` tests, committed RTL
+     - all three pass (136, 75 and 60 s), recovery in at most 9.69 slots
+       (false header), 11.69 (frequency steps) and 4.69 (missing headers)
    * - ``make run-tb_range_short BUILD=small SEED=7``, committed RTL
      - 154 timestamps over 9 trials: bias -0.0015 and RMS 0.0171 of a symbol
        overall, worst ppm value RMS 0.0196 (+200 ppm): passes in 55 s with
        another simulation running
    * - ``make run-tb_range_short BUILD=large SEED=7``, committed RTL
-     - 622 timestamps over 9 trials on four ports: bias 0.0005 and RMS 0.0199
-       of a symbol overall, but RMS 0.0301 at -200 ppm on port 3 against 0.03:
-       fails (a known issue below), 81 s with another simulation running
-   * - ``python3 dv/regress.py --build large --seed 7 --jobs 2`` with the 12 ``tb_rec`` tests, committed RTL
-     - 9 pass in 15 to 40 s each. ``tb_rec_oqpsk_pairing`` (arrival 1.54
-       samples off), ``tb_rec_freq_transient`` (0.62 samples off) and
-       ``tb_rec_slip_missing_header`` (complement payload with SYN_OK) fail as
-       listed below
+     - 616 timestamps over 9 trials on four ports: bias 0.0014 and RMS 0.0185
+       of a symbol overall, worst ppm value and port RMS 0.0224, but one first
+       frame in lock fails its syndrome: fails (a known issue below), 110 s
+       with another simulation running
+   * - ``python3 dv/regress.py --build large --seed 7 --jobs 1`` with the 12 ``tb_rec`` tests, committed RTL
+     - 8 pass in 18 to 47 s each. ``tb_rec_oqpsk_pairing``,
+       ``tb_rec_freq_transient``, ``tb_rec_slip_missing_header`` and
+       ``tb_rec_freq_far`` fail as listed below
    * - ``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200 JOBS=2``, committed RTL
      - 192 of 200 trials (96.0%, 95% interval 92.3 to 98.0%) decode within
        eight frames, target 95%: met
@@ -1077,13 +1094,31 @@ missed too, and these weaknesses are known.
        slipped by 180 degrees just after its header when the next header is
        missing (the inverted payload below). This is data corruption.
    * - ``tb_range_short``
-     - In the large build the arrival RMS error at -200 ppm on port 3 is 0.0301
-       of a symbol over 52 timestamps, against 0.03. Two first frames in lock
-       (port 3 in trial 0 and port 2 in trial 2 at -200 ppm) carry arrival
-       times 0.67 samples off the plant's, where every other frame of the run
-       is within 0.27 samples. The specification holds the lock back so that the
-       first frame in lock carries a settled arrival time. The small build
-       passes, and so do the overall figures of both builds.
+     - In the large build the first frame in lock of port 2 (0 ppm, trial 0,
+       delay 83.08 samples) fails its syndrome at 8 dB, where the model's
+       decoder has no error in 20,000 frames. Every bias and RMS figure is met
+       (overall 0.0014 and 0.0185 of a symbol). The outcome moves with the
+       testbench's random stream, which other testbench changes shift. With
+       the stream of main 10581f7 the run failed on its RMS instead, 0.0301 of
+       a symbol at -200 ppm on port 3 over 52 timestamps, because two first
+       frames in lock (port 3 in trial 0 and port 2 in trial 2 at -200 ppm)
+       carried arrival times 0.67 samples off the plant's, where every other
+       frame was within 0.27 samples, and ``tb_rec_freq_far_busy`` failed with
+       an arrival time 0.424 samples off on its first frame in lock (bound
+       0.4). The specification holds the lock back so that the first frame in
+       lock carries a settled arrival time. The small build passes, and the
+       large build passes at seeds 1 to 4, but three of those runs have a
+       first frame in lock 0.47 to 0.60 samples off. The full range
+       measurement run (``make sim BUILD=large TEST=range EBN0=8
+       PPM=-200,-180,0,200 SEEDS=20``) meets its targets but has 9 of its
+       5,519 timestamps more than 0.4 samples off, 6 of them on the first
+       frame in lock and 3 in mid-stream (up to 0.84 samples).
+   * - ``tb_rec_freq_far``
+     - In the large build the first frame in lock carries an arrival time 0.68
+       samples off the plant's, and the first good frame after the step back
+       to -1% 0.45 samples, against the per-frame bound of 0.4 samples (0.1 of
+       a symbol). Recovery stays within its bound (8.17 slots at most). The
+       small build passes. The symptom is that of ``tb_range_short``.
    * - ``tb_fer_short``
      - At 4.15 dB the small build has 11 frame errors in 302 frames and the
        large build 3 in 299, just above the limit of 1e-2. This is the FER
@@ -1121,9 +1156,12 @@ missed too, and these weaknesses are known.
        first good packet 12.2 slots after a clean signal starts when the first
        true header falls just after the lock wait and the decoder is busy with
        three other ports, against the bound of 12. The recovery tests measure
-       8.2 to 11.2 slots in their cases on the small build, and at most 11.16
-       slots on the large build (``make test BUILD=large SEED=7``). Only port 0
-       carries traffic in them, so the decoder is never busy with other ports.
+       8.2 to 11.2 slots in their cases on the small build, and at most 9.16
+       slots on the large build (``make test BUILD=large SEED=7``). With the
+       decoder busy with three other ports (the ``_busy`` tests) they take
+       9.69 slots for the false header and 11.69 for the frequency steps.
+       None of them places the first true header just after the lock wait as
+       the case above does, so that case is still not simulated.
    * - frame synchronizer size
      - ``rtl/rx/cvt_fsync.v`` has grown to about 850 lines, past the size at
        which a module should be split.

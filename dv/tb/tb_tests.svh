@@ -46,6 +46,9 @@ task automatic run_test(string name);
     "tb_rec_midstream_loss": fork test_rec_midstream_loss(); join
     "tb_rec_failure_count": fork test_rec_failure_count(); join
     "tb_rec_missing_headers": fork test_rec_missing_headers(); join
+    "tb_rec_barker_payload_busy": fork test_rec_busy("barker_payload"); join
+    "tb_rec_freq_far_busy": fork test_rec_busy("freq_far"); join
+    "tb_rec_missing_headers_busy": fork test_rec_busy("missing_headers"); join
     "tb_acquisition_plus": fork test_acquisition_short(0.01); join
     "tb_acquisition_minus": fork test_acquisition_short(-0.01); join
     "tb_fer_short": fork test_fer_short(); join

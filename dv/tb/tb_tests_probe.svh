@@ -2,17 +2,17 @@
 
 task automatic run_probe_test(string name);
   case (name)
-    "tb_probe_regs": probe_regs();
-    "tb_probe_pps": probe_pps();
-    "tb_probe_tset_ports": probe_tset_ports();
-    "tb_probe_rx_disable": probe_rx_disable();
-    "tb_probe_mode_ports": probe_mode_ports();
-    "tb_probe_port_rates": probe_port_rates();
-    "tb_probe_bad_commit": probe_bad_commit();
-    "tb_probe_tset_inflight": probe_tset_inflight();
-    "tb_probe_silent_slots": probe_silent_slots();
-    "tb_probe_disable_busy": probe_disable_busy();
-    "tb_probe_tx_disable_encoder": probe_tx_disable_encoder();
+    "tb_probe_regs": fork probe_regs(); join
+    "tb_probe_pps": fork probe_pps(); join
+    "tb_probe_tset_ports": fork probe_tset_ports(); join
+    "tb_probe_rx_disable": fork probe_rx_disable(); join
+    "tb_probe_mode_ports": fork probe_mode_ports(); join
+    "tb_probe_port_rates": fork probe_port_rates(); join
+    "tb_probe_bad_commit": fork probe_bad_commit(); join
+    "tb_probe_tset_inflight": fork probe_tset_inflight(); join
+    "tb_probe_silent_slots": fork probe_silent_slots(); join
+    "tb_probe_disable_busy": fork probe_disable_busy(); join
+    "tb_probe_tx_disable_encoder": fork probe_tx_disable_encoder(); join
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
