@@ -404,6 +404,20 @@ tb_probe_disable_busy         large build, every port at 16 iterations without e
                               next abandoned, the first number after the enable skips
                               only that one, RX_FRAMES is DEC_FRAMES plus six, and no
                               port has RX_OVERFLOW or RX_LOSS or loses a frame
+tb_probe_tx_disable_encoder   both builds; every port hands three frames to the       transmit disable while the
+                              encoder at once, and port 2 (port 0 in the small build) encoder holds jobs
+                              is disabled 0 to 1,200 cycles after its last word, nine
+                              times; its frames are refused and counted once each, a
+                              frame sent right after the enable goes out whole, and
+                              the other ports send every frame on its sample
+tb_probe_encoder_race         large build; all ports present a frame in the same      encoder round robin, a frame
+                              cycles, LEAD_MIN ahead plus 0 to 3 or 80 samples, with  that falls behind the encoder
+                              no stream running; frames that fell behind waiting for
+                              the encoder are refused and counted, never sent late,
+                              the first one taken and every one 80 samples beyond
+                              LEAD_MIN is sent; after port q alone was granted, the
+                              frame of port q + 1 exactly LEAD_MIN ahead is sent when
+                              all ports ask together
 ============================= ======================================================= ==============================
 
 Launch phase sweep
@@ -592,12 +606,10 @@ input level.
 Not yet covered
 ---------------
 
-Counter saturation, a W1C write meeting an event, a counter read meeting an
-increment and the encoder's round robin between ports have no top-level test,
-because the pins do not show the cycle of the event. A frame that falls behind
-while it waits for the encoder behind other ports is not provoked either. The
-2,000-frame throughput run takes long and is a measurement run, not part of the
-regression.
+Counter saturation, a W1C write meeting an event and a counter read meeting an
+increment have no top-level test, because the pins do not show the cycle of the
+event. The 2,000-frame throughput run takes long and is a measurement run, not
+part of the regression.
 
 Decoder state
 -------------

@@ -13,6 +13,7 @@ task automatic run_probe_test(string name);
     "tb_probe_silent_slots": probe_silent_slots();
     "tb_probe_disable_busy": probe_disable_busy();
     "tb_probe_tx_disable_encoder": probe_tx_disable_encoder();
+    "tb_probe_encoder_race": probe_encoder_race();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
@@ -1010,6 +1011,93 @@ task automatic probe_tx_disable_encoder();
                  $sformatf("port %0d TX_SENT after a disable %0d cycles after the last word of port %0d", p,
                            delays[r], victim));
     end
+  end
+  for (int p = 0; p < NUM_PORTS; p++) check_port_counters(p, 1'b0);
+endtask
+
+// Every port of the large build presents a frame in the same cycles, each launched
+// LEAD_MIN ahead plus a per-port margin, with no stream running. A frame that waited
+// for the encoder behind other ports may have fallen behind and be refused at the head
+// of its queue, but it is then counted and never sent late. The first frame the
+// encoder takes is sent, and a frame 80 samples beyond LEAD_MIN is always sent.
+task automatic probe_encoder_race();
+  int margins[8][4] = '{'{0, 0, 0, 0}, '{0, 0, 0, 0}, '{0, 0, 0, 0}, '{0, 1, 2, 3}, '{0, 0, 0, 80}, '{80, 0, 0, 0},
+                        '{0, 80, 0, 0}, '{0, 0, 80, 0}};
+  longint slot, strobe_at, base;
+  int not_launched, before_round, sent_round;
+  cvt_tb_frame frames[NUM_PORTS];
+  slot = slot_length(MOD_QPSK, 0);
+  watchdog_cycles = 16 * 8 * slot * 15;
+  reset_dut();
+  channels_on = 1'b0;
+  for (int p = 0; p < NUM_PORTS; p++) configure_port(p, MOD_QPSK, 0);
+  foreach (margins[r]) begin
+    for (int p = 0; p < NUM_PORTS; p++) enable_port(p, 1'b1, 1'b0);
+    before_round = 0;
+    for (int p = 0; p < NUM_PORTS; p++) before_round += dac_monitor[p].optional_not_launched;
+
+    // Second words taken within one sample period, so every launch check sees the same count
+    tx_gap_percent = 0;
+    wait_strobe();
+    strobe_at = strobe_cycle;
+    base = tb_time;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      frames[p] = new_frame(p, base + lead_min_of(MOD_QPSK, 0) + margins[r][p]);
+      frames[p].optional = (margins[r][p] < 80);
+      queue_frame(frames[p]);
+    end
+    for (int p = 0; p < NUM_PORTS; p++) wait_source_empty(p);
+    tx_gap_percent = 20;
+    for (int p = 0; p < NUM_PORTS; p++)
+      check(frames[p].high_word_cycle >= strobe_at + 2 && frames[p].high_word_cycle <= strobe_at + strobe_period + 1,
+            $sformatf("round %0d port %0d: launch high word taken %0d edges after the strobe", r, p,
+                      frames[p].high_word_cycle - strobe_at));
+    wait_samples(3 * slot);
+
+    not_launched = -before_round;
+    for (int p = 0; p < NUM_PORTS; p++) not_launched += dac_monitor[p].optional_not_launched;
+    sent_round = NUM_PORTS - not_launched;
+    $display("tb_top: encoder race round %0d, margins %0d %0d %0d %0d: %0d of %0d frames sent", r, margins[r][0],
+             margins[r][NUM_PORTS > 1 ? 1 : 0], margins[r][NUM_PORTS > 2 ? 2 : 0], margins[r][NUM_PORTS - 1],
+             sent_round, NUM_PORTS);
+    check(sent_round >= 1, $sformatf("round %0d: no frame sent, though the encoder was free for the first", r));
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      check(dac_monitor[p].pending.size() == 0, $sformatf("round %0d port %0d: frame not checked", r, p));
+      enable_port(p, 1'b0, 1'b0);
+    end
+    wait_samples(8);
+  end
+
+  // Round robin: after port q alone was granted, the port after q goes first when
+  // all ports ask together, so its frame exactly LEAD_MIN ahead is sent
+  for (int q = 0; q < NUM_PORTS; q++) begin
+    int next = (q + 1) % NUM_PORTS;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      enable_port(p, 1'b0, 1'b0);
+      enable_port(p, 1'b1, 1'b0);
+    end
+    // Port q's own frame launches late enough to leave the window of its refused one silent
+    queue_frame(new_frame(q, launch_ahead(q, 4)));
+    wait_source_empty(q);
+    wait_samples(slot);
+    tx_gap_percent = 0;
+    wait_strobe();
+    strobe_at = strobe_cycle;
+    base = tb_time;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      frames[p] = new_frame(p, base + lead_min_of(MOD_QPSK, 0));
+      frames[p].optional = (p != next);
+      queue_frame(frames[p]);
+    end
+    for (int p = 0; p < NUM_PORTS; p++) wait_source_empty(p);
+    tx_gap_percent = 20;
+    for (int p = 0; p < NUM_PORTS; p++)
+      check(frames[p].high_word_cycle >= strobe_at + 2 && frames[p].high_word_cycle <= strobe_at + strobe_period + 1,
+            $sformatf("port %0d: launch high word taken %0d edges after the strobe", p,
+                      frames[p].high_word_cycle - strobe_at));
+    wait_samples(5 * slot);
+    for (int p = 0; p < NUM_PORTS; p++)
+      check(dac_monitor[p].pending.size() == 0, $sformatf("port %0d: frame after port %0d alone not checked", p, q));
   end
   for (int p = 0; p < NUM_PORTS; p++) check_port_counters(p, 1'b0);
 endtask
