@@ -418,6 +418,12 @@ tb_probe_encoder_race         large build; all ports present a frame in the same
                               LEAD_MIN is sent; after port q alone was granted, the
                               frame of port q + 1 exactly LEAD_MIN ahead is sent when
                               all ports ask together
+tb_probe_axil                 both builds; a second read presented while the first    one read and one write in
+                              read's data waits 40 cycles, and a second write while   flight, AW and W apart
+                              the first write's response waits, are not accepted
+                              until then; W taken 30 cycles before AW and AW 30
+                              cycles before W, with irq changing one edge after the
+                              later handshake and not between them
 ============================= ======================================================= ==============================
 
 Launch phase sweep

@@ -14,6 +14,7 @@ task automatic run_probe_test(string name);
     "tb_probe_disable_busy": probe_disable_busy();
     "tb_probe_tx_disable_encoder": probe_tx_disable_encoder();
     "tb_probe_encoder_race": probe_encoder_race();
+    "tb_probe_axil": probe_axil();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
@@ -1100,4 +1101,152 @@ task automatic probe_encoder_race();
       check(dac_monitor[p].pending.size() == 0, $sformatf("port %0d: frame after port %0d alone not checked", p, q));
   end
   for (int p = 0; p < NUM_PORTS; p++) check_port_counters(p, 1'b0);
+endtask
+
+// AXI4-Lite: one read and one write in flight, AW and W far apart in either order with
+// the write taking effect at the later handshake, seen through irq one cycle after it
+task automatic probe_axil();
+  longint first_edge, aw_edge, w_edge, later_edge;
+  int early;
+  bit [31:0] data;
+  bit [1:0] resp;
+  longint pps_time, pps_edge;
+  watchdog_cycles = 200_000;
+  reset_dut();
+
+  // A second read waits while the first one's data is not taken
+  s_axil_araddr  <= REG_ID;
+  s_axil_arvalid <= 1'b1;
+  s_axil_rready  <= 1'b0;
+  do @(posedge clk); while (s_axil_arready !== 1'b1);
+  s_axil_araddr <= REG_VERSION;
+  early = 0;
+  repeat (40) begin
+    @(posedge clk);
+    if (s_axil_arready === 1'b1) early++;
+  end
+  check(early == 0, $sformatf("a second read accepted on %0d edges while the first read's data waited", early));
+  check(s_axil_rvalid === 1'b1 && s_axil_rdata == ID_VALUE, "first read's data not held while rready is low");
+  s_axil_rready <= 1'b1;
+  @(posedge clk);
+  if (early == 0) begin
+    while (s_axil_arready !== 1'b1) @(posedge clk);
+    s_axil_arvalid <= 1'b0;
+    do @(posedge clk); while (s_axil_rvalid !== 1'b1);
+    check(s_axil_rdata == VERSION_VALUE, $sformatf("second read returned 0x%08x", s_axil_rdata));
+  end
+  s_axil_arvalid <= 1'b0;
+  s_axil_rready  <= 1'b0;
+  repeat (4) @(posedge clk);
+
+  // A second write waits while the first one's response is not taken
+  s_axil_awaddr  <= REG_IRQ_ENABLE;
+  s_axil_awvalid <= 1'b1;
+  s_axil_wdata   <= 32'h1;
+  s_axil_wstrb   <= 4'hF;
+  s_axil_wvalid  <= 1'b1;
+  s_axil_bready  <= 1'b0;
+  begin
+    bit aw_open = 1'b1, w_open = 1'b1;
+    while (aw_open || w_open) begin
+      @(posedge clk);
+      if (aw_open && s_axil_awready === 1'b1) begin
+        aw_open = 1'b0;
+        s_axil_awvalid <= 1'b0;
+      end
+      if (w_open && s_axil_wready === 1'b1) begin
+        w_open = 1'b0;
+        s_axil_wvalid <= 1'b0;
+      end
+    end
+  end
+  s_axil_awvalid <= 1'b1;
+  s_axil_wdata   <= 32'h2;
+  s_axil_wvalid  <= 1'b1;
+  early = 0;
+  repeat (40) begin
+    @(posedge clk);
+    if (s_axil_awready === 1'b1 || s_axil_wready === 1'b1) early++;
+  end
+  check(early == 0, $sformatf("a second write accepted on %0d edges while the first write's response waited", early));
+  check(s_axil_bvalid === 1'b1 && s_axil_bresp == RESP_OKAY, "first write's response not held while bready is low");
+  s_axil_bready <= 1'b1;
+  @(posedge clk);
+  if (early == 0) begin
+    bit aw_open = 1'b1, w_open = 1'b1;
+    while (aw_open || w_open) begin
+      @(posedge clk);
+      if (aw_open && s_axil_awready === 1'b1) begin
+        aw_open = 1'b0;
+        s_axil_awvalid <= 1'b0;
+      end
+      if (w_open && s_axil_wready === 1'b1) begin
+        w_open = 1'b0;
+        s_axil_wvalid <= 1'b0;
+      end
+    end
+    do @(posedge clk); while (s_axil_bvalid !== 1'b1);
+  end
+  s_axil_awvalid <= 1'b0;
+  s_axil_wvalid  <= 1'b0;
+  s_axil_bready  <= 1'b0;
+  repeat (4) @(posedge clk);
+  expect_reg(REG_IRQ_ENABLE, 32'h2, "IRQ_ENABLE after two writes, the second held back");
+  write_reg(REG_IRQ_ENABLE, 32'h0);
+
+  // W long before AW, and AW long before W: irq follows one cycle after the later one
+  wait_strobe();
+  @(posedge clk);
+  probe_pps_edge(4, pps_time, pps_edge);
+  wait_samples(4);
+  read_reg(REG_IRQ_STATUS, data);
+  check(data[IRQ_PPS], "IRQ_STATUS PPS not set");
+  for (int order = 0; order < 2; order++) begin
+    probe_split_write(REG_IRQ_ENABLE, (order == 0) ? 32'h1 << IRQ_PPS : 32'h0, order, 30, aw_edge, w_edge);
+    later_edge = (aw_edge > w_edge) ? aw_edge : w_edge;
+    check(later_edge - ((aw_edge < w_edge) ? aw_edge : w_edge) >= 30,
+          $sformatf("AW at edge %0d and W at %0d, meant 30 apart", aw_edge, w_edge));
+    probe_check_irq(later_edge, order == 1, order == 0, (order == 0) ? "IRQ_ENABLE write, W first" :
+                    "IRQ_ENABLE write, AW first");
+    check(probe_irq_after[(later_edge-15)%64] === (order == 1),
+          $sformatf("irq %b between the handshakes of an IRQ_ENABLE write, %s first", probe_irq_after[(later_edge-15)%64],
+                    (order == 0) ? "W" : "AW"));
+  end
+  write_reg(REG_IRQ_STATUS, 32'h1 << IRQ_PPS);
+endtask
+
+// A write whose second channel is presented the given cycles after the first is taken:
+// W first when w_first is set. Returns the edges of both handshakes.
+task automatic probe_split_write(bit [11:0] addr, bit [31:0] data, bit w_first, int apart, output longint aw_edge,
+                                 output longint w_edge);
+  s_axil_bready <= 1'b1;
+  if (w_first) begin
+    s_axil_wdata  <= data;
+    s_axil_wstrb  <= 4'hF;
+    s_axil_wvalid <= 1'b1;
+    do @(posedge clk); while (s_axil_wready !== 1'b1);
+    w_edge = cycle;
+    s_axil_wvalid <= 1'b0;
+    repeat (apart) @(posedge clk);
+    s_axil_awaddr  <= addr;
+    s_axil_awvalid <= 1'b1;
+    do @(posedge clk); while (s_axil_awready !== 1'b1);
+    aw_edge = cycle;
+    s_axil_awvalid <= 1'b0;
+  end else begin
+    s_axil_awaddr  <= addr;
+    s_axil_awvalid <= 1'b1;
+    do @(posedge clk); while (s_axil_awready !== 1'b1);
+    aw_edge = cycle;
+    s_axil_awvalid <= 1'b0;
+    repeat (apart) @(posedge clk);
+    s_axil_wdata  <= data;
+    s_axil_wstrb  <= 4'hF;
+    s_axil_wvalid <= 1'b1;
+    do @(posedge clk); while (s_axil_wready !== 1'b1);
+    w_edge = cycle;
+    s_axil_wvalid <= 1'b0;
+  end
+  do @(posedge clk); while (s_axil_bvalid !== 1'b1);
+  s_axil_bready <= 1'b0;
 endtask
