@@ -424,6 +424,13 @@ tb_probe_axil                 both builds; a second read presented while the fir
                               until then; W taken 30 cycles before AW and AW 30
                               cycles before W, with irq changing one edge after the
                               later handshake and not between them
+tb_probe_tx_packets           both builds; on every port at once, malformed packets   malformed packets
+                              of 1, 2, 3, 9, 16 and 17 words and one with padding,
+                              each followed by a good frame with the same launch, and
+                              packets of 2 and 9 words whose launch is long past;
+                              each malformed packet counts once in TX_MALFORMED and
+                              never in TX_REFUSED, and every good frame is sent on
+                              its sample
 ============================= ======================================================= ==============================
 
 Launch phase sweep

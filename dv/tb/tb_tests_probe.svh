@@ -15,6 +15,7 @@ task automatic run_probe_test(string name);
     "tb_probe_tx_disable_encoder": probe_tx_disable_encoder();
     "tb_probe_encoder_race": probe_encoder_race();
     "tb_probe_axil": probe_axil();
+    "tb_probe_tx_packets": probe_tx_packets();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
@@ -1249,4 +1250,51 @@ task automatic probe_split_write(bit [11:0] addr, bit [31:0] data, bit w_first, 
   end
   do @(posedge clk); while (s_axil_bvalid !== 1'b1);
   s_axil_bready <= 1'b0;
+endtask
+
+// Malformed packets of 1, 2, 3, 9, 16 and 17 words and with padding on every port at
+// once, each followed by a good frame with the same launch, and two malformed packets
+// whose launch is long past. Each malformed packet counts once in TX_MALFORMED and in
+// no other counter, and every good frame goes out on its sample.
+task automatic probe_tx_packets();
+  int lengths[7] = '{1, 2, 3, 9, 16, 17, 8};
+  int sent_expected[NUM_PORTS];
+  longint slot, first[NUM_PORTS];
+  cvt_tb_frame frame;
+  slot = slot_length(MOD_QPSK, 0);
+  watchdog_cycles = 20 * slot * 15;
+  reset_dut();
+  channels_on = 1'b0;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    configure_port(p, MOD_QPSK, 0);
+    enable_port(p, 1'b1, 1'b0);
+    sent_expected[p] = 0;
+    first[p] = launch_ahead(p, 4);
+  end
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    foreach (lengths[k]) begin
+      frame = new_frame(p, first[p] + k * slot);
+      frame.length = lengths[k];
+      frame.bad_padding = (lengths[k] == TX_WORDS);
+      queue_frame(frame);
+      expected_malformed[p]++;
+      queue_frame(new_frame(p, first[p] + k * slot));
+      sent_expected[p]++;
+    end
+    for (int k = 0; k < 2; k++) begin
+      frame = new_frame(p, 1);
+      frame.length = (k == 0) ? 2 : 9;
+      queue_frame(frame);
+      expected_malformed[p]++;
+    end
+    queue_frame(new_frame(p, first[p] + 7 * slot));
+    sent_expected[p]++;
+  end
+  wait_samples(index_of_time(first[0]) + 9 * slot - strobe_index);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    expect_reg(port_reg(p, PREG_TX_MALFORMED), 32'(expected_malformed[p]), $sformatf("port %0d TX_MALFORMED", p));
+    expect_reg(port_reg(p, PREG_TX_REFUSED), 32'h0, $sformatf("port %0d TX_REFUSED after malformed packets only", p));
+    expect_reg(port_reg(p, PREG_TX_SENT), 32'(sent_expected[p]), $sformatf("port %0d TX_SENT", p));
+    check_port_counters(p, 1'b0);
+  end
 endtask
