@@ -346,7 +346,9 @@ tb_probe_regs                 both builds; every writable field read back after 
                               SLVERR and reach no port; byte strobes on the W1C bits
                               of IRQ_STATUS and ERROR; irq one edge after the write
                               that changes IRQ_ENABLE or IRQ_STATUS; TIME_HI as
-                              captured by TIME_LO across a carry of the low word
+                              captured by TIME_LO across a carry of the low word;
+                              TIME_LO with its address taken at each of the 15
+                              phases against the strobe
 tb_probe_pps                  both builds; a 1PPS edge first sampled at each of the   1PPS capture, time set
                               15 phases against the strobe, a strobe on that edge
                               counted before it; edges sampled one edge before, on

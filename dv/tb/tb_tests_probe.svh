@@ -288,6 +288,36 @@ task automatic probe_regs();
   read_reg(REG_TIME_LO, low);
   check(low < 32'h100, $sformatf("TIME_LO 0x%08x after the carry", low));
   expect_reg(REG_TIME_HI, 32'h3, "TIME_HI after a TIME_LO read past the carry");
+
+  // TIME_LO with its address taken at every phase: from two edges after a strobe's
+  // edge up to the edge after the next strobe's edge it returns that strobe's count
+  begin
+    bit phase_seen[15];
+    int missing = 0;
+    for (int attempt = 0; attempt < 60; attempt++) begin
+      longint ar_edge, count, phase;
+      wait_strobe();
+      repeat (attempt % 17) @(posedge clk);
+      s_axil_araddr  <= REG_TIME_LO;
+      s_axil_arvalid <= 1'b1;
+      s_axil_rready  <= 1'b1;
+      do @(posedge clk); while (s_axil_arready !== 1'b1);
+      ar_edge = cycle;
+      s_axil_arvalid <= 1'b0;
+      #0.1;
+      phase = ar_edge - strobe_cycle;
+      count = (phase >= 2) ? tb_time : tb_time - 1;
+      do @(posedge clk); while (s_axil_rvalid !== 1'b1);
+      data = s_axil_rdata;
+      @(posedge clk);
+      s_axil_rready <= 1'b0;
+      if (phase < 15) phase_seen[phase] = 1'b1;
+      check(data == count[31:0], $sformatf("TIME_LO 0x%08x with its address taken at phase %0d, expected 0x%08x", data,
+                                           phase, count[31:0]));
+    end
+    foreach (phase_seen[k]) if (!phase_seen[k]) missing++;
+    check(missing == 0, $sformatf("%0d phases of the TIME_LO read not reached", missing));
+  end
   disable_all_ports();
 endtask
 
