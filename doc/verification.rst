@@ -435,6 +435,10 @@ tb_probe_tx_packets           both builds; on every port at once, malformed pack
                               each malformed packet counts once in TX_MALFORMED and
                               never in TX_REFUSED, and every good frame is sent on
                               its sample
+tb_probe_port_iterations      large build; MAX_ITER 1, 16, 7 and 2 on ports 0 to 3    decoder settings per port
+                              without early termination, then each port commits 5, 3,
+                              16 and 1 in the middle of its own frame; every packet
+                              runs exactly the MAX_ITER captured with its header
 ============================= ======================================================= ==============================
 
 Launch phase sweep

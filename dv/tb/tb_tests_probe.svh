@@ -16,6 +16,7 @@ task automatic run_probe_test(string name);
     "tb_probe_encoder_race": probe_encoder_race();
     "tb_probe_axil": probe_axil();
     "tb_probe_tx_packets": probe_tx_packets();
+    "tb_probe_port_iterations": probe_port_iterations();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
@@ -1327,4 +1328,47 @@ task automatic probe_tx_packets();
     expect_reg(port_reg(p, PREG_TX_SENT), 32'(sent_expected[p]), $sformatf("port %0d TX_SENT", p));
     check_port_counters(p, 1'b0);
   end
+endtask
+
+// Each port of the large build decodes with its own MAX_ITER without early
+// termination, and commits another one in the middle of a frame at its own time.
+// Every packet runs exactly its port's MAX_ITER as captured with its header.
+task automatic probe_port_iterations();
+  int before_commit[4] = '{1, 16, 7, 2};
+  int after_commit[4] = '{5, 3, 16, 1};
+  int frames = 18;
+  longint slot, first, commit_time;
+  slot = slot_length(MOD_QPSK, 0);
+  watchdog_cycles = longint'(frames + 8) * slot * 15 * 2;
+  reset_dut();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    configure_port(p, MOD_QPSK, 0, before_commit[p], 1'b0);
+    scoreboard[p].change_time = 0.0;
+    scoreboard[p].change_iterations = before_commit[p];
+    channel[p].noise_on = 1;
+    channel[p].ebn0_db = 10.0;
+    channel[p].delay = uniform(20.0, 200.0);
+    channel[p].phase = uniform(0.0, 360.0);
+    enable_port(p, 1'b1, 1'b1);
+  end
+  first = launch_ahead(0, 2);
+  for (int p = 0; p < NUM_PORTS; p++) queue_stream(p, frames, first);
+
+  // Port p commits in the middle of frame 7 + p
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    commit_time = first + longint'(channel[p].delay) + (7 + p) * slot + slot / 2;
+    wait_samples(index_of_time(commit_time) - strobe_index);
+    write_reg(port_reg(p, PREG_MODE), (32'(after_commit[p]) << 8) | 32'(MOD_QPSK));
+    write_reg(port_reg(p, PREG_COMMIT), 32'h1);
+    scoreboard[p].max_iter = (after_commit[p] > before_commit[p]) ? after_commit[p] : before_commit[p];
+    scoreboard[p].change_time = real'(commit_time + slot / 4);
+    scoreboard[p].change_iterations = after_commit[p];
+  end
+  wait_packets(longint'(frames) * slot);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    check(scoreboard[p].iterations_total > 0, $sformatf("port %0d: no iteration counted", p));
+    $display("tb_top: port %0d: MAX_ITER %0d then %0d, %0d iterations over %0d packets", p, before_commit[p],
+             after_commit[p], scoreboard[p].iterations_total, scoreboard[p].received);
+  end
+  finish_loopback(4);
 endtask

@@ -180,13 +180,14 @@ TB_PROBE := tb_probe_regs tb_probe_pps tb_probe_tset_ports tb_probe_rx_disable t
 TB_PROBE += tb_probe_silent_slots tb_probe_tx_disable_encoder tb_probe_axil tb_probe_tx_packets
 TESTS_small += $(TB_PROBE) tb_probe_bad_commit
 TESTS_large += $(TB_PROBE) tb_probe_mode_ports tb_probe_port_rates tb_probe_disable_busy tb_probe_encoder_race
+TESTS_large += tb_probe_port_iterations
 
-.PHONY: $(addprefix run-,$(TB_PROBE) tb_probe_mode_ports tb_probe_port_rates tb_probe_bad_commit tb_probe_disable_busy tb_probe_encoder_race)
+.PHONY: $(addprefix run-,$(TB_PROBE) tb_probe_mode_ports tb_probe_port_rates tb_probe_bad_commit tb_probe_disable_busy tb_probe_encoder_race tb_probe_port_iterations)
 
 run-tb_probe_regs run-tb_probe_pps run-tb_probe_tset_ports run-tb_probe_tx_disable_encoder run-tb_probe_encoder_race run-tb_probe_axil run-tb_probe_tx_packets:
 	$(call tb_run,$(patsubst run-%,%,$@),)
 
-run-tb_probe_rx_disable run-tb_probe_mode_ports run-tb_probe_port_rates run-tb_probe_tset_inflight run-tb_probe_silent_slots run-tb_probe_disable_busy:
+run-tb_probe_rx_disable run-tb_probe_mode_ports run-tb_probe_port_rates run-tb_probe_tset_inflight run-tb_probe_silent_slots run-tb_probe_disable_busy run-tb_probe_port_iterations:
 	$(call tb_run,$(patsubst run-%,%,$@),)
 	$(call tb_check,$(patsubst run-%,%,$@),16)
 
