@@ -439,6 +439,14 @@ tb_probe_port_iterations      large build; MAX_ITER 1, 16, 7 and 2 on ports 0 to
                               without early termination, then each port commits 5, 3,
                               16 and 1 in the middle of its own frame; every packet
                               runs exactly the MAX_ITER captured with its header
+tb_probe_bpsk_failures        both builds, BPSK F = 1; payload symbols 30 to 69 of    failure count and its barred
+                              chosen frames turned by 180 degrees; three failures and header position, BPSK
+                              a good frame keep the lock, four in a row end it once
+                              (RX_LOSS 1, IRQ LOSS); no verify within five slots and
+                              no lock within six slots of the header of the frame
+                              that failed fourth, which the four barred slots demand
+                              and the 512-symbol wait alone would not at BPSK;
+                              recovery within the bound
 ============================= ======================================================= ==============================
 
 Launch phase sweep

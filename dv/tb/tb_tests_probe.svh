@@ -17,6 +17,7 @@ task automatic run_probe_test(string name);
     "tb_probe_axil": probe_axil();
     "tb_probe_tx_packets": probe_tx_packets();
     "tb_probe_port_iterations": probe_port_iterations();
+    "tb_probe_bpsk_failures": probe_bpsk_failures();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
@@ -1371,4 +1372,60 @@ task automatic probe_port_iterations();
              after_commit[p], scoreboard[p].iterations_total, scoreboard[p].received);
   end
   finish_loopback(4);
+endtask
+
+// BPSK: payload symbols 30 to 69 of chosen frames turned by 180 degrees, which the
+// loops do not see. Three failures and a good frame keep the lock, four in a row end
+// it once. The failed header position is then barred for four slots, which at BPSK
+// outlasts the 512-symbol wait, so the port cannot lock again before the sixth slot
+// after the frame that failed fourth.
+task automatic probe_bpsk_failures();
+  int failing[$] = '{8, 9, 10, 16, 17, 18, 19};
+  int frames = 40;
+  int loss, failed_packets;
+  longint slot = slot_length(MOD_BPSK, 0);
+  real verify_at = -1.0, lock_at = -1.0, fourth;
+  bit [FRAME_BITS-1:0] pattern;
+  bit [31:0] data;
+  pattern = '0;
+  for (int m = 30; m < 70; m++) pattern[m] = 1'b1;
+  check(cvt_tb_code::syndrome_weight(pattern[CODE_BITS-1:0], CODE_BITS) > 0,
+        "the payload turn leaves a codeword, so it cannot make a frame fail");
+  recovery_start(MOD_BPSK, frames);
+  recovery_segment("acquisition", 0, 7);
+  foreach (failing[n]) begin
+    channel[0].slips_at.push_back(recovery_at(failing[n], (13 + 30) * 4 - 2));
+    channel[0].slips_degrees.push_back(180.0);
+    channel[0].slips_at.push_back(recovery_at(failing[n], (13 + 70) * 4 - 2));
+    channel[0].slips_degrees.push_back(-180.0);
+  end
+  scoreboard[0].allowed_losses += failing.size();
+  recovery_segment("after four failures in a row", 21, frames - 1);
+
+  // Three failures and a good frame keep the lock
+  wait_samples(recovery_at(12, slot / 2) - strobe_index);
+  read_counter(0, PREG_RX_LOSS, loss);
+  check(loss == 0, $sformatf("%0d losses of lock after three failures", loss));
+
+  // Lock state from the packet of the fourth failure in a row on
+  while (scoreboard[0].received - scoreboard[0].received_ok < failing.size()) wait_samples(1);
+  fourth = (real'(strobe_index) - recovery_arrival(19)) / real'(slot);
+
+  // The port returns to search at the next symbol after the decoder's result
+  wait_samples(8);
+  while (strobe_index < recovery_at(19, 10 * slot)) begin
+    read_reg(port_reg(0, PREG_STATUS), data);
+    if (data[1:0] == 1 && verify_at < 0.0) verify_at = (real'(strobe_index) - recovery_arrival(19)) / real'(slot);
+    if (data[1:0] == 2 && lock_at < 0.0) lock_at = (real'(strobe_index) - recovery_arrival(19)) / real'(slot);
+    wait_samples(8);
+  end
+  $display("tb_top: slots after the header of the frame that failed fourth: its packet %.2f, verify %.2f, lock %.2f",
+           fourth, verify_at, lock_at);
+  check(verify_at >= 5.0, $sformatf("verify %.2f slots after the header of the frame that failed fourth, within its four barred slots", verify_at));
+  check(lock_at >= 6.0, $sformatf("locked %.2f slots after the header of the frame that failed fourth, before a verify after the barred slots", lock_at));
+  recovery_finish();
+  read_counter(0, PREG_RX_LOSS, loss);
+  check(loss == 1, $sformatf("%0d losses of lock after four failures in a row, expected 1", loss));
+  read_reg(REG_IRQ_STATUS, data);
+  check(data[IRQ_LOSS], "IRQ_STATUS LOSS not set after four failures in a row");
 endtask
