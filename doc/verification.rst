@@ -447,6 +447,13 @@ tb_probe_bpsk_failures        both builds, BPSK F = 1; payload symbols 30 to 69 
                               that failed fourth, which the four barred slots demand
                               and the 512-symbol wait alone would not at BPSK;
                               recovery within the bound
+tb_probe_slip_modes           both builds; a 180 degree slip in the middle of a       180 degree slips in every
+                              payload and one just after a header, in BPSK, OQPSK and modulation
+                              QPSK at F = 1 (all ports at once in the large build);
+                              each slipped frame is discarded, never delivered as
+                              sent or as its complement, and keeps its sequence
+                              number; RX_LOSS 2, the lock state stays 2, every other
+                              frame decodes
 ============================= ======================================================= ==============================
 
 Launch phase sweep

@@ -18,6 +18,7 @@ task automatic run_probe_test(string name);
     "tb_probe_tx_packets": probe_tx_packets();
     "tb_probe_port_iterations": probe_port_iterations();
     "tb_probe_bpsk_failures": probe_bpsk_failures();
+    "tb_probe_slip_modes": probe_slip_modes();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
@@ -1428,4 +1429,65 @@ task automatic probe_bpsk_failures();
   check(loss == 1, $sformatf("%0d losses of lock after four failures in a row, expected 1", loss));
   read_reg(REG_IRQ_STATUS, data);
   check(data[IRQ_LOSS], "IRQ_STATUS LOSS not set after four failures in a row");
+endtask
+
+// A 180 degree carrier slip in the middle of a payload and one just after a header,
+// in BPSK, OQPSK and QPSK (all ports at once in the large build). Each slipped frame
+// is discarded at the next header, counted in RX_LOSS and never delivered, neither as
+// sent nor as its complement, while the lock holds and every other frame decodes.
+task automatic probe_slip_modes();
+  int modes[4] = '{MOD_BPSK, MOD_OQPSK, MOD_QPSK, MOD_BPSK};
+  int slipped[2] = '{7, 11};
+  int rounds = (NUM_PORTS == 1) ? 3 : 1;
+  int frames = 16;
+  int loss, modulation;
+  longint slot, first;
+  cvt_tb_frame stream[NUM_PORTS][$];
+  bit [31:0] data;
+  bit lock_kept;
+  watchdog_cycles = longint'(rounds) * (frames + 8) * slot_length(MOD_BPSK, 0) * 15;
+  for (int round = 0; round < rounds; round++) begin
+    reset_dut();
+    fresh_models();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      modulation = modes[(NUM_PORTS == 1) ? round : p];
+      channel[p].power_sum = 0.0;
+      channel[p].power_count = 0;
+      loopback(p, modulation, 0, frames, 10.0);
+      stream[p].delete();
+      foreach (tx_queue[p][n]) stream[p].push_back(tx_queue[p][n]);
+      slot = slot_length(modulation, 0);
+      channel[p].slips_at.push_back(longint'(channel[p].arrival(index_of_time(stream[p][slipped[0]].launch))) + slot / 2);
+      channel[p].slips_degrees.push_back(180.0);
+      channel[p].slips_at.push_back(longint'(channel[p].arrival(index_of_time(stream[p][slipped[1]].launch))) +
+                                    15 * 4);
+      channel[p].slips_degrees.push_back(180.0);
+      scoreboard[p].allowed_losses = 2;
+    end
+
+    // The lock holds from before the first slip to the end of the stream
+    lock_kept = 1'b1;
+    wait_samples(index_of_time(stream[0][6].launch) + 200 - strobe_index);
+    while (strobe_index < index_of_time(stream[0][frames-1].launch)) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        read_reg(port_reg(p, PREG_STATUS), data);
+        if (data[1:0] != 2) lock_kept = 1'b0;
+      end
+      wait_samples(64);
+    end
+    check(lock_kept, "lock state left 2 between the slips");
+    wait_packets(longint'(8) * slot_length(MOD_BPSK, 0));
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      read_counter(p, PREG_RX_LOSS, loss);
+      check(loss == 2, $sformatf("port %0d %s: RX_LOSS %0d after two 180 degree slips", p, mod_name(tx_mode[p]), loss));
+      foreach (slipped[k])
+        foreach (scoreboard[p].good_ids[n])
+          check(scoreboard[p].good_ids[n] != stream[p][slipped[k]].id,
+                $sformatf("port %0d %s: slipped frame %0d delivered", p, mod_name(tx_mode[p]), slipped[k]));
+      check(scoreboard[p].dropped == 2 && scoreboard[p].lost == 0,
+            $sformatf("port %0d %s: sequence gaps %0d and %0d frames lost without a number, expected two gaps", p,
+                      mod_name(tx_mode[p]), scoreboard[p].dropped, scoreboard[p].lost));
+    end
+    finish_loopback(4);
+  end
 endtask

@@ -178,7 +178,7 @@ run-tb_range_short:
 # Register, time base, time set and receive enable rules at their exact edges
 TB_PROBE := tb_probe_regs tb_probe_pps tb_probe_tset_ports tb_probe_rx_disable tb_probe_tset_inflight
 TB_PROBE += tb_probe_silent_slots tb_probe_tx_disable_encoder tb_probe_axil tb_probe_tx_packets
-TB_PROBE += tb_probe_bpsk_failures
+TB_PROBE += tb_probe_bpsk_failures tb_probe_slip_modes
 TESTS_small += $(TB_PROBE) tb_probe_bad_commit
 TESTS_large += $(TB_PROBE) tb_probe_mode_ports tb_probe_port_rates tb_probe_disable_busy tb_probe_encoder_race
 TESTS_large += tb_probe_port_iterations
@@ -188,7 +188,7 @@ TESTS_large += tb_probe_port_iterations
 run-tb_probe_regs run-tb_probe_pps run-tb_probe_tset_ports run-tb_probe_tx_disable_encoder run-tb_probe_encoder_race run-tb_probe_axil run-tb_probe_tx_packets:
 	$(call tb_run,$(patsubst run-%,%,$@),)
 
-run-tb_probe_rx_disable run-tb_probe_mode_ports run-tb_probe_port_rates run-tb_probe_tset_inflight run-tb_probe_silent_slots run-tb_probe_disable_busy run-tb_probe_port_iterations run-tb_probe_bpsk_failures:
+run-tb_probe_rx_disable run-tb_probe_mode_ports run-tb_probe_port_rates run-tb_probe_tset_inflight run-tb_probe_silent_slots run-tb_probe_disable_busy run-tb_probe_port_iterations run-tb_probe_bpsk_failures run-tb_probe_slip_modes:
 	$(call tb_run,$(patsubst run-%,%,$@),)
 	$(call tb_check,$(patsubst run-%,%,$@),16)
 
