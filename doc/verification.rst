@@ -454,6 +454,12 @@ tb_probe_slip_modes           both builds; a 180 degree slip in the middle of a 
                               sent or as its complement, and keeps its sequence
                               number; RX_LOSS 2, the lock state stays 2, every other
                               frame decodes
+tb_probe_reset_traffic        both builds; reset while every port sends and receives  reset in mid-traffic with a
+                              and the host has taken 3 to 9 words of a packet, with a packet half taken
+                              read in the first cycle after it; every register back
+                              at its reset value, no packet and no DAC sample of the
+                              old traffic afterwards, then new traffic decodes on
+                              every port
 ============================= ======================================================= ==============================
 
 Launch phase sweep

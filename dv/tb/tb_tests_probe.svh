@@ -19,6 +19,7 @@ task automatic run_probe_test(string name);
     "tb_probe_port_iterations": probe_port_iterations();
     "tb_probe_bpsk_failures": probe_bpsk_failures();
     "tb_probe_slip_modes": probe_slip_modes();
+    "tb_probe_reset_traffic": probe_reset_traffic();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
@@ -1490,4 +1491,61 @@ task automatic probe_slip_modes();
     end
     finish_loopback(4);
   end
+endtask
+
+// Reset while every port sends and receives and a decoded packet is half taken by a
+// slow host, with a read in the first cycle after it. Nothing of the old traffic
+// comes out afterwards, every register is back at its reset value, and new traffic
+// decodes on every port.
+task automatic probe_reset_traffic();
+  longint slot, reset_index;
+  int packets_before, overflow;
+  bit [31:0] data;
+  slot = slot_length(MOD_QPSK, 0);
+  watchdog_cycles = 60 * slot * 15;
+  reset_dut();
+  for (int p = 0; p < NUM_PORTS; p++) loopback(p, MOD_QPSK, 0, 20, 10.0);
+  sink_ready_percent = 20;
+
+  // Reset with the host in the middle of a packet and the streams in the middle of frames
+  wait_samples(10 * slot);
+  while (!(m_axis_rx_tvalid === 1'b1 && sink_beat >= 3 && sink_beat <= 9)) @(posedge clk);
+  reset_index = strobe_index;
+  $display("tb_top: reset with word %0d of a packet of port %0d waiting", sink_beat, m_axis_rx_tid);
+  reset_with_access(REG_ID, ID_VALUE, "ID");
+  sink_beat = 0;
+  probe_rx_beat = 0;
+  sink_ready_percent = 100;
+  packets_before = sink_packets;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    tx_enabled[p] = 1'b0;
+    rx_listening[p] = 1'b0;
+    stream_running[p] = 1'b0;
+  end
+  fresh_models();
+
+  // Registers at their reset values, nothing on the DAC or on the receive stream
+  expect_reg(REG_IRQ_STATUS, 0, "IRQ_STATUS after reset");
+  expect_reg(REG_IRQ_ENABLE, 0, "IRQ_ENABLE after reset");
+  expect_reg(REG_ERROR, 0, "ERROR after reset");
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    expect_reg(port_reg(p, PREG_MODE), MODE_RESET, "MODE after reset");
+    expect_reg(port_reg(p, PREG_CTRL), 0, "CTRL after reset");
+    expect_reg(port_reg(p, PREG_STATUS), 0, "STATUS after reset");
+    for (int offset = 'h20; offset <= 'h40; offset += 4)
+      expect_reg(port_reg(p, 8'(offset)), 0, $sformatf("port %0d counter 0x%02x after reset", p, offset));
+  end
+  wait_samples(3 * slot);
+  check(sink_packets == packets_before, $sformatf("%0d packets out after the reset with no traffic",
+                                                  sink_packets - packets_before));
+  check(dac_nonzero_while_disabled == 0, "DAC nonzero after the reset");
+
+  // New traffic on every port
+  for (int p = 0; p < NUM_PORTS; p++) loopback(p, MOD_QPSK, 0, 10, 10.0);
+  wait_packets(14 * slot);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    read_counter(p, PREG_RX_OVERFLOW, overflow);
+    check(overflow == 0, $sformatf("port %0d RX_OVERFLOW %0d after the reset", p, overflow));
+  end
+  finish_loopback(4);
 endtask

@@ -175,23 +175,31 @@ run-tb_range_short:
 	@$(MAKE) --no-print-directory sim-range BUILD=$(BUILD) SEED=$(SEED) OUT=$(OUT)/tb_range_short JOBS=1 \
 		EBN0=8 PPM=-200,0,200 SEEDS=3 FRAMES=20 DELAY=-1 PHASE=-1 FOFF=0 MOD=OQPSK GAIN= RX_LATE= CHECK=1
 
-# Register, time base, time set and receive enable rules at their exact edges
-TB_PROBE := tb_probe_regs tb_probe_pps tb_probe_tset_ports tb_probe_rx_disable tb_probe_tset_inflight
-TB_PROBE += tb_probe_silent_slots tb_probe_tx_disable_encoder tb_probe_axil tb_probe_tx_packets
-TB_PROBE += tb_probe_bpsk_failures tb_probe_slip_modes
-TESTS_small += $(TB_PROBE) tb_probe_bad_commit
-TESTS_large += $(TB_PROBE) tb_probe_mode_ports tb_probe_port_rates tb_probe_disable_busy tb_probe_encoder_race
-TESTS_large += tb_probe_port_iterations
+# Register, time base, time set, enable and encoder rules at their exact edges, and the
+# receive rules of every modulation and port. Tests with a link also run the model check.
+TB_PROBE_PLAIN := tb_probe_regs tb_probe_pps tb_probe_axil tb_probe_tset_ports tb_probe_tx_packets
+TB_PROBE_PLAIN += tb_probe_tx_disable_encoder tb_probe_encoder_race
+TB_PROBE_LINK := tb_probe_rx_disable tb_probe_tset_inflight tb_probe_silent_slots tb_probe_bpsk_failures
+TB_PROBE_LINK += tb_probe_slip_modes tb_probe_mode_ports tb_probe_port_rates tb_probe_disable_busy
+TB_PROBE_LINK += tb_probe_port_iterations
+TB_PROBE_SHORT := tb_probe_bad_commit tb_probe_reset_traffic
 
-.PHONY: $(addprefix run-,$(TB_PROBE) tb_probe_mode_ports tb_probe_port_rates tb_probe_bad_commit tb_probe_disable_busy tb_probe_encoder_race tb_probe_port_iterations)
+TB_PROBE_BOTH := tb_probe_regs tb_probe_pps tb_probe_axil tb_probe_tset_ports tb_probe_tx_packets
+TB_PROBE_BOTH += tb_probe_tx_disable_encoder tb_probe_rx_disable tb_probe_tset_inflight tb_probe_silent_slots
+TB_PROBE_BOTH += tb_probe_bpsk_failures tb_probe_slip_modes tb_probe_reset_traffic
+TESTS_small += $(TB_PROBE_BOTH) tb_probe_bad_commit
+TESTS_large += $(TB_PROBE_BOTH) tb_probe_encoder_race tb_probe_mode_ports tb_probe_port_rates
+TESTS_large += tb_probe_disable_busy tb_probe_port_iterations
 
-run-tb_probe_regs run-tb_probe_pps run-tb_probe_tset_ports run-tb_probe_tx_disable_encoder run-tb_probe_encoder_race run-tb_probe_axil run-tb_probe_tx_packets:
-	$(call tb_run,$(patsubst run-%,%,$@),)
+.PHONY: $(addprefix run-,$(TB_PROBE_PLAIN) $(TB_PROBE_LINK) $(TB_PROBE_SHORT))
 
-run-tb_probe_rx_disable run-tb_probe_mode_ports run-tb_probe_port_rates run-tb_probe_tset_inflight run-tb_probe_silent_slots run-tb_probe_disable_busy run-tb_probe_port_iterations run-tb_probe_bpsk_failures run-tb_probe_slip_modes:
-	$(call tb_run,$(patsubst run-%,%,$@),)
-	$(call tb_check,$(patsubst run-%,%,$@),16)
+$(addprefix run-,$(TB_PROBE_PLAIN)): run-%:
+	$(call tb_run,$*,)
 
-run-tb_probe_bad_commit:
-	$(call tb_run,tb_probe_bad_commit,)
-	$(call tb_check,tb_probe_bad_commit,12)
+$(addprefix run-,$(TB_PROBE_LINK)): run-%:
+	$(call tb_run,$*,)
+	$(call tb_check,$*,16)
+
+$(addprefix run-,$(TB_PROBE_SHORT)): run-%:
+	$(call tb_run,$*,)
+	$(call tb_check,$*,8)
