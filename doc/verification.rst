@@ -460,6 +460,14 @@ tb_probe_reset_traffic        both builds; reset while every port sends and rece
                               at its reset value, no packet and no DAC sample of the
                               old traffic afterwards, then new traffic decodes on
                               every port
+tb_probe_failure_discard      both builds, port 0; frames 8 to 10 fail and frame 11   failure count with a discard
+                              slips by 180 degrees, so the discard is the fourth      as its first or fourth event
+                              failure and frame 12, started in lock, is abandoned;
+                              later frame 26 slips back and frames 27 to 29 fail, so
+                              a result is the fourth failure; RX_LOSS 2 each time,
+                              the four frames never delivered and each a sequence
+                              gap, RX_FRAMES is DEC_FRAMES plus four, recovery within
+                              the bound
 ============================= ======================================================= ==============================
 
 Launch phase sweep

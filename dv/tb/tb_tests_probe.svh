@@ -20,6 +20,7 @@ task automatic run_probe_test(string name);
     "tb_probe_bpsk_failures": probe_bpsk_failures();
     "tb_probe_slip_modes": probe_slip_modes();
     "tb_probe_reset_traffic": probe_reset_traffic();
+    "tb_probe_failure_discard": probe_failure_discard();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
@@ -1548,4 +1549,62 @@ task automatic probe_reset_traffic();
     check(overflow == 0, $sformatf("port %0d RX_OVERFLOW %0d after the reset", p, overflow));
   end
   finish_loopback(4);
+endtask
+
+// The failure count with a discard after a 180 degree turn as the fourth event and as
+// the first. Frames 8 to 10 fail and frame 11 slips by 180 degrees for good, so the
+// discard at header 12 is the fourth failure, and frame 12, already started in lock
+// with its number, is abandoned. Later frame 26 slips back and frames 27 to 29 fail,
+// so the result of frame 29 is the fourth failure and the frame then in progress is
+// abandoned. Each time RX_LOSS counts the discard and the loss, and every discarded
+// or abandoned frame keeps its number.
+task automatic probe_failure_discard();
+  int failing[$] = '{8, 9, 10, 27, 28, 29};
+  int gone[$] = '{11, 12, 26, 30};
+  int frames = 48;
+  int loss, rx_frames, decoded, synfail;
+  longint slot = slot_length(MOD_QPSK, 0);
+  bit [FRAME_BITS-1:0] pattern;
+  bit [31:0] data;
+  pattern = '0;
+  for (int m = 30; m < 70; m++) pattern[2*m+:2] = 2'b11;
+  check(cvt_tb_code::syndrome_weight(pattern[CODE_BITS-1:0], CODE_BITS) > 0,
+        "the payload turn leaves a codeword, so it cannot make a frame fail");
+  recovery_start(MOD_QPSK, frames);
+  recovery_segment("acquisition", 0, 7);
+  foreach (failing[n]) begin
+    channel[0].slips_at.push_back(recovery_at(failing[n], (13 + 30) * 4 - 2));
+    channel[0].slips_degrees.push_back(180.0);
+    channel[0].slips_at.push_back(recovery_at(failing[n], (13 + 70) * 4 - 2));
+    channel[0].slips_degrees.push_back(-180.0);
+  end
+  channel[0].slips_at.push_back(recovery_at(11, slot / 2));
+  channel[0].slips_degrees.push_back(180.0);
+  channel[0].slips_at.push_back(recovery_at(26, slot / 2));
+  channel[0].slips_degrees.push_back(-180.0);
+  scoreboard[0].allowed_losses += failing.size() + gone.size();
+  recovery_segment("after a discard as the fourth failure", 12, 25);
+  recovery_segment("after a result as the fourth failure", 31, frames - 1);
+
+  wait_samples(recovery_at(20, 0) - strobe_index);
+  read_counter(0, PREG_RX_LOSS, loss);
+  check(loss == 2, $sformatf("RX_LOSS %0d after three failures and a discard, expected 2", loss));
+  recovery_finish();
+  read_counter(0, PREG_RX_LOSS, loss);
+  check(loss == 4, $sformatf("RX_LOSS %0d at the end, expected 4", loss));
+  foreach (gone[n])
+    foreach (scoreboard[0].good_ids[j])
+      check(scoreboard[0].good_ids[j] != recovery_frames[gone[n]].id,
+            $sformatf("frame %0d, discarded or abandoned, was delivered", gone[n]));
+  read_counter(0, PREG_RX_FRAMES, rx_frames);
+  read_counter(0, PREG_DEC_FRAMES, decoded);
+  read_counter(0, PREG_DEC_SYNFAIL, synfail);
+  check(synfail == failing.size(), $sformatf("DEC_SYNFAIL %0d, expected %0d", synfail, failing.size()));
+  check(rx_frames == decoded + gone.size(), $sformatf("RX_FRAMES %0d, DEC_FRAMES %0d, %0d frames numbered and not decoded",
+                                                      rx_frames, decoded, gone.size()));
+  check(scoreboard[0].dropped == gone.size(),
+        $sformatf("sequence gaps %0d, expected one for each of the %0d discarded or abandoned frames",
+                  scoreboard[0].dropped, gone.size()));
+  read_reg(REG_IRQ_STATUS, data);
+  check(data[IRQ_LOSS], "IRQ_STATUS LOSS not set");
 endtask
