@@ -21,6 +21,7 @@ task automatic run_probe_test(string name);
     "tb_probe_slip_modes": probe_slip_modes();
     "tb_probe_reset_traffic": probe_reset_traffic();
     "tb_probe_failure_discard": probe_failure_discard();
+    "tb_probe_commit_capture": probe_commit_capture();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
@@ -33,6 +34,7 @@ bit probe_aw_done = 1'b0;
 bit probe_w_done = 1'b0;
 bit [11:0] probe_aw_address = '0;
 longint probe_tset_edge = -1;
+longint probe_commit_edge = -1;
 bit probe_irq_after[64];
 
 always @(posedge clk) begin
@@ -44,6 +46,7 @@ always @(posedge clk) begin
   if (s_axil_wvalid && s_axil_wready === 1'b1) probe_w_done = 1'b1;
   if (probe_aw_done && probe_w_done) begin
     if (probe_aw_address[11:2] == REG_TSET_HI[11:2]) probe_tset_edge = cycle;
+    if (probe_aw_address[7:2] == PREG_COMMIT[7:2] && probe_aw_address[11:8] != 0) probe_commit_edge = cycle;
     probe_aw_done = 1'b0;
     probe_w_done  = 1'b0;
   end
@@ -1607,4 +1610,68 @@ task automatic probe_failure_discard();
                   scoreboard[0].dropped, gone.size()));
   read_reg(REG_IRQ_STATUS, data);
   check(data[IRQ_LOSS], "IRQ_STATUS LOSS not set");
+endtask
+
+// A commit whose write takes effect 3 edges before to 5 edges after the edge that takes
+// a frame's first word. The frame is sent in the mode committed before that edge: the
+// new mode for a commit edge before the first word's, the old one from that edge on.
+task automatic probe_commit_capture();
+  int offsets[9] = '{-3, -2, -1, 0, 1, 2, 3, 4, 5};
+  int port = NUM_PORTS - 1;
+  int write_latency;
+  bit reached[int];
+  longint start, commit_edge, word_edge, latency_edge;
+  bit [1:0] resp;
+  cvt_tb_frame frame;
+  watchdog_cycles = 60 * slot_length(MOD_BPSK, 0) * 15;
+  reset_dut();
+  channels_on = 1'b0;
+
+  // Edges from driving a write to its handshake
+  probe_after_edge(cycle);
+  start = cycle;
+  probe_write(REG_TSET_LO, 32'h0, 4'hF, latency_edge, resp);
+  write_latency = int'(latency_edge - start);
+
+  foreach (offsets[j]) begin
+    enable_port(port, 1'b0, 1'b0);
+    configure_port(port, MOD_QPSK, 0);
+    enable_port(port, 1'b1, 1'b0);
+    write_reg(port_reg(port, PREG_MODE), 32'h0001_1000 | 32'(MOD_BPSK));
+    wait_samples(4);
+    frame = new_frame(port, tb_time + 3 * slot_length(MOD_BPSK, 0));
+    probe_after_edge(cycle);
+    start = cycle + 8;
+    tx_gap_percent = 0;
+    fork
+      begin
+        longint edge_taken;
+        probe_after_edge(start - write_latency);
+        probe_write(port_reg(port, PREG_COMMIT), 32'h1, 4'hF, edge_taken, resp);
+      end
+      begin
+        probe_after_edge(start - offsets[j] - 2);
+        queue_frame(frame);
+        while (!(probe_in_packet[port] && probe_first_word_edge[port] > start - 20 &&
+                 probe_commit_edge > start - 20)) @(posedge clk);
+        commit_edge = probe_commit_edge;
+        word_edge = probe_first_word_edge[port];
+        if (commit_edge < word_edge) begin
+          frame.modulation = MOD_BPSK;
+          tx_mode[port] = MOD_BPSK;
+        end
+      end
+    join
+    tx_gap_percent = 20;
+    wait_source_empty(port);
+    reached[int'(commit_edge - word_edge)] = 1'b1;
+    $display("tb_top: commit at edge %0d, first word at %0d: frame sent as %s", commit_edge, word_edge,
+             mod_name(frame.modulation));
+    tx_mode[port] = MOD_BPSK;
+    wait_samples(index_of_time(frame.launch) - strobe_index + 2 * slot_length(MOD_BPSK, 0));
+    check(dac_monitor[port].pending.size() == 0, "frame not checked at the DAC");
+  end
+  for (int offset = -1; offset <= 1; offset++)
+    check(reached.exists(offset), $sformatf("no commit %0d edges from a first word", offset));
+  check_port_counters(port, 1'b0);
 endtask
