@@ -468,6 +468,12 @@ tb_probe_failure_discard      both builds, port 0; frames 8 to 10 fail and frame
                               the four frames never delivered and each a sequence
                               gap, RX_FRAMES is DEC_FRAMES plus four, recovery within
                               the bound
+tb_probe_commit_capture       both builds, last port; a commit from QPSK to BPSK      transmit mode captured with
+                              taking effect 3 edges before to 5 edges after the edge  the first word
+                              that takes a frame's first word, with no stream
+                              running; the frame goes out in BPSK for a commit edge
+                              before the first word's and in QPSK from that edge on,
+                              checked symbol by symbol at the DAC
 ============================= ======================================================= ==============================
 
 Launch phase sweep
