@@ -474,6 +474,12 @@ tb_probe_commit_capture       both builds, last port; a commit from QPSK to BPSK
                               running; the frame goes out in BPSK for a commit edge
                               before the first word's and in QPSK from that edge on,
                               checked symbol by symbol at the DAC
+tb_probe_strobe_gaps          both builds; strobes 15 to 40 cycles apart with a pause irregular strobe spacing
+                              of 100 to 600 cycles every 100 to 400 samples, while
+                              each port sends and receives at its own mode (QPSK
+                              F = 1, OQPSK F = 2, BPSK F = 1, QPSK F = 4); every
+                              frame on its sample, decoded, with its arrival time in
+                              bound
 ============================= ======================================================= ==============================
 
 Launch phase sweep

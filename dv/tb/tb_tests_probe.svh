@@ -22,6 +22,7 @@ task automatic run_probe_test(string name);
     "tb_probe_reset_traffic": probe_reset_traffic();
     "tb_probe_failure_discard": probe_failure_discard();
     "tb_probe_commit_capture": probe_commit_capture();
+    "tb_probe_strobe_gaps": probe_strobe_gaps();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
@@ -1674,4 +1675,31 @@ task automatic probe_commit_capture();
   for (int offset = -1; offset <= 1; offset++)
     check(reached.exists(offset), $sformatf("no commit %0d edges from a first word", offset));
   check_port_counters(port, 1'b0);
+endtask
+
+// Strobes 15 to 40 cycles apart, with a pause of a few hundred cycles now and then,
+// while every port sends and receives at its own mode: the block works in samples, so
+// every frame leaves on its sample and decodes with its arrival time in bound.
+task automatic probe_strobe_gaps();
+  int modes[4][3] = '{'{MOD_QPSK, 0, 20}, '{MOD_OQPSK, 1, 10}, '{MOD_BPSK, 0, 10}, '{MOD_QPSK, 2, 5}};
+  longint longest = 0;
+  watchdog_cycles = 40 * slot_length(MOD_QPSK, 2) * 40;
+  strobe_jitter = 25;
+  reset_dut();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    loopback(p, modes[p][0], modes[p][1], modes[p][2], 10.0);
+    if (modes[p][2] * slot_length(modes[p][0], modes[p][1]) > longest)
+      longest = modes[p][2] * slot_length(modes[p][0], modes[p][1]);
+  end
+  fork
+    begin
+      while (strobe_jitter > 0) begin
+        wait_samples($urandom_range(400, 100));
+        strobe_stretch = $urandom_range(600, 100);
+      end
+    end
+  join_none
+  wait_packets(longest + 6 * slot_length(MOD_QPSK, 2));
+  strobe_jitter = 0;
+  finish_loopback(4);
 endtask
