@@ -480,6 +480,13 @@ tb_probe_strobe_gaps          both builds; strobes 15 to 40 cycles apart with a 
                               F = 1, OQPSK F = 2, BPSK F = 1, QPSK F = 4); every
                               frame on its sample, decoded, with its arrival time in
                               bound
+tb_probe_grid_lead_min        both builds, ports in turn; in a running stream of QPSK minimum launch lead in a
+                              F = 1 and 16, OQPSK F = 1 and 2, BPSK F = 1 and 4, a    running stream
+                              frame for slot 2 of the grid one sample short of
+                              LEAD_MIN (refused, an idle frame in its slot) and one
+                              for slot 3 exactly LEAD_MIN ahead (sent in place of the
+                              idle frame); the idle frames of slots 1, 2 and 4
+                              checked too
 ============================= ======================================================= ==============================
 
 Launch phase sweep

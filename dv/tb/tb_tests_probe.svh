@@ -23,6 +23,7 @@ task automatic run_probe_test(string name);
     "tb_probe_failure_discard": probe_failure_discard();
     "tb_probe_commit_capture": probe_commit_capture();
     "tb_probe_strobe_gaps": probe_strobe_gaps();
+    "tb_probe_grid_lead_min": probe_grid_lead_min();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
@@ -1702,4 +1703,51 @@ task automatic probe_strobe_gaps();
   wait_packets(longest + 6 * slot_length(MOD_QPSK, 2));
   strobe_jitter = 0;
   finish_loopback(4);
+endtask
+
+// A running stream, and a frame handed over for a slot of its grid exactly LEAD_MIN
+// ahead of the time base that its launch check sees: it replaces that slot's idle
+// frame. One sample short of LEAD_MIN, it is refused and the slot carries an idle
+// frame. Idle frames around both slots are checked at the DAC too.
+task automatic probe_grid_lead_min();
+  int modes[6][2] = '{'{MOD_QPSK, 0}, '{MOD_OQPSK, 0}, '{MOD_BPSK, 0}, '{MOD_OQPSK, 1}, '{MOD_BPSK, 2}, '{MOD_QPSK, 4}};
+  int port;
+  longint slot, first, target;
+  cvt_tb_frame frame;
+  watchdog_cycles = 8_000_000;
+  reset_dut();
+  channels_on = 1'b0;
+  foreach (modes[m]) begin
+    port = m % NUM_PORTS;
+    configure_port(port, modes[m][0], modes[m][1]);
+    enable_port(port, 1'b1, 1'b0);
+    slot = slot_length(modes[m][0], modes[m][1]);
+    first = launch_ahead(port, 2);
+    queue_frame(new_frame(port, first));
+    wait_source_empty(port);
+
+    // Slot 2 one sample short of LEAD_MIN, slot 3 exactly LEAD_MIN ahead
+    for (int k = 2; k <= 3; k++) begin
+      target = first + k * slot - lead_min_of(modes[m][0], modes[m][1]) + ((k == 2) ? 1 : 0);
+      wait_samples(target - 1 - tb_time);
+      frame = (k == 2) ? refused_frame(port) : new_frame(port, 0);
+      send_ahead(frame, first + k * slot - (tb_time + 1));
+      check(frame.launch == first + k * slot, $sformatf("frame meant for slot %0d launched at %0d", k, frame.launch));
+    end
+    for (int k = 1; k <= 4; k++)
+      if (k != 3) begin
+        frame = new_frame(port, first + k * slot);
+        frame.idle = 1'b1;
+        dac_monitor[port].expect_frame(frame, index_of_time(frame.launch));
+      end
+    wait_samples(index_of_time(first + 5 * slot) + (40 << (modes[m][1] + 2)) - strobe_index);
+    check(dac_monitor[port].pending.size() == 0, $sformatf("%s F=%0d: frames not checked", mod_name(modes[m][0]),
+                                                           1 << modes[m][1]));
+    expect_reg(port_reg(port, PREG_TX_REFUSED), 32'(expected_refused[port]),
+               $sformatf("TX_REFUSED after a frame one sample short of LEAD_MIN in a %s F=%0d stream",
+                         mod_name(modes[m][0]), 1 << modes[m][1]));
+    enable_port(port, 1'b0, 1'b0);
+    wait_samples(8);
+  end
+  for (int p = 0; p < NUM_PORTS; p++) check_port_counters(p, 1'b0);
 endtask
