@@ -487,6 +487,13 @@ tb_probe_grid_lead_min        both builds, ports in turn; in a running stream of
                               for slot 3 exactly LEAD_MIN ahead (sent in place of the
                               idle frame); the idle frames of slots 1, 2 and 4
                               checked too
+tb_probe_hostdrop_ports       both builds, every port receiving QPSK or OQPSK; the    host drops per port and their
+                              host ready 30% of the time with stalls of 15,000 to     interrupt bits
+                              60,000 cycles; each port's sequence gaps equal its
+                              DEC_HOSTDROP, its HOSTDROP bit, cleared halfway in a
+                              spell without stalls, is set again exactly when it
+                              dropped after the clear, and no other bit of the port
+                              is set
 ============================= ======================================================= ==============================
 
 Launch phase sweep

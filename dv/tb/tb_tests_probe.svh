@@ -24,6 +24,7 @@ task automatic run_probe_test(string name);
     "tb_probe_commit_capture": probe_commit_capture();
     "tb_probe_strobe_gaps": probe_strobe_gaps();
     "tb_probe_grid_lead_min": probe_grid_lead_min();
+    "tb_probe_hostdrop_ports": probe_hostdrop_ports();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
@@ -1750,4 +1751,55 @@ task automatic probe_grid_lead_min();
     wait_samples(8);
   end
   for (int p = 0; p < NUM_PORTS; p++) check_port_counters(p, 1'b0);
+endtask
+
+// Long host stalls while every port receives: each port's sequence gaps are exactly
+// its DEC_HOSTDROP, packets stay whole and in order, and each port's HOSTDROP bit of
+// IRQ_STATUS is set exactly when that port dropped, and set again by a drop after a clear
+task automatic probe_hostdrop_ports();
+  int frames = 30;
+  int hostdrop[NUM_PORTS], hostdrop_mid[NUM_PORTS], overflow, loss;
+  bit [31:0] data;
+  longint slot;
+  slot = slot_length(MOD_QPSK, 0);
+  watchdog_cycles = longint'(frames + 10) * slot * 15 * 2;
+  reset_dut();
+  sink_ready_percent = 30;
+  sink_stall_cycles = 60_000;
+  sink_stall_percent = 2;
+  for (int p = 0; p < NUM_PORTS; p++) loopback(p, (p % 2) ? MOD_OQPSK : MOD_QPSK, 0, frames, 10.0);
+  wait_samples(longint'(frames / 2) * slot);
+
+  // The clear falls in a spell without stalls, so no drop can meet it
+  sink_stall_percent = 0;
+  sink_stall_left = 0;
+  sink_ready_percent = 100;
+  wait_samples(slot);
+  for (int p = 0; p < NUM_PORTS; p++) read_counter(p, PREG_DEC_HOSTDROP, hostdrop_mid[p]);
+  write_reg(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+  sink_ready_percent = 30;
+  sink_stall_percent = 2;
+  wait_samples(longint'(frames / 2 - 3) * slot);
+  sink_stall_percent = 0;
+  sink_stall_left = 0;
+  sink_ready_percent = 100;
+  wait_packets(8 * slot);
+  read_reg(REG_IRQ_STATUS, data);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    read_counter(p, PREG_DEC_HOSTDROP, hostdrop[p]);
+    read_counter(p, PREG_RX_OVERFLOW, overflow);
+    read_counter(p, PREG_RX_LOSS, loss);
+    check(overflow == 0 && loss == 0, $sformatf("port %0d: RX_OVERFLOW %0d, RX_LOSS %0d", p, overflow, loss));
+    check(scoreboard[p].dropped == hostdrop[p], $sformatf("port %0d: sequence gaps %0d, DEC_HOSTDROP %0d", p,
+                                                          scoreboard[p].dropped, hostdrop[p]));
+    check(!data[4*p+IRQ_OVERFLOW] && !data[4*p+IRQ_LOSS] && !data[4*p+IRQ_REFUSED],
+          $sformatf("port %0d: IRQ_STATUS 0x%08x with only host drops", p, data));
+    check(data[4*p+IRQ_HOSTDROP] == (hostdrop[p] > hostdrop_mid[p]),
+          $sformatf("port %0d: HOSTDROP bit %0d with %0d drops after its clear", p, data[4*p+IRQ_HOSTDROP],
+                    hostdrop[p] - hostdrop_mid[p]));
+    $display("tb_top: port %0d: %0d packets dropped for the host, %0d of them after the clear", p, hostdrop[p],
+             hostdrop[p] - hostdrop_mid[p]);
+  end
+  check(hostdrop.sum() > 0, "no packet dropped under long stalls");
+  finish_loopback(4);
 endtask
