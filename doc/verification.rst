@@ -494,6 +494,13 @@ tb_probe_hostdrop_ports       both builds, every port receiving QPSK or OQPSK; t
                               spell without stalls, is set again exactly when it
                               dropped after the clear, and no other bit of the port
                               is set
+tb_probe_tx_cut               both builds, port 1 in the large build beside streaming transmit disable in the middle
+                              ports; transmit disabled 200 samples into a QPSK, OQPSK of a frame
+                              or BPSK frame with one more armed: the DAC is zero from
+                              then until the next stream, the armed frame is refused,
+                              the cut frame counts in TX_SENT, and a frame exactly
+                              LEAD_MIN ahead handed over right after the enable goes
+                              out on its sample; the other ports lose nothing
 ============================= ======================================================= ==============================
 
 Launch phase sweep

@@ -25,6 +25,7 @@ task automatic run_probe_test(string name);
     "tb_probe_strobe_gaps": probe_strobe_gaps();
     "tb_probe_grid_lead_min": probe_grid_lead_min();
     "tb_probe_hostdrop_ports": probe_hostdrop_ports();
+    "tb_probe_tx_cut": probe_tx_cut();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
@@ -1802,4 +1803,63 @@ task automatic probe_hostdrop_ports();
   end
   check(hostdrop.sum() > 0, "no packet dropped under long stalls");
   finish_loopback(4);
+endtask
+
+// Transmit disable in the middle of a frame on the DAC: the frame stops at once and
+// the DAC is zero from then on, the frame armed behind it is refused, and the cut frame
+// counts as launched. A frame exactly LEAD_MIN ahead, handed over right after the
+// enable, starts a new stream on its sample. The other ports stream on untouched.
+task automatic probe_tx_cut();
+  int port = (NUM_PORTS > 1) ? 1 : 0;
+  int modes[3] = '{MOD_QPSK, MOD_OQPSK, MOD_BPSK};
+  longint slot, first, cut_index, restart;
+  int sent, refused;
+  cvt_tb_frame frame;
+  watchdog_cycles = 6_000_000;
+  reset_dut();
+  channels_on = 1'b0;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    configure_port(p, MOD_QPSK, 0);
+    enable_port(p, 1'b1, 1'b0);
+    if (p != port) queue_stream(p, 30, launch_ahead(p, 2));
+  end
+  foreach (modes[m]) begin
+    configure_port(port, modes[m], 0);
+    slot = slot_length(modes[m], 0);
+    first = launch_ahead(port, 2);
+    queue_stream(port, 2, first);
+    frame = refused_frame(port);
+    frame.launch = first + 2 * slot;
+    queue_frame(frame);
+    wait_source_empty(port);
+    read_counter(port, PREG_TX_SENT, sent);
+
+    // Disabled 200 samples into the second frame
+    wait_samples(index_of_time(first + slot) + 200 - strobe_index);
+    cut_index = strobe_index;
+    enable_port(port, 1'b0, 1'b0);
+    repeat (20) @(posedge clk);
+    enable_port(port, 1'b1, 1'b0);
+    frame = new_frame(port, 0);
+    send_ahead(frame, lead_min_of(modes[m], 0));
+    restart = index_of_time(frame.launch);
+    wait_samples(restart - strobe_index + slot + 40);
+    probe_dac_zero(port, cut_index + 2, restart - cut_index - 40,
+                   $sformatf("between a transmit disable in a %s frame and the next stream", mod_name(modes[m])));
+    check(dac_monitor[port].pending.size() == 0, "frame of the new stream not checked");
+    expect_reg(port_reg(port, PREG_TX_SENT), 32'(sent + 3),
+               $sformatf("TX_SENT after a %s frame cut by a transmit disable, counted as launched", mod_name(modes[m])));
+    expect_reg(port_reg(port, PREG_TX_REFUSED), 32'(expected_refused[port]),
+               $sformatf("TX_REFUSED after a transmit disable with one %s frame armed", mod_name(modes[m])));
+    enable_port(port, 1'b0, 1'b0);
+    wait_samples(8);
+    enable_port(port, 1'b1, 1'b0);
+  end
+  check(dac_nonzero_while_disabled == 0, $sformatf("DAC nonzero on %0d samples with the transmit half disabled",
+                                                   dac_nonzero_while_disabled));
+  for (int p = 0; p < NUM_PORTS; p++)
+    if (p != port) begin
+      wait_source_empty(p);
+      check_port_counters(p, 1'b0);
+    end
 endtask
