@@ -1821,7 +1821,7 @@ task automatic probe_tx_cut();
   for (int p = 0; p < NUM_PORTS; p++) begin
     configure_port(p, MOD_QPSK, 0);
     enable_port(p, 1'b1, 1'b0);
-    if (p != port) queue_stream(p, 30, launch_ahead(p, 2));
+    if (p != port) queue_stream(p, 24, launch_ahead(p, 2));
   end
   foreach (modes[m]) begin
     configure_port(port, modes[m], 0);
@@ -1860,6 +1860,7 @@ task automatic probe_tx_cut();
   for (int p = 0; p < NUM_PORTS; p++)
     if (p != port) begin
       wait_source_empty(p);
+      while (dac_monitor[p].pending.size() > 0) wait_samples(64);
       check_port_counters(p, 1'b0);
     end
 endtask
