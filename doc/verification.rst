@@ -353,7 +353,9 @@ tb_probe_regs                 both builds; every writable field read back after 
                               SLVERR and reach no port; byte strobes on the W1C bits
                               of IRQ_STATUS and ERROR; irq one edge after the write
                               that changes IRQ_ENABLE or IRQ_STATUS; TIME_HI as
-                              captured by TIME_LO across a carry of the low word
+                              captured by TIME_LO across a carry of the low word;
+                              TIME_LO with its address taken at each of the 15
+                              phases against the strobe
 tb_probe_pps                  both builds; a 1PPS edge first sampled at each of the   1PPS capture, time set
                               15 phases against the strobe, a strobe on that edge
                               counted before it; edges sampled one edge before, on
@@ -411,6 +413,99 @@ tb_probe_disable_busy         large build, every port at 16 iterations without e
                               next abandoned, the first number after the enable skips
                               only that one, RX_FRAMES is DEC_FRAMES plus six, and no
                               port has RX_OVERFLOW or RX_LOSS or loses a frame
+tb_probe_tx_disable_encoder   both builds; every port hands three frames to the       transmit disable while the
+                              encoder at once, and port 2 (port 0 in the small build) encoder holds jobs
+                              is disabled 0 to 1,200 cycles after its last word, nine
+                              times; its frames are refused and counted once each, a
+                              frame sent right after the enable goes out whole, and
+                              the other ports send every frame on its sample
+tb_probe_encoder_race         large build; all ports present a frame in the same      encoder round robin, a frame
+                              cycles, LEAD_MIN ahead plus 0 to 3 or 80 samples, with  that falls behind the encoder
+                              no stream running; frames that fell behind waiting for
+                              the encoder are refused and counted, never sent late,
+                              the first one taken and every one 80 samples beyond
+                              LEAD_MIN is sent; after port q alone was granted, the
+                              frame of port q + 1 exactly LEAD_MIN ahead is sent when
+                              all ports ask together
+tb_probe_axil                 both builds; a second read presented while the first    one read and one write in
+                              read's data waits 40 cycles, and a second write while   flight, AW and W apart
+                              the first write's response waits, are not accepted
+                              until then; W taken 30 cycles before AW and AW 30
+                              cycles before W, with irq changing one edge after the
+                              later handshake and not between them
+tb_probe_tx_packets           both builds; on every port at once, malformed packets   malformed packets
+                              of 1, 2, 3, 9, 16 and 17 words and one with padding,
+                              each followed by a good frame with the same launch, and
+                              packets of 2 and 9 words whose launch is long past;
+                              each malformed packet counts once in TX_MALFORMED and
+                              never in TX_REFUSED, and every good frame is sent on
+                              its sample
+tb_probe_port_iterations      large build; MAX_ITER 1, 16, 7 and 2 on ports 0 to 3    decoder settings per port
+                              without early termination, then each port commits 5, 3,
+                              16 and 1 in the middle of its own frame; every packet
+                              runs exactly the MAX_ITER captured with its header
+tb_probe_bpsk_failures        both builds, BPSK F = 1; payload symbols 30 to 69 of    failure count and its barred
+                              chosen frames turned by 180 degrees; three failures and header position, BPSK
+                              a good frame keep the lock, four in a row end it once
+                              (RX_LOSS 1, IRQ LOSS); no verify within five slots and
+                              no lock within six slots of the header of the frame
+                              that failed fourth, which the four barred slots demand
+                              and the 512-symbol wait alone would not at BPSK;
+                              recovery within the bound
+tb_probe_slip_modes           both builds; a 180 degree slip in the middle of a       180 degree slips in every
+                              payload and one just after a header, in BPSK, OQPSK and modulation
+                              QPSK at F = 1 (all ports at once in the large build);
+                              each slipped frame is discarded, never delivered as
+                              sent or as its complement, and keeps its sequence
+                              number; RX_LOSS 2, the lock state stays 2, every other
+                              frame decodes
+tb_probe_reset_traffic        both builds; reset while every port sends and receives  reset in mid-traffic with a
+                              and the host has taken 3 to 9 words of a packet, with a packet half taken
+                              read in the first cycle after it; every register back
+                              at its reset value, no packet and no DAC sample of the
+                              old traffic afterwards, then new traffic decodes on
+                              every port
+tb_probe_failure_discard      both builds, port 0; frames 8 to 10 fail and frame 11   failure count with a discard
+                              slips by 180 degrees, so the discard is the fourth      as its first or fourth event
+                              failure and frame 12, started in lock, is abandoned;
+                              later frame 26 slips back and frames 27 to 29 fail, so
+                              a result is the fourth failure; RX_LOSS 2 each time,
+                              the four frames never delivered and each a sequence
+                              gap, RX_FRAMES is DEC_FRAMES plus four, recovery within
+                              the bound
+tb_probe_commit_capture       both builds, last port; a commit from QPSK to BPSK      transmit mode captured with
+                              taking effect 3 edges before to 5 edges after the edge  the first word
+                              that takes a frame's first word, with no stream
+                              running; the frame goes out in BPSK for a commit edge
+                              before the first word's and in QPSK from that edge on,
+                              checked symbol by symbol at the DAC
+tb_probe_strobe_gaps          both builds; strobes 15 to 40 cycles apart with a pause irregular strobe spacing
+                              of 100 to 600 cycles every 100 to 400 samples, while
+                              each port sends and receives at its own mode (QPSK
+                              F = 1, OQPSK F = 2, BPSK F = 1, QPSK F = 4); every
+                              frame on its sample, decoded, with its arrival time in
+                              bound
+tb_probe_grid_lead_min        both builds, ports in turn; in a running stream of QPSK minimum launch lead in a
+                              F = 1 and 16, OQPSK F = 1 and 2, BPSK F = 1 and 4, a    running stream
+                              frame for slot 2 of the grid one sample short of
+                              LEAD_MIN (refused, an idle frame in its slot) and one
+                              for slot 3 exactly LEAD_MIN ahead (sent in place of the
+                              idle frame); the idle frames of slots 1, 2 and 4
+                              checked too
+tb_probe_hostdrop_ports       both builds, every port receiving QPSK or OQPSK; the    host drops per port and their
+                              host ready 30% of the time with stalls of 15,000 to     interrupt bits
+                              60,000 cycles; each port's sequence gaps equal its
+                              DEC_HOSTDROP, its HOSTDROP bit, cleared halfway in a
+                              spell without stalls, is set again exactly when it
+                              dropped after the clear, and no other bit of the port
+                              is set
+tb_probe_tx_cut               both builds, port 1 in the large build beside streaming transmit disable in the middle
+                              ports; transmit disabled 200 samples into a QPSK, OQPSK of a frame
+                              or BPSK frame with one more armed: the DAC is zero from
+                              then until the next stream, the armed frame is refused,
+                              the cut frame counts in TX_SENT, and a frame exactly
+                              LEAD_MIN ahead handed over right after the enable goes
+                              out on its sample; the other ports lose nothing
 ============================= ======================================================= ==============================
 
 Launch phase sweep
@@ -629,12 +724,10 @@ input level.
 Not yet covered
 ---------------
 
-Counter saturation, a W1C write meeting an event, a counter read meeting an
-increment and the encoder's round robin between ports have no top-level test,
-because the pins do not show the cycle of the event. A frame that falls behind
-while it waits for the encoder behind other ports is not provoked either. The
-2,000-frame throughput run takes long and is a measurement run, not part of the
-regression.
+Counter saturation, a W1C write meeting an event and a counter read meeting an
+increment have no top-level test, because the pins do not show the cycle of the
+event. The 2,000-frame throughput run takes long and is a measurement run, not
+part of the regression.
 
 Decoder state
 -------------

@@ -191,21 +191,34 @@ run-tb_rec_barker_payload_busy:
 	$(call tb_run,tb_rec_barker_payload_busy,+barker_payload=$(OUT)/tb_rec_barker_payload_busy/barker_payload.txt)
 	$(call tb_check,tb_rec_barker_payload_busy,16)
 
-# Register, time base, time set and receive enable rules at their exact edges
-TB_PROBE := tb_probe_regs tb_probe_pps tb_probe_tset_ports tb_probe_rx_disable tb_probe_tset_inflight
-TB_PROBE += tb_probe_silent_slots tb_probe_tx_disable_encoder
-TESTS_small += $(TB_PROBE) tb_probe_bad_commit
-TESTS_large += $(TB_PROBE) tb_probe_mode_ports tb_probe_port_rates tb_probe_disable_busy
+# Register, time base, time set, enable and encoder rules at their exact edges, and the
+# receive rules of every modulation and port. Tests with a link also run the model check.
+TB_PROBE_PLAIN := tb_probe_regs tb_probe_pps tb_probe_axil tb_probe_tset_ports tb_probe_tx_packets
+TB_PROBE_PLAIN += tb_probe_tx_disable_encoder tb_probe_encoder_race tb_probe_commit_capture tb_probe_grid_lead_min
+TB_PROBE_PLAIN += tb_probe_tx_cut
+TB_PROBE_LINK := tb_probe_rx_disable tb_probe_tset_inflight tb_probe_silent_slots tb_probe_bpsk_failures
+TB_PROBE_LINK += tb_probe_slip_modes tb_probe_mode_ports tb_probe_port_rates tb_probe_disable_busy
+TB_PROBE_LINK += tb_probe_port_iterations tb_probe_failure_discard tb_probe_strobe_gaps tb_probe_hostdrop_ports
+TB_PROBE_SHORT := tb_probe_bad_commit tb_probe_reset_traffic
 
-.PHONY: $(addprefix run-,$(TB_PROBE) tb_probe_mode_ports tb_probe_port_rates tb_probe_bad_commit tb_probe_disable_busy)
+TB_PROBE_BOTH := tb_probe_regs tb_probe_pps tb_probe_axil tb_probe_tset_ports tb_probe_tx_packets
+TB_PROBE_BOTH += tb_probe_tx_disable_encoder tb_probe_rx_disable tb_probe_tset_inflight tb_probe_silent_slots
+TB_PROBE_BOTH += tb_probe_bpsk_failures tb_probe_slip_modes tb_probe_reset_traffic tb_probe_failure_discard
+TB_PROBE_BOTH += tb_probe_commit_capture tb_probe_strobe_gaps tb_probe_grid_lead_min tb_probe_hostdrop_ports
+TB_PROBE_BOTH += tb_probe_tx_cut
+TESTS_small += $(TB_PROBE_BOTH) tb_probe_bad_commit
+TESTS_large += $(TB_PROBE_BOTH) tb_probe_encoder_race tb_probe_mode_ports tb_probe_port_rates
+TESTS_large += tb_probe_disable_busy tb_probe_port_iterations
 
-run-tb_probe_regs run-tb_probe_pps run-tb_probe_tset_ports run-tb_probe_tx_disable_encoder:
-	$(call tb_run,$(patsubst run-%,%,$@),)
+.PHONY: $(addprefix run-,$(TB_PROBE_PLAIN) $(TB_PROBE_LINK) $(TB_PROBE_SHORT))
 
-run-tb_probe_rx_disable run-tb_probe_mode_ports run-tb_probe_port_rates run-tb_probe_tset_inflight run-tb_probe_silent_slots run-tb_probe_disable_busy:
-	$(call tb_run,$(patsubst run-%,%,$@),)
-	$(call tb_check,$(patsubst run-%,%,$@),16)
+$(addprefix run-,$(TB_PROBE_PLAIN)): run-%:
+	$(call tb_run,$*,)
 
-run-tb_probe_bad_commit:
-	$(call tb_run,tb_probe_bad_commit,)
-	$(call tb_check,tb_probe_bad_commit,12)
+$(addprefix run-,$(TB_PROBE_LINK)): run-%:
+	$(call tb_run,$*,)
+	$(call tb_check,$*,16)
+
+$(addprefix run-,$(TB_PROBE_SHORT)): run-%:
+	$(call tb_run,$*,)
+	$(call tb_check,$*,8)
