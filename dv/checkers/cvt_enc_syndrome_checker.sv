@@ -23,17 +23,21 @@ module cvt_enc_syndrome_checker (
   logic                      syndrome_zero;
   logic                      tag_match;
 
-  // Syndrome of the oldest job's codeword
+  // Syndrome of the oldest job's codeword. The 255 rows are summed only in a cycle
+  // with a result, because the assertion reads them only then and the sum on every
+  // clock took about half of the top-level simulation time in Verilator.
   always_comb begin
     job_pending = info_queue.size() > 0;
     codeword = {m_parity, job_pending ? info_queue[0] : {`CVT_INFO_BITS{1'b0}}};
     syndrome_zero = 1'b1;
-    for (int row = 0; row < `CVT_CODE_BITS; row++) begin
-      logic check_bit;
-      check_bit = 1'b0;
-      for (int j = 0; j < `CVT_ROW_WEIGHT; j++)
-      check_bit ^= codeword[(int'(cvt_code_column(4'(j)))+row)%`CVT_CODE_BITS];
-      if (check_bit !== 1'b0) syndrome_zero = 1'b0;
+    if (m_valid && job_pending) begin
+      for (int row = 0; row < `CVT_CODE_BITS; row++) begin
+        logic check_bit;
+        check_bit = 1'b0;
+        for (int j = 0; j < `CVT_ROW_WEIGHT; j++)
+        check_bit ^= codeword[(int'(cvt_code_column(4'(j)))+row)%`CVT_CODE_BITS];
+        if (check_bit !== 1'b0) syndrome_zero = 1'b0;
+      end
     end
     tag_match = job_pending && (m_tag == tag_queue[0]);
   end
