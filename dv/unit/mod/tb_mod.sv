@@ -1082,6 +1082,23 @@ module tb_mod;
   string scenario;
   int only_log2f;
 
+  // A scenario call in a fork of its own, so that Verilator compiles it as a function of its own.
+  // The forked process takes over this one's random state and hands it back, so the stimulus is
+  // that of a plain call.
+  string random_state;
+`define TB_MOD_FORK(CALL) \
+  begin \
+    random_state = process::self().get_randstate(); \
+    fork \
+      begin \
+        process::self().set_randstate(random_state); \
+        CALL; \
+        random_state = process::self().get_randstate(); \
+      end \
+    join \
+    process::self().set_randstate(random_state); \
+  end
+
   initial begin
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "launch";
     if (!$value$plusargs("log2f=%d", only_log2f)) only_log2f = -1;
@@ -1093,40 +1110,40 @@ module tb_mod;
     if (scenario == "launch") begin
       for (int log2f = 0; log2f <= 4; log2f++) begin
         if ((only_log2f >= 0) && (log2f != only_log2f)) continue;
-        for (int modulation = 0; modulation <= 2; modulation++) scenario_launch(modulation, log2f);
+        for (int modulation = 0; modulation <= 2; modulation++) `TB_MOD_FORK(scenario_launch(modulation, log2f))
       end
     end else if (scenario == "refuse") begin
-      scenario_refuse(`CVT_MOD_QPSK, 0);
-      scenario_refuse(`CVT_MOD_BPSK, 2);
-      scenario_refuse(`CVT_MOD_OQPSK, 1);
+      `TB_MOD_FORK(scenario_refuse(`CVT_MOD_QPSK, 0))
+      `TB_MOD_FORK(scenario_refuse(`CVT_MOD_BPSK, 2))
+      `TB_MOD_FORK(scenario_refuse(`CVT_MOD_OQPSK, 1))
     end else if (scenario == "off_grid") begin
-      scenario_off_grid(`CVT_MOD_QPSK, 0);
-      scenario_off_grid(`CVT_MOD_QPSK, 1);
-      scenario_off_grid(`CVT_MOD_BPSK, 2);
-      scenario_off_grid(`CVT_MOD_OQPSK, 0);
+      `TB_MOD_FORK(scenario_off_grid(`CVT_MOD_QPSK, 0))
+      `TB_MOD_FORK(scenario_off_grid(`CVT_MOD_QPSK, 1))
+      `TB_MOD_FORK(scenario_off_grid(`CVT_MOD_BPSK, 2))
+      `TB_MOD_FORK(scenario_off_grid(`CVT_MOD_OQPSK, 0))
     end else if (scenario == "mode") begin
       // QPSK at F = 1 launched at 10,000, then F = 16 at 10,600: refused
-      scenario_mode_change(`CVT_MOD_QPSK, 0, `CVT_MOD_QPSK, 4, 64'd10_000, 64'd10_600,
-                           "mode change F=1 to F=16");
-      scenario_mode_change(`CVT_MOD_OQPSK, 1, `CVT_MOD_BPSK, 0, time_now + 300, 0,
-                           "mode change with idle frames");
-      scenario_mode_late(`CVT_MOD_QPSK, 1, `CVT_MOD_BPSK, 0);
+      `TB_MOD_FORK(scenario_mode_change(`CVT_MOD_QPSK, 0, `CVT_MOD_QPSK, 4, 64'd10_000, 64'd10_600,
+                                        "mode change F=1 to F=16"))
+      `TB_MOD_FORK(scenario_mode_change(`CVT_MOD_OQPSK, 1, `CVT_MOD_BPSK, 0, time_now + 300, 0,
+                                        "mode change with idle frames"))
+      `TB_MOD_FORK(scenario_mode_late(`CVT_MOD_QPSK, 1, `CVT_MOD_BPSK, 0))
     end else if (scenario == "timeset") begin
-      scenario_time_set(`CVT_MOD_QPSK, 0);
-      scenario_time_set(`CVT_MOD_OQPSK, 2);
+      `TB_MOD_FORK(scenario_time_set(`CVT_MOD_QPSK, 0))
+      `TB_MOD_FORK(scenario_time_set(`CVT_MOD_OQPSK, 2))
     end else if (scenario == "timeset_take") begin
       for (int ahead = 1; ahead <= 4; ahead++) begin
-        scenario_time_set_take(`CVT_MOD_QPSK, 0, ahead);
-        scenario_time_set_take(`CVT_MOD_BPSK, 1, ahead);
+        `TB_MOD_FORK(scenario_time_set_take(`CVT_MOD_QPSK, 0, ahead))
+        `TB_MOD_FORK(scenario_time_set_take(`CVT_MOD_BPSK, 1, ahead))
       end
     end else if (scenario == "random") begin
-      for (int run = 0; run < 4; run++) scenario_random(16);
+      for (int run = 0; run < 4; run++) `TB_MOD_FORK(scenario_random(16))
     end else if (scenario == "reset") begin
-      scenario_reset(`CVT_MOD_QPSK, 0);
-      scenario_reset(`CVT_MOD_BPSK, 2);
+      `TB_MOD_FORK(scenario_reset(`CVT_MOD_QPSK, 0))
+      `TB_MOD_FORK(scenario_reset(`CVT_MOD_BPSK, 2))
     end else if (scenario == "disable") begin
-      scenario_disable(`CVT_MOD_QPSK, 0);
-      scenario_disable(`CVT_MOD_BPSK, 3);
+      `TB_MOD_FORK(scenario_disable(`CVT_MOD_QPSK, 0))
+      `TB_MOD_FORK(scenario_disable(`CVT_MOD_BPSK, 3))
     end else begin
       $fatal(1, "unknown scenario %s", scenario);
     end
