@@ -13,7 +13,11 @@ module cvt_tim_checker (
     input logic [31:0] m_tag_i,
     input logic [31:0] m_tag_q,
     input logic [31:0] rate_reg,
-    input logic [ 5:0] loop_reg
+    input logic [ 5:0] loop_reg,
+    input logic        midpoint_reg,
+    input logic        swap,
+    input logic        swap_pending_reg,
+    input logic [23:0] level_reg
 );
 
   wire active = !rst && enable;
@@ -48,6 +52,23 @@ module cvt_tim_checker (
   assert property (@(posedge clk) disable iff (!active) loop_reg[5] |-> !s_valid)
   else $error("cvt_tim: loop update meets the next sample");
 
+  // A swap waits for the next strobe interpolant, which is then taken as a strobe again
+  assert property (@(posedge clk) disable iff (!active) swap |-> !swap_pending_reg)
+  else $error("cvt_tim: swap while another is pending");
+
+  assert property (@(posedge clk) disable iff (!active)
+                   swap_pending_reg && interpolant_valid && !midpoint_reg |=> !midpoint_reg && !swap_pending_reg)
+  else $error("cvt_tim: pending swap did not hold the strobe role");
+
+  // The running mean is 16 times a difference of two 17-bit sums
+  assert property (@(posedge clk) disable iff (!active) !$isunknown(
+      level_reg
+  ) && ($signed(level_reg) < 24'sh10_0000) && ($signed(level_reg) > -24'sh10_0000))
+  else $error("cvt_tim: slip detector level out of range");
+
+  assert property (@(posedge clk) !active |=> (level_reg == 24'd0) && !swap_pending_reg)
+  else $error("cvt_tim: slip detector not cleared by reset");
+
 endmodule
 
 bind cvt_tim cvt_tim_checker u_cvt_tim_checker (
@@ -63,5 +84,9 @@ bind cvt_tim cvt_tim_checker u_cvt_tim_checker (
     .m_tag_i          (m_tag_i),
     .m_tag_q          (m_tag_q),
     .rate_reg         (rate_reg),
-    .loop_reg         (loop_reg)
+    .loop_reg         (loop_reg),
+    .midpoint_reg     (midpoint_reg),
+    .swap             (swap),
+    .swap_pending_reg (swap_pending_reg),
+    .level_reg        (level_reg)
 );

@@ -69,6 +69,26 @@ module cvt_tim (
       .ki_shift(ki_shift)
   );
 
+  // Carrier wait
+  // The OQPSK detector only works with the carrier at a multiple of 90 degrees,
+  // because a turning carrier mixes the offset rails and biases the error. For
+  // the first 2,048 input samples after a restart (the coarse loop's four
+  // acquisition blocks) the integrator is held at zero, so that it neither
+  // winds up nor keeps what it learnt on an earlier signal.
+  localparam WAIT_W = 11;
+  reg [WAIT_W-1:0] carrier_wait_count_reg;
+  reg carrier_wait_reg;
+
+  always @(posedge clk) begin
+    if (local_rst || restart) begin
+      carrier_wait_count_reg <= {WAIT_W{1'b0}};
+      carrier_wait_reg       <= 1'b1;
+    end else if (s_valid && carrier_wait_reg) begin
+      carrier_wait_count_reg <= carrier_wait_count_reg + 1'b1;
+      if (carrier_wait_count_reg == {WAIT_W{1'b1}}) carrier_wait_reg <= 1'b0;
+    end
+  end
+
   // Sample window x(b-1) .. x(b+2) and the tag of x(b)
   reg signed [SAMPLE_W-1:0] window_i_reg[0:3];
   reg signed [SAMPLE_W-1:0] window_q_reg[0:3];
@@ -196,6 +216,7 @@ module cvt_tim (
   reg [TAG_W-1:0] history_tag_reg;
   reg [FRAC_W-1:0] history_frac_reg;
   reg midpoint_reg;
+  reg swap_pending_reg;
 
   always @(posedge clk) begin
     if (local_rst) begin
@@ -215,7 +236,7 @@ module cvt_tim (
       end
       history_tag_reg  <= time_tag_reg;
       history_frac_reg <= time_frac_reg;
-      midpoint_reg     <= !midpoint_reg;
+      midpoint_reg     <= !midpoint_reg && !swap_pending_reg;
     end
   end
 
@@ -252,6 +273,105 @@ module cvt_tim (
           out_tag_q_reg  <= history_tag_reg;
           out_frac_q_reg <= history_frac_reg;
         end
+      end
+    end
+  end
+
+  // Half-symbol slip detector
+  // After the timing jumps by half a symbol the strobes sit on the zero
+  // crossings, where the detector has no pull, and the loop can take up to two
+  // frames to slide to the next lock point. We keep a running mean over about
+  // 16 symbols of the rails' magnitudes at the midpoints less those at the
+  // strobes. When it is clearly positive the next strobe interpolant is taken
+  // as a strobe again, which moves the symbol instants by half a symbol at once
+  // and leaves one symbol out of the output. The integrator is cleared then,
+  // because it has wound up on the slip. Swaps are made for OQPSK only, whose
+  // timing also jumps by half a symbol at a 90 degree slip of the phase loop.
+  // A swap is armed for 511 symbols after the mean last showed a well-timed
+  // signal (below -3,072) and disarmed by the swap, so noise alone, with a mean
+  // near zero, can shift the symbol count at most once while a lock coasts.
+  localparam LEVEL_W = 24;
+  localparam LEVEL_SHIFT = 4;
+  localparam DETECT_STEPS = 4;
+  localparam signed [LEVEL_W-1:0] SWAP_LEVEL = 24'sh00_8000;
+  localparam signed [LEVEL_W-1:0] ALIGNED_LEVEL = -24'sh00_C000;
+  localparam ARMED_W = 9;
+
+  wire symbol_event = interpolant_valid && midpoint_reg;
+  reg [DETECT_STEPS-1:0] detect_reg;
+  reg [SAMPLE_W-1:0] strobe_i_mag_reg;
+  reg [SAMPLE_W-1:0] strobe_q_mag_reg;
+  reg [SAMPLE_W-1:0] middle_i_mag_reg;
+  reg [SAMPLE_W-1:0] middle_q_mag_reg;
+  reg [SAMPLE_W:0] on_time_reg;
+  reg [SAMPLE_W:0] off_time_reg;
+  reg signed [SAMPLE_W+1:0] excess_reg;
+  reg signed [LEVEL_W-1:0] decayed_reg;
+  reg signed [LEVEL_W-1:0] level_reg;
+
+  reg [ARMED_W-1:0] armed_count_reg;
+  wire armed = armed_count_reg != {ARMED_W{1'b0}};
+  wire swap = detect_reg[3] && offset && armed && (level_reg > SWAP_LEVEL);
+
+  always @(posedge clk) begin
+    if (local_rst) begin
+      detect_reg <= {DETECT_STEPS{1'b0}};
+    end else begin
+      detect_reg <= {detect_reg[DETECT_STEPS-2:0], symbol_event};
+    end
+  end
+
+  // Magnitudes at the strobe and at the midpoint after it
+  always @(posedge clk) begin
+    if (symbol_event) begin
+      strobe_i_mag_reg <= magnitude(history_i_reg[0]);
+      strobe_q_mag_reg <= magnitude(history_q_reg[0]);
+      middle_i_mag_reg <= magnitude(interpolant_i);
+      middle_q_mag_reg <= magnitude(interpolant_q);
+    end
+  end
+
+  // On-time and off-time sums; the OQPSK quadrature rail peaks at the midpoints
+  always @(posedge clk) begin
+    if (detect_reg[0]) begin
+      on_time_reg  <= {1'b0, strobe_i_mag_reg} + {1'b0, middle_q_mag_reg};
+      off_time_reg <= {1'b0, middle_i_mag_reg} + {1'b0, strobe_q_mag_reg};
+    end
+  end
+
+  // Running mean: level = level - level / 16 + (off - on), so level is 16 times the mean
+  always @(posedge clk) begin
+    if (detect_reg[1]) begin
+      excess_reg  <= $signed({1'b0, off_time_reg}) - $signed({1'b0, on_time_reg});
+      decayed_reg <= level_reg - (level_reg >>> LEVEL_SHIFT);
+    end
+  end
+
+  // The strobe and midpoint roles trade places at a swap, so the mean changes sign
+  always @(posedge clk) begin
+    if (local_rst) begin
+      level_reg        <= {LEVEL_W{1'b0}};
+      swap_pending_reg <= 1'b0;
+      armed_count_reg  <= {ARMED_W{1'b0}};
+    end else begin
+      if (detect_reg[3]) begin
+        if (swap) begin
+          armed_count_reg <= {ARMED_W{1'b0}};
+        end else if (level_reg < ALIGNED_LEVEL) begin
+          armed_count_reg <= {ARMED_W{1'b1}};
+        end else if (armed) begin
+          armed_count_reg <= armed_count_reg - 1'b1;
+        end
+      end
+      if (detect_reg[2]) begin
+        level_reg <= decayed_reg + {{(LEVEL_W - SAMPLE_W - 2) {excess_reg[SAMPLE_W+1]}}, excess_reg};
+      end else if (swap) begin
+        level_reg <= -level_reg;
+      end
+      if (swap) begin
+        swap_pending_reg <= 1'b1;
+      end else if (interpolant_valid && !midpoint_reg) begin
+        swap_pending_reg <= 1'b0;
       end
     end
   end
@@ -345,7 +465,9 @@ module cvt_tim (
       if (loop_reg[4]) begin
         control_reg <= limit(control_sum);
       end
-      if (loop_reg[5]) begin
+      if (swap || (offset && carrier_wait_reg)) begin
+        integral_reg <= {COUNTER_W{1'b0}};
+      end else if (loop_reg[5]) begin
         integral_reg <= limit(integral_sum);
       end
     end
@@ -373,6 +495,13 @@ module cvt_tim (
         crossing = (middle == {1'b1, {(SAMPLE_W - 1) {1'b0}}}) ? {1'b0, {(SAMPLE_W - 1) {1'b1}}} :
             (~middle + 1'b1);
       end
+    end
+  endfunction
+
+  function [SAMPLE_W-1:0] magnitude;
+    input [SAMPLE_W-1:0] value;
+    begin
+      magnitude = value[SAMPLE_W-1] ? ~value + 1'b1 : value;
     end
   endfunction
 
