@@ -715,6 +715,9 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
        samples off), ``tb_rec_freq_transient`` (0.62 samples off) and
        ``tb_rec_slip_missing_header`` (complement payload with SYN_OK) fail as
        listed below
+   * - ``make run-tb_rec_oqpsk_pairing`` and ``make run-tb_rec_freq_transient``, both builds, ``SEED=1`` to ``8``, with the timing loop's slip detector
+     - pairing passes 16 of 16 runs (0 of 16 before the slip detector),
+       transient 13 of 16 (7 of 16 before); see the known issues
    * - ``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200 JOBS=2``, committed RTL
      - 192 of 200 trials (96.0%, 95% interval 92.3 to 98.0%) decode within
        eight frames, target 95%: met
@@ -1057,15 +1060,20 @@ missed too, and these weaknesses are known.
        symbol rate (``make run-cfc_offset SEED=7``), above the bound of 0.2 %
        that the test had before the stimulus changed to Eb/N0 per information
        bit. The bound stays, and the test is a known issue.
-   * - ``tb_rec_oqpsk_pairing``
-     - After some of the three half-symbol delay jumps the first good packet
-       carries an arrival time 0.6 to 0.9 samples (small build) and 1.5 samples
-       (large build) off the plant's, against a bound of 0.4. The next frame
-       after each jump decodes.
-   * - ``tb_rec_freq_transient``
-     - In the large build the first good packet after two slots at -5% of the
-       symbol rate carries an arrival time 0.62 samples off the plant's, against
-       a bound of 0.4. The lock holds, and the small build passes.
+   * - ``tb_rec_freq_transient`` at other seeds (weakness)
+     - The test passes in both builds at ``SEED=7``. Over seeds 1 to 8 it
+       passes 13 of 16 runs: at seed 4 of the large build and seed 6 of both
+       builds the first good packet after the transient is 0.50 to 1.51
+       samples off, against 0.4. The phase loop settles 90 degrees away only
+       late after the transient, and the OQPSK timing loop then slides half a
+       symbol instead of swapping, because the slip detector is no longer
+       armed (see the synchronization design, Half-symbol slips). Before the
+       slip detector the test passed 7 of the same 16 runs.
+   * - OQPSK lock through silent slots (weakness)
+     - With OQPSK the slip detector stays armed for 511 symbols after the
+       signal goes, so noise in a silent slot can trigger one half-symbol swap,
+       which shifts the symbol count against the slot grid by one symbol. No
+       test covers an OQPSK lock through silent slots.
    * - ``tb_probe_silent_slots``
      - The first frame after two silent slots in lock (a time set ends the
        stream, and the next one goes on along the old grid) carries an arrival
@@ -1077,13 +1085,14 @@ missed too, and these weaknesses are known.
        slipped by 180 degrees just after its header when the next header is
        missing (the inverted payload below). This is data corruption.
    * - ``tb_range_short``
-     - In the large build the arrival RMS error at -200 ppm on port 3 is 0.0301
-       of a symbol over 52 timestamps, against 0.03. Two first frames in lock
-       (port 3 in trial 0 and port 2 in trial 2 at -200 ppm) carry arrival
-       times 0.67 samples off the plant's, where every other frame of the run
-       is within 0.27 samples. The specification holds the lock back so that the
-       first frame in lock carries a settled arrival time. The small build
-       passes, and so do the overall figures of both builds.
+     - In the large build every bias and RMS figure now meets its target (616
+       timestamps, bias 0.0013 and RMS 0.0177 of a symbol overall), and the
+       first frames in lock at -200 ppm are no longer off. The test still
+       fails, because the first frame in lock of port 2 in trial 0 at 0 ppm
+       fails its syndrome: the timing loop swaps by half a symbol 60 symbols
+       into its payload, and the symbol left out spoils the frame. A swap
+       inside a payload always costs that frame (see the synchronization
+       design, Half-symbol slips). The small build passes.
    * - ``tb_fer_short``
      - At 4.15 dB the small build has 11 frame errors in 302 frames and the
        large build 3 in 299, just above the limit of 1e-2. This is the FER

@@ -469,11 +469,91 @@ phase loop, twice as wide for the first 4,096 input samples after reset or a
 ``restart`` (the coarse unit's ``restart`` or ``acquire_start``). v
 and I are in units of 2^-32 and saturate at +-2^28.
 
+For OQPSK the integrator is also held at zero for the first 2,048 input samples
+after reset or a ``restart``, which is the time that the coarse loop takes for
+its four acquisition blocks. The OQPSK detector works only while the carrier
+sits at a multiple of 90 degrees. A turning carrier mixes the offset rails, and
+the biased error then wound the integrator up to 0.3 % of the symbol rate in
+the top-level traces. The loop drifted on it well after the carrier had locked,
+and the first frame in lock could carry an arrival time half a sample off. The
+integrator is cleared rather than frozen, because a restart means a new signal.
+A first version froze it, and in ``tb_rec_unlocked_far`` the value learnt on
+the old signal then held the first stamp of the new one 0.46 samples off. The
+proportional path still follows the timing during the hold, and a clock error
+of 200 ppm leaves it only 0.03 to 0.06 samples off without the integrator.
+
+Half-symbol slips
+~~~~~~~~~~~~~~~~~
+
+A timing jump of half a symbol puts the strobes on the zero crossings, where
+the detector has no pull. With OQPSK the same happens when the phase loop slips
+by 90 degrees, because the quadrature symbols then peak where the in-phase
+symbols did. Left alone, the loop waits there until noise pushes it off and then
+slides half a symbol at the rate that its gains allow, which took 100 to 250
+symbols in the traces, with an overshoot from the integrator that had wound up
+on the way. Frames stamped during the slide were up to 1.5 samples off.
+
+For OQPSK a slip detector therefore compares the interpolants on time with
+those half a symbol away. At each symbol it forms, from strobe k and the
+midpoint after it,
+
+::
+
+  x = |I(k+1/2)| + |Q(k)| - |I(k)| - |Q(k+1/2)|
+
+and keeps the running mean ``L = L - L / 16 + x``. On time, x averages about a
+fifth of the rail amplitude per rail, negative, and half a symbol off it is as
+large and positive. When L exceeds 32,768 (a mean of 2,048) the next strobe
+interpolant is taken as a strobe again, so that the symbol instants move by
+half a symbol at once, and L changes sign because the two roles have traded
+places. One symbol is left out of the output at that point, and the frame
+synchronizer finds the next header one symbol early. A swap inside a payload
+therefore spoils that frame, which a slow slide might have let through. In
+``tb_range_short`` this cost the first frame in lock of one port (see the
+verification plan's known issues). The timing detector of the
+next strobe already sees the new roles, so no wrong error reaches the loop. The
+integrator is cleared at the swap, because it has wound up while the loop began
+to slide, and it would otherwise push the timing back the way it came.
+
+Noise alone gives a mean near zero, and with a lock that coasts through silent
+slots a swap on noise would shift the symbol count against the slot grid. A
+swap is therefore armed only for 511 symbols after L / 16 was last below
+-3,072, which a well-timed signal reaches at 6 dB and above and noise seldom
+does, and a swap disarms it. Noise can then shift the count by one symbol at
+most, which the frame synchronizer takes as it takes the swap after a real
+jump. The window is long because after a carrier transient the phase loop may
+settle 90 degrees away only a few hundred symbols after the mean last looked
+well timed. With 63 symbols, ``tb_rec_freq_transient`` failed at two of eight
+seeds of the small build, where the loop slid instead.
+
+The floating-point study ``dv/unit/tim/slip_study.py`` (cubic interpolation of
+the unit tests' stimulus, 20,000 symbols, no carrier offset, seed 3) gives the
+mean and standard deviation of L / 16, in the units of the interpolants:
+
+============ ====== ============================= =============================
+modulation   Eb/N0  on time                       half a symbol off
+============ ====== ============================= =============================
+OQPSK        3.5 dB -2,220, 838                   +2,220, 840
+OQPSK        6 dB   -3,226, 881                   +3,226, 884
+OQPSK        8 dB   -3,987, 911                   +3,987, 914
+============ ====== ============================= =============================
+
+On time the swap threshold lies 5 or more standard deviations away. Taken as
+Gaussian, with the correlation of the running mean, that gives a false swap
+about once in 3 million symbols at 3.5 dB and far more rarely at 6 dB, and at
+3.5 dB the detector is seldom armed anyway. After a clean jump of half a symbol
+the mean crosses the threshold after about 23 symbols at 8 dB and 27 at 6 dB.
+We tried a mean over 32 symbols first. It was safer against noise, but in
+``tb_rec_oqpsk_pairing`` the loop had often slid half a sample before the swap,
+and the frame after the jump was still stamped off. BPSK and QPSK keep the
+plain loop. Their detectors do not depend on the carrier phase, and for them a
+swap on noise in silent slots cost frames in ``tb_probe_silent_slots``.
+
 Output and alignment
 ~~~~~~~~~~~~~~~~~~~~
 
 ``m_valid`` pulses once per symbol, at the midpoint interpolant that follows a
-strobe. For BPSK and QPSK ``m_i`` and ``m_q`` are the two rails of the strobe
+strobe, except that a half-symbol swap of OQPSK leaves one symbol out. For BPSK and QPSK ``m_i`` and ``m_q`` are the two rails of the strobe
 interpolant, and both tags are its time. For OQPSK the pair is aligned: ``m_i``
 is the in-phase rail of strobe k and ``m_q`` the quadrature rail of the
 midpoint interpolant half a symbol later, which is where the transmitter's
@@ -592,8 +672,11 @@ each check comes from the channel parameters. The simulation dumps the block
 estimates, the NCO phase or the output symbols, and a script of the unit folder
 checks them. The timing tests run the whole chain ``cvt_cfc``, ``cvt_ffc``,
 ``cvt_tim``. The bound checkers assert the sample spacing, the pass-through
-latency, known outputs, the limits of the loop registers, the reset values and
-that every loop update finishes before the next sample can use it.
+latency, known outputs, the limits of the loop registers, the reset values,
+that every loop update finishes before the next sample can use it, and that a
+half-symbol swap holds the strobe role for exactly one interpolant. The timing
+testbench takes a gap of one and a half symbols between output symbols as a
+swap and counts it, and any other gap outside 3 to 5 samples fails.
 
 ============= ========================================================== =============================================
 test          cases                                                      bounds
@@ -712,7 +795,10 @@ Known limits
   filter lets fall with the SNR, so the phase loop is 35 % wider at 8 dB than at
   6 dB.
 * With OQPSK a 90 degree slip of the phase loop also costs the timing loop half
-  a symbol.
+  a symbol. The slip detector takes it in one step when the slip is abrupt, but
+  a phase loop that pulls in slowly after a carrier transient can drag the
+  timing through a slide of its own (see the verification plan's known issue
+  ``tb_rec_freq_transient``).
 * mu = 2 eta ignores the loop output in the fraction. The interpolant time stays
   exact, but the interpolants are spaced unevenly by up to ``2 |v|`` samples.
 * The history of the lag sums has 40 entries, so its address counter wraps at
