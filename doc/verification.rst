@@ -1059,7 +1059,12 @@ missed too, and these weaknesses are known.
      - The open-loop QPSK block estimate at 6 dB spreads 0.23 to 0.26 % of the
        symbol rate (``make run-cfc_offset SEED=7``), above the bound of 0.2 %
        that the test had before the stimulus changed to Eb/N0 per information
-       bit. The bound stays, and the test is a known issue.
+       bit. The floating-point estimator on the same noise
+       (``python3 dv/unit/cfc/offset_study.py``) spreads as much, 0.229 and
+       0.263 %, and 0.20 to 0.36 % over seeds 1 to 10, so the hardware follows
+       the estimator and the bound is below what the estimator reaches at
+       6 dB (see the synchronization design, Where the bounds come from). The
+       bound stays, and the test is a known issue.
    * - ``tb_rec_freq_transient`` at other seeds (weakness)
      - The test passes in both builds at ``SEED=7``. Over seeds 1 to 8 it
        passes 13 of 16 runs: at seed 4 of the large build and seed 6 of both

@@ -741,7 +741,15 @@ The loop test therefore allows a bias of 0.1 %. Its spread of 0.1 % and the
 open-loop and phase-loop bounds are the first values chosen for these tests,
 at a time when the stimulus took Eb/N0 per coded bit (1.65 dB easier than
 today). The QPSK open-loop spread now exceeds its bound (see Known limits and
-the verification plan's known issues).
+the verification plan's known issues). The fault lies with neither the design
+nor the stimulus. ``dv/unit/cfc/offset_study.py`` rebuilds the test's stimuli
+without quantization from the same seeds and runs the estimator in double
+precision. At ``SEED=7`` it gives a QPSK spread of 0.229 % and 0.263 % where
+the hardware gives 0.233 % and 0.258 %, and over seeds 1 to 10 the twenty QPSK
+cases spread 0.20 to 0.36 % (mean 0.27 %), none of them below 0.2 %. The
+stimulus has an Es/N0 of 7.33 dB at the symbol peaks, against 7.36 dB for
+6 dB per information bit. The bound of 0.2 % is therefore below what this
+estimator (ten lags, blocks of 512 samples) reaches at 6 dB.
 
 Results with ``SEED=7`` (``make run-<test> OUT=build/sync SEED=7``):
 
