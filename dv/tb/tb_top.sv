@@ -374,84 +374,6 @@ module tb_top #(
     if (s_axil_arvalid && s_axil_arready) ar_accept_cycle = cycle;
   end
 
-  // Host pin updates. The host tasks hand their pin values to one process, which
-  // applies them as nonblocking updates in the same time step. Verilator gives every
-  // inlined call of a task with a nonblocking assignment its own update flag and
-  // tests all of them on every clock, which took a large share of the run time.
-  localparam int HOST_AW = 0;
-  localparam int HOST_AW_VALID = 1;
-  localparam int HOST_W = 2;
-  localparam int HOST_W_VALID = 3;
-  localparam int HOST_B_READY = 4;
-  localparam int HOST_AR = 5;
-  localparam int HOST_AR_VALID = 6;
-  localparam int HOST_R_READY = 7;
-
-  bit [7:0] host_pending = '0;
-  bit [11:0] host_awaddr = '0;
-  bit [2:0] host_awprot = '0;
-  bit host_awvalid = 1'b0;
-  bit [31:0] host_wdata = '0;
-  bit [3:0] host_wstrb = '0;
-  bit host_wvalid = 1'b0;
-  bit host_bready = 1'b0;
-  bit [11:0] host_araddr = '0;
-  bit [2:0] host_arprot = '0;
-  bit host_arvalid = 1'b0;
-  bit host_rready = 1'b0;
-  event host_update;
-
-  function automatic void host_aw(bit [11:0] addr, bit [2:0] prot);
-    host_awaddr = addr;
-    host_awprot = prot;
-    host_pending[HOST_AW] = 1'b1;
-    host_aw_valid(1'b1);
-  endfunction
-
-  function automatic void host_aw_valid(bit valid);
-    host_awvalid = valid;
-    host_pending[HOST_AW_VALID] = 1'b1;
-    ->host_update;
-  endfunction
-
-  function automatic void host_w(bit [31:0] data, bit [3:0] strobe);
-    host_wdata = data;
-    host_wstrb = strobe;
-    host_pending[HOST_W] = 1'b1;
-    host_w_valid(1'b1);
-  endfunction
-
-  function automatic void host_w_valid(bit valid);
-    host_wvalid = valid;
-    host_pending[HOST_W_VALID] = 1'b1;
-    ->host_update;
-  endfunction
-
-  function automatic void host_b_ready(bit ready);
-    host_bready = ready;
-    host_pending[HOST_B_READY] = 1'b1;
-    ->host_update;
-  endfunction
-
-  function automatic void host_ar(bit [11:0] addr, bit [2:0] prot);
-    host_araddr = addr;
-    host_arprot = prot;
-    host_pending[HOST_AR] = 1'b1;
-    host_ar_valid(1'b1);
-  endfunction
-
-  function automatic void host_ar_valid(bit valid);
-    host_arvalid = valid;
-    host_pending[HOST_AR_VALID] = 1'b1;
-    ->host_update;
-  endfunction
-
-  function automatic void host_r_ready(bit ready);
-    host_rready = ready;
-    host_pending[HOST_R_READY] = 1'b1;
-    ->host_update;
-  endfunction
-
   task automatic axil_write(input bit [11:0] addr, input bit [31:0] data, output bit [1:0] resp,
                             input bit [3:0] strobe = 4'hF);
     int aw_delay = $urandom_range(axil_max_delay, 0);
@@ -460,37 +382,43 @@ module tb_top #(
     fork
       begin
         repeat (aw_delay) @(posedge clk);
-        host_aw(addr, 3'($urandom));
+        s_axil_awaddr  <= addr;
+        s_axil_awprot  <= 3'($urandom);
+        s_axil_awvalid <= 1'b1;
         do @(posedge clk); while (!s_axil_awready);
-        host_aw_valid(1'b0);
+        s_axil_awvalid <= 1'b0;
       end
       begin
         repeat (w_delay) @(posedge clk);
-        host_w(data, strobe);
+        s_axil_wdata  <= data;
+        s_axil_wstrb  <= strobe;
+        s_axil_wvalid <= 1'b1;
         do @(posedge clk); while (!s_axil_wready);
-        host_w_valid(1'b0);
+        s_axil_wvalid <= 1'b0;
       end
     join
     repeat (b_delay) @(posedge clk);
-    host_b_ready(1'b1);
+    s_axil_bready <= 1'b1;
     do @(posedge clk); while (!s_axil_bvalid);
     resp = s_axil_bresp;
-    host_b_ready(1'b0);
+    s_axil_bready <= 1'b0;
   endtask
 
   task automatic axil_read(input bit [11:0] addr, output bit [31:0] data, output bit [1:0] resp);
     int ar_delay = $urandom_range(axil_max_delay, 0);
     int r_delay = $urandom_range(axil_max_delay, 0);
     repeat (ar_delay) @(posedge clk);
-    host_ar(addr, 3'($urandom));
+    s_axil_araddr  <= addr;
+    s_axil_arprot  <= 3'($urandom);
+    s_axil_arvalid <= 1'b1;
     do @(posedge clk); while (!s_axil_arready);
-    host_ar_valid(1'b0);
+    s_axil_arvalid <= 1'b0;
     repeat (r_delay) @(posedge clk);
-    host_r_ready(1'b1);
+    s_axil_rready <= 1'b1;
     do @(posedge clk); while (!s_axil_rvalid);
     data = s_axil_rdata;
     resp = s_axil_rresp;
-    host_r_ready(1'b0);
+    s_axil_rready <= 1'b0;
   endtask
 
   task automatic write_reg(input bit [11:0] addr, input bit [31:0] data);
@@ -1101,27 +1029,5 @@ module tb_top #(
             "reference encoder gives a nonzero syndrome");
     end
   endfunction
-
-  // Host pin updates, placed last so that the processes above keep their order
-  always @(host_update) begin
-    if (host_pending[HOST_AW]) begin
-      s_axil_awaddr <= host_awaddr;
-      s_axil_awprot <= host_awprot;
-    end
-    if (host_pending[HOST_AW_VALID]) s_axil_awvalid <= host_awvalid;
-    if (host_pending[HOST_W]) begin
-      s_axil_wdata <= host_wdata;
-      s_axil_wstrb <= host_wstrb;
-    end
-    if (host_pending[HOST_W_VALID]) s_axil_wvalid <= host_wvalid;
-    if (host_pending[HOST_B_READY]) s_axil_bready <= host_bready;
-    if (host_pending[HOST_AR]) begin
-      s_axil_araddr <= host_araddr;
-      s_axil_arprot <= host_arprot;
-    end
-    if (host_pending[HOST_AR_VALID]) s_axil_arvalid <= host_arvalid;
-    if (host_pending[HOST_R_READY]) s_axil_rready <= host_rready;
-    host_pending = '0;
-  end
 
 endmodule
