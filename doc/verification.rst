@@ -501,6 +501,11 @@ tb_probe_tx_cut               both builds, port 1 in the large build beside stre
                               the cut frame counts in TX_SENT, and a frame exactly
                               LEAD_MIN ahead handed over right after the enable goes
                               out on its sample; the other ports lose nothing
+tb_probe_rx_disable_missing   both builds, last port; the header after frame 8 and    receive disable around the
+                              after frame 18 taken off the air; receive disabled 30   decision on a missing header
+                              samples after frame 8's last payload symbol (abandoned,
+                              frame 7 delivered) and 200 samples after the decision
+                              14 symbols after frame 18's (delivered); RX_LOSS 0
 ============================= ======================================================= ==============================
 
 Launch phase sweep

@@ -26,6 +26,7 @@ task automatic run_probe_test(string name);
     "tb_probe_grid_lead_min": probe_grid_lead_min();
     "tb_probe_hostdrop_ports": probe_hostdrop_ports();
     "tb_probe_tx_cut": probe_tx_cut();
+    "tb_probe_rx_disable_missing": probe_rx_disable_missing();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
@@ -1863,4 +1864,56 @@ task automatic probe_tx_cut();
       while (dac_monitor[p].pending.size() > 0) wait_samples(64);
       check_port_counters(p, 1'b0);
     end
+endtask
+
+// Receive disable around the decision on a missing header, which comes 14 symbols
+// after the last payload symbol. Disabled before it, the frame is abandoned; disabled
+// well after it, the frame is complete and delivered. Neither counts in RX_LOSS.
+task automatic probe_rx_disable_missing();
+  int port = NUM_PORTS - 1;
+  int frames = 30;
+  int windows[2] = '{8, 18};
+  int abandoned_id, delivered_ids[$], base_id, loss;
+  longint slot, first, arrival, disable_at;
+  watchdog_cycles = longint'(frames + 10) * 564 * 15 * 2;
+  reset_dut();
+  slot = slot_length(MOD_QPSK, 0);
+  loopback(port, MOD_QPSK, 0, frames, 10.0);
+  first = tx_queue[port][0].launch;
+  base_id = tx_queue[port][0].id;
+  scoreboard[port].allowed_losses = frames;
+  foreach (windows[w]) begin
+    arrival = longint'(channel[port].arrival(index_of_time(first + (windows[w] + 1) * slot)));
+    channel[port].gap_at.push_back(arrival - 16);
+    channel[port].gap_length.push_back(12 * 4 + 32);
+  end
+  foreach (windows[w]) begin
+    arrival = longint'(channel[port].arrival(index_of_time(first + windows[w] * slot)));
+    if (w == 0) begin
+      disable_at = arrival + 140 * 4 + 30;
+      abandoned_id = base_id + windows[w];
+      delivered_ids.push_back(base_id + windows[w] - 1);
+    end else begin
+      disable_at = arrival + 154 * 4 + 200;
+      delivered_ids.push_back(base_id + windows[w]);
+    end
+    wait_samples(disable_at - strobe_index);
+    write_reg(port_reg(port, PREG_CTRL), 32'h1);
+    wait_samples(slot);
+    write_reg(port_reg(port, PREG_CTRL), 32'h3);
+    scoreboard[port].started = 1'b0;
+    scoreboard[port].sequence_known = 1'b0;
+  end
+  wait_packets(16 * slot);
+  foreach (scoreboard[port].good_ids[n])
+    check(scoreboard[port].good_ids[n] != abandoned_id,
+          $sformatf("frame %0d, disabled before the decision on its missing next header, was delivered", abandoned_id));
+  foreach (delivered_ids[j]) begin
+    bit found = 1'b0;
+    foreach (scoreboard[port].good_ids[n]) if (scoreboard[port].good_ids[n] == delivered_ids[j]) found = 1'b1;
+    check(found, $sformatf("frame %0d, complete before receive disable %0d, was not delivered", delivered_ids[j], j));
+  end
+  read_counter(port, PREG_RX_LOSS, loss);
+  check(loss == 0, $sformatf("RX_LOSS %0d after receive disables next to missing headers", loss));
+  check_port_counters(port, 1'b1);
 endtask
