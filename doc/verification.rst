@@ -1185,8 +1185,8 @@ missed too, and these weaknesses are known.
      - The first frame after two silent slots in lock (a time set ends the
        stream, and the next one goes on along the old grid) carries an arrival
        time up to 1.07 samples off the plant's, against a bound of 0.4, with
-       SYN_OK and no TSET. The large build shows it at seed 7 and the small
-       build at seeds 1 to 3. Frames after one silent slot stay in bound.
+       SYN_OK and no TSET. Both builds show it at seed 7, and the small build
+       at seeds 1 to 3 too. Frames after one silent slot stay in bound.
    * - ``tb_rec_slip_missing_header``
      - Both builds deliver the complement payload with SYN_OK for a frame
        slipped by 180 degrees just after its header when the next header is
