@@ -511,6 +511,11 @@ tb_probe_rx_disable_missing   both builds, last port; the header after frame 8 a
                               samples after frame 8's last payload symbol (abandoned,
                               frame 7 delivered) and 200 samples after the decision
                               14 symbols after frame 18's (delivered); RX_LOSS 0
+tb_probe_commit_unlocked      both builds; three slots of noise in QPSK F = 1 with    commit while the receive half
+                              both halves enabled, then every port commits OQPSK      is not locked
+                              F = 2, BPSK F = 1, QPSK F = 4 or OQPSK F = 1, which the
+                              searching receive half takes at once; its frames decode
+                              from the fourth on, with arrival times in bound
 ============================= ======================================================= ==============================
 
 Launch phase sweep
@@ -1187,6 +1192,14 @@ missed too, and these weaknesses are known.
        time up to 1.07 samples off the plant's, against a bound of 0.4, with
        SYN_OK and no TSET. Both builds show it at seed 7, and the small build
        at seeds 1 to 3 too. Frames after one silent slot stay in bound.
+   * - ``tb_probe_commit_unlocked``
+     - In the large build at seed 7 the first frame in lock of port 0, after
+       its commit to OQPSK F = 2 while it searched noise, carries an arrival
+       time 0.81 samples off the plant's against a bound of 0.8 (0.1 of a
+       symbol). Seeds 1 and 2 and the small build at seeds 1 to 3 and 7 pass.
+       The specification holds the lock back after an enable, a reset, a signal
+       step or a loss of lock, but names no wait after a commit that a searching
+       port takes at once.
    * - ``tb_rec_slip_missing_header``
      - Both builds deliver the complement payload with SYN_OK for a frame
        slipped by 180 degrees just after its header when the next header is

@@ -27,6 +27,7 @@ task automatic run_probe_test(string name);
     "tb_probe_hostdrop_ports": fork probe_hostdrop_ports(); join
     "tb_probe_tx_cut": fork probe_tx_cut(); join
     "tb_probe_rx_disable_missing": fork probe_rx_disable_missing(); join
+    "tb_probe_commit_unlocked": fork probe_commit_unlocked(); join
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
@@ -1916,4 +1917,33 @@ task automatic probe_rx_disable_missing();
   read_counter(port, PREG_RX_LOSS, loss);
   check(loss == 0, $sformatf("RX_LOSS %0d after receive disables next to missing headers", loss));
   check_port_counters(port, 1'b1);
+endtask
+
+// A commit while the receive half searches noise takes effect at once: after three
+// slots of noise in QPSK F = 1 every port commits another mode, and its frames then
+// decode as after an enable, the first good one within four frames
+task automatic probe_commit_unlocked();
+  int modes[4][2] = '{'{MOD_OQPSK, 1}, '{MOD_BPSK, 0}, '{MOD_QPSK, 2}, '{MOD_OQPSK, 0}};
+  longint longest = 0;
+  watchdog_cycles = 30 * slot_length(MOD_QPSK, 2) * 15;
+  reset_dut();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    configure_port(p, MOD_QPSK, 0);
+    channel[p].noise_on = 1;
+    channel[p].ebn0_db = 10.0;
+    channel[p].delay = uniform(20.0, 200.0);
+    channel[p].phase = uniform(0.0, 360.0);
+    enable_port(p, 1'b1, 1'b1);
+  end
+  wait_samples(3 * slot_length(MOD_QPSK, 0));
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    bit [31:0] data;
+    read_reg(port_reg(p, PREG_STATUS), data);
+    check(data[1:0] != 2, $sformatf("port %0d locked on noise", p));
+    configure_port(p, modes[p][0], modes[p][1]);
+    queue_stream(p, 12, launch_ahead(p, 1));
+    if (12 * slot_length(modes[p][0], modes[p][1]) > longest) longest = 12 * slot_length(modes[p][0], modes[p][1]);
+  end
+  wait_packets(longest + 4 * slot_length(MOD_QPSK, 2));
+  finish_loopback(4);
 endtask
