@@ -355,7 +355,9 @@ tb_probe_regs                 both builds; every writable field read back after 
                               that changes IRQ_ENABLE or IRQ_STATUS; TIME_HI as
                               captured by TIME_LO across a carry of the low word;
                               TIME_LO with its address taken at each of the 15
-                              phases against the strobe
+                              phases against the strobe; IRQ ERROR set by an ERROR
+                              bit newly set and not by a close strobe while STROBE
+                              is still set
 tb_probe_pps                  both builds; a 1PPS edge first sampled at each of the   1PPS capture, time set
                               15 phases against the strobe, a strobe on that edge
                               counted before it; edges sampled one edge before, on

@@ -287,6 +287,28 @@ task automatic probe_regs();
   expect_reg(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after clearing");
   write_reg(REG_IRQ_ENABLE, 32'h0);
 
+  // IRQ_STATUS ERROR follows an ERROR bit newly set, not an error on a bit already set
+  strobe_close = 1'b1;
+  wait_samples(40);
+  expect_reg(REG_ERROR, 32'h1 << ERR_STROBE, "ERROR after a close strobe");
+  write_reg(REG_IRQ_STATUS, 32'h1 << IRQ_ERROR);
+  expect_reg(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after clearing ERROR with ERROR STROBE still set");
+  strobe_close = 1'b1;
+  wait_samples(40);
+  expect_reg(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after a close strobe with ERROR STROBE already set");
+  write_reg(port_reg(0, PREG_MODE), 32'h0001_1003);
+  write_reg(port_reg(0, PREG_COMMIT), 32'h1);
+  expect_reg(REG_ERROR, (32'h1 << ERR_STROBE) | (32'h1 << ERR_MODE), "ERROR after an invalid commit");
+  expect_reg(REG_IRQ_STATUS, 32'h1 << IRQ_ERROR, "IRQ_STATUS after ERROR MODE newly set");
+  write_reg(port_reg(0, PREG_MODE), MODE_RESET);
+  write_reg(REG_ERROR, 32'h3);
+  write_reg(REG_IRQ_STATUS, 32'h1 << IRQ_ERROR);
+  strobe_close = 1'b1;
+  wait_samples(40);
+  expect_reg(REG_IRQ_STATUS, 32'h1 << IRQ_ERROR, "IRQ_STATUS after a close strobe with ERROR clear");
+  write_reg(REG_ERROR, 32'h1);
+  write_reg(REG_IRQ_STATUS, 32'h1 << IRQ_ERROR);
+
   // TIME_HI holds the high word captured by the last TIME_LO read across a carry
   set_time(64'h0000_0002_FFFF_FF00);
   wait_samples(64'hF4 - 1);
