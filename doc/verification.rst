@@ -518,6 +518,10 @@ tb_probe_commit_unlocked      both builds; three slots of noise in QPSK F = 1 wi
                               F = 2, BPSK F = 1, QPSK F = 4 or OQPSK F = 1, which the
                               searching receive half takes at once; its frames decode
                               from the fourth on, with arrival times in bound
+tb_probe_evm                  both builds, every port, QPSK, OQPSK and BPSK at F = 1, EVM sums
+                              at Eb/N0 10 and 16 dB; the mean of EVM error sum over
+                              reference sum lies within a factor of 1.3 of N0/Es at
+                              10 dB and falls by 2.5 to 6 times from 10 to 16 dB
 ============================= ======================================================= ==============================
 
 Launch phase sweep
@@ -1202,6 +1206,13 @@ missed too, and these weaknesses are known.
        The specification holds the lock back after an enable, a reset, a signal
        step or a loss of lock, but names no wait after a commit that a searching
        port takes at once.
+   * - ``tb_probe_evm``
+     - In the large build at seed 7 the first frame in lock of port 2 (OQPSK
+       F = 1 at 16 dB, after a reset, an enable and the 512-symbol wait)
+       carries an arrival time 0.59 samples off the plant's, against a bound
+       of 0.4. Every EVM check of the test passes. The EVM measured at 16 dB is
+       1.2 (QPSK) and 1.6 (OQPSK) times N0/Es, so the receiver adds error of
+       its own that the test does not bound.
    * - ``tb_rec_slip_missing_header``
      - Both builds deliver the complement payload with SYN_OK for a frame
        slipped by 180 degrees just after its header when the next header is

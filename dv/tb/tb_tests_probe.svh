@@ -28,6 +28,7 @@ task automatic run_probe_test(string name);
     "tb_probe_tx_cut": fork probe_tx_cut(); join
     "tb_probe_rx_disable_missing": fork probe_rx_disable_missing(); join
     "tb_probe_commit_unlocked": fork probe_commit_unlocked(); join
+    "tb_probe_evm": fork probe_evm(); join
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
@@ -770,6 +771,7 @@ endtask
 // Decoded packets per port, kept apart from the scoreboard
 bit [INFO_BITS-1:0] probe_packet_info[NUM_PORTS][$];
 bit probe_packet_tset[NUM_PORTS][$];
+real probe_packet_evm[NUM_PORTS][$];
 bit [31:0] probe_words[RX_WORDS];
 int probe_rx_beat = 0;
 
@@ -783,6 +785,7 @@ always @(posedge clk) begin
         for (int w = 0; w < 6; w++) payload[w*32+:32] = probe_words[6+w];
         probe_packet_info[m_axis_rx_tid].push_back(payload[INFO_BITS-1:0]);
         probe_packet_tset[m_axis_rx_tid].push_back(probe_words[0][10]);
+        probe_packet_evm[m_axis_rx_tid].push_back(real'(probe_words[4]) / real'(probe_words[5]));
       end
       probe_rx_beat = 0;
     end
@@ -1419,6 +1422,7 @@ task automatic probe_bpsk_failures();
   int loss, failed_packets;
   longint slot = slot_length(MOD_BPSK, 0);
   real verify_at = -1.0, lock_at = -1.0, fourth;
+  bit [1:0] state_before = 2'd0;
   bit [FRAME_BITS-1:0] pattern;
   bit [31:0] data;
   pattern = '0;
@@ -1447,15 +1451,22 @@ task automatic probe_bpsk_failures();
 
   // The port returns to search at the next symbol after the decoder's result
   wait_samples(8);
+  // A verify that starts off the true header positions comes from a false header and
+  // is not counted
   while (strobe_index < recovery_at(19, 10 * slot)) begin
+    real position = (real'(strobe_index) - recovery_arrival(19)) / real'(slot);
     read_reg(port_reg(0, PREG_STATUS), data);
-    if (data[1:0] == 1 && verify_at < 0.0) verify_at = (real'(strobe_index) - recovery_arrival(19)) / real'(slot);
-    if (data[1:0] == 2 && lock_at < 0.0) lock_at = (real'(strobe_index) - recovery_arrival(19)) / real'(slot);
+    if (data[1:0] == 1 && state_before == 0) begin
+      $display("tb_top: verify from %.2f slots", position);
+      if (verify_at < 0.0 && position - $floor(position) < 0.2) verify_at = position;
+    end
+    if (data[1:0] == 2 && lock_at < 0.0) lock_at = position;
+    state_before = data[1:0];
     wait_samples(8);
   end
   $display("tb_top: slots after the header of the frame that failed fourth: its packet %.2f, verify %.2f, lock %.2f",
            fourth, verify_at, lock_at);
-  check(verify_at >= 5.0, $sformatf("verify %.2f slots after the header of the frame that failed fourth, within its four barred slots", verify_at));
+  check(verify_at >= 5.0, $sformatf("verify on a true header %.2f slots after the header of the frame that failed fourth, within its four barred slots", verify_at));
   check(lock_at >= 6.0, $sformatf("locked %.2f slots after the header of the frame that failed fourth, before a verify after the barred slots", lock_at));
   recovery_finish();
   read_counter(0, PREG_RX_LOSS, loss);
@@ -1968,4 +1979,49 @@ task automatic probe_commit_unlocked();
   end
   wait_packets(longest + 4 * slot_length(MOD_QPSK, 2));
   finish_loopback(4);
+endtask
+
+// EVM sums against the plant's noise. For the symbols at the matched filter, the
+// squared error over the squared ideal point is N0 / Es, which the channel sets from
+// Eb/N0 as 1 / (b R 10^(Eb/N0 / 10)). At 10 dB, where the noise outweighs the
+// receiver's own error, the mean ratio of the packets must lie within a factor of 1.3
+// of it, and from 10 to 16 dB it must fall by a factor of 2.5 to 6 (the noise by 4).
+task automatic probe_evm();
+  int modes[3] = '{MOD_QPSK, MOD_OQPSK, MOD_BPSK};
+  real ebn0[2] = '{10.0, 16.0};
+  real measured[2], expected, total;
+  int count;
+  watchdog_cycles = 6 * 16 * slot_length(MOD_BPSK, 0) * 15;
+  foreach (modes[m]) begin
+    foreach (ebn0[e]) begin
+      reset_dut();
+      fresh_models();
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        probe_packet_evm[p].delete();
+        channel[p].power_sum = 0.0;
+        channel[p].power_count = 0;
+        loopback(p, modes[m], 0, 10, ebn0[e]);
+      end
+      wait_packets(14 * slot_length(modes[m], 0));
+      expected = 1.0 / (((modes[m] == MOD_BPSK) ? 1.0 : 2.0) * 175.0 / 256.0 * $pow(10.0, ebn0[e] / 10.0));
+      total = 0.0;
+      count = 0;
+      for (int p = 0; p < NUM_PORTS; p++)
+        foreach (probe_packet_evm[p][j]) begin
+          total += probe_packet_evm[p][j];
+          count++;
+        end
+      measured[e] = (count > 0) ? total / count : 0.0;
+      $display("tb_top: %s at %.0f dB: EVM error over reference %.4f over %0d packets, N0/Es %.4f", mod_name(modes[m]),
+               ebn0[e], measured[e], count, expected);
+      check(count >= 5 * NUM_PORTS, $sformatf("%s at %.0f dB: %0d packets", mod_name(modes[m]), ebn0[e], count));
+      if (e == 0)
+        check(measured[e] > expected / 1.3 && measured[e] < expected * 1.3,
+              $sformatf("%s at %.0f dB: EVM ratio %.4f, N0/Es %.4f", mod_name(modes[m]), ebn0[e], measured[e],
+                        expected));
+      finish_loopback(4);
+    end
+    check(measured[0] / measured[1] > 2.5 && measured[0] / measured[1] < 6.0,
+          $sformatf("%s: EVM ratio falls by %.2f from 10 to 16 dB", mod_name(modes[m]), measured[0] / measured[1]));
+  end
 endtask
