@@ -355,9 +355,9 @@ tb_probe_regs                 both builds; every writable field read back after 
                               that changes IRQ_ENABLE or IRQ_STATUS; TIME_HI as
                               captured by TIME_LO across a carry of the low word;
                               TIME_LO with its address taken at each of the 15
-                              phases against the strobe; IRQ ERROR set by an ERROR
-                              bit newly set and not by a close strobe while STROBE
-                              is still set
+                              phases against the strobe, also with strobes 15 to 25
+                              cycles apart; IRQ ERROR set by an ERROR bit newly set
+                              and not by a close strobe while STROBE is still set
 tb_probe_pps                  both builds; a 1PPS edge first sampled at each of the   1PPS capture, time set
                               15 phases against the strobe, a strobe on that edge
                               counted before it; edges sampled one edge before, on
@@ -521,7 +521,7 @@ tb_probe_commit_unlocked      both builds; three slots of noise in QPSK F = 1 wi
 tb_probe_evm                  both builds, every port, QPSK, OQPSK and BPSK at F = 1, EVM sums
                               at Eb/N0 10 and 16 dB; the mean of EVM error sum over
                               reference sum lies within a factor of 1.3 of N0/Es at
-                              10 dB and falls by 2.5 to 6 times from 10 to 16 dB
+                              10 dB and falls by 2 to 6 times from 10 to 16 dB
 ============================= ======================================================= ==============================
 
 Launch phase sweep
