@@ -521,7 +521,7 @@ tb_probe_commit_unlocked      both builds; three slots of noise in QPSK F = 1 wi
 tb_probe_evm                  both builds, every port, QPSK, OQPSK and BPSK at F = 1, EVM sums
                               at Eb/N0 10 and 16 dB; the mean of EVM error sum over
                               reference sum lies within a factor of 1.3 of N0/Es at
-                              10 dB and falls by 2 to 6 times from 10 to 16 dB
+                              10 dB and falls by 2.5 to 6 times from 10 to 16 dB
 ============================= ======================================================= ==============================
 
 Launch phase sweep

@@ -1988,7 +1988,7 @@ endtask
 // squared error over the squared ideal point is N0 / Es, which the channel sets from
 // Eb/N0 as 1 / (b R 10^(Eb/N0 / 10)). At 10 dB, where the noise outweighs the
 // receiver's own error, the mean ratio of the packets must lie within a factor of 1.3
-// of it, and from 10 to 16 dB it must fall by a factor of 2 to 6 (the noise by 4).
+// of it, and from 10 to 16 dB it must fall by a factor of 2.5 to 6 (the noise by 4).
 task automatic probe_evm();
   int modes[3] = '{MOD_QPSK, MOD_OQPSK, MOD_BPSK};
   real ebn0[2] = '{10.0, 16.0};
@@ -2024,7 +2024,7 @@ task automatic probe_evm();
                         expected));
       finish_loopback(4);
     end
-    check(measured[0] / measured[1] > 2.0 && measured[0] / measured[1] < 6.0,
+    check(measured[0] / measured[1] > 2.5 && measured[0] / measured[1] < 6.0,
           $sformatf("%s: EVM ratio falls by %.2f from 10 to 16 dB", mod_name(modes[m]), measured[0] / measured[1]));
   end
 endtask
