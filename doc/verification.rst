@@ -522,6 +522,13 @@ tb_probe_evm                  both builds, every port, QPSK, OQPSK and BPSK at F
                               at Eb/N0 10 and 16 dB; the mean of EVM error sum over
                               reference sum lies within a factor of 1.3 of N0/Es at
                               10 dB and falls by 2.5 to 6 times from 10 to 16 dB
+tb_probe_ingest_pause         both builds, last port, no stream running; a frame      a frame that falls behind in
+                              LEAD_MIN + 2 samples ahead at its second word, whose    its own ingest
+                              host pauses after its third word for 0, 1, 40 or 200
+                              samples; without a pause it is sent on its sample,
+                              after 40 or 200 it has fallen behind and is refused and
+                              counted with the DAC zero throughout, after one sample
+                              either outcome is taken
 ============================= ======================================================= ==============================
 
 Launch phase sweep

@@ -29,6 +29,7 @@ task automatic run_probe_test(string name);
     "tb_probe_rx_disable_missing": fork probe_rx_disable_missing(); join
     "tb_probe_commit_unlocked": fork probe_commit_unlocked(); join
     "tb_probe_evm": fork probe_evm(); join
+    "tb_probe_ingest_pause": fork probe_ingest_pause(); join
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
@@ -2011,4 +2012,51 @@ task automatic probe_evm();
     check(measured[0] / measured[1] > 2.5 && measured[0] / measured[1] < 6.0,
           $sformatf("%s: EVM ratio falls by %.2f from 10 to 16 dB", mod_name(modes[m]), measured[0] / measured[1]));
   end
+endtask
+
+// A frame LEAD_MIN + 2 samples ahead at its second word, whose host then pauses after
+// its third word. Without a pause it is sent on its sample. A pause that ends after its
+// launch time leaves it behind at the head of the queue: it is refused, counted, and
+// nothing of it reaches the DAC. A pause of one sample may go either way.
+task automatic probe_ingest_pause();
+  int pauses[5] = '{0, 1, 40, 200, 0};
+  int port = NUM_PORTS - 1;
+  longint slot, launch_index, enabled_index;
+  cvt_tb_frame frame;
+  watchdog_cycles = 4_000_000;
+  reset_dut();
+  channels_on = 1'b0;
+  configure_port(port, MOD_QPSK, 0);
+  slot = slot_length(MOD_QPSK, 0);
+  foreach (pauses[j]) begin
+    enable_port(port, 1'b0, 1'b0);
+    wait_samples(4);
+    enable_port(port, 1'b1, 1'b0);
+    enabled_index = strobe_index;
+    frame = (pauses[j] >= 40) ? refused_frame(port) : new_frame(port, 0);
+    frame.optional = (pauses[j] == 1);
+    tx_gap_percent = 0;
+    wait_strobe();
+    frame.launch = tb_time + lead_min_of(MOD_QPSK, 0) + 2;
+    queue_frame(frame);
+    while (tx_beat[port] < 2 || tx_current[port] != frame) @(posedge clk);
+    if (pauses[j] > 0) begin
+      tx_gap_percent = 100;
+      wait_samples(pauses[j]);
+    end
+    tx_gap_percent = 0;
+    wait_source_empty(port);
+    tx_gap_percent = 20;
+    check(frame.high_word_cycle > strobe_cycle - longint'(pauses[j] + 1) * strobe_period - strobe_period,
+          "launch high word not taken in the sample the launch was set from");
+    launch_index = index_of_time(frame.launch);
+    wait_samples(launch_index - strobe_index + 2 * slot);
+    if (pauses[j] >= 40)
+      probe_dac_zero(port, enabled_index, launch_index + 2 * slot - enabled_index,
+                     $sformatf("from the enable on, for a frame left behind by a pause of %0d samples", pauses[j]));
+    check(dac_monitor[port].pending.size() == 0, "frame not checked at the DAC");
+    expect_reg(port_reg(port, PREG_TX_REFUSED), 32'(expected_refused[port] + dac_monitor[port].optional_not_launched),
+               $sformatf("TX_REFUSED after a pause of %0d samples in the ingest", pauses[j]));
+  end
+  check_port_counters(port, 1'b0);
 endtask

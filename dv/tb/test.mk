@@ -195,7 +195,7 @@ run-tb_rec_barker_payload_busy:
 # receive rules of every modulation and port. Tests with a link also run the model check.
 TB_PROBE_PLAIN := tb_probe_regs tb_probe_pps tb_probe_axil tb_probe_tset_ports tb_probe_tx_packets
 TB_PROBE_PLAIN += tb_probe_tx_disable_encoder tb_probe_encoder_race tb_probe_commit_capture tb_probe_grid_lead_min
-TB_PROBE_PLAIN += tb_probe_tx_cut
+TB_PROBE_PLAIN += tb_probe_tx_cut tb_probe_ingest_pause
 TB_PROBE_LINK := tb_probe_rx_disable tb_probe_tset_inflight tb_probe_silent_slots tb_probe_bpsk_failures
 TB_PROBE_LINK += tb_probe_slip_modes tb_probe_mode_ports tb_probe_port_rates tb_probe_disable_busy
 TB_PROBE_LINK += tb_probe_port_iterations tb_probe_failure_discard tb_probe_strobe_gaps tb_probe_hostdrop_ports
@@ -207,6 +207,7 @@ TB_PROBE_BOTH += tb_probe_tx_disable_encoder tb_probe_rx_disable tb_probe_tset_i
 TB_PROBE_BOTH += tb_probe_bpsk_failures tb_probe_slip_modes tb_probe_reset_traffic tb_probe_failure_discard
 TB_PROBE_BOTH += tb_probe_commit_capture tb_probe_strobe_gaps tb_probe_grid_lead_min tb_probe_hostdrop_ports
 TB_PROBE_BOTH += tb_probe_tx_cut tb_probe_rx_disable_missing tb_probe_commit_unlocked tb_probe_evm
+TB_PROBE_BOTH += tb_probe_ingest_pause
 TESTS_small += $(TB_PROBE_BOTH) tb_probe_bad_commit
 TESTS_large += $(TB_PROBE_BOTH) tb_probe_encoder_race tb_probe_mode_ports tb_probe_port_rates
 TESTS_large += tb_probe_disable_busy tb_probe_port_iterations
