@@ -81,19 +81,27 @@ endtask
 task automatic probe_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strobe, output longint at_edge,
                            output bit [1:0] resp, input bit time_set = 1'b0, input longint set_value = 0);
   bit aw_open = 1'b1, w_open = 1'b1;
-  host_aw(addr, 3'($urandom));
-  host_w(data, strobe);
-  host_b_ready(1'b1);
+
+  // The pins are driven a moment after the current time step, so that an update of
+  // the testbench's host tasks in that time step cannot land on top of them
+  #0.1;
+  s_axil_awaddr  <= addr;
+  s_axil_awprot  <= 3'($urandom);
+  s_axil_awvalid <= 1'b1;
+  s_axil_wdata   <= data;
+  s_axil_wstrb   <= strobe;
+  s_axil_wvalid  <= 1'b1;
+  s_axil_bready  <= 1'b1;
   while (aw_open || w_open) begin
     @(posedge clk);
     at_edge = cycle;
     if (aw_open && s_axil_awready === 1'b1) begin
       aw_open = 1'b0;
-      host_aw_valid(1'b0);
+      s_axil_awvalid <= 1'b0;
     end
     if (w_open && s_axil_wready === 1'b1) begin
       w_open = 1'b0;
-      host_w_valid(1'b0);
+      s_axil_wvalid <= 1'b0;
     end
   end
   if (time_set) begin
@@ -103,7 +111,7 @@ task automatic probe_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strobe, o
   end
   while (s_axil_bvalid !== 1'b1) @(posedge clk);
   resp = s_axil_bresp;
-  host_b_ready(1'b0);
+  s_axil_bready <= 1'b0;
   @(posedge clk);
 endtask
 
@@ -334,18 +342,20 @@ task automatic probe_regs();
       longint ar_edge, count, phase;
       wait_strobe();
       repeat (attempt % 17) @(posedge clk);
-      host_ar(REG_TIME_LO, 3'd0);
-      host_r_ready(1'b1);
+      #0.1;
+      s_axil_araddr  <= REG_TIME_LO;
+      s_axil_arvalid <= 1'b1;
+      s_axil_rready  <= 1'b1;
       do @(posedge clk); while (s_axil_arready !== 1'b1);
       ar_edge = cycle;
-      host_ar_valid(1'b0);
+      s_axil_arvalid <= 1'b0;
       #0.1;
       phase = ar_edge - strobe_cycle;
       count = (phase >= 2) ? tb_time : tb_time - 1;
       do @(posedge clk); while (s_axil_rvalid !== 1'b1);
       data = s_axil_rdata;
       @(posedge clk);
-      host_r_ready(1'b0);
+      s_axil_rready <= 1'b0;
       if (phase < 15) phase_seen[phase] = 1'b1;
       check(data == count[31:0], $sformatf("TIME_LO 0x%08x with its address taken at phase %0d, expected 0x%08x", data,
                                            phase, count[31:0]));
@@ -1184,10 +1194,12 @@ task automatic probe_axil();
   reset_dut();
 
   // A second read waits while the first one's data is not taken
-  host_ar(REG_ID, 3'd0);
-  host_r_ready(1'b0);
+  #0.1;
+  s_axil_araddr  <= REG_ID;
+  s_axil_arvalid <= 1'b1;
+  s_axil_rready  <= 1'b0;
   do @(posedge clk); while (s_axil_arready !== 1'b1);
-  host_ar(REG_VERSION, 3'd0);
+  s_axil_araddr <= REG_VERSION;
   early = 0;
   repeat (40) begin
     @(posedge clk);
@@ -1195,38 +1207,43 @@ task automatic probe_axil();
   end
   check(early == 0, $sformatf("a second read accepted on %0d edges while the first read's data waited", early));
   check(s_axil_rvalid === 1'b1 && s_axil_rdata == ID_VALUE, "first read's data not held while rready is low");
-  host_r_ready(1'b1);
+  s_axil_rready <= 1'b1;
   @(posedge clk);
   if (early == 0) begin
     while (s_axil_arready !== 1'b1) @(posedge clk);
-    host_ar_valid(1'b0);
+    s_axil_arvalid <= 1'b0;
     do @(posedge clk); while (s_axil_rvalid !== 1'b1);
     check(s_axil_rdata == VERSION_VALUE, $sformatf("second read returned 0x%08x", s_axil_rdata));
   end
-  host_ar_valid(1'b0);
-  host_r_ready(1'b0);
+  s_axil_arvalid <= 1'b0;
+  s_axil_rready  <= 1'b0;
   repeat (4) @(posedge clk);
 
   // A second write waits while the first one's response is not taken
-  host_aw(REG_IRQ_ENABLE, 3'd0);
-  host_w(32'h1, 4'hF);
-  host_b_ready(1'b0);
+  #0.1;
+  s_axil_awaddr  <= REG_IRQ_ENABLE;
+  s_axil_awvalid <= 1'b1;
+  s_axil_wdata   <= 32'h1;
+  s_axil_wstrb   <= 4'hF;
+  s_axil_wvalid  <= 1'b1;
+  s_axil_bready  <= 1'b0;
   begin
     bit aw_open = 1'b1, w_open = 1'b1;
     while (aw_open || w_open) begin
       @(posedge clk);
       if (aw_open && s_axil_awready === 1'b1) begin
         aw_open = 1'b0;
-        host_aw_valid(1'b0);
+        s_axil_awvalid <= 1'b0;
       end
       if (w_open && s_axil_wready === 1'b1) begin
         w_open = 1'b0;
-        host_w_valid(1'b0);
+        s_axil_wvalid <= 1'b0;
       end
     end
   end
-  host_aw(REG_IRQ_ENABLE, 3'd0);
-  host_w(32'h2, 4'hF);
+  s_axil_awvalid <= 1'b1;
+  s_axil_wdata   <= 32'h2;
+  s_axil_wvalid  <= 1'b1;
   early = 0;
   repeat (40) begin
     @(posedge clk);
@@ -1234,7 +1251,7 @@ task automatic probe_axil();
   end
   check(early == 0, $sformatf("a second write accepted on %0d edges while the first write's response waited", early));
   check(s_axil_bvalid === 1'b1 && s_axil_bresp == RESP_OKAY, "first write's response not held while bready is low");
-  host_b_ready(1'b1);
+  s_axil_bready <= 1'b1;
   @(posedge clk);
   if (early == 0) begin
     bit aw_open = 1'b1, w_open = 1'b1;
@@ -1242,18 +1259,18 @@ task automatic probe_axil();
       @(posedge clk);
       if (aw_open && s_axil_awready === 1'b1) begin
         aw_open = 1'b0;
-        host_aw_valid(1'b0);
+        s_axil_awvalid <= 1'b0;
       end
       if (w_open && s_axil_wready === 1'b1) begin
         w_open = 1'b0;
-        host_w_valid(1'b0);
+        s_axil_wvalid <= 1'b0;
       end
     end
     do @(posedge clk); while (s_axil_bvalid !== 1'b1);
   end
-  host_aw_valid(1'b0);
-  host_w_valid(1'b0);
-  host_b_ready(1'b0);
+  s_axil_awvalid <= 1'b0;
+  s_axil_wvalid  <= 1'b0;
+  s_axil_bready  <= 1'b0;
   repeat (4) @(posedge clk);
   expect_reg(REG_IRQ_ENABLE, 32'h2, "IRQ_ENABLE after two writes, the second held back");
   write_reg(REG_IRQ_ENABLE, 32'h0);
@@ -1283,30 +1300,37 @@ endtask
 // W first when w_first is set. Returns the edges of both handshakes.
 task automatic probe_split_write(bit [11:0] addr, bit [31:0] data, bit w_first, int apart, output longint aw_edge,
                                  output longint w_edge);
-  host_b_ready(1'b1);
+  #0.1;
+  s_axil_bready <= 1'b1;
   if (w_first) begin
-    host_w(data, 4'hF);
+    s_axil_wdata  <= data;
+    s_axil_wstrb  <= 4'hF;
+    s_axil_wvalid <= 1'b1;
     do @(posedge clk); while (s_axil_wready !== 1'b1);
     w_edge = cycle;
-    host_w_valid(1'b0);
+    s_axil_wvalid <= 1'b0;
     repeat (apart) @(posedge clk);
-    host_aw(addr, 3'd0);
+    s_axil_awaddr  <= addr;
+    s_axil_awvalid <= 1'b1;
     do @(posedge clk); while (s_axil_awready !== 1'b1);
     aw_edge = cycle;
-    host_aw_valid(1'b0);
+    s_axil_awvalid <= 1'b0;
   end else begin
-    host_aw(addr, 3'd0);
+    s_axil_awaddr  <= addr;
+    s_axil_awvalid <= 1'b1;
     do @(posedge clk); while (s_axil_awready !== 1'b1);
     aw_edge = cycle;
-    host_aw_valid(1'b0);
+    s_axil_awvalid <= 1'b0;
     repeat (apart) @(posedge clk);
-    host_w(data, 4'hF);
+    s_axil_wdata  <= data;
+    s_axil_wstrb  <= 4'hF;
+    s_axil_wvalid <= 1'b1;
     do @(posedge clk); while (s_axil_wready !== 1'b1);
     w_edge = cycle;
-    host_w_valid(1'b0);
+    s_axil_wvalid <= 1'b0;
   end
   do @(posedge clk); while (s_axil_bvalid !== 1'b1);
-  host_b_ready(1'b0);
+  s_axil_bready <= 1'b0;
 endtask
 
 // Malformed packets of 1, 2, 3, 9, 16 and 17 words and with padding on every port at
