@@ -331,6 +331,11 @@ tb_rec_missing_headers        headers of chosen frames taken off the air, the no
                               kept; two in a row keep the lock (RX_LOSS 0, lock state
                               2), three in a row end it once (RX_LOSS 1, IRQ LOSS),
                               recovery within the bound after each
+tb_rec_barker_payload_busy    large build; tb_rec_barker_payload with ports 1 to 3    recovery bound with the
+                              carrying clean streams at 16 iterations without early   decoder busy with three
+                              termination, see Recovery tests                         other ports
+tb_rec_freq_far_busy          the same for tb_rec_freq_far                            the same
+tb_rec_missing_headers_busy   the same for tb_rec_missing_headers                     the same
 tb_acquisition_plus           small and large build, 20 acquisition trials at +1%,    requirements: acquisition
                               see Short target runs                                   (short form)
 tb_acquisition_minus          the same at -1%                                         requirements: acquisition
@@ -348,7 +353,11 @@ tb_probe_regs                 both builds; every writable field read back after 
                               SLVERR and reach no port; byte strobes on the W1C bits
                               of IRQ_STATUS and ERROR; irq one edge after the write
                               that changes IRQ_ENABLE or IRQ_STATUS; TIME_HI as
-                              captured by TIME_LO across a carry of the low word
+                              captured by TIME_LO across a carry of the low word;
+                              TIME_LO with its address taken at each of the 15
+                              phases against the strobe, also with strobes 15 to 25
+                              cycles apart; IRQ ERROR set by an ERROR bit newly set
+                              and not by a close strobe while STROBE is still set
 tb_probe_pps                  both builds; a 1PPS edge first sampled at each of the   1PPS capture, time set
                               15 phases against the strobe, a strobe on that edge
                               counted before it; edges sampled one edge before, on
@@ -406,6 +415,120 @@ tb_probe_disable_busy         large build, every port at 16 iterations without e
                               next abandoned, the first number after the enable skips
                               only that one, RX_FRAMES is DEC_FRAMES plus six, and no
                               port has RX_OVERFLOW or RX_LOSS or loses a frame
+tb_probe_tx_disable_encoder   both builds; every port hands three frames to the       transmit disable while the
+                              encoder at once, and port 2 (port 0 in the small build) encoder holds jobs
+                              is disabled 0 to 1,200 cycles after its last word, nine
+                              times; its frames are refused and counted once each, a
+                              frame sent right after the enable goes out whole, and
+                              the other ports send every frame on its sample
+tb_probe_encoder_race         large build; all ports present a frame in the same      encoder round robin, a frame
+                              cycles, LEAD_MIN ahead plus 0 to 3 or 80 samples, with  that falls behind the encoder
+                              no stream running; frames that fell behind waiting for
+                              the encoder are refused and counted, never sent late,
+                              the first one taken and every one 80 samples beyond
+                              LEAD_MIN is sent; after port q alone was granted, the
+                              frame of port q + 1 exactly LEAD_MIN ahead is sent when
+                              all ports ask together
+tb_probe_axil                 both builds; a second read presented while the first    one read and one write in
+                              read's data waits 40 cycles, and a second write while   flight, AW and W apart
+                              the first write's response waits, are not accepted
+                              until then; W taken 30 cycles before AW and AW 30
+                              cycles before W, with irq changing one edge after the
+                              later handshake and not between them
+tb_probe_tx_packets           both builds; on every port at once, malformed packets   malformed packets
+                              of 1, 2, 3, 9, 16 and 17 words and one with padding,
+                              each followed by a good frame with the same launch, and
+                              packets of 2 and 9 words whose launch is long past;
+                              each malformed packet counts once in TX_MALFORMED and
+                              never in TX_REFUSED, and every good frame is sent on
+                              its sample
+tb_probe_port_iterations      large build; MAX_ITER 1, 16, 7 and 2 on ports 0 to 3    decoder settings per port
+                              without early termination, then each port commits 5, 3,
+                              16 and 1 in the middle of its own frame; every packet
+                              runs exactly the MAX_ITER captured with its header
+tb_probe_bpsk_failures        both builds, BPSK F = 1; payload symbols 30 to 69 of    failure count and its barred
+                              chosen frames turned by 180 degrees; three failures and header position, BPSK
+                              a good frame keep the lock, four in a row end it once
+                              (RX_LOSS 1, IRQ LOSS); no verify within five slots and
+                              no lock within six slots of the header of the frame
+                              that failed fourth, which the four barred slots demand
+                              and the 512-symbol wait alone would not at BPSK;
+                              recovery within the bound
+tb_probe_slip_modes           both builds; a 180 degree slip in the middle of a       180 degree slips in every
+                              payload and one just after a header, in BPSK, OQPSK and modulation
+                              QPSK at F = 1 (all ports at once in the large build);
+                              each slipped frame is discarded, never delivered as
+                              sent or as its complement, and keeps its sequence
+                              number; RX_LOSS 2, the lock state stays 2, every other
+                              frame decodes
+tb_probe_reset_traffic        both builds; reset while every port sends and receives  reset in mid-traffic with a
+                              and the host has taken 3 to 9 words of a packet, with a packet half taken
+                              read in the first cycle after it; every register back
+                              at its reset value, no packet and no DAC sample of the
+                              old traffic afterwards, then new traffic decodes on
+                              every port
+tb_probe_failure_discard      both builds, port 0; frames 8 to 10 fail and frame 11   failure count with a discard
+                              slips by 180 degrees, so the discard is the fourth      as its first or fourth event
+                              failure and frame 12, started in lock, is abandoned;
+                              later frame 26 slips back and frames 27 to 29 fail, so
+                              a result is the fourth failure; RX_LOSS 2 each time,
+                              the four frames never delivered and each a sequence
+                              gap, RX_FRAMES is DEC_FRAMES plus four, recovery within
+                              the bound
+tb_probe_commit_capture       both builds, last port; a commit from QPSK to BPSK      transmit mode captured with
+                              taking effect 3 edges before to 5 edges after the edge  the first word
+                              that takes a frame's first word, with no stream
+                              running; the frame goes out in BPSK for a commit edge
+                              before the first word's and in QPSK from that edge on,
+                              checked symbol by symbol at the DAC
+tb_probe_strobe_gaps          both builds; strobes 15 to 40 cycles apart with a pause irregular strobe spacing
+                              of 100 to 600 cycles every 100 to 400 samples, while
+                              each port sends and receives at its own mode (QPSK
+                              F = 1, OQPSK F = 2, BPSK F = 1, QPSK F = 4); every
+                              frame on its sample, decoded, with its arrival time in
+                              bound
+tb_probe_grid_lead_min        both builds, ports in turn; in a running stream of QPSK minimum launch lead in a
+                              F = 1 and 16, OQPSK F = 1 and 2, BPSK F = 1 and 4, a    running stream
+                              frame for slot 2 of the grid one sample short of
+                              LEAD_MIN (refused, an idle frame in its slot) and one
+                              for slot 3 exactly LEAD_MIN ahead (sent in place of the
+                              idle frame); the idle frames of slots 1, 2 and 4
+                              checked too
+tb_probe_hostdrop_ports       both builds, every port receiving QPSK or OQPSK; the    host drops per port and their
+                              host ready 30% of the time with stalls of 15,000 to     interrupt bits
+                              60,000 cycles; each port's sequence gaps equal its
+                              DEC_HOSTDROP, its HOSTDROP bit, cleared halfway in a
+                              spell without stalls, is set again exactly when it
+                              dropped after the clear, and no other bit of the port
+                              is set
+tb_probe_tx_cut               both builds, port 1 in the large build beside streaming transmit disable in the middle
+                              ports; transmit disabled 200 samples into a QPSK, OQPSK of a frame
+                              or BPSK frame with one more armed: the DAC is zero from
+                              then until the next stream, the armed frame is refused,
+                              the cut frame counts in TX_SENT, and a frame exactly
+                              LEAD_MIN ahead handed over right after the enable goes
+                              out on its sample; the other ports lose nothing
+tb_probe_rx_disable_missing   both builds, last port; the header after frame 8 and    receive disable around the
+                              after frame 18 taken off the air; receive disabled 30   decision on a missing header
+                              samples after frame 8's last payload symbol (abandoned,
+                              frame 7 delivered) and 200 samples after the decision
+                              14 symbols after frame 18's (delivered); RX_LOSS 0
+tb_probe_commit_unlocked      both builds; three slots of noise in QPSK F = 1 with    commit while the receive half
+                              both halves enabled, then every port commits OQPSK      is not locked
+                              F = 2, BPSK F = 1, QPSK F = 4 or OQPSK F = 1, which the
+                              searching receive half takes at once; its frames decode
+                              from the fourth on, with arrival times in bound
+tb_probe_evm                  both builds, every port, QPSK, OQPSK and BPSK at F = 1, EVM sums
+                              at Eb/N0 10 and 16 dB; the mean of EVM error sum over
+                              reference sum lies within a factor of 1.3 of N0/Es at
+                              10 dB and falls by 2.5 to 6 times from 10 to 16 dB
+tb_probe_ingest_pause         both builds, last port, no stream running; a frame      a frame that falls behind in
+                              LEAD_MIN + 2 samples ahead at its second word, whose    its own ingest
+                              host pauses after its third word for 0, 1, 40 or 200
+                              samples; without a pause it is sent on its sample,
+                              after 40 or 200 it has fallen behind and is refused and
+                              counted with the DAC zero throughout, after one sample
+                              either outcome is taken
 ============================= ======================================================= ==============================
 
 Launch phase sweep
@@ -488,6 +611,15 @@ the receive enable form a stretch too. The log gives each stretch's recovery in
 frames and slots on a line that starts with ``recovery:``. The one exception is
 ``tb_rec_unlocked_far``, which never locks before its disturbance. Its receive
 half is enabled one slot into signal A, and its only stretch is signal B.
+
+The ``_busy`` tests of the large build repeat three of them with the decoder
+kept busy. Ports 1 to 3 carry clean streams of their own at Eb/N0 10 dB with
+MAX_ITER 16 and early termination off, over the delay of port 0, each launched
+12p samples ahead of port 0 (p being the port). Their frames reach the decoder
+just ahead of port 0's, so every frame of port 0 waits behind three jobs of 16
+iterations, which adds about half a slot to its recovery. The busy ports keep
+every check of a loopback test and must decode every frame from their first
+good one on.
 
 The scoreboard's checks stay on, with three changes. Packets without SYN_OK are
 allowed, they are not held to the timestamp bound because a disturbed frame may
@@ -615,12 +747,10 @@ input level.
 Not yet covered
 ---------------
 
-Counter saturation, a W1C write meeting an event, a counter read meeting an
-increment and the encoder's round robin between ports have no top-level test,
-because the pins do not show the cycle of the event. A frame that falls behind
-while it waits for the encoder behind other ports is not provoked either. The
-2,000-frame throughput run takes long and is a measurement run, not part of the
-regression.
+Counter saturation, a W1C write meeting an event and a counter read meeting an
+increment have no top-level test, because the pins do not show the cycle of the
+event. The 2,000-frame throughput run takes long and is a measurement run, not
+part of the regression.
 
 Decoder state
 -------------
@@ -702,19 +832,26 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
      - every registered test passes except the known issues below
    * - ``make test BUILD=large SEED=7``
      - every registered test passes except the known issues below
+   * - ``python3 dv/regress.py --build large --seed 7 --jobs 2`` with the three ``_busy`` tests, committed RTL
+     - all three pass (136, 75 and 60 s), recovery in at most 9.69 slots
+       (false header), 11.69 (frequency steps) and 4.69 (missing headers)
    * - ``make run-tb_range_short BUILD=small SEED=7``, committed RTL
      - 154 timestamps over 9 trials: bias -0.0015 and RMS 0.0171 of a symbol
        overall, worst ppm value RMS 0.0196 (+200 ppm): passes in 55 s with
        another simulation running
    * - ``make run-tb_range_short BUILD=large SEED=7``, committed RTL
-     - 622 timestamps over 9 trials on four ports: bias 0.0005 and RMS 0.0199
-       of a symbol overall, but RMS 0.0301 at -200 ppm on port 3 against 0.03:
-       fails (a known issue below), 81 s with another simulation running
-   * - ``python3 dv/regress.py --build large --seed 7 --jobs 2`` with the 12 ``tb_rec`` tests, committed RTL
-     - 9 pass in 15 to 40 s each. ``tb_rec_oqpsk_pairing`` (arrival 1.54
-       samples off), ``tb_rec_freq_transient`` (0.62 samples off) and
-       ``tb_rec_slip_missing_header`` (complement payload with SYN_OK) fail as
-       listed below
+     - 616 timestamps over 9 trials on four ports: bias 0.0014 and RMS 0.0185
+       of a symbol overall, worst ppm value and port RMS 0.0224, but one first
+       frame in lock fails its syndrome: fails (a known issue below), 110 s
+       with another simulation running
+   * - ``python3 dv/regress.py --build large --seed 7 --jobs 1`` with the 12 ``tb_rec`` tests, committed RTL
+     - 8 pass in 18 to 47 s each. ``tb_rec_oqpsk_pairing``,
+       ``tb_rec_freq_transient``, ``tb_rec_slip_missing_header`` and
+       ``tb_rec_freq_far`` fail as listed below
+   * - ``make run-tb_range_short BUILD=large SEED=7``, with the timing loop's slip detector
+     - 616 timestamps: bias 0.0013 and RMS 0.0177 of a symbol overall, every
+       figure met and no first frame in lock off, but the first frame in lock
+       of port 2 (0 ppm, trial 0) still fails its syndrome: fails
    * - ``make run-tb_rec_oqpsk_pairing`` and ``make run-tb_rec_freq_transient``, both builds, ``SEED=1`` to ``8``, with the timing loop's slip detector
      - pairing passes 16 of 16 runs (0 of 16 before the slip detector),
        transient 13 of 16 (7 of 16 before); see the known issues
@@ -1083,21 +1220,58 @@ missed too, and these weaknesses are known.
      - The first frame after two silent slots in lock (a time set ends the
        stream, and the next one goes on along the old grid) carries an arrival
        time up to 1.07 samples off the plant's, against a bound of 0.4, with
-       SYN_OK and no TSET. The large build shows it at seed 7 and the small
-       build at seeds 1 to 3. Frames after one silent slot stay in bound.
+       SYN_OK and no TSET. Both builds show it at seed 7, and the small build
+       at seeds 1 to 3 too. Frames after one silent slot stay in bound.
+   * - ``tb_probe_commit_unlocked``
+     - In the large build at seed 7 the first frame in lock of port 0, after
+       its commit to OQPSK F = 2 while it searched noise, carries an arrival
+       time 0.81 samples off the plant's against a bound of 0.8 (0.1 of a
+       symbol). Seeds 1 and 2 and the small build at seeds 1 to 3 and 7 pass.
+       The specification holds the lock back after an enable, a reset, a signal
+       step or a loss of lock, but names no wait after a commit that a searching
+       port takes at once.
+   * - ``tb_probe_evm``
+     - In the large build at seed 7 the first frame in lock of port 2 (OQPSK
+       F = 1 at 16 dB, after a reset, an enable and the 512-symbol wait)
+       carries an arrival time 0.59 samples off the plant's, against a bound
+       of 0.4. Every EVM check of the test passes. The EVM measured at 16 dB is
+       1.2 (QPSK) and 1.6 (OQPSK) times N0/Es, so the receiver adds error of
+       its own that the test does not bound.
    * - ``tb_rec_slip_missing_header``
      - Both builds deliver the complement payload with SYN_OK for a frame
        slipped by 180 degrees just after its header when the next header is
        missing (the inverted payload below). This is data corruption.
    * - ``tb_range_short``
-     - In the large build every bias and RMS figure now meets its target (616
-       timestamps, bias 0.0013 and RMS 0.0177 of a symbol overall), and the
-       first frames in lock at -200 ppm are no longer off. The test still
-       fails, because the first frame in lock of port 2 in trial 0 at 0 ppm
-       fails its syndrome: the timing loop swaps by half a symbol 60 symbols
-       into its payload, and the symbol left out spoils the frame. A swap
-       inside a payload always costs that frame (see the synchronization
-       design, Half-symbol slips). The small build passes.
+     - In the large build the first frame in lock of port 2 (0 ppm, trial 0,
+       delay 83.08 samples) fails its syndrome at 8 dB, where the model's
+       decoder has no error in 20,000 frames. Every bias and RMS figure is met
+       (overall 0.0014 and 0.0185 of a symbol). The outcome moves with the
+       testbench's random stream, which other testbench changes shift. With
+       the stream of main 10581f7 the run failed on its RMS instead, 0.0301 of
+       a symbol at -200 ppm on port 3 over 52 timestamps, because two first
+       frames in lock (port 3 in trial 0 and port 2 in trial 2 at -200 ppm)
+       carried arrival times 0.67 samples off the plant's, where every other
+       frame was within 0.27 samples, and ``tb_rec_freq_far_busy`` failed with
+       an arrival time 0.424 samples off on its first frame in lock (bound
+       0.4). The specification holds the lock back so that the first frame in
+       lock carries a settled arrival time. The small build passes, and the
+       large build passes at seeds 1 to 4, but three of those runs have a
+       first frame in lock 0.47 to 0.60 samples off. The full range
+       measurement run (``make sim BUILD=large TEST=range EBN0=8
+       PPM=-200,-180,0,200 SEEDS=20``) meets its targets but has 9 of its
+       5,519 timestamps more than 0.4 samples off, 6 of them on the first
+       frame in lock and 3 in mid-stream (up to 0.84 samples). With the timing
+       loop's slip detector the run at ``SEED=7`` meets every figure (bias
+       0.0013 and RMS 0.0177 of a symbol overall) with no first frame in lock
+       off, but the same frame still fails its syndrome: the timing is half a
+       symbol off as the lock is declared, and the slip detector swaps 60
+       symbols into the payload, where the symbol left out spoils the frame.
+   * - ``tb_rec_freq_far``
+     - In the large build the first frame in lock carries an arrival time 0.68
+       samples off the plant's, and the first good frame after the step back
+       to -1% 0.45 samples, against the per-frame bound of 0.4 samples (0.1 of
+       a symbol). Recovery stays within its bound (8.17 slots at most). The
+       small build passes. The symptom is that of ``tb_range_short``.
    * - ``tb_fer_short``
      - At 4.15 dB the small build has 11 frame errors in 302 frames and the
        large build 3 in 299, just above the limit of 1e-2. This is the FER
@@ -1135,9 +1309,12 @@ missed too, and these weaknesses are known.
        first good packet 12.2 slots after a clean signal starts when the first
        true header falls just after the lock wait and the decoder is busy with
        three other ports, against the bound of 12. The recovery tests measure
-       8.2 to 11.2 slots in their cases on the small build, and at most 11.16
-       slots on the large build (``make test BUILD=large SEED=7``). Only port 0
-       carries traffic in them, so the decoder is never busy with other ports.
+       8.2 to 11.2 slots in their cases on the small build, and at most 9.16
+       slots on the large build (``make test BUILD=large SEED=7``). With the
+       decoder busy with three other ports (the ``_busy`` tests) they take
+       9.69 slots for the false header and 11.69 for the frequency steps.
+       None of them places the first true header just after the lock wait as
+       the case above does, so that case is still not simulated.
    * - frame synchronizer size
      - ``rtl/rx/cvt_fsync.v`` has grown to about 850 lines, past the size at
        which a module should be split.
