@@ -854,7 +854,11 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
        of port 2 (0 ppm, trial 0) still fails its syndrome: fails
    * - ``make run-tb_rec_oqpsk_pairing`` and ``make run-tb_rec_freq_transient``, both builds, ``SEED=1`` to ``8``, with the timing loop's slip detector
      - pairing passes 16 of 16 runs (0 of 16 before the slip detector),
-       transient 13 of 16 (7 of 16 before); see the known issues
+       transient 13 of 16 (7 of 16 before); see the known issues. These runs
+       were made one step before the committed version, whose carrier wait
+       clears the timing integrator where this one froze it. The committed
+       version passes both tests in both builds at ``SEED=7``, and the sweep
+       has not been repeated on it.
    * - ``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200 JOBS=2``, committed RTL
      - 192 of 200 trials (96.0%, 95% interval 92.3 to 98.0%) decode within
        eight frames, target 95%: met
@@ -1204,7 +1208,8 @@ missed too, and these weaknesses are known.
        bound stays, and the test is a known issue.
    * - ``tb_rec_freq_transient`` at other seeds (weakness)
      - The test passes in both builds at ``SEED=7``. Over seeds 1 to 8 it
-       passes 13 of 16 runs: at seed 4 of the large build and seed 6 of both
+       passed 13 of 16 runs one step before the committed version (see the
+       results above): at seed 4 of the large build and seed 6 of both
        builds the first good packet after the transient is 0.50 to 1.51
        samples off, against 0.4. The phase loop settles 90 degrees away only
        late after the transient, and the OQPSK timing loop then slides half a
