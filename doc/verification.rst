@@ -1241,7 +1241,12 @@ missed too, and these weaknesses are known.
        carries an arrival time 0.59 samples off the plant's, against a bound
        of 0.4. Every EVM check of the test passes. The EVM measured at 16 dB is
        1.2 (QPSK) and 1.6 (OQPSK) times N0/Es, so the receiver adds error of
-       its own that the test does not bound.
+       its own that the test does not bound. Since the timing loop's slip
+       detector and carrier wait the small build fails too at seed 7, where
+       it passed before: the first frame in lock of the OQPSK trial at 16 dB
+       is 1.04 samples off, because the lock is declared while the coarse loop
+       still acquires and the timing, driven by its proportional path alone,
+       is sliding.
    * - ``tb_rec_slip_missing_header``
      - Both builds deliver the complement payload with SYN_OK for a frame
        slipped by 180 degrees just after its header when the next header is
@@ -1276,7 +1281,11 @@ missed too, and these weaknesses are known.
        samples off the plant's, and the first good frame after the step back
        to -1% 0.45 samples, against the per-frame bound of 0.4 samples (0.1 of
        a symbol). Recovery stays within its bound (8.17 slots at most). The
-       small build passes. The symptom is that of ``tb_range_short``.
+       symptom is that of ``tb_range_short``. With the testbench's current
+       random stream the small build fails at seed 7 too: before the slip
+       detector three stamps are up to 0.83 samples off, and with it the
+       stamps are in bound but the first good packet after the step back to
+       -1% leaves 0.16 slots after the end of its 12th slot.
    * - ``tb_fer_short``
      - At 4.15 dB the small build has 11 frame errors in 302 frames and the
        large build 3 in 299, just above the limit of 1e-2. This is the FER
