@@ -1,63 +1,81 @@
 // Top-level tests, included in tb_top
 
+// A test runs in a fork of its own, so that Verilator compiles it as a function
+// of its own rather than inlining every test into one initial block. The forked
+// process takes over the caller's random state and hands it back, so the
+// stimulus is that of a plain call.
+`define TB_TEST_FORK(CALL) \
+  begin \
+    random_state = process::self().get_randstate(); \
+    fork \
+      begin \
+        process::self().set_randstate(random_state); \
+        CALL; \
+        random_state = process::self().get_randstate(); \
+      end \
+    join \
+    process::self().set_randstate(random_state); \
+  end
+
 task automatic run_test(string name);
+  string random_state;
   case (name)
-    "tb_smoke": fork test_smoke(); join
-    "tb_tx_launch": fork test_tx_launch(); join
-    "tb_launch_one_ahead": fork test_launch_one_ahead(); join
-    "tb_reset_halves": fork test_reset_halves(); join
-    "tb_backpressure": fork test_backpressure(); join
-    "tb_large_smoke": fork test_large_smoke(); join
-    "tb_skip_stuff_header": fork test_skip_stuff_header(); join
-    "tb_ports_finish_stall": fork test_ports_finish_stall(); join
-    "tb_power_step": fork test_power_step(); join
-    "tb_slip180": fork test_slip180(); join
-    "tb_strobe_error": fork test_strobe_error(); join
-    "tb_pps": fork test_pps(); join
-    "tb_launch_armed": fork test_launch_armed(); join
-    "tb_mode_change": fork test_mode_change(); join
-    "tb_mode_limit": fork test_mode_limit(); join
-    "tb_zero_payload": fork test_zero_payload(); join
-    "tb_smoke_random_start": fork test_smoke(); join
-    "tb_reset_halves_random_start": fork test_reset_halves(); join
-    "tb_idle_gaps": fork test_idle_gaps(); join
-    "tb_oqpsk_phases": fork test_oqpsk_phases(); join
-    "tb_static_phase": fork test_static_phase(); join
-    "tb_tset_rx": fork test_tset_rx(); join
-    "tb_commit_rx": fork test_commit_rx(); join
-    "tb_launch_sweep": fork test_launch_sweep(1'b0); join
-    "tb_launch_sweep_random_start": fork test_launch_sweep(1'b1); join
-    "tb_launch_tset_limit": fork test_launch_tset_limit(); join
-    "tb_throughput": fork test_throughput(frames_or(40)); join
-    "sim_throughput": fork begin
+    "tb_smoke": `TB_TEST_FORK(test_smoke())
+    "tb_tx_launch": `TB_TEST_FORK(test_tx_launch())
+    "tb_launch_one_ahead": `TB_TEST_FORK(test_launch_one_ahead())
+    "tb_reset_halves": `TB_TEST_FORK(test_reset_halves())
+    "tb_backpressure": `TB_TEST_FORK(test_backpressure())
+    "tb_large_smoke": `TB_TEST_FORK(test_large_smoke())
+    "tb_skip_stuff_header": `TB_TEST_FORK(test_skip_stuff_header())
+    "tb_ports_finish_stall": `TB_TEST_FORK(test_ports_finish_stall())
+    "tb_power_step": `TB_TEST_FORK(test_power_step())
+    "tb_slip180": `TB_TEST_FORK(test_slip180())
+    "tb_strobe_error": `TB_TEST_FORK(test_strobe_error())
+    "tb_pps": `TB_TEST_FORK(test_pps())
+    "tb_launch_armed": `TB_TEST_FORK(test_launch_armed())
+    "tb_mode_change": `TB_TEST_FORK(test_mode_change())
+    "tb_mode_limit": `TB_TEST_FORK(test_mode_limit())
+    "tb_zero_payload": `TB_TEST_FORK(test_zero_payload())
+    "tb_smoke_random_start": `TB_TEST_FORK(test_smoke())
+    "tb_reset_halves_random_start": `TB_TEST_FORK(test_reset_halves())
+    "tb_idle_gaps": `TB_TEST_FORK(test_idle_gaps())
+    "tb_oqpsk_phases": `TB_TEST_FORK(test_oqpsk_phases())
+    "tb_static_phase": `TB_TEST_FORK(test_static_phase())
+    "tb_tset_rx": `TB_TEST_FORK(test_tset_rx())
+    "tb_commit_rx": `TB_TEST_FORK(test_commit_rx())
+    "tb_launch_sweep": `TB_TEST_FORK(test_launch_sweep(1'b0))
+    "tb_launch_sweep_random_start": `TB_TEST_FORK(test_launch_sweep(1'b1))
+    "tb_launch_tset_limit": `TB_TEST_FORK(test_launch_tset_limit())
+    "tb_throughput": `TB_TEST_FORK(test_throughput(frames_or(40)))
+    "sim_throughput": `TB_TEST_FORK(begin
       // Random host backpressure, with the receive host ready half of the time
       sink_ready_percent = 50;
       test_throughput(frames_or(2000));
-    end join
-    "tb_rec_barker_payload": fork test_rec_barker_payload(); join
-    "tb_rec_rotation": fork test_rec_rotation(); join
-    "tb_rec_oqpsk_pairing": fork test_rec_oqpsk_pairing(); join
-    "tb_rec_freq_far": fork test_rec_freq_far(); join
-    "tb_rec_freq_transient": fork test_rec_freq_transient(); join
-    "tb_rec_unlocked_far": fork test_rec_unlocked_far(); join
-    "tb_rec_slip180": fork test_rec_slip180(); join
-    "tb_rec_slip_missing_header": fork test_rec_slip_missing_header(); join
-    "tb_rec_step20": fork test_rec_step20(); join
-    "tb_rec_midstream_loss": fork test_rec_midstream_loss(); join
-    "tb_rec_failure_count": fork test_rec_failure_count(); join
-    "tb_rec_missing_headers": fork test_rec_missing_headers(); join
-    "tb_rec_barker_payload_busy": fork test_rec_busy("barker_payload"); join
-    "tb_rec_freq_far_busy": fork test_rec_busy("freq_far"); join
-    "tb_rec_missing_headers_busy": fork test_rec_busy("missing_headers"); join
-    "tb_acquisition_plus": fork test_acquisition_short(0.01); join
-    "tb_acquisition_minus": fork test_acquisition_short(-0.01); join
-    "tb_fer_short": fork test_fer_short(); join
-    "sim_range": fork sim_range(); join
-    "sim_acq": fork sim_acq(); join
-    "sim_fer": fork sim_fer(); join
+    end)
+    "tb_rec_barker_payload": `TB_TEST_FORK(test_rec_barker_payload())
+    "tb_rec_rotation": `TB_TEST_FORK(test_rec_rotation())
+    "tb_rec_oqpsk_pairing": `TB_TEST_FORK(test_rec_oqpsk_pairing())
+    "tb_rec_freq_far": `TB_TEST_FORK(test_rec_freq_far())
+    "tb_rec_freq_transient": `TB_TEST_FORK(test_rec_freq_transient())
+    "tb_rec_unlocked_far": `TB_TEST_FORK(test_rec_unlocked_far())
+    "tb_rec_slip180": `TB_TEST_FORK(test_rec_slip180())
+    "tb_rec_slip_missing_header": `TB_TEST_FORK(test_rec_slip_missing_header())
+    "tb_rec_step20": `TB_TEST_FORK(test_rec_step20())
+    "tb_rec_midstream_loss": `TB_TEST_FORK(test_rec_midstream_loss())
+    "tb_rec_failure_count": `TB_TEST_FORK(test_rec_failure_count())
+    "tb_rec_missing_headers": `TB_TEST_FORK(test_rec_missing_headers())
+    "tb_rec_barker_payload_busy": `TB_TEST_FORK(test_rec_busy("barker_payload"))
+    "tb_rec_freq_far_busy": `TB_TEST_FORK(test_rec_busy("freq_far"))
+    "tb_rec_missing_headers_busy": `TB_TEST_FORK(test_rec_busy("missing_headers"))
+    "tb_acquisition_plus": `TB_TEST_FORK(test_acquisition_short(0.01))
+    "tb_acquisition_minus": `TB_TEST_FORK(test_acquisition_short(-0.01))
+    "tb_fer_short": `TB_TEST_FORK(test_fer_short())
+    "sim_range": `TB_TEST_FORK(sim_range())
+    "sim_acq": `TB_TEST_FORK(sim_acq())
+    "sim_fer": `TB_TEST_FORK(sim_fer())
     default: begin
-      if (name.substr(0, 11) == "tb_loopback_") fork test_loopback_one(name); join
-      else if (name.substr(0, 8) == "tb_probe_") fork run_probe_test(name); join
+      if (name.substr(0, 11) == "tb_loopback_") `TB_TEST_FORK(test_loopback_one(name))
+      else if (name.substr(0, 8) == "tb_probe_") `TB_TEST_FORK(run_probe_test(name))
       else fail($sformatf("unknown test %s", name));
     end
   endcase

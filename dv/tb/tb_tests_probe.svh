@@ -1,35 +1,36 @@
 // Top-level tests of register, time base and receive rules at their exact edges, included in tb_top
 
 task automatic run_probe_test(string name);
+  string random_state;
   case (name)
-    "tb_probe_regs": fork probe_regs(); join
-    "tb_probe_pps": fork probe_pps(); join
-    "tb_probe_tset_ports": fork probe_tset_ports(); join
-    "tb_probe_rx_disable": fork probe_rx_disable(); join
-    "tb_probe_mode_ports": fork probe_mode_ports(); join
-    "tb_probe_port_rates": fork probe_port_rates(); join
-    "tb_probe_bad_commit": fork probe_bad_commit(); join
-    "tb_probe_tset_inflight": fork probe_tset_inflight(); join
-    "tb_probe_silent_slots": fork probe_silent_slots(); join
-    "tb_probe_disable_busy": fork probe_disable_busy(); join
-    "tb_probe_tx_disable_encoder": fork probe_tx_disable_encoder(); join
-    "tb_probe_encoder_race": fork probe_encoder_race(); join
-    "tb_probe_axil": fork probe_axil(); join
-    "tb_probe_tx_packets": fork probe_tx_packets(); join
-    "tb_probe_port_iterations": fork probe_port_iterations(); join
-    "tb_probe_bpsk_failures": fork probe_bpsk_failures(); join
-    "tb_probe_slip_modes": fork probe_slip_modes(); join
-    "tb_probe_reset_traffic": fork probe_reset_traffic(); join
-    "tb_probe_failure_discard": fork probe_failure_discard(); join
-    "tb_probe_commit_capture": fork probe_commit_capture(); join
-    "tb_probe_strobe_gaps": fork probe_strobe_gaps(); join
-    "tb_probe_grid_lead_min": fork probe_grid_lead_min(); join
-    "tb_probe_hostdrop_ports": fork probe_hostdrop_ports(); join
-    "tb_probe_tx_cut": fork probe_tx_cut(); join
-    "tb_probe_rx_disable_missing": fork probe_rx_disable_missing(); join
-    "tb_probe_commit_unlocked": fork probe_commit_unlocked(); join
-    "tb_probe_evm": fork probe_evm(); join
-    "tb_probe_ingest_pause": fork probe_ingest_pause(); join
+    "tb_probe_regs": `TB_TEST_FORK(probe_regs())
+    "tb_probe_pps": `TB_TEST_FORK(probe_pps())
+    "tb_probe_tset_ports": `TB_TEST_FORK(probe_tset_ports())
+    "tb_probe_rx_disable": `TB_TEST_FORK(probe_rx_disable())
+    "tb_probe_mode_ports": `TB_TEST_FORK(probe_mode_ports())
+    "tb_probe_port_rates": `TB_TEST_FORK(probe_port_rates())
+    "tb_probe_bad_commit": `TB_TEST_FORK(probe_bad_commit())
+    "tb_probe_tset_inflight": `TB_TEST_FORK(probe_tset_inflight())
+    "tb_probe_silent_slots": `TB_TEST_FORK(probe_silent_slots())
+    "tb_probe_disable_busy": `TB_TEST_FORK(probe_disable_busy())
+    "tb_probe_tx_disable_encoder": `TB_TEST_FORK(probe_tx_disable_encoder())
+    "tb_probe_encoder_race": `TB_TEST_FORK(probe_encoder_race())
+    "tb_probe_axil": `TB_TEST_FORK(probe_axil())
+    "tb_probe_tx_packets": `TB_TEST_FORK(probe_tx_packets())
+    "tb_probe_port_iterations": `TB_TEST_FORK(probe_port_iterations())
+    "tb_probe_bpsk_failures": `TB_TEST_FORK(probe_bpsk_failures())
+    "tb_probe_slip_modes": `TB_TEST_FORK(probe_slip_modes())
+    "tb_probe_reset_traffic": `TB_TEST_FORK(probe_reset_traffic())
+    "tb_probe_failure_discard": `TB_TEST_FORK(probe_failure_discard())
+    "tb_probe_commit_capture": `TB_TEST_FORK(probe_commit_capture())
+    "tb_probe_strobe_gaps": `TB_TEST_FORK(probe_strobe_gaps())
+    "tb_probe_grid_lead_min": `TB_TEST_FORK(probe_grid_lead_min())
+    "tb_probe_hostdrop_ports": `TB_TEST_FORK(probe_hostdrop_ports())
+    "tb_probe_tx_cut": `TB_TEST_FORK(probe_tx_cut())
+    "tb_probe_rx_disable_missing": `TB_TEST_FORK(probe_rx_disable_missing())
+    "tb_probe_commit_unlocked": `TB_TEST_FORK(probe_commit_unlocked())
+    "tb_probe_evm": `TB_TEST_FORK(probe_evm())
+    "tb_probe_ingest_pause": `TB_TEST_FORK(probe_ingest_pause())
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
