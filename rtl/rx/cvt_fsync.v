@@ -5,10 +5,10 @@
 // step of the search, verify and lock state machine. Every header found sets
 // the rotation and OQPSK rail pairing used to derotate the payload that
 // follows, and a data header in lock stamps the frame and opens it to the
-// demapper. A data frame is closed only at the next header position, and it
-// is discarded when that header shows another rotation, because a carrier
-// slip may then have inverted its payload. The decoder's result for every
-// frame ends a lock whose frames keep failing.
+// demapper. A data frame is closed only at the next header found in the same
+// lock, and it is discarded when that header shows a half turn, or when the
+// lock ends first, because a carrier slip may have inverted its payload. The
+// decoder's result for every frame ends a lock whose frames keep failing.
 
 module cvt_fsync (
     input wire clk,
@@ -200,6 +200,9 @@ module cvt_fsync (
   wire                idle_shifted;
   wire [METRIC_W-1:0] data_held_metric;
   wire [METRIC_W-1:0] idle_held_metric;
+  wire [HEADER_SYMBOLS-1:0] sign_window_i;
+  wire [HEADER_SYMBOLS-1:0] sign_window_q;
+  wire [HEADER_SYMBOLS-1:0] sign_window_q_last;
   reg  [         1:0] rotation_reg;
   reg                 shifted_reg;
 
@@ -220,7 +223,10 @@ module cvt_fsync (
       .idle_rotation   (idle_rotation),
       .idle_shifted    (idle_shifted),
       .data_held_metric(data_held_metric),
-      .idle_held_metric(idle_held_metric)
+      .idle_held_metric(idle_held_metric),
+      .window_i        (sign_window_i),
+      .window_q        (sign_window_q),
+      .window_q_last   (sign_window_q_last)
   );
 
   // EVM error terms
@@ -485,6 +491,22 @@ module cvt_fsync (
   wire chosen_shifted = held_choice ? held_shifted : free_shifted;
   wire [1:0] chosen_rotation = held_choice ? held_rotation : free_rotation;
 
+  // Split header at the nominal position, ready by the late position's decision
+  wire split_found;
+
+  cvt_fsync_split u_split (
+      .clk          (clk),
+      .rst          (!run),
+      .start        (decide && (state_reg == LOCKED) && at_nominal),
+      .bpsk         (bpsk),
+      .held_rotation(rotation_reg),
+      .held_shifted (held_shifted),
+      .window_i     (sign_window_i),
+      .window_q     (sign_window_q),
+      .window_q_last(sign_window_q_last),
+      .found        (split_found)
+  );
+
   // Loop settling
   // Lock is declared no earlier than 512 symbols after reset, a signal step or
   // a loss of lock, and no earlier than 320 symbols after the coarse loop's
@@ -560,19 +582,25 @@ module cvt_fsync (
   end
 
   // Frame close
-  // A frame waits from its last payload symbol for the next header position.
-  // A header that turns the held rotation by 180 degrees at the same pairing,
-  // or the return to search after failures, discards it. Any other header, or
-  // none, closes it. Only the half turn is discarded, because it alone can
-  // leave a codeword, and a carrier that still drifts during acquisition
-  // moves the rotation a quarter turn at a time. The frame's EVM sums are kept
-  // for the close, because a data header in the same step starts the next
-  // frame's sums.
+  // A frame waits from its last payload symbol for the next header found in
+  // lock, across up to two missing headers, which leave the held rotation as
+  // it was. A header that turns the held rotation by 180 degrees at the same
+  // pairing discards it, and any other header closes it, as does a missing
+  // header split by a half turn, whose first symbols still show the held
+  // rotation. A lock that ends first (third miss or fourth failure) discards
+  // it with the loss, because no header will ever confirm its rotation. Only
+  // the half turn is discarded, because it alone can leave a codeword, and a
+  // carrier that still drifts during acquisition moves the rotation a quarter
+  // turn at a time. The frame's EVM sums are kept for the close, because a
+  // data header in the same step starts the next frame's sums.
   wire half_turn = !held_choice && (chosen_rotation == (held_rotation ^ 2'd2)) &&
       (chosen_shifted == held_shifted);
+  wire miss_final = at_late && (miss_count_reg + 1'b1 == MISS_LIMIT);
+  wire split_confirm = at_late && !header && !fail_trip && split_found;
   wire end_resolve = decide && end_wait_reg && (state_reg == LOCKED) &&
-      (fail_trip || header || at_late);
-  wire end_discard = fail_trip || (header && half_turn);
+      (fail_trip || header || miss_final || split_confirm);
+  wire end_discard = header ? half_turn : !split_confirm;
+  wire end_turned = header && half_turn;
 
   wire [ERR_W-1:0] pair_error_q = shifted_reg ? error_q_last_reg : error_q_reg;
   wire [WINDOW_W-1:0] header_window_q = chosen_shifted ? window_q_last_reg : window_q_reg;
@@ -707,7 +735,7 @@ module cvt_fsync (
           end_evm_ref_reg <= evm_ref_reg;
           if (end_discard) abort_reg <= 1'b1;
           else frame_end_reg <= 1'b1;
-          ev_discard_reg <= end_discard && !fail_trip;
+          ev_discard_reg <= end_turned;
         end
       end
     end
@@ -741,7 +769,7 @@ module cvt_fsync (
   // A frame discarded after a half turn counts as failed when it is
   // discarded, because it is never decoded. A carrier that keeps turning would
   // otherwise have every frame discarded and the lock would never end.
-  wire discard_counted = end_resolve && end_discard && !fail_trip;
+  wire discard_counted = end_resolve && end_turned;
   wire result_failed = result_counted && !result_ok;
   wire [2:0] fail_sum = fail_count_reg + {2'd0, result_failed} + {2'd0, discard_counted};
 

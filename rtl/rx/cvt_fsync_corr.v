@@ -26,7 +26,11 @@ module cvt_fsync_corr (
     output reg [1:0] idle_rotation,
     output reg       idle_shifted,
     output reg [4:0] data_held_metric,
-    output reg [4:0] idle_held_metric
+    output reg [4:0] idle_held_metric,
+
+    output wire [`CVT_HEADER_SYMBOLS-1:0] window_i,
+    output wire [`CVT_HEADER_SYMBOLS-1:0] window_q,
+    output wire [`CVT_HEADER_SYMBOLS-1:0] window_q_last
 );
 
   localparam HEADER_W = `CVT_HEADER_SYMBOLS;
@@ -119,6 +123,7 @@ module cvt_fsync_corr (
   // Windows, newest symbol in bit 0
   reg [HEADER_W-1:0] window_i_reg;
   reg [HEADER_W-1:0] window_q_reg;
+  reg                q_oldest_reg;
   reg                count_valid_reg;
   reg                metric_valid_reg;
   reg [ COUNT_W-1:0] data_i_reg;
@@ -132,6 +137,7 @@ module cvt_fsync_corr (
     if (rst) begin
       window_i_reg     <= {HEADER_W{1'b0}};
       window_q_reg     <= {HEADER_W{1'b0}};
+      q_oldest_reg     <= 1'b0;
       count_valid_reg  <= 1'b0;
       metric_valid_reg <= 1'b0;
       data_i_reg       <= {COUNT_W{1'b0}};
@@ -142,6 +148,7 @@ module cvt_fsync_corr (
       if (advance) begin
         window_i_reg <= {window_i_reg[HEADER_W-2:0], sign_i};
         window_q_reg <= {window_q_reg[HEADER_W-2:0], sign_q};
+        q_oldest_reg <= window_q_reg[HEADER_W-1];
       end
       count_valid_reg  <= advance;
       metric_valid_reg <= count_valid_reg;
@@ -252,5 +259,10 @@ module cvt_fsync_corr (
       end
     end
   end
+
+  // Sign windows for the split-header check, the Q rail also one symbol back
+  assign window_i      = window_i_reg;
+  assign window_q      = window_q_reg;
+  assign window_q_last = {q_oldest_reg, window_q_reg[HEADER_W-1:1]};
 
 endmodule

@@ -180,6 +180,8 @@ module tb_fsync;
   bit frame_must[int];
   int frame_head[int];
   int frame_received[int];
+  int frame_closed[int];
+  int frame_aborted[int];
 
   // Received stream: transmitter index and rotation of each symbol
   int rx_tx[$];
@@ -215,6 +217,8 @@ module tb_fsync;
     frame_slipped[number] = 1'b0;
     frame_head[number] = head;
     frame_received[number] = 0;
+    frame_closed[number] = 0;
+    frame_aborted[number] = 0;
     for (int k = 0; k < slot; k++) begin
       int ideal_i;
       int ideal_q;
@@ -274,6 +278,10 @@ module tb_fsync;
   int skip_frame;
   int stuff_frame;
   int slip_frame;
+  int slip_pos;
+  int slip_misses;
+  int split_at;
+  bit split_idle;
   int spin_from;
   int set_frame;
   int loss_frame;
@@ -284,6 +292,8 @@ module tb_fsync;
   int fail_delay;
   int fail_runs;
   int expected_losses;
+  int expected_discards;
+  int expected_aborts;
 
   task automatic build();
     int idle_run = 0;
@@ -291,10 +301,12 @@ module tb_fsync;
       bit idle;
       bit bad;
       if (beacon) idle = 1'b0;
-      else if (f == skip_frame - 1 || f == stuff_frame - 1) idle = 1'b1;
+      else if (f == skip_frame - 1 || f == stuff_frame - 1 || (split_idle && f == slip_frame + 1))
+        idle = 1'b1;
       else if (f == skip_frame || f == stuff_frame || f == slip_frame || f == set_frame ||
-               f == wrap_frame || f == miss_frame + 2 || f == disable_frame || f == weak_frame ||
-               (spin_from >= 0 && f >= spin_from))
+               f == wrap_frame || f == miss_frame - 1 || f == miss_frame + 2 || f == loss_frame - 1 ||
+               f == disable_frame || f == weak_frame || (spin_from >= 0 && f >= spin_from) ||
+               (split_at >= 0 && f == slip_frame + 1))
         idle = 1'b0;
       else if (idle_run > 0) begin
         idle = 1'b1;
@@ -304,7 +316,8 @@ module tb_fsync;
         if (idle) idle_run = $urandom_range(3);
       end
       bad = (loss_frame >= 0 && f >= loss_frame && f < loss_frame + 3) ||
-          (miss_frame >= 0 && f >= miss_frame && f < miss_frame + 2);
+          (miss_frame >= 0 && f >= miss_frame && f < miss_frame + 2) ||
+          (slip_frame >= 0 && f > slip_frame && f <= slip_frame + slip_misses);
       add_frame(f, idle, bad);
     end
     // One spare symbol for the OQPSK pairing at the end
@@ -319,8 +332,10 @@ module tb_fsync;
       for (int m = first_tx; m < tx_i.size() - 1; m++) begin
         int f = tx_frame[m];
         if (f == skip_frame - 1 && tx_pos[m] == slot - 2) continue;
-        if ((f == slip_frame || (spin_from >= 0 && f >= spin_from)) && tx_pos[m] == 70)
-          r = (r + 2) % 4;
+        if (f == slip_frame && split_at < 0 && tx_pos[m] == slip_pos) r = (r + 2) % 4;
+        // A half turn inside the next header splits it
+        if (split_at >= 0 && f == slip_frame + 1 && tx_pos[m] == split_at) r = (r + 2) % 4;
+        if (spin_from >= 0 && f >= spin_from && tx_pos[m] == 70) r = (r + 2) % 4;
         if (loss_frame >= 0 && f == loss_frame + 3 && tx_pos[m] == 0)
           r = (mod == 0) ? r : (r + 1) % 4;
         if (f == disable_frame && tx_pos[m] == 50) disable_at = rx_tx.size();
@@ -333,7 +348,7 @@ module tb_fsync;
         end
       end
     end
-    if (slip_frame >= 0) frame_slipped[slip_frame] = 1'b1;
+    if (slip_frame >= 0 && split_at < 0) frame_slipped[slip_frame] = 1'b1;
     for (int f = 0; f < num_frames; f++)
       if (spin_from >= 0 && f >= spin_from) frame_slipped[f] = 1'b1;
 
@@ -349,6 +364,8 @@ module tb_fsync;
       // once a slot, so its acquisition gets more slots.
       // A loss restarts the loops, and the lock waits for them as after a reset
       if (loss_frame >= 0 && f >= loss_frame && f < loss_frame + 3 + after_reset) must = 1'b0;
+      if (slip_misses == 3 && f > slip_frame && f <= slip_frame + 3 + after_reset) must = 1'b0;
+      if (split_at >= 0 && f == slip_frame + 1) must = 1'b0;
       if (disable_frame >= 0 && f >= disable_frame && f <= disable_frame + after_reset) must = 1'b0;
       if (beacon) must = 1'b0;
       if (spin_from >= 0 && f >= spin_from) must = 1'b0;
@@ -450,6 +467,7 @@ module tb_fsync;
   int losses = 0;
   int restarts = 0;
   int discards = 0;
+  int loss_events = 0;
   int starts = 0;
   int ev_frames = 0;
   int boundaries = 0;
@@ -490,9 +508,11 @@ module tb_fsync;
         check(current >= 0 && (current == slip_frame || (spin_from >= 0 && current >= spin_from)),
               $sformatf("frame %0d discarded", current));
       end
+      if (ev_loss || ev_discard) loss_events++;
       if (frame_abort) begin
         aborts++;
         check(current >= 0, "frame_abort without a frame");
+        if (current >= 0 && !current_false) frame_aborted[current]++;
         current = -1;
       end
       if (frame_start) begin
@@ -559,6 +579,10 @@ module tb_fsync;
       end
       if (frame_end) begin
         check(current >= 0, "frame_end outside a frame");
+        if (current >= 0 && !current_false) begin
+          frame_closed[current]++;
+          check(!frame_slipped[current], $sformatf("slipped frame %0d closed", current));
+        end
         check(current_count == payload_symbols, $sformatf(
               "frame_end after %0d symbols", current_count));
         check(frame_evm_ref == ((mod == 0) ? 32'd274406900 : 32'd137391528), "EVM reference sum");
@@ -617,6 +641,10 @@ module tb_fsync;
     if (!$value$plusargs("fail_runs=%d", fail_runs)) fail_runs = 0;
     if (!$value$plusargs("weak_header=%d", weak_header)) weak_header = 1'b0;
     if (!$value$plusargs("dark_slots=%d", dark_slots)) dark_slots = 0;
+    if (!$value$plusargs("slip_pos=%d", slip_pos)) slip_pos = 70;
+    if (!$value$plusargs("slip_misses=%d", slip_misses)) slip_misses = 0;
+    if (!$value$plusargs("split_at=%d", split_at)) split_at = -1;
+    if (!$value$plusargs("split_idle=%d", split_idle)) split_idle = 1'b0;
     if (mod == 0) rotation = rotation & 2;
     slot = (mod == 0) ? 269 : 141;
     payload_symbols = (mod == 0) ? 256 : 128;
@@ -630,15 +658,26 @@ module tb_fsync;
     // A discarded frame counts as failed, so the runs of failures go without
     // the slip
     slip_frame = (beacon || fail_runs != 0) ? -1 : 21;
-    set_frame = beacon ? -1 : 26;
+    // Three misses after the slip end the lock, and the time set would fall
+    // in the wait that follows
+    set_frame = (beacon || slip_misses == 3) ? -1 : 26;
     loss_frame = beacon ? -1 : 32;
     miss_frame = beacon ? -1 : 6;
     wrap_frame = 4;
     disable_frame = beacon ? -1 : 42;
     weak_frame = weak_header ? 19 : -1;
     if (!$value$plusargs("spin_from=%d", spin_from)) spin_from = -1;
-    // The beacon's return to search after four failing frames is its one loss
-    expected_losses = (spin_from >= 0) ? 2 : 1;
+    // The beacon's return to search after four failing frames is its one loss.
+    // The slipped frame is discarded at the next header found, or with the
+    // loss when its three next headers are missing. The frame before the
+    // three misses of loss_frame, the frame open at the fourth failure of the
+    // spin and the slipped frame of a three-miss loss are aborted with their
+    // losses.
+    expected_losses = 1 + ((spin_from >= 0) ? 1 : 0) + ((slip_misses == 3) ? 1 : 0);
+    expected_discards = ((slip_frame >= 0 && slip_misses < 3 && split_at < 0) ? 1 : 0) +
+        ((spin_from >= 0) ? 4 : 0);
+    expected_aborts = expected_discards + ((loss_frame >= 0) ? 1 : 0) + ((spin_from >= 0) ? 1 : 0) +
+        ((slip_misses == 3) ? 1 : 0);
     // The beacon stream starts so that the settling time after reset ends
     // between a true header and the beacon, which then locks first.
     first_tx = !beacon ? 60 : (mod == 0) ? 56 : 82;
@@ -685,6 +724,13 @@ module tb_fsync;
     end
     check(losses == expected_losses, $sformatf(
           "%0d losses of lock, expected %0d", losses, expected_losses));
+    // The receive port counts both in RX_LOSS with one increment a cycle
+    check(loss_events == losses + discards, $sformatf(
+          "%0d cycles with a loss or discard for %0d losses and %0d discards", loss_events, losses,
+          discards));
+    for (int f = 0; f < num_frames; f++)
+      check(frame_closed[f] + frame_aborted[f] <= 1, $sformatf(
+            "frame %0d closed %0d and aborted %0d times", f, frame_closed[f], frame_aborted[f]));
     if (spin_from < 0) check(lock_state == `CVT_LOCK_LOCKED, "not locked at the end");
     check(ev_frames == starts, $sformatf("%0d ev_frame for %0d frame_start", ev_frames, starts));
     check(llr_starts == starts && llr_dones == frame_ends, $sformatf(
@@ -703,7 +749,8 @@ module tb_fsync;
           ));
     check(llr_aborts == aborts + (disabled_once ? 1 : 0), $sformatf(
           "demapper: %0d aborts for %0d frame_abort", llr_aborts, aborts));
-    check(boundaries >= num_frames - dark_slots - ((spin_from >= 0) ? 18 : 12), $sformatf(
+    // Each loss costs about six slots out of lock
+    check(boundaries >= num_frames - dark_slots - 6 * expected_losses - 6, $sformatf(
           "only %0d frame boundaries", boundaries));
     if (set_frame >= 0) check(tset_checked == 1, "time-set frame not seen");
     if (weak_header)
@@ -721,13 +768,34 @@ module tb_fsync;
       // rotation. A carrier that turns half a turn in every frame has four
       // frames discarded in a row, and the fourth discard ends the lock and
       // aborts the frame then open.
-      if (spin_from < 0)
-        check(discards == ((slip_frame >= 0) ? 1 : 0) && aborts == discards, $sformatf(
-              "%0d frames discarded and %0d aborted, expected the slipped one", discards, aborts));
-      else
-        check(discards == 5 && aborts == 6, $sformatf(
-              "%0d frames discarded and %0d aborted, expected 5 and 6", discards, aborts));
+      check(discards == expected_discards && aborts == expected_aborts, $sformatf(
+            "%0d frames discarded and %0d aborted, expected %0d and %0d", discards, aborts,
+            expected_discards, expected_aborts));
       check(disabled_once, "receive disable not exercised");
+
+      // Frames before missing headers: closed at the header after two
+      // misses, aborted with the loss after three
+      if (frame_received[miss_frame-1] != 0)
+        check(frame_closed[miss_frame-1] == 1 && frame_aborted[miss_frame-1] == 0, $sformatf(
+              "frame %0d before two missing headers closed %0d and aborted %0d times",
+              miss_frame - 1, frame_closed[miss_frame-1], frame_aborted[miss_frame-1]));
+      check(frame_received[loss_frame-1] == 1 && frame_closed[loss_frame-1] == 0 &&
+            frame_aborted[loss_frame-1] == 1, $sformatf(
+            "frame %0d before three missing headers received %0d, closed %0d, aborted %0d times",
+            loss_frame - 1, frame_received[loss_frame-1], frame_closed[loss_frame-1],
+            frame_aborted[loss_frame-1]));
+      // A frame before a split header is confirmed by its first part
+      if (slip_frame >= 0 && split_at >= 0)
+        check(frame_received[slip_frame] == 1 && frame_closed[slip_frame] == 1 &&
+              frame_aborted[slip_frame] == 0, $sformatf(
+              "frame %0d before the split header received %0d, closed %0d, aborted %0d times",
+              slip_frame, frame_received[slip_frame], frame_closed[slip_frame],
+              frame_aborted[slip_frame]));
+      if (slip_frame >= 0 && split_at < 0)
+        check(frame_received[slip_frame] == 1 && frame_closed[slip_frame] == 0 &&
+              frame_aborted[slip_frame] == 1, $sformatf(
+              "slipped frame %0d received %0d, closed %0d, aborted %0d times", slip_frame,
+              frame_received[slip_frame], frame_closed[slip_frame], frame_aborted[slip_frame]));
     end
     if (errors != 0) $fatal(1, "tb_fsync: %0d of %0d checks failed", errors, checks);
     $display("tb_fsync: PASS, %0d checks, %0d frames received, %0d boundaries", checks, starts,

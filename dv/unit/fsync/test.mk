@@ -5,7 +5,9 @@ FSYNC_TESTS := fsync_qpsk_r0 fsync_qpsk_r1 fsync_qpsk_r2 fsync_qpsk_r3 \
 	fsync_bpsk_r0 fsync_bpsk_r2 fsync_qpsk_noisy fsync_oqpsk_noisy fsync_bpsk_noisy \
 	fsync_beacon_qpsk fsync_beacon_oqpsk fsync_beacon_bpsk fsync_beacon_qpsk_quick \
 	fsync_beacon_oqpsk_quick fsync_fail_runs_qpsk fsync_fail_runs_oqpsk fsync_beacon_qpsk_lag \
-	fsync_oqpsk_weak_header fsync_qpsk_spin fsync_dark_restart_qpsk fsync_dark_restart_oqpsk
+	fsync_oqpsk_weak_header fsync_qpsk_spin fsync_dark_restart_qpsk fsync_dark_restart_oqpsk \
+	fsync_slip_miss_qpsk fsync_slip_miss_bpsk fsync_slip_miss2_oqpsk fsync_slip_miss3_qpsk \
+	fsync_split_qpsk fsync_split_oqpsk fsync_split_bpsk
 
 TESTS += $(FSYNC_TESTS)
 
@@ -56,6 +58,21 @@ FSYNC_OPTIONS_fsync_qpsk_spin := +mod=1 +rotation=2 +frames=60 +spin_from=50
 # out of lock and restarts its loops twice, then locks on the frames after.
 FSYNC_OPTIONS_fsync_dark_restart_qpsk := +mod=1 +rotation=1 +dark_slots=14
 FSYNC_OPTIONS_fsync_dark_restart_oqpsk := +mod=2 +rotation=3 +dark_slots=14
+
+# A half turn just after the header of frame 21, whose next one, two or three
+# headers are missing. The slipped frame must never be closed: it is discarded
+# at the next header found, or with the loss at the third miss.
+FSYNC_OPTIONS_fsync_slip_miss_qpsk := +mod=1 +rotation=0 +slip_pos=14 +slip_misses=1
+FSYNC_OPTIONS_fsync_slip_miss_bpsk := +mod=0 +rotation=2 +slip_pos=14 +slip_misses=1
+FSYNC_OPTIONS_fsync_slip_miss2_oqpsk := +mod=2 +rotation=1 +slip_pos=14 +slip_misses=2
+FSYNC_OPTIONS_fsync_slip_miss3_qpsk := +mod=1 +rotation=3 +slip_pos=14 +slip_misses=3
+
+# A half turn inside the header after frame 21, which is then missing: its
+# first symbols confirm frame 21, which must be closed. The OQPSK split header
+# is an idle one at the shifted pairing.
+FSYNC_OPTIONS_fsync_split_qpsk := +mod=1 +rotation=2 +split_at=6
+FSYNC_OPTIONS_fsync_split_oqpsk := +mod=2 +rotation=1 +split_at=4 +split_idle=1
+FSYNC_OPTIONS_fsync_split_bpsk := +mod=0 +rotation=0 +split_at=3
 
 $(addprefix run-,$(FSYNC_TESTS)): run-%:
 	$(call sim,$*,dv/unit/fsync/fsync.f,tb_fsync,$(FSYNC_OPTIONS_$*))
