@@ -94,10 +94,9 @@ CTRL register. A cleared enable holds that half alone in reset:
 * receive half disabled: the chain from the converter to the demapper is held in
   reset, a frame that is not yet complete is abandoned and its slot freed, and
   frames already complete are still decoded and delivered. A frame is complete
-  once it has been closed at the decision on the next header position (13
-  symbols after its last payload symbol, 14 when that header is missing, see
-  "Receive"). A frame whose last LLR has been written but that still waits for
-  this decision is abandoned like one still being received.
+  once it has been closed at the next header found in lock (see "Receive"). A
+  frame whose last LLR has been written but that still waits for that header
+  is abandoned like one still being received.
 
 Setting the enable again starts the half from its reset state. The first frame
 after a transmit enable starts a new stream.
@@ -283,8 +282,9 @@ new header shows another one clearly, by the thresholds of the design
 description. Three missing headers in a row, or four decoded frames in a row
 that fail their syndrome check, return the port to search. Either return
 counts as a loss of lock (RX_LOSS, IRQ_STATUS bit LOSS), and the frame in
-progress is discarded. After the four failures the header position that failed
-is not accepted again for the next four slots. A loss of lock restarts the
+progress, or the frame still waiting for its close, is discarded. After the
+four failures the header position that failed is not accepted again for the
+next four slots. A loss of lock restarts the
 port's frequency, phase and timing loops as a signal step does. A port does not
 lock within 512 symbols of a reset, a receive enable, a signal step or a loss of
 lock, nor within 320 symbols of the coarse frequency loop's first acquisition
@@ -294,13 +294,40 @@ locked within three slots (423 symbols, 807 for BPSK) after that wait ends
 restarts its loops as on a loss of lock and waits again. This restart is not a
 loss of lock and is not counted in RX_LOSS.
 
-A data frame whose next header shows the carrier turned by 180 degrees from its
-own header (at the same OQPSK rail pairing) is discarded, because a carrier
-slip during the frame may have inverted its payload, and the complement of a
-codeword is also a codeword. The discard counts in RX_LOSS and IRQ_STATUS bit
-LOSS. The lock and the loops are kept. Every frame is therefore handed to the
-decoder only at the next header position, 13 symbols after its last payload
-symbol (14 when the next header is missing).
+A data frame is handed to the decoder only when a later header has confirmed
+its rotation. A carrier slip of 180 degrees during the frame inverts its
+payload, and the complement of a codeword is also a codeword, so only the next
+header can show the slip. The frame waits from its last payload symbol for the
+next header found in the same lock, across one or two missing headers, and
+that header decides it:
+
+====================================================== =========================== ======================
+next header found in lock                              the waiting frame           counted
+====================================================== =========================== ======================
+carrier turned by 180 degrees from the frame's own     discarded                   RX_LOSS, IRQ_STATUS
+header, at the same OQPSK rail pairing                                             bit LOSS
+any other data or idle header                          handed to the decoder       (none)
+a missing header that is split by a half turn (below)  handed to the decoder       (none)
+none, the lock ends first (third missing header, or    discarded                   the loss of lock, one
+fourth failure)                                                                    count for both
+====================================================== =========================== ======================
+
+A slip inside a header leaves neither rotation strong enough, so the header is
+missing, but its first symbols still show the frame's rotation. A missing
+header is split when its 13 symbols at the nominal position, read at the
+frame's rotation and pairing as a data or an idle header, agree with that
+header's symbols 0 to k - 1 and with their complement from symbol k on, for
+some k from 1 to 12, in at least 24 of the 26 rail values (all 13 values of
+the I rail, each counted twice, for BPSK). A split header confirms the frame
+before it, also when it is the third missing header, and it counts as a
+missing header otherwise.
+
+A discard at a header keeps the lock and the loops. A frame is handed to the
+decoder at the header found, nominally 13 symbols after its last payload
+symbol, and one slot later for each missing header, or at a split header 14
+symbols after its last payload symbol. For example, a QPSK frame followed by
+one missing header that is not split goes to the decoder 154 symbols after its
+last payload symbol, and one followed by three such headers is never decoded.
 
 The failure rule takes the port's events in the order in which they happen.
 A decoder result counts when the decoder finishes the frame (results come in
@@ -311,7 +338,8 @@ discards it, which can come before the results still due for earlier frames.
 The fourth failure returns the port to search at the next symbol. When it is
 a discard, the header that decided it has already started its own data frame
 in lock (counted in RX_FRAMES, with a sequence number), and that frame is then
-abandoned as the frame in progress at the loss.
+abandoned as the frame in progress at the loss. The discard and the loss are
+then two events one symbol apart, and RX_LOSS counts each of them.
 Frames that are aborted or dropped for want of an LLR slot are never decoded
 and do not count. Decoding lags reception by up to a few frames, so a frame
 whose header came before the port last entered lock can finish during the new
@@ -334,9 +362,9 @@ next 16-bit receive sequence number, dropped frames included, so a gap in the
 numbers shows a drop. A gap comes from a frame dropped for want of an LLR slot
 (RX_OVERFLOW) or output room (DEC_HOSTDROP), from a frame that the receive
 half discarded, which counts in RX_LOSS (at most one frame for each count: the
-frame in progress at a loss of lock, or the frame before a header that turned
-the rotation by 180 degrees), or from the one frame abandoned by a receive
-disable (see "Reset").
+frame in progress or waiting for its close at a loss of lock, or the frame
+before a header that turned the rotation by 180 degrees), or from the one frame
+abandoned by a receive disable (see "Reset").
 
 The receive half takes a newly committed mode at the end of a frame, or at once
 when it is not locked.
@@ -480,6 +508,7 @@ counter read in the cycle of an increment       the read returns the count befor
 read and write to one register in one cycle     the read returns the value before the write
 AW and W channels                               accepted in either order or together, B follows both
 several events of one counter in one cycle      all are counted (a flush counts every frame it discards)
+half-turn discard that is the fourth failure    RX_LOSS counts the discard and, one symbol later, the loss
 COMMIT while the receive half is in a frame     the receive half takes the new mode at the frame's end
 TSET_HI write while a set is pending            the later value replaces the pending one
 two ports request the encoder in one cycle      round robin, starting after the port last granted

@@ -199,17 +199,19 @@ data, idle or missing, which is where the receive wrapper may take a new mode.
 Closing a frame
 ~~~~~~~~~~~~~~~
 
-A data frame is not closed at its last payload symbol. It waits for the
-decision at the next header position, and is then closed (``frame_end``) or
-discarded (``frame_abort``):
+A data frame is not closed at its last payload symbol. It waits for the next
+header found in lock, and is then closed (``frame_end``) or discarded
+(``frame_abort``):
 
 ================================================ ================================
-decision at the next header position             the waiting frame
+event while the frame waits                      the waiting frame
 ================================================ ================================
 header at the held rotation and pairing          closed
 same pairing, rotation turned by 180 degrees     discarded, ``ev_discard``
 header at any other new rotation or pairing      closed
-no header (missing, also the third miss)         closed
+missing header split by a half turn (see below)  closed
+first or second missing header, not split        keeps waiting
+third missing header, not split                  discarded, with the loss
 return to search after four failures             discarded, with the loss
 receive disable before the decision              abandoned (``llr_abort``)
 ================================================ ================================
@@ -236,19 +238,56 @@ moves a quarter turn at a time over frames that mostly decode.
 The discarded frame has a sequence number and is never decoded, so
 ``cvt_rx_port`` counts ``ev_discard`` with the losses of lock (RX_LOSS, IRQ
 LOSS). It does not restart the loops, and the lock holds, but the discard
-counts as a failed frame in the failure count. A frame before a
-missing header is closed unchecked, so a slip followed by a missing header
-can still pass an inverted payload.
+counts as a failed frame in the failure count.
 
-The wait adds 13 symbols (14 before a missing header) to the latency of every
-frame and holds its LLR slot in filling for as long. The decoder still sees one
-frame a slot from each port, so its load does not change. ``frame_end`` (or
+A missing header says nothing about the rotation, so the frame before it keeps
+waiting. A missing header leaves ``rotation_reg`` and ``shifted_reg`` alone, so
+the next header found is compared with the waiting frame's own header, and the
+check is the same as without the miss. The frame used to be closed at the
+missing header, and a slip just after a header followed by a missing header
+then passed the complement of the payload with SYN_OK (``tb_rec_slip_missing_header``).
+A slip inside the next header is the one case in which the held rule would
+lose a good frame: the header holds the old rotation up to the slip and the
+new one after it, so it scores low at both and is missing, and the header
+after it shows a half turn. ``tb_rec_slip180`` has exactly this case (a slip
+six symbols into a header), and there the frame before the header is good.
+``cvt_fsync_split`` therefore reads every header position in lock as a
+possible split header. At the nominal position it takes the 13 sign pairs of
+the correlator's windows, at the held rotation and pairing, and scans them two
+symbols a cycle for the best split point k, scoring agreements with the data
+or idle header before k and with its complement from k on. The scan ends
+eight cycles after the nominal position's decision, before the late position's
+decision, which is at least 12 cycles later. A score of 24 of 26 (26 for BPSK,
+whose one rail counts twice) closes the waiting frame at that decision. On
+noise alone a split is reported at about 1.1e-4 of header positions for QPSK
+and OQPSK and 2.8e-3 for BPSK (both kinds, from the score's distribution on
+random signs), so a frame slipped just after its header whose next header is
+lost entirely is still delivered inverted at that rate.
+
+When the lock ends before a header is found, at the third miss or the fourth
+failure, no header of that lock will ever confirm the frame, and the loops
+restart, so it is discarded with the loss. That loss pulses ``ev_loss`` alone,
+because the specification counts the waiting frame with it, as it counts the
+frame in progress at a loss after four failures. A frame followed by three
+missing headers is therefore lost even when no slip happened. We accept this,
+because three missing headers in a row mostly mean that the signal has gone.
+
+``ev_loss`` and ``ev_discard`` never pulse in the same cycle: a discard is
+decided at a header found in lock, which keeps the lock, and a loss leaves it.
+When a discard is the fourth failure, the loss follows at the next symbol, so
+the single increment of RX_LOSS in ``cvt_rx_port`` counts both. The bound
+checker asserts it.
+
+The wait adds 13 symbols to the latency of every frame, and one slot more for
+each missing header, and holds its LLR slot in filling for as long. A missing
+header starts no data frame, so the next data frame still finds the other slot
+free, and the decoder still sees at most one frame a slot from each port. ``frame_end`` (or
 ``frame_abort``) comes the cycle after the decision, and ``frame_start`` of a
 data header at that position follows three cycles later, after the demapper
 has closed the old frame. A return to search after three misses is declared at
-the third missing header, where the waiting frame is closed, and one after
-four failures discards the frame that is open or waiting, so the return
-always happens with no frame left open.
+the third missing header, and one after four failures at the next symbol.
+Either discards the frame that is open or waiting, so the return always
+happens with no frame left open.
 
 Decoder results
 ~~~~~~~~~~~~~~~
@@ -591,7 +630,7 @@ frame_stamp        80    arrival time, count in 79:16 and fraction in 15:0
 frame_tset         1     a time set fell between the header's tag and its
                          extension
 frame_end          1     the waiting frame is closed, the cycle after the
-                         decision at the next header position
+                         next header found in lock
 frame_evm_err/ref  32    EVM sums of the frame, valid with ``frame_end``
 frame_abort        1     the open or waiting data frame is abandoned
 frame_boundary     1     last payload position of a slot in lock
@@ -646,7 +685,12 @@ payload symbol against the transmitted value, every stamp against the known
 interpolant time, the time-set flag, the EVM sums computed from "EVM sums",
 that every data frame after acquisition arrives exactly once, that no idle
 frame starts a frame, and that the slipped frame, and no other, is discarded
-at the next header (``ev_discard`` with ``frame_abort``). The beacon runs repeat one payload with the Barker code
+at the next header (``ev_discard`` with ``frame_abort``). The data frame before
+the two missing headers must be closed at the header after them, and the data
+frame before the three missing headers must be discarded with the loss and
+never closed. No frame is closed or aborted twice, and the cycles in which
+``ev_loss`` or ``ev_discard`` pulses must number the losses plus the
+discards, as the single increment of RX_LOSS counts them. The beacon runs repeat one payload with the Barker code
 in it and start the stream so that the false header is found first. The
 testbench then acts as the decoder and fails every frame taken at a false
 header after a decoding delay, and expects the return to search, the abort of
@@ -684,7 +728,8 @@ fsync_fail_runs_*        QPSK and OQPSK streams whose true frames fail in runs o
                          late; the lock must hold (one loss, the planned one)
 fsync_qpsk_spin          from frame 50 the carrier turns half a turn in every
                          frame; four discards in a row end the lock (two
-                         losses in all, five discards, six aborts)
+                         losses in all, five discards, seven aborts), and the
+                         fourth discard and its loss pulse one symbol apart
 fsync_oqpsk_weak_header  OQPSK at 90 degrees with one data header carrying five
                          symbol errors, so that the held rotation and pairing
                          score 16 and the aligned pairing at 180 degrees 18; the
@@ -693,6 +738,18 @@ fsync_beacon_qpsk_lag    the QPSK beacon with results 5.4 slots late and true
                          frames failing in runs of three, so the false frames'
                          last failures arrive in the true lock and must be
                          skipped
+fsync_slip_miss_*        a half turn at the first payload symbol of frame 21,
+                         whose next header is missing (QPSK and BPSK), or next
+                         two (``miss2``, OQPSK at 90 degrees); the slipped frame
+                         must be discarded at the next header found and never
+                         closed
+fsync_slip_miss3_qpsk    the same with three missing headers; the slipped frame
+                         is discarded with the loss (two losses, no
+                         ``ev_discard``), and the time set is left out
+fsync_split_*            a half turn inside the header after frame 21 (QPSK at
+                         symbol 6, OQPSK at 90 degrees with an idle header at
+                         symbol 4, BPSK at symbol 3), which is then missing; the
+                         frame before it must be closed with its payload right
 fsync_dark_restart_*     QPSK and OQPSK whose first 14 frames turn a quarter
                          every four symbols, so no header passes; the unit must
                          ask for exactly two restarts (512 + 423 symbols apart,
@@ -715,8 +772,15 @@ Limitations
   acquisition test at the top level has not been run against this unit.
 * A time set that moves the time base backward by less than a header tag's age
   can leave ``frame_tset`` clear.
-* A 180 degree slip just after a header, followed by a missing header, passes
-  the inverted payload with SYN_OK (see "Closing a frame").
+* A frame followed by three missing headers is discarded with the loss, also
+  when nothing slipped (see "Closing a frame").
+* A missing header that is only noise passes the split-header check at about
+  1.1e-4 of positions (2.8e-3 for BPSK), and a frame inverted just after its
+  header is then delivered with SYN_OK.
+* A BPSK header split by a half turn at symbols 4 to 9 can be taken one
+  symbol early or late at the lock threshold, which starts a false frame
+  (seen in ``tb_fsync`` with ``+split_at``, so ``fsync_split_bpsk`` splits at
+  symbol 3).
 * The recovery bound is argued above and not yet measured at the top level.
 * The EVM reference point is the nominal amplitude, so a gain error of the
   front end shows up in the EVM.
