@@ -964,10 +964,12 @@ missed too, and these weaknesses are known.
      - In the large build the first good packet after two slots at -5% of the
        symbol rate carries an arrival time 0.62 samples off the plant's, against
        a bound of 0.4. The lock holds, and the small build passes.
-   * - ``tb_rec_slip_missing_header``
-     - Both builds deliver the complement payload with SYN_OK for a frame
-       slipped by 180 degrees just after its header when the next header is
-       missing (the inverted payload below). This is data corruption.
+   * - ``tb_rec_missing_headers``
+     - Frame 19 is followed by three missing headers. A frame is decoded only
+       once a later header in the same lock has confirmed its rotation, and
+       the lock ends at the third miss, so frame 19 is discarded with the loss
+       (RX_LOSS stays 1). The test's first segment still expects it decoded,
+       and it fails in both builds on that frame alone.
    * - ``tb_fer_short``
      - At 4.15 dB the small build has 11 frame errors in 302 frames and the
        large build 3 in 299, just above the limit of 1e-2. This is the FER
@@ -1022,10 +1024,17 @@ missed too, and these weaknesses are known.
    * - inverted payload passes
      - A payload derotated by a wrong 180 degrees is the complement of a
        codeword, which has zero syndrome because every row of the code has even
-       weight. The frame synchronizer discards a frame whose next header shows
-       the rotation turned by 180 degrees, but a frame before a missing header
-       is passed unchecked, so a slip just after a header followed by a missing
-       header still leaves an inverted payload with SYN_OK.
+       weight. A frame waits across missing headers for a header that confirms
+       its rotation, but a missing header that is only noise passes the
+       split-header check at about 1.1e-4 of positions (2.8e-3 for BPSK), from
+       the check's score on random signs. A slip just after a header whose next
+       header is lost entirely then still delivers the inverted payload with
+       SYN_OK at that rate. This was not measured at the top level.
+   * - split BPSK header taken off its slot
+     - A BPSK header split by a half turn at symbols 4 to 9 can be taken one
+       symbol early or late at the lock threshold, which starts a false frame
+       (found with ``tb_fsync`` and ``+split_at``). The frame before it is
+       closed at that header, and the false frame fails or is discarded.
    * - unit bounds
      - The timing and frequency unit tests have their first bounds again, or
        bounds derived from the requirement-level budget in the synchronization
