@@ -217,3 +217,16 @@ the design descriptions alone, by a reviewer who had no part in them.
        wait, and the first review named 12 lags where the design uses 10.
      - Both texts now follow the synchronization design.
      - none
+   * - 11
+     - high
+     - A frame before a missing header was delivered with an unconfirmed
+       rotation, so a 180 degree slip just after its header, followed by a
+       missing header, delivered the complement of the payload with SYN_OK.
+     - A frame is delivered only after a later found header confirms its
+       rotation, or a missing header split by a half turn whose first symbols
+       still show it. The frame before a loss of lock on missing headers is
+       discarded and counted with the loss.
+     - tb_rec_slip_missing_header, tb_rec_missing_headers, tb_rec_slip180,
+       fsync_slip_miss_qpsk, fsync_slip_miss_bpsk, fsync_slip_miss2_oqpsk,
+       fsync_slip_miss3_qpsk, fsync_split_qpsk, fsync_split_oqpsk,
+       fsync_split_bpsk

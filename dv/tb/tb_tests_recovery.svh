@@ -409,7 +409,8 @@ task automatic test_rec_missing_headers();
     channel[0].gap_length.push_back(12 * 4 + 32);
   end
   scoreboard[0].allowed_losses += blanked.size();
-  recovery_segment("after two missing headers", 10, 19);
+  // Frame 19 precedes the three missing headers, so no header confirms it and it is discarded
+  recovery_segment("after two missing headers", 10, 18);
   recovery_segment("after three missing headers", 23, frames - 1);
 
   wait_samples(recovery_at(11, slot / 2) - strobe_index);
