@@ -330,7 +330,8 @@ tb_rec_failure_count          payload symbols 30 to 69 of chosen frames turned b
 tb_rec_missing_headers        headers of chosen frames taken off the air, the noise   three missing headers in a row
                               kept; two in a row keep the lock (RX_LOSS 0, lock state
                               2), three in a row end it once (RX_LOSS 1, IRQ LOSS),
-                              recovery within the bound after each
+                              recovery within the bound after each; the frame before
+                              the three is discarded with the loss
 tb_acquisition_plus           small and large build, 20 acquisition trials at +1%,    requirements: acquisition
                               see Short target runs                                   (short form)
 tb_acquisition_minus          the same at -1%                                         requirements: acquisition
@@ -1066,12 +1067,6 @@ missed too, and these weaknesses are known.
      - In the large build the first good packet after two slots at -5% of the
        symbol rate carries an arrival time 0.62 samples off the plant's, against
        a bound of 0.4. The lock holds, and the small build passes.
-   * - ``tb_rec_missing_headers``
-     - Frame 19 is followed by three missing headers. A frame is decoded only
-       once a later header in the same lock has confirmed its rotation, and
-       the lock ends at the third miss, so frame 19 is discarded with the loss
-       (RX_LOSS stays 1). The test's first segment still expects it decoded,
-       and it fails in both builds on that frame alone.
    * - ``tb_probe_silent_slots``
      - The first frame after two silent slots in lock (a time set ends the
        stream, and the next one goes on along the old grid) carries an arrival
