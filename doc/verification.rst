@@ -1121,9 +1121,6 @@ missed too, and these weaknesses are known.
        8.2 to 11.2 slots in their cases on the small build, and at most 11.16
        slots on the large build (``make test BUILD=large SEED=7``). Only port 0
        carries traffic in them, so the decoder is never busy with other ports.
-   * - frame synchronizer size
-     - ``rtl/rx/cvt_fsync.v`` has grown to about 850 lines, past the size at
-       which a module should be split.
    * - unknown read taken as any value
      - The correlation module of the coarse frequency unit is proved equal with
        an unknown value of the RTL allowed to take any value in the netlist,

@@ -30,7 +30,11 @@ rtl/rx/cvt_loop_gear.v
 rtl/rx/cvt_ffc.v
 rtl/rx/cvt_fsync.v
 rtl/rx/cvt_fsync_corr.v
+rtl/rx/cvt_fsync_evm.v
+rtl/rx/cvt_fsync_fail.v
+rtl/rx/cvt_fsync_settle.v
 rtl/rx/cvt_fsync_split.v
+rtl/rx/cvt_fsync_stamp.v
 rtl/rx/cvt_rx_port.v
 rtl/rx/cvt_rxfe.v
 rtl/rx/cvt_rxfe_agc.v

@@ -26,6 +26,20 @@ Only the EVM reference point and the demapper's reset state depend on it.
 Frame synchronization
 ---------------------
 
+``cvt_fsync`` holds the search, verify and lock state machine, the derotation
+and the frame close. Its parts sit in modules of their own:
+
+====================== ==================================================================
+module                 function
+====================== ==================================================================
+``cvt_fsync_corr``     hard-decision header correlators, best and held metrics
+``cvt_fsync_split``    split-header check at a missing header (see "Closing a frame")
+``cvt_fsync_evm``      EVM error terms, the tag and error history, the 13-symbol windows
+``cvt_fsync_stamp``    extension of the header's tag to the arrival time
+``cvt_fsync_fail``     decoder results and the failure count of a lock
+``cvt_fsync_settle``   lock wait after a restart and restart of an unlocked port
+====================== ==================================================================
+
 Header correlators
 ~~~~~~~~~~~~~~~~~~
 

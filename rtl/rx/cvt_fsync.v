@@ -59,15 +59,12 @@ module cvt_fsync (
   localparam SAMPLE_W = `CVT_SAMPLE_W;
   localparam TAG_W = `CVT_TAG_W;
   localparam FRAC_W = `CVT_FRAC_W;
-  localparam HALF_W = `CVT_TIME_W / 2;
   localparam EVM_W = `CVT_EVM_W;
   localparam INDEX_W = `CVT_LLR_INDEX_W;
-  localparam DEV_W = 12;
   localparam ERR_W = 23;
   localparam WINDOW_W = 27;
   localparam POS_W = 9;
   localparam METRIC_W = 5;
-  localparam SINCE_W = 16;
 
   // Frame format
   localparam [POS_W-1:0] SLOT_QPSK = 9'd141;
@@ -82,33 +79,12 @@ module cvt_fsync (
   localparam [METRIC_W-1:0] THRESHOLD_SEARCH_BPSK = 5'd26;
   localparam [METRIC_W-1:0] THRESHOLD_LOCK_BPSK = 5'd18;
   localparam [1:0] MISS_LIMIT = 2'd3;
-  localparam [2:0] FAIL_LIMIT = 3'd4;
-  localparam PENDING_W = 3;
   localparam [2:0] EXCLUDE_SLOTS = 3'd4;
   localparam CANDIDATES = 4;
-  localparam SETTLE_W = 9;
-  localparam [SETTLE_W-1:0] SETTLE_LAST = {SETTLE_W{1'b1}};
-  localparam [SETTLE_W-1:0] SETTLE_ACQUIRE = 9'd192;
-  localparam UNLOCKED_W = 10;
-  localparam [UNLOCKED_W-1:0] UNLOCKED_QPSK = 10'd422;
-  localparam [UNLOCKED_W-1:0] UNLOCKED_BPSK = 10'd806;
 
-  // EVM reference points
-  localparam [SAMPLE_W-1:0] AMPLITUDE_QPSK = 16'd11180;
-  localparam [SAMPLE_W-1:0] AMPLITUDE_BPSK = 16'd16170;
+  // EVM reference sums
   localparam [EVM_W-1:0] EVM_REF_QPSK = 32'd137391528;
   localparam [EVM_W-1:0] EVM_REF_BPSK = 32'd274406900;
-
-  // History of tags and errors, one entry a symbol
-  localparam HISTORY_DEPTH = 16;
-  localparam ADDR_W = 4;
-  localparam ENTRY_W = 2 * (TAG_W + FRAC_W) + 2 * ERR_W;
-  localparam E_TAG_I = ENTRY_W - 1;
-  localparam E_FRAC_I = E_TAG_I - TAG_W;
-  localparam E_TAG_Q = E_FRAC_I - FRAC_W;
-  localparam E_FRAC_Q = E_TAG_Q - TAG_W;
-  localparam E_ERR_I = E_FRAC_Q - FRAC_W;
-  localparam E_ERR_Q = E_ERR_I - ERR_W;
 
   // Symbol schedule steps after s_valid
   localparam STEPS = 10;
@@ -133,24 +109,6 @@ module cvt_fsync (
     begin
       if (value == {1'b1, {(SAMPLE_W - 1) {1'b0}}}) negate = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
       else negate = ~value + 1'b1;
-    end
-  endfunction
-
-  // Nearest-point deviation of a rail, in units of 16 LSB
-  function [DEV_W-1:0] deviation_of;
-    input [SAMPLE_W-1:0] value;
-    input [SAMPLE_W-1:0] amplitude;
-    input ideal_zero;
-    reg [SAMPLE_W-1:0] magnitude;
-    // The deviation fits 12 bits for any amplitude used here
-    /* verilator lint_off UNUSEDSIGNAL */
-    reg [  SAMPLE_W:0] difference;
-    /* verilator lint_on UNUSEDSIGNAL */
-    begin
-      magnitude  = value[SAMPLE_W-1] ? negate(value) : value;
-      difference = {1'b0, magnitude} - {1'b0, amplitude};
-      if (ideal_zero) deviation_of = magnitude[SAMPLE_W-1:SAMPLE_W-DEV_W];
-      else deviation_of = difference[SAMPLE_W-1:SAMPLE_W-DEV_W];
     end
   endfunction
 
@@ -229,93 +187,50 @@ module cvt_fsync (
       .window_q_last   (sign_window_q_last)
   );
 
-  // EVM error terms
-  reg  [   DEV_W-1:0] deviation_i_reg;
-  reg  [   DEV_W-1:0] deviation_q_reg;
-  reg  [   ERR_W-1:0] error_i_reg;
-  reg  [   ERR_W-1:0] error_q_reg;
-  reg  [   ERR_W-1:0] error_q_last_reg;
-  // A square of a 12-bit deviation is at most 2^22
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [27:0] square;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // EVM error terms and tag history
+  wire                history_ready;
+  wire [   ERR_W-1:0] error_i;
+  wire [   ERR_W-1:0] error_q;
+  wire [   ERR_W-1:0] error_q_last;
+  wire [WINDOW_W-1:0] window_i;
+  wire [WINDOW_W-1:0] window_q;
+  wire [WINDOW_W-1:0] window_q_last;
+  wire [   TAG_W-1:0] header_tag;
+  wire [  FRAC_W-1:0] header_frac;
+  reg                 stamp_shifted_reg;
 
-  wire [SAMPLE_W-1:0] amplitude = bpsk ? AMPLITUDE_BPSK : AMPLITUDE_QPSK;
-  wire [   DEV_W-1:0] square_input = step_reg[ST_SQUARE_I] ? deviation_i_reg : deviation_q_reg;
-
-  cvt_mul12x16 u_square (
-      .clk(clk),
-      .en (1'b1),
-      .a  (square_input),
-      .b  ({{(16 - DEV_W) {square_input[DEV_W-1]}}, square_input}),
-      .p  (square)
+  cvt_fsync_evm #(
+      .ERR_W   (ERR_W),
+      .WINDOW_W(WINDOW_W)
+  ) u_evm (
+      .clk            (clk),
+      .rst            (!run),
+      .bpsk           (bpsk),
+      .step_sign      (step_reg[ST_SIGN]),
+      .step_square_i  (step_reg[ST_SQUARE_I]),
+      .step_error_i   (step_reg[ST_ERROR_I]),
+      .step_error_q   (step_reg[ST_ERROR_Q]),
+      .step_window    (step_reg[ST_WINDOW]),
+      .step_stamp_read(step_reg[ST_STAMP_READ]),
+      .step_stamp_out (step_reg[ST_STAMP_OUT]),
+      .decide         (step_reg[ST_DECIDE]),
+      .stamp_shifted  (stamp_shifted_reg),
+      .in_i           (in_i_reg),
+      .in_q           (in_q_reg),
+      .in_tag_i       (in_tag_i_reg),
+      .in_frac_i      (in_frac_i_reg),
+      .in_tag_q       (in_tag_q_reg),
+      .in_frac_q      (in_frac_q_reg),
+      .history_ready  (history_ready),
+      .error_i        (error_i),
+      .error_q        (error_q),
+      .error_q_last   (error_q_last),
+      .window_i       (window_i),
+      .window_q       (window_q),
+      .window_q_last  (window_q_last),
+      .header_tag     (header_tag),
+      .header_frac    (header_frac)
   );
-
-  always @(posedge clk) begin
-    if (!run) begin
-      deviation_i_reg <= {DEV_W{1'b0}};
-      deviation_q_reg <= {DEV_W{1'b0}};
-      error_i_reg     <= {ERR_W{1'b0}};
-      error_q_reg     <= {ERR_W{1'b0}};
-    end else begin
-      if (step_reg[ST_SIGN]) begin
-        deviation_i_reg <= deviation_of(in_i_reg, amplitude, 1'b0);
-        deviation_q_reg <= deviation_of(in_q_reg, amplitude, bpsk);
-      end
-      if (step_reg[ST_ERROR_I]) error_i_reg <= square[ERR_W-1:0];
-      if (step_reg[ST_ERROR_Q]) error_q_reg <= square[ERR_W-1:0];
-    end
-  end
-
-  // Tag and error history
-  reg  [ ADDR_W-1:0] write_addr_reg;
-  reg  [        3:0] fill_reg;
-  reg                stamp_shifted_reg;
-  wire [ENTRY_W-1:0] history_rdata;
-  wire               history_we = step_reg[ST_ERROR_Q];
-  wire               history_re = step_reg[ST_ERROR_Q] || step_reg[ST_STAMP_READ];
-
-  // Entry n - 13 leaves the error windows; the stamp needs entry n - 12, or
-  // n - 13 when the Q rail leads.
-  wire [ ADDR_W-1:0] oldest_addr = write_addr_reg - HEADER_SYMBOLS;
-  wire [ ADDR_W-1:0] header_addr = stamp_shifted_reg ? oldest_addr : oldest_addr + 1'b1;
-  wire [ ADDR_W-1:0] read_addr = step_reg[ST_STAMP_READ] ? header_addr : oldest_addr;
-
-  cvt_ram_1r1w #(
-      .WIDTH(ENTRY_W),
-      .DEPTH(HISTORY_DEPTH)
-  ) u_history (
-      .clk(clk),
-      .we(history_we),
-      .waddr(write_addr_reg),
-      .wdata({
-        in_tag_i_reg, in_frac_i_reg, in_tag_q_reg, in_frac_q_reg, error_i_reg, square[ERR_W-1:0]
-      }),
-      .re(history_re),
-      .raddr(read_addr),
-      .rdata(history_rdata)
-  );
-
-  // Error windows over the last 13 symbols
-  reg [WINDOW_W-1:0] window_i_reg;
-  reg [WINDOW_W-1:0] window_q_reg;
-  reg [WINDOW_W-1:0] window_q_last_reg;
-
-  wire full_history = (fill_reg >= HEADER_SYMBOLS);
-  wire [ERR_W-1:0] leaving_i = full_history ? history_rdata[E_ERR_I-:ERR_W] : {ERR_W{1'b0}};
-  wire [ERR_W-1:0] leaving_q = full_history ? history_rdata[E_ERR_Q-:ERR_W] : {ERR_W{1'b0}};
-
-  always @(posedge clk) begin
-    if (!run) begin
-      window_i_reg      <= {WINDOW_W{1'b0}};
-      window_q_reg      <= {WINDOW_W{1'b0}};
-      window_q_last_reg <= {WINDOW_W{1'b0}};
-    end else if (step_reg[ST_WINDOW]) begin
-      window_i_reg      <= window_i_reg + {4'd0, error_i_reg} - {4'd0, leaving_i};
-      window_q_reg      <= window_q_reg + {4'd0, error_q_reg} - {4'd0, leaving_q};
-      window_q_last_reg <= window_q_reg;
-    end
-  end
 
   // Header hits of this symbol
   reg [METRIC_W-1:0] data_metric_reg;
@@ -349,7 +264,7 @@ module cvt_fsync (
     end
   end
 
-  wire detect_ready = (fill_reg >= HEADER_SYMBOLS);
+  wire detect_ready = history_ready;
   wire data_over_idle = (data_metric_reg > idle_metric_reg);
   wire idle_over_data = (idle_metric_reg > data_metric_reg);
   // BPSK correlates one rail only. Random payload matches 12 of 13 symbols
@@ -367,7 +282,6 @@ module cvt_fsync (
   reg [POS_W-1:0] pos_reg;
   reg in_data_reg;
   reg [1:0] miss_count_reg;
-  reg [2:0] fail_count_reg;
   reg [POS_W-1:0] phase_reg;
   reg [POS_W-1:0] header_phase_reg;
   reg [POS_W-1:0] exclude_phase_reg;
@@ -398,7 +312,7 @@ module cvt_fsync (
   wire [POS_W-1:0] pos_next = pos_reg + 1'b1;
   wire [POS_W-1:0] phase_next = (phase_reg + 1'b1 == slot_length) ? {POS_W{1'b0}} : phase_reg + 1'b1;
   wire excluded = (exclude_slots_reg != 3'd0) && (phase_next == exclude_phase_reg);
-  wire fail_trip = (fail_count_reg >= FAIL_LIMIT);
+  wire fail_trip;
 
   // Header search windows
   wire at_nominal = (pos_next == slot_length);
@@ -442,8 +356,7 @@ module cvt_fsync (
   wire payload = (state_reg == LOCKED) && in_data_reg && (pos_next <= payload_length);
   wire last_payload = payload && (pos_next == payload_length);
 
-  reg [SETTLE_W-1:0] settle_count_reg;
-  reg settled_reg;
+  wire settled;
 
   reg header_data;
   reg header_idle;
@@ -455,8 +368,8 @@ module cvt_fsync (
     state_next  = state_reg;
     case (state_reg)
       SEARCH, VERIFY: begin
-        header_data = verify_data && settled_reg;
-        header_idle = verify_idle && settled_reg;
+        header_data = verify_data && settled;
+        header_idle = verify_idle && settled;
         if (header_data || header_idle) state_next = LOCKED;
         else if (candidate_kept != {CANDIDATES{1'b0}} || search_hit) state_next = VERIFY;
         else state_next = SEARCH;
@@ -507,53 +420,20 @@ module cvt_fsync (
       .found        (split_found)
   );
 
-  // Loop settling
-  // Lock is declared no earlier than 512 symbols after reset, a signal step or
-  // a loss of lock, and no earlier than 320 symbols after the coarse loop's
-  // first acquisition block, which restarts the timing loop's gear. The timing
-  // loop's first large steps would otherwise fall in the first frame taken in
-  // lock and spoil its stamp. A header verified before then stays a candidate
-  // for the next slot.
-  always @(posedge clk) begin
-    if (!run) begin
-      settle_count_reg <= {SETTLE_W{1'b0}};
-      settled_reg      <= 1'b0;
-    end else if (loops_restart || (decide && lost)) begin
-      settle_count_reg <= {SETTLE_W{1'b0}};
-      settled_reg      <= 1'b0;
-    end else if (acquire_start) begin
-      if (settled_reg || settle_count_reg > SETTLE_ACQUIRE) settle_count_reg <= SETTLE_ACQUIRE;
-      settled_reg <= 1'b0;
-    end else if (decide && !settled_reg) begin
-      settle_count_reg <= settle_count_reg + 1'b1;
-      if (settle_count_reg == SETTLE_LAST) settled_reg <= 1'b1;
-    end
-  end
-
-  // Restart of a port that does not lock
-  // Three slots after the wait without a lock the loops are restarted as on
-  // a loss. Only a step or a loss restarts them otherwise, and a coarse loop
-  // still holding the frequency of an earlier signal may keep every header
-  // of a new one below the search threshold, so the port would never lock.
-  reg [UNLOCKED_W-1:0] unlocked_count_reg;
-  reg restart_request_reg;
-  wire [UNLOCKED_W-1:0] unlocked_last = bpsk ? UNLOCKED_BPSK : UNLOCKED_QPSK;
-  wire unlocked_expired = decide && settled_reg && (state_reg != LOCKED) &&
-      (state_next != LOCKED) && (unlocked_count_reg == unlocked_last);
-
-  always @(posedge clk) begin
-    if (!run) begin
-      unlocked_count_reg  <= {UNLOCKED_W{1'b0}};
-      restart_request_reg <= 1'b0;
-    end else begin
-      restart_request_reg <= unlocked_expired;
-      if (!settled_reg || state_reg == LOCKED || unlocked_expired) begin
-        unlocked_count_reg <= {UNLOCKED_W{1'b0}};
-      end else if (decide) begin
-        unlocked_count_reg <= unlocked_count_reg + 1'b1;
-      end
-    end
-  end
+  // Loop settling and restart of an unlocked port
+  cvt_fsync_settle u_settle (
+      .clk            (clk),
+      .rst            (!run),
+      .bpsk           (bpsk),
+      .decide         (decide),
+      .loops_restart  (loops_restart),
+      .acquire_start  (acquire_start),
+      .lost           (lost),
+      .locked         (state_reg == LOCKED),
+      .lock_next      (state_next == LOCKED),
+      .settled        (settled),
+      .restart_request(restart_request)
+  );
 
   // Derotation into the transmitter's frame
   reg  [SAMPLE_W-1:0] out_i;
@@ -602,8 +482,8 @@ module cvt_fsync (
   wire end_discard = header ? half_turn : !split_confirm;
   wire end_turned = header && half_turn;
 
-  wire [ERR_W-1:0] pair_error_q = shifted_reg ? error_q_last_reg : error_q_reg;
-  wire [WINDOW_W-1:0] header_window_q = chosen_shifted ? window_q_last_reg : window_q_reg;
+  wire [ERR_W-1:0] pair_error_q = shifted_reg ? error_q_last : error_q;
+  wire [WINDOW_W-1:0] header_window_q = chosen_shifted ? window_q_last : window_q;
 
   integer n;
 
@@ -623,9 +503,6 @@ module cvt_fsync (
       candidate_phase_reg <= {(CANDIDATES * POS_W) {1'b0}};
       evm_err_reg         <= {EVM_W{1'b0}};
       q_last_reg          <= {SAMPLE_W{1'b0}};
-      error_q_last_reg    <= {ERR_W{1'b0}};
-      fill_reg            <= 4'd0;
-      write_addr_reg      <= {ADDR_W{1'b0}};
       stamp_shifted_reg   <= 1'b0;
       sym_valid_reg       <= 1'b0;
       sym_i_reg           <= {SAMPLE_W{1'b0}};
@@ -650,16 +527,11 @@ module cvt_fsync (
       ev_loss_reg    <= 1'b0;
       frame_end_reg  <= 1'b0;
       ev_discard_reg <= 1'b0;
-      if (step_reg[ST_STAMP_OUT]) begin
-        stamp_pending_reg <= 1'b0;
-        write_addr_reg    <= write_addr_reg + 1'b1;
-        if (fill_reg != 4'hF) fill_reg <= fill_reg + 1'b1;
-      end
+      if (step_reg[ST_STAMP_OUT]) stamp_pending_reg <= 1'b0;
 
       if (decide) begin
         state_reg        <= state_next;
         q_last_reg       <= in_q_reg;
-        error_q_last_reg <= error_q_reg;
 
         // Slot phase and the barred position
         phase_reg        <= phase_next;
@@ -682,7 +554,7 @@ module cvt_fsync (
           sym_i_reg     <= out_i;
           sym_q_reg     <= out_q;
           sym_index_reg <= pos_reg[INDEX_W-1:0];
-          evm_err_reg   <= evm_err_reg + {9'd0, error_i_reg} + {9'd0, pair_error_q};
+          evm_err_reg   <= evm_err_reg + {9'd0, error_i} + {9'd0, pair_error_q};
           if (last_payload) begin
             end_wait_reg <= 1'b1;
             in_data_reg  <= 1'b0;
@@ -699,7 +571,7 @@ module cvt_fsync (
           miss_count_reg   <= 2'd0;
           in_data_reg      <= data_in_lock;
           if (data_in_lock) begin
-            evm_err_reg       <= {{(EVM_W - WINDOW_W) {1'b0}}, window_i_reg} +
+            evm_err_reg       <= {{(EVM_W - WINDOW_W) {1'b0}}, window_i} +
                 {{(EVM_W - WINDOW_W) {1'b0}}, header_window_q};
             evm_ref_reg <= bpsk ? EVM_REF_BPSK : EVM_REF_QPSK;
             stamp_pending_reg <= 1'b1;
@@ -741,135 +613,53 @@ module cvt_fsync (
     end
   end
 
-  // Decoder results
-  // A frame queued before this lock began can report after it, so as many
-  // results as were outstanding at the lock are skipped. The decoder finishes
-  // its frames through a cleared enable, so the outstanding count is reset by
-  // rst alone.
-  reg [PENDING_W-1:0] pending_reg;
-  reg [PENDING_W-1:0] stale_reg;
-
-  wire lock_entry = decide && (state_reg != LOCKED) && (state_next == LOCKED);
-  wire [PENDING_W-1:0] pending_next = pending_reg + {{(PENDING_W - 1) {1'b0}}, result_queued} -
-      {{(PENDING_W - 1) {1'b0}}, result_valid};
-  wire result_counted = result_valid && (stale_reg == {PENDING_W{1'b0}}) && (state_reg == LOCKED);
-
-  always @(posedge clk) begin
-    if (rst) begin
-      pending_reg <= {PENDING_W{1'b0}};
-      stale_reg   <= {PENDING_W{1'b0}};
-    end else begin
-      pending_reg <= pending_next;
-      if (lock_entry) stale_reg <= pending_next;
-      else if (result_valid && stale_reg != {PENDING_W{1'b0}}) stale_reg <= stale_reg - 1'b1;
-    end
-  end
-
-  // Failures in a row
+  // Decoder results and failures in a row
   // A frame discarded after a half turn counts as failed when it is
-  // discarded, because it is never decoded. A carrier that keeps turning would
-  // otherwise have every frame discarded and the lock would never end.
-  wire discard_counted = end_resolve && end_turned;
-  wire result_failed = result_counted && !result_ok;
-  wire [2:0] fail_sum = fail_count_reg + {2'd0, result_failed} + {2'd0, discard_counted};
+  // discarded, because it is never decoded.
+  wire lock_entry = decide && (state_reg != LOCKED) && (state_next == LOCKED);
 
-  always @(posedge clk) begin
-    if (!run) begin
-      fail_count_reg <= 3'd0;
-    end else if (lock_entry) begin
-      fail_count_reg <= 3'd0;
-    end else if (decide && state_reg == LOCKED && fail_trip) begin
-      fail_count_reg <= 3'd0;
-    end else if (result_counted && result_ok) begin
-      fail_count_reg <= {2'd0, discard_counted};
-    end else if (result_failed || discard_counted) begin
-      fail_count_reg <= (fail_sum > FAIL_LIMIT) ? FAIL_LIMIT : fail_sum;
-    end
-  end
+  cvt_fsync_fail u_fail (
+      .clk            (clk),
+      .rst            (rst),
+      .enable         (enable),
+      .result_queued  (result_queued),
+      .result_valid   (result_valid),
+      .result_ok      (result_ok),
+      .locked         (state_reg == LOCKED),
+      .lock_entry     (lock_entry),
+      .trip_clear     (decide && (state_reg == LOCKED) && fail_trip),
+      .discard_counted(end_resolve && end_turned),
+      .trip           (fail_trip)
+  );
 
   // Arrival time
-  reg [SINCE_W-1:0] since_set_reg;
-  reg now_bit_reg;
-  reg [TAG_W-1:0] stamp_low_reg;
-  reg [FRAC_W-1:0] stamp_frac_reg;
-  reg [`CVT_TIME_W-1:0] now_reg;
-  reg [HALF_W-1:0] now_high_reg;
-  reg [TAG_W-1:0] age_reg;
-  reg borrow_reg;
-  reg [SINCE_W-1:0] since_snap_reg;
-  reg frame_start_reg;
-  reg [`CVT_STAMP_W-1:0] frame_stamp_reg;
-  reg frame_tset_reg;
-
-  wire [TAG_W-1:0] header_tag = stamp_shifted_reg ? history_rdata[E_TAG_Q-:TAG_W] : history_rdata[E_TAG_I-:TAG_W];
-  wire [FRAC_W-1:0] header_frac = stamp_shifted_reg ? history_rdata[E_FRAC_Q-:FRAC_W] : history_rdata[E_FRAC_I-:FRAC_W];
-  wire [HALF_W-1:0] now_low = now_reg[HALF_W-1:0];
-
-  // Strobes since the last time set, counted by the time base's low bit
-  always @(posedge clk) begin
-    if (!run) begin
-      since_set_reg <= {SINCE_W{1'b1}};
-      now_bit_reg   <= 1'b0;
-    end else begin
-      now_bit_reg <= time_now[0];
-      if (time_set_event) since_set_reg <= {SINCE_W{1'b0}};
-      else if (time_now[0] != now_bit_reg && since_set_reg != {SINCE_W{1'b1}})
-        since_set_reg <= since_set_reg + 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!run) begin
-      stamp_low_reg   <= {TAG_W{1'b0}};
-      stamp_frac_reg  <= {FRAC_W{1'b0}};
-      now_reg         <= {`CVT_TIME_W{1'b0}};
-      now_high_reg    <= {HALF_W{1'b0}};
-      age_reg         <= {TAG_W{1'b0}};
-      borrow_reg      <= 1'b0;
-      since_snap_reg  <= {SINCE_W{1'b0}};
-      frame_start_reg <= 1'b0;
-      frame_stamp_reg <= {`CVT_STAMP_W{1'b0}};
-      frame_tset_reg  <= 1'b0;
-    end else begin
-      frame_start_reg <= 1'b0;
-      // The time base is taken a step ahead of the tag, so that the long route
-      // from the time base ends in a register before the subtraction.
-      if (step_reg[ST_STAMP_READ] && stamp_pending_reg) begin
-        now_reg        <= time_now;
-        since_snap_reg <= time_set_event ? {SINCE_W{1'b0}} : since_set_reg;
-      end
-      if (step_reg[ST_STAMP_EXTEND] && stamp_pending_reg) begin
-        stamp_low_reg  <= header_tag;
-        stamp_frac_reg <= header_frac;
-        now_high_reg   <= now_reg[`CVT_TIME_W-1:HALF_W];
-        age_reg        <= now_low - header_tag;
-        borrow_reg     <= header_tag > now_low;
-      end
-      if (step_reg[ST_STAMP_OUT] && stamp_pending_reg && in_data_reg) begin
-        frame_start_reg <= 1'b1;
-        frame_stamp_reg <= {
-          now_high_reg - {{(HALF_W - 1) {1'b0}}, borrow_reg}, stamp_low_reg, stamp_frac_reg
-        };
-        // A tag older than the last time set was taken on the old count
-        frame_tset_reg <= age_reg > {{(TAG_W - SINCE_W) {1'b0}}, since_snap_reg};
-      end
-    end
-  end
+  cvt_fsync_stamp u_stamp (
+      .clk           (clk),
+      .rst           (!run),
+      .time_now      (time_now),
+      .time_set_event(time_set_event),
+      .step_read     (step_reg[ST_STAMP_READ]),
+      .step_extend   (step_reg[ST_STAMP_EXTEND]),
+      .step_out      (step_reg[ST_STAMP_OUT]),
+      .pending       (stamp_pending_reg),
+      .in_data       (in_data_reg),
+      .header_tag    (header_tag),
+      .header_frac   (header_frac),
+      .frame_start   (frame_start),
+      .frame_stamp   (frame_stamp),
+      .frame_tset    (frame_tset)
+  );
 
   assign sym_valid       = sym_valid_reg;
   assign sym_i           = sym_i_reg;
   assign sym_q           = sym_q_reg;
   assign sym_index       = sym_index_reg;
-  assign frame_start     = frame_start_reg;
-  assign frame_stamp     = frame_stamp_reg;
-  assign frame_tset      = frame_tset_reg;
   assign frame_end       = frame_end_reg;
   assign frame_evm_err   = end_evm_err_reg;
   assign frame_evm_ref   = end_evm_ref_reg;
   assign frame_abort     = abort_reg;
   assign frame_boundary  = boundary_reg;
   assign lock_state      = state_reg;
-  assign restart_request = restart_request_reg;
   assign ev_frame        = ev_frame_reg;
   assign ev_loss         = ev_loss_reg;
   assign ev_discard      = ev_discard_reg;

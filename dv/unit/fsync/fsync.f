@@ -2,7 +2,11 @@
 rtl/common/cvt_mul12x16.v
 rtl/common/cvt_ram_1r1w.v
 rtl/rx/cvt_fsync_corr.v
+rtl/rx/cvt_fsync_evm.v
+rtl/rx/cvt_fsync_fail.v
+rtl/rx/cvt_fsync_settle.v
 rtl/rx/cvt_fsync_split.v
+rtl/rx/cvt_fsync_stamp.v
 rtl/rx/cvt_fsync.v
 rtl/rx/cvt_demap_recip.v
 rtl/rx/cvt_demap.v

@@ -1,0 +1,76 @@
+`include "cvt_defs.vh"
+
+// Failure count of a lock. Decoder results of the port's frames come in frame
+// order, and those of frames queued before the lock began are skipped by
+// counting the frames still outstanding at its start. A failed result or a
+// frame discarded after a half turn adds one, a good result clears the count,
+// and four in a row end the lock.
+
+module cvt_fsync_fail (
+    input wire clk,
+    input wire rst,
+    input wire enable,
+
+    input wire result_queued,
+    input wire result_valid,
+    input wire result_ok,
+    input wire locked,
+    input wire lock_entry,
+    input wire trip_clear,
+    input wire discard_counted,
+
+    output wire trip
+);
+
+  localparam PENDING_W = 3;
+  localparam COUNT_W = 3;
+  localparam [COUNT_W-1:0] FAIL_LIMIT = 3'd4;
+
+  wire run = enable && !rst;
+
+  // Decoder results
+  // A frame queued before this lock began can report after it, so as many
+  // results as were outstanding at the lock are skipped. The decoder finishes
+  // its frames through a cleared enable, so the outstanding count is reset by
+  // rst alone.
+  reg  [PENDING_W-1:0] pending_reg;
+  reg  [PENDING_W-1:0] stale_reg;
+
+  wire [PENDING_W-1:0] pending_next = pending_reg + {{(PENDING_W - 1) {1'b0}}, result_queued} -
+      {{(PENDING_W - 1) {1'b0}}, result_valid};
+  wire result_counted = result_valid && (stale_reg == {PENDING_W{1'b0}}) && locked;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      pending_reg <= {PENDING_W{1'b0}};
+      stale_reg   <= {PENDING_W{1'b0}};
+    end else begin
+      pending_reg <= pending_next;
+      if (lock_entry) stale_reg <= pending_next;
+      else if (result_valid && stale_reg != {PENDING_W{1'b0}}) stale_reg <= stale_reg - 1'b1;
+    end
+  end
+
+  // Failures in a row
+  // A frame discarded after a half turn counts as failed when it is
+  // discarded, because it is never decoded. A carrier that keeps turning would
+  // otherwise have every frame discarded and the lock would never end.
+  reg  [COUNT_W-1:0] count_reg;
+  wire               result_failed = result_counted && !result_ok;
+  wire [COUNT_W-1:0] count_sum = count_reg + {2'd0, result_failed} + {2'd0, discard_counted};
+
+  always @(posedge clk) begin
+    if (!run) begin
+      count_reg <= {COUNT_W{1'b0}};
+    end else if (lock_entry || trip_clear) begin
+      count_reg <= {COUNT_W{1'b0}};
+    end else if (result_counted && result_ok) begin
+      count_reg <= {2'd0, discard_counted};
+    end else if (result_failed || discard_counted) begin
+      count_reg <= (count_sum > FAIL_LIMIT) ? FAIL_LIMIT : count_sum;
+    end
+  end
+
+  assign trip = (count_reg >= FAIL_LIMIT);
+
+endmodule
