@@ -1081,6 +1081,12 @@ missed too, and these weaknesses are known.
        is within 0.27 samples. The specification holds the lock back so that the
        first frame in lock carries a settled arrival time. The small build
        passes, and so do the overall figures of both builds.
+   * - ``tb_tset_rx``
+     - The time set ends the loopback stream, so the frame that should carry
+       TSET is the last of its stream. No header follows it to confirm its
+       rotation, and it is discarded with the loss at the third missing
+       header, so no packet with TSET arrives. The small build shows it at
+       seed 7.
    * - ``tb_fer_short``
      - At 4.15 dB the small build has 11 frame errors in 302 frames and the
        large build 3 in 299, just above the limit of 1e-2. This is the FER

@@ -285,6 +285,9 @@ because the specification counts the waiting frame with it, as it counts the
 frame in progress at a loss after four failures. A frame followed by three
 missing headers is therefore lost even when no slip happened. We accept this,
 because three missing headers in a row mostly mean that the signal has gone.
+Note that this includes the last frame of a stream that ends at the far end
+(a time set, a mode change or a transmit disable there): silence follows it,
+so it is never confirmed and is discarded with the loss.
 
 ``ev_loss`` and ``ev_discard`` never pulse in the same cycle: a discard is
 decided at a header found in lock, which keeps the lock, and a loss leaves it.
@@ -787,7 +790,9 @@ Limitations
 * A time set that moves the time base backward by less than a header tag's age
   can leave ``frame_tset`` clear.
 * A frame followed by three missing headers is discarded with the loss, also
-  when nothing slipped (see "Closing a frame").
+  when nothing slipped (see "Closing a frame"). This loses the last frame of
+  every stream that ends, so ``tb_tset_rx``, whose time set ends the loopback
+  stream right after the frame that should carry TSET, fails.
 * A missing header that is only noise passes the split-header check at about
   1.1e-4 of positions (2.8e-3 for BPSK), and a frame inverted just after its
   header is then delivered with SYN_OK.
