@@ -118,10 +118,8 @@ module cvt_fsync_checker (
       frame_abort && lock_state == `CVT_LOCK_LOCKED)
   else $error("cvt_fsync: discard without an abort in lock");
 
-  // A frame is closed only at a header found in lock, or at a third missing
-  // header split by a half turn, which also ends the lock
-  assert property (@(posedge clk) disable iff (!run) frame_end |->
-      lock_state == `CVT_LOCK_LOCKED || ev_loss)
+  // A frame is closed in lock, at the latest at the second missing header
+  assert property (@(posedge clk) disable iff (!run) frame_end |-> lock_state == `CVT_LOCK_LOCKED)
   else $error("cvt_fsync: frame closed outside lock");
 
   // The receive port counts both events in one counter with a single increment

@@ -5,10 +5,10 @@
 // step of the search, verify and lock state machine. Every header found sets
 // the rotation and OQPSK rail pairing used to derotate the payload that
 // follows, and a data header in lock stamps the frame and opens it to the
-// demapper. A data frame is closed only at the next header found in the same
-// lock, and it is discarded when that header shows a half turn, or when the
-// lock ends first, because a carrier slip may have inverted its payload. The
-// decoder's result for every frame ends a lock whose frames keep failing.
+// demapper. A data frame is closed at the next header found in lock, and it
+// is discarded when that header shows a half turn, because a carrier slip may
+// have inverted its payload. The decoder's result for every frame ends a lock
+// whose frames keep failing.
 
 module cvt_fsync (
     input wire clk,
@@ -463,23 +463,24 @@ module cvt_fsync (
 
   // Frame close
   // A frame waits from its last payload symbol for the next header found in
-  // lock, across up to two missing headers, which leave the held rotation as
-  // it was. A header that turns the held rotation by 180 degrees at the same
+  // lock, across one missing header, which leaves the held rotation as it
+  // was. A header that turns the held rotation by 180 degrees at the same
   // pairing discards it, and any other header closes it, as does a missing
   // header split by a half turn, whose first symbols still show the held
-  // rotation. A lock that ends first (third miss or fourth failure) discards
-  // it with the loss, because no header will ever confirm its rotation. Only
-  // the half turn is discarded, because it alone can leave a codeword, and a
-  // carrier that still drifts during acquisition moves the rotation a quarter
-  // turn at a time. The frame's EVM sums are kept for the close, because a
-  // data header in the same step starts the next frame's sums.
+  // rotation. At the second missing header in a row the frame is closed
+  // unconfirmed, so that the last frame of a stream is still delivered. The
+  // return to search after failures discards it. Only the half turn is
+  // discarded, because it alone can leave a codeword, and a carrier that
+  // still drifts during acquisition moves the rotation a quarter turn at a
+  // time. The frame's EVM sums are kept for the close, because a data header
+  // in the same step starts the next frame's sums.
   wire half_turn = !held_choice && (chosen_rotation == (held_rotation ^ 2'd2)) &&
       (chosen_shifted == held_shifted);
-  wire miss_final = at_late && (miss_count_reg + 1'b1 == MISS_LIMIT);
-  wire split_confirm = at_late && !header && !fail_trip && split_found;
+  wire miss_close = at_late && !header && !fail_trip &&
+      (split_found || miss_count_reg != 2'd0);
   wire end_resolve = decide && end_wait_reg && (state_reg == LOCKED) &&
-      (fail_trip || header || miss_final || split_confirm);
-  wire end_discard = header ? half_turn : !split_confirm;
+      (fail_trip || header || miss_close);
+  wire end_discard = header ? half_turn : !miss_close;
   wire end_turned = header && half_turn;
 
   wire [ERR_W-1:0] pair_error_q = shifted_reg ? error_q_last : error_q;

@@ -581,7 +581,9 @@ module tb_fsync;
         check(current >= 0, "frame_end outside a frame");
         if (current >= 0 && !current_false) begin
           frame_closed[current]++;
-          check(!frame_slipped[current], $sformatf("slipped frame %0d closed", current));
+          // Two missing headers after the slip close it unconfirmed
+          check(!frame_slipped[current] || slip_misses >= 2, $sformatf(
+                "slipped frame %0d closed", current));
         end
         check(current_count == payload_symbols, $sformatf(
               "frame_end after %0d symbols", current_count));
@@ -668,16 +670,13 @@ module tb_fsync;
     weak_frame = weak_header ? 19 : -1;
     if (!$value$plusargs("spin_from=%d", spin_from)) spin_from = -1;
     // The beacon's return to search after four failing frames is its one loss.
-    // The slipped frame is discarded at the next header found, or with the
-    // loss when its three next headers are missing. The frame before the
-    // three misses of loss_frame, the frame open at the fourth failure of the
-    // spin and the slipped frame of a three-miss loss are aborted with their
-    // losses.
+    // The slipped frame is discarded at the next header found after one
+    // missing header, and closed unconfirmed at the second. The frame open at
+    // the fourth failure of the spin is aborted with its loss.
     expected_losses = 1 + ((spin_from >= 0) ? 1 : 0) + ((slip_misses == 3) ? 1 : 0);
-    expected_discards = ((slip_frame >= 0 && slip_misses < 3 && split_at < 0) ? 1 : 0) +
+    expected_discards = ((slip_frame >= 0 && slip_misses < 2 && split_at < 0) ? 1 : 0) +
         ((spin_from >= 0) ? 4 : 0);
-    expected_aborts = expected_discards + ((loss_frame >= 0) ? 1 : 0) + ((spin_from >= 0) ? 1 : 0) +
-        ((slip_misses == 3) ? 1 : 0);
+    expected_aborts = expected_discards + ((spin_from >= 0) ? 1 : 0);
     // The beacon stream starts so that the settling time after reset ends
     // between a true header and the beacon, which then locks first.
     first_tx = !beacon ? 60 : (mod == 0) ? 56 : 82;
@@ -773,14 +772,13 @@ module tb_fsync;
             expected_discards, expected_aborts));
       check(disabled_once, "receive disable not exercised");
 
-      // Frames before missing headers: closed at the header after two
-      // misses, aborted with the loss after three
+      // Frames before two and three missing headers are closed at the second
       if (frame_received[miss_frame-1] != 0)
         check(frame_closed[miss_frame-1] == 1 && frame_aborted[miss_frame-1] == 0, $sformatf(
               "frame %0d before two missing headers closed %0d and aborted %0d times",
               miss_frame - 1, frame_closed[miss_frame-1], frame_aborted[miss_frame-1]));
-      check(frame_received[loss_frame-1] == 1 && frame_closed[loss_frame-1] == 0 &&
-            frame_aborted[loss_frame-1] == 1, $sformatf(
+      check(frame_received[loss_frame-1] == 1 && frame_closed[loss_frame-1] == 1 &&
+            frame_aborted[loss_frame-1] == 0, $sformatf(
             "frame %0d before three missing headers received %0d, closed %0d, aborted %0d times",
             loss_frame - 1, frame_received[loss_frame-1], frame_closed[loss_frame-1],
             frame_aborted[loss_frame-1]));
@@ -791,7 +789,13 @@ module tb_fsync;
               "frame %0d before the split header received %0d, closed %0d, aborted %0d times",
               slip_frame, frame_received[slip_frame], frame_closed[slip_frame],
               frame_aborted[slip_frame]));
-      if (slip_frame >= 0 && split_at < 0)
+      if (slip_frame >= 0 && split_at < 0 && slip_misses >= 2)
+        check(frame_received[slip_frame] == 1 && frame_closed[slip_frame] == 1 &&
+              frame_aborted[slip_frame] == 0, $sformatf(
+              "slipped frame %0d before two missing headers received %0d, closed %0d, aborted %0d times",
+              slip_frame, frame_received[slip_frame], frame_closed[slip_frame],
+              frame_aborted[slip_frame]));
+      if (slip_frame >= 0 && split_at < 0 && slip_misses < 2)
         check(frame_received[slip_frame] == 1 && frame_closed[slip_frame] == 0 &&
               frame_aborted[slip_frame] == 1, $sformatf(
               "slipped frame %0d received %0d, closed %0d, aborted %0d times", slip_frame,

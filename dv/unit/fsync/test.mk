@@ -60,8 +60,9 @@ FSYNC_OPTIONS_fsync_dark_restart_qpsk := +mod=1 +rotation=1 +dark_slots=14
 FSYNC_OPTIONS_fsync_dark_restart_oqpsk := +mod=2 +rotation=3 +dark_slots=14
 
 # A half turn just after the header of frame 21, whose next one, two or three
-# headers are missing. The slipped frame must never be closed: it is discarded
-# at the next header found, or with the loss at the third miss.
+# headers are missing. After one missing header the slipped frame must be
+# discarded at the next header found. After two it is closed unconfirmed at
+# the second, as the specification requires, and the third ends the lock.
 FSYNC_OPTIONS_fsync_slip_miss_qpsk := +mod=1 +rotation=0 +slip_pos=14 +slip_misses=1
 FSYNC_OPTIONS_fsync_slip_miss_bpsk := +mod=0 +rotation=2 +slip_pos=14 +slip_misses=1
 FSYNC_OPTIONS_fsync_slip_miss2_oqpsk := +mod=2 +rotation=1 +slip_pos=14 +slip_misses=2
