@@ -42,6 +42,7 @@ task automatic run_test(string name);
     "tb_rec_unlocked_far": test_rec_unlocked_far();
     "tb_rec_slip180": test_rec_slip180();
     "tb_rec_slip_missing_header": test_rec_slip_missing_header();
+    "tb_rec_slip_last_frame": test_rec_slip_last_frame();
     "tb_rec_step20": test_rec_step20();
     "tb_rec_midstream_loss": test_rec_midstream_loss();
     "tb_rec_failure_count": test_rec_failure_count();

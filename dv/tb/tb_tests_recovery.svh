@@ -252,6 +252,36 @@ task automatic test_rec_slip_missing_header();
   recovery_finish();
 endtask
 
+// A 180 degree slip just after the header of the last frame of a stream. The time
+// set after that header ends the stream, so no header follows the frame, and its
+// inverted payload must not leave with SYN_OK.
+task automatic test_rec_slip_last_frame();
+  longint slot, last_launch;
+  watchdog_cycles = 4_000_000;
+  reset_dut();
+  slot = slot_length(MOD_QPSK, 0);
+  loopback(0, MOD_QPSK, 0, 8, 10.0);
+  last_launch = tx_queue[0][$].launch;
+  channel[0].slips_at.push_back(longint'(channel[0].arrival(index_of_time(last_launch))) +
+                                recovery_offset(1, MOD_QPSK));
+  channel[0].slips_degrees.push_back(180.0);
+  wait_samples(index_of_time(last_launch) + longint'(channel[0].delay) + 2 - strobe_index);
+  set_time(tb_time + 1_000_000);
+  scoreboard[0].allowed_tset = 1;
+  scoreboard[0].allowed_losses = 1;
+  // A new stream in the new time base, whose frames must decode
+  wait_samples(4 * slot);
+  scoreboard[0].started = 1'b0;
+  queue_stream(0, 6, launch_ahead(0, 2));
+  wait_packets(10 * slot);
+
+  // Only port 0 carries traffic, and the other ports of the large build must stay silent
+  check(tx_queue[0].size() == 0 && tx_current[0] == null, "frames never taken by the transmit port");
+  for (int p = 0; p < NUM_PORTS; p++) check_port_counters(p, p == 0);
+  check(scoreboard[0].skipped_before_lock <= 4,
+        $sformatf("first good frame after %0d frames, allowed 4", scoreboard[0].skipped_before_lock));
+endtask
+
 // The noise is set for 10 dB at the low level, so both levels are clean
 task automatic test_rec_step20();
   int frames = 6 + 2 * 16;
@@ -409,8 +439,7 @@ task automatic test_rec_missing_headers();
     channel[0].gap_length.push_back(12 * 4 + 32);
   end
   scoreboard[0].allowed_losses += blanked.size();
-  // Frame 19 precedes the three missing headers, so no header confirms it and it is discarded
-  recovery_segment("after two missing headers", 10, 18);
+  recovery_segment("after two missing headers", 10, 19);
   recovery_segment("after three missing headers", 23, frames - 1);
 
   wait_samples(recovery_at(11, slot / 2) - strobe_index);

@@ -136,7 +136,7 @@ run-tb_launch_tset_limit:
 
 # Recovery from bad states of the receive chain, and short acquisition and frame error rate runs
 TB_RECOVERY := tb_rec_rotation tb_rec_oqpsk_pairing tb_rec_freq_far tb_rec_freq_transient tb_rec_slip180
-TB_RECOVERY += tb_rec_slip_missing_header tb_rec_step20 tb_rec_unlocked_far
+TB_RECOVERY += tb_rec_slip_missing_header tb_rec_slip_last_frame tb_rec_step20 tb_rec_unlocked_far
 TB_RECOVERY += tb_rec_midstream_loss tb_rec_failure_count tb_rec_missing_headers
 TB_TARGETS := tb_acquisition_plus tb_acquisition_minus tb_fer_short
 
