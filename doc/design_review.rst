@@ -222,11 +222,15 @@ the design descriptions alone, by a reviewer who had no part in them.
      - A frame before a missing header was delivered with an unconfirmed
        rotation, so a 180 degree slip just after its header, followed by a
        missing header, delivered the complement of the payload with SYN_OK.
-     - A frame is delivered only after a later found header confirms its
-       rotation, or a missing header split by a half turn whose first symbols
-       still show it. The frame before a loss of lock on missing headers is
-       discarded and counted with the loss.
-     - tb_rec_slip_missing_header, tb_rec_missing_headers, tb_rec_slip180,
+     - A frame waits across one missing header for a later found header that
+       confirms its rotation, or for a missing header split by a half turn
+       whose first symbols still show it. At the second missing header in a
+       row it is handed on unconfirmed, so that the last frame of a stream is
+       still delivered. Residual: a slip just after the header of a frame
+       followed by two or more missing headers, the last frame of every
+       stream included, still delivers the complement with SYN_OK.
+     - tb_rec_slip_missing_header, tb_rec_slip_last_frame (fails on the
+       residual), tb_rec_missing_headers, tb_tset_rx, tb_rec_slip180,
        fsync_slip_miss_qpsk, fsync_slip_miss_bpsk, fsync_slip_miss2_oqpsk,
        fsync_slip_miss3_qpsk, fsync_split_qpsk, fsync_split_oqpsk,
        fsync_split_bpsk

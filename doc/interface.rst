@@ -94,9 +94,9 @@ CTRL register. A cleared enable holds that half alone in reset:
 * receive half disabled: the chain from the converter to the demapper is held in
   reset, a frame that is not yet complete is abandoned and its slot freed, and
   frames already complete are still decoded and delivered. A frame is complete
-  once it has been closed at the next header found in lock (see "Receive"). A
-  frame whose last LLR has been written but that still waits for that header
-  is abandoned like one still being received.
+  once it has been closed (see "Receive"). A frame whose last LLR has been
+  written but that still waits for its close is abandoned like one still being
+  received.
 
 Setting the enable again starts the half from its reset state. The first frame
 after a transmit enable starts a new stream.
@@ -294,22 +294,23 @@ locked within three slots (423 symbols, 807 for BPSK) after that wait ends
 restarts its loops as on a loss of lock and waits again. This restart is not a
 loss of lock and is not counted in RX_LOSS.
 
-A data frame is handed to the decoder only when a later header has confirmed
-its rotation. A carrier slip of 180 degrees during the frame inverts its
-payload, and the complement of a codeword is also a codeword, so only the next
-header can show the slip. The frame waits from its last payload symbol for the
-next header found in the same lock, across one or two missing headers, and
-that header decides it:
+A carrier slip of 180 degrees during a frame inverts its payload, and the
+complement of a codeword is also a codeword, so the frame's syndrome cannot
+show the slip. Only a later header can, so a data frame waits from its last
+payload symbol for the next header position in lock, across one missing
+header, and is then decided:
 
 ====================================================== =========================== ======================
-next header found in lock                              the waiting frame           counted
+event while the frame waits                            the waiting frame           counted
 ====================================================== =========================== ======================
-carrier turned by 180 degrees from the frame's own     discarded                   RX_LOSS, IRQ_STATUS
-header, at the same OQPSK rail pairing                                             bit LOSS
-any other data or idle header                          handed to the decoder       (none)
-a missing header that is split by a half turn (below)  handed to the decoder       (none)
-none, the lock ends first (third missing header, or    discarded                   the loss of lock, one
-fourth failure)                                                                    count for both
+header found with the carrier turned by 180 degrees    discarded                   RX_LOSS, IRQ_STATUS
+from the frame's own header, at the same OQPSK rail                                bit LOSS
+pairing
+any other data or idle header found                    handed to the decoder       (none)
+missing header that is split by a half turn (below)    handed to the decoder       (none)
+second missing header in a row, not split              handed to the decoder       (none)
+return to search after four failures                   discarded                   the loss of lock, one
+                                                                                   count for both
 ====================================================== =========================== ======================
 
 A slip inside a header leaves neither rotation strong enough, so the header is
@@ -319,15 +320,20 @@ frame's rotation and pairing as a data or an idle header, agree with that
 header's symbols 0 to k - 1 and with their complement from symbol k on, for
 some k from 1 to 12, in at least 24 of the 26 rail values (all 13 values of
 the I rail, each counted twice, for BPSK). A split header confirms the frame
-before it, also when it is the third missing header, and it counts as a
-missing header otherwise.
+before it, and it counts as a missing header otherwise.
+
+A frame handed on at the second missing header is not confirmed. A slip of 180
+degrees within the first symbols of a frame that is followed by two or more
+missing headers therefore still delivers the complement of its payload with
+SYN_OK. This includes the last frame of every stream, which silence follows.
+A slip later in the frame leaves a word that fails its syndrome check.
 
 A discard at a header keeps the lock and the loops. A frame is handed to the
 decoder at the header found, nominally 13 symbols after its last payload
-symbol, and one slot later for each missing header, or at a split header 14
-symbols after its last payload symbol. For example, a QPSK frame followed by
-one missing header that is not split goes to the decoder 154 symbols after its
-last payload symbol, and one followed by three such headers is never decoded.
+symbol, one slot later when one header is missing, at a split header 14
+symbols after its last payload symbol, and otherwise at the second missing
+header. For example, a QPSK frame that is the last of its stream goes to the
+decoder 155 symbols after its last payload symbol.
 
 The failure rule takes the port's events in the order in which they happen.
 A decoder result counts when the decoder finishes the frame (results come in

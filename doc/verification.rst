@@ -317,6 +317,9 @@ tb_rec_slip180                180 degree carrier slips at the same three places 
                                                                                       180 degree slip after lock
 tb_rec_slip_missing_header    a 180 degree slip just after a header with the next     inverted payload before a
                               header taken off the air, twice                         missing header
+tb_rec_slip_last_frame        a 180 degree slip just after the header of the last     inverted payload of the last
+                              frame of a stream, which a time set ends; a new stream  frame of a stream
+                              follows and must decode
 tb_rec_step20                 noise set for 10 dB at a gain of -20 dB, a 20 dB step   recovery bound, corner case:
                               up in a payload and later down inside a header          20 dB power step
 tb_rec_midstream_loss         the signal gone from the ADC for 6 slots and later for  recovery bound after missing
@@ -330,8 +333,7 @@ tb_rec_failure_count          payload symbols 30 to 69 of chosen frames turned b
 tb_rec_missing_headers        headers of chosen frames taken off the air, the noise   three missing headers in a row
                               kept; two in a row keep the lock (RX_LOSS 0, lock state
                               2), three in a row end it once (RX_LOSS 1, IRQ LOSS),
-                              recovery within the bound after each; the frame before
-                              the three is discarded with the loss
+                              recovery within the bound after each
 tb_acquisition_plus           small and large build, 20 acquisition trials at +1%,    requirements: acquisition
                               see Short target runs                                   (short form)
 tb_acquisition_minus          the same at -1%                                         requirements: acquisition
@@ -1081,12 +1083,13 @@ missed too, and these weaknesses are known.
        is within 0.27 samples. The specification holds the lock back so that the
        first frame in lock carries a settled arrival time. The small build
        passes, and so do the overall figures of both builds.
-   * - ``tb_tset_rx``
-     - The time set ends the loopback stream, so the frame that should carry
-       TSET is the last of its stream. No header follows it to confirm its
-       rotation, and it is discarded with the loss at the third missing
-       header, so no packet with TSET arrives. The small build shows it at
-       seed 7.
+   * - ``tb_rec_slip_last_frame``
+     - Data corruption. A 180 degree slip just after the header of the last
+       frame of a stream delivers the complement of its payload with SYN_OK in
+       both builds. No header follows that frame, so it is handed to the
+       decoder unconfirmed at the second missing header. The same holds for
+       any frame slipped in its first symbols and followed by two or more
+       missing headers.
    * - ``tb_fer_short``
      - At 4.15 dB the small build has 11 frame errors in 302 frames and the
        large build 3 in 299, just above the limit of 1e-2. This is the FER
@@ -1140,12 +1143,14 @@ missed too, and these weaknesses are known.
    * - inverted payload passes
      - A payload derotated by a wrong 180 degrees is the complement of a
        codeword, which has zero syndrome because every row of the code has even
-       weight. A frame waits across missing headers for a header that confirms
-       its rotation, but a missing header that is only noise passes the
-       split-header check at about 1.1e-4 of positions (2.8e-3 for BPSK), from
-       the check's score on random signs. A slip just after a header whose next
-       header is lost entirely then still delivers the inverted payload with
-       SYN_OK at that rate. This was not measured at the top level.
+       weight. A frame waits across one missing header for a header that
+       confirms its rotation, and is handed on unconfirmed at the second, so a
+       slip just after a header followed by two or more missing headers still
+       leaves an inverted payload with SYN_OK (``tb_rec_slip_last_frame``).
+       After one missing header that is only noise, the split-header check
+       passes at about 1.1e-4 of positions (2.8e-3 for BPSK), from the check's
+       score on random signs, and the inverted payload is then delivered too.
+       That rate was not measured at the top level.
    * - split BPSK header taken off its slot
      - A BPSK header split by a half turn at symbols 4 to 9 can be taken one
        symbol early or late at the lock threshold, which starts a false frame

@@ -224,8 +224,8 @@ header at the held rotation and pairing          closed
 same pairing, rotation turned by 180 degrees     discarded, ``ev_discard``
 header at any other new rotation or pairing      closed
 missing header split by a half turn (see below)  closed
-first or second missing header, not split        keeps waiting
-third missing header, not split                  discarded, with the loss
+first missing header, not split                  keeps waiting
+second missing header in a row, not split        closed, unconfirmed
 return to search after four failures             discarded, with the loss
 receive disable before the decision              abandoned (``llr_abort``)
 ================================================ ================================
@@ -255,7 +255,7 @@ LOSS). It does not restart the loops, and the lock holds, but the discard
 counts as a failed frame in the failure count.
 
 A missing header says nothing about the rotation, so the frame before it keeps
-waiting. A missing header leaves ``rotation_reg`` and ``shifted_reg`` alone, so
+waiting for one more slot. A missing header leaves ``rotation_reg`` and ``shifted_reg`` alone, so
 the next header found is compared with the waiting frame's own header, and the
 check is the same as without the miss. The frame used to be closed at the
 missing header, and a slip just after a header followed by a missing header
@@ -278,16 +278,24 @@ and OQPSK and 2.8e-3 for BPSK (both kinds, from the score's distribution on
 random signs), so a frame slipped just after its header whose next header is
 lost entirely is still delivered inverted at that rate.
 
-When the lock ends before a header is found, at the third miss or the fourth
-failure, no header of that lock will ever confirm the frame, and the loops
-restart, so it is discarded with the loss. That loss pulses ``ev_loss`` alone,
-because the specification counts the waiting frame with it, as it counts the
-frame in progress at a loss after four failures. A frame followed by three
-missing headers is therefore lost even when no slip happened. We accept this,
-because three missing headers in a row mostly mean that the signal has gone.
-Note that this includes the last frame of a stream that ends at the far end
-(a time set, a mode change or a transmit disable there): silence follows it,
-so it is never confirmed and is discarded with the loss.
+At the second missing header in a row the frame is closed unconfirmed. The
+last frame of a stream that ends at the far end (a time set, a mode change or a
+transmit disable there) is followed by silence, and no header will ever
+confirm it, so waiting longer would only lose it. The price is the data
+corruption that remains: a slip within the first symbols of a frame followed
+by two or more missing headers, the last frame of a stream included, still
+delivers the complement with SYN_OK (``tb_rec_slip_last_frame`` fails on it).
+A real fix needs evidence from inside the frame. One way is a slip detector on
+the phase loop's excess phase, the phase it accumulates since the header, that
+marks a frame in which the loop moved by about half a turn. The fourth-power
+loop does not follow a 180 degree step, so such a detector would need the
+phase of the loop's input as well. Another is a closing header after the last
+frame of a stream, which the transmitter would send before it falls silent,
+at the cost of a change to the frame format and the launch rules.
+
+A return to search after four failures discards a waiting frame with the loss,
+which pulses ``ev_loss`` alone, because the specification counts the waiting
+frame with it, as it counts the frame in progress at that loss.
 
 ``ev_loss`` and ``ev_discard`` never pulse in the same cycle: a discard is
 decided at a header found in lock, which keeps the lock, and a loss leaves it.
@@ -295,16 +303,17 @@ When a discard is the fourth failure, the loss follows at the next symbol, so
 the single increment of RX_LOSS in ``cvt_rx_port`` counts both. The bound
 checker asserts it.
 
-The wait adds 13 symbols to the latency of every frame, and one slot more for
-each missing header, and holds its LLR slot in filling for as long. A missing
+The wait adds 13 symbols to the latency of every frame, and one or two slots
+more when headers are missing, and holds its LLR slot in filling for as long. A missing
 header starts no data frame, so the next data frame still finds the other slot
 free, and the decoder still sees at most one frame a slot from each port. ``frame_end`` (or
 ``frame_abort``) comes the cycle after the decision, and ``frame_start`` of a
 data header at that position follows three cycles later, after the demapper
 has closed the old frame. A return to search after three misses is declared at
-the third missing header, and one after four failures at the next symbol.
-Either discards the frame that is open or waiting, so the return always
-happens with no frame left open.
+the third missing header, where the waiting frame has already been closed at
+the second, and one after four failures at the next symbol, which discards
+the frame that is open or waiting, so the return always happens with no frame
+left open.
 
 Decoder results
 ~~~~~~~~~~~~~~~
@@ -702,10 +711,9 @@ payload symbol against the transmitted value, every stamp against the known
 interpolant time, the time-set flag, the EVM sums computed from "EVM sums",
 that every data frame after acquisition arrives exactly once, that no idle
 frame starts a frame, and that the slipped frame, and no other, is discarded
-at the next header (``ev_discard`` with ``frame_abort``). The data frame before
-the two missing headers must be closed at the header after them, and the data
-frame before the three missing headers must be discarded with the loss and
-never closed. No frame is closed or aborted twice, and the cycles in which
+at the next header (``ev_discard`` with ``frame_abort``). The data frames
+before the two and the three missing headers must be closed at the second
+missing header. No frame is closed or aborted twice, and the cycles in which
 ``ev_loss`` or ``ev_discard`` pulses must number the losses plus the
 discards, as the single increment of RX_LOSS counts them. The beacon runs repeat one payload with the Barker code
 in it and start the stream so that the false header is found first. The
@@ -756,13 +764,14 @@ fsync_beacon_qpsk_lag    the QPSK beacon with results 5.4 slots late and true
                          last failures arrive in the true lock and must be
                          skipped
 fsync_slip_miss_*        a half turn at the first payload symbol of frame 21,
-                         whose next header is missing (QPSK and BPSK), or next
-                         two (``miss2``, OQPSK at 90 degrees); the slipped frame
-                         must be discarded at the next header found and never
-                         closed
+                         whose next header is missing (QPSK and BPSK); the
+                         slipped frame must be discarded at the next header
+                         found and never closed. With the next two missing
+                         (``miss2``, OQPSK at 90 degrees) it is closed
+                         unconfirmed at the second, as specified
 fsync_slip_miss3_qpsk    the same with three missing headers; the slipped frame
-                         is discarded with the loss (two losses, no
-                         ``ev_discard``), and the time set is left out
+                         is closed unconfirmed at the second, the third ends
+                         the lock (two losses), and the time set is left out
 fsync_split_*            a half turn inside the header after frame 21 (QPSK at
                          symbol 6, OQPSK at 90 degrees with an idle header at
                          symbol 4, BPSK at symbol 3), which is then missing; the
@@ -789,10 +798,9 @@ Limitations
   acquisition test at the top level has not been run against this unit.
 * A time set that moves the time base backward by less than a header tag's age
   can leave ``frame_tset`` clear.
-* A frame followed by three missing headers is discarded with the loss, also
-  when nothing slipped (see "Closing a frame"). This loses the last frame of
-  every stream that ends, so ``tb_tset_rx``, whose time set ends the loopback
-  stream right after the frame that should carry TSET, fails.
+* A frame slipped by 180 degrees just after its header and followed by two or
+  more missing headers, the last frame of every stream included, is delivered
+  with the complement of its payload and SYN_OK (see "Closing a frame").
 * A missing header that is only noise passes the split-header check at about
   1.1e-4 of positions (2.8e-3 for BPSK), and a frame inverted just after its
   header is then delivered with SYN_OK.
