@@ -214,8 +214,8 @@ Closing a frame
 ~~~~~~~~~~~~~~~
 
 A data frame is not closed at its last payload symbol. It waits for the next
-header found in lock, and is then closed (``frame_end``) or discarded
-(``frame_abort``):
+header found in lock, across one missing header, and is then closed
+(``frame_end``) or discarded (``frame_abort``):
 
 ================================================ ================================
 event while the frame waits                      the waiting frame
@@ -255,13 +255,13 @@ LOSS). It does not restart the loops, and the lock holds, but the discard
 counts as a failed frame in the failure count.
 
 A missing header says nothing about the rotation, so the frame before it keeps
-waiting for one more slot. A missing header leaves ``rotation_reg`` and ``shifted_reg`` alone, so
-the next header found is compared with the waiting frame's own header, and the
-check is the same as without the miss. The frame used to be closed at the
-missing header, and a slip just after a header followed by a missing header
-then passed the complement of the payload with SYN_OK (``tb_rec_slip_missing_header``).
-A slip inside the next header is the one case in which the held rule would
-lose a good frame: the header holds the old rotation up to the slip and the
+waiting for one more slot. A missing header leaves ``rotation_reg`` and
+``shifted_reg`` alone, so the next header found is compared with the waiting
+frame's own header, and the check is the same as without the miss. The frame
+used to be closed at the missing header, and a slip just after a header
+followed by a missing header then passed the complement of the payload with
+SYN_OK (``tb_rec_slip_missing_header``). A slip inside the next header is the
+one case in which waiting would lose a good frame: the header holds the old rotation up to the slip and the
 new one after it, so it scores low at both and is missing, and the header
 after it shows a half turn. ``tb_rec_slip180`` has exactly this case (a slip
 six symbols into a header), and there the frame before the header is good.
