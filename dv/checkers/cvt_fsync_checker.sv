@@ -118,6 +118,14 @@ module cvt_fsync_checker (
       frame_abort && lock_state == `CVT_LOCK_LOCKED)
   else $error("cvt_fsync: discard without an abort in lock");
 
+  // A frame is closed in lock, at the latest at the second missing header
+  assert property (@(posedge clk) disable iff (!run) frame_end |-> lock_state == `CVT_LOCK_LOCKED)
+  else $error("cvt_fsync: frame closed outside lock");
+
+  // The receive port counts both events in one counter with a single increment
+  assert property (@(posedge clk) disable iff (!run) !(ev_loss && ev_discard))
+  else $error("cvt_fsync: loss and discard in one cycle");
+
   assert property (@(posedge clk) disable iff (!run) lock_state != 2'd3)
   else $error("cvt_fsync: invalid lock state");
 

@@ -60,6 +60,7 @@ task automatic run_test(string name);
     "tb_rec_unlocked_far": `TB_TEST_FORK(test_rec_unlocked_far())
     "tb_rec_slip180": `TB_TEST_FORK(test_rec_slip180())
     "tb_rec_slip_missing_header": `TB_TEST_FORK(test_rec_slip_missing_header())
+    "tb_rec_slip_last_frame": `TB_TEST_FORK(test_rec_slip_last_frame())
     "tb_rec_step20": `TB_TEST_FORK(test_rec_step20())
     "tb_rec_midstream_loss": `TB_TEST_FORK(test_rec_midstream_loss())
     "tb_rec_failure_count": `TB_TEST_FORK(test_rec_failure_count())
