@@ -851,6 +851,17 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
      - 8 pass in 18 to 47 s each. ``tb_rec_oqpsk_pairing``,
        ``tb_rec_freq_transient``, ``tb_rec_slip_missing_header`` and
        ``tb_rec_freq_far`` fail as listed below
+   * - ``make run-tb_range_short BUILD=large SEED=7``, with the timing loop's slip detector
+     - 616 timestamps: bias 0.0013 and RMS 0.0177 of a symbol overall, every
+       figure met and no first frame in lock off, but the first frame in lock
+       of port 2 (0 ppm, trial 0) still fails its syndrome: fails
+   * - ``make run-tb_rec_oqpsk_pairing`` and ``make run-tb_rec_freq_transient``, both builds, ``SEED=1`` to ``8``, with the timing loop's slip detector
+     - pairing passes 16 of 16 runs (0 of 16 before the slip detector),
+       transient 13 of 16 (7 of 16 before); see the known issues. These runs
+       were made one step before the committed version, whose carrier wait
+       clears the timing integrator where this one froze it. The committed
+       version passes both tests in both builds at ``SEED=7``, and the sweep
+       has not been repeated on it.
    * - ``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200 JOBS=2``, committed RTL
      - 192 of 200 trials (96.0%, 95% interval 92.3 to 98.0%) decode within
        eight frames, target 95%: met
@@ -1192,16 +1203,27 @@ missed too, and these weaknesses are known.
      - The open-loop QPSK block estimate at 6 dB spreads 0.23 to 0.26 % of the
        symbol rate (``make run-cfc_offset SEED=7``), above the bound of 0.2 %
        that the test had before the stimulus changed to Eb/N0 per information
-       bit. The bound stays, and the test is a known issue.
-   * - ``tb_rec_oqpsk_pairing``
-     - After some of the three half-symbol delay jumps the first good packet
-       carries an arrival time 0.6 to 0.9 samples (small build) and 1.5 samples
-       (large build) off the plant's, against a bound of 0.4. The next frame
-       after each jump decodes.
-   * - ``tb_rec_freq_transient``
-     - In the large build the first good packet after two slots at -5% of the
-       symbol rate carries an arrival time 0.62 samples off the plant's, against
-       a bound of 0.4. The lock holds, and the small build passes.
+       bit. The floating-point estimator on the same noise
+       (``python3 dv/unit/cfc/offset_study.py``) spreads as much, 0.229 and
+       0.263 %, and 0.20 to 0.36 % over seeds 1 to 10, so the hardware follows
+       the estimator and the bound is below what the estimator reaches at
+       6 dB (see the synchronization design, Where the bounds come from). The
+       bound stays, and the test is a known issue.
+   * - ``tb_rec_freq_transient`` at other seeds (weakness)
+     - The test passes in both builds at ``SEED=7``. Over seeds 1 to 8 it
+       passed 13 of 16 runs one step before the committed version (see the
+       results above): at seed 4 of the large build and seed 6 of both
+       builds the first good packet after the transient is 0.50 to 1.51
+       samples off, against 0.4. The phase loop settles 90 degrees away only
+       late after the transient, and the OQPSK timing loop then slides half a
+       symbol instead of swapping, because the slip detector is no longer
+       armed (see the synchronization design, Half-symbol slips). Before the
+       slip detector the test passed 7 of the same 16 runs.
+   * - OQPSK lock through silent slots (weakness)
+     - With OQPSK the slip detector stays armed for 511 symbols after the
+       signal goes, so noise in a silent slot can trigger one half-symbol swap,
+       which shifts the symbol count against the slot grid by one symbol. No
+       test covers an OQPSK lock through silent slots.
    * - ``tb_probe_silent_slots``
      - The first frame after two silent slots in lock (a time set ends the
        stream, and the next one goes on along the old grid) carries an arrival
@@ -1242,7 +1264,12 @@ missed too, and these weaknesses are known.
        measurement run (``make sim BUILD=large TEST=range EBN0=8
        PPM=-200,-180,0,200 SEEDS=20``) meets its targets but has 9 of its
        5,519 timestamps more than 0.4 samples off, 6 of them on the first
-       frame in lock and 3 in mid-stream (up to 0.84 samples).
+       frame in lock and 3 in mid-stream (up to 0.84 samples). With the timing
+       loop's slip detector the run at ``SEED=7`` meets every figure (bias
+       0.0013 and RMS 0.0177 of a symbol overall) with no first frame in lock
+       off, but the same frame still fails its syndrome: the timing is half a
+       symbol off as the lock is declared, and the slip detector swaps 60
+       symbols into the payload, where the symbol left out spoils the frame.
    * - ``tb_rec_freq_far``
      - In the large build the first frame in lock carries an arrival time 0.68
        samples off the plant's, and the first good frame after the step back
