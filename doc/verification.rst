@@ -317,6 +317,9 @@ tb_rec_slip180                180 degree carrier slips at the same three places 
                                                                                       180 degree slip after lock
 tb_rec_slip_missing_header    a 180 degree slip just after a header with the next     inverted payload before a
                               header taken off the air, twice                         missing header
+tb_rec_slip_last_frame        a 180 degree slip just after the header of the last     inverted payload of the last
+                              frame of a stream, which a time set ends; a new stream  frame of a stream
+                              follows and must decode
 tb_rec_step20                 noise set for 10 dB at a gain of -20 dB, a 20 dB step   recovery bound, corner case:
                               up in a payload and later down inside a header          20 dB power step
 tb_rec_midstream_loss         the signal gone from the ADC for 6 slots and later for  recovery bound after missing
@@ -1247,10 +1250,6 @@ missed too, and these weaknesses are known.
        is 1.04 samples off, because the lock is declared while the coarse loop
        still acquires and the timing, driven by its proportional path alone,
        is sliding.
-   * - ``tb_rec_slip_missing_header``
-     - Both builds deliver the complement payload with SYN_OK for a frame
-       slipped by 180 degrees just after its header when the next header is
-       missing (the inverted payload below). This is data corruption.
    * - ``tb_range_short``
      - In the large build the first frame in lock of port 2 (0 ppm, trial 0,
        delay 83.08 samples) fails its syndrome at 8 dB, where the model's
@@ -1286,6 +1285,13 @@ missed too, and these weaknesses are known.
        detector three stamps are up to 0.83 samples off, and with it the
        stamps are in bound but the first good packet after the step back to
        -1% leaves 0.16 slots after the end of its 12th slot.
+   * - ``tb_rec_slip_last_frame``
+     - Data corruption. A 180 degree slip just after the header of the last
+       frame of a stream delivers the complement of its payload with SYN_OK in
+       both builds. No header follows that frame, so it is handed to the
+       decoder unconfirmed at the second missing header. The same holds for
+       any frame slipped in its first symbols and followed by two or more
+       missing headers.
    * - ``tb_fer_short``
      - At 4.15 dB the small build has 11 frame errors in 302 frames and the
        large build 3 in 299, just above the limit of 1e-2. This is the FER
@@ -1329,9 +1335,6 @@ missed too, and these weaknesses are known.
        9.69 slots for the false header and 11.69 for the frequency steps.
        None of them places the first true header just after the lock wait as
        the case above does, so that case is still not simulated.
-   * - frame synchronizer size
-     - ``rtl/rx/cvt_fsync.v`` has grown to about 850 lines, past the size at
-       which a module should be split.
    * - unknown read taken as any value
      - The correlation module of the coarse frequency unit is proved equal with
        an unknown value of the RTL allowed to take any value in the netlist,
@@ -1345,10 +1348,19 @@ missed too, and these weaknesses are known.
    * - inverted payload passes
      - A payload derotated by a wrong 180 degrees is the complement of a
        codeword, which has zero syndrome because every row of the code has even
-       weight. The frame synchronizer discards a frame whose next header shows
-       the rotation turned by 180 degrees, but a frame before a missing header
-       is passed unchecked, so a slip just after a header followed by a missing
-       header still leaves an inverted payload with SYN_OK.
+       weight. A frame waits across one missing header for a header that
+       confirms its rotation, and is handed on unconfirmed at the second, so a
+       slip just after a header followed by two or more missing headers still
+       leaves an inverted payload with SYN_OK (``tb_rec_slip_last_frame``).
+       After one missing header that is only noise, the split-header check
+       passes at about 1.1e-4 of positions (2.8e-3 for BPSK), from the check's
+       score on random signs, and the inverted payload is then delivered too.
+       That rate was not measured at the top level.
+   * - split BPSK header taken off its slot
+     - A BPSK header split by a half turn at symbols 4 to 9 can be taken one
+       symbol early or late at the lock threshold, which starts a false frame
+       (found with ``tb_fsync`` and ``+split_at``). The frame before it is
+       closed at that header, and the false frame fails or is discarded.
    * - unit bounds
      - The timing and frequency unit tests have their first bounds again, or
        bounds derived from the requirement-level budget in the synchronization
