@@ -1244,12 +1244,11 @@ missed too, and these weaknesses are known.
        carries an arrival time 0.59 samples off the plant's, against a bound
        of 0.4. Every EVM check of the test passes. The EVM measured at 16 dB is
        1.2 (QPSK) and 1.6 (OQPSK) times N0/Es, so the receiver adds error of
-       its own that the test does not bound. Since the timing loop's slip
-       detector and carrier wait the small build fails too at seed 7, where
-       it passed before: the first frame in lock of the OQPSK trial at 16 dB
-       is 1.04 samples off, because the lock is declared while the coarse loop
-       still acquires and the timing, driven by its proportional path alone,
-       is sliding.
+       its own that the test does not bound. With the timing loop's slip
+       detector and carrier wait, but before the frame synchronizer's changes
+       of the same release, the small build failed too at seed 7: the first
+       frame in lock of the OQPSK trial at 16 dB was 1.04 samples off, locked
+       while the coarse loop still acquired. With both it passes.
    * - ``tb_range_short``
      - In the large build the first frame in lock of port 2 (0 ppm, trial 0,
        delay 83.08 samples) fails its syndrome at 8 dB, where the model's
@@ -1280,11 +1279,12 @@ missed too, and these weaknesses are known.
        samples off the plant's, and the first good frame after the step back
        to -1% 0.45 samples, against the per-frame bound of 0.4 samples (0.1 of
        a symbol). Recovery stays within its bound (8.17 slots at most). The
-       symptom is that of ``tb_range_short``. With the testbench's current
-       random stream the small build fails at seed 7 too: before the slip
-       detector three stamps are up to 0.83 samples off, and with it the
-       stamps are in bound but the first good packet after the step back to
-       -1% leaves 0.16 slots after the end of its 12th slot.
+       symptom is that of ``tb_range_short``. The small build passes at
+       seed 7 with the timing loop's slip detector and the frame
+       synchronizer's changes of the same release. With either alone it
+       failed there: three stamps up to 0.83 samples off before the slip
+       detector, and with the slip detector alone the first good packet after
+       the step back to -1% 0.16 slots after the end of its 12th slot.
    * - ``tb_rec_slip_last_frame``
      - Data corruption. A 180 degree slip just after the header of the last
        frame of a stream delivers the complement of its payload with SYN_OK in
