@@ -317,6 +317,9 @@ tb_rec_slip180                180 degree carrier slips at the same three places 
                                                                                       180 degree slip after lock
 tb_rec_slip_missing_header    a 180 degree slip just after a header with the next     inverted payload before a
                               header taken off the air, twice                         missing header
+tb_rec_slip_last_frame        a 180 degree slip just after the header of the last     inverted payload of the last
+                              frame of a stream, which a time set ends; a new stream  frame of a stream
+                              follows and must decode
 tb_rec_step20                 noise set for 10 dB at a gain of -20 dB, a 20 dB step   recovery bound, corner case:
                               up in a payload and later down inside a header          20 dB power step
 tb_rec_midstream_loss         the signal gone from the ADC for 6 slots and later for  recovery bound after missing
@@ -355,7 +358,9 @@ tb_probe_regs                 both builds; every writable field read back after 
                               that changes IRQ_ENABLE or IRQ_STATUS; TIME_HI as
                               captured by TIME_LO across a carry of the low word;
                               TIME_LO with its address taken at each of the 15
-                              phases against the strobe
+                              phases against the strobe, also with strobes 15 to 25
+                              cycles apart; IRQ ERROR set by an ERROR bit newly set
+                              and not by a close strobe while STROBE is still set
 tb_probe_pps                  both builds; a 1PPS edge first sampled at each of the   1PPS capture, time set
                               15 phases against the strobe, a strobe on that edge
                               counted before it; edges sampled one edge before, on
@@ -506,6 +511,27 @@ tb_probe_tx_cut               both builds, port 1 in the large build beside stre
                               the cut frame counts in TX_SENT, and a frame exactly
                               LEAD_MIN ahead handed over right after the enable goes
                               out on its sample; the other ports lose nothing
+tb_probe_rx_disable_missing   both builds, last port; the header after frame 8 and    receive disable around the
+                              after frame 18 taken off the air; receive disabled 30   decision on a missing header
+                              samples after frame 8's last payload symbol (abandoned,
+                              frame 7 delivered) and 200 samples after the decision
+                              14 symbols after frame 18's (delivered); RX_LOSS 0
+tb_probe_commit_unlocked      both builds; three slots of noise in QPSK F = 1 with    commit while the receive half
+                              both halves enabled, then every port commits OQPSK      is not locked
+                              F = 2, BPSK F = 1, QPSK F = 4 or OQPSK F = 1, which the
+                              searching receive half takes at once; its frames decode
+                              from the fourth on, with arrival times in bound
+tb_probe_evm                  both builds, every port, QPSK, OQPSK and BPSK at F = 1, EVM sums
+                              at Eb/N0 10 and 16 dB; the mean of EVM error sum over
+                              reference sum lies within a factor of 1.3 of N0/Es at
+                              10 dB and falls by 2.5 to 6 times from 10 to 16 dB
+tb_probe_ingest_pause         both builds, last port, no stream running; a frame      a frame that falls behind in
+                              LEAD_MIN + 2 samples ahead at its second word, whose    its own ingest
+                              host pauses after its third word for 0, 1, 40 or 200
+                              samples; without a pause it is sent on its sample,
+                              after 40 or 200 it has fallen behind and is refused and
+                              counted with the DAC zero throughout, after one sample
+                              either outcome is taken
 ============================= ======================================================= ==============================
 
 Launch phase sweep
@@ -825,6 +851,17 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
      - 8 pass in 18 to 47 s each. ``tb_rec_oqpsk_pairing``,
        ``tb_rec_freq_transient``, ``tb_rec_slip_missing_header`` and
        ``tb_rec_freq_far`` fail as listed below
+   * - ``make run-tb_range_short BUILD=large SEED=7``, with the timing loop's slip detector
+     - 616 timestamps: bias 0.0013 and RMS 0.0177 of a symbol overall, every
+       figure met and no first frame in lock off, but the first frame in lock
+       of port 2 (0 ppm, trial 0) still fails its syndrome: fails
+   * - ``make run-tb_rec_oqpsk_pairing`` and ``make run-tb_rec_freq_transient``, both builds, ``SEED=1`` to ``8``, with the timing loop's slip detector
+     - pairing passes 16 of 16 runs (0 of 16 before the slip detector),
+       transient 13 of 16 (7 of 16 before); see the known issues. These runs
+       were made one step before the committed version, whose carrier wait
+       clears the timing integrator where this one froze it. The committed
+       version passes both tests in both builds at ``SEED=7``, and the sweep
+       has not been repeated on it.
    * - ``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200 JOBS=2``, committed RTL
      - 192 of 200 trials (96.0%, 95% interval 92.3 to 98.0%) decode within
        eight frames, target 95%: met
@@ -1166,26 +1203,52 @@ missed too, and these weaknesses are known.
      - The open-loop QPSK block estimate at 6 dB spreads 0.23 to 0.26 % of the
        symbol rate (``make run-cfc_offset SEED=7``), above the bound of 0.2 %
        that the test had before the stimulus changed to Eb/N0 per information
-       bit. The bound stays, and the test is a known issue.
-   * - ``tb_rec_oqpsk_pairing``
-     - After some of the three half-symbol delay jumps the first good packet
-       carries an arrival time 0.6 to 0.9 samples (small build) and 1.5 samples
-       (large build) off the plant's, against a bound of 0.4. The next frame
-       after each jump decodes.
-   * - ``tb_rec_freq_transient``
-     - In the large build the first good packet after two slots at -5% of the
-       symbol rate carries an arrival time 0.62 samples off the plant's, against
-       a bound of 0.4. The lock holds, and the small build passes.
+       bit. The floating-point estimator on the same noise
+       (``python3 dv/unit/cfc/offset_study.py``) spreads as much, 0.229 and
+       0.263 %, and 0.20 to 0.36 % over seeds 1 to 10, so the hardware follows
+       the estimator and the bound is below what the estimator reaches at
+       6 dB (see the synchronization design, Where the bounds come from). The
+       bound stays, and the test is a known issue.
+   * - ``tb_rec_freq_transient`` at other seeds (weakness)
+     - The test passes in both builds at ``SEED=7``. Over seeds 1 to 8 it
+       passed 13 of 16 runs one step before the committed version (see the
+       results above): at seed 4 of the large build and seed 6 of both
+       builds the first good packet after the transient is 0.50 to 1.51
+       samples off, against 0.4. The phase loop settles 90 degrees away only
+       late after the transient, and the OQPSK timing loop then slides half a
+       symbol instead of swapping, because the slip detector is no longer
+       armed (see the synchronization design, Half-symbol slips). Before the
+       slip detector the test passed 7 of the same 16 runs.
+   * - OQPSK lock through silent slots (weakness)
+     - With OQPSK the slip detector stays armed for 511 symbols after the
+       signal goes, so noise in a silent slot can trigger one half-symbol swap,
+       which shifts the symbol count against the slot grid by one symbol. No
+       test covers an OQPSK lock through silent slots.
    * - ``tb_probe_silent_slots``
      - The first frame after two silent slots in lock (a time set ends the
        stream, and the next one goes on along the old grid) carries an arrival
        time up to 1.07 samples off the plant's, against a bound of 0.4, with
-       SYN_OK and no TSET. The large build shows it at seed 7 and the small
-       build at seeds 1 to 3. Frames after one silent slot stay in bound.
-   * - ``tb_rec_slip_missing_header``
-     - Both builds deliver the complement payload with SYN_OK for a frame
-       slipped by 180 degrees just after its header when the next header is
-       missing (the inverted payload below). This is data corruption.
+       SYN_OK and no TSET. Both builds show it at seed 7, and the small build
+       at seeds 1 to 3 too. Frames after one silent slot stay in bound.
+   * - ``tb_probe_commit_unlocked``
+     - In the large build at seed 7 the first frame in lock of port 0, after
+       its commit to OQPSK F = 2 while it searched noise, carries an arrival
+       time 0.81 samples off the plant's against a bound of 0.8 (0.1 of a
+       symbol). Seeds 1 and 2 and the small build at seeds 1 to 3 and 7 pass.
+       The specification holds the lock back after an enable, a reset, a signal
+       step or a loss of lock, but names no wait after a commit that a searching
+       port takes at once.
+   * - ``tb_probe_evm``
+     - In the large build at seed 7 the first frame in lock of port 2 (OQPSK
+       F = 1 at 16 dB, after a reset, an enable and the 512-symbol wait)
+       carries an arrival time 0.59 samples off the plant's, against a bound
+       of 0.4. Every EVM check of the test passes. The EVM measured at 16 dB is
+       1.2 (QPSK) and 1.6 (OQPSK) times N0/Es, so the receiver adds error of
+       its own that the test does not bound. With the timing loop's slip
+       detector and carrier wait, but before the frame synchronizer's changes
+       of the same release, the small build failed too at seed 7: the first
+       frame in lock of the OQPSK trial at 16 dB was 1.04 samples off, locked
+       while the coarse loop still acquired. With both it passes.
    * - ``tb_range_short``
      - In the large build the first frame in lock of port 2 (0 ppm, trial 0,
        delay 83.08 samples) fails its syndrome at 8 dB, where the model's
@@ -1205,13 +1268,30 @@ missed too, and these weaknesses are known.
        measurement run (``make sim BUILD=large TEST=range EBN0=8
        PPM=-200,-180,0,200 SEEDS=20``) meets its targets but has 9 of its
        5,519 timestamps more than 0.4 samples off, 6 of them on the first
-       frame in lock and 3 in mid-stream (up to 0.84 samples).
+       frame in lock and 3 in mid-stream (up to 0.84 samples). With the timing
+       loop's slip detector the run at ``SEED=7`` meets every figure (bias
+       0.0013 and RMS 0.0177 of a symbol overall) with no first frame in lock
+       off, but the same frame still fails its syndrome: the timing is half a
+       symbol off as the lock is declared, and the slip detector swaps 60
+       symbols into the payload, where the symbol left out spoils the frame.
    * - ``tb_rec_freq_far``
      - In the large build the first frame in lock carries an arrival time 0.68
        samples off the plant's, and the first good frame after the step back
        to -1% 0.45 samples, against the per-frame bound of 0.4 samples (0.1 of
        a symbol). Recovery stays within its bound (8.17 slots at most). The
-       small build passes. The symptom is that of ``tb_range_short``.
+       symptom is that of ``tb_range_short``. The small build passes at
+       seed 7 with the timing loop's slip detector and the frame
+       synchronizer's changes of the same release. With either alone it
+       failed there: three stamps up to 0.83 samples off before the slip
+       detector, and with the slip detector alone the first good packet after
+       the step back to -1% 0.16 slots after the end of its 12th slot.
+   * - ``tb_rec_slip_last_frame``
+     - Data corruption. A 180 degree slip just after the header of the last
+       frame of a stream delivers the complement of its payload with SYN_OK in
+       both builds. No header follows that frame, so it is handed to the
+       decoder unconfirmed at the second missing header. The same holds for
+       any frame slipped in its first symbols and followed by two or more
+       missing headers.
    * - ``tb_fer_short``
      - At 4.15 dB the small build has 11 frame errors in 302 frames and the
        large build 3 in 299, just above the limit of 1e-2. This is the FER
@@ -1255,9 +1335,6 @@ missed too, and these weaknesses are known.
        9.69 slots for the false header and 11.69 for the frequency steps.
        None of them places the first true header just after the lock wait as
        the case above does, so that case is still not simulated.
-   * - frame synchronizer size
-     - ``rtl/rx/cvt_fsync.v`` has grown to about 850 lines, past the size at
-       which a module should be split.
    * - unknown read taken as any value
      - The correlation module of the coarse frequency unit is proved equal with
        an unknown value of the RTL allowed to take any value in the netlist,
@@ -1271,10 +1348,19 @@ missed too, and these weaknesses are known.
    * - inverted payload passes
      - A payload derotated by a wrong 180 degrees is the complement of a
        codeword, which has zero syndrome because every row of the code has even
-       weight. The frame synchronizer discards a frame whose next header shows
-       the rotation turned by 180 degrees, but a frame before a missing header
-       is passed unchecked, so a slip just after a header followed by a missing
-       header still leaves an inverted payload with SYN_OK.
+       weight. A frame waits across one missing header for a header that
+       confirms its rotation, and is handed on unconfirmed at the second, so a
+       slip just after a header followed by two or more missing headers still
+       leaves an inverted payload with SYN_OK (``tb_rec_slip_last_frame``).
+       After one missing header that is only noise, the split-header check
+       passes at about 1.1e-4 of positions (2.8e-3 for BPSK), from the check's
+       score on random signs, and the inverted payload is then delivered too.
+       That rate was not measured at the top level.
+   * - split BPSK header taken off its slot
+     - A BPSK header split by a half turn at symbols 4 to 9 can be taken one
+       symbol early or late at the lock threshold, which starts a false frame
+       (found with ``tb_fsync`` and ``+split_at``). The frame before it is
+       closed at that header, and the false frame fails or is discarded.
    * - unit bounds
      - The timing and frequency unit tests have their first bounds again, or
        bounds derived from the requirement-level budget in the synchronization
