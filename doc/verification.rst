@@ -978,22 +978,46 @@ both. A test that starts the design from random register values gets
 Verilator model, the testbench's included, at time zero. The target is 90% of
 the lines and 90% of the branches of the RTL.
 
-The run keeps at most ``JOBS`` cores busy. A test counts as one of them. A
-model build counts as one and may run two compiler processes, because most of
-its time goes into one large file, and a build of the top-level testbench
-counts as two and may run four (one and two when ``JOBS`` is below 4). Ready
-work starts longest path first. A build is ranked by its own time plus that of
-its longest test, or of all its tests spread over ``JOBS`` cores when that is
-more, and a test by its own time. The times come from ``durations.json`` of the previous run in the same output
-folder, and before any run from fixed first estimates that put the top-level
-testbench first. A test starts as soon as all its models are built. New tests
-join through ``make list-tests`` with no change to the coverage scripts.
+Each model is verilated first and then compiled with make. Verilator groups
+its generated files into as many as the build has compiler processes, and a
+build counts as that many of the ``JOBS`` cores: four for the top-level
+testbench, two for the bare design and one for a unit testbench, never more
+than ``JOBS``. A test counts as one core. Verilator's own runtime
+(``verilated.cpp`` and the files beside it) is the same for every model
+compiled with the same flags, so the first model to finish leaves its objects
+in ``models/runtime_*`` and the later ones copy them in after verilating. A
+unit testbench then compiles only its own code (``tb_common_ram`` took 25 s of
+processor time with the runtime and 4 s without).
+
+Ready work starts longest path first. A build is ranked by its own time plus
+that of its longest test, or of all its tests spread over ``JOBS`` cores when
+that is more, and a test by its own time. The times come from
+``durations.json`` of the previous run in the same output folder. Before any
+run, fixed first estimates start the top-level testbench's builds first and its
+tests ahead of the unit builds. A test starts as soon as all its models are
+built. New tests join through ``make list-tests`` with no change to the
+coverage scripts.
 
 The testbenches are compiled at ``-O1``. The top level took over 20 minutes
 to compile with Verilator's default ``-Os``, and at ``-O0`` the testbenches
 simulate seven to ten times slower (``tb_loopback_qpsk_f1`` took 90 s of
 processor time at ``-O0`` and 9 s at ``-O1``, ``fsync_qpsk_r1`` 7.5 s and
 1.1 s). The bare design only runs for no time and is compiled at ``-O0``.
+
+Verilator inlines every task that touches module variables into its caller,
+and it never splits a coroutine into several functions. So ``run_test()``
+starts each top-level test in a fork of its own (``TB_TEST_FORK``), which
+Verilator compiles as a function of its own, and a new test must be added the
+same way. A forked process draws from a random generator of its own, so the
+fork takes over the caller's random state and hands it back, and the stimulus
+is that of a plain call. Without the fork the test-selection ``initial`` block
+of ``tb_top`` was one function of 201,000 lines in a 13 MB file, which one
+compiler process took most of 26 minutes over. With it the largest function
+has 8,800 lines, and the small build's C++ compiled in 335 s with four
+processes on a machine loaded with other work. The modulator's unit testbench
+had the same shape (one function of 207,000 lines, built in 2,430 s in a
+coverage run on the loaded machine) and forks each scenario call the same way
+(``TB_MOD_FORK``). Its build then took 119 s with two processes.
 
 .. code-block:: sh
 
@@ -1367,13 +1391,23 @@ missed too, and these weaknesses are known.
        design. The tests were run with seed 7 only since then.
    * - coverage run
      - ``make coverage`` is not in CI and has not completed over the full test
-       list. On a mostly idle machine with eight cores, the Verilator build
-       of the top-level testbench at ``-O1`` took 26 minutes for each build
-       (one 13 MB source file), and the top-level tests run far slower than in
-       the project's simulator: ``tb_tx_launch`` took 950 s against 57 s, and
-       the large build's ``tb_launch_sweep`` had run over 21 minutes when the
-       run was stopped. After 48 minutes the run had passed 137 of its tests
-       with none failing. The whole of CI would then exceed its time, so the
-       90% line and branch targets and the test plan's cover points are not
-       shown. Splitting the top-level testbench's generated code, or a shorter
-       sweep for the coverage run, would be needed first.
+       list, so the 90% line and branch targets and the test plan's cover
+       points are not shown. The runs shared the machine with other work (load
+       average 15 to 42 on eight cores). In the last one (``make coverage
+       JOBS=4``, on the tree before the frame synchronizer was split and before
+       the top-level tests' forks took over the random state), the
+       Verilator builds of the top-level testbench took 946 s for the small
+       build and 922 s for the large one, and 51 top-level tests of the small
+       build ran in 787 s of processor time, 272 s of it ``tb_tx_launch``. The
+       run was stopped there. Three of those tests pass in the project's
+       simulator but failed in Verilator at seed 7, whose random generator
+       gives another stimulus, and are not analysed yet: ``tb_loopback_bpsk_f1``
+       (a lock loss and a syndrome failure on a clean link; seeds 1 to 3 pass),
+       ``tb_rec_unlocked_far`` (RX_LOSS 2 with DEC_SYNFAIL 3) and
+       ``tb_acquisition_minus`` (17 of 20 trials within eight frames). The
+       data of the 44 tests that passed, merged as the run merges it with both
+       builds' bare design, hit 1,086 of 1,118 lines (97.1%) and 1,586 of 1,629
+       branches (97.4%). This is a partial figure, not the run's result. Those
+       tests missed the BPSK hypothesis at 0 degrees, 5 to 15 decoder
+       iterations, a read of a write-only register and a write of a read-only
+       one.

@@ -83,7 +83,7 @@ below were measured on the RTL as committed, unless the row says otherwise.
 | clock, every unit after layout, slow and fast corners | no negative slack | met; worst setup 19.5 ps (`cvt_tim`, slow), worst hold 8.0 ps (`cvt_regs`, fast); every net routed, no router violation | `make pnr BUILD=small` |
 | routed units proved equal to the RTL | 12 | 12 (the coarse frequency unit in five proofs, one of them with unknown RTL values free) | `make pnr BUILD=small` |
 | gate level, small build | known control outputs after reset, one test | 1,608 reset checks and `tb_smoke` pass | `make gate BUILD=small` |
-| line / branch coverage | 90% / 90% | not measured over the full test list (the run takes over an hour) | `make coverage` |
+| line / branch coverage | 90% / 90% | not measured over the full test list (see the known issues in the verification document) | `make coverage` |
 
 ## Release
 
