@@ -51,6 +51,24 @@ module cvt_top #(
     output wire irq
 );
 
+  // Reset distribution
+  // The units take rst through registered copies, one for each shared unit and
+  // one for each half of each port, so that no net carries the pin's reset to
+  // the whole chip. The copies are kept apart in synthesis. The register file,
+  // the strobe registers and the stream handshakes stay on rst itself, so the
+  // handshake rules of the pins follow rst, and the units clear one edge later.
+  (* keep *)reg rst_tbase_reg;
+  (* keep *)reg rst_txq_reg;
+  (* keep *)reg rst_enc_reg;
+  (* keep *)reg rst_dec_reg;
+
+  always @(posedge clk) begin
+    rst_tbase_reg <= rst;
+    rst_txq_reg   <= rst;
+    rst_enc_reg   <= rst;
+    rst_dec_reg   <= rst;
+  end
+
   // Converter inputs
   // The strobe and the ADC samples are registered once here, so every unit
   // sees them CVT_INPUT_DELAY cycles after the pins. The time base and each
@@ -66,30 +84,42 @@ module cvt_top #(
     end
   end
 
+  // Stream handshakes in reset
+  // The units see rst a cycle late, so both sides of each stream handshake
+  // are also closed by rst itself. A unit then never takes a transfer that
+  // the pins did not show.
+  wire [NUM_PORTS-1:0] tx_tvalid = s_axis_tx_tvalid & {NUM_PORTS{!rst}};
+  wire [NUM_PORTS-1:0] tx_tready;
+  wire                 rx_tvalid;
+  wire                 rx_tready = m_axis_rx_tready && !rst;
+
+  assign s_axis_tx_tready = tx_tready & {NUM_PORTS{!rst}};
+  assign m_axis_rx_tvalid = rx_tvalid && !rst;
+
   // Registers
-  wire [            `CVT_TIME_W-1:0] time_now;
-  wire [            `CVT_TIME_W-1:0] time_set_value;
-  wire                               time_set_request;
-  wire                               time_set_event;
-  wire [            `CVT_TIME_W-1:0] pps_time;
-  wire                               pps_event;
-  wire                               strobe_error;
-  wire [              NUM_PORTS-1:0] tx_enable;
-  wire [              NUM_PORTS-1:0] rx_enable;
-  wire [   NUM_PORTS*`CVT_CFG_W-1:0] cfg;
-  wire [              NUM_PORTS-1:0] cfg_commit;
-  wire [  NUM_PORTS*`CVT_LOCK_W-1:0] rx_lock_state;
-  wire [              NUM_PORTS-1:0] tx_streaming;
-  wire [              NUM_PORTS-1:0] ev_tx_sent;
-  wire [              NUM_PORTS-1:0] ev_tx_malformed;
-  wire [            NUM_PORTS*4-1:0] ev_tx_refused_count;
-  wire [              NUM_PORTS-1:0] ev_tx_refused_launch;
-  wire [              NUM_PORTS-1:0] ev_rx_frame;
-  wire [              NUM_PORTS-1:0] ev_rx_loss;
-  wire [              NUM_PORTS-1:0] ev_rx_overflow;
-  wire [              NUM_PORTS-1:0] ev_dec_frame;
-  wire [              NUM_PORTS-1:0] ev_dec_synfail;
-  wire [              NUM_PORTS-1:0] ev_dec_hostdrop;
+  wire [          `CVT_TIME_W-1:0] time_now;
+  wire [          `CVT_TIME_W-1:0] time_set_value;
+  wire                             time_set_request;
+  wire                             time_set_event;
+  wire [          `CVT_TIME_W-1:0] pps_time;
+  wire                             pps_event;
+  wire                             strobe_error;
+  wire [            NUM_PORTS-1:0] tx_enable;
+  wire [            NUM_PORTS-1:0] rx_enable;
+  wire [ NUM_PORTS*`CVT_CFG_W-1:0] cfg;
+  wire [            NUM_PORTS-1:0] cfg_commit;
+  wire [NUM_PORTS*`CVT_LOCK_W-1:0] rx_lock_state;
+  wire [            NUM_PORTS-1:0] tx_streaming;
+  wire [            NUM_PORTS-1:0] ev_tx_sent;
+  wire [            NUM_PORTS-1:0] ev_tx_malformed;
+  wire [          NUM_PORTS*4-1:0] ev_tx_refused_count;
+  wire [            NUM_PORTS-1:0] ev_tx_refused_launch;
+  wire [            NUM_PORTS-1:0] ev_rx_frame;
+  wire [            NUM_PORTS-1:0] ev_rx_loss;
+  wire [            NUM_PORTS-1:0] ev_rx_overflow;
+  wire [            NUM_PORTS-1:0] ev_dec_frame;
+  wire [            NUM_PORTS-1:0] ev_dec_synfail;
+  wire [            NUM_PORTS-1:0] ev_dec_hostdrop;
 
   cvt_regs #(
       .NUM_PORTS(NUM_PORTS),
@@ -155,7 +185,7 @@ module cvt_top #(
       .STROBE_DELAY(`CVT_INPUT_DELAY)
   ) u_tbase (
       .clk         (clk),
-      .rst         (rst),
+      .rst         (rst_tbase_reg),
       .strobe      (strobe_tbase_reg),
       .pps_async   (pps_async),
       .set_value   (time_set_value),
@@ -174,28 +204,28 @@ module cvt_top #(
   );
 
   // Transmit queues and the shared encoder
-  wire                               enc_req_valid;
-  wire                               enc_req_ready;
-  wire [        `CVT_INFO_BITS-1:0]  enc_req_info;
-  wire [           `CVT_PORT_W-1:0]  enc_req_tag;
-  wire                               enc_done_valid;
-  wire [      `CVT_PARITY_BITS-1:0]  enc_done_parity;
-  wire [           `CVT_PORT_W-1:0]  enc_done_tag;
-  wire [              NUM_PORTS-1:0] frame_valid;
-  wire [              NUM_PORTS-1:0] frame_ready;
+  wire                                 enc_req_valid;
+  wire                                 enc_req_ready;
+  wire [           `CVT_INFO_BITS-1:0] enc_req_info;
+  wire [              `CVT_PORT_W-1:0] enc_req_tag;
+  wire                                 enc_done_valid;
+  wire [         `CVT_PARITY_BITS-1:0] enc_done_parity;
+  wire [              `CVT_PORT_W-1:0] enc_done_tag;
+  wire [                NUM_PORTS-1:0] frame_valid;
+  wire [                NUM_PORTS-1:0] frame_ready;
   wire [NUM_PORTS*`CVT_FRAME_BITS-1:0] frame_bits;
-  wire [   NUM_PORTS*`CVT_TIME_W-1:0] frame_launch;
-  wire [    NUM_PORTS*`CVT_MOD_W-1:0] frame_mod;
-  wire [  NUM_PORTS*`CVT_LOG2F_W-1:0] frame_log2f;
+  wire [    NUM_PORTS*`CVT_TIME_W-1:0] frame_launch;
+  wire [     NUM_PORTS*`CVT_MOD_W-1:0] frame_mod;
+  wire [   NUM_PORTS*`CVT_LOG2F_W-1:0] frame_log2f;
 
   cvt_txq #(
       .NUM_PORTS(NUM_PORTS)
   ) u_txq (
       .clk             (clk),
-      .rst             (rst),
+      .rst             (rst_txq_reg),
       .s_axis_tdata    (s_axis_tx_tdata),
-      .s_axis_tvalid   (s_axis_tx_tvalid),
-      .s_axis_tready   (s_axis_tx_tready),
+      .s_axis_tvalid   (tx_tvalid),
+      .s_axis_tready   (tx_tready),
       .s_axis_tlast    (s_axis_tx_tlast),
       .tx_enable       (tx_enable),
       .cfg             (cfg),
@@ -220,7 +250,7 @@ module cvt_top #(
 
   cvt_enc u_enc (
       .clk     (clk),
-      .rst     (rst),
+      .rst     (rst_enc_reg),
       .s_valid (enc_req_valid),
       .s_ready (enc_req_ready),
       .s_info  (enc_req_info),
@@ -250,13 +280,26 @@ module cvt_top #(
   wire [                 NUM_PORTS-1:0] dec_result_valid;
   wire [                 NUM_PORTS-1:0] dec_result_ok;
 
+  // Per-port strobe and reset copies
+  wire [                 NUM_PORTS-1:0] strobe_tx;
+  wire [                 NUM_PORTS-1:0] strobe_rx;
+  wire [                 NUM_PORTS-1:0] rst_tx;
+  wire [                 NUM_PORTS-1:0] rst_rx;
+
   genvar port;
   generate
     for (port = 0; port < NUM_PORTS; port = port + 1) begin : g_port
+      (* keep *) reg rst_tx_reg;
+      (* keep *) reg rst_rx_reg;
       (* keep *) reg strobe_tx_reg;
       (* keep *) reg strobe_rx_reg;
       reg [`CVT_ADC_W-1:0] adc_i_reg;
       reg [`CVT_ADC_W-1:0] adc_q_reg;
+
+      always @(posedge clk) begin
+        rst_tx_reg <= rst;
+        rst_rx_reg <= rst;
+      end
 
       always @(posedge clk) begin
         if (rst) begin
@@ -273,11 +316,16 @@ module cvt_top #(
         adc_q_reg <= adc_q[port*`CVT_ADC_W+:`CVT_ADC_W];
       end
 
+      assign rst_tx[port]    = rst_tx_reg;
+      assign rst_rx[port]    = rst_rx_reg;
+      assign strobe_tx[port] = strobe_tx_reg;
+      assign strobe_rx[port] = strobe_rx_reg;
+
       cvt_mod u_mod (
           .clk           (clk),
-          .rst           (rst),
+          .rst           (rst_tx[port]),
           .enable        (tx_enable[port]),
-          .strobe        (strobe_tx_reg),
+          .strobe        (strobe_tx[port]),
           .time_now      (time_now),
           .time_set_event(time_set_event),
           .s_frame_valid (frame_valid[port]),
@@ -301,9 +349,9 @@ module cvt_top #(
 
       cvt_rx_port u_rx (
           .clk           (clk),
-          .rst           (rst),
+          .rst           (rst_rx[port]),
           .enable        (rx_enable[port]),
-          .strobe        (strobe_rx_reg),
+          .strobe        (strobe_rx[port]),
           .adc_i         (adc_i_reg),
           .adc_q         (adc_q_reg),
           .time_now      (time_now),
@@ -339,7 +387,7 @@ module cvt_top #(
       .NUM_LANES(NUM_LANES)
   ) u_dec (
       .clk          (clk),
-      .rst          (rst),
+      .rst          (rst_dec_reg),
       .rx_enable    (rx_enable),
       .llr_start    (llr_start),
       .llr_stamp    (llr_stamp),
@@ -355,8 +403,8 @@ module cvt_top #(
       .llr_evm_ref  (llr_evm_ref),
       .llr_abort    (llr_abort),
       .m_axis_tdata (m_axis_rx_tdata),
-      .m_axis_tvalid(m_axis_rx_tvalid),
-      .m_axis_tready(m_axis_rx_tready),
+      .m_axis_tvalid(rx_tvalid),
+      .m_axis_tready(rx_tready),
       .m_axis_tlast (m_axis_rx_tlast),
       .m_axis_tid   (m_axis_rx_tid),
       .ev_overflow  (ev_rx_overflow),

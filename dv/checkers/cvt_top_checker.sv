@@ -5,6 +5,14 @@ module cvt_top_checker #(
     input logic clk,
     input logic rst,
 
+    input logic                 adc_strobe,
+    input logic                 strobe_tbase,
+    input logic [NUM_PORTS-1:0] strobe_tx,
+    input logic [NUM_PORTS-1:0] strobe_rx,
+    input logic [          3:0] rst_units,
+    input logic [NUM_PORTS-1:0] rst_tx,
+    input logic [NUM_PORTS-1:0] rst_rx,
+
     input logic [11:0] s_axil_awaddr,
     input logic        s_axil_awvalid,
     input logic        s_axil_awready,
@@ -35,6 +43,27 @@ module cvt_top_checker #(
     input logic        m_axis_rx_tlast,
     input logic [ 1:0] m_axis_rx_tid
 );
+
+  // Strobe and reset copies
+  // Each copy loads its pin at every edge, so outside reset it holds the pin's
+  // value of the edge before, and the copies of one pin always agree
+  a_strobe_copies :
+  assert property (@(posedge clk) disable iff (rst) strobe_tbase == $past(
+      adc_strobe && !rst
+  ) && strobe_tx == {NUM_PORTS{strobe_tbase}} && strobe_rx == {NUM_PORTS{strobe_tbase}});
+  a_reset_copies :
+  assert property (@(posedge clk) disable iff (rst) rst_units == {4{$past(
+      rst
+  )}} && rst_tx == {NUM_PORTS{$past(
+      rst
+  )}} && rst_rx == rst_tx);
+  a_reset_copies_held :
+  assert property (@(posedge clk) rst && $past(rst) |-> &{rst_units, rst_tx, rst_rx});
+
+  // The units clear one edge after rst is first sampled high, so a reset
+  // must be held for two edges at least
+  a_reset_width :
+  assert property (@(posedge clk) $rose(rst) |=> rst);
 
   // Nothing accepted or offered in reset
   a_reset_quiet :
@@ -174,6 +203,13 @@ bind cvt_top cvt_top_checker #(
 ) u_top_checker (
     .clk             (clk),
     .rst             (rst),
+    .adc_strobe      (adc_strobe),
+    .strobe_tbase    (strobe_tbase_reg),
+    .strobe_tx       (strobe_tx),
+    .strobe_rx       (strobe_rx),
+    .rst_units       ({rst_tbase_reg, rst_txq_reg, rst_enc_reg, rst_dec_reg}),
+    .rst_tx          (rst_tx),
+    .rst_rx          (rst_rx),
     .s_axil_awaddr   (s_axil_awaddr),
     .s_axil_awvalid  (s_axil_awvalid),
     .s_axil_awready  (s_axil_awready),
