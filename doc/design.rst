@@ -32,6 +32,41 @@ half's active configuration. A newly committed mode is taken at the end of a
 frame, or at once while the chain is not locked, so a frame is never demodulated
 under two modes.
 
+Reset and strobe distribution
+-----------------------------
+
+The large build has some 92,000 registers, and nearly every control register
+among them has a synchronous reset. Driven straight from the pin, ``rst`` would
+be one net across the whole chip that has to settle inside the part of the cycle
+that the input delay leaves. So ``cvt_top`` registers ``rst`` once for each
+shared unit and once for each half of each port, and each copy feeds only its
+own unit. The copies carry ``(* keep *)``, so synthesis does not join them back
+into one register.
+
+=================== ============================== ==============================
+copy                feeds                          count
+=================== ============================== ==============================
+``rst_tbase_reg``   ``cvt_tbase``                  1
+``rst_txq_reg``     ``cvt_txq``                    1
+``rst_enc_reg``     ``cvt_enc``                    1
+``rst_dec_reg``     ``cvt_dec``                    1
+``rst_tx_reg``      ``cvt_mod`` of the port        one per port
+``rst_rx_reg``      ``cvt_rx_port`` of the port    one per port
+=================== ============================== ==============================
+
+The register file stays on ``rst`` itself, and so do the strobe registers at the
+pins and both sides of the stream handshakes, which ``cvt_top`` closes with
+``rst`` next to the units' own gating. The handshake rules at the pins are
+therefore those of ``rst``, while the units clear one edge after the register
+file. That skew is why the specification asks for a reset of two cycles or
+more. With a single-cycle pulse the register file would leave reset while the
+units still held their old state, and it could count their last events.
+
+The strobe is registered in the same way, once for the time base and once for
+each half of each port. The bound checker of the top level checks that the
+strobe copies and the reset copies always agree with each other and with their
+pin one edge earlier, and that no reset is shorter than two cycles.
+
 Time tags
 ---------
 

@@ -78,11 +78,30 @@ bit STROBE of the ERROR register is set.
 Reset
 ~~~~~
 
-``rst`` clears every register of the block. While it is asserted, and in the
-cycle in which it is sampled high, no AXI4-Lite or AXI4-Stream transfer is
-accepted (``awready``, ``wready``, ``arready`` and every ``tready`` are low) and
-``m_axis_rx_tvalid``, ``bvalid`` and ``rvalid`` are low. The first transfer can
-be accepted in the first cycle after ``rst`` is sampled low.
+``rst`` clears every register of the block, and it must be held high for at
+least two cycles. While it is asserted, and in the cycle in which it is sampled
+high, no AXI4-Lite or AXI4-Stream transfer is accepted (``awready``,
+``wready``, ``arready`` and every ``tready`` are low) and ``m_axis_rx_tvalid``,
+``bvalid`` and ``rvalid`` are low. The first transfer can be accepted in the
+first cycle after ``rst`` is sampled low.
+
+The register file, the strobe input and the stream handshakes follow ``rst``
+directly. Every other unit takes a copy of ``rst`` registered at the pin, so it
+clears one edge later. For a reset sampled high at edges F to L - 1 and low at
+edge L:
+
+====== ===================================================================
+edge   what happens
+====== ===================================================================
+F      the register file clears, and a strobe sampled here is not counted
+F + 1  the other units clear, and ``dac_i`` and ``dac_q`` become zero
+L      the first transfer can be accepted, and the units clear for the
+       last time
+L + 1  the units run from their reset state
+====== ===================================================================
+
+A pulse of one cycle would clear the register file a cycle before the other
+units, which could then still report events and status from before the reset.
 
 Each port's transmit and receive halves have their own enable bit in the port's
 CTRL register. A cleared enable holds that half alone in reset:

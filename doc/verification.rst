@@ -156,7 +156,11 @@ and AXI4-Stream rules on every channel, that nothing is accepted or offered
 while ``rst`` is high, that a disabled transmit half has ``tready`` low, that
 handshake outputs are known outside reset, that responses follow requests, and
 that ``m_axis_rx`` packets have ``tlast`` on every twelfth word, one ``tid`` each
-and the port of the ``tid`` in their status word. The encoder checker follows
+and the port of the ``tid`` in their status word. It also checks the copies of
+``adc_strobe`` and ``rst`` that ``cvt_top`` registers for its units: outside
+reset every copy equals its pin one edge earlier, so the copies of one pin
+agree, and in a reset held over two edges every reset copy is high. A reset
+shorter than two cycles fails it too. The encoder checker follows
 every job of the shared encoder by its ports and asserts that the accepted
 information bits and the returned parity form a codeword with zero syndrome
 under all 255 rows of the cyclic matrix, and that the tag comes back with it.
