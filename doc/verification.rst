@@ -317,7 +317,6 @@ tb_rec_unlocked_far           OQPSK signal A at +2% of the symbol rate on the ai
                               quarter of DEC_SYNFAIL (a lock to B before the restart
                               may end after four failed frames). The first good
                               frame may come after the frames of A plus 12
-                              (both builds by hand; small build in ``make test``)
 tb_rec_slip180                180 degree carrier slips at the same three places       recovery bound, corner case:
                                                                                       180 degree slip after lock
 tb_rec_slip_missing_header    a 180 degree slip just after a header with the next     inverted payload before a
@@ -336,12 +335,181 @@ tb_rec_missing_headers        headers of chosen frames taken off the air, the no
                               kept; two in a row keep the lock (RX_LOSS 0, lock state
                               2), three in a row end it once (RX_LOSS 1, IRQ LOSS),
                               recovery within the bound after each
+tb_rec_barker_payload_busy    large build; tb_rec_barker_payload with ports 1 to 3    recovery bound with the
+                              carrying clean streams at 16 iterations without early   decoder busy with three
+                              termination, see Recovery tests                         other ports
+tb_rec_freq_far_busy          the same for tb_rec_freq_far                            the same
+tb_rec_missing_headers_busy   the same for tb_rec_missing_headers                     the same
 tb_acquisition_plus           small and large build, 20 acquisition trials at +1%,    requirements: acquisition
                               see Short target runs                                   (short form)
 tb_acquisition_minus          the same at -1%                                         requirements: acquisition
                                                                                       (short form)
 tb_fer_short                  small and large build, 300 frames at one Eb/N0, see     requirements: FER (short form)
                               Short target runs
+tb_range_short                small and large build, the range measurement run on     requirements: arrival time
+                              fixed seeds at -200, 0 and +200 ppm on every port, see  bias and RMS (short form)
+                              Short target runs
+tb_probe_regs                 both builds; every writable field read back after       register map, access timing,
+                              writing all ones, zero and its old value; writes to     64-bit reads
+                              read-only registers, and a write without byte strobes,
+                              change nothing; address bits 1:0 ignored; unmapped
+                              addresses and every absent port page up to 0xF00 answer
+                              SLVERR and reach no port; byte strobes on the W1C bits
+                              of IRQ_STATUS and ERROR; irq one edge after the write
+                              that changes IRQ_ENABLE or IRQ_STATUS; TIME_HI as
+                              captured by TIME_LO across a carry of the low word;
+                              TIME_LO with its address taken at each of the 15
+                              phases against the strobe
+tb_probe_pps                  both builds; a 1PPS edge first sampled at each of the   1PPS capture, time set
+                              15 phases against the strobe, a strobe on that edge
+                              counted before it; edges sampled one edge before, on
+                              and one after the strobe that takes a time set; PPS_HI
+                              as captured by PPS_LO across a carry; two edges exactly
+                              16 cycles apart, both captured
+tb_probe_tset_ports           both builds; four frames on every port (QPSK, OQPSK,    time set with frames queued on
+                              BPSK at F = 1 and QPSK at F = 2) and a time set while   every port
+                              the first is on the DAC: it ends whole, the DAC is zero
+                              after its FLUSH, STATUS shows no stream and the other
+                              three are refused and counted once; a new stream on
+                              every port; then per port a frame with its first word
+                              on edge S + 2 of the set's strobe S (refused, nothing
+                              on the DAC) and one on S + 3 (launched in the new time
+                              base)
+tb_probe_rx_disable           both builds, last port, 16 iterations without early     receive disable around the
+                              termination; receive disabled 30 samples after a        decision on the next header
+                              frame's last payload symbol reaches the converter (that
+                              frame abandoned, the one before delivered) and 200
+                              samples after the next header ends (that frame
+                              delivered, the next abandoned); lock state 0 and
+                              counters kept at each disable; no lock within 500
+                              symbols of the enable; the first number after it skips
+                              exactly the abandoned frame; RX_FRAMES is DEC_FRAMES
+                              plus the two abandoned frames and RX_LOSS stays 0
+tb_probe_tset_inflight        both builds; a time set 100 samples after the last      TSET, 64-bit arrival time
+                              launch of a stream, over delays of 40 to 160 samples
+                              (two runs in the small build), so that some headers
+                              reach the converter before it and some after; those
+                              after carry no TSET and a stamp in the new time base;
+                              then a stream on the same grid whose stamps carry into
+                              bit 32
+tb_probe_silent_slots         both builds; six time sets in lock, each while a        lock and stamps across silent
+                              stream's last frame is on the DAC, and new streams on   slots
+                              the old grid after one or two silent slots; no frame
+                              lost, every stamp within the bound
+tb_probe_bad_commit           commits with MOD 3, LOG2F 5 and 7 and MAX_ITER 0 and 17 invalid commit ignored
+                              while frames run at MAX_ITER 3 without early
+                              termination; ERROR MODE set each time, frames still
+                              launched and decoded in the old mode, every packet with
+                              3 iterations
+tb_probe_mode_ports           large build; port 2 changes from QPSK F = 1 to OQPSK    mode change beside traffic
+                              F = 2 while the other ports carry 30 frames each; those
+                              lose nothing, keep RX_LOSS 0 and every header on its
+                              sample, and port 2 decodes its new frames after at most
+                              8
+tb_probe_port_rates           large build; every port in loopback at its own          every port at its own F
+                              modulation and F (BPSK F = 1, QPSK F = 4, BPSK F = 8,
+                              OQPSK F = 16)
+tb_probe_disable_busy         large build, every port at 16 iterations without early  receive disable against a busy
+                              termination; the receive half of port 1 disabled 2 to   decoder
+                              300 cycles after a frame of it is handed to the
+                              decoder, six times, while the job queue holds frames of
+                              the other ports; the handed frame is delivered and the
+                              next abandoned, the first number after the enable skips
+                              only that one, RX_FRAMES is DEC_FRAMES plus six, and no
+                              port has RX_OVERFLOW or RX_LOSS or loses a frame
+tb_probe_tx_disable_encoder   both builds; every port hands three frames to the       transmit disable while the
+                              encoder at once, and port 2 (port 0 in the small build) encoder holds jobs
+                              is disabled 0 to 1,200 cycles after its last word, nine
+                              times; its frames are refused and counted once each, a
+                              frame sent right after the enable goes out whole, and
+                              the other ports send every frame on its sample
+tb_probe_encoder_race         large build; all ports present a frame in the same      encoder round robin, a frame
+                              cycles, LEAD_MIN ahead plus 0 to 3 or 80 samples, with  that falls behind the encoder
+                              no stream running; frames that fell behind waiting for
+                              the encoder are refused and counted, never sent late,
+                              the first one taken and every one 80 samples beyond
+                              LEAD_MIN is sent; after port q alone was granted, the
+                              frame of port q + 1 exactly LEAD_MIN ahead is sent when
+                              all ports ask together
+tb_probe_axil                 both builds; a second read presented while the first    one read and one write in
+                              read's data waits 40 cycles, and a second write while   flight, AW and W apart
+                              the first write's response waits, are not accepted
+                              until then; W taken 30 cycles before AW and AW 30
+                              cycles before W, with irq changing one edge after the
+                              later handshake and not between them
+tb_probe_tx_packets           both builds; on every port at once, malformed packets   malformed packets
+                              of 1, 2, 3, 9, 16 and 17 words and one with padding,
+                              each followed by a good frame with the same launch, and
+                              packets of 2 and 9 words whose launch is long past;
+                              each malformed packet counts once in TX_MALFORMED and
+                              never in TX_REFUSED, and every good frame is sent on
+                              its sample
+tb_probe_port_iterations      large build; MAX_ITER 1, 16, 7 and 2 on ports 0 to 3    decoder settings per port
+                              without early termination, then each port commits 5, 3,
+                              16 and 1 in the middle of its own frame; every packet
+                              runs exactly the MAX_ITER captured with its header
+tb_probe_bpsk_failures        both builds, BPSK F = 1; payload symbols 30 to 69 of    failure count and its barred
+                              chosen frames turned by 180 degrees; three failures and header position, BPSK
+                              a good frame keep the lock, four in a row end it once
+                              (RX_LOSS 1, IRQ LOSS); no verify within five slots and
+                              no lock within six slots of the header of the frame
+                              that failed fourth, which the four barred slots demand
+                              and the 512-symbol wait alone would not at BPSK;
+                              recovery within the bound
+tb_probe_slip_modes           both builds; a 180 degree slip in the middle of a       180 degree slips in every
+                              payload and one just after a header, in BPSK, OQPSK and modulation
+                              QPSK at F = 1 (all ports at once in the large build);
+                              each slipped frame is discarded, never delivered as
+                              sent or as its complement, and keeps its sequence
+                              number; RX_LOSS 2, the lock state stays 2, every other
+                              frame decodes
+tb_probe_reset_traffic        both builds; reset while every port sends and receives  reset in mid-traffic with a
+                              and the host has taken 3 to 9 words of a packet, with a packet half taken
+                              read in the first cycle after it; every register back
+                              at its reset value, no packet and no DAC sample of the
+                              old traffic afterwards, then new traffic decodes on
+                              every port
+tb_probe_failure_discard      both builds, port 0; frames 8 to 10 fail and frame 11   failure count with a discard
+                              slips by 180 degrees, so the discard is the fourth      as its first or fourth event
+                              failure and frame 12, started in lock, is abandoned;
+                              later frame 26 slips back and frames 27 to 29 fail, so
+                              a result is the fourth failure; RX_LOSS 2 each time,
+                              the four frames never delivered and each a sequence
+                              gap, RX_FRAMES is DEC_FRAMES plus four, recovery within
+                              the bound
+tb_probe_commit_capture       both builds, last port; a commit from QPSK to BPSK      transmit mode captured with
+                              taking effect 3 edges before to 5 edges after the edge  the first word
+                              that takes a frame's first word, with no stream
+                              running; the frame goes out in BPSK for a commit edge
+                              before the first word's and in QPSK from that edge on,
+                              checked symbol by symbol at the DAC
+tb_probe_strobe_gaps          both builds; strobes 15 to 40 cycles apart with a pause irregular strobe spacing
+                              of 100 to 600 cycles every 100 to 400 samples, while
+                              each port sends and receives at its own mode (QPSK
+                              F = 1, OQPSK F = 2, BPSK F = 1, QPSK F = 4); every
+                              frame on its sample, decoded, with its arrival time in
+                              bound
+tb_probe_grid_lead_min        both builds, ports in turn; in a running stream of QPSK minimum launch lead in a
+                              F = 1 and 16, OQPSK F = 1 and 2, BPSK F = 1 and 4, a    running stream
+                              frame for slot 2 of the grid one sample short of
+                              LEAD_MIN (refused, an idle frame in its slot) and one
+                              for slot 3 exactly LEAD_MIN ahead (sent in place of the
+                              idle frame); the idle frames of slots 1, 2 and 4
+                              checked too
+tb_probe_hostdrop_ports       both builds, every port receiving QPSK or OQPSK; the    host drops per port and their
+                              host ready 30% of the time with stalls of 15,000 to     interrupt bits
+                              60,000 cycles; each port's sequence gaps equal its
+                              DEC_HOSTDROP, its HOSTDROP bit, cleared halfway in a
+                              spell without stalls, is set again exactly when it
+                              dropped after the clear, and no other bit of the port
+                              is set
+tb_probe_tx_cut               both builds, port 1 in the large build beside streaming transmit disable in the middle
+                              ports; transmit disabled 200 samples into a QPSK, OQPSK of a frame
+                              or BPSK frame with one more armed: the DAC is zero from
+                              then until the next stream, the armed frame is refused,
+                              the cut frame counts in TX_SENT, and a frame exactly
+                              LEAD_MIN ahead handed over right after the enable goes
+                              out on its sample; the other ports lose nothing
 ============================= ======================================================= ==============================
 
 Launch phase sweep
@@ -412,18 +580,27 @@ encoder jobs back to back        encoder checker
 Recovery tests
 ~~~~~~~~~~~~~~
 
-The ``tb_rec`` tests check the recovery bound of the specification. Each runs
-port 0 in loopback at Eb/N0 10 dB with a random delay and phase, disturbs the
-link after lock, and cuts the stream into clean stretches. A stretch begins
-with the first frame whose slot starts after the disturbance, and its first
-slot starts at the plant's true arrival of that frame's reference point. The
-first packet with SYN_OK that carries a frame of the stretch must leave on
-``m_axis_rx`` (its first word) no later than 12 slots after that point, and
-every later frame of the stretch must then decode. The frames after the receive
-enable form a stretch too. The log gives each stretch's recovery in frames and
-slots on a line that starts with ``recovery:``. The one exception is
+The ``tb_rec`` tests check the recovery bound of the specification on both
+builds. Each runs port 0 in loopback at Eb/N0 10 dB with a random delay and
+phase, disturbs the link after lock, and cuts the stream into clean stretches.
+A stretch begins with the first frame whose slot starts after the disturbance,
+and its first slot starts at the plant's true arrival of that frame's reference
+point. The first packet with SYN_OK that carries a frame of the stretch must
+leave on ``m_axis_rx`` (its first word) no later than 12 slots after that
+point, and every later frame of the stretch must then decode. The frames after
+the receive enable form a stretch too. The log gives each stretch's recovery in
+frames and slots on a line that starts with ``recovery:``. The one exception is
 ``tb_rec_unlocked_far``, which never locks before its disturbance. Its receive
 half is enabled one slot into signal A, and its only stretch is signal B.
+
+The ``_busy`` tests of the large build repeat three of them with the decoder
+kept busy. Ports 1 to 3 carry clean streams of their own at Eb/N0 10 dB with
+MAX_ITER 16 and early termination off, over the delay of port 0, each launched
+12p samples ahead of port 0 (p being the port). Their frames reach the decoder
+just ahead of port 0's, so every frame of port 0 waits behind three jobs of 16
+iterations, which adds about half a slot to its recovery. The busy ports keep
+every check of a loopback test and must decode every frame from their first
+good one on.
 
 The scoreboard's checks stay on, with three changes. Packets without SYN_OK are
 allowed, they are not held to the timestamp bound because a disturbed frame may
@@ -434,7 +611,7 @@ and the other ports must deliver nothing.
 Short target runs
 ~~~~~~~~~~~~~~~~~
 
-Two targets of the requirements have short fixed-seed forms that ``make test``
+Three targets of the requirements have short fixed-seed forms that ``make test``
 runs on each build. Their limits come from the targets as follows.
 
 .. list-table::
@@ -460,6 +637,23 @@ runs on each build. Their limits come from the targets as follows.
        40,000 frames per point) gives 1.01e-2 at 3.85 dB and 8.2e-3 at 3.90
        dB, so its 1e-2 point is 3.85 dB, and the receiver must reach 1e-2 by
        4.15 dB.
+
+   * - ``tb_range_short``
+     - ``make sim TEST=range`` with CHECK=1, EBN0=8, PPM=-200,0,200, SEEDS=3
+       and FRAMES=20: three trials from reset per ppm value, each with a fresh
+       random delay and carrier phase on every port of the build, OQPSK F = 1,
+       the timing loop at 0.5% of the symbol rate. The simulations and the
+       arithmetic are those of the measurement run.
+     - Bias at most 0.01 and RMS at most 0.03 of a symbol for every ppm value
+       and port, every ppm value, every port and overall, as the measurement
+       run prints them. Every port and trial stamps at least 13 of its 20
+       frames, so its first good frame is among the first eight (the
+       acquisition target). From the first good frame on every frame must
+       decode with SYN_OK and none may be lost, with no loss of lock, and the
+       port counters must agree with the scoreboard. The model's min-sum
+       decoder with ideal synchronization (``cvt_fer.fer_point``, 16
+       iterations) has no frame error in 20,000 frames at 5 dB nor at 8 dB,
+       where the run has about 150 frames (small build) or 620 (large).
 
 These runs screen for a miss and do not measure the targets. A receiver exactly
 at the acquisition target passes 20 trials with a probability of 0.74, and one
@@ -516,7 +710,11 @@ throughput  tb_throughput with FRAMES frames per port (2,000 by default) and the
 MOD selects BPSK, QPSK or OQPSK (the default), and FOFF the carrier offset as a
 fraction of the symbol rate. RX_LATE enables the receive half that many samples
 after the first frame reaches the converter, which takes the noise-first start
-out of an acquisition run.
+out of an acquisition run. CHECK=1 turns a range run into a test. It then fails
+on a bias or RMS figure above its target, on a port and trial with fewer than
+FRAMES - 7 timestamps, and on any frame from the first good one on that does
+not decode with SYN_OK or is lost, and it checks the port counters after each
+trial. ``tb_range_short`` is such a run.
 
 The model reruns the same trials. ``dv/sim/acq_compare.py`` reads the trial
 lines and packets of an acquisition run, runs the floating-point chain of
@@ -530,12 +728,10 @@ input level.
 Not yet covered
 ---------------
 
-Counter saturation, a W1C write meeting an event, a counter read meeting an
-increment and the encoder's round robin between ports have no top-level test,
-because the pins do not show the cycle of the event. A frame that falls behind
-while it waits for the encoder behind other ports is not provoked either. The
-2,000-frame throughput run takes long and is a measurement run, not part of the
-regression.
+Counter saturation, a W1C write meeting an event and a counter read meeting an
+increment have no top-level test, because the pins do not show the cycle of the
+event. The 2,000-frame throughput run takes long and is a measurement run, not
+part of the regression.
 
 Decoder state
 -------------
@@ -617,6 +813,22 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
      - every registered test passes except the known issues below
    * - ``make test BUILD=large SEED=7``
      - every registered test passes except the known issues below
+   * - ``python3 dv/regress.py --build large --seed 7 --jobs 2`` with the three ``_busy`` tests, committed RTL
+     - all three pass (136, 75 and 60 s), recovery in at most 9.69 slots
+       (false header), 11.69 (frequency steps) and 4.69 (missing headers)
+   * - ``make run-tb_range_short BUILD=small SEED=7``, committed RTL
+     - 154 timestamps over 9 trials: bias -0.0015 and RMS 0.0171 of a symbol
+       overall, worst ppm value RMS 0.0196 (+200 ppm): passes in 55 s with
+       another simulation running
+   * - ``make run-tb_range_short BUILD=large SEED=7``, committed RTL
+     - 616 timestamps over 9 trials on four ports: bias 0.0014 and RMS 0.0185
+       of a symbol overall, worst ppm value and port RMS 0.0224, but one first
+       frame in lock fails its syndrome: fails (a known issue below), 110 s
+       with another simulation running
+   * - ``python3 dv/regress.py --build large --seed 7 --jobs 1`` with the 12 ``tb_rec`` tests, committed RTL
+     - 8 pass in 18 to 47 s each. ``tb_rec_oqpsk_pairing``,
+       ``tb_rec_freq_transient``, ``tb_rec_slip_missing_header`` and
+       ``tb_rec_freq_far`` fail as listed below
    * - ``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200 JOBS=2``, committed RTL
      - 192 of 200 trials (96.0%, 95% interval 92.3 to 98.0%) decode within
        eight frames, target 95%: met
@@ -968,10 +1180,42 @@ missed too, and these weaknesses are known.
      - In the large build the first good packet after two slots at -5% of the
        symbol rate carries an arrival time 0.62 samples off the plant's, against
        a bound of 0.4. The lock holds, and the small build passes.
+   * - ``tb_probe_silent_slots``
+     - The first frame after two silent slots in lock (a time set ends the
+       stream, and the next one goes on along the old grid) carries an arrival
+       time up to 1.07 samples off the plant's, against a bound of 0.4, with
+       SYN_OK and no TSET. The large build shows it at seed 7 and the small
+       build at seeds 1 to 3. Frames after one silent slot stay in bound.
    * - ``tb_rec_slip_missing_header``
      - Both builds deliver the complement payload with SYN_OK for a frame
        slipped by 180 degrees just after its header when the next header is
        missing (the inverted payload below). This is data corruption.
+   * - ``tb_range_short``
+     - In the large build the first frame in lock of port 2 (0 ppm, trial 0,
+       delay 83.08 samples) fails its syndrome at 8 dB, where the model's
+       decoder has no error in 20,000 frames. Every bias and RMS figure is met
+       (overall 0.0014 and 0.0185 of a symbol). The outcome moves with the
+       testbench's random stream, which other testbench changes shift. With
+       the stream of main 10581f7 the run failed on its RMS instead, 0.0301 of
+       a symbol at -200 ppm on port 3 over 52 timestamps, because two first
+       frames in lock (port 3 in trial 0 and port 2 in trial 2 at -200 ppm)
+       carried arrival times 0.67 samples off the plant's, where every other
+       frame was within 0.27 samples, and ``tb_rec_freq_far_busy`` failed with
+       an arrival time 0.424 samples off on its first frame in lock (bound
+       0.4). The specification holds the lock back so that the first frame in
+       lock carries a settled arrival time. The small build passes, and the
+       large build passes at seeds 1 to 4, but three of those runs have a
+       first frame in lock 0.47 to 0.60 samples off. The full range
+       measurement run (``make sim BUILD=large TEST=range EBN0=8
+       PPM=-200,-180,0,200 SEEDS=20``) meets its targets but has 9 of its
+       5,519 timestamps more than 0.4 samples off, 6 of them on the first
+       frame in lock and 3 in mid-stream (up to 0.84 samples).
+   * - ``tb_rec_freq_far``
+     - In the large build the first frame in lock carries an arrival time 0.68
+       samples off the plant's, and the first good frame after the step back
+       to -1% 0.45 samples, against the per-frame bound of 0.4 samples (0.1 of
+       a symbol). Recovery stays within its bound (8.17 slots at most). The
+       small build passes. The symptom is that of ``tb_range_short``.
    * - ``tb_fer_short``
      - At 4.15 dB the small build has 11 frame errors in 302 frames and the
        large build 3 in 299, just above the limit of 1e-2. This is the FER
@@ -1009,7 +1253,12 @@ missed too, and these weaknesses are known.
        first good packet 12.2 slots after a clean signal starts when the first
        true header falls just after the lock wait and the decoder is busy with
        three other ports, against the bound of 12. The recovery tests measure
-       8.2 to 11.2 slots in their cases and run on the small build only.
+       8.2 to 11.2 slots in their cases on the small build, and at most 9.16
+       slots on the large build (``make test BUILD=large SEED=7``). With the
+       decoder busy with three other ports (the ``_busy`` tests) they take
+       9.69 slots for the false header and 11.69 for the frequency steps.
+       None of them places the first true header just after the lock wait as
+       the case above does, so that case is still not simulated.
    * - frame synchronizer size
      - ``rtl/rx/cvt_fsync.v`` has grown to about 850 lines, past the size at
        which a module should be split.

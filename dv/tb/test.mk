@@ -141,7 +141,7 @@ TB_RECOVERY += tb_rec_midstream_loss tb_rec_failure_count tb_rec_missing_headers
 TB_TARGETS := tb_acquisition_plus tb_acquisition_minus tb_fer_short
 
 TESTS_small += tb_rec_barker_payload $(TB_RECOVERY) $(TB_TARGETS)
-TESTS_large += $(TB_TARGETS)
+TESTS_large += tb_rec_barker_payload $(TB_RECOVERY) $(TB_TARGETS)
 
 .PHONY: run-tb_rec_barker_payload $(addprefix run-,$(TB_RECOVERY) $(TB_TARGETS))
 
@@ -162,3 +162,63 @@ run-tb_acquisition_plus run-tb_acquisition_minus:
 run-tb_fer_short:
 	$(call tb_run,tb_fer_short,)
 	$(call tb_check,tb_fer_short,200)
+
+# Short range run: the measurement run of make sim TEST=range on fixed seeds, every
+# port of the build, failing on a missed bias or RMS target, too few timestamps, or a
+# frame after the first good one that does not decode
+TESTS_small += tb_range_short
+TESTS_large += tb_range_short
+
+.PHONY: run-tb_range_short
+
+run-tb_range_short:
+	@$(MAKE) --no-print-directory sim-range BUILD=$(BUILD) SEED=$(SEED) OUT=$(OUT)/tb_range_short JOBS=1 \
+		EBN0=8 PPM=-200,0,200 SEEDS=3 FRAMES=20 DELAY=-1 PHASE=-1 FOFF=0 MOD=OQPSK GAIN= RX_LATE= CHECK=1
+
+# Recovery with the decoder kept busy by the other three ports
+TB_RECOVERY_BUSY := tb_rec_freq_far_busy tb_rec_missing_headers_busy
+TESTS_large += tb_rec_barker_payload_busy $(TB_RECOVERY_BUSY)
+
+.PHONY: run-tb_rec_barker_payload_busy $(addprefix run-,$(TB_RECOVERY_BUSY))
+
+$(addprefix run-,$(TB_RECOVERY_BUSY)): run-%:
+	$(call tb_run,$*,)
+	$(call tb_check,$*,16)
+
+run-tb_rec_barker_payload_busy:
+	@mkdir -p $(OUT)/tb_rec_barker_payload_busy
+	$(PYTHON) dv/tb/barker_payload.py $(OUT)/tb_rec_barker_payload_busy/barker_payload.txt
+	$(call tb_run,tb_rec_barker_payload_busy,+barker_payload=$(OUT)/tb_rec_barker_payload_busy/barker_payload.txt)
+	$(call tb_check,tb_rec_barker_payload_busy,16)
+
+# Register, time base, time set, enable and encoder rules at their exact edges, and the
+# receive rules of every modulation and port. Tests with a link also run the model check.
+TB_PROBE_PLAIN := tb_probe_regs tb_probe_pps tb_probe_axil tb_probe_tset_ports tb_probe_tx_packets
+TB_PROBE_PLAIN += tb_probe_tx_disable_encoder tb_probe_encoder_race tb_probe_commit_capture tb_probe_grid_lead_min
+TB_PROBE_PLAIN += tb_probe_tx_cut
+TB_PROBE_LINK := tb_probe_rx_disable tb_probe_tset_inflight tb_probe_silent_slots tb_probe_bpsk_failures
+TB_PROBE_LINK += tb_probe_slip_modes tb_probe_mode_ports tb_probe_port_rates tb_probe_disable_busy
+TB_PROBE_LINK += tb_probe_port_iterations tb_probe_failure_discard tb_probe_strobe_gaps tb_probe_hostdrop_ports
+TB_PROBE_SHORT := tb_probe_bad_commit tb_probe_reset_traffic
+
+TB_PROBE_BOTH := tb_probe_regs tb_probe_pps tb_probe_axil tb_probe_tset_ports tb_probe_tx_packets
+TB_PROBE_BOTH += tb_probe_tx_disable_encoder tb_probe_rx_disable tb_probe_tset_inflight tb_probe_silent_slots
+TB_PROBE_BOTH += tb_probe_bpsk_failures tb_probe_slip_modes tb_probe_reset_traffic tb_probe_failure_discard
+TB_PROBE_BOTH += tb_probe_commit_capture tb_probe_strobe_gaps tb_probe_grid_lead_min tb_probe_hostdrop_ports
+TB_PROBE_BOTH += tb_probe_tx_cut
+TESTS_small += $(TB_PROBE_BOTH) tb_probe_bad_commit
+TESTS_large += $(TB_PROBE_BOTH) tb_probe_encoder_race tb_probe_mode_ports tb_probe_port_rates
+TESTS_large += tb_probe_disable_busy tb_probe_port_iterations
+
+.PHONY: $(addprefix run-,$(TB_PROBE_PLAIN) $(TB_PROBE_LINK) $(TB_PROBE_SHORT))
+
+$(addprefix run-,$(TB_PROBE_PLAIN)): run-%:
+	$(call tb_run,$*,)
+
+$(addprefix run-,$(TB_PROBE_LINK)): run-%:
+	$(call tb_run,$*,)
+	$(call tb_check,$*,16)
+
+$(addprefix run-,$(TB_PROBE_SHORT)): run-%:
+	$(call tb_run,$*,)
+	$(call tb_check,$*,8)
