@@ -848,7 +848,8 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
        frames of each port arrive before lock), receive host ready half of the
        time, no RX_OVERFLOW and no DEC_HOSTDROP: met
    * - ``make synth BUILD=large``, committed RTL
-     - 336,646 cells, the clock estimated met with 0 ps to spare
+     - 336,857 cells (92,747 registers), the clock estimated missed by 58 ps
+       on a path of the coarse frequency correlator (see the known issues)
    * - ``make run-tb_launch_sweep BUILD=small SEED=7``
      - 225 steps, 450 frames on their samples, every event phase with every
        modulation and F; 30 s alone, 120 s with another simulation running
@@ -1147,7 +1148,7 @@ unit           cells  nets   setup WC hold WC setup BC hold BC equivalence
 ``cvt_demap``  2790   5448   71.5     77.4    328.4    8.8     equal
 ============== ====== ====== ======== ======= ======== ======= ===========
 
-``make gate BUILD=small`` on the committed RTL synthesized 120,067 cells, and both gate-level runs
+``make gate BUILD=small`` on the committed RTL synthesized 121,703 cells, and both gate-level runs
 passed: the reset test's 1,608 checks of the control outputs and the 165 checks
 of ``tb_smoke``. The data outputs were known after reset too, but for
 ``m_axis_rx_tdata``, which holds no reset.
@@ -1240,14 +1241,19 @@ missed too, and these weaknesses are known.
        decoder does not correct, which points to the symbols ahead of the frame
        synchronizer. No change that meets the target has been shown yet.
    * - whole-design timing margin
-     - ``make synth BUILD=large`` on the committed RTL estimates the clock met
-       with 0 ps to spare (336,646 cells), the latest path running from a port's
-       active configuration into the phase loop's multiplier. Runs on earlier
-       RTL, on a heavily loaded machine, estimated misses of 139 to 212 ps on
-       paths from ``rst`` through the reset tree of some 92,000 registers. The
-       margin is nil. A registered and replicated reset at the top would remove
-       those paths, but it delays the first accepted transfer after reset by a
-       cycle, which the specification's reset rules would have to follow.
+     - ``make synth BUILD=large`` on the committed RTL estimates the clock
+       missed by 58 ps (336,857 cells), the latest path running from the step
+       register of port 2's coarse frequency correlator into its first
+       multiplier. The units now clear from registered copies of ``rst``, so
+       the pin's reset reaches only the register file, the strobe registers,
+       the copies and the stream handshakes, and no path from ``rst`` or from a
+       copy is named as the latest. The RTL before that change was estimated met with 0 ps to spare,
+       its latest path running from a port's active configuration into the
+       phase loop's multiplier. With the reset copies, synthesis builds the
+       repeated modules of the ports apart and times the whole design again
+       with longer wires, which is where the 58 ps show. The late paths lie in
+       the receive datapath. The margin was nil before the change and is
+       short now.
    * - recovery bound margin
      - Worked step by step, a port locked on a false header can deliver its
        first good packet 12.2 slots after a clean signal starts when the first
