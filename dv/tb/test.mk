@@ -18,6 +18,9 @@ define tb_check
 	$(PYTHON) dv/tb/check_top_dump.py $(OUT)/$(1) --k "$(TB_DEC_K_$(BUILD))" --min-packets $(2)
 endef
 
+# Extra plusargs of the launch tests; the coverage run sets +log2f_max to shorten them
+LAUNCH_ARGS ?=
+
 TB_LOOPBACK := $(foreach m,bpsk qpsk oqpsk,$(foreach f,f1 f2 f4 f8 f16,tb_loopback_$(m)_$(f)))
 
 TESTS_small += tb_smoke tb_pps tb_strobe_error tb_tx_launch tb_launch_one_ahead
@@ -42,7 +45,7 @@ run-tb_strobe_error:
 	$(call tb_run,tb_strobe_error,)
 
 run-tb_tx_launch:
-	$(call tb_run,tb_tx_launch,)
+	$(call tb_run,tb_tx_launch,$(LAUNCH_ARGS))
 
 run-tb_launch_one_ahead:
 	$(call tb_run,tb_launch_one_ahead,)
@@ -126,10 +129,10 @@ run-tb_throughput:
 
 # Phase of each launch event against the strobe, over every modulation and F
 run-tb_launch_sweep:
-	$(call tb_run,tb_launch_sweep,)
+	$(call tb_run,tb_launch_sweep,$(LAUNCH_ARGS))
 
 run-tb_launch_sweep_random_start:
-	$(call tb_run,tb_launch_sweep_random_start,+random_start $(call sim_random_start,cvt_top))
+	$(call tb_run,tb_launch_sweep_random_start,+random_start $(call sim_random_start,cvt_top) $(LAUNCH_ARGS))
 
 run-tb_launch_tset_limit:
 	$(call tb_run,tb_launch_tset_limit,)
