@@ -50,9 +50,9 @@ endtask
 task automatic test_rec_busy(string name);
   recovery_busy = 1'b1;
   case (name)
-    "barker_payload": test_rec_barker_payload();
-    "freq_far": test_rec_freq_far();
-    "missing_headers": test_rec_missing_headers();
+    "barker_payload": fork test_rec_barker_payload(); join
+    "freq_far": fork test_rec_freq_far(); join
+    "missing_headers": fork test_rec_missing_headers(); join
     default: fail($sformatf("no recovery test %s", name));
   endcase
 endtask
