@@ -216,7 +216,7 @@ def check_range(data, args, met):
     for failure in failures:
         print(f"range: check failed: {failure}")
     if not failures:
-        print(f"range: check passed: every port and trial has at least {least} of {frames} frames stamped, "
+        print(f"range: limits met: every port and trial has at least {least} of {frames} frames stamped, "
               f"and every bias and RMS figure meets its target")
     return not failures
 
@@ -295,6 +295,9 @@ def main():
         log = pathlib.Path(args.out) / f"part{index:03d}" / "make.log"
         print(f"sim_run: simulation {index} failed ({' '.join(parts[index])}), log in {log}")
         print("".join(open(log).readlines()[-15:]))
+        # The first errors go last, where a regression's summary shows them
+        errors = [line for line in open(log) if line.startswith("ERROR")]
+        print(f"sim_run: first errors of simulation {index}:\n" + "".join(errors[:8]))
     if failed or not complete:
         sys.exit(f"sim_run: {args.test} run failed: {len(failed)} of {len(parts)} simulations failed"
                  + ("" if complete else ", and the results are incomplete or miss a checked limit"))
