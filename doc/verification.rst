@@ -1206,6 +1206,11 @@ missed too, and these weaknesses are known.
        PPM=-200,-180,0,200 SEEDS=20``) meets its targets but has 9 of its
        5,519 timestamps more than 0.4 samples off, 6 of them on the first
        frame in lock and 3 in mid-stream (up to 0.84 samples).
+   * - range test in the coverage run
+     - ``tb_range_short`` starts its simulations from ``dv/tb/sim_run.py``, as
+       the range measurement run does, and not from its make recipe. The
+       coverage run finds no simulation in the recipe, so it reports the test
+       as running none and counts none of its lines or branches.
    * - ``tb_rec_freq_far``
      - In the large build the first frame in lock carries an arrival time 0.68
        samples off the plant's, and the first good frame after the step back
