@@ -355,7 +355,9 @@ tb_probe_regs                 both builds; every writable field read back after 
                               that changes IRQ_ENABLE or IRQ_STATUS; TIME_HI as
                               captured by TIME_LO across a carry of the low word;
                               TIME_LO with its address taken at each of the 15
-                              phases against the strobe
+                              phases against the strobe, also with strobes 15 to 25
+                              cycles apart; IRQ ERROR set by an ERROR bit newly set
+                              and not by a close strobe while STROBE is still set
 tb_probe_pps                  both builds; a 1PPS edge first sampled at each of the   1PPS capture, time set
                               15 phases against the strobe, a strobe on that edge
                               counted before it; edges sampled one edge before, on
@@ -506,6 +508,27 @@ tb_probe_tx_cut               both builds, port 1 in the large build beside stre
                               the cut frame counts in TX_SENT, and a frame exactly
                               LEAD_MIN ahead handed over right after the enable goes
                               out on its sample; the other ports lose nothing
+tb_probe_rx_disable_missing   both builds, last port; the header after frame 8 and    receive disable around the
+                              after frame 18 taken off the air; receive disabled 30   decision on a missing header
+                              samples after frame 8's last payload symbol (abandoned,
+                              frame 7 delivered) and 200 samples after the decision
+                              14 symbols after frame 18's (delivered); RX_LOSS 0
+tb_probe_commit_unlocked      both builds; three slots of noise in QPSK F = 1 with    commit while the receive half
+                              both halves enabled, then every port commits OQPSK      is not locked
+                              F = 2, BPSK F = 1, QPSK F = 4 or OQPSK F = 1, which the
+                              searching receive half takes at once; its frames decode
+                              from the fourth on, with arrival times in bound
+tb_probe_evm                  both builds, every port, QPSK, OQPSK and BPSK at F = 1, EVM sums
+                              at Eb/N0 10 and 16 dB; the mean of EVM error sum over
+                              reference sum lies within a factor of 1.3 of N0/Es at
+                              10 dB and falls by 2.5 to 6 times from 10 to 16 dB
+tb_probe_ingest_pause         both builds, last port, no stream running; a frame      a frame that falls behind in
+                              LEAD_MIN + 2 samples ahead at its second word, whose    its own ingest
+                              host pauses after its third word for 0, 1, 40 or 200
+                              samples; without a pause it is sent on its sample,
+                              after 40 or 200 it has fallen behind and is refused and
+                              counted with the DAC zero throughout, after one sample
+                              either outcome is taken
 ============================= ======================================================= ==============================
 
 Launch phase sweep
@@ -1180,8 +1203,23 @@ missed too, and these weaknesses are known.
      - The first frame after two silent slots in lock (a time set ends the
        stream, and the next one goes on along the old grid) carries an arrival
        time up to 1.07 samples off the plant's, against a bound of 0.4, with
-       SYN_OK and no TSET. The large build shows it at seed 7 and the small
-       build at seeds 1 to 3. Frames after one silent slot stay in bound.
+       SYN_OK and no TSET. Both builds show it at seed 7, and the small build
+       at seeds 1 to 3 too. Frames after one silent slot stay in bound.
+   * - ``tb_probe_commit_unlocked``
+     - In the large build at seed 7 the first frame in lock of port 0, after
+       its commit to OQPSK F = 2 while it searched noise, carries an arrival
+       time 0.81 samples off the plant's against a bound of 0.8 (0.1 of a
+       symbol). Seeds 1 and 2 and the small build at seeds 1 to 3 and 7 pass.
+       The specification holds the lock back after an enable, a reset, a signal
+       step or a loss of lock, but names no wait after a commit that a searching
+       port takes at once.
+   * - ``tb_probe_evm``
+     - In the large build at seed 7 the first frame in lock of port 2 (OQPSK
+       F = 1 at 16 dB, after a reset, an enable and the 512-symbol wait)
+       carries an arrival time 0.59 samples off the plant's, against a bound
+       of 0.4. Every EVM check of the test passes. The EVM measured at 16 dB is
+       1.2 (QPSK) and 1.6 (OQPSK) times N0/Es, so the receiver adds error of
+       its own that the test does not bound.
    * - ``tb_rec_slip_missing_header``
      - Both builds deliver the complement payload with SYN_OK for a frame
        slipped by 180 degrees just after its header when the next header is

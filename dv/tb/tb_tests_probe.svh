@@ -26,6 +26,10 @@ task automatic run_probe_test(string name);
     "tb_probe_grid_lead_min": fork probe_grid_lead_min(); join
     "tb_probe_hostdrop_ports": fork probe_hostdrop_ports(); join
     "tb_probe_tx_cut": fork probe_tx_cut(); join
+    "tb_probe_rx_disable_missing": fork probe_rx_disable_missing(); join
+    "tb_probe_commit_unlocked": fork probe_commit_unlocked(); join
+    "tb_probe_evm": fork probe_evm(); join
+    "tb_probe_ingest_pause": fork probe_ingest_pause(); join
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
@@ -77,6 +81,10 @@ endtask
 task automatic probe_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strobe, output longint at_edge,
                            output bit [1:0] resp, input bit time_set = 1'b0, input longint set_value = 0);
   bit aw_open = 1'b1, w_open = 1'b1;
+
+  // The pins are driven a moment after the current time step, so that an update of
+  // the testbench's host tasks in that time step cannot land on top of them
+  #0.1;
   s_axil_awaddr  <= addr;
   s_axil_awprot  <= 3'($urandom);
   s_axil_awvalid <= 1'b1;
@@ -285,6 +293,28 @@ task automatic probe_regs();
   expect_reg(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after clearing");
   write_reg(REG_IRQ_ENABLE, 32'h0);
 
+  // IRQ_STATUS ERROR follows an ERROR bit newly set, not an error on a bit already set
+  strobe_close = 1'b1;
+  wait_samples(40);
+  expect_reg(REG_ERROR, 32'h1 << ERR_STROBE, "ERROR after a close strobe");
+  write_reg(REG_IRQ_STATUS, 32'h1 << IRQ_ERROR);
+  expect_reg(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after clearing ERROR with ERROR STROBE still set");
+  strobe_close = 1'b1;
+  wait_samples(40);
+  expect_reg(REG_IRQ_STATUS, 32'h0, "IRQ_STATUS after a close strobe with ERROR STROBE already set");
+  write_reg(port_reg(0, PREG_MODE), 32'h0001_1003);
+  write_reg(port_reg(0, PREG_COMMIT), 32'h1);
+  expect_reg(REG_ERROR, (32'h1 << ERR_STROBE) | (32'h1 << ERR_MODE), "ERROR after an invalid commit");
+  expect_reg(REG_IRQ_STATUS, 32'h1 << IRQ_ERROR, "IRQ_STATUS after ERROR MODE newly set");
+  write_reg(port_reg(0, PREG_MODE), MODE_RESET);
+  write_reg(REG_ERROR, 32'h3);
+  write_reg(REG_IRQ_STATUS, 32'h1 << IRQ_ERROR);
+  strobe_close = 1'b1;
+  wait_samples(40);
+  expect_reg(REG_IRQ_STATUS, 32'h1 << IRQ_ERROR, "IRQ_STATUS after a close strobe with ERROR clear");
+  write_reg(REG_ERROR, 32'h1);
+  write_reg(REG_IRQ_STATUS, 32'h1 << IRQ_ERROR);
+
   // TIME_HI holds the high word captured by the last TIME_LO read across a carry
   set_time(64'h0000_0002_FFFF_FF00);
   wait_samples(64'hF4 - 1);
@@ -306,10 +336,13 @@ task automatic probe_regs();
   begin
     bit phase_seen[15];
     int missing = 0;
-    for (int attempt = 0; attempt < 60; attempt++) begin
+    for (int attempt = 0; attempt < 100; attempt++) begin
+      // The last 40 reads with strobes 15 to 25 cycles apart
+      strobe_jitter = (attempt < 60) ? 0 : 10;
       longint ar_edge, count, phase;
       wait_strobe();
       repeat (attempt % 17) @(posedge clk);
+      #0.1;
       s_axil_araddr  <= REG_TIME_LO;
       s_axil_arvalid <= 1'b1;
       s_axil_rready  <= 1'b1;
@@ -327,6 +360,7 @@ task automatic probe_regs();
       check(data == count[31:0], $sformatf("TIME_LO 0x%08x with its address taken at phase %0d, expected 0x%08x", data,
                                            phase, count[31:0]));
     end
+    strobe_jitter = 0;
     foreach (phase_seen[k]) if (!phase_seen[k]) missing++;
     check(missing == 0, $sformatf("%0d phases of the TIME_LO read not reached", missing));
   end
@@ -746,6 +780,7 @@ endtask
 // Decoded packets per port, kept apart from the scoreboard
 bit [INFO_BITS-1:0] probe_packet_info[NUM_PORTS][$];
 bit probe_packet_tset[NUM_PORTS][$];
+real probe_packet_evm[NUM_PORTS][$];
 bit [31:0] probe_words[RX_WORDS];
 int probe_rx_beat = 0;
 
@@ -759,6 +794,7 @@ always @(posedge clk) begin
         for (int w = 0; w < 6; w++) payload[w*32+:32] = probe_words[6+w];
         probe_packet_info[m_axis_rx_tid].push_back(payload[INFO_BITS-1:0]);
         probe_packet_tset[m_axis_rx_tid].push_back(probe_words[0][10]);
+        probe_packet_evm[m_axis_rx_tid].push_back(real'(probe_words[4]) / real'(probe_words[5]));
       end
       probe_rx_beat = 0;
     end
@@ -1158,6 +1194,7 @@ task automatic probe_axil();
   reset_dut();
 
   // A second read waits while the first one's data is not taken
+  #0.1;
   s_axil_araddr  <= REG_ID;
   s_axil_arvalid <= 1'b1;
   s_axil_rready  <= 1'b0;
@@ -1183,6 +1220,7 @@ task automatic probe_axil();
   repeat (4) @(posedge clk);
 
   // A second write waits while the first one's response is not taken
+  #0.1;
   s_axil_awaddr  <= REG_IRQ_ENABLE;
   s_axil_awvalid <= 1'b1;
   s_axil_wdata   <= 32'h1;
@@ -1262,6 +1300,7 @@ endtask
 // W first when w_first is set. Returns the edges of both handshakes.
 task automatic probe_split_write(bit [11:0] addr, bit [31:0] data, bit w_first, int apart, output longint aw_edge,
                                  output longint w_edge);
+  #0.1;
   s_axil_bready <= 1'b1;
   if (w_first) begin
     s_axil_wdata  <= data;
@@ -1395,6 +1434,7 @@ task automatic probe_bpsk_failures();
   int loss, failed_packets;
   longint slot = slot_length(MOD_BPSK, 0);
   real verify_at = -1.0, lock_at = -1.0, fourth;
+  bit [1:0] state_before = 2'd0;
   bit [FRAME_BITS-1:0] pattern;
   bit [31:0] data;
   pattern = '0;
@@ -1423,15 +1463,22 @@ task automatic probe_bpsk_failures();
 
   // The port returns to search at the next symbol after the decoder's result
   wait_samples(8);
+  // A verify that starts off the true header positions comes from a false header and
+  // is not counted
   while (strobe_index < recovery_at(19, 10 * slot)) begin
+    real position = (real'(strobe_index) - recovery_arrival(19)) / real'(slot);
     read_reg(port_reg(0, PREG_STATUS), data);
-    if (data[1:0] == 1 && verify_at < 0.0) verify_at = (real'(strobe_index) - recovery_arrival(19)) / real'(slot);
-    if (data[1:0] == 2 && lock_at < 0.0) lock_at = (real'(strobe_index) - recovery_arrival(19)) / real'(slot);
+    if (data[1:0] == 1 && state_before == 0) begin
+      $display("tb_top: verify from %.2f slots", position);
+      if (verify_at < 0.0 && position - $floor(position) < 0.2) verify_at = position;
+    end
+    if (data[1:0] == 2 && lock_at < 0.0) lock_at = position;
+    state_before = data[1:0];
     wait_samples(8);
   end
   $display("tb_top: slots after the header of the frame that failed fourth: its packet %.2f, verify %.2f, lock %.2f",
            fourth, verify_at, lock_at);
-  check(verify_at >= 5.0, $sformatf("verify %.2f slots after the header of the frame that failed fourth, within its four barred slots", verify_at));
+  check(verify_at >= 5.0, $sformatf("verify on a true header %.2f slots after the header of the frame that failed fourth, within its four barred slots", verify_at));
   check(lock_at >= 6.0, $sformatf("locked %.2f slots after the header of the frame that failed fourth, before a verify after the barred slots", lock_at));
   recovery_finish();
   read_counter(0, PREG_RX_LOSS, loss);
@@ -1863,4 +1910,177 @@ task automatic probe_tx_cut();
       while (dac_monitor[p].pending.size() > 0) wait_samples(64);
       check_port_counters(p, 1'b0);
     end
+endtask
+
+// Receive disable around the decision on a missing header, which comes 14 symbols
+// after the last payload symbol. Disabled before it, the frame is abandoned; disabled
+// well after it, the frame is complete and delivered. Neither counts in RX_LOSS.
+task automatic probe_rx_disable_missing();
+  int port = NUM_PORTS - 1;
+  int frames = 30;
+  int windows[2] = '{8, 18};
+  int abandoned_id, delivered_ids[$], base_id, loss;
+  longint slot, first, arrival, disable_at;
+  watchdog_cycles = longint'(frames + 10) * 564 * 15 * 2;
+  reset_dut();
+  slot = slot_length(MOD_QPSK, 0);
+  loopback(port, MOD_QPSK, 0, frames, 10.0);
+  first = tx_queue[port][0].launch;
+  base_id = tx_queue[port][0].id;
+  scoreboard[port].allowed_losses = frames;
+  foreach (windows[w]) begin
+    arrival = longint'(channel[port].arrival(index_of_time(first + (windows[w] + 1) * slot)));
+    channel[port].gap_at.push_back(arrival - 16);
+    channel[port].gap_length.push_back(12 * 4 + 32);
+  end
+  foreach (windows[w]) begin
+    arrival = longint'(channel[port].arrival(index_of_time(first + windows[w] * slot)));
+    if (w == 0) begin
+      disable_at = arrival + 140 * 4 + 30;
+      abandoned_id = base_id + windows[w];
+      delivered_ids.push_back(base_id + windows[w] - 1);
+    end else begin
+      disable_at = arrival + 154 * 4 + 200;
+      delivered_ids.push_back(base_id + windows[w]);
+    end
+    wait_samples(disable_at - strobe_index);
+    write_reg(port_reg(port, PREG_CTRL), 32'h1);
+    wait_samples(slot);
+    write_reg(port_reg(port, PREG_CTRL), 32'h3);
+    scoreboard[port].started = 1'b0;
+    scoreboard[port].sequence_known = 1'b0;
+  end
+  wait_packets(16 * slot);
+  foreach (scoreboard[port].good_ids[n])
+    check(scoreboard[port].good_ids[n] != abandoned_id,
+          $sformatf("frame %0d, disabled before the decision on its missing next header, was delivered", abandoned_id));
+  foreach (delivered_ids[j]) begin
+    bit found = 1'b0;
+    foreach (scoreboard[port].good_ids[n]) if (scoreboard[port].good_ids[n] == delivered_ids[j]) found = 1'b1;
+    check(found, $sformatf("frame %0d, complete before receive disable %0d, was not delivered", delivered_ids[j], j));
+  end
+  read_counter(port, PREG_RX_LOSS, loss);
+  check(loss == 0, $sformatf("RX_LOSS %0d after receive disables next to missing headers", loss));
+  check_port_counters(port, 1'b1);
+endtask
+
+// A commit while the receive half searches noise takes effect at once: after three
+// slots of noise in QPSK F = 1 every port commits another mode, and its frames then
+// decode as after an enable, the first good one within four frames
+task automatic probe_commit_unlocked();
+  int modes[4][2] = '{'{MOD_OQPSK, 1}, '{MOD_BPSK, 0}, '{MOD_QPSK, 2}, '{MOD_OQPSK, 0}};
+  longint longest = 0;
+  watchdog_cycles = 30 * slot_length(MOD_QPSK, 2) * 15;
+  reset_dut();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    configure_port(p, MOD_QPSK, 0);
+    channel[p].noise_on = 1;
+    channel[p].ebn0_db = 10.0;
+    channel[p].delay = uniform(20.0, 200.0);
+    channel[p].phase = uniform(0.0, 360.0);
+    enable_port(p, 1'b1, 1'b1);
+  end
+  wait_samples(3 * slot_length(MOD_QPSK, 0));
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    bit [31:0] data;
+    read_reg(port_reg(p, PREG_STATUS), data);
+    check(data[1:0] != 2, $sformatf("port %0d locked on noise", p));
+    configure_port(p, modes[p][0], modes[p][1]);
+    queue_stream(p, 12, launch_ahead(p, 1));
+    if (12 * slot_length(modes[p][0], modes[p][1]) > longest) longest = 12 * slot_length(modes[p][0], modes[p][1]);
+  end
+  wait_packets(longest + 4 * slot_length(MOD_QPSK, 2));
+  finish_loopback(4);
+endtask
+
+// EVM sums against the plant's noise. For the symbols at the matched filter, the
+// squared error over the squared ideal point is N0 / Es, which the channel sets from
+// Eb/N0 as 1 / (b R 10^(Eb/N0 / 10)). At 10 dB, where the noise outweighs the
+// receiver's own error, the mean ratio of the packets must lie within a factor of 1.3
+// of it, and from 10 to 16 dB it must fall by a factor of 2.5 to 6 (the noise by 4).
+task automatic probe_evm();
+  int modes[3] = '{MOD_QPSK, MOD_OQPSK, MOD_BPSK};
+  real ebn0[2] = '{10.0, 16.0};
+  real measured[2], expected, total;
+  int count;
+  watchdog_cycles = 6 * 16 * slot_length(MOD_BPSK, 0) * 15;
+  foreach (modes[m]) begin
+    foreach (ebn0[e]) begin
+      reset_dut();
+      fresh_models();
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        probe_packet_evm[p].delete();
+        channel[p].power_sum = 0.0;
+        channel[p].power_count = 0;
+        loopback(p, modes[m], 0, 10, ebn0[e]);
+      end
+      wait_packets(14 * slot_length(modes[m], 0));
+      expected = 1.0 / (((modes[m] == MOD_BPSK) ? 1.0 : 2.0) * 175.0 / 256.0 * $pow(10.0, ebn0[e] / 10.0));
+      total = 0.0;
+      count = 0;
+      for (int p = 0; p < NUM_PORTS; p++)
+        foreach (probe_packet_evm[p][j]) begin
+          total += probe_packet_evm[p][j];
+          count++;
+        end
+      measured[e] = (count > 0) ? total / count : 0.0;
+      $display("tb_top: %s at %.0f dB: EVM error over reference %.4f over %0d packets, N0/Es %.4f", mod_name(modes[m]),
+               ebn0[e], measured[e], count, expected);
+      check(count >= 5 * NUM_PORTS, $sformatf("%s at %.0f dB: %0d packets", mod_name(modes[m]), ebn0[e], count));
+      if (e == 0)
+        check(measured[e] > expected / 1.3 && measured[e] < expected * 1.3,
+              $sformatf("%s at %.0f dB: EVM ratio %.4f, N0/Es %.4f", mod_name(modes[m]), ebn0[e], measured[e],
+                        expected));
+      finish_loopback(4);
+    end
+    check(measured[0] / measured[1] > 2.5 && measured[0] / measured[1] < 6.0,
+          $sformatf("%s: EVM ratio falls by %.2f from 10 to 16 dB", mod_name(modes[m]), measured[0] / measured[1]));
+  end
+endtask
+
+// A frame LEAD_MIN + 2 samples ahead at its second word, whose host then pauses after
+// its third word. Without a pause it is sent on its sample. A pause that ends after its
+// launch time leaves it behind at the head of the queue: it is refused, counted, and
+// nothing of it reaches the DAC. A pause of one sample may go either way.
+task automatic probe_ingest_pause();
+  int pauses[5] = '{0, 1, 40, 200, 0};
+  int port = NUM_PORTS - 1;
+  longint slot, launch_index, enabled_index;
+  cvt_tb_frame frame;
+  watchdog_cycles = 4_000_000;
+  reset_dut();
+  channels_on = 1'b0;
+  configure_port(port, MOD_QPSK, 0);
+  slot = slot_length(MOD_QPSK, 0);
+  foreach (pauses[j]) begin
+    enable_port(port, 1'b0, 1'b0);
+    wait_samples(4);
+    enable_port(port, 1'b1, 1'b0);
+    enabled_index = strobe_index;
+    frame = (pauses[j] >= 40) ? refused_frame(port) : new_frame(port, 0);
+    frame.optional = (pauses[j] == 1);
+    tx_gap_percent = 0;
+    wait_strobe();
+    frame.launch = tb_time + lead_min_of(MOD_QPSK, 0) + 2;
+    queue_frame(frame);
+    while (tx_beat[port] < 2 || tx_current[port] != frame) @(posedge clk);
+    if (pauses[j] > 0) begin
+      tx_gap_percent = 100;
+      wait_samples(pauses[j]);
+    end
+    tx_gap_percent = 0;
+    wait_source_empty(port);
+    tx_gap_percent = 20;
+    check(frame.high_word_cycle > strobe_cycle - longint'(pauses[j] + 1) * strobe_period - strobe_period,
+          "launch high word not taken in the sample the launch was set from");
+    launch_index = index_of_time(frame.launch);
+    wait_samples(launch_index - strobe_index + 2 * slot);
+    if (pauses[j] >= 40)
+      probe_dac_zero(port, enabled_index, launch_index + 2 * slot - enabled_index,
+                     $sformatf("from the enable on, for a frame left behind by a pause of %0d samples", pauses[j]));
+    check(dac_monitor[port].pending.size() == 0, "frame not checked at the DAC");
+    expect_reg(port_reg(port, PREG_TX_REFUSED), 32'(expected_refused[port] + dac_monitor[port].optional_not_launched),
+               $sformatf("TX_REFUSED after a pause of %0d samples in the ingest", pauses[j]));
+  end
+  check_port_counters(port, 1'b0);
 endtask
