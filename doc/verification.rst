@@ -836,21 +836,20 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
    * - ``make test BUILD=large SEED=7``
      - every registered test passes except the known issues below
    * - ``python3 dv/regress.py --build large --seed 7 --jobs 2`` with the three ``_busy`` tests, committed RTL
-     - all three pass (136, 75 and 60 s), recovery in at most 9.69 slots
-       (false header), 11.69 (frequency steps) and 4.69 (missing headers)
+     - ``tb_rec_barker_payload_busy`` and ``tb_rec_missing_headers_busy``
+       pass (89 and 63 s), recovery in at most 9.69 and 4.69 slots.
+       ``tb_rec_freq_far_busy`` fails on the arrival time of its first frame
+       in lock (below), with recovery in at most 10.69 slots
    * - ``make run-tb_range_short BUILD=small SEED=7``, committed RTL
-     - 154 timestamps over 9 trials: bias -0.0015 and RMS 0.0171 of a symbol
-       overall, worst ppm value RMS 0.0196 (+200 ppm): passes in 55 s with
-       another simulation running
+     - 155 timestamps over 9 trials: bias 0.0009 and RMS 0.0173 of a symbol
+       overall: passes in 30 s with another simulation running
    * - ``make run-tb_range_short BUILD=large SEED=7``, committed RTL
-     - 616 timestamps over 9 trials on four ports: bias 0.0014 and RMS 0.0185
-       of a symbol overall, worst ppm value and port RMS 0.0224, but one first
-       frame in lock fails its syndrome: fails (a known issue below), 110 s
+     - 616 timestamps over 9 trials on four ports: bias 0.0013 and RMS 0.0177
+       of a symbol overall, worst ppm value and port RMS 0.0210, but one first
+       frame in lock fails its syndrome: fails (a known issue below), 137 s
        with another simulation running
-   * - ``python3 dv/regress.py --build large --seed 7 --jobs 1`` with the 12 ``tb_rec`` tests, committed RTL
-     - 8 pass in 18 to 47 s each. ``tb_rec_oqpsk_pairing``,
-       ``tb_rec_freq_transient``, ``tb_rec_slip_missing_header`` and
-       ``tb_rec_freq_far`` fail as listed below
+   * - ``python3 dv/regress.py --build large --seed 7 --jobs 2`` with the 12 ``tb_rec`` tests, committed RTL
+     - all 12 pass, in 32 to 92 s each with another simulation running
    * - ``make run-tb_range_short BUILD=large SEED=7``, with the timing loop's slip detector
      - 616 timestamps: bias 0.0013 and RMS 0.0177 of a symbol overall, every
        figure met and no first frame in lock off, but the first frame in lock
@@ -1246,41 +1245,30 @@ missed too, and these weaknesses are known.
        1.2 (QPSK) and 1.6 (OQPSK) times N0/Es, so the receiver adds error of
        its own that the test does not bound.
    * - ``tb_range_short``
-     - In the large build the first frame in lock of port 2 (0 ppm, trial 0,
-       delay 83.08 samples) fails its syndrome at 8 dB, where the model's
-       decoder has no error in 20,000 frames. Every bias and RMS figure is met
-       (overall 0.0014 and 0.0185 of a symbol). The outcome moves with the
-       testbench's random stream, which other testbench changes shift. With
-       the stream of main 10581f7 the run failed on its RMS instead, 0.0301 of
-       a symbol at -200 ppm on port 3 over 52 timestamps, because two first
-       frames in lock (port 3 in trial 0 and port 2 in trial 2 at -200 ppm)
-       carried arrival times 0.67 samples off the plant's, where every other
-       frame was within 0.27 samples, and ``tb_rec_freq_far_busy`` failed with
-       an arrival time 0.424 samples off on its first frame in lock (bound
-       0.4). The specification holds the lock back so that the first frame in
-       lock carries a settled arrival time. The small build passes, and the
-       large build passes at seeds 1 to 4, but three of those runs have a
-       first frame in lock 0.47 to 0.60 samples off. The full range
-       measurement run (``make sim BUILD=large TEST=range EBN0=8
-       PPM=-200,-180,0,200 SEEDS=20``) meets its targets but has 9 of its
-       5,519 timestamps more than 0.4 samples off, 6 of them on the first
-       frame in lock and 3 in mid-stream (up to 0.84 samples). With the timing
-       loop's slip detector the run at ``SEED=7`` meets every figure (bias
-       0.0013 and RMS 0.0177 of a symbol overall) with no first frame in lock
-       off, but the same frame still fails its syndrome: the timing is half a
-       symbol off as the lock is declared, and the slip detector swaps 60
-       symbols into the payload, where the symbol left out spoils the frame.
+     - In the large build the first frame in lock of port 2 (0 ppm, trial 0)
+       fails its syndrome at 8 dB, where the model's decoder has no error in
+       20,000 frames. The timing is half a symbol off as the lock is declared,
+       and the timing loop's slip detector swaps 60 symbols into the payload.
+       Every bias and RMS figure is met (overall 0.0013 and 0.0177 of a
+       symbol). Before the slip detector the run failed on its RMS instead
+       (0.0301 of a symbol at -200 ppm on port 3), because first frames in lock
+       carried arrival times 0.67 samples off, and the full range measurement
+       run (``make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200
+       SEEDS=20``) met its targets with 9 of 5,519 timestamps more than 0.4
+       samples off, 6 of them on the first frame in lock. That run has not
+       been repeated since. The small build passes.
    * - range test in the coverage run
      - ``tb_range_short`` starts its simulations from ``dv/tb/sim_run.py``, as
        the range measurement run does, and not from its make recipe. The
        coverage run finds no simulation in the recipe, so it reports the test
        as running none and counts none of its lines or branches.
-   * - ``tb_rec_freq_far``
-     - In the large build the first frame in lock carries an arrival time 0.68
-       samples off the plant's, and the first good frame after the step back
-       to -1% 0.45 samples, against the per-frame bound of 0.4 samples (0.1 of
-       a symbol). Recovery stays within its bound (8.17 slots at most). The
-       small build passes. The symptom is that of ``tb_range_short``.
+   * - ``tb_rec_freq_far_busy``
+     - In the large build the first frame in lock of port 0 carries an arrival
+       time 0.98 samples off the plant's, against the per-frame bound of 0.4
+       samples (0.1 of a symbol). Recovery stays within its bound (10.69 slots
+       at most) and the busy ports decode every frame. ``tb_rec_freq_far``
+       without the busy ports failed the same way (0.68 samples) before the
+       timing loop's slip detector and passes now.
    * - ``tb_rec_slip_last_frame``
      - Data corruption. A 180 degree slip just after the header of the last
        frame of a stream delivers the complement of its payload with SYN_OK in
@@ -1325,10 +1313,10 @@ missed too, and these weaknesses are known.
        first good packet 12.2 slots after a clean signal starts when the first
        true header falls just after the lock wait and the decoder is busy with
        three other ports, against the bound of 12. The recovery tests measure
-       8.2 to 11.2 slots in their cases on the small build, and at most 9.16
+       8.2 to 11.2 slots in their cases on the small build, and at most 10.16
        slots on the large build (``make test BUILD=large SEED=7``). With the
        decoder busy with three other ports (the ``_busy`` tests) they take
-       9.69 slots for the false header and 11.69 for the frequency steps.
+       9.69 slots for the false header and 10.69 for the frequency steps.
        None of them places the first true header just after the lock wait as
        the case above does, so that case is still not simulated.
    * - unknown read taken as any value
