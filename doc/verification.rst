@@ -1243,7 +1243,11 @@ missed too, and these weaknesses are known.
        carries an arrival time 0.59 samples off the plant's, against a bound
        of 0.4. Every EVM check of the test passes. The EVM measured at 16 dB is
        1.2 (QPSK) and 1.6 (OQPSK) times N0/Es, so the receiver adds error of
-       its own that the test does not bound.
+       its own that the test does not bound. With the timing loop's slip
+       detector and carrier wait, but before the frame synchronizer's changes
+       of the same release, the small build failed too at seed 7: the first
+       frame in lock of the OQPSK trial at 16 dB was 1.04 samples off, locked
+       while the coarse loop still acquired. With both it passes.
    * - ``tb_range_short``
      - In the large build the first frame in lock of port 2 (0 ppm, trial 0)
        fails its syndrome at 8 dB, where the model's decoder has no error in
@@ -1267,8 +1271,10 @@ missed too, and these weaknesses are known.
        time 0.98 samples off the plant's, against the per-frame bound of 0.4
        samples (0.1 of a symbol). Recovery stays within its bound (10.69 slots
        at most) and the busy ports decode every frame. ``tb_rec_freq_far``
-       without the busy ports failed the same way (0.68 samples) before the
-       timing loop's slip detector and passes now.
+       without the busy ports failed the same way in the large build (0.68
+       samples) before the timing loop's slip detector, and passes now in both
+       builds. In the small build it failed with either the slip detector or
+       the frame synchronizer's changes of the same release alone.
    * - ``tb_rec_slip_last_frame``
      - Data corruption. A 180 degree slip just after the header of the last
        frame of a stream delivers the complement of its payload with SYN_OK in
