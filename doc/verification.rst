@@ -835,6 +835,18 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
    * - ``python3 dv/regress.py --build large --seed 7 --jobs 2`` with the three ``_busy`` tests, committed RTL
      - all three pass (136, 75 and 60 s), recovery in at most 9.69 slots
        (false header), 11.69 (frequency steps) and 4.69 (missing headers)
+   * - ``python3 dv/regress.py --build small --seed 7 --jobs 2`` with the 23 ``tb_probe`` tests of the small build, committed RTL
+     - 22 pass in 3 to 41 s each, ``tb_probe_silent_slots`` fails as listed
+       below
+   * - ``python3 dv/regress.py --build large --seed 7 --jobs 2`` with the 27 ``tb_probe`` tests of the large build, committed RTL
+     - 24 pass in 3 to 99 s each. ``tb_probe_silent_slots``,
+       ``tb_probe_commit_unlocked`` and ``tb_probe_evm`` fail as listed below,
+       each on the arrival time of one frame
+   * - ``make run-tb_probe_evm BUILD=large SEED=7``, committed RTL
+     - mean EVM error sum over reference sum against N0/Es of the plant: at
+       10 dB QPSK 0.0775 (0.0731), OQPSK 0.0798 (0.0731), BPSK 0.1439
+       (0.1463); at 16 dB QPSK 0.0224 (0.0184), OQPSK 0.0293 (0.0184), BPSK
+       0.0397 (0.0367)
    * - ``make run-tb_range_short BUILD=small SEED=7``, committed RTL
      - 154 timestamps over 9 trials: bias -0.0015 and RMS 0.0171 of a symbol
        overall, worst ppm value RMS 0.0196 (+200 ppm): passes in 55 s with
