@@ -512,10 +512,12 @@ tb_probe_tx_cut               both builds, port 1 in the large build beside stre
                               LEAD_MIN ahead handed over right after the enable goes
                               out on its sample; the other ports lose nothing
 tb_probe_rx_disable_missing   both builds, last port; the header after frame 8 and    receive disable around the
-                              after frame 18 taken off the air; receive disabled 30   decision on a missing header
-                              samples after frame 8's last payload symbol (abandoned,
-                              frame 7 delivered) and 200 samples after the decision
-                              14 symbols after frame 18's (delivered); RX_LOSS 0
+                              after frame 18 taken off the air; receive disabled 30   close of a frame before a
+                              samples after frame 8's last payload symbol (abandoned, missing header
+                              frame 7 delivered) and 200 samples after the header
+                              found one slot after the missing one, which closes
+                              frame 18 154 symbols after its last payload symbol
+                              (delivered); RX_LOSS 0
 tb_probe_commit_unlocked      both builds; three slots of noise in QPSK F = 1 with    commit while the receive half
                               both halves enabled, then every port commits OQPSK      is not locked
                               F = 2, BPSK F = 1, QPSK F = 4 or OQPSK F = 1, which the
@@ -842,9 +844,9 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
      - 22 pass in 3 to 41 s each, ``tb_probe_silent_slots`` fails as listed
        below
    * - ``python3 dv/regress.py --build large --seed 7 --jobs 2`` with the 27 ``tb_probe`` tests of the large build, committed RTL
-     - 24 pass in 3 to 99 s each. ``tb_probe_silent_slots``,
-       ``tb_probe_commit_unlocked`` and ``tb_probe_evm`` fail as listed below,
-       each on the arrival time of one frame
+     - 25 pass in 2 to 99 s each. ``tb_probe_silent_slots`` and
+       ``tb_probe_evm`` fail as listed below, each on the arrival time of one
+       frame
    * - ``make run-tb_probe_evm BUILD=large SEED=7``, committed RTL
      - mean EVM error sum over reference sum against N0/Es of the plant: at
        10 dB QPSK 0.0775 (0.0731), OQPSK 0.0798 (0.0731), BPSK 0.1439
@@ -1242,14 +1244,6 @@ missed too, and these weaknesses are known.
        time up to 1.07 samples off the plant's, against a bound of 0.4, with
        SYN_OK and no TSET. Both builds show it at seed 7, and the small build
        at seeds 1 to 3 too. Frames after one silent slot stay in bound.
-   * - ``tb_probe_commit_unlocked``
-     - In the large build at seed 7 the first frame in lock of port 0, after
-       its commit to OQPSK F = 2 while it searched noise, carries an arrival
-       time 0.81 samples off the plant's against a bound of 0.8 (0.1 of a
-       symbol). Seeds 1 and 2 and the small build at seeds 1 to 3 and 7 pass.
-       The specification holds the lock back after an enable, a reset, a signal
-       step or a loss of lock, but names no wait after a commit that a searching
-       port takes at once.
    * - ``tb_probe_evm``
      - In the large build at seed 7 the first frame in lock of port 2 (OQPSK
        F = 1 at 16 dB, after a reset, an enable and the 512-symbol wait)

@@ -1913,12 +1913,13 @@ task automatic probe_tx_cut();
     end
 endtask
 
-// Receive disable around the decision on a missing header, which comes 14 symbols
-// after the last payload symbol. Disabled before it, the frame is abandoned; disabled
-// well after it, the frame is complete and delivered. Neither counts in RX_LOSS.
+// Receive disable around the close of a frame whose next header is missing: it waits
+// for the header one slot later, 154 symbols after its last payload symbol in QPSK.
+// Disabled before that, the frame is abandoned; disabled well after it, the frame is
+// complete and delivered. Neither counts in RX_LOSS.
 task automatic probe_rx_disable_missing();
   int port = NUM_PORTS - 1;
-  int frames = 30;
+  int frames = 32;
   int windows[2] = '{8, 18};
   int abandoned_id, delivered_ids[$], base_id, loss;
   longint slot, first, arrival, disable_at;
@@ -1941,7 +1942,7 @@ task automatic probe_rx_disable_missing();
       abandoned_id = base_id + windows[w];
       delivered_ids.push_back(base_id + windows[w] - 1);
     end else begin
-      disable_at = arrival + 154 * 4 + 200;
+      disable_at = arrival + (140 + 154) * 4 + 200;
       delivered_ids.push_back(base_id + windows[w]);
     end
     wait_samples(disable_at - strobe_index);
