@@ -156,7 +156,11 @@ and AXI4-Stream rules on every channel, that nothing is accepted or offered
 while ``rst`` is high, that a disabled transmit half has ``tready`` low, that
 handshake outputs are known outside reset, that responses follow requests, and
 that ``m_axis_rx`` packets have ``tlast`` on every twelfth word, one ``tid`` each
-and the port of the ``tid`` in their status word. The encoder checker follows
+and the port of the ``tid`` in their status word. It also checks the copies of
+``adc_strobe`` and ``rst`` that ``cvt_top`` registers for its units: outside
+reset every copy equals its pin one edge earlier, so the copies of one pin
+agree, and in a reset held over two edges every reset copy is high. A reset
+shorter than two cycles fails it too. The encoder checker follows
 every job of the shared encoder by its ports and asserts that the accepted
 information bits and the returned parity form a codeword with zero syndrome
 under all 255 rows of the cyclic matrix, and that the tag comes back with it.
@@ -895,7 +899,8 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
        frames of each port arrive before lock), receive host ready half of the
        time, no RX_OVERFLOW and no DEC_HOSTDROP: met
    * - ``make synth BUILD=large``, committed RTL
-     - 336,646 cells, the clock estimated met with 0 ps to spare
+     - 336,857 cells (92,747 registers), the clock estimated missed by 58 ps
+       on a path of the coarse frequency correlator (see the known issues)
    * - ``make run-tb_launch_sweep BUILD=small SEED=7``
      - 225 steps, 450 frames on their samples, every event phase with every
        modulation and F; 30 s alone, 120 s with another simulation running
@@ -1194,7 +1199,7 @@ unit           cells  nets   setup WC hold WC setup BC hold BC equivalence
 ``cvt_demap``  2790   5448   71.5     77.4    328.4    8.8     equal
 ============== ====== ====== ======== ======= ======== ======= ===========
 
-``make gate BUILD=small`` on the committed RTL synthesized 120,067 cells, and both gate-level runs
+``make gate BUILD=small`` on the committed RTL synthesized 121,703 cells, and both gate-level runs
 passed: the reset test's 1,608 checks of the control outputs and the 165 checks
 of ``tb_smoke``. The data outputs were known after reset too, but for
 ``m_axis_rx_tdata``, which holds no reset.
@@ -1250,7 +1255,11 @@ missed too, and these weaknesses are known.
        carries an arrival time 0.59 samples off the plant's, against a bound
        of 0.4. Every EVM check of the test passes. The EVM measured at 16 dB is
        1.2 (QPSK) and 1.6 (OQPSK) times N0/Es, so the receiver adds error of
-       its own that the test does not bound.
+       its own that the test does not bound. With the timing loop's slip
+       detector and carrier wait, but before the frame synchronizer's changes
+       of the same release, the small build failed too at seed 7: the first
+       frame in lock of the OQPSK trial at 16 dB was 1.04 samples off, locked
+       while the coarse loop still acquired. With both it passes.
    * - ``tb_range_short``
      - In the large build the first frame in lock of port 2 (0 ppm, trial 0,
        delay 83.08 samples) fails its syndrome at 8 dB, where the model's
@@ -1281,7 +1290,12 @@ missed too, and these weaknesses are known.
        samples off the plant's, and the first good frame after the step back
        to -1% 0.45 samples, against the per-frame bound of 0.4 samples (0.1 of
        a symbol). Recovery stays within its bound (8.17 slots at most). The
-       small build passes. The symptom is that of ``tb_range_short``.
+       symptom is that of ``tb_range_short``. The small build passes at
+       seed 7 with the timing loop's slip detector and the frame
+       synchronizer's changes of the same release. With either alone it
+       failed there: three stamps up to 0.83 samples off before the slip
+       detector, and with the slip detector alone the first good packet after
+       the step back to -1% 0.16 slots after the end of its 12th slot.
    * - ``tb_rec_slip_last_frame``
      - Data corruption. A 180 degree slip just after the header of the last
        frame of a stream delivers the complement of its payload with SYN_OK in
@@ -1313,14 +1327,19 @@ missed too, and these weaknesses are known.
        decoder does not correct, which points to the symbols ahead of the frame
        synchronizer. No change that meets the target has been shown yet.
    * - whole-design timing margin
-     - ``make synth BUILD=large`` on the committed RTL estimates the clock met
-       with 0 ps to spare (336,646 cells), the latest path running from a port's
-       active configuration into the phase loop's multiplier. Runs on earlier
-       RTL, on a heavily loaded machine, estimated misses of 139 to 212 ps on
-       paths from ``rst`` through the reset tree of some 92,000 registers. The
-       margin is nil. A registered and replicated reset at the top would remove
-       those paths, but it delays the first accepted transfer after reset by a
-       cycle, which the specification's reset rules would have to follow.
+     - ``make synth BUILD=large`` on the committed RTL estimates the clock
+       missed by 58 ps (336,857 cells), the latest path running from the step
+       register of port 2's coarse frequency correlator into its first
+       multiplier. The units now clear from registered copies of ``rst``, so
+       the pin's reset reaches only the register file, the strobe registers,
+       the copies and the stream handshakes, and no path from ``rst`` or from a
+       copy is named as the latest. The RTL before that change was estimated met with 0 ps to spare,
+       its latest path running from a port's active configuration into the
+       phase loop's multiplier. With the reset copies, synthesis builds the
+       repeated modules of the ports apart and times the whole design again
+       with longer wires, which is where the 58 ps show. The late paths lie in
+       the receive datapath. The margin was nil before the change and is
+       short now.
    * - recovery bound margin
      - Worked step by step, a port locked on a false header can deliver its
        first good packet 12.2 slots after a clean signal starts when the first
