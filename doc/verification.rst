@@ -879,27 +879,33 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
        clears the timing integrator where this one froze it. The committed
        version passes both tests in both builds at ``SEED=7``, and the sweep
        has not been repeated on it.
-   * - ``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200 JOBS=2``, committed RTL
-     - 192 of 200 trials (96.0%, 95% interval 92.3 to 98.0%) decode within
+   * - ``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200 JOBS=3``, committed RTL
+     - 194 of 200 trials (97.0%, 95% interval 93.6 to 98.6%) decode within
        eight frames, target 95%: met
-   * - ``make sim BUILD=large TEST=acq FOFF=-0.01 SEEDS=200 JOBS=2``, committed RTL
-     - 191 of 200 trials (95.5%, 95% interval 91.7 to 97.6%): met
+   * - ``make sim BUILD=large TEST=acq FOFF=-0.01 SEEDS=200 JOBS=3``, committed RTL
+     - 194 of 200 trials (97.0%, 95% interval 93.6 to 98.6%): met
+   * - the same two runs on main 10581f7, before the timing loop's slip
+       detector and the frame synchronizer's confirmation rule
+     - 192 of 200 (96.0%) and 191 of 200 (95.5%)
    * - ``make sim BUILD=small TEST=fer EBN0=3.5:0.25:5.5 JOBS=3``, committed RTL
      - about 1,000 frames a point: FER 0.23, 0.17, 0.070, 0.043, 0.019,
        0.016, 0.0040, 0.0010 and 0.0010 from 3.5 to 5.5 dB. The receiver
        reaches 1e-2 at 4.83 dB and the model with ideal synchronization at
        3.86 dB, a gap of 0.98 dB against 0.3 dB: missed
    * - ``make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200 SEEDS=20 JOBS=3``, committed RTL
-     - OQPSK, 20 trials per ppm value, four ports, 5,519 timestamps: bias
-       0.00066 and RMS 0.0191 of a symbol overall: met. Worst ppm value and
-       port: bias 0.0031 (-200 ppm, port 3), RMS 0.0244 (-200 ppm, port 1)
+     - OQPSK, 20 trials per ppm value, four ports, 5,528 timestamps: bias
+       0.00073 and RMS 0.0180 of a symbol overall: met. Worst ppm value and
+       port: bias 0.0031 (-200 ppm, port 3), RMS 0.0251 (-200 ppm, port 2).
+       Three stamps are more than 0.1 symbol off, two of them first frames in
+       lock (-1.39 and +1.04 samples). On main 10581f7 the same run gave bias
+       0.00066 and RMS 0.0191 over 5,519 stamps, with nine such stamps
    * - ``make sim TEST=throughput BUILD=large JOBS=1``, committed RTL
      - 1,997 packets per port of 2,000 frames at 16 iterations (the first three
        frames of each port arrive before lock), receive host ready half of the
        time, no RX_OVERFLOW and no DEC_HOSTDROP: met
    * - ``make synth BUILD=large``, committed RTL
-     - 336,857 cells (92,747 registers), the clock estimated missed by 58 ps
-       on a path of the coarse frequency correlator (see the known issues)
+     - 343,049 cells (93,859 registers), the clock estimated missed by 191 ps
+       on a path into the demapper's multiplier (see the known issues)
    * - ``make run-tb_launch_sweep BUILD=small SEED=7``
      - 225 steps, 450 frames on their samples, every event phase with every
        modulation and F; 30 s alone, 120 s with another simulation running
@@ -1199,11 +1205,10 @@ one, and cells are counted after synthesis. The rows of ``cvt_rxfe`` and
 ``cvt_fsync`` come from a later run of the changed units alone (``make -j3
 unit-cvt_rxfe unit-cvt_fsync unit-cvt_cfc BUILD=small NUM_CORES=1``), and the
 row of ``cvt_cfc`` from one after its last change (``make unit-cvt_cfc
-BUILD=small NUM_CORES=3``). The frame synchronizer changed once more after
-those runs, and its row comes from its layout and equivalence steps run alone
-on the committed RTL (the steps of ``make unit-cvt_fsync BUILD=small``, on two
-cores). No other unit's RTL changed
-after its run.
+BUILD=small NUM_CORES=3``). The frame synchronizer and the timing loop changed
+after those runs, and their rows come from ``make unit-cvt_fsync BUILD=small``
+and ``make unit-cvt_tim BUILD=small`` (``NUM_CORES=2``) on the committed RTL.
+No other unit's RTL changed after its run.
 
 ============== ====== ====== ======== ======= ======== ======= ===========
 unit           cells  nets   setup WC hold WC setup BC hold BC equivalence
@@ -1217,12 +1222,12 @@ unit           cells  nets   setup WC hold WC setup BC hold BC equivalence
 ``cvt_rxfe``   17177  28126  69.3     72.6    306.7    8.7     equal
 ``cvt_cfc``    13420  20113  38.1     69.2    573.7    9.5     equal
 ``cvt_ffc``    4483   6676   21.2     74.6    563.8    10.0    equal
-``cvt_tim``    5726   9054   19.5     71.3    568.8    8.9     equal
-``cvt_fsync``  13173  21810  64.4     77.3    596.7    9.9     equal
+``cvt_tim``    6582   10505  40.4     73.1    575.9    9.6     equal
+``cvt_fsync``  13539  22792  75.9     78.4    601.3    9.3     equal
 ``cvt_demap``  2790   5448   71.5     77.4    328.4    8.8     equal
 ============== ====== ====== ======== ======= ======== ======= ===========
 
-``make gate BUILD=small`` on the committed RTL synthesized 121,703 cells, and both gate-level runs
+``make gate BUILD=small`` on the committed RTL synthesized 122,470 cells, and both gate-level runs
 passed: the reset test's 1,608 checks of the control outputs and the 165 checks
 of ``tb_smoke``. The data outputs were known after reset too, but for
 ``m_axis_rx_tdata``, which holds no reset.
@@ -1294,8 +1299,9 @@ missed too, and these weaknesses are known.
        carried arrival times 0.67 samples off, and the full range measurement
        run (``make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200
        SEEDS=20``) met its targets with 9 of 5,519 timestamps more than 0.4
-       samples off, 6 of them on the first frame in lock. That run has not
-       been repeated since. The small build passes.
+       samples off, 6 of them on the first frame in lock. On the committed RTL
+       that run meets them with 3 of 5,528 such timestamps, 2 of them on the
+       first frame in lock. The small build passes.
    * - range test in the coverage run
      - ``tb_range_short`` starts its simulations from ``dv/tb/sim_run.py``, as
        the range measurement run does, and not from its make recipe. The
@@ -1317,6 +1323,18 @@ missed too, and these weaknesses are known.
        decoder unconfirmed at the second missing header. The same holds for
        any frame slipped in its first symbols and followed by two or more
        missing headers.
+   * - ``tb_zero_payload``
+     - In the small build at seed 7 the first frame in lock of the OQPSK part
+       carries an arrival time 1.36 samples off the plant's, against a bound
+       of 0.4. Every frame decodes. The test passed before the timing loop's
+       slip detector, the frame synchronizer's confirmation rule and the reset
+       copies were merged, so this is a regression of this release. It is the
+       same weakness as ``tb_probe_evm``: with OQPSK the lock can be declared
+       while the coarse loop still acquires and the timing integrator is still
+       held, so the first frame in lock is stamped before the timing settles.
+       Holding the OQPSK lock until the coarse loop has acquired would remove
+       it, at the cost of about two frames of acquisition, which would then
+       have to be measured against its target again.
    * - ``tb_fer_short``
      - At 4.15 dB the small build has 11 frame errors in 302 frames and the
        large build 3 in 299, just above the limit of 1e-2. This is the FER
@@ -1342,18 +1360,20 @@ missed too, and these weaknesses are known.
        synchronizer. No change that meets the target has been shown yet.
    * - whole-design timing margin
      - ``make synth BUILD=large`` on the committed RTL estimates the clock
-       missed by 58 ps (336,857 cells), the latest path running from the step
-       register of port 2's coarse frequency correlator into its first
-       multiplier. The units now clear from registered copies of ``rst``, so
-       the pin's reset reaches only the register file, the strobe registers,
-       the copies and the stream handshakes, and no path from ``rst`` or from a
-       copy is named as the latest. The RTL before that change was estimated met with 0 ps to spare,
-       its latest path running from a port's active configuration into the
-       phase loop's multiplier. With the reset copies, synthesis builds the
-       repeated modules of the ports apart and times the whole design again
-       with longer wires, which is where the 58 ps show. The late paths lie in
-       the receive datapath. The margin was nil before the change and is
-       short now.
+       missed by 191 ps (343,049 cells), the latest path running from the
+       demapper's scale step register of port 0 into its multiplier. The best
+       figure was met with 0 ps to spare, on the RTL before the last receive
+       changes. Since then the estimate has moved between misses of 58 and 237
+       ps with changes far from its latest path, because synthesis times the
+       whole design against an estimate of its wires, and the late paths lie
+       in the receive datapath's multipliers. Two attempts were made on this
+       clock: the strobe and the converter samples registered once at the top,
+       and the reset registered and replicated per unit. The reset copies
+       removed the paths from ``rst`` (the same RTL without them is estimated
+       237 ps short on a path from ``rst`` into the coarse frequency unit), but
+       not the misses in the datapath. Every unit meets both corners after its
+       own layout (``make pnr BUILD=small``). A further stage in the
+       multipliers' inputs would be the next step.
    * - recovery bound margin
      - Worked step by step, a port locked on a false header can deliver its
        first good packet 12.2 slots after a clean signal starts when the first
@@ -1391,6 +1411,12 @@ missed too, and these weaknesses are known.
        symbol early or late at the lock threshold, which starts a false frame
        (found with ``tb_fsync`` and ``+split_at``). The frame before it is
        closed at that header, and the false frame fails or is discarded.
+   * - chain model behind the specification
+     - The floating-point chain model (``dv/model/cvt_chain.py``), which the
+       FER and acquisition studies of the documented design use, still closes
+       a frame at the first missing header. The specification now holds such
+       a frame for the next header. The bit-exact models of the encoder,
+       demapper and decoder are not affected.
    * - unit bounds
      - The timing and frequency unit tests have their first bounds again, or
        bounds derived from the requirement-level budget in the synchronization

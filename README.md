@@ -76,19 +76,24 @@ below were measured on the RTL as committed, unless the row says otherwise.
 | decoder cycles per frame at 16 iterations, large / small | 2,115 / 8,460 | 1,696 / 5,568 | `make test` (`dec_rate`) |
 | four ports back to back, 16 iterations, 2,000 frames | no drop | 1,997 of 2,000 packets per port (the first three arrive before lock), no RX_OVERFLOW and no DEC_HOSTDROP | `make sim TEST=throughput BUILD=large JOBS=1` |
 | every header on its programmed sample | every frame | 450 frames per build, every event phase against the strobe, all on their samples | `make test` (`tb_launch_sweep`) |
-| first good frame within eight frames at +1% / -1%, 6 dB, OQPSK | 95% of 200 | 96.0% / 95.5% | `make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200` (and `FOFF=-0.01`) |
-| timestamp bias / RMS at 8 dB, -200 to +200 ppm, 20 random delays each, four ports | 1% / 3% of a symbol | 0.07% / 1.91% over 5,519 stamps; worst port and ppm value 0.31% / 2.44% | `make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200 SEEDS=20` |
+| first good frame within eight frames at +1% / -1%, 6 dB, OQPSK | 95% of 200 | 97.0% / 97.0% | `make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200` (and `FOFF=-0.01`) |
+| timestamp bias / RMS at 8 dB, -200 to +200 ppm, 20 random delays each, four ports | 1% / 3% of a symbol | 0.07% / 1.80% over 5,528 stamps; worst port and ppm value 0.31% / 2.51% | `make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200 SEEDS=20` |
 | FER 1e-2 against the model with ideal sync, small build | within 0.3 dB | missed: 1e-2 at 4.83 dB against the model's 3.86 dB, a gap of 0.98 dB | `make sim TEST=fer EBN0=3.5:0.25:5.5` |
-| clock, whole large build, synthesis estimate | 600 MHz | missed by 58 ps, 336,857 cells | `make synth BUILD=large` |
-| clock, every unit after layout, slow and fast corners | no negative slack | met; worst setup 19.5 ps (`cvt_tim`, slow), worst hold 8.0 ps (`cvt_regs`, fast); every net routed, no router violation | `make pnr BUILD=small` |
+| clock, whole large build, synthesis estimate | 600 MHz | missed by 191 ps, 343,049 cells (best figure, on earlier RTL: met with 0 ps to spare) | `make synth BUILD=large` |
+| clock, every unit after layout, slow and fast corners | no negative slack | met; worst setup 21.2 ps (`cvt_ffc`, slow), worst hold 8.0 ps (`cvt_regs`, fast); every net routed, no router violation | `make pnr BUILD=small` |
 | routed units proved equal to the RTL | 12 | 12 (the coarse frequency unit in five proofs, one of them with unknown RTL values free) | `make pnr BUILD=small` |
 | gate level, small build | known control outputs after reset, one test | 1,608 reset checks and `tb_smoke` pass | `make gate BUILD=small` |
 | line / branch coverage | 90% / 90% | not measured over the full test list (see the known issues in the verification document) | `make coverage` |
 
 ## Release
 
-This is not release 1.0. A 180 degree carrier slip just after a header that is
-followed by a missing header still delivers the complement of the payload with
-SYN_OK, which is data corruption, and the receiver's FER misses its target by
-about 1 dB. The known issues of `doc/verification.rst` list these and the
-rest.
+This is not release 1.0. A 180 degree carrier slip within the first symbols of
+a frame that is followed by two or more missing headers still delivers the
+complement of the payload with SYN_OK. That includes the last frame of every
+stream, which no header follows, so it is data corruption in normal use
+(`tb_rec_slip_last_frame`). A frame before one missing header is now held for
+the next header and caught. Closing the rest needs evidence from inside the
+frame, such as a slip detector on the phase loop, or a header sent after the
+last frame of a stream. The receiver's FER also misses its target by about
+1 dB, and the whole large build misses the clock in the synthesis estimate.
+The known issues of `doc/verification.rst` list these and the rest.
