@@ -1323,6 +1323,12 @@ missed too, and these weaknesses are known.
        decoder unconfirmed at the second missing header. The same holds for
        any frame slipped in its first symbols and followed by two or more
        missing headers.
+   * - ``tb_acquisition_plus``
+     - In the large build at seed 7, 18 of its 20 trials decode within eight
+       frames, one short of its limit of 19. It passed before this release's
+       receive changes. The 200-trial measurement on the same RTL gives 194 of
+       200 (97.0%) at both offsets, and the small build passes, so the short
+       test's fixed sample falls below a rate that meets the target.
    * - ``tb_zero_payload``
      - In the small build at seed 7 the first frame in lock of the OQPSK part
        carries an arrival time 1.36 samples off the plant's, against a bound

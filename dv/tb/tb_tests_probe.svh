@@ -338,9 +338,9 @@ task automatic probe_regs();
     bit phase_seen[15];
     int missing = 0;
     for (int attempt = 0; attempt < 100; attempt++) begin
+      longint ar_edge, count, phase;
       // The last 40 reads with strobes 15 to 25 cycles apart
       strobe_jitter = (attempt < 60) ? 0 : 10;
-      longint ar_edge, count, phase;
       wait_strobe();
       repeat (attempt % 17) @(posedge clk);
       #0.1;
