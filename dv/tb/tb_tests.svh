@@ -1,24 +1,16 @@
 // Top-level tests, included in tb_top
 
-// A test runs in a fork of its own, so that Verilator compiles it as a function
-// of its own rather than inlining every test into one initial block. The forked
-// process takes over the caller's random state and hands it back, so the
-// stimulus is that of a plain call.
-`define TB_TEST_FORK(CALL) \
-  begin \
-    random_state = process::self().get_randstate(); \
-    fork \
-      begin \
-        process::self().set_randstate(random_state); \
-        CALL; \
-        random_state = process::self().get_randstate(); \
-      end \
-    join \
-    process::self().set_randstate(random_state); \
-  end
+// In Verilator a test runs in a fork of its own, so that it compiles as a
+// function of its own rather than every test being inlined into one initial
+// block. Verilator's random stream differs from the simulator's in any case.
+// Elsewhere the test is a plain call, so the stimulus stays that of its seed.
+`ifdef VERILATOR
+`define TB_TEST_FORK(CALL) fork begin CALL; end join
+`else
+`define TB_TEST_FORK(CALL) begin CALL; end
+`endif
 
 task automatic run_test(string name);
-  string random_state;
   case (name)
     "tb_smoke": `TB_TEST_FORK(test_smoke())
     "tb_tx_launch": `TB_TEST_FORK(test_tx_launch())

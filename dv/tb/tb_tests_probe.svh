@@ -1,7 +1,6 @@
 // Top-level tests of register, time base and receive rules at their exact edges, included in tb_top
 
 task automatic run_probe_test(string name);
-  string random_state;
   case (name)
     "tb_probe_regs": `TB_TEST_FORK(probe_regs())
     "tb_probe_pps": `TB_TEST_FORK(probe_pps())
