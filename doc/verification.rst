@@ -887,11 +887,15 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
    * - the same two runs on main 10581f7, before the timing loop's slip
        detector and the frame synchronizer's confirmation rule
      - 192 of 200 (96.0%) and 191 of 200 (95.5%)
-   * - ``make sim BUILD=small TEST=fer EBN0=3.5:0.25:5.5 JOBS=3``, committed RTL
-     - about 1,000 frames a point: FER 0.23, 0.17, 0.070, 0.043, 0.019,
-       0.016, 0.0040, 0.0010 and 0.0010 from 3.5 to 5.5 dB. The receiver
-       reaches 1e-2 at 4.83 dB and the model with ideal synchronization at
-       3.86 dB, a gap of 0.98 dB against 0.3 dB: missed
+   * - ``make sim BUILD=small TEST=fer EBN0=3.5:0.25:5.5 JOBS=4``, committed RTL
+     - about 1,000 frames a point: FER 0.32, 0.13, 0.063, 0.037, 0.024,
+       0.009, 0.0060, 0.0010 and 0 from 3.5 to 5.5 dB. The receiver reaches
+       1e-2 at 4.72 dB and the model with ideal synchronization at 3.86 dB, a
+       gap of 0.87 dB against 0.3 dB: missed
+   * - the same run on main 10581f7, before the timing loop's slip detector
+       and the frame synchronizer's confirmation rule
+     - FER 0.23, 0.17, 0.070, 0.043, 0.019, 0.016, 0.0040, 0.0010 and 0.0010;
+       1e-2 at 4.83 dB, a gap of 0.98 dB
    * - ``make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200 SEEDS=20 JOBS=3``, committed RTL
      - OQPSK, 20 trials per ppm value, four ports, 5,528 timestamps: bias
        0.00073 and RMS 0.0180 of a symbol overall: met. Worst ppm value and
@@ -1352,10 +1356,11 @@ missed too, and these weaknesses are known.
        to every decision. The gain ahead of the converter must keep it out of
        clipping at the lowest Eb/N0 in use.
    * - FER target
-     - The receiver reaches FER 1e-2 at 4.86 dB (small build, main 42a54d5)
-       and 4.50 dB (large build, main de14b12) against 3.86 dB for the model
-       with ideal synchronization, a gap of 1.00 and 0.64 dB where 0.3 dB is
-       allowed (``make sim TEST=fer EBN0=3.5:0.25:5.5``). QPSK at 4.15 dB has
+     - The receiver reaches FER 1e-2 at 4.72 dB in the small build on the
+       committed RTL (``make sim TEST=fer EBN0=3.5:0.25:5.5``) against 3.86 dB
+       for the model with ideal synchronization, a gap of 0.87 dB where 0.3 dB
+       is allowed. The large build reached it at 4.50 dB (a gap of 0.64 dB) on
+       main de14b12 and was not measured again. QPSK at 4.15 dB has
        FER 0.039 against the model's 0.003. The model of the documented chain
        with its own loops and frame synchronizer loses about as much (FER
        0.045 at 4.25 dB and 0.036 at 4.5 dB with ``dv/sim/fer_chain.py``), so
