@@ -1034,11 +1034,15 @@ processor time at ``-O0`` and 9 s at ``-O1``, ``fsync_qpsk_r1`` 7.5 s and
 
 Verilator inlines every task that touches module variables into its caller,
 and it never splits a coroutine into several functions. So ``run_test()``
-starts each top-level test in a fork of its own (``TB_TEST_FORK``), which
-Verilator compiles as a function of its own, and a new test must be added the
-same way. A forked process draws from a random generator of its own, so the
-fork takes over the caller's random state and hands it back, and the stimulus
-is that of a plain call. Without the fork the test-selection ``initial`` block
+starts each top-level test through ``TB_TEST_FORK``, and a new test must be
+added the same way. In Verilator that is a fork of its own, which it compiles
+as a function of its own. In the project's simulator it is a plain call,
+because a forked process draws from a random generator of its own and would
+change the stimulus of the seed. Verilator's random stream differs from the
+simulator's anyway, so each test sees other stimulus there. Handing the
+caller's random state to the fork was tried, but Verilator does not compile
+``process::self()`` inside the test-selection task. Without the fork the
+test-selection ``initial`` block
 of ``tb_top`` was one function of 201,000 lines in a 13 MB file, which one
 compiler process took most of 26 minutes over. With it the largest function
 has 8,800 lines, and the small build's C++ compiled in 335 s with four
@@ -1046,6 +1050,13 @@ processes on a machine loaded with other work. The modulator's unit testbench
 had the same shape (one function of 207,000 lines, built in 2,430 s in a
 coverage run on the loaded machine) and forks each scenario call the same way
 (``TB_MOD_FORK``). Its build then took 119 s with two processes.
+
+The launch tests (``tb_tx_launch`` and the two launch sweeps) take most of
+their time at F = 8 and 16, and in Verilator the small build's sweep took 960
+s even when cut to F = 1 to 4. The coverage run therefore passes
+``LAUNCH_ARGS=+log2f_max=2`` to every recipe, so these tests sweep F = 1, 2
+and 4 under coverage. The loopbacks still launch every modulation at every F,
+so the launch cover point keeps all its bins.
 
 .. code-block:: sh
 
@@ -1096,7 +1107,9 @@ in Verilator, when a data file or a line of the exclusion or cover-point lists
 cannot be read, when a cover point of the test plan is missing from the data,
 or when lines or branches are below 90%. A test listed in
 ``dv/known_issues.txt`` that fails is reported as known and does not fail the
-run, but a testbench that does not build always does. The last line of the
+run, and so is a test listed in ``dv/cov/known_issues.txt``, which holds the
+tests that fail in Verilator only, each with its reason. A testbench that does
+not build always fails the run. The last line of the
 summary gives every reason for a failure, or says that the run passed.
 
 Exclusions

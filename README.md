@@ -44,9 +44,8 @@ SystemVerilog and the reference model is Python.
 | `make synth BUILD=large` | synthesis of the whole large build at the ASAP7 slow corner |
 | `make sim TEST=range\|acq\|fer\|throughput ...` | measurement runs of the top-level testbench (`dv/tb/sim.mk`) |
 
-`.ci/run` runs the tables check, lint, both regressions, elab, the proofs and
-the mutants. The coverage run is not in it yet, because it takes longer than
-CI allows (see the known issues). The whole small build synthesizes to about 120,000
+`.ci/run` runs the tables check, lint, both regressions, elab, the proofs, the
+mutants and the coverage run. The whole small build synthesizes to about 120,000
 cells, so `make pnr BUILD=small` lays it out unit by unit: each of the twelve
 unit modules is synthesized, placed and routed as its own top from one config
 (`syn/config.mk`) and one SDC (`syn/cvt.sdc`).
