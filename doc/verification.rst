@@ -1446,24 +1446,16 @@ missed too, and these weaknesses are known.
        bounds derived from the requirement-level budget in the synchronization
        design. The tests were run with seed 7 only since then.
    * - coverage run
-     - ``make coverage`` is not in CI and has not completed over the full test
-       list, so the 90% line and branch targets and the test plan's cover
-       points are not shown. The runs shared the machine with other work (load
-       average 15 to 42 on eight cores). In the last one (``make coverage
-       JOBS=4``, on the tree before the frame synchronizer was split and before
-       the top-level tests' forks took over the random state), the
-       Verilator builds of the top-level testbench took 946 s for the small
-       build and 922 s for the large one, and 51 top-level tests of the small
-       build ran in 787 s of processor time, 272 s of it ``tb_tx_launch``. The
-       run was stopped there. Three of those tests pass in the project's
-       simulator but failed in Verilator at seed 7, whose random generator
-       gives another stimulus, and are not analysed yet: ``tb_loopback_bpsk_f1``
-       (a lock loss and a syndrome failure on a clean link; seeds 1 to 3 pass),
-       ``tb_rec_unlocked_far`` (RX_LOSS 2 with DEC_SYNFAIL 3) and
-       ``tb_acquisition_minus`` (17 of 20 trials within eight frames). The
-       data of the 44 tests that passed, merged as the run merges it with both
-       builds' bare design, hit 1,086 of 1,118 lines (97.1%) and 1,586 of 1,629
-       branches (97.4%). This is a partial figure, not the run's result. Those
-       tests missed the BPSK hypothesis at 0 degrees, 5 to 15 decoder
-       iterations, a read of a write-only register and a write of a read-only
-       one.
+     - ``make coverage SEED=7`` on the committed design (42.5 minutes with
+       eight jobs on a lightly loaded machine with eight cores) gave 98.3% of
+       the RTL's lines (1,122 of 1,141) and 99.0% of its branches (1,670 of
+       1,687), and every bin of the test plan's cover points was hit. 273
+       tests passed and 9 failed as known issues. ``tb_rec_freq_far`` failed
+       in the large build with Verilator's stimulus: the first good frame
+       after the last frequency step carried an arrival time 0.57 samples off,
+       against 0.4. It passes in the project's simulator on both builds, and
+       it is listed in ``dv/cov/known_issues.txt``. The whole of ``.ci/run``
+       takes about an hour on such a machine, against the aim of half an
+       hour; the launch sweeps alone take 16 to 23 minutes each in Verilator.
+       ``tb_range_short`` runs its simulations from ``dv/tb/sim_run.py`` and
+       is not seen by the coverage run.

@@ -82,7 +82,7 @@ below were measured on the RTL as committed, unless the row says otherwise.
 | clock, every unit after layout, slow and fast corners | no negative slack | met; worst setup 21.2 ps (`cvt_ffc`, slow), worst hold 8.0 ps (`cvt_regs`, fast); every net routed, no router violation | `make pnr BUILD=small` |
 | routed units proved equal to the RTL | 12 | 12 (the coarse frequency unit in five proofs, one of them with unknown RTL values free) | `make pnr BUILD=small` |
 | gate level, small build | known control outputs after reset, one test | 1,608 reset checks and `tb_smoke` pass | `make gate BUILD=small` |
-| line / branch coverage | 90% / 90% | not measured over the full test list (see the known issues in the verification document) | `make coverage` |
+| line / branch coverage, test plan's cover points | 90% / 90%, every bin | 98.3% / 99.0%, every bin hit (launch tests swept to F = 4 under coverage) | `make coverage` |
 
 ## Release
 
