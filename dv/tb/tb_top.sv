@@ -826,6 +826,7 @@ module tb_top #(
   `include "tb_tests_recovery.svh"
   `include "tb_tests_launch.svh"
   `include "tb_tests_probe.svh"
+  `include "tb_tests_rules.svh"
 
   // Test selection
   initial begin
