@@ -213,6 +213,13 @@ base with a fraction, at which that peak reaches the ADC pins. Over a plant
 with a delay of D samples and no clock error, a frame launched at L arrives at
 L + D.
 
+The delay D is counted between the converter pins in samples of the time base.
+A plant has delay D when the ADC sample of time t carries the DAC output of time
+t - D, where the DAC output of time n is DAC sample n as described under
+converter timing, and a fractional D interpolates between DAC samples with a
+band-limited pulse. For example, a wire that presents DAC sample n to the ADC
+at the next strobe has D = 1.
+
 Transmit
 --------
 
@@ -354,6 +361,14 @@ symbols after its last payload symbol, and otherwise at the second missing
 header. For example, a QPSK frame that is the last of its stream goes to the
 decoder 155 symbols after its last payload symbol.
 
+At the pins, the header position that decides a frame ends when the peak of its
+last symbol reaches the ADC pins, 12 symbols after the reference point of that
+position (its arrival time, or the arrival time it would have had). The first
+word of the frame's packet leaves on ``m_axis_rx`` after that sample, and with
+``tready`` high it leaves no later than one slot length after it, at any load
+within the decoder's budget. The host can therefore wait one slot past the end
+of the deciding header before it takes a frame as lost.
+
 The failure rule takes the port's events in the order in which they happen.
 A decoder result counts when the decoder finishes the frame (results come in
 the order of the frames' headers), also when the packet is then dropped for
@@ -372,13 +387,17 @@ lock. Such frames do not count, and the count starts from zero at every entry
 into lock.
 
 Recovery is bounded. Whatever state the receive half is in, a clean signal is
-decoded again within 12 frame slots: counted from the first frame slot of a
-clean signal (Eb/N0 of 10 dB or more, carrier offset within ±1% of the symbol
-rate), the first packet with SYN_OK set that belongs to that signal leaves the
-decoder no later than the end of its 12th slot. The state at the start is any
-that the receive half can reach, including a lock on a false header, a lock at
-a wrong rotation or OQPSK rail pairing, and loops that have settled on another
-signal.
+decoded again within 12 frame slots. A signal is clean when its Eb/N0 is 10 dB
+or more and its carrier offset is within ±1% of the symbol rate. The count
+starts at the arrival time A of the first frame that the clean signal carries
+from its first header symbol on. When the receive half is enabled while a clean
+signal is on the air, the count starts at the arrival time of the first frame
+whose reference point reaches the ADC pins after the edge that takes the
+enable. The first packet with SYN_OK set that carries a frame of that signal
+must have its first word on ``m_axis_rx``, with ``tready`` high, no later than
+sample A + 12 slot lengths. The state at the start is any that the receive
+half can reach, including a lock on a false header, a lock at a wrong rotation
+or OQPSK rail pairing, and loops that have settled on another signal.
 
 Every data frame received in lock is counted in RX_FRAMES. It takes one of the
 port's two LLR slots. A data header that finds no free slot drops its frame and
@@ -389,10 +408,23 @@ numbers shows a drop. A gap comes from a frame dropped for want of an LLR slot
 half discarded, which counts in RX_LOSS (at most one frame for each count: the
 frame in progress or waiting for its close at a loss of lock, or the frame
 before a header that turned the rotation by 180 degrees), or from the one frame
-abandoned by a receive disable (see "Reset").
+abandoned by a receive disable (see "Reset"). The number of a frame is the
+count in RX_FRAMES before its header, modulo 2^16, and the first data header
+after ``rst`` gets 0. Only ``rst`` restarts the numbering. After a receive
+disable and enable, the first data header gets the number after the last one
+given before the disable.
+
+A header position in lock whose header is missing starts no frame. It takes no
+number and adds nothing to RX_FRAMES, so a data frame whose own header is
+missing is lost without a gap in the numbers. The frame before it waits for the
+next header, as described above.
 
 The receive half takes a newly committed mode at the end of a frame, or at once
-when it is not locked.
+when it is not locked. A commit taken at once that changes MOD or LOG2F
+restarts the port's loops and the 512-symbol wait, counted in symbols of the
+new mode, as a receive enable does. The port then does not lock within 512
+symbols of the edge that takes the commit. A commit taken at once that keeps
+MOD and LOG2F leaves the loops, the wait and the search as they are.
 
 Decoded packet
 ~~~~~~~~~~~~~~
@@ -412,14 +444,33 @@ word   content
 6..11  decoded information bits, in the layout of transmit words 2..7 (padding zero)
 ====== ==========================================================================================
 
-SYN_OK is set when the decoded word has zero syndrome over the 80 rows.
-TSET is set when the time base was set between the frame's header and the
-extension of its arrival time to 64 bits. The iterations field is the number of
-decoder iterations run (0 when the channel decisions already have a zero
-syndrome and early termination is enabled). The EVM sums are the sum over
+SYN_OK is set when the decoded word has zero syndrome over the 80 rows. The
+iterations field is the number of decoder iterations run (0 when the channel
+decisions already have a zero syndrome and early termination is enabled). The EVM sums are the sum over
 every symbol of the frame of the squared distance from the ideal point and the
 sum of the squared ideal point, in the same units, so that EVM is the square
 root of their ratio.
+
+The arrival time is extended to 64 bits when the frame's header is decided, and
+a time set counts against the frame's arrival time T. Let S be the sample that
+takes the set value (the sample of the strobe that gets it). The packet is
+stamped as follows:
+
+============================================== ==================================
+time set                                       packet
+============================================== ==================================
+S at or before sample floor(T)                 T in the new time base, TSET clear
+S later, and at most 17 symbols after T        TSET set
+S more than 19 symbols after T                 T in the old time base, TSET clear
+============================================== ==================================
+
+Between 17 and 19 symbols after T, and for a set that moves the time base back
+anywhere after floor(T), TSET can be set or clear. A packet with TSET clear
+always carries T exactly in the time base that counted sample floor(T). The
+arrival time of a packet with TSET set must not be used, because its two halves
+can come from different time bases. For example, at QPSK with F = 1 a set whose
+first sample comes 40 samples after a header's arrival flags that frame, and
+one 80 samples after it leaves the frame stamped in the old time base.
 
 Packets leave in the order the decoder finishes them. Packets of one port leave
 in the order of their headers. The decoder never waits for the host. A packet
@@ -443,9 +494,13 @@ Registers
 ---------
 
 All registers are 32 bits at 4-byte aligned addresses. ``wstrb`` is honoured
-per byte on writable fields. An access to an unmapped address, or to a port page
-above NUM_PORTS, returns SLVERR (reads return zero) and changes nothing. Reads
-have no side effects except the capture described for TIME_LO and PPS_LO.
+per byte on writable fields. A write with ``wstrb`` zero writes no byte and has
+no other effect, so it neither commits nor requests a time set. A write to
+TSET_HI with any byte strobe set requests the set, and a write to COMMIT commits
+when byte 0 is written with bit 0 set. An access to an unmapped address, or to
+a port page above NUM_PORTS, returns SLVERR (reads return zero) and changes
+nothing. Reads have no side effects except the capture described for TIME_LO
+and PPS_LO.
 
 Global page
 ~~~~~~~~~~~
@@ -469,7 +524,8 @@ offset  name         access reset        content
 
 IRQ_STATUS holds four bits per port p at 4p: REFUSED (+0), OVERFLOW (+1),
 HOSTDROP (+2) and LOSS (+3), then PPS (16) and ERROR (17, any ERROR bit newly
-set). Bits of absent ports read zero.
+set). IRQ_ENABLE has the same layout. Bits of absent ports read zero in both
+registers, and a write cannot set them.
 
 Port page
 ~~~~~~~~~
