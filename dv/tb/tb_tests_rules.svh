@@ -5,6 +5,7 @@ task automatic run_rules_test(string name);
     "tb_rules_regs": `TB_TEST_FORK(rules_regs())
     "tb_rules_rx_sequence": `TB_TEST_FORK(rules_rx_sequence())
     "tb_rules_missing_header": `TB_TEST_FORK(rules_missing_header())
+    "tb_rules_silent_slots": `TB_TEST_FORK(rules_silent_slots())
     "tb_rules_decision_latency": `TB_TEST_FORK(rules_decision_latency())
     "tb_rules_tset_point": `TB_TEST_FORK(rules_tset_point())
     "tb_rules_commit_wait": `TB_TEST_FORK(rules_commit_wait())
@@ -96,6 +97,18 @@ task automatic rules_link(int port, int modulation, int log2f, int max_iter = 16
   channel[port].ebn0_db = 10.0;
   channel[port].delay = uniform(20.0, 200.0);
   channel[port].phase = uniform(0.0, 360.0);
+endtask
+
+// End of a run with one port in use: its counters against the scoreboard, its first
+// good frame, and no packet from the other ports of the large build
+task automatic rules_finish(int port, int lock_frames);
+  check(tx_queue[port].size() == 0 && tx_current[port] == null,
+        $sformatf("port %0d: %0d frames never taken by the transmit port", port,
+                  tx_queue[port].size() + (tx_current[port] != null)));
+  for (int p = 0; p < NUM_PORTS; p++) check_port_counters(p, p == port);
+  check(scoreboard[port].skipped_before_lock <= lock_frames,
+        $sformatf("port %0d: first good frame after %0d frames, allowed %0d", port, scoreboard[port].skipped_before_lock,
+                  lock_frames));
 endtask
 
 task automatic rules_lock_state(int port, output int state);
@@ -303,6 +316,73 @@ task automatic rules_missing_header();
   check_port_counters(port, 1'b1);
 endtask
 
+// The silent slot after a stream that a time set ends is a missing header in lock as
+// well. Time sets come from half a symbol before to 25 symbols after the arrival of
+// the last frame of a stream, forward by 1,000,000 and back by 40 or 100,000 samples,
+// and each next stream follows on the old grid after one silent slot. No packet may
+// come from a silent slot, and every frame after the first good one must decode.
+task automatic rules_silent_slots();
+  int port = NUM_PORTS - 1;
+  real offsets[15] = '{-0.5, -0.25, 0.0, 0.25, 0.5, 8.0, 16.9, 19.1, 25.0, 4.0, 8.0, 15.0, 2.0, 8.0, 15.0};
+  longint steps[15] = '{1000000, 1000000, 1000000, 1000000, 1000000, 1000000, 1000000, 1000000, 1000000, -40, -40, -40,
+                        -100000, -100000, -100000};
+  int last, first_good, rx_frames, loss;
+  longint slot, set_index, last_index, value, old_offset, at_edge;
+  bit [1:0] resp;
+  watchdog_cycles = longint'($size(offsets) + 12) * 5 * 564 * 15;
+  reset_dut();
+  fresh_models();
+  rules_clear();
+  rules_link(port, MOD_QPSK, 0);
+  channel[port].delay = uniform(25.0, 35.0);
+  slot = slot_length(MOD_QPSK, 0);
+
+  // The time base of each stamp is the subject of tb_rules_tset_point and the
+  // accuracy of the first stamp after a silent slot that of tb_probe_silent_slots,
+  // so the scoreboard checks frames and numbers here
+  scoreboard[port].stamp_bound = 1.0e6;
+  scoreboard[port].allowed_tset = $size(offsets);
+  enable_port(port, 1'b1, 1'b1);
+  rules_stream(port, port, 6, launch_ahead(port, 2));
+  foreach (offsets[j]) begin
+    last = rules_frames[port].size() - 1;
+    last_index = index_of_time(rules_frames[port][last].launch);
+    set_index = longint'($floor(rules_arrival[port][last])) + longint'($floor(offsets[j] * 4.0));
+    value = tb_time + (set_index - strobe_index + 1) + steps[j];
+    write_reg(REG_TSET_LO, value[31:0]);
+    wait_samples(set_index - strobe_index);
+    old_offset = time_offset;
+    probe_write(REG_TSET_HI, value[63:32], 4'hF, at_edge, resp, 1'b1, value);
+    wait_strobe();
+    if (set_index <= longint'($floor(rules_arrival[port][last]))) begin
+      int position = scoreboard[port].expected.size() - 1;
+      if (position >= 0) scoreboard[port].expected_arrival[position] += real'(time_offset - old_offset);
+    end
+    probe_after_edge(strobe_cycle + 3);
+    rules_stream(port, port, 4, last_index + 2 * slot + time_offset);
+    wait_samples(3 * slot);
+  end
+  wait_packets(8 * slot);
+
+  foreach (rules_info[port][j])
+    check(rules_frame_of(port, j) >= 0,
+          $sformatf("packet seq %0d (SYN_OK %0d, arrival %.2f) carries no frame that was sent", rules_seq[port][j],
+                    rules_ok[port][j], rules_stamp[port][j]));
+  first_good = -1;
+  foreach (rules_info[port][j]) if (first_good < 0 && rules_ok[port][j]) first_good = rules_frame_of(port, j);
+  check(first_good >= 0, "no good packet across the silent slots");
+  for (int k = (first_good < 0) ? rules_frames[port].size() : first_good; k < rules_frames[port].size(); k++)
+    check(rules_packet_of(port, k) >= 0 && rules_ok[port][rules_packet_of(port, k)],
+          $sformatf("frame %0d (arrival at sample %.2f) not delivered with SYN_OK across the silent slots", k,
+                    rules_arrival[port][k]));
+  read_counter(port, PREG_RX_FRAMES, rx_frames);
+  read_counter(port, PREG_RX_LOSS, loss);
+  check(rules_seq[port].size() > 0 && rx_frames == rules_seq[port][$] + 1,
+        $sformatf("RX_FRAMES %0d, last sequence number %0d", rx_frames, (rules_seq[port].size() > 0) ? rules_seq[port][$] : -1));
+  check(loss == 0, $sformatf("RX_LOSS %0d across single silent slots", loss));
+  rules_finish(port, 6);
+endtask
+
 // Packet out against the last symbol of the header position that decides its frame:
 // the next header found, the one after a missing header, or the second missing one
 // after the last frame of a stream. The first word must come after that point and,
@@ -360,7 +440,7 @@ task automatic rules_decision_latency();
     wait_packets(6 * slot);
     rules_decision_out(port, slot, real'(4 << configs[c][1]), missing, last);
     check(rules_packet_of(port, last) >= 0, "last frame of the stream not delivered");
-    finish_loopback(4);
+    rules_finish(port, 4);
   end
 
   // Large build: every port at 16 iterations, so frames wait behind three others
@@ -460,7 +540,7 @@ task automatic rules_tset_round(int modulation, int log2f, real offset_symbols, 
                       new_base ? "new" : "old", expected));
     end
   end
-  finish_loopback(6);
+  rules_finish(port, 6);
 endtask
 
 task automatic rules_tset_point();
@@ -535,7 +615,7 @@ task automatic rules_commit_wait();
             $sformatf("locked %0d samples after a commit that kept MOD and LOG2F, the wait restarted",
                       lock_index - commit_index));
     wait_packets(16 * slot);
-    finish_loopback(8);
+    rules_finish(port, 8);
   end
 endtask
 
@@ -599,7 +679,7 @@ task automatic rules_recovery_start();
         check(rules_packet_of(port, k) >= 0 && rules_ok[port][rules_packet_of(port, k)],
               $sformatf("trial %0d: frame %0d after the first good one not delivered with SYN_OK", t, k));
     end
-    finish_loopback(12);
+    rules_finish(port, 12);
   end
 
   foreach (delays[d]) begin
@@ -617,6 +697,6 @@ task automatic rules_recovery_start();
                                                                  scoreboard[port].stamp_errors.size()));
     check(magnitude(scoreboard[port].stamp_bias()) <= 0.01,
           $sformatf("plant of %.2f samples: arrival bias %.4f symbols", delays[d], scoreboard[port].stamp_bias()));
-    finish_loopback(4);
+    rules_finish(port, 4);
   end
 endtask

@@ -229,10 +229,10 @@ $(addprefix run-,$(TB_PROBE_SHORT)): run-%:
 	$(call tb_check,$*,8)
 
 # Rules of the interface specification that flight software relies on: sequence numbers,
-# the decision latency, TSET, missing headers, byte strobes, commits and recovery
+# missing headers, the decision latency, TSET, byte strobes, commits and recovery
 TB_RULES_PLAIN := tb_rules_regs
-TB_RULES_LINK := tb_rules_rx_sequence tb_rules_missing_header tb_rules_decision_latency tb_rules_tset_point
-TB_RULES_LINK += tb_rules_commit_wait tb_rules_recovery_start
+TB_RULES_LINK := tb_rules_rx_sequence tb_rules_missing_header tb_rules_silent_slots tb_rules_decision_latency
+TB_RULES_LINK += tb_rules_tset_point tb_rules_commit_wait tb_rules_recovery_start
 TESTS_small += $(TB_RULES_PLAIN) $(TB_RULES_LINK)
 TESTS_large += $(TB_RULES_PLAIN) $(TB_RULES_LINK)
 
