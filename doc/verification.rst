@@ -538,6 +538,75 @@ tb_probe_ingest_pause         both builds, last port, no stream running; a frame
                               after 40 or 200 it has fallen behind and is refused and
                               counted with the DAC zero throughout, after one sample
                               either outcome is taken
+tb_rules_regs                 both builds, last port, no link; IRQ_ENABLE written     IRQ_ENABLE of absent ports,
+                              with all ones and byte by byte reads back the bits of   writes without byte strobes
+                              the present ports, PPS and ERROR only; a COMMIT write
+                              without byte strobes, or without byte 0, leaves an
+                              invalid pending MODE uncommitted (ERROR stays clear)
+                              and a valid one unused (the next frame leaves in QPSK
+                              at the DAC), and one of byte 0 alone commits; a TSET_HI
+                              write without byte strobes leaves TIME counting on and
+                              TSET_HI unchanged, and one of byte 0 alone sets the
+                              time
+tb_rules_rx_sequence          both builds, last port, QPSK F = 1; receive disabled in numbering across a receive
+                              an idle slot after a frame's close, and 30 samples      disable
+                              after the last payload symbol of a frame, which is
+                              abandoned; the first packet after reset has number 0,
+                              the first number after each enable follows the last
+                              number given before the disable, the abandoned frame is
+                              not delivered, RX_FRAMES is the last number plus one
+                              and RX_LOSS stays 0
+tb_rules_missing_header       both builds, last port, QPSK F = 1; the headers of      a frame whose own header is
+                              frames 8 and 15, and of frames 20 and 21 in a row,      missing
+                              taken off the air in lock; those four frames are not
+                              delivered and every other frame from frame 7 on is,
+                              with SYN_OK; the numbers of consecutive packets step by
+                              the frames between them that had a header; RX_FRAMES is
+                              the last number plus one, RX_LOSS stays 0 and exactly
+                              four frames are lost
+tb_rules_silent_slots         both builds, last port, QPSK F = 1; fifteen time sets,  a silent slot after a time set
+                              each during the last frame of a stream, from half a     as a missing header
+                              symbol before its arrival to 25 symbols after it,
+                              forward by 1,000,000 and back by 40 or 100,000 samples,
+                              and a next stream on the old grid after one silent
+                              slot; no packet may carry a frame that was not sent,
+                              every frame after the first good one is delivered with
+                              SYN_OK, RX_FRAMES is the last number plus one and
+                              RX_LOSS stays 0
+tb_rules_decision_latency     both builds, last port, QPSK F = 1 with and without     decision latency at the pins
+                              early termination, BPSK F = 1 and OQPSK F = 16 at 16
+                              iterations; the header after frame 6 taken off the air,
+                              and the stream ended by a time set during its last
+                              frame; every packet's first word leaves after the last
+                              symbol of the header position that decides its frame
+                              and within one slot of it; in the large build also
+                              every port at QPSK F = 1 with 16 iterations and no
+                              early termination
+tb_rules_tset_point           both builds, last port; after a lock of its own, a time TSET, 64-bit arrival time
+                              set during the last frame of a stream, from half a
+                              symbol before its arrival to 25 symbols after it at
+                              QPSK F = 1, backward by 40 and by 100,000 samples 2 to
+                              15 symbols after it, and at the edges of the rule at
+                              BPSK F = 1, OQPSK F = 4 and QPSK F = 16; TSET and the
+                              time base of the stamp as in the table of the
+                              specification, and every stamp without TSET exact in
+                              the time base that counted its arrival
+tb_rules_commit_wait          both builds, last port; the port's own QPSK F = 1       lock wait after a commit to a
+                              stream runs on with idle frames while its receive half  port that is not locked
+                              searches at F = 2, then F = 1 is committed and the port
+                              must not lock within 512 symbols; in a second run, a
+                              commit that changes only MAX_ITER, made while the port
+                              is not yet locked after its wait, must not delay the
+                              lock past 512 symbols
+tb_rules_recovery_start       both builds, last port; a stream started while the      start of the recovery count,
+                              receive half searches noise (QPSK at +1 and -1% of the  reference of the plant delay
+                              symbol rate, BPSK at -1%, OQPSK at +1%), and a receive
+                              enable at a random point of a running QPSK stream; the
+                              first good packet leaves by A + 12 slots, A being the
+                              arrival of the first frame of the signal or the first
+                              after the enable, and every later frame decodes; plants
+                              of 40, 40.5 and 41.25 samples give an arrival bias
+                              within 1% of a symbol
 ============================= ======================================================= ==============================
 
 Launch phase sweep
