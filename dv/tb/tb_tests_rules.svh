@@ -75,15 +75,15 @@ task automatic rules_stream(int port, int receiver, int count, longint first_lau
   end
 endtask
 
-// Frame of a packet, by its payload and the arrival nearest its stamp; -1 if none
+// Frame of a packet, by its payload; -1 if none
 function automatic int rules_frame_of(int p, int packet);
-  foreach (rules_frames[p][k]) if (rules_frames[p][k].info == rules_info[p][packet]) return k;
+  for (int k = 0; k < rules_frames[p].size(); k++) if (rules_frames[p][k].info == rules_info[p][packet]) return k;
   return -1;
 endfunction
 
 // Packet of a frame; -1 if it was not delivered
 function automatic int rules_packet_of(int p, int k);
-  foreach (rules_info[p][j]) if (rules_info[p][j] == rules_frames[p][k].info) return j;
+  for (int j = 0; j < rules_info[p].size(); j++) if (rules_info[p][j] == rules_frames[p][k].info) return j;
   return -1;
 endfunction
 
@@ -107,8 +107,14 @@ task automatic rules_finish(int port, int lock_frames);
                   tx_queue[port].size() + (tx_current[port] != null)));
   for (int p = 0; p < NUM_PORTS; p++) check_port_counters(p, p == port);
   check(scoreboard[port].skipped_before_lock <= lock_frames,
-        $sformatf("port %0d: first good frame after %0d frames, allowed %0d", port, scoreboard[port].skipped_before_lock,
-                  lock_frames));
+        $sformatf("port %0d: first good frame after %0d frames, allowed %0d", port,
+                  scoreboard[port].skipped_before_lock, lock_frames));
+endtask
+
+// RX_FRAMES counts every number given since reset
+task automatic rules_check_count(int port, int rx_frames);
+  int last = (rules_seq[port].size() > 0) ? rules_seq[port][$] : -1;
+  check(last >= 0 && rx_frames == last + 1, $sformatf("RX_FRAMES %0d, last sequence number %0d", rx_frames, last));
 endtask
 
 task automatic rules_lock_state(int port, output int state);
@@ -122,7 +128,7 @@ endtask
 // is enough for either.
 task automatic rules_regs();
   int port = NUM_PORTS - 1;
-  bit [31:0] data, enables, low, high;
+  bit [31:0] enables, low, high;
   bit [1:0] resp;
   longint at_edge, value;
   watchdog_cycles = 1_500_000;
@@ -138,7 +144,8 @@ task automatic rules_regs();
   for (int b = 0; b < 4; b++) begin
     write_reg(REG_IRQ_ENABLE, 32'h0);
     probe_write_strobe(REG_IRQ_ENABLE, 32'hFFFF_FFFF, 4'(1 << b));
-    expect_reg(REG_IRQ_ENABLE, enables & (32'hFF << (8 * b)), $sformatf("IRQ_ENABLE after writing ones to byte %0d", b));
+    expect_reg(REG_IRQ_ENABLE, enables & (32'hFF << (8 * b)),
+               $sformatf("IRQ_ENABLE after writing ones to byte %0d", b));
   end
   write_reg(REG_IRQ_ENABLE, 32'h0);
   expect_reg(REG_IRQ_ENABLE, 32'h0, "IRQ_ENABLE after writing zero");
@@ -177,7 +184,8 @@ task automatic rules_regs();
   read_reg(REG_TIME_LO, low);
   read_reg(REG_TIME_HI, high);
   check({high, low} >= tb_time - 1 && {high, low} <= tb_time,
-        $sformatf("TIME 0x%08x_%08x after a TSET_HI write without byte strobes, time base 0x%016x", high, low, tb_time));
+        $sformatf("TIME 0x%08x_%08x after a TSET_HI write without byte strobes, time base 0x%016x", high, low,
+                  tb_time));
   expect_reg(REG_TSET_HI, 32'h5, "TSET_HI after a write without byte strobes");
 
   // Byte 0 alone requests the set, of TSET_HI with that byte written and TSET_LO
@@ -198,7 +206,7 @@ endtask
 // packet after reset has number 0, and RX_FRAMES counts every number given.
 task automatic rules_rx_sequence();
   int port = NUM_PORTS - 1;
-  int idle_frame = 11, cut_frame = 18, packet, before_packet, after_packet, rx_frames, loss;
+  int idle_frame = 11, cut_frame = 18, before_packet, after_packet, rx_frames, loss;
   longint slot, first, disable_at;
   watchdog_cycles = 50 * 564 * 15 * 2;
   reset_dut();
@@ -228,7 +236,8 @@ task automatic rules_rx_sequence();
   wait_packets(12 * slot);
 
   check(rules_seq[port].size() > 0 && rules_seq[port][0] == 0,
-        $sformatf("first packet after reset has sequence number %0d", (rules_seq[port].size() > 0) ? rules_seq[port][0] : -1));
+        $sformatf("first packet after reset has sequence number %0d",
+                  (rules_seq[port].size() > 0) ? rules_seq[port][0] : -1));
 
   // The last number before each disable, and the first packet of a frame after it
   for (int round = 0; round < 2; round++) begin
@@ -236,8 +245,10 @@ task automatic rules_rx_sequence();
     int first_after = (round == 0) ? idle_frame + 1 : cut_frame + 1;
     before_packet = rules_packet_of(port, last_before);
     after_packet = -1;
-    foreach (rules_info[port][j]) if (after_packet < 0 && rules_frame_of(port, j) >= first_after) after_packet = j;
-    check(before_packet >= 0, $sformatf("frame %0d, closed before receive disable %0d, not delivered", last_before, round));
+    for (int j = 0; j < rules_info[port].size(); j++)
+      if (after_packet < 0 && rules_frame_of(port, j) >= first_after) after_packet = j;
+    check(before_packet >= 0, $sformatf("frame %0d, closed before receive disable %0d, not delivered", last_before,
+                                        round));
     check(after_packet >= 0, $sformatf("no packet after receive enable %0d", round));
     if (before_packet >= 0 && after_packet >= 0) begin
       $display("tb_top: receive disable %0d: number %0d before it, %0d after the enable", round,
@@ -247,12 +258,12 @@ task automatic rules_rx_sequence();
                       rules_seq[port][after_packet], rules_seq[port][before_packet], round));
     end
   end
-  check(rules_packet_of(port, cut_frame) < 0, $sformatf("frame %0d, abandoned by a receive disable, was delivered", cut_frame));
+  check(rules_packet_of(port, cut_frame) < 0,
+        $sformatf("frame %0d, abandoned by a receive disable, was delivered", cut_frame));
 
   read_counter(port, PREG_RX_FRAMES, rx_frames);
   read_counter(port, PREG_RX_LOSS, loss);
-  check(rules_seq[port].size() > 0 && rx_frames == rules_seq[port][$] + 1,
-        $sformatf("RX_FRAMES %0d, last sequence number %0d", rx_frames, (rules_seq[port].size() > 0) ? rules_seq[port][$] : -1));
+  rules_check_count(port, rx_frames);
   check(loss == 0, $sformatf("RX_LOSS %0d after receive disables", loss));
   check_port_counters(port, 1'b1);
 endtask
@@ -294,7 +305,7 @@ task automatic rules_missing_header();
 
   // Numbers of consecutive packets differ by the frames between them with a header
   previous = -1;
-  foreach (rules_info[port][j]) begin
+  for (int j = 0; j < rules_info[port].size(); j++) begin
     int k = rules_frame_of(port, j);
     if (k < 0) continue;
     if (previous >= 0) begin
@@ -308,8 +319,7 @@ task automatic rules_missing_header();
   end
   read_counter(port, PREG_RX_FRAMES, rx_frames);
   read_counter(port, PREG_RX_LOSS, loss);
-  check(rules_seq[port].size() > 0 && rx_frames == rules_seq[port][$] + 1,
-        $sformatf("RX_FRAMES %0d, last sequence number %0d", rx_frames, (rules_seq[port].size() > 0) ? rules_seq[port][$] : -1));
+  rules_check_count(port, rx_frames);
   check(loss == 0, $sformatf("RX_LOSS %0d with no more than two missing headers in a row", loss));
   check(scoreboard[port].lost == $size(missing), $sformatf("%0d frames lost without a number, expected %0d",
                                                            scoreboard[port].lost, $size(missing)));
@@ -364,12 +374,13 @@ task automatic rules_silent_slots();
   end
   wait_packets(8 * slot);
 
-  foreach (rules_info[port][j])
+  for (int j = 0; j < rules_info[port].size(); j++)
     check(rules_frame_of(port, j) >= 0,
           $sformatf("packet seq %0d (SYN_OK %0d, arrival %.2f) carries no frame that was sent", rules_seq[port][j],
                     rules_ok[port][j], rules_stamp[port][j]));
   first_good = -1;
-  foreach (rules_info[port][j]) if (first_good < 0 && rules_ok[port][j]) first_good = rules_frame_of(port, j);
+  for (int j = 0; j < rules_info[port].size(); j++)
+    if (first_good < 0 && rules_ok[port][j]) first_good = rules_frame_of(port, j);
   check(first_good >= 0, "no good packet across the silent slots");
   for (int k = (first_good < 0) ? rules_frames[port].size() : first_good; k < rules_frames[port].size(); k++)
     check(rules_packet_of(port, k) >= 0 && rules_ok[port][rules_packet_of(port, k)],
@@ -377,8 +388,7 @@ task automatic rules_silent_slots();
                     rules_arrival[port][k]));
   read_counter(port, PREG_RX_FRAMES, rx_frames);
   read_counter(port, PREG_RX_LOSS, loss);
-  check(rules_seq[port].size() > 0 && rx_frames == rules_seq[port][$] + 1,
-        $sformatf("RX_FRAMES %0d, last sequence number %0d", rx_frames, (rules_seq[port].size() > 0) ? rules_seq[port][$] : -1));
+  rules_check_count(port, rx_frames);
   check(loss == 0, $sformatf("RX_LOSS %0d across single silent slots", loss));
   rules_finish(port, 6);
 endtask
@@ -390,7 +400,7 @@ endtask
 task automatic rules_decision_out(int port, longint slot, real symbol, int missing[$], int last_frame);
   int k, slots_on;
   real decided, latency, worst = -1e9, least = 1e9;
-  foreach (rules_info[port][j]) begin
+  for (int j = 0; j < rules_info[port].size(); j++) begin
     k = rules_frame_of(port, j);
     if (k < 0) continue;
     slots_on = 1;
@@ -403,10 +413,11 @@ task automatic rules_decision_out(int port, longint slot, real symbol, int missi
     if (slots_on == 2 || verbose)
       $display("tb_top: port %0d frame %0d, decided %0d slots on: out %.1f samples after the deciding header", port,
                k, slots_on, latency);
-    check(latency > 0.0, $sformatf("port %0d frame %0d out %.1f samples before the last symbol of the header %0d slots on",
+    check(latency > 0.0, $sformatf("port %0d frame %0d out %.1f samples before the end of the header %0d slots on",
                                    port, k, -latency, slots_on));
-    check(latency <= real'(slot), $sformatf("port %0d frame %0d out %.1f samples after the last symbol of the header %0d slots on, more than a slot",
-                                            port, k, latency, slots_on));
+    check(latency <= real'(slot),
+          $sformatf("port %0d frame %0d out %.1f samples after the end of the header %0d slots on", port, k, latency,
+                    slots_on));
   end
   $display("tb_top: port %0d: packets out %.1f to %.1f samples after their deciding header (%.3f to %.3f slots)", port,
            least, worst, least / real'(slot), worst / real'(slot));
@@ -517,8 +528,8 @@ task automatic rules_tset_round(int modulation, int log2f, real offset_symbols, 
   if (packet >= 0) begin
     expected = arrival + real'(new_base ? time_offset : old_offset);
     $display("tb_top: %s F %0d, set %.2f symbols after the arrival, step %0d: TSET %0d, stamp %.2f, %s time base %.2f",
-             mod_name(modulation), 1 << log2f, offset / symbol, step, rules_tset[port][packet], rules_stamp[port][packet],
-             new_base ? "new" : "old", expected);
+             mod_name(modulation), 1 << log2f, offset / symbol, step, rules_tset[port][packet],
+             rules_stamp[port][packet], new_base ? "new" : "old", expected);
     if (offset <= -1.0 || offset > 19.0 * symbol)
       check(!rules_tset[port][packet], $sformatf("%s F %0d: TSET with a time set %.2f symbols after the arrival",
                                                  mod_name(modulation), 1 << log2f, offset / symbol));
@@ -627,7 +638,8 @@ endtask
 // the arrival times have a mean error within 1% of a symbol.
 task automatic rules_recovery_start();
   int port = NUM_PORTS - 1;
-  int trials[5][3] = '{'{MOD_QPSK, 1, 0}, '{MOD_QPSK, -1, 0}, '{MOD_BPSK, -1, 0}, '{MOD_OQPSK, 1, 0}, '{MOD_QPSK, 0, 1}};
+  int trials[5][3] = '{'{MOD_QPSK, 1, 0}, '{MOD_QPSK, -1, 0}, '{MOD_BPSK, -1, 0}, '{MOD_OQPSK, 1, 0},
+                        '{MOD_QPSK, 0, 1}};
   real delays[3] = '{40.0, 40.5, 41.25};
   longint slot, enable_index;
   real start, deadline;
@@ -665,7 +677,7 @@ task automatic rules_recovery_start();
     start = rules_arrival[port][first_clean];
     deadline = start + 12.0 * real'(slot);
     good = -1;
-    foreach (rules_info[port][j])
+    for (int j = 0; j < rules_info[port].size(); j++)
       if (good < 0 && rules_ok[port][j] && rules_frame_of(port, j) >= first_clean) good = j;
     check(good >= 0, $sformatf("trial %0d: no good packet", t));
     if (good >= 0) begin
