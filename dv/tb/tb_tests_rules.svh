@@ -433,7 +433,7 @@ task automatic rules_decision_latency();
     reset_dut();
     fresh_models();
     rules_clear();
-    rules_link(port, configs[c][0], configs[c][1], 16, configs[c][2]);
+    rules_link(port, configs[c][0], configs[c][1], 16, 1'(configs[c][2]));
     slot = slot_length(configs[c][0], configs[c][1]);
     enable_port(port, 1'b1, 1'b1);
     first = launch_ahead(port, 2);
@@ -508,7 +508,7 @@ task automatic rules_tset_round(int modulation, int log2f, real offset_symbols, 
   // Within a sample of the arrival the frame's own stamp decides the time base, so
   // the scoreboard leaves the stamps of this run to the check below
   if (magnitude(offset) < 1.0) scoreboard[port].stamp_bound = 1.0e6;
-  wait_samples(set_index - 4 * symbol - strobe_index);
+  wait_samples(set_index - longint'(4.0 * symbol) - strobe_index);
   value = tb_time + (set_index - strobe_index + 1) + step;
   write_reg(REG_TSET_LO, value[31:0]);
   wait_samples(set_index - strobe_index);
