@@ -232,7 +232,7 @@ module cvt_regs #(
   reg  [     HALF_W-1:0] pps_hi_reg;
 
   wire                   write_tset_lo = write_valid && (write_word == `CVT_REG_TSET_LO);
-  wire                   write_tset_hi = write_valid && (write_word == `CVT_REG_TSET_HI);
+  wire                   write_tset_hi = write_valid && (write_word == `CVT_REG_TSET_HI) && |write_strb;
   wire [     HALF_W-1:0] tset_hi_next = merge(tset_hi_reg, byte_mask, write_ones);
 
   always @(posedge clk) begin

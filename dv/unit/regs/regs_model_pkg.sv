@@ -244,9 +244,11 @@ package regs_model_pkg;
           case (word)
             TSET_LO: tset_lo = merge(tset_lo, data, strb, '1);
             TSET_HI: begin
-              tset_hi   = merge(tset_hi, data, strb, '1);
-              set_value = {tset_hi, tset_lo};
-              request   = 1;
+              if (strb != 0) begin
+                tset_hi   = merge(tset_hi, data, strb, '1);
+                set_value = {tset_hi, tset_lo};
+                request   = 1;
+              end
             end
             IRQ_STATUS: irq_clear = data & bytes(strb);
             IRQ_ENABLE: irq_enable = merge(irq_enable, data, strb, irq_bits());
