@@ -341,11 +341,28 @@ some k from 1 to 12, in at least 24 of the 26 rail values (all 13 values of
 the I rail, each counted twice, for BPSK). A split header confirms the frame
 before it, and it counts as a missing header otherwise.
 
-A frame handed on at the second missing header is not confirmed. A slip of 180
-degrees within the first symbols of a frame that is followed by two or more
-missing headers therefore still delivers the complement of its payload with
-SYN_OK. This includes the last frame of every stream, which silence follows.
-A slip later in the frame leaves a word that fails its syndrome check.
+A frame handed on at the second missing header is not confirmed. Its packet
+has UNCONF set, and it is counted in RX_UNCONFIRMED when it becomes a decoder
+job. A slip of 180 degrees within the first symbols of such a frame delivers
+the complement of its payload with SYN_OK, so a host must not take the payload
+of a packet with UNCONF set as confirmed. This includes the last frame of
+every stream, which silence follows. A slip later in the frame leaves a word
+that fails its syndrome check. Every other frame handed to the decoder has
+UNCONF clear.
+
+Within a stream, a frame is unconfirmed only when the two headers after it
+are both missed. With ideal synchronization and independent symbol decisions,
+a header in lock is missed with the probability below, and the rate of
+unconfirmed frames is its square:
+
+=========== ============= ======================= =========================
+modulation  Eb/N0 (dB)    header missed in lock   unconfirmed frames
+=========== ============= ======================= =========================
+QPSK, OQPSK 4             7.7e-5                  5.9e-9
+QPSK, OQPSK 8             3.2e-11                 1.0e-21
+BPSK        4             7.3e-3                  5.4e-5
+BPSK        8             1.3e-6                  1.6e-12
+=========== ============= ======================= =========================
 
 A discard at a header keeps the lock and the loops. A frame is handed to the
 decoder at the header found, nominally 13 symbols after its last payload
@@ -403,7 +420,7 @@ Each decoded data frame leaves as one packet of 12 words on ``m_axis_rx``, with
 ====== ==========================================================================================
 word   content
 ====== ==========================================================================================
-0      status: bits 1:0 port, 3:2 MOD, 8:4 iterations, 9 SYN_OK, 10 TSET, 31:16 sequence number
+0      status: bits 1:0 port, 3:2 MOD, 8:4 iterations, 9 SYN_OK, 10 TSET, 11 UNCONF, 31:16 sequence number
 1      arrival time fraction, bits 15:0 (bits 31:16 zero)
 2      arrival time, bits 31:0
 3      arrival time, bits 63:32
@@ -414,7 +431,9 @@ word   content
 
 SYN_OK is set when the decoded word has zero syndrome over the 80 rows.
 TSET is set when the time base was set between the frame's header and the
-extension of its arrival time to 64 bits. The iterations field is the number of
+extension of its arrival time to 64 bits. UNCONF is set when the frame was
+handed to the decoder at the second missing header in a row, so that no
+header confirmed its rotation (see "Receive"). The iterations field is the number of
 decoder iterations run (0 when the channel decisions already have a zero
 syndrome and early termination is enabled). The EVM sums are the sum over
 every symbol of the frame of the squared distance from the ideal point and the
@@ -496,6 +515,7 @@ offset  name             access reset       content
 0x38    DEC_FRAMES       RO     0           frames decoded
 0x3C    DEC_SYNFAIL      RO     0           frames decoded with a nonzero syndrome after the last iteration
 0x40    DEC_HOSTDROP     RO     0           decoded packets dropped for want of output room
+0x44    RX_UNCONFIRMED   RO     0           frames handed to the decoder with UNCONF set
 ======= ================ ====== =========== ===========================================================
 
 Counters are 32 bits and saturate at 0xFFFFFFFF. Only reset clears them.

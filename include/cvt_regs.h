@@ -50,6 +50,7 @@
 #define CVT_P_DEC_FRAMES        0x38u
 #define CVT_P_DEC_SYNFAIL       0x3Cu
 #define CVT_P_DEC_HOSTDROP      0x40u
+#define CVT_P_RX_UNCONFIRMED    0x44u
 
 /* MODE (pending until COMMIT) */
 #define CVT_MODE_MOD_SHIFT      0
@@ -148,6 +149,7 @@
 #define CVT_RX_ST_ITER(w)       (((w) >> 4) & 0x1Fu)
 #define CVT_RX_ST_SYN_OK        0x00000200u
 #define CVT_RX_ST_TSET          0x00000400u
+#define CVT_RX_ST_UNCONF        0x00000800u
 #define CVT_RX_ST_SEQ(w)        (((w) >> 16) & 0xFFFFu)
 
 /* Register access through a mapped base */

@@ -120,6 +120,7 @@ module cvt_top #(
   wire [            NUM_PORTS-1:0] ev_dec_frame;
   wire [            NUM_PORTS-1:0] ev_dec_synfail;
   wire [            NUM_PORTS-1:0] ev_dec_hostdrop;
+  wire [            NUM_PORTS-1:0] ev_rx_unconfirmed;
 
   cvt_regs #(
       .NUM_PORTS(NUM_PORTS),
@@ -169,6 +170,7 @@ module cvt_top #(
       .ev_dec_frame        (ev_dec_frame),
       .ev_dec_synfail      (ev_dec_synfail),
       .ev_dec_hostdrop     (ev_dec_hostdrop),
+      .ev_rx_unconfirmed   (ev_rx_unconfirmed),
       .irq                 (irq)
   );
 
@@ -271,6 +273,7 @@ module cvt_top #(
   wire [NUM_PORTS*`CVT_LLR_INDEX_W-1:0] llr_index;
   wire [      NUM_PORTS*`CVT_LLR_W-1:0] llr_value;
   wire [                 NUM_PORTS-1:0] llr_done;
+  wire [                 NUM_PORTS-1:0] llr_unconf;
   wire [      NUM_PORTS*`CVT_EVM_W-1:0] llr_evm_err;
   wire [      NUM_PORTS*`CVT_EVM_W-1:0] llr_evm_ref;
   wire [                 NUM_PORTS-1:0] llr_abort;
@@ -371,6 +374,7 @@ module cvt_top #(
           .llr_index     (llr_index[port*`CVT_LLR_INDEX_W+:`CVT_LLR_INDEX_W]),
           .llr_value     (llr_value[port*`CVT_LLR_W+:`CVT_LLR_W]),
           .llr_done      (llr_done[port]),
+          .llr_unconf    (llr_unconf[port]),
           .llr_evm_err   (llr_evm_err[port*`CVT_EVM_W+:`CVT_EVM_W]),
           .llr_evm_ref   (llr_evm_ref[port*`CVT_EVM_W+:`CVT_EVM_W]),
           .llr_abort     (llr_abort[port]),
@@ -399,6 +403,7 @@ module cvt_top #(
       .llr_index    (llr_index),
       .llr_value    (llr_value),
       .llr_done     (llr_done),
+      .llr_unconf   (llr_unconf),
       .llr_evm_err  (llr_evm_err),
       .llr_evm_ref  (llr_evm_ref),
       .llr_abort    (llr_abort),
@@ -411,6 +416,7 @@ module cvt_top #(
       .ev_decoded   (ev_dec_frame),
       .ev_synfail   (ev_dec_synfail),
       .ev_hostdrop  (ev_dec_hostdrop),
+      .ev_unconf    (ev_rx_unconfirmed),
       .result_queued(dec_result_queued),
       .result_valid (dec_result_valid),
       .result_ok    (dec_result_ok)

@@ -213,7 +213,7 @@ LLR slots
 Each port has two slots in one ``cvt_ram_1r1w`` of 512 x 7 bits, the slot
 index being the top address bit. Each slot has its metadata in registers:
 arrival time, TSET, MOD, MAX_ITER, ET and sequence number from the header, and
-the two EVM sums from the frame end.
+the two EVM sums and the unconfirmed flag from the frame end.
 
 ========== ======================================================================
 state      meaning
@@ -232,8 +232,9 @@ The slot interface follows the receive back end's description:
   ``ev_overflow`` pulses one cycle later, and its LLR writes and ``llr_done``
   are ignored.
 * ``llr_valid`` writes ``llr_value`` at ``llr_index`` into the filling slot.
-* ``llr_done`` queues the filling slot and captures the EVM sums. The slot
-  pushes a job (port, slot).
+* ``llr_done`` queues the filling slot and captures the EVM sums and
+  ``llr_unconf``. The slot pushes a job (port, slot), and ``ev_unconf`` pulses
+  one cycle later when the flag is set.
 * ``llr_abort``, a low ``rx_enable``, or a new ``llr_start`` while a slot is
   still filling releases that slot. A new header can take the slot it has just
   released in the same cycle. A frame whose ``llr_done`` comes in the same

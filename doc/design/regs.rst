@@ -6,7 +6,7 @@ the global page and one page per port. It is split in three modules. The top
 module handles the five bus channels, decodes addresses, keeps the global page
 and the interrupt logic, and muxes read data. ``cvt_regs_port`` holds one
 port's page: the pending and committed configuration, CTRL, STATUS and the
-nine event counters. ``cvt_regs_counter`` is the saturating counter.
+ten event counters. ``cvt_regs_counter`` is the saturating counter.
 
 Every register is a flop that is updated at one clock edge. A read samples the
 registers in the cycle of its AR handshake, and a write takes effect at the end
@@ -40,7 +40,7 @@ host stalls.
 
 Address bits 1:0 are ignored, so an unaligned address reaches the word that
 holds it. An address is mapped when it is one of the twelve global registers,
-or an offset from 0x00 to 0x40 in the page of a present port. Anything else
+or an offset from 0x00 to 0x44 in the page of a present port. Anything else
 returns SLVERR, reads as zero and changes nothing. A write to a read-only
 register returns OKAY and is ignored, and COMMIT reads as zero. Bits outside
 the fields of a register are not writable and read as zero. For example, a
@@ -95,7 +95,11 @@ Counters
 
 Each counter adds its step every cycle and stops at 0xFFFFFFFF. TX_REFUSED
 takes ``ev_tx_refused_count + ev_tx_refused_launch`` (0 to 16) in one cycle,
-every other counter takes its one-bit event. Nothing is delayed or dropped: a
+every other counter takes its one-bit event. RX_UNCONFIRMED takes
+``ev_rx_unconfirmed[p]``, which the decoder's slot logic pulses when a frame
+handed on with an unconfirmed rotation becomes a decoder job. A frame dropped
+for want of an LLR slot therefore does not count, and one dropped later for
+want of output room does. Nothing is delayed or dropped: a
 read returns the count before the increments of its own cycle and after all
 earlier ones.
 

@@ -293,6 +293,28 @@ phase of the loop's input as well. Another is a closing header after the last
 frame of a stream, which the transmitter would send before it falls silent,
 at the cost of a change to the frame format and the launch rules.
 
+The frame closed there carries ``frame_unconf``, which the decoder turns into
+UNCONF in its packet. The flag is held in ``end_unconf_reg`` from the close to
+the next close, at least a slot later, like the EVM sums. ``cvt_rx_port``
+therefore passes it to the decoder as ``llr_unconf`` without going through the
+demapper, and it is still valid at ``llr_done`` a few cycles after
+``frame_end``. The decoder's slot logic stores it with the EVM sums at
+``llr_done``, copies it into the job context at the take, and pulses
+``ev_unconf`` for the port's RX_UNCONFIRMED when the frame becomes a job.
+
+The rate of unconfirmed frames in a running stream follows from the lock
+threshold. With ideal synchronization each rail decision is wrong with
+probability ``p = Q(sqrt(2 R Eb/N0))`` (``R = 175/256``), and the held metric
+at the nominal position passes 14 when each rail has at most 4 of 13 errors
+and both together at most 6 (for BPSK, at most 2 errors on the one rail). A
+header is then missed with probability 7.7e-5 for QPSK and OQPSK at 4 dB and
+3.2e-11 at 8 dB, and 7.3e-3 and 1.3e-6 for BPSK. Two misses in a row, and so
+an unconfirmed frame, come at the square of these, 5.9e-9 and 1.0e-21 per
+frame for the two-rail modulations and 5.4e-5 and 1.6e-12 for BPSK. The early
+and late positions, which need a metric of 20, and the split check can only
+lower these figures, while a phase or timing error of the loops at 4 dB raises
+the symbol error rate above ``p``. The figures are computed, not measured.
+
 A return to search after four failures discards a waiting frame with the loss,
 which pulses ``ev_loss`` alone, because the specification counts the waiting
 frame with it, as it counts the frame in progress at that loss.
@@ -658,6 +680,8 @@ frame_tset         1     a time set fell between the header's tag and its
 frame_end          1     the waiting frame is closed, the cycle after the
                          next header found in lock
 frame_evm_err/ref  32    EVM sums of the frame, valid with ``frame_end``
+frame_unconf       1     the frame was closed at the second missing header,
+                         held from ``frame_end`` to the next close
 frame_abort        1     the open or waiting data frame is abandoned
 frame_boundary     1     last payload position of a slot in lock
 lock_state         2     search 0, verify 1, locked 2

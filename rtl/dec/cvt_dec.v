@@ -23,6 +23,7 @@ module cvt_dec #(
     input wire [NUM_PORTS*`CVT_LLR_INDEX_W-1:0] llr_index,
     input wire [      NUM_PORTS*`CVT_LLR_W-1:0] llr_value,
     input wire [                 NUM_PORTS-1:0] llr_done,
+    input wire [                 NUM_PORTS-1:0] llr_unconf,
     input wire [      NUM_PORTS*`CVT_EVM_W-1:0] llr_evm_err,
     input wire [      NUM_PORTS*`CVT_EVM_W-1:0] llr_evm_ref,
     input wire [                 NUM_PORTS-1:0] llr_abort,
@@ -37,6 +38,7 @@ module cvt_dec #(
     output wire [NUM_PORTS-1:0] ev_decoded,
     output wire [NUM_PORTS-1:0] ev_synfail,
     output wire [NUM_PORTS-1:0] ev_hostdrop,
+    output wire [NUM_PORTS-1:0] ev_unconf,
 
     output wire [NUM_PORTS-1:0] result_queued,
     output wire [NUM_PORTS-1:0] result_valid,
@@ -56,6 +58,7 @@ module cvt_dec #(
 
   wire [`CVT_STAMP_W-1:0] take_stamp;
   wire take_tset;
+  wire take_unconf;
   wire [`CVT_MOD_W-1:0] take_mod;
   wire [`CVT_ITER_W-1:0] take_max_iter;
   wire take_et;
@@ -84,6 +87,7 @@ module cvt_dec #(
       .llr_index    (llr_index),
       .llr_value    (llr_value),
       .llr_done     (llr_done),
+      .llr_unconf   (llr_unconf),
       .llr_evm_err  (llr_evm_err),
       .llr_evm_ref  (llr_evm_ref),
       .llr_abort    (llr_abort),
@@ -94,6 +98,7 @@ module cvt_dec #(
       .take_slot    (job_head_slot),
       .take_stamp   (take_stamp),
       .take_tset    (take_tset),
+      .take_unconf  (take_unconf),
       .take_mod     (take_mod),
       .take_max_iter(take_max_iter),
       .take_et      (take_et),
@@ -104,7 +109,8 @@ module cvt_dec #(
       .read_index   (read_index),
       .read_value   (read_value),
       .release_valid(release_valid),
-      .ev_overflow  (ev_overflow)
+      .ev_overflow  (ev_overflow),
+      .ev_unconf    (ev_unconf)
   );
 
   // Frames queued, for each port's count of results due
@@ -144,6 +150,7 @@ module cvt_dec #(
   wire [`CVT_PORT_W-1:0] fin_port;
   wire [`CVT_STAMP_W-1:0] fin_stamp;
   wire fin_tset;
+  wire fin_unconf;
   wire [`CVT_MOD_W-1:0] fin_mod;
   wire [`CVT_ITER_W-1:0] fin_iter;
   wire fin_syn_ok;
@@ -162,6 +169,7 @@ module cvt_dec #(
       .job_port     (job_port),
       .take_stamp   (take_stamp),
       .take_tset    (take_tset),
+      .take_unconf  (take_unconf),
       .take_mod     (take_mod),
       .take_max_iter(take_max_iter),
       .take_et      (take_et),
@@ -176,6 +184,7 @@ module cvt_dec #(
       .fin_port     (fin_port),
       .fin_stamp    (fin_stamp),
       .fin_tset     (fin_tset),
+      .fin_unconf   (fin_unconf),
       .fin_mod      (fin_mod),
       .fin_iter     (fin_iter),
       .fin_syn_ok   (fin_syn_ok),
@@ -195,6 +204,7 @@ module cvt_dec #(
       .fin_port     (fin_port),
       .fin_stamp    (fin_stamp),
       .fin_tset     (fin_tset),
+      .fin_unconf   (fin_unconf),
       .fin_mod      (fin_mod),
       .fin_iter     (fin_iter),
       .fin_syn_ok   (fin_syn_ok),

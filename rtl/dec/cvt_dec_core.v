@@ -18,6 +18,7 @@ module cvt_dec_core #(
 
     input wire [`CVT_STAMP_W-1:0] take_stamp,
     input wire                    take_tset,
+    input wire                    take_unconf,
     input wire [  `CVT_MOD_W-1:0] take_mod,
     input wire [ `CVT_ITER_W-1:0] take_max_iter,
     input wire                    take_et,
@@ -34,6 +35,7 @@ module cvt_dec_core #(
     output wire [   `CVT_PORT_W-1:0] fin_port,
     output wire [  `CVT_STAMP_W-1:0] fin_stamp,
     output wire                      fin_tset,
+    output wire                      fin_unconf,
     output wire [    `CVT_MOD_W-1:0] fin_mod,
     output wire [   `CVT_ITER_W-1:0] fin_iter,
     output wire                      fin_syn_ok,
@@ -84,6 +86,7 @@ module cvt_dec_core #(
   reg [`CVT_PORT_W-1:0] port_reg;
   reg [`CVT_STAMP_W-1:0] stamp_reg;
   reg tset_reg;
+  reg unconf_reg;
   reg [`CVT_MOD_W-1:0] mod_reg;
   reg [`CVT_ITER_W-1:0] max_iter_reg;
   reg et_reg;
@@ -181,6 +184,7 @@ module cvt_dec_core #(
       port_reg <= job_port;
       stamp_reg <= take_stamp;
       tset_reg <= take_tset;
+      unconf_reg <= take_unconf;
       mod_reg <= take_mod;
       max_iter_reg <= take_max_iter;
       et_reg <= take_et;
@@ -304,6 +308,7 @@ module cvt_dec_core #(
   assign fin_port = port_reg;
   assign fin_stamp = stamp_reg;
   assign fin_tset = tset_reg;
+  assign fin_unconf = unconf_reg;
   assign fin_mod = mod_reg;
   assign fin_iter = iter_reg;
   assign fin_syn_ok = syn_ok_reg;

@@ -23,6 +23,7 @@ module cvt_dec_slots #(
     input wire [NUM_PORTS*`CVT_LLR_INDEX_W-1:0] llr_index,
     input wire [      NUM_PORTS*`CVT_LLR_W-1:0] llr_value,
     input wire [                 NUM_PORTS-1:0] llr_done,
+    input wire [                 NUM_PORTS-1:0] llr_unconf,
     input wire [      NUM_PORTS*`CVT_EVM_W-1:0] llr_evm_err,
     input wire [      NUM_PORTS*`CVT_EVM_W-1:0] llr_evm_ref,
     input wire [                 NUM_PORTS-1:0] llr_abort,
@@ -36,6 +37,7 @@ module cvt_dec_slots #(
 
     output wire [`CVT_STAMP_W-1:0] take_stamp,
     output wire                    take_tset,
+    output wire                    take_unconf,
     output wire [  `CVT_MOD_W-1:0] take_mod,
     output wire [ `CVT_ITER_W-1:0] take_max_iter,
     output wire                    take_et,
@@ -49,7 +51,8 @@ module cvt_dec_slots #(
 
     input wire release_valid,
 
-    output wire [NUM_PORTS-1:0] ev_overflow
+    output wire [NUM_PORTS-1:0] ev_overflow,
+    output wire [NUM_PORTS-1:0] ev_unconf
 );
 
   localparam STATE_W = 2;
@@ -79,6 +82,7 @@ module cvt_dec_slots #(
   // Per-port metadata, flattened for the take multiplexer
   wire [NUM_PORTS*SLOTS*`CVT_STAMP_W-1:0] meta_stamp;
   wire [             NUM_PORTS*SLOTS-1:0] meta_tset;
+  wire [             NUM_PORTS*SLOTS-1:0] meta_unconf;
   wire [  NUM_PORTS*SLOTS*`CVT_MOD_W-1:0] meta_mod;
   wire [ NUM_PORTS*SLOTS*`CVT_ITER_W-1:0] meta_max_iter;
   wire [             NUM_PORTS*SLOTS-1:0] meta_et;
@@ -100,9 +104,11 @@ module cvt_dec_slots #(
       reg [STATE_W-1:0] state_next[0:SLOTS-1];
       reg [`CVT_SEQ_W-1:0] seq_reg;
       reg overflow_reg;
+      reg unconf_event_reg;
 
       reg [`CVT_STAMP_W-1:0] stamp_reg[0:SLOTS-1];
       reg tset_reg[0:SLOTS-1];
+      reg unconf_reg[0:SLOTS-1];
       reg [`CVT_MOD_W-1:0] mod_reg[0:SLOTS-1];
       reg [`CVT_ITER_W-1:0] max_iter_reg[0:SLOTS-1];
       reg et_reg[0:SLOTS-1];
@@ -155,6 +161,7 @@ module cvt_dec_slots #(
           state_reg[1] <= SLOT_FREE;
           seq_reg <= {`CVT_SEQ_W{1'b0}};
           overflow_reg <= 1'b0;
+          unconf_event_reg <= 1'b0;
         end else begin
           state_reg[0] <= state_next[0];
           state_reg[1] <= state_next[1];
@@ -165,6 +172,7 @@ module cvt_dec_slots #(
             seq_reg <= seq_reg + 1'b1;
           end
           overflow_reg <= start && !grant;
+          unconf_event_reg <= finish && llr_unconf[p];
         end
       end
 
@@ -179,6 +187,7 @@ module cvt_dec_slots #(
           seq_slot_reg[grant_slot] <= seq_reg;
         end
         if (finish) begin
+          unconf_reg[filling_slot]  <= llr_unconf[p];
           evm_err_reg[filling_slot] <= llr_evm_err[p*`CVT_EVM_W+:`CVT_EVM_W];
           evm_ref_reg[filling_slot] <= llr_evm_ref[p*`CVT_EVM_W+:`CVT_EVM_W];
         end
@@ -207,11 +216,13 @@ module cvt_dec_slots #(
       assign job_push[p] = finish;
       assign job_slot[p] = filling_slot;
       assign ev_overflow[p] = overflow_reg;
+      assign ev_unconf[p] = unconf_event_reg;
 
       for (m = 0; m < SLOTS; m = m + 1) begin : g_meta
         localparam integer I = p * SLOTS + m;
         assign meta_stamp[I*`CVT_STAMP_W+:`CVT_STAMP_W] = stamp_reg[m];
         assign meta_tset[I] = tset_reg[m];
+        assign meta_unconf[I] = unconf_reg[m];
         assign meta_mod[I*`CVT_MOD_W+:`CVT_MOD_W] = mod_reg[m];
         assign meta_max_iter[I*`CVT_ITER_W+:`CVT_ITER_W] = max_iter_reg[m];
         assign meta_et[I] = et_reg[m];
@@ -227,6 +238,7 @@ module cvt_dec_slots #(
   wire [`CVT_PORT_W:0] take_index = {take_port, take_slot};
   reg [`CVT_STAMP_W-1:0] take_stamp_mux;
   reg take_tset_mux;
+  reg take_unconf_mux;
   reg [`CVT_MOD_W-1:0] take_mod_mux;
   reg [`CVT_ITER_W-1:0] take_max_iter_mux;
   reg take_et_mux;
@@ -238,6 +250,7 @@ module cvt_dec_slots #(
   always @(*) begin
     take_stamp_mux = meta_stamp[0+:`CVT_STAMP_W];
     take_tset_mux = meta_tset[0];
+    take_unconf_mux = meta_unconf[0];
     take_mod_mux = meta_mod[0+:`CVT_MOD_W];
     take_max_iter_mux = meta_max_iter[0+:`CVT_ITER_W];
     take_et_mux = meta_et[0];
@@ -248,6 +261,7 @@ module cvt_dec_slots #(
       if (take_index == i[`CVT_PORT_W:0]) begin
         take_stamp_mux = meta_stamp[i*`CVT_STAMP_W+:`CVT_STAMP_W];
         take_tset_mux = meta_tset[i];
+        take_unconf_mux = meta_unconf[i];
         take_mod_mux = meta_mod[i*`CVT_MOD_W+:`CVT_MOD_W];
         take_max_iter_mux = meta_max_iter[i*`CVT_ITER_W+:`CVT_ITER_W];
         take_et_mux = meta_et[i];
@@ -260,6 +274,7 @@ module cvt_dec_slots #(
 
   assign take_stamp = take_stamp_mux;
   assign take_tset = take_tset_mux;
+  assign take_unconf = take_unconf_mux;
   assign take_mod = take_mod_mux;
   assign take_max_iter = take_max_iter_mux;
   assign take_et = take_et_mux;

@@ -59,6 +59,7 @@
 `define CVT_ST_ITER 8:4
 `define CVT_ST_SYN_OK 9
 `define CVT_ST_TSET 10
+`define CVT_ST_UNCONF 11
 `define CVT_ST_SEQ 31:16
 
 // Committed per-port configuration bundle
@@ -120,6 +121,7 @@
 `define CVT_REG_P_DEC_FRAMES 8'h38
 `define CVT_REG_P_DEC_SYNFAIL 8'h3C
 `define CVT_REG_P_DEC_HOSTDROP 8'h40
+`define CVT_REG_P_RX_UNCONFIRMED 8'h44
 
 `define CVT_ID_VALUE 32'h43565449
 `define CVT_VERSION_VALUE 32'h00010000

@@ -59,6 +59,7 @@ module cvt_regs #(
     input wire [  NUM_PORTS-1:0] ev_dec_frame,
     input wire [  NUM_PORTS-1:0] ev_dec_synfail,
     input wire [  NUM_PORTS-1:0] ev_dec_hostdrop,
+    input wire [  NUM_PORTS-1:0] ev_rx_unconfirmed,
 
     output wire irq
 );
@@ -74,8 +75,8 @@ module cvt_regs #(
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] RESP_SLVERR = 2'b10;
 
-  // Last mapped word of a port page (DEC_HOSTDROP)
-  localparam [OFFSET_W-1:0] PORT_LAST_OFFSET = `CVT_REG_P_DEC_HOSTDROP;
+  // Last mapped word of a port page (RX_UNCONFIRMED)
+  localparam [OFFSET_W-1:0] PORT_LAST_OFFSET = `CVT_REG_P_RX_UNCONFIRMED;
 
   localparam [IRQ_W-1:0] IRQ_PORT_MASK = (1 << (IRQ_BITS_PER_PORT * NUM_PORTS)) - 1;
   localparam [IRQ_W-1:0] IRQ_MASK = IRQ_PORT_MASK | (1 << `CVT_IRQ_PPS) | (1 << `CVT_IRQ_ERROR);
@@ -301,6 +302,7 @@ module cvt_regs #(
           .ev_dec_frame        (ev_dec_frame[p]),
           .ev_dec_synfail      (ev_dec_synfail[p]),
           .ev_dec_hostdrop     (ev_dec_hostdrop[p]),
+          .ev_rx_unconfirmed   (ev_rx_unconfirmed[p]),
           .irq_refused         (port_irq_events[p*IRQ_BITS_PER_PORT+`CVT_IRQ_REFUSED]),
           .irq_overflow        (port_irq_events[p*IRQ_BITS_PER_PORT+`CVT_IRQ_OVERFLOW]),
           .irq_hostdrop        (port_irq_events[p*IRQ_BITS_PER_PORT+`CVT_IRQ_HOSTDROP]),

@@ -36,6 +36,7 @@ module cvt_regs_port (
     input wire       ev_dec_frame,
     input wire       ev_dec_synfail,
     input wire       ev_dec_hostdrop,
+    input wire       ev_rx_unconfirmed,
 
     output wire irq_refused,
     output wire irq_overflow,
@@ -176,6 +177,7 @@ module cvt_regs_port (
   wire [COUNT_W-1:0] dec_frames_count;
   wire [COUNT_W-1:0] dec_synfail_count;
   wire [COUNT_W-1:0] dec_hostdrop_count;
+  wire [COUNT_W-1:0] rx_unconfirmed_count;
 
   cvt_regs_counter u_tx_sent (
       .clk  (clk),
@@ -242,6 +244,13 @@ module cvt_regs_port (
       .count(dec_hostdrop_count)
   );
 
+  cvt_regs_counter u_rx_unconfirmed (
+      .clk  (clk),
+      .rst  (rst),
+      .step (ev_rx_unconfirmed),
+      .count(rx_unconfirmed_count)
+  );
+
   // Interrupt events
   assign irq_refused  = (refused_step != {REFUSED_STEP_W{1'b0}});
   assign irq_overflow = ev_rx_overflow;
@@ -272,6 +281,7 @@ module cvt_regs_port (
       `CVT_REG_P_DEC_FRAMES: read_data = dec_frames_count;
       `CVT_REG_P_DEC_SYNFAIL: read_data = dec_synfail_count;
       `CVT_REG_P_DEC_HOSTDROP: read_data = dec_hostdrop_count;
+      `CVT_REG_P_RX_UNCONFIRMED: read_data = rx_unconfirmed_count;
       default: read_data = 32'd0;
     endcase
   end

@@ -44,6 +44,7 @@ module cvt_fsync (
     output wire [`CVT_STAMP_W-1:0] frame_stamp,
     output wire                    frame_tset,
     output wire                    frame_end,
+    output wire                    frame_unconf,
     output wire [  `CVT_EVM_W-1:0] frame_evm_err,
     output wire [  `CVT_EVM_W-1:0] frame_evm_ref,
     output wire                    frame_abort,
@@ -301,6 +302,7 @@ module cvt_fsync (
   reg [EVM_W-1:0] evm_ref_reg;
   reg [EVM_W-1:0] end_evm_err_reg;
   reg [EVM_W-1:0] end_evm_ref_reg;
+  reg end_unconf_reg;
   reg abort_reg;
   reg ev_discard_reg;
   reg boundary_reg;
@@ -513,6 +515,7 @@ module cvt_fsync (
       frame_end_reg       <= 1'b0;
       end_evm_err_reg     <= {EVM_W{1'b0}};
       end_evm_ref_reg     <= {EVM_W{1'b0}};
+      end_unconf_reg      <= 1'b0;
       ev_discard_reg      <= 1'b0;
       abort_reg           <= 1'b0;
       boundary_reg        <= 1'b0;
@@ -606,6 +609,7 @@ module cvt_fsync (
           end_wait_reg    <= 1'b0;
           end_evm_err_reg <= evm_err_reg;
           end_evm_ref_reg <= evm_ref_reg;
+          end_unconf_reg  <= miss_close && !split_found;
           if (end_discard) abort_reg <= 1'b1;
           else frame_end_reg <= 1'b1;
           ev_discard_reg <= end_turned;
@@ -658,6 +662,7 @@ module cvt_fsync (
   assign frame_end       = frame_end_reg;
   assign frame_evm_err   = end_evm_err_reg;
   assign frame_evm_ref   = end_evm_ref_reg;
+  assign frame_unconf    = end_unconf_reg;
   assign frame_abort     = abort_reg;
   assign frame_boundary  = boundary_reg;
   assign lock_state      = state_reg;

@@ -30,6 +30,7 @@ module cvt_rx_port (
     output wire [`CVT_LLR_INDEX_W-1:0] llr_index,
     output wire [      `CVT_LLR_W-1:0] llr_value,
     output wire                        llr_done,
+    output wire                        llr_unconf,
     output wire [      `CVT_EVM_W-1:0] llr_evm_err,
     output wire [      `CVT_EVM_W-1:0] llr_evm_ref,
     output wire                        llr_abort,
@@ -183,6 +184,7 @@ module cvt_rx_port (
   wire [    `CVT_STAMP_W-1:0] frame_stamp;
   wire                        frame_tset;
   wire                        frame_end;
+  wire                        frame_unconf;
   wire [      `CVT_EVM_W-1:0] frame_evm_err;
   wire [      `CVT_EVM_W-1:0] frame_evm_ref;
   wire                        frame_abort;
@@ -214,6 +216,7 @@ module cvt_rx_port (
       .frame_stamp    (frame_stamp),
       .frame_tset     (frame_tset),
       .frame_end      (frame_end),
+      .frame_unconf   (frame_unconf),
       .frame_evm_err  (frame_evm_err),
       .frame_evm_ref  (frame_evm_ref),
       .frame_abort    (frame_abort),
@@ -228,6 +231,11 @@ module cvt_rx_port (
   // A frame discarded after a rotation change counts with the losses of lock,
   // because it has a sequence number and is never decoded.
   assign ev_loss = lock_lost || frame_discard;
+
+  // The frame synchronizer holds the flag from a frame's close to the next
+  // close, a slot or more later, so it passes the demapper as it is and is
+  // still valid at llr_done a few cycles after frame_end.
+  assign llr_unconf = frame_unconf;
 
   // Soft demapping
   cvt_demap u_demap (
