@@ -45,6 +45,7 @@ module tb_dec #(
   logic [          `CVT_LLR_INDEX_W-1:0] index_p       [NUM_PORTS];
   logic [                `CVT_LLR_W-1:0] value_p       [NUM_PORTS];
   logic                                  done_p        [NUM_PORTS];
+  logic                                  unconf_p      [NUM_PORTS];
   logic [                `CVT_EVM_W-1:0] evm_err_p     [NUM_PORTS];
   logic [                `CVT_EVM_W-1:0] evm_ref_p     [NUM_PORTS];
   logic                                  abort_p       [NUM_PORTS];
@@ -61,6 +62,7 @@ module tb_dec #(
   logic [NUM_PORTS*`CVT_LLR_INDEX_W-1:0] llr_index;
   logic [      NUM_PORTS*`CVT_LLR_W-1:0] llr_value;
   logic [                 NUM_PORTS-1:0] llr_done;
+  logic [                 NUM_PORTS-1:0] llr_unconf;
   logic [      NUM_PORTS*`CVT_EVM_W-1:0] llr_evm_err;
   logic [      NUM_PORTS*`CVT_EVM_W-1:0] llr_evm_ref;
   logic [                 NUM_PORTS-1:0] llr_abort;
@@ -74,6 +76,7 @@ module tb_dec #(
   logic [                 NUM_PORTS-1:0] ev_decoded;
   logic [                 NUM_PORTS-1:0] ev_synfail;
   logic [                 NUM_PORTS-1:0] ev_hostdrop;
+  logic [                 NUM_PORTS-1:0] ev_unconf;
 
   genvar gp;
   generate
@@ -89,6 +92,7 @@ module tb_dec #(
       assign llr_index[gp*`CVT_LLR_INDEX_W+:`CVT_LLR_INDEX_W] = index_p[gp];
       assign llr_value[gp*`CVT_LLR_W+:`CVT_LLR_W] = value_p[gp];
       assign llr_done[gp] = done_p[gp];
+      assign llr_unconf[gp] = unconf_p[gp];
       assign llr_evm_err[gp*`CVT_EVM_W+:`CVT_EVM_W] = evm_err_p[gp];
       assign llr_evm_ref[gp*`CVT_EVM_W+:`CVT_EVM_W] = evm_ref_p[gp];
       assign llr_abort[gp] = abort_p[gp];
@@ -112,6 +116,7 @@ module tb_dec #(
       .llr_index    (llr_index),
       .llr_value    (llr_value),
       .llr_done     (llr_done),
+      .llr_unconf   (llr_unconf),
       .llr_evm_err  (llr_evm_err),
       .llr_evm_ref  (llr_evm_ref),
       .llr_abort    (llr_abort),
@@ -123,7 +128,8 @@ module tb_dec #(
       .ev_overflow  (ev_overflow),
       .ev_decoded   (ev_decoded),
       .ev_synfail   (ev_synfail),
-      .ev_hostdrop  (ev_hostdrop)
+      .ev_hostdrop  (ev_hostdrop),
+      .ev_unconf    (ev_unconf)
   );
 
   // Bookkeeping
@@ -144,6 +150,7 @@ module tb_dec #(
   int frame_max_iter[MAX_FRAMES];
   bit frame_et[MAX_FRAMES];
   bit frame_tset[MAX_FRAMES];
+  bit frame_unconf[MAX_FRAMES];
   int frame_mod[MAX_FRAMES];
   logic [`CVT_STAMP_W-1:0] frame_stamp[MAX_FRAMES];
   logic [31:0] frame_evm_err[MAX_FRAMES];
@@ -183,6 +190,8 @@ module tb_dec #(
   int hostdropped = 0;
   int decoded_events = 0;
   int synfail_events = 0;
+  int unconf_queued = 0;
+  int unconf_events = 0;
   int bit_errors = 0;
   int frame_errors = 0;
 
@@ -254,6 +263,7 @@ module tb_dec #(
     frame_max_iter[id] = max_iter;
     frame_et[id] = et;
     frame_tset[id] = $urandom_range(1);
+    frame_unconf[id] = $urandom_range(1);
     frame_mod[id] = $urandom_range(2);
     frame_stamp[id] = {$urandom, $urandom, $urandom};
     frame_evm_err[id] = $urandom;
@@ -328,6 +338,7 @@ module tb_dec #(
         start_p[gp] = 1'b0;
         valid_p[gp] = 1'b0;
         done_p[gp] = 1'b0;
+        unconf_p[gp] = 1'b0;
         abort_p[gp] = 1'b0;
         rx_en_p[gp] = 1'b1;
         index_p[gp] = '0;
@@ -444,11 +455,16 @@ module tb_dec #(
               sync_ready[gp] = 1'b0;
             end
             done_p[gp] <= 1'b1;
+            unconf_p[gp] <= frame_unconf[id];
             evm_err_p[gp] <= frame_evm_err[id];
             evm_ref_p[gp] <= frame_evm_ref[id];
-            if (!dropped) expect_q[gp].push_back(id);
+            if (!dropped) begin
+              expect_q[gp].push_back(id);
+              unconf_queued += frame_unconf[id];
+            end
             @(posedge clk);
             done_p[gp] <= 1'b0;
+            unconf_p[gp] <= $urandom_range(1);
             evm_err_p[gp] <= $urandom;
             evm_ref_p[gp] <= $urandom;
           end
@@ -480,6 +496,7 @@ module tb_dec #(
           check(!ev_hostdrop[p] && !ev_synfail[p], $sformatf(
                 "port %0d: event without a decoded frame", p));
         end
+        if (ev_unconf[p]) unconf_events++;
       end
     end
   end
@@ -509,7 +526,8 @@ module tb_dec #(
     stamp = {words[3], words[2], words[1][15:0]};
     check(words[0][3:2] == frame_mod[id][1:0], $sformatf("frame %0d: MOD", id));
     check(words[0][10] == frame_tset[id], $sformatf("frame %0d: TSET", id));
-    check(words[0][15:11] == 5'd0, $sformatf("frame %0d: reserved status bits", id));
+    check(words[0][11] == frame_unconf[id], $sformatf("frame %0d: UNCONF", id));
+    check(words[0][15:12] == 4'd0, $sformatf("frame %0d: reserved status bits", id));
     check(int'(words[0][31:16]) == frame_seq[id], $sformatf(
           "frame %0d: sequence %0d, expected %0d", id, words[0][31:16], frame_seq[id]));
     check(words[1][31:16] == 16'd0, $sformatf("frame %0d: fraction word", id));
@@ -962,6 +980,15 @@ module tb_dec #(
           ));
     check(decoded_events == delivered + hostdropped + decoded_lost,
           "decoded events and delivered packets differ");
+
+    // Every job queued with the flag counts once, a reset aside
+    if (test_name == "reset") begin
+      check(unconf_events <= unconf_queued, $sformatf(
+            "%0d unconfirmed events for %0d unconfirmed jobs", unconf_events, unconf_queued));
+    end else begin
+      check(unconf_events == unconf_queued, $sformatf(
+            "%0d unconfirmed events for %0d unconfirmed jobs", unconf_events, unconf_queued));
+    end
     for (int p = 0; p < NUM_PORTS; p++) begin
       check(expect_q[p].size() == 0 && output_q[p].size() == 0, $sformatf(
             "port %0d: frames left over", p));
@@ -988,6 +1015,7 @@ module tb_dec #(
     $display(
         "tb_dec: %0d sent, %0d delivered, %0d host drops, %0d overflows, %0d abandoned, %0d lost to reset, %0d syndrome failures",
         sent, delivered, hostdropped, overflowed, aborted, reset_lost, synfail_events);
+    $display("tb_dec: unconfirmed jobs %0d, events %0d", unconf_queued, unconf_events);
     $display("tb_dec: AWGN frames with payload errors %0d, bit errors %0d", frame_errors,
              bit_errors);
     $display("tb_dec: cycles with a job from every port %0d, slots reused while decoding %0d",

@@ -37,6 +37,7 @@ module tb_fsync;
   wire  [    `CVT_STAMP_W-1:0] frame_stamp;
   wire                         frame_tset;
   wire                         frame_end;
+  wire                         frame_unconf;
   wire  [      `CVT_EVM_W-1:0] frame_evm_err;
   wire  [      `CVT_EVM_W-1:0] frame_evm_ref;
   wire                         frame_abort;
@@ -74,6 +75,7 @@ module tb_fsync;
       .frame_stamp    (frame_stamp),
       .frame_tset     (frame_tset),
       .frame_end      (frame_end),
+      .frame_unconf   (frame_unconf),
       .frame_evm_err  (frame_evm_err),
       .frame_evm_ref  (frame_evm_ref),
       .frame_abort    (frame_abort),
@@ -130,6 +132,7 @@ module tb_fsync;
   int llr_aborts = 0;
   int llrs = 0;
   int frame_ends = 0;
+  int unconf_closes = 0;
 
   task automatic check(input bit ok, input string what);
     checks++;
@@ -272,6 +275,10 @@ module tb_fsync;
       sum += longint'(d_i * d_i) + longint'(d_q * d_q);
     end
     return sum;
+  endfunction
+
+  function automatic bit unconf_expected(int f);
+    return frame_bad_header.exists(f + 2) && frame_bad_header[f+1] && frame_bad_header[f+2];
   endfunction
 
   // Stream construction
@@ -584,6 +591,13 @@ module tb_fsync;
           // Two missing headers after the slip close it unconfirmed
           check(!frame_slipped[current] || slip_misses >= 2, $sformatf(
                 "slipped frame %0d closed", current));
+
+          // Only the second missing header in a row leaves a frame unconfirmed.
+          // The noisy runs may lose a header of their own.
+          if (frame_unconf) unconf_closes++;
+          if (unconf_expected(current) || noise >= 6)
+            check(frame_unconf == unconf_expected(current), $sformatf(
+                  "frame %0d closed with the unconfirmed flag %0b", current, frame_unconf));
         end
         check(current_count == payload_symbols, $sformatf(
               "frame_end after %0d symbols", current_count));
@@ -802,8 +816,8 @@ module tb_fsync;
               frame_received[slip_frame], frame_closed[slip_frame], frame_aborted[slip_frame]));
     end
     if (errors != 0) $fatal(1, "tb_fsync: %0d of %0d checks failed", errors, checks);
-    $display("tb_fsync: PASS, %0d checks, %0d frames received, %0d boundaries", checks, starts,
-             boundaries);
+    $display("tb_fsync: PASS, %0d checks, %0d frames received, %0d boundaries, %0d closed unconfirmed",
+             checks, starts, boundaries, unconf_closes);
     $finish;
   end
 

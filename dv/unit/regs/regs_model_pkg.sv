@@ -3,7 +3,7 @@
 package regs_model_pkg;
 
   localparam int MAX_PORTS = 4;
-  localparam int NUM_COUNTERS = 9;
+  localparam int NUM_COUNTERS = 10;
 
   // Global page
   localparam bit [11:0] ID = 12'h000;
@@ -30,7 +30,7 @@ package regs_model_pkg;
   localparam bit [7:0] STATUS = 8'h1C;
   localparam bit [7:0] COUNTER_BASE = 8'h20;
 
-  // Counter order from TX_SENT at 0x20 to DEC_HOSTDROP at 0x40
+  // Counter order from TX_SENT at 0x20 to RX_UNCONFIRMED at 0x44
   localparam int TX_SENT = 0;
   localparam int TX_MALFORMED = 1;
   localparam int TX_REFUSED = 2;
@@ -40,6 +40,7 @@ package regs_model_pkg;
   localparam int DEC_FRAMES = 6;
   localparam int DEC_SYNFAIL = 7;
   localparam int DEC_HOSTDROP = 8;
+  localparam int RX_UNCONFIRMED = 9;
 
   localparam bit [31:0] ID_VALUE = 32'h4356_5449;
   localparam bit [31:0] VERSION_VALUE = 32'h0001_0000;
@@ -67,6 +68,7 @@ package regs_model_pkg;
     bit [MAX_PORTS-1:0] dec_frame;
     bit [MAX_PORTS-1:0] dec_synfail;
     bit [MAX_PORTS-1:0] dec_hostdrop;
+    bit [MAX_PORTS-1:0] rx_unconfirmed;
   } cycle_inputs_t;
 
   class regs_model;
@@ -150,7 +152,7 @@ package regs_model_pkg;
         return word inside {ID, VERSION, BUILD, TIME_LO, TIME_HI, TSET_LO, TSET_HI, PPS_LO, PPS_HI,
                             IRQ_STATUS, IRQ_ENABLE, ERROR};
       end
-      return (page <= num_ports) && (word[7:0] <= 8'h40);
+      return (page <= num_ports) && (word[7:0] <= 8'h44);
     endfunction
 
     static function bit [31:0] bytes(bit [3:0] strb);
@@ -294,6 +296,7 @@ package regs_model_pkg;
         counter[p][DEC_FRAMES] = saturate(counter[p][DEC_FRAMES], in.dec_frame[p]);
         counter[p][DEC_SYNFAIL] = saturate(counter[p][DEC_SYNFAIL], in.dec_synfail[p]);
         counter[p][DEC_HOSTDROP] = saturate(counter[p][DEC_HOSTDROP], in.dec_hostdrop[p]);
+        counter[p][RX_UNCONFIRMED] = saturate(counter[p][RX_UNCONFIRMED], in.rx_unconfirmed[p]);
       end
       irq_events[16] = in.pps_event;
       irq_events[17] = |(error_events & ~error_before);

@@ -70,6 +70,7 @@ module tb_regs;
   logic [      NUM_PORTS-1:0] ev_dec_frame;
   logic [      NUM_PORTS-1:0] ev_dec_synfail;
   logic [      NUM_PORTS-1:0] ev_dec_hostdrop;
+  logic [      NUM_PORTS-1:0] ev_rx_unconfirmed;
   wire                        irq;
 
   cvt_regs #(
@@ -120,6 +121,7 @@ module tb_regs;
       .ev_dec_frame        (ev_dec_frame),
       .ev_dec_synfail      (ev_dec_synfail),
       .ev_dec_hostdrop     (ev_dec_hostdrop),
+      .ev_rx_unconfirmed   (ev_rx_unconfirmed),
       .irq                 (irq)
   );
 
@@ -141,6 +143,7 @@ module tb_regs;
   int hit_w1c_race = 0;
   int hit_error_race = 0;
   int hit_counter_race = 0;
+  int hit_unconfirmed_race = 0;
   int hit_read_write = 0;
   int hit_commit = 0;
   int hit_bad_commit = 0;
@@ -214,6 +217,7 @@ module tb_regs;
       s.dec_frame[p] = ev_dec_frame[p];
       s.dec_synfail[p] = ev_dec_synfail[p];
       s.dec_hostdrop[p] = ev_dec_hostdrop[p];
+      s.rx_unconfirmed[p] = ev_rx_unconfirmed[p];
     end
     return s;
   endfunction
@@ -332,11 +336,12 @@ module tb_regs;
         end
       end
       if (ar_fired && araddr[11:8] != 0 && araddr[11:8] <= NUM_PORTS && araddr[7:0] >= COUNTER_BASE &&
-          araddr[7:0] <= 8'h43) begin
+          araddr[7:0] <= 8'h47) begin
         automatic int index = (araddr[7:0] - COUNTER_BASE) / 4;
         automatic int p = araddr[11:8] - 1;
         if (model.counter[p][index] == 32'hFFFF_FFFF) hit_saturated++;
         if (index == DEC_FRAMES && inputs.dec_frame[p]) hit_counter_race++;
+        if (index == RX_UNCONFIRMED && inputs.rx_unconfirmed[p]) hit_unconfirmed_race++;
         if (index == TX_REFUSED && (inputs.tx_refused_count[p] != 0 || inputs.tx_refused_launch[p]))
           hit_counter_race++;
       end
@@ -434,6 +439,7 @@ module tb_regs;
     ev_dec_frame = 0;
     ev_dec_synfail = 0;
     ev_dec_hostdrop = 0;
+    ev_rx_unconfirmed = 0;
     time_set_event = ($urandom_range(99) == 0);
 
     if ($urandom_range(999) < event_percent * 10) begin
@@ -448,6 +454,7 @@ module tb_regs;
         ev_dec_frame[p] = $urandom_range(1);
         ev_dec_synfail[p] = $urandom_range(1);
         ev_dec_hostdrop[p] = ($urandom_range(3) == 0);
+        ev_rx_unconfirmed[p] = ($urandom_range(3) == 0);
         if ($urandom_range(7) == 0) rx_lock_state[2*p+:2] = 2'($urandom_range(2));
         if ($urandom_range(7) == 0) tx_streaming[p] = $urandom_range(1);
       end
@@ -489,6 +496,7 @@ module tb_regs;
         araddr[7:2], 2'b00
       })
         8'h38:   ev_dec_frame[p] = 1;
+        8'h44:   ev_rx_unconfirmed[p] = 1;
         8'h28: begin
           ev_tx_refused_count[4*p+:4] = 4'($urandom);
           ev_tx_refused_launch[p] = 1;
@@ -583,7 +591,8 @@ module tb_regs;
           RX_OVERFLOW: dut.g_port[p].u_port.u_rx_overflow.count_reg = deposit_value;
           DEC_FRAMES: dut.g_port[p].u_port.u_dec_frames.count_reg = deposit_value;
           DEC_SYNFAIL: dut.g_port[p].u_port.u_dec_synfail.count_reg = deposit_value;
-          default: dut.g_port[p].u_port.u_dec_hostdrop.count_reg = deposit_value;
+          DEC_HOSTDROP: dut.g_port[p].u_port.u_dec_hostdrop.count_reg = deposit_value;
+          default: dut.g_port[p].u_port.u_rx_unconfirmed.count_reg = deposit_value;
         endcase
       end
     end
@@ -605,10 +614,10 @@ module tb_regs;
       )) * 'h100) | 12'($urandom_range(
           63
       ) * 4);
-      9: return port_address(p, 8'(8'h44 + $urandom_range(46) * 4));
+      9: return port_address(p, 8'(8'h48 + $urandom_range(45) * 4));
       10: return 12'($urandom);
       11, 12: return port_address(p, COMMIT);
-      default: return port_address(p, 8'($urandom_range(16) * 4));
+      default: return port_address(p, 8'($urandom_range(17) * 4));
     endcase
   endfunction
 
@@ -735,6 +744,7 @@ module tb_regs;
       read(12'h028, $urandom_range(2));
       read(port_address($urandom_range(NUM_PORTS - 1), 8'h38));
       read(port_address($urandom_range(NUM_PORTS - 1), 8'h28));
+      read(port_address($urandom_range(NUM_PORTS - 1), 8'h44));
       wait_idle();
     end
     race_mode = 0;
@@ -945,6 +955,8 @@ module tb_regs;
             ));
       check(hit_counter_race > 20, $sformatf(
             "only %0d counter reads met an increment", hit_counter_race));
+      check(hit_unconfirmed_race > 5, $sformatf(
+            "only %0d RX_UNCONFIRMED reads met an increment", hit_unconfirmed_race));
       event_percent = 0;
       commit_modes();
       time_set();
@@ -961,8 +973,9 @@ module tb_regs;
 
     wait_idle();
     check(expected_r.size() == 0 && expected_b.size() == 0, "responses missing at the end");
-    $display("tb_regs: clears met by events %0d (ERROR %0d), counter reads met by increments %0d,",
-             hit_w1c_race, hit_error_race, hit_counter_race);
+    $display(
+        "tb_regs: clears met by events %0d (ERROR %0d), counter reads met by increments %0d (RX_UNCONFIRMED %0d),",
+        hit_w1c_race, hit_error_race, hit_counter_race, hit_unconfirmed_race);
     $display(
         "tb_regs: read met write %0d, commits %0d, invalid commits %0d, SLVERR %0d, saturated reads %0d",
         hit_read_write, hit_commit, hit_bad_commit, hit_slverr, hit_saturated);
