@@ -138,15 +138,20 @@ a loss of lock, or before a header that turned the rotation) keeps its number.
 Tests that disturb the link allow a stated number of lost frames, which carry no
 sequence number.
 The arrival timestamp must lie within 0.1 of a symbol (``0.4F`` samples) of the
-plant's true arrival, except on a packet with TSET. Packets of all ports must
+plant's true arrival, except on a packet with TSET. UNCONF must be clear,
+except on as many packets as the test expects frames to be followed by two
+missing headers or by the end of their stream. Only
+``tb_rec_slip_two_missing`` lets such a packet carry the complement of a frame
+sent. Packets of all ports must
 also leave in the order in which their LLR frames reached the decoder, with
 dropped ones left out.
 
 At the end of a test the port counters are read and compared: TX_SENT with the
 frames the monitor saw, TX_MALFORMED and TX_REFUSED with what the test sent,
 DEC_SYNFAIL with the packets without SYN_OK, DEC_FRAMES with the packets plus
-the host drops, RX_FRAMES against DEC_FRAMES plus RX_OVERFLOW, and RX_LOSS
-against what the test allows.
+the host drops, RX_FRAMES against DEC_FRAMES plus RX_OVERFLOW, RX_UNCONFIRMED
+with the packets with UNCONF plus at most the host drops, and RX_LOSS against
+what the test allows.
 
 Bus checkers
 ~~~~~~~~~~~~
@@ -321,6 +326,10 @@ tb_rec_slip180                180 degree carrier slips at the same three places 
                                                                                       180 degree slip after lock
 tb_rec_slip_missing_header    a 180 degree slip just after a header with the next     inverted payload before a
                               header taken off the air, twice                         missing header
+tb_rec_slip_two_missing       a 180 degree slip just after a header with the next two UNCONF and RX_UNCONFIRMED on
+                              headers taken off the air, twice; each slipped frame    a frame before two missing
+                              leaves with UNCONF, its complement payload allowed, and headers
+                              RX_UNCONFIRMED is 2
 tb_rec_slip_last_frame        a 180 degree slip just after the header of the last     inverted payload of the last
                               frame of a stream, which a time set ends; a new stream  frame of a stream
                               follows and must decode
@@ -342,7 +351,12 @@ tb_rec_barker_payload_busy    large build; tb_rec_barker_payload with ports 1 to
                               carrying clean streams at 16 iterations without early   decoder busy with three
                               termination, see Recovery tests                         other ports
 tb_rec_freq_far_busy          the same for tb_rec_freq_far                            the same
-tb_rec_missing_headers_busy   the same for tb_rec_missing_headers                     the same
+tb_rec_barker_late_true       large build; the false header at payload symbol 29 and  recovery bound, false header
+                              ports 1 to 3 launched 136, 144 and 152 samples further  with the true header just
+                              ahead, so that the wait after the four failures ends    after the wait
+                              just after a true header; STATUS is read back to back,
+                              and at least one run must lock 0.85 slot or more after
+                              the wait
 tb_acquisition_plus           small and large build, 20 acquisition trials at +1%,    requirements: acquisition
                               see Short target runs                                   (short form)
 tb_acquisition_minus          the same at -1%                                         requirements: acquisition

@@ -34,6 +34,7 @@ package cvt_tb_pkg;
   localparam bit [7:0] PREG_DEC_FRAMES = 8'h38;
   localparam bit [7:0] PREG_DEC_SYNFAIL = 8'h3C;
   localparam bit [7:0] PREG_DEC_HOSTDROP = 8'h40;
+  localparam bit [7:0] PREG_RX_UNCONFIRMED = 8'h44;
 
   localparam bit [31:0] ID_VALUE = 32'h43565449;
   localparam bit [31:0] VERSION_VALUE = 32'h00010000;
@@ -648,6 +649,11 @@ package cvt_tb_pkg;
     real change_time = -1.0;
     int change_iterations = -1;
     int tset_seen = 0;
+    // UNCONF packets a test expects, and whether one may carry the complement of a frame sent
+    int allowed_unconf = 0;
+    bit unconf_complement_ok = 0;
+    int unconf_seen = 0;
+    int unconf_complements = 0;
     int lost = 0;
     real stamp_bound = 0.1;
     string notes[$];
@@ -713,6 +719,13 @@ package cvt_tb_pkg;
         tset_seen++;
         if (tset_seen > allowed_tset) error($sformatf("port %0d: TSET set with no time set", port));
       end
+      if (words[0][15:12] != 0) error($sformatf("port %0d: nonzero reserved status bits", port));
+      if (words[0][11]) begin
+        unconf_seen++;
+        if (unconf_seen > allowed_unconf)
+          error($sformatf("port %0d: UNCONF set on packet seq %0d with no missing header expected", port,
+                          int'(words[0][31:16])));
+      end
       if (words[5] == 0) error($sformatf("port %0d: EVM reference sum zero", port));
       iterations_total += iterations;
 
@@ -724,6 +737,10 @@ package cvt_tb_pkg;
       if (syn_ok) begin
         received_ok++;
         position = find(info, stamp);
+        if (position < 0 && words[0][11] && unconf_complement_ok) begin
+          position = find(~info, stamp);
+          if (position >= 0) unconf_complements++;
+        end
         if (position < 0) begin
           error($sformatf("port %0d: SYN_OK packet seq %0d carries no payload sent on the link%s", port, seq_number,
                           (find(~info, stamp) >= 0) ? " (it is the complement of one)" : ""));

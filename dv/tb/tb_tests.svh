@@ -53,11 +53,13 @@ task automatic run_test(string name);
     "tb_rec_slip180": `TB_TEST_FORK(test_rec_slip180())
     "tb_rec_slip_missing_header": `TB_TEST_FORK(test_rec_slip_missing_header())
     "tb_rec_slip_last_frame": `TB_TEST_FORK(test_rec_slip_last_frame())
+    "tb_rec_slip_two_missing": `TB_TEST_FORK(test_rec_slip_two_missing())
     "tb_rec_step20": `TB_TEST_FORK(test_rec_step20())
     "tb_rec_midstream_loss": `TB_TEST_FORK(test_rec_midstream_loss())
     "tb_rec_failure_count": `TB_TEST_FORK(test_rec_failure_count())
     "tb_rec_missing_headers": `TB_TEST_FORK(test_rec_missing_headers())
     "tb_rec_barker_payload_busy": `TB_TEST_FORK(test_rec_busy("barker_payload"))
+    "tb_rec_barker_late_true": `TB_TEST_FORK(test_rec_barker_late_true())
     "tb_rec_freq_far_busy": `TB_TEST_FORK(test_rec_busy("freq_far"))
     "tb_rec_missing_headers_busy": `TB_TEST_FORK(test_rec_busy("missing_headers"))
     "tb_acquisition_plus": `TB_TEST_FORK(test_acquisition_short(0.01))
@@ -119,7 +121,7 @@ task automatic test_smoke();
     expect_reg(port_reg(p, PREG_MODE), MODE_RESET, "MODE");
     expect_reg(port_reg(p, PREG_CTRL), 0, "CTRL");
     expect_reg(port_reg(p, PREG_STATUS), 0, "STATUS");
-    for (int offset = 'h20; offset <= 'h40; offset += 4) expect_reg(port_reg(p, 8'(offset)), 0, "counter");
+    for (int offset = 'h20; offset <= 'h44; offset += 4) expect_reg(port_reg(p, 8'(offset)), 0, "counter");
   end
   check(irq === 1'b0, "irq not low after reset");
 
@@ -1145,8 +1147,11 @@ task automatic test_tset_rx();
   set_time(tb_time + 1_000_000);
   scoreboard[0].allowed_tset = 1;
   scoreboard[0].allowed_losses = 1;
+  // The time set ends the stream, so its last frame is handed on unconfirmed
+  scoreboard[0].allowed_unconf = 1;
   wait_samples(3 * slot);
   check(scoreboard[0].tset_seen == 1, $sformatf("%0d packets with TSET, expected 1", scoreboard[0].tset_seen));
+  check(scoreboard[0].unconf_seen == 1, $sformatf("%0d packets with UNCONF, expected 1", scoreboard[0].unconf_seen));
   scoreboard[0].started = 1'b0;
   queue_stream(0, 6, launch_ahead(0, 2));
   wait_packets(10 * slot);

@@ -236,7 +236,7 @@ task automatic probe_regs();
   probe_read_only(REG_PPS_HI, "PPS_HI");
   for (int p = 0; p < NUM_PORTS; p++) begin
     probe_read_only(port_reg(p, PREG_STATUS), $sformatf("port %0d STATUS", p));
-    for (int offset = 'h20; offset <= 'h40; offset += 4)
+    for (int offset = 'h20; offset <= 'h44; offset += 4)
       probe_read_only(port_reg(p, 8'(offset)), $sformatf("port %0d counter 0x%02x", p, offset));
   end
 
@@ -251,7 +251,7 @@ task automatic probe_regs();
   probe_unmapped(12'h00C);
   probe_unmapped(12'h034);
   probe_unmapped(12'h080);
-  probe_unmapped(port_reg(0, 8'h44));
+  probe_unmapped(port_reg(0, 8'h48));
   probe_unmapped(port_reg(0, 8'hFC));
   for (int page = NUM_PORTS; page < 15; page++) probe_unmapped(port_reg(page, PREG_MODE));
   expect_reg(port_reg(0, PREG_MODE), MODE_RESET, "port 0 MODE after writes to absent pages");
@@ -898,6 +898,8 @@ task automatic probe_silent_slots();
     channel[p].delay = uniform(20.0, 200.0);
     channel[p].phase = uniform(0.0, 360.0);
     scoreboard[p].allowed_tset = 2 * $size(silent);
+    // The last frame before two silent slots is handed on unconfirmed
+    scoreboard[p].allowed_unconf = 3;
     enable_port(p, 1'b1, 1'b1);
   end
   first = launch_ahead(0, 2);
@@ -1587,7 +1589,7 @@ task automatic probe_reset_traffic();
     expect_reg(port_reg(p, PREG_MODE), MODE_RESET, "MODE after reset");
     expect_reg(port_reg(p, PREG_CTRL), 0, "CTRL after reset");
     expect_reg(port_reg(p, PREG_STATUS), 0, "STATUS after reset");
-    for (int offset = 'h20; offset <= 'h40; offset += 4)
+    for (int offset = 'h20; offset <= 'h44; offset += 4)
       expect_reg(port_reg(p, 8'(offset)), 0, $sformatf("port %0d counter 0x%02x after reset", p, offset));
   end
   wait_samples(3 * slot);

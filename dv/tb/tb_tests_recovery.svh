@@ -8,6 +8,12 @@ int recovery_first_clean[$];
 int recovery_last_clean[$];
 string recovery_names[$];
 bit recovery_busy = 1'b0;
+longint recovery_lead = 0;
+real recovery_slots = 0.0;
+bit recovery_poll = 1'b0;
+longint recovery_false_lock = -1;
+longint recovery_search = -1;
+longint recovery_true_lock = -1;
 
 // Port 0 in loopback at Eb/N0 10 dB, with a stream of frames held for the recovery checks
 task automatic recovery_start(int modulation, int frames, real foff = 0.0);
@@ -29,6 +35,7 @@ endtask
 // With recovery_busy the other ports carry clean streams of their own at 16 iterations
 // with early termination off. Each is launched a few samples ahead of port 0 over the
 // same delay, so every frame of port 0 reaches the decoder just behind three others.
+// recovery_lead launches them that many samples earlier still.
 task automatic recovery_load(int modulation, int frames);
   if (!recovery_busy) return;
   if (NUM_PORTS < 2) begin
@@ -42,7 +49,7 @@ task automatic recovery_load(int modulation, int frames);
     channel[p].delay = channel[0].delay;
     channel[p].phase = uniform(0.0, 360.0);
     enable_port(p, 1'b1, 1'b1);
-    queue_stream(p, frames + 2, recovery_frames[0].launch - 12 * p);
+    queue_stream(p, frames + 2, recovery_frames[0].launch - 12 * p - recovery_lead);
   end
 endtask
 
@@ -92,10 +99,9 @@ task automatic recovery_finish(int lock_frames = RECOVERY_SLOTS);
                      last_id - first_id + 1));
       continue;
     end
+    recovery_slots = (real'(scoreboard[0].good_index[found]) - recovery_arrival(recovery_first_clean[s])) / real'(slot);
     $display("recovery: %s: first good packet is frame %0d of the clean signal, out %.2f slots after its first slot (bound %0d)",
-             recovery_names[s], scoreboard[0].good_ids[found] - first_id + 1,
-             (real'(scoreboard[0].good_index[found]) - recovery_arrival(recovery_first_clean[s])) / real'(slot),
-             RECOVERY_SLOTS);
+             recovery_names[s], scoreboard[0].good_ids[found] - first_id + 1, recovery_slots, RECOVERY_SLOTS);
     check(real'(scoreboard[0].good_index[found]) <= deadline,
           $sformatf("recovery, %s: first good packet out at sample %0d, after the end of the 12th slot at %.1f",
                     recovery_names[s], scoreboard[0].good_index[found], deadline));
@@ -163,7 +169,7 @@ task automatic test_rec_barker_payload();
   recovery_first_clean.delete();
   recovery_last_clean.delete();
   recovery_names.delete();
-  watchdog_cycles = longint'(total + 12) * slot * 15 * 2;
+  watchdog_cycles = cycle + longint'(total + 12) * slot * 15 * 2;
   configure_port(0, MOD_QPSK, 0);
   channel[0].noise_on = 1;
   channel[0].ebn0_db = 10.0;
@@ -191,12 +197,69 @@ task automatic test_rec_barker_payload();
   first_lockable = 4;
   $display("tb_top: receive half enabled at sample %0d, false header at payload symbol %0d", strobe_index,
            false_symbol - 13);
+  if (recovery_poll) recovery_poll_lock(20 * slot);
   recovery_segment("repeated payload with a Barker header in it", first_lockable, total - 1);
   scoreboard[0].allowed_losses += first_lockable;
   recovery_finish(total);
   read_counter(0, PREG_RX_LOSS, loss);
   read_counter(0, PREG_DEC_SYNFAIL, synfail);
   $display("tb_top: %0d losses of lock and %0d failed packets on the way", loss, synfail);
+endtask
+
+// Port 0's lock state from its STATUS register, read back to back from the receive
+// enable until the lock that follows the first return to search
+task automatic recovery_poll_lock(longint limit_samples);
+  bit [31:0] data;
+  int last = 0;
+  longint stop = strobe_index + limit_samples;
+  recovery_false_lock = -1;
+  recovery_search = -1;
+  recovery_true_lock = -1;
+  while (strobe_index < stop && recovery_true_lock < 0) begin
+    read_reg(port_reg(0, PREG_STATUS), data);
+    if (data[1:0] == 2 && last != 2) begin
+      if (recovery_search < 0) recovery_false_lock = strobe_index;
+      else recovery_true_lock = strobe_index;
+    end
+    if (data[1:0] != 2 && last == 2 && recovery_search < 0) recovery_search = strobe_index;
+    last = int'(data[1:0]);
+  end
+endtask
+
+// The false-header case of the recovery bound with the true header late: the return to
+// search after the four failures comes so late that the 512-symbol wait ends just after
+// a true header, and the port locks only at the next one, almost a slot later. The
+// three other ports keep the decoder busy. The false header sits at payload symbol 29,
+// and the other ports are launched about a quarter of a slot ahead of port 0, so that
+// port 0's false frames reach the decoder ahead of theirs. The return to search then
+// depends on port 0's own decoding time, and a few leads around the chosen one cover
+// its spread.
+task automatic test_rec_barker_late_true();
+  longint slot = slot_length(MOD_QPSK, 0);
+  longint leads[] = '{136, 144, 152};
+  real late, latest = 0.0, slowest = 0.0;
+  if (NUM_PORTS < 2) begin
+    fail("the late true header needs the large build");
+    return;
+  end
+  recovery_busy = 1'b1;
+  recovery_poll = 1'b1;
+  foreach (leads[n]) begin
+    recovery_lead = leads[n];
+    test_rec_barker_payload();
+    if (recovery_search < 0 || recovery_true_lock < 0) begin
+      fail($sformatf("lead %0d: no return to search and lock seen in STATUS", leads[n]));
+      continue;
+    end
+    late = real'(recovery_true_lock - recovery_search - 512 * 4) / real'(slot);
+    $display("tb_top: lead %0d: false lock at %0d, search at %0d, lock %.2f slots after the wait, recovery %.2f slots",
+             leads[n], recovery_false_lock, recovery_search, late, recovery_slots);
+    if (late > latest) latest = late;
+    if (recovery_slots > slowest) slowest = recovery_slots;
+  end
+  $display("tb_top: latest lock after the wait %.2f slots, slowest recovery %.2f slots (bound %0d)", latest, slowest,
+           RECOVERY_SLOTS);
+  check(latest >= 0.85, $sformatf("no run put the first true header after the wait, latest %.2f slots", latest));
 endtask
 
 task automatic test_rec_rotation();
@@ -287,6 +350,38 @@ task automatic test_rec_slip_missing_header();
   recovery_finish();
 endtask
 
+// A 180 degree slip just after a header, and the next two headers taken off the air.
+// The slipped frame is handed on unconfirmed at the second missing header, so it
+// can leave with its complement payload and SYN_OK, and must carry UNCONF.
+task automatic test_rec_slip_two_missing();
+  int frames = 6 + 2 * 16;
+  int unconfirmed;
+  recovery_start(MOD_QPSK, frames);
+  recovery_segment("acquisition", 0, 5);
+  scoreboard[0].unconf_complement_ok = 1'b1;
+  for (int round = 0; round < 2; round++) begin
+    int hit = 6 + 16 * round;
+    channel[0].slips_at.push_back(recovery_at(hit, recovery_offset(1, MOD_QPSK)));
+    channel[0].slips_degrees.push_back(180.0);
+    for (int gap = 1; gap <= 2; gap++) begin
+      channel[0].gap_at.push_back(recovery_at(hit + gap, -16));
+      channel[0].gap_length.push_back(12 * 4 + 32);
+    end
+    scoreboard[0].allowed_losses += 2;
+    scoreboard[0].allowed_unconf += 1;
+    recovery_segment($sformatf("180 degree slip just after a header, next two headers missing (%0d)", round + 1),
+                     hit + 3, hit + 15);
+  end
+  recovery_finish();
+  read_counter(0, PREG_RX_UNCONFIRMED, unconfirmed);
+  $display("tb_top: %0d packets with UNCONF, %0d of them the complement of a frame sent, RX_UNCONFIRMED %0d",
+           scoreboard[0].unconf_seen, scoreboard[0].unconf_complements, unconfirmed);
+  // A slipped frame may also fail its syndrome, where the slip leaves bit errors
+  check(scoreboard[0].unconf_seen == 2,
+        $sformatf("%0d packets with UNCONF for the 2 slipped frames", scoreboard[0].unconf_seen));
+  check(unconfirmed == 2, $sformatf("RX_UNCONFIRMED %0d, expected 2", unconfirmed));
+endtask
+
 // A 180 degree slip just after the header of the last frame of a stream. The time
 // set after that header ends the stream, so no header follows the frame, and its
 // inverted payload must not leave with SYN_OK.
@@ -304,6 +399,8 @@ task automatic test_rec_slip_last_frame();
   set_time(tb_time + 1_000_000);
   scoreboard[0].allowed_tset = 1;
   scoreboard[0].allowed_losses = 1;
+  // The last frame is handed on unconfirmed, but UNCONF does not make its complement good
+  scoreboard[0].allowed_unconf = 1;
   // A new stream in the new time base, whose frames must decode
   wait_samples(4 * slot);
   scoreboard[0].started = 1'b0;
@@ -344,10 +441,13 @@ task automatic test_rec_midstream_loss();
     channel[0].gap_at.push_back(recovery_at(hit, slot / 2));
     channel[0].gap_length.push_back(longint'(gaps[g]) * slot);
     scoreboard[0].allowed_losses += gaps[g] + 1;
+    // The frame before the gap is handed on unconfirmed at its second missing header
+    scoreboard[0].allowed_unconf += 1;
     recovery_segment($sformatf("signal back after %0d slots", gaps[g]), hit + gaps[g] + 1, hit + gaps[g] + 16);
     hit += gaps[g] + 17;
   end
   recovery_finish();
+  check(scoreboard[0].unconf_seen == 2, $sformatf("%0d packets with UNCONF, expected 2", scoreboard[0].unconf_seen));
 endtask
 
 // Signal A at +2% of the symbol rate is on the air when the receive half is enabled and
@@ -474,6 +574,8 @@ task automatic test_rec_missing_headers();
     channel[0].gap_length.push_back(12 * 4 + 32);
   end
   scoreboard[0].allowed_losses += blanked.size();
+  // Frames 7 and 19 are handed on unconfirmed at their second missing header
+  scoreboard[0].allowed_unconf = 2;
   recovery_segment("after two missing headers", 10, 19);
   recovery_segment("after three missing headers", 23, frames - 1);
 
@@ -486,6 +588,7 @@ task automatic test_rec_missing_headers();
   recovery_finish();
   read_counter(0, PREG_RX_LOSS, loss);
   check(loss == 1, $sformatf("%0d losses of lock after three missing headers in a row, expected 1", loss));
+  check(scoreboard[0].unconf_seen == 2, $sformatf("%0d packets with UNCONF, expected 2", scoreboard[0].unconf_seen));
   read_reg(REG_IRQ_STATUS, data);
   check(data[IRQ_LOSS], "IRQ_STATUS LOSS not set after three missing headers");
 endtask

@@ -758,7 +758,7 @@ module tb_top #(
 
   // End-of-test counter checks against the scoreboard
   task automatic check_port_counters(int port, bit expect_all);
-    int sent, malformed, refused, frames, loss, overflow, decoded, synfail, hostdrop;
+    int sent, malformed, refused, frames, loss, overflow, decoded, synfail, hostdrop, unconfirmed;
     read_counter(port, PREG_TX_SENT, sent);
     read_counter(port, PREG_TX_MALFORMED, malformed);
     read_counter(port, PREG_TX_REFUSED, refused);
@@ -768,8 +768,12 @@ module tb_top #(
     read_counter(port, PREG_DEC_FRAMES, decoded);
     read_counter(port, PREG_DEC_SYNFAIL, synfail);
     read_counter(port, PREG_DEC_HOSTDROP, hostdrop);
-    $display("tb_top: port %0d counters: sent %0d malformed %0d refused %0d rx %0d loss %0d overflow %0d decoded %0d synfail %0d hostdrop %0d",
-             port, sent, malformed, refused, frames, loss, overflow, decoded, synfail, hostdrop);
+    read_counter(port, PREG_RX_UNCONFIRMED, unconfirmed);
+    $display("tb_top: port %0d counters: sent %0d malformed %0d refused %0d rx %0d loss %0d overflow %0d decoded %0d synfail %0d hostdrop %0d unconfirmed %0d",
+             port, sent, malformed, refused, frames, loss, overflow, decoded, synfail, hostdrop, unconfirmed);
+    check(unconfirmed >= scoreboard[port].unconf_seen && unconfirmed <= scoreboard[port].unconf_seen + hostdrop,
+          $sformatf("port %0d RX_UNCONFIRMED %0d, packets with UNCONF %0d, host drops %0d", port, unconfirmed,
+                    scoreboard[port].unconf_seen, hostdrop));
     check(sent == dac_monitor[port].checked_frames + dac_monitor[port].pending.size(),
           $sformatf("port %0d TX_SENT %0d, DAC monitor saw %0d frames", port, sent,
                     dac_monitor[port].checked_frames + dac_monitor[port].pending.size()));

@@ -141,6 +141,7 @@ run-tb_launch_tset_limit:
 TB_RECOVERY := tb_rec_rotation tb_rec_oqpsk_pairing tb_rec_freq_far tb_rec_freq_transient tb_rec_slip180
 TB_RECOVERY += tb_rec_slip_missing_header tb_rec_slip_last_frame tb_rec_step20 tb_rec_unlocked_far
 TB_RECOVERY += tb_rec_midstream_loss tb_rec_failure_count tb_rec_missing_headers
+TB_RECOVERY += tb_rec_slip_two_missing
 TB_TARGETS := tb_acquisition_plus tb_acquisition_minus tb_fer_short
 
 TESTS_small += tb_rec_barker_payload $(TB_RECOVERY) $(TB_TARGETS)
@@ -193,6 +194,18 @@ run-tb_rec_barker_payload_busy:
 	$(PYTHON) dv/tb/barker_payload.py $(OUT)/tb_rec_barker_payload_busy/barker_payload.txt
 	$(call tb_run,tb_rec_barker_payload_busy,+barker_payload=$(OUT)/tb_rec_barker_payload_busy/barker_payload.txt)
 	$(call tb_check,tb_rec_barker_payload_busy,16)
+
+# The false header late in the payload, so that the wait after the return to search
+# ends just after a true header
+TESTS_large += tb_rec_barker_late_true
+
+.PHONY: run-tb_rec_barker_late_true
+
+run-tb_rec_barker_late_true:
+	@mkdir -p $(OUT)/tb_rec_barker_late_true
+	$(PYTHON) dv/tb/barker_payload.py --symbol 29 $(OUT)/tb_rec_barker_late_true/barker_payload.txt
+	$(call tb_run,tb_rec_barker_late_true,+barker_payload=$(OUT)/tb_rec_barker_late_true/barker_payload.txt)
+	$(call tb_check,tb_rec_barker_late_true,16)
 
 # Register, time base, time set, enable and encoder rules at their exact edges, and the
 # receive rules of every modulation and port. Tests with a link also run the model check.
