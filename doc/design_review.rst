@@ -162,8 +162,14 @@ the design descriptions alone, by a reviewer who had no part in them.
        after the wait and a decoder lag of 0.8 slot (large build, three other
        ports busy), the first good packet can leave 12.2 slots after the clean
        signal starts, against a bound of 12.
-     - None yet. The bound stands and is listed among the known issues.
-     - tb_rec_barker_payload (one case, within the bound)
+     - No fault. The estimate took both decoder lags at 0.8 slot, but a job
+       of 16 iterations takes 0.2 slot, so the lags are at most 0.8 and 0.62
+       slot, and they cannot both be at their maximum. With every term at its
+       maximum the sum is 10.8 slots, and the case measures 9.45 slots with
+       the true header 0.87 slot after the wait (receive back end
+       description, Recovery).
+     - tb_rec_barker_late_true (large build, three other ports busy),
+       tb_rec_barker_payload_busy, tb_rec_barker_payload
    * - 3
      - medium
      - A receive disable during the 13 symbols in which a complete frame waits

@@ -413,8 +413,44 @@ counted in slots of the clean signal:
   that turn too fast for any header to pass and check the two restarts and the
   lock after them.
 
-These are estimates, not measurements. The second case leaves one slot of
-margin, so a decoder lag of more than one further frame would break it.
+The second case is the longest, and we have measured it on the large build
+with the other three ports keeping the decoder busy. Counted from the first
+slot after the lock on the false header, whose first symbol is ``x`` symbols
+after the true header, the first good packet leaves at
+
+::
+
+    7.72 slots + (4 x + D1 + W + D2) / 564
+
+where the fixed part is the four false frames (4 slots), the 512-symbol wait
+(3.63 slots, because the coarse loop's first block after the restart comes
+about 128 symbols into the wait and does not lengthen it) and the close of the
+first true frame (one slot and 13 symbols). D1 is the decoder's lag on the
+fourth false frame, W the time from the end of the wait to the next true
+header, and D2 the lag on the first true frame, all in samples. A job of 16
+iterations takes 1,684 cycles (about 112 samples) on the large build (see the
+decoder's design description), so D1 is at most four such jobs and D2 at most
+three and a short one. Even with every
+term at its maximum at once (x = 87, the last place the pattern fits in the
+information bits, and W a whole slot) the sum is 10.8 slots. The terms cannot
+all be at their maximum together, because the other ports' jobs come once a
+slot at one phase: when port 0's false frames wait behind them, its true
+frames, which close 4x samples earlier in the slot, do not, and the end of
+the wait is then tied to the other ports' phase.
+
+================================ ====== ====== =========
+run (large build, seed 7)        x      W      recovery
+================================ ====== ====== =========
+``tb_rec_barker_payload_busy``   53     0.63   9.69
+``tb_rec_barker_late_true``      42     0.87   9.45
+================================ ====== ====== =========
+
+W and the recovery are in slots, against the bound of 12. The late-true test
+reads W from STATUS and gives the worst of its three leads. In the busy test
+we also took the unit's internal timing from its signals in a separate run of
+the same seed: D1 was 0.36 slot and D2 0.56 slot. Counting from the start of
+the slot in which the false lock is made, instead of the first slot after it,
+adds one slot.
 
 The hold of the rotation and pairing costs at most one frame after a slip,
 because a clean header at another rotation scores 26 against a held metric
