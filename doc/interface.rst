@@ -356,7 +356,7 @@ a header in lock is missed with the probability below, and the rate of
 unconfirmed frames is its square:
 
 =========== ============= ======================= =========================
-modulation  Eb/N0 (dB)    header missed in lock   unconfirmed frames
+modulation  Eb/N0 (dB)    header missed in lock   frame unconfirmed
 =========== ============= ======================= =========================
 QPSK, OQPSK 4             7.7e-5                  5.9e-9
 QPSK, OQPSK 8             3.2e-11                 1.0e-21
