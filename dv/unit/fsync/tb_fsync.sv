@@ -146,6 +146,7 @@ module tb_fsync;
   int mod;
   int rotation;
   bit beacon;
+  bit beacon_idle;
   bit weak_header;
   int weak_frame;
   int num_frames;
@@ -245,8 +246,8 @@ module tb_fsync;
         ideal_i = -1;
         ideal_q = $urandom_range(1) ? 1 : -1;
       end else if (beacon && k >= 43 && k < 56) begin
-        // The repeated beacon carries the Barker code in its payload
-        ideal_i = header_symbol(k - 43, 1'b0);
+        // The repeated beacon carries the Barker code, or the idle header, in its payload
+        ideal_i = header_symbol(k - 43, beacon_idle);
         ideal_q = (mod == 0) ? 0 : ideal_i;
       end else if (beacon) begin
         ideal_i = ((k * 7) % 5 < 2) ? 1 : -1;
@@ -470,6 +471,7 @@ module tb_fsync;
   int current_count;
   int false_frames = 0;
   int true_after_trip = 0;
+  int true_received = 0;
   int aborts = 0;
   int losses = 0;
   int restarts = 0;
@@ -542,6 +544,7 @@ module tb_fsync;
           longint expected_count = base_of(true_head);
           check(!frame_idle[f], $sformatf("frame_start for idle frame %0d", f));
           frame_received[f]++;
+          true_received++;
           if (tripped) true_after_trip++;
           if (!near) begin
             check(frame_tset == straddles, $sformatf(
@@ -651,6 +654,7 @@ module tb_fsync;
     if (!$value$plusargs("mod=%d", mod)) mod = 1;
     if (!$value$plusargs("rotation=%d", rotation)) rotation = 0;
     if (!$value$plusargs("beacon=%d", beacon)) beacon = 1'b0;
+    if (!$value$plusargs("beacon_idle=%d", beacon_idle)) beacon_idle = 1'b0;
     if (!$value$plusargs("frames=%d", num_frames)) num_frames = 48;
     if (!$value$plusargs("noise=%d", noise)) noise = 6;
     if (!$value$plusargs("fail_delay=%d", fail_delay)) fail_delay = 2000;
@@ -735,8 +739,9 @@ module tb_fsync;
       check(restarts == expected_restarts, $sformatf(
             "%0d restarts of an unlocked port, expected %0d", restarts, expected_restarts));
     end
-    check(losses == expected_losses, $sformatf(
-          "%0d losses of lock, expected %0d", losses, expected_losses));
+    if (!beacon_idle)
+      check(losses == expected_losses, $sformatf(
+            "%0d losses of lock, expected %0d", losses, expected_losses));
     // The receive port counts both in RX_LOSS with one increment a cycle
     check(loss_events == losses + discards, $sformatf(
           "%0d cycles with a loss or discard for %0d losses and %0d discards", loss_events, losses,
@@ -768,7 +773,12 @@ module tb_fsync;
     if (set_frame >= 0) check(tset_checked == 1, "time-set frame not seen");
     if (weak_header)
       check(frame_received[weak_frame] == 1, "frame with the weak_header header not received");
-    if (beacon) begin
+    if (beacon_idle) begin
+      // A false idle header starts no frame, so no decoder result can end its
+      // lock, and the recovery bound still asks for the true frames
+      check(true_received >= 4, $sformatf(
+            "only %0d true frames received behind a repeated idle header", true_received));
+    end else if (beacon) begin
       check(tripped, "no return to search after four failing frames");
       check(true_after_trip >= 4, $sformatf(
             "only %0d true frames after the return to search", true_after_trip));
