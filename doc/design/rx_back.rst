@@ -452,6 +452,15 @@ the same seed: D1 was 0.36 slot and D2 0.56 slot. Counting from the start of
 the slot in which the false lock is made, instead of the first slot after it,
 adds one slot.
 
+One state is not recovered from. A repeated payload that carries the idle
+header at one place can be locked to as a false idle header, and an idle header
+starts no frame, so there is never a decoder result to end the lock, and the
+true headers between the false ones are never searched. The unit test
+``fsync_beacon_idle_qpsk`` receives no true frame in 48 slots this way and is
+listed as a known issue. Leaving such a lock needs a new rule, for example a
+data header verified at another position while the lock finds only idle
+headers.
+
 The hold of the rotation and pairing costs at most one frame after a slip,
 because a clean header at another rotation scores 26 against a held metric
 of 0.
