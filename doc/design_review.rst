@@ -165,7 +165,7 @@ the design descriptions alone, by a reviewer who had no part in them.
      - No fault. The estimate took both decoder lags at 0.8 slot, but a job
        of 16 iterations takes 0.2 slot, so the lags are at most 0.8 and 0.62
        slot, and they cannot both be at their maximum. With every term at its
-       maximum the sum is 10.8 slots, and the case measures 9.45 slots with
+       maximum the sum is 10.8 slots, and the case measures 9.44 slots with
        the true header 0.87 slot after the wait (receive back end
        description, Recovery).
      - tb_rec_barker_late_true (large build, three other ports busy),

@@ -352,11 +352,10 @@ tb_rec_barker_payload_busy    large build; tb_rec_barker_payload with ports 1 to
                               termination, see Recovery tests                         other ports
 tb_rec_freq_far_busy          the same for tb_rec_freq_far                            the same
 tb_rec_barker_late_true       large build; the false header at payload symbol 29 and  recovery bound, false header
-                              ports 1 to 3 launched 136, 144 and 152 samples further  with the true header just
-                              ahead, so that the wait after the four failures ends    after the wait
-                              just after a true header; STATUS is read back to back,
-                              and at least one run must lock 0.85 slot or more after
-                              the wait
+                              ports 1 to 3 launched 144 samples further ahead, so     with the true header just
+                              that the wait after the four failures ends just after a after the wait
+                              true header; STATUS is read back to back, and the lock
+                              must come 0.85 slot or more after the wait
 tb_acquisition_plus           small and large build, 20 acquisition trials at +1%,    requirements: acquisition
                               see Short target runs                                   (short form)
 tb_acquisition_minus          the same at -1%                                         requirements: acquisition

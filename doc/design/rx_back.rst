@@ -442,11 +442,11 @@ the wait is then tied to the other ports' phase.
 run (large build, seed 7)        x      W      recovery
 ================================ ====== ====== =========
 ``tb_rec_barker_payload_busy``   53     0.63   9.69
-``tb_rec_barker_late_true``      42     0.87   9.45
+``tb_rec_barker_late_true``      42     0.87   9.44
 ================================ ====== ====== =========
 
 W and the recovery are in slots, against the bound of 12. The late-true test
-reads W from STATUS and gives the worst of its three leads. In the busy test
+reads W from STATUS. In the busy test
 we also took the unit's internal timing from its signals in a separate run of
 the same seed: D1 was 0.36 slot and D2 0.56 slot. Counting from the start of
 the slot in which the false lock is made, instead of the first slot after it,

@@ -232,11 +232,11 @@ endtask
 // three other ports keep the decoder busy. The false header sits at payload symbol 29,
 // and the other ports are launched about a quarter of a slot ahead of port 0, so that
 // port 0's false frames reach the decoder ahead of theirs. The return to search then
-// depends on port 0's own decoding time, and a few leads around the chosen one cover
-// its spread.
+// depends on port 0's own decoding time. The lock is read from STATUS, so a change of
+// that time that moves the end of the wait off the true header fails the test.
 task automatic test_rec_barker_late_true();
   longint slot = slot_length(MOD_QPSK, 0);
-  longint leads[] = '{136, 144, 152};
+  longint leads[] = '{144};
   real late, latest = 0.0, slowest = 0.0;
   if (NUM_PORTS < 2) begin
     fail("the late true header needs the large build");
