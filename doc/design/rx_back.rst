@@ -293,6 +293,28 @@ phase of the loop's input as well. Another is a closing header after the last
 frame of a stream, which the transmitter would send before it falls silent,
 at the cost of a change to the frame format and the launch rules.
 
+The frame closed there carries ``frame_unconf``, which the decoder turns into
+UNCONF in its packet. The flag is held in ``end_unconf_reg`` from the close to
+the next close, at least a slot later, like the EVM sums. ``cvt_rx_port``
+therefore passes it to the decoder as ``llr_unconf`` without going through the
+demapper, and it is still valid at ``llr_done`` a few cycles after
+``frame_end``. The decoder's slot logic stores it with the EVM sums at
+``llr_done``, copies it into the job context at the take, and pulses
+``ev_unconf`` for the port's RX_UNCONFIRMED when the frame becomes a job.
+
+The rate of unconfirmed frames in a running stream follows from the lock
+threshold. With ideal synchronization each rail decision is wrong with
+probability ``p = Q(sqrt(2 R Eb/N0))`` (``R = 175/256``), and the held metric
+at the nominal position passes 14 when each rail has at most 4 of 13 errors
+and both together at most 6 (for BPSK, at most 2 errors on the one rail). A
+header is then missed with probability 7.7e-5 for QPSK and OQPSK at 4 dB and
+3.2e-11 at 8 dB, and 7.3e-3 and 1.3e-6 for BPSK. Two misses in a row, and so
+an unconfirmed frame, come at the square of these, 5.9e-9 and 1.0e-21 per
+frame for the two-rail modulations and 5.4e-5 and 1.6e-12 for BPSK. The early
+and late positions, which need a metric of 20, and the split check can only
+lower these figures, while a phase or timing error of the loops at 4 dB raises
+the symbol error rate above ``p``. The figures are computed, not measured.
+
 A return to search after four failures discards a waiting frame with the loss,
 which pulses ``ev_loss`` alone, because the specification counts the waiting
 frame with it, as it counts the frame in progress at that loss.
@@ -391,8 +413,53 @@ counted in slots of the clean signal:
   that turn too fast for any header to pass and check the two restarts and the
   lock after them.
 
-These are estimates, not measurements. The second case leaves one slot of
-margin, so a decoder lag of more than one further frame would break it.
+The second case is the longest, and we have measured it on the large build
+with the other three ports keeping the decoder busy. Counted from the first
+slot after the lock on the false header, whose first symbol is ``x`` symbols
+after the true header, the first good packet leaves at
+
+::
+
+    7.72 slots + (4 x + D1 + W + D2) / 564
+
+where the fixed part is the four false frames (4 slots), the 512-symbol wait
+(3.63 slots, because the coarse loop's first block after the restart comes
+about 128 symbols into the wait and does not lengthen it) and the close of the
+first true frame (one slot and 13 symbols). D1 is the decoder's lag on the
+fourth false frame, W the time from the end of the wait to the next true
+header, and D2 the lag on the first true frame, all in samples. A job of 16
+iterations takes 1,684 cycles (about 112 samples) on the large build (see the
+decoder's design description), so D1 is at most four such jobs and D2 at most
+three and a short one. Even with every
+term at its maximum at once (x = 87, the last place the pattern fits in the
+information bits, and W a whole slot) the sum is 10.8 slots. The terms cannot
+all be at their maximum together, because the other ports' jobs come once a
+slot at one phase: when port 0's false frames wait behind them, its true
+frames, which close 4x samples earlier in the slot, do not, and the end of
+the wait is then tied to the other ports' phase.
+
+================================ ====== ====== =========
+run (large build, seed 7)        x      W      recovery
+================================ ====== ====== =========
+``tb_rec_barker_payload_busy``   53     0.63   9.69
+``tb_rec_barker_late_true``      42     0.87   9.44
+================================ ====== ====== =========
+
+W and the recovery are in slots, against the bound of 12. The late-true test
+reads W from STATUS. In the busy test
+we also took the unit's internal timing from its signals in a separate run of
+the same seed: D1 was 0.36 slot and D2 0.56 slot. Counting from the start of
+the slot in which the false lock is made, instead of the first slot after it,
+adds one slot.
+
+One state is not recovered from. A repeated payload that carries the idle
+header at one place can be locked to as a false idle header, and an idle header
+starts no frame, so there is never a decoder result to end the lock, and the
+true headers between the false ones are never searched. The unit test
+``fsync_beacon_idle_qpsk`` receives no true frame in 48 slots this way and is
+listed as a known issue. Leaving such a lock needs a new rule, for example a
+data header verified at another position while the lock finds only idle
+headers.
 
 The hold of the rotation and pairing costs at most one frame after a slip,
 because a clean header at another rotation scores 26 against a held metric
@@ -658,6 +725,8 @@ frame_tset         1     a time set fell between the header's tag and its
 frame_end          1     the waiting frame is closed, the cycle after the
                          next header found in lock
 frame_evm_err/ref  32    EVM sums of the frame, valid with ``frame_end``
+frame_unconf       1     the frame was closed at the second missing header,
+                         held from ``frame_end`` to the next close
 frame_abort        1     the open or waiting data frame is abandoned
 frame_boundary     1     last payload position of a slot in lock
 lock_state         2     search 0, verify 1, locked 2
