@@ -78,6 +78,11 @@ module cvt_cfc_corr #(
   reg wrapped_reg;
   wire [2*SAMPLE_W-1:0] history_data;
 
+  // The memory holds DEPTH words, fewer than the pointer can count. We limit
+  // the address to the last word so that no pointer value reads past it, and
+  // the equivalence proof then needs no invariant on the pointer.
+  wire [ADDR_W-1:0] history_addr = (pointer_reg > LAST_ADDR) ? LAST_ADDR : pointer_reg;
+
   always @(posedge clk) begin
     if (rst) begin
       pointer_reg <= {ADDR_W{1'b0}};
@@ -98,10 +103,10 @@ module cvt_cfc_corr #(
   ) u_history (
       .clk  (clk),
       .we   (s_valid),
-      .waddr(pointer_reg),
+      .waddr(history_addr),
       .wdata({delay_i_reg[SPACING-1], delay_q_reg[SPACING-1]}),
       .re   (s_valid),
-      .raddr(pointer_reg),
+      .raddr(history_addr),
       .rdata(history_data)
   );
 
