@@ -96,17 +96,10 @@ $(addprefix layout-,$(PNR_UNITS)): layout-%: synth-%
 # netlist against the synthesized one.
 EQ_BUDGET ?= 1800
 
-# Parts whose reference reads a memory past its last word, which only gives x
-# there: the pointer that addresses cvt_cfc_corr's history wraps at the last
-# word, and under golden_x: free the proof has to show that, which it does not
-# finish in its budget.
-EQ_X_DONT_CARE := cvt_cfc_corr
-
 eq_job = sed -e "s|@TOP@|$(2)|g" -e "s|@NET@|$(3)|" -e "s|@BUDGET@|$(EQ_BUDGET)|" \
-	-e "s|@X@|$(if $(filter $(2),$(EQ_X_DONT_CARE)),dont_care,free)|" \
 	-e "s|@LIBS@|$(call yaml_list,$(PNR_LIBS))|" $(abspath tools/$(4)) > $(1)/job.yaml; \
 	(cd $(1) && $(EQUIVALENCE) --config job.yaml > check.log 2>&1); code=$$?; \
-	if [ $$code -eq 0 ]; then echo "$(5): equal$(if $(filter $(2),$(EQ_X_DONT_CARE)),$(comma) x of the RTL as any value)"; \
+	if [ $$code -eq 0 ]; then echo "$(5): equal"; \
 	else echo "$(5): not proved (exit $$code)"; status=1; fi >> $(EQ_DIR)/proofs.txt
 
 $(addprefix eqcheck-,$(PNR_UNITS)): EQ_DIR = $(call unit_dir,$*)/equivalence
