@@ -67,23 +67,25 @@ module cvt_demap (
   localparam signed [ROUND_W-1:0] ROUND_MAX = 63;
   localparam [PN_W-1:0] PN_SEED = {PN_W{1'b1}};
 
-  // Scale schedule steps after frame_start
+  // Scale schedule steps after frame_start. The multiplier's operands are
+  // registered, so a product is ready three steps after its operands are
+  // chosen.
   localparam SCALE_STEPS = 7;
   localparam SC_LEAD = 0;
   localparam SC_INDEX = 1;
   localparam SC_TABLE = 2;
-  localparam SC_MUL = 3;
   localparam SC_PRODUCT = 5;
   localparam SC_NORM = 6;
 
   // Symbol schedule steps after sym_valid
-  localparam SYM_STEPS = 6;
+  localparam SYM_STEPS = 7;
   localparam ST_MUL_I = 0;
   localparam ST_MUL_Q = 1;
-  localparam ST_LLR_I = 2;
-  localparam ST_LLR_Q = 3;
-  localparam ST_VAR_I = 4;
-  localparam ST_VAR_Q = 5;
+  localparam ST_AMP_Q = 2;
+  localparam ST_LLR_I = 3;
+  localparam ST_LLR_Q = 4;
+  localparam ST_VAR_I = 5;
+  localparam ST_VAR_Q = 6;
 
   wire run = enable && !rst;
 
@@ -218,7 +220,6 @@ module cvt_demap (
   reg  [SCALE_STEPS-1:0] scale_step_reg;
   reg  [ TABLE_INDEX_W-1:0] table_index_reg;
   wire [MANT_W-1:0] table_value;
-  reg  [MANT_W-1:0] table_value_reg;
   reg  [ MANT_W-1:0] mantissa_reg;
   reg  [  RAIL_W-1:0] rail_i_reg;
   reg  [  RAIL_W-1:0] rail_q_reg;
@@ -226,31 +227,36 @@ module cvt_demap (
   reg  [   AMP_W-1:0] amp_reg;
   reg  [   MAG_W-1:0] amp_snap_reg;
 
-  reg  [  MANT_W-1:0] mul_a;
-  reg  [  RAIL_W-1:0] mul_b;
+  // Operand select. The table is read straight into the operand register, so
+  // the scale product keeps its old step.
+  reg  [  MANT_W-1:0] mul_a_reg;
+  reg  [  RAIL_W-1:0] mul_b_reg;
   wire [PRODUCT_W-1:0] mul_p;
 
-  always @(*) begin
-    if (scale_step_reg[SC_MUL]) begin
-      mul_a = table_value_reg;
-      mul_b = {1'b0, amp_snap_reg};
+  always @(posedge clk) begin
+    if (!run) begin
+      mul_a_reg <= {MANT_W{1'b0}};
+      mul_b_reg <= {RAIL_W{1'b0}};
+    end else if (scale_step_reg[SC_TABLE]) begin
+      mul_a_reg <= table_value;
+      mul_b_reg <= {1'b0, amp_snap_reg};
     end else if (sym_step_reg[ST_MUL_I]) begin
-      mul_a = mantissa_reg;
-      mul_b = rail_i_reg;
+      mul_a_reg <= mantissa_reg;
+      mul_b_reg <= rail_i_reg;
     end else if (sym_step_reg[ST_MUL_Q]) begin
-      mul_a = mantissa_reg;
-      mul_b = rail_q_reg;
+      mul_a_reg <= mantissa_reg;
+      mul_b_reg <= rail_q_reg;
     end else begin
-      mul_a = deviation_reg;
-      mul_b = {{(RAIL_W - DEV_W) {deviation_reg[DEV_W-1]}}, deviation_reg};
+      mul_a_reg <= deviation_reg;
+      mul_b_reg <= {{(RAIL_W - DEV_W) {deviation_reg[DEV_W-1]}}, deviation_reg};
     end
   end
 
   cvt_mul12x16 u_mul (
       .clk(clk),
       .en (1'b1),
-      .a  (mul_a),
-      .b  (mul_b),
+      .a  (mul_a_reg),
+      .b  (mul_b_reg),
       .p  (mul_p)
   );
 
@@ -265,14 +271,18 @@ module cvt_demap (
   reg [LEAD_W-1:0] var_lead_reg;
   reg [LEAD_W-1:0] product_lead_reg;
   reg [SCALE_PRODUCT_W-1:0] scale_product_reg;
-  reg [SHIFT_W-1:0] shift_reg;
+  reg [SHIFT_W-1:0] shift_less_reg;
+  reg shift_zero_reg;
 
   wire [SCALE_PRODUCT_W-1:0] scale_product = mul_p[SCALE_PRODUCT_W-1:0];
   wire [LEAD_W-1:0] product_lead_raw = leading_one(
       {{(VAR_W - SCALE_PRODUCT_W) {1'b0}}, scale_product}
   );
   wire [LEAD_W-1:0] product_lead = (product_lead_raw < 5'd10) ? 5'd10 : product_lead_raw;
-  wire signed [LEAD_W+2:0] shift_wide = 7'sd19 + $signed(
+  // The rounding shift is 19 + lead(var) - lead(product), limited to 0..31.
+  // We keep it less one and a flag for zero, so the symbol path shifts by a
+  // register with no decrement in front.
+  wire signed [LEAD_W+2:0] shift_less_wide = 7'sd18 + $signed(
       {2'b00, var_lead_reg}
   ) - $signed(
       {2'b00, product_lead_reg}
@@ -285,11 +295,11 @@ module cvt_demap (
       amp_snap_reg      <= AMP_RESET[AMP_W-2:AMP_FRAC_W];
       var_lead_reg      <= {LEAD_W{1'b0}};
       table_index_reg   <= {TABLE_INDEX_W{1'b0}};
-      table_value_reg   <= {MANT_W{1'b0}};
       scale_product_reg <= {SCALE_PRODUCT_W{1'b0}};
       product_lead_reg  <= {LEAD_W{1'b0}};
       mantissa_reg      <= {MANT_W{1'b0}};
-      shift_reg         <= {SHIFT_W{1'b0}};
+      shift_less_reg    <= {SHIFT_W{1'b0}};
+      shift_zero_reg    <= 1'b1;
     end else begin
       scale_step_reg <= {scale_step_reg[SCALE_STEPS-2:0], frame_start};
 
@@ -306,11 +316,6 @@ module cvt_demap (
         table_index_reg <= bits_below_lead(var_snap_reg, var_lead_reg);
       end
 
-      // The table output is registered so the multiplier starts from a register
-      if (scale_step_reg[SC_TABLE]) begin
-        table_value_reg <= table_value;
-      end
-
       if (scale_step_reg[SC_PRODUCT]) begin
         scale_product_reg <= scale_product;
         product_lead_reg  <= product_lead;
@@ -318,9 +323,9 @@ module cvt_demap (
 
       if (scale_step_reg[SC_NORM]) begin
         mantissa_reg <= mantissa_of(scale_product_reg, product_lead_reg);
-        if (shift_wide < 0) shift_reg <= {SHIFT_W{1'b0}};
-        else if (shift_wide > SHIFT_MAX) shift_reg <= SHIFT_MAX[SHIFT_W-1:0];
-        else shift_reg <= shift_wide[SHIFT_W-1:0];
+        shift_zero_reg <= (shift_less_wide < 0);
+        if (shift_less_wide > SHIFT_MAX - 1) shift_less_reg <= SHIFT_MAX[SHIFT_W-1:0] - 1'b1;
+        else shift_less_reg <= shift_less_wide[SHIFT_W-1:0];
       end
     end
   end
@@ -352,7 +357,7 @@ module cvt_demap (
   // The I update lands before the Q deviation is formed, so the Q deviation
   // sees the mean that already includes the I value of the same symbol.
   wire update_amp_i = sym_step_reg[ST_MUL_Q];
-  wire update_amp_q = sym_step_reg[ST_LLR_I] && two_rails;
+  wire update_amp_q = sym_step_reg[ST_AMP_Q] && two_rails;
   wire [MAG_W-1:0] amp_input = mag_reg;
   // The low bits are dropped by the forgetting factor
   /* verilator lint_off UNUSEDSIGNAL */
@@ -404,8 +409,8 @@ module cvt_demap (
   // The value is kept one bit wider with the rounding bit at the bottom, so
   // the next stage adds it without a second variable shift.
   wire signed [ROUND_W-1:0] product_wide = {mul_p[PRODUCT_W-1], mul_p};
-  wire signed [ROUND_W-1:0] product_shifted = product_wide >>> (shift_reg - 1'b1);
-  wire [ROUND_W-1:0] round_next = (shift_reg == {SHIFT_W{1'b0}}) ? {mul_p, 1'b0} : product_shifted;
+  wire signed [ROUND_W-1:0] product_shifted = product_wide >>> shift_less_reg;
+  wire [ROUND_W-1:0] round_next = shift_zero_reg ? {mul_p, 1'b0} : product_shifted;
 
   wire signed [ROUND_W-1:0] rounded = ($signed(
       round_reg
