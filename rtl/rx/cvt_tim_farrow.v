@@ -47,47 +47,24 @@ module cvt_tim_farrow (
   wire signed [  WIDE_W-1:0] sum2 = a + c - (b <<< 1);
   wire signed [  WIDE_W-1:0] sum1 = (c <<< 2) + (c <<< 1) - (a <<< 1) - (b <<< 1) - b - d;
 
-  reg signed  [SAMPLE_W-1:0] s3_reg;
   reg signed  [SAMPLE_W-1:0] s2_reg;
   reg signed  [SAMPLE_W-1:0] s1_reg;
 
   always @(posedge clk) begin
     if (start) begin
-      s3_reg <= saturate(sum3);
       s2_reg <= saturate(sum2);
       s1_reg <= saturate(sum1);
     end
   end
 
   // Horner steps
-  reg signed [SAMPLE_W-1:0] horner_reg;
-  reg signed [11:0] mul_a;
-  reg signed [SAMPLE_W-1:0] mul_b;
+  // Each partial result goes straight into the multiplier's operand register,
+  // so no select sits in front of the multiplier. The operands hold between
+  // steps, and a product is read only two cycles after its operands change.
+  reg signed [11:0] mul_a_reg;
+  reg signed [SAMPLE_W-1:0] mul_b_reg;
   wire signed [PRODUCT_W-1:0] product;
   wire signed [11:0] mu_signed = {1'b0, mu};
-
-  always @(*) begin
-    mul_a = 12'sd0;
-    mul_b = {SAMPLE_W{1'b0}};
-    if (step_reg[0]) begin
-      mul_a = mu_signed;
-      mul_b = s3_reg;
-    end else if (step_reg[3] || step_reg[6]) begin
-      mul_a = mu_signed;
-      mul_b = horner_reg;
-    end else if (step_reg[9]) begin
-      mul_a = SIXTH;
-      mul_b = horner_reg;
-    end
-  end
-
-  cvt_mul12x16 u_mul (
-      .clk(clk),
-      .en (1'b1),
-      .a  (mul_a),
-      .b  (mul_b),
-      .p  (product)
-  );
 
   wire signed [  WIDE_W-1:0] product_mu = {{3{product[PRODUCT_W-1]}}, product[PRODUCT_W-1:11]};
   wire signed [  WIDE_W-1:0] s2_wide = {{4{s2_reg[SAMPLE_W-1]}}, s2_reg};
@@ -97,19 +74,32 @@ module cvt_tim_farrow (
   reg signed  [SAMPLE_W-1:0] y_reg;
 
   always @(posedge clk) begin
+    if (start) begin
+      mul_a_reg <= mu_signed;
+      mul_b_reg <= saturate(sum3);
+    end
     if (step_reg[2]) begin
-      horner_reg <= saturate(product_mu + (s2_wide <<< 1) + s2_wide);
+      mul_b_reg <= saturate(product_mu + (s2_wide <<< 1) + s2_wide);
     end
     if (step_reg[5]) begin
-      horner_reg <= saturate(product_mu + s1_wide);
+      mul_b_reg <= saturate(product_mu + s1_wide);
     end
     if (step_reg[8]) begin
-      horner_reg <= saturate(product_mu);
+      mul_a_reg <= SIXTH;
+      mul_b_reg <= saturate(product_mu);
     end
     if (step_reg[11]) begin
       y_reg <= saturate(x0_wide + (correction <<< 3));
     end
   end
+
+  cvt_mul12x16 u_mul (
+      .clk(clk),
+      .en (1'b1),
+      .a  (mul_a_reg),
+      .b  (mul_b_reg),
+      .p  (product)
+  );
 
   assign y_valid = step_reg[12];
   assign y = y_reg;
