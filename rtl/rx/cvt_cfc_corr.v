@@ -129,9 +129,6 @@ module cvt_cfc_corr #(
   // Running lag sums, one per sample phase
   reg signed [SUM_W-1:0] sum_i_reg[0:SPACING-1];
   reg signed [SUM_W-1:0] sum_q_reg[0:SPACING-1];
-  // Current sum S(k) / 16 for the multiplier. With at most 16 lags |S| < 2^19, so bit 20 only copies bit 19.
-  reg signed [SAMPLE_W-1:0] current_i_reg;
-  reg signed [SAMPLE_W-1:0] current_q_reg;
 
   wire signed [SUM_W-1:0] newest_i_wide = {
     {(SUM_W - SAMPLE_W) {delay_i_reg[SPACING-1][SAMPLE_W-1]}}, delay_i_reg[SPACING-1]
@@ -150,8 +147,6 @@ module cvt_cfc_corr #(
         sum_i_reg[tap] <= {SUM_W{1'b0}};
         sum_q_reg[tap] <= {SUM_W{1'b0}};
       end
-      current_i_reg <= {SAMPLE_W{1'b0}};
-      current_q_reg <= {SAMPLE_W{1'b0}};
     end else if (step_reg[0]) begin
       sum_i_reg[0] <= next_i;
       sum_q_reg[0] <= next_q;
@@ -159,37 +154,32 @@ module cvt_cfc_corr #(
         sum_i_reg[tap] <= sum_i_reg[tap-1];
         sum_q_reg[tap] <= sum_q_reg[tap-1];
       end
-      current_i_reg <= next_i[SUM_W-2:4];
-      current_q_reg <= next_q[SUM_W-2:4];
     end
   end
 
-  // Products z conj(S): steps 2 and 3
-  wire signed [SAMPLE_W-1:0] sum_i_short = current_i_reg;
-  wire signed [SAMPLE_W-1:0] sum_q_short = current_q_reg;
+  // Products z conj(S): operands chosen at steps 1 and 2
+  // The multiplier takes S(k) / 16. With at most 16 lags |S| < 2^19, so bit
+  // 20 only copies bit 19. The sum operands are taken from the adder in the
+  // step that updates the sums, so registering the operands costs no step.
+  wire signed [SAMPLE_W-1:0] next_i_short = next_i[SUM_W-2:4];
+  wire signed [SAMPLE_W-1:0] next_q_short = next_q[SUM_W-2:4];
   wire signed [11:0] z_i_short = z_i_reg[SAMPLE_W-1:4];
   wire signed [11:0] z_q_short = z_q_reg[SAMPLE_W-1:4];
 
-  reg signed [11:0] a_first;
-  reg signed [SAMPLE_W-1:0] b_first;
-  reg signed [11:0] a_second;
-  reg signed [SAMPLE_W-1:0] b_second;
+  reg signed [11:0] a_first_reg;
+  reg signed [SAMPLE_W-1:0] b_first_reg;
+  reg signed [11:0] a_second_reg;
+  reg signed [SAMPLE_W-1:0] b_second_reg;
 
-  always @(*) begin
-    a_first  = 12'sd0;
-    b_first  = {SAMPLE_W{1'b0}};
-    a_second = 12'sd0;
-    b_second = {SAMPLE_W{1'b0}};
-    if (step_reg[1]) begin
-      a_first  = z_i_short;
-      b_first  = sum_i_short;
-      a_second = z_q_short;
-      b_second = sum_q_short;
-    end else if (step_reg[2]) begin
-      a_first  = z_q_short;
-      b_first  = sum_i_short;
-      a_second = z_i_short;
-      b_second = sum_q_short;
+  always @(posedge clk) begin
+    if (step_reg[0]) begin
+      a_first_reg  <= z_i_short;
+      b_first_reg  <= next_i_short;
+      a_second_reg <= z_q_short;
+      b_second_reg <= next_q_short;
+    end else if (step_reg[1]) begin
+      a_first_reg  <= z_q_short;
+      a_second_reg <= z_i_short;
     end
   end
 
@@ -199,16 +189,16 @@ module cvt_cfc_corr #(
   cvt_mul12x16 u_mul_first (
       .clk(clk),
       .en (1'b1),
-      .a  (a_first),
-      .b  (b_first),
+      .a  (a_first_reg),
+      .b  (b_first_reg),
       .p  (p_first)
   );
 
   cvt_mul12x16 u_mul_second (
       .clk(clk),
       .en (1'b1),
-      .a  (a_second),
-      .b  (b_second),
+      .a  (a_second_reg),
+      .b  (b_second_reg),
       .p  (p_second)
   );
 
