@@ -78,10 +78,9 @@ module cvt_hb_decim (
   // Delay lines, newest sample in the low word
   wire [LINE_W-1:0] line_i[1:STAGES];
   wire [LINE_W-1:0] line_q[1:STAGES];
-  wire [TAG_W-1:0] newest_tag[0:STAGES];
-  wire [TAG_W-1:0] output_tag[1:STAGES];
+  wire [TAG_W-1:0] output_tag[0:STAGES];
 
-  assign newest_tag[0] = s_tag;
+  assign output_tag[0] = s_tag;
 
   genvar stage;
   generate
@@ -94,30 +93,33 @@ module cvt_hb_decim (
       wire                push_later = (stage > 1) && sum_done && (sum_stage_reg == stage - 1);
       wire [SAMPLE_W-1:0] upstream_i = (stage == 1) ? s_i : sum_i;
       wire [SAMPLE_W-1:0] upstream_q = (stage == 1) ? s_q : sum_q;
-      localparam [TAG_W-1:0] UPSTREAM_DELAY = (stage == 1) ? 0 : ((CENTRE << stage) >> 2);
-      wire [TAG_W-1:0] upstream_tag = newest_tag[stage-1] - UPSTREAM_DELAY;
-      // Tag of this stage's output sample, kept beside the newest tag so the
-      // output needs no subtraction of its own
-      localparam [TAG_W-1:0] OUTPUT_DELAY = UPSTREAM_DELAY + (CENTRE << (stage - 1));
-      wire [TAG_W-1:0] upstream_output_tag = newest_tag[stage-1] - OUTPUT_DELAY;
+      localparam [TAG_W-1:0] GROUP_DELAY = CENTRE << (stage - 1);
 
       always @(posedge clk) begin
         if (rst) begin
           line_i_reg <= {LINE_W{1'b0}};
           line_q_reg <= {LINE_W{1'b0}};
           tag_reg <= {TAG_W{1'b0}};
-          output_tag_reg <= {TAG_W{1'b0}};
         end else if ((log2f >= stage) && (push_first || push_later)) begin
           line_i_reg <= {line_i_reg[LINE_W-SAMPLE_W-1:0], upstream_i};
           line_q_reg <= {line_q_reg[LINE_W-SAMPLE_W-1:0], upstream_q};
-          tag_reg <= upstream_tag;
-          output_tag_reg <= upstream_output_tag;
+          tag_reg <= output_tag[stage-1];
+        end
+      end
+
+      // Output tag of the stage, one cycle behind its newest tag. Its readers
+      // (the next stage's push and the output) come ten or more cycles after
+      // a push, so the subtraction gets a cycle of its own with no select.
+      always @(posedge clk) begin
+        if (rst) begin
+          output_tag_reg <= {TAG_W{1'b0}};
+        end else begin
+          output_tag_reg <= tag_reg - GROUP_DELAY;
         end
       end
 
       assign line_i[stage] = line_i_reg;
       assign line_q[stage] = line_q_reg;
-      assign newest_tag[stage] = tag_reg;
       assign output_tag[stage] = output_tag_reg;
     end
   endgenerate
