@@ -78,32 +78,27 @@ module cvt_rxfe_mf (
     end
   end
 
-  // Issue sequence: nine cycles after each new sample
-  reg [ISSUES-1:0] issue_reg;
+  // Issue sequence: nine cycles after each new sample. The count runs 0 to 8
+  // while issuing and rests at 9, so the tap indexes below are its bits.
+  localparam [3:0] ISSUE_IDLE = ISSUES;
+  reg [3:0] issue_count_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      issue_reg <= {ISSUES{1'b0}};
-    end else begin
-      issue_reg <= {issue_reg[ISSUES-2:0], s_valid};
+      issue_count_reg <= ISSUE_IDLE;
+    end else if (s_valid) begin
+      issue_count_reg <= 4'd0;
+    end else if (issue_count_reg != ISSUE_IDLE) begin
+      issue_count_reg <= issue_count_reg + 4'd1;
     end
   end
 
-  reg [3:0] issue_index;
-  integer step;
-  always @(*) begin
-    issue_index = 4'd0;
-    for (step = 0; step < ISSUES; step = step + 1) begin
-      if (issue_reg[step]) issue_index = step[3:0];
-    end
-  end
-
-  wire issuing = |issue_reg;
+  wire issuing = (issue_count_reg != ISSUE_IDLE);
 
   // Multiplier A takes pairs 0 to 7 and then the centre, B takes pairs 8 to 15
-  wire centre_step = (issue_index == ISSUES - 1);
-  wire [4:0] index_a = centre_step ? 5'd16 : {1'b0, issue_index};
-  wire [4:0] index_b = {1'b0, issue_index} + 5'd8;
+  wire centre_step = issue_count_reg[3];
+  wire [4:0] index_a = {issue_count_reg[3], 1'b0, issue_count_reg[2:0]};
+  wire [4:0] index_b = {2'b01, issue_count_reg[2:0]};
 
   // The pair sum is halved to fit the multiplier, so its LSB is dropped
   function automatic [SAMPLE_W-1:0] pair_half;
@@ -149,7 +144,7 @@ module cvt_rxfe_mf (
       last_pipe_reg  <= 3'b000;
     end else begin
       valid_pipe_reg <= {valid_pipe_reg[1:0], issuing};
-      first_pipe_reg <= {first_pipe_reg[0], issue_reg[0]};
+      first_pipe_reg <= {first_pipe_reg[0], issue_count_reg == 4'd0};
       last_pipe_reg  <= {last_pipe_reg[1:0], centre_step && issuing};
     end
   end
@@ -263,6 +258,18 @@ module cvt_rxfe_mf (
     end
   endfunction
 
+  // Output tag, formed well ahead of the output so the subtraction has a
+  // cycle of its own
+  reg [TAG_W-1:0] output_tag_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      output_tag_reg <= {TAG_W{1'b0}};
+    end else begin
+      output_tag_reg <= tag_reg - ({{(TAG_W - 5) {1'b0}}, 5'd16} << log2f);
+    end
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       m_valid <= 1'b0;
@@ -274,7 +281,7 @@ module cvt_rxfe_mf (
       if (total_done_reg) begin
         m_i   <= shift_saturate(total_i_reg);
         m_q   <= shift_saturate(total_q_reg);
-        m_tag <= tag_reg - ({{(TAG_W - 5) {1'b0}}, 5'd16} << log2f);
+        m_tag <= output_tag_reg;
       end
     end
   end
