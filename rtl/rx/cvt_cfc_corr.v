@@ -97,13 +97,25 @@ module cvt_cfc_corr #(
     end
   end
 
+  // The word read at a sample is written back one cycle later, at step 1,
+  // from a local copy of the address. The memory's write enables then hang on
+  // the step register rather than on s_valid, which comes from the power
+  // stage. The same word is next read 4M samples later.
+  reg [ADDR_W-1:0] write_addr_reg;
+
+  always @(posedge clk) begin
+    if (s_valid) begin
+      write_addr_reg <= history_addr;
+    end
+  end
+
   cvt_ram_1r1w #(
       .WIDTH(2 * SAMPLE_W),
       .DEPTH(DEPTH)
   ) u_history (
       .clk  (clk),
-      .we   (s_valid),
-      .waddr(history_addr),
+      .we   (step_reg[0]),
+      .waddr(write_addr_reg),
       .wdata({delay_i_reg[SPACING-1], delay_q_reg[SPACING-1]}),
       .re   (s_valid),
       .raddr(history_addr),
