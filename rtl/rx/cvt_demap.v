@@ -51,6 +51,7 @@ module cvt_demap (
   localparam DEV_W = 12;
   localparam SQUARE_W = 23;
   localparam LEAD_W = 5;
+  localparam PRODUCT_SHIFT_W = 4;
   localparam TABLE_INDEX_W = 6;
   localparam MANT_W = 12;
   localparam PRODUCT_W = 28;
@@ -115,13 +116,13 @@ module cvt_demap (
 
   function [MANT_W-1:0] mantissa_of;
     input [SCALE_PRODUCT_W-1:0] value;
-    input [LEAD_W-1:0] lead;
+    input [PRODUCT_SHIFT_W-1:0] shift;
     // The shifted product is below 2^11 by construction
     /* verilator lint_off UNUSEDSIGNAL */
     reg [SCALE_PRODUCT_W-1:0] shifted;
     /* verilator lint_on UNUSEDSIGNAL */
     begin
-      shifted = value >> (lead - 5'd10);
+      shifted = value >> shift;
       mantissa_of = shifted[MANT_W-1:0];
     end
   endfunction
@@ -269,7 +270,7 @@ module cvt_demap (
   reg [VAR_W-1:0] var_reg;
   reg [VAR_W-1:0] var_snap_reg;
   reg [LEAD_W-1:0] var_lead_reg;
-  reg [LEAD_W-1:0] product_lead_reg;
+  reg [PRODUCT_SHIFT_W-1:0] product_shift_reg;
   reg [SCALE_PRODUCT_W-1:0] scale_product_reg;
   reg [SHIFT_W-1:0] shift_less_reg;
   reg shift_zero_reg;
@@ -278,14 +279,17 @@ module cvt_demap (
   wire [LEAD_W-1:0] product_lead_raw = leading_one(
       {{(VAR_W - SCALE_PRODUCT_W) {1'b0}}, scale_product}
   );
-  wire [LEAD_W-1:0] product_lead = (product_lead_raw < 5'd10) ? 5'd10 : product_lead_raw;
+  // The product's lead, at least 10, is kept as its distance above 10, which
+  // is the shift that normalizes the product (at most 15 in 26 bits)
+  wire [PRODUCT_SHIFT_W-1:0] product_shift = (product_lead_raw < 5'd10) ? {PRODUCT_SHIFT_W{1'b0}} :
+      product_lead_raw[PRODUCT_SHIFT_W-1:0] - 4'd10;
   // The rounding shift is 19 + lead(var) - lead(product), limited to 0..31.
   // We keep it less one and a flag for zero, so the symbol path shifts by a
   // register with no decrement in front.
-  wire signed [LEAD_W+2:0] shift_less_wide = 7'sd18 + $signed(
+  wire signed [LEAD_W+2:0] shift_less_wide = 7'sd8 + $signed(
       {2'b00, var_lead_reg}
   ) - $signed(
-      {2'b00, product_lead_reg}
+      {3'b000, product_shift_reg}
   );
 
   always @(posedge clk) begin
@@ -296,7 +300,7 @@ module cvt_demap (
       var_lead_reg      <= {LEAD_W{1'b0}};
       table_index_reg   <= {TABLE_INDEX_W{1'b0}};
       scale_product_reg <= {SCALE_PRODUCT_W{1'b0}};
-      product_lead_reg  <= {LEAD_W{1'b0}};
+      product_shift_reg <= {PRODUCT_SHIFT_W{1'b0}};
       mantissa_reg      <= {MANT_W{1'b0}};
       shift_less_reg    <= {SHIFT_W{1'b0}};
       shift_zero_reg    <= 1'b1;
@@ -318,11 +322,11 @@ module cvt_demap (
 
       if (scale_step_reg[SC_PRODUCT]) begin
         scale_product_reg <= scale_product;
-        product_lead_reg  <= product_lead;
+        product_shift_reg <= product_shift;
       end
 
       if (scale_step_reg[SC_NORM]) begin
-        mantissa_reg <= mantissa_of(scale_product_reg, product_lead_reg);
+        mantissa_reg <= mantissa_of(scale_product_reg, product_shift_reg);
         shift_zero_reg <= (shift_less_wide < 0);
         if (shift_less_wide > SHIFT_MAX - 1) shift_less_reg <= SHIFT_MAX[SHIFT_W-1:0] - 1'b1;
         else shift_less_reg <= shift_less_wide[SHIFT_W-1:0];
