@@ -28,16 +28,8 @@ module cvt_rxfe (
   localparam ADC_W = `CVT_ADC_W;
   localparam TAG_W = `CVT_TAG_W;
 
-  // The enable holds the whole receive chain in reset. The filters take it
-  // through a register of their own, so that they hang on a local copy rather
-  // than on the port's reset tree, and they clear one edge later. The outputs
-  // are still closed by the reset itself.
-  wire held = rst || !enable;
-  reg  local_rst_reg;
-
-  always @(posedge clk) begin
-    local_rst_reg <= held;
-  end
+  // The enable holds the whole receive chain in reset
+  wire                          local_rst = rst || !enable;
 
   wire       [`CVT_LOG2F_W-1:0] log2f = cfg[`CVT_CFG_LOG2F];
   wire       [            15:0] agc_gain = cfg[`CVT_CFG_AGC_GAIN];
@@ -54,7 +46,7 @@ module cvt_rxfe (
   reg signed [    SAMPLE_W-1:0] sample_q_reg;
 
   always @(posedge clk) begin
-    if (local_rst_reg) begin
+    if (local_rst) begin
       sample_valid_reg <= 1'b0;
       sample_i_reg <= {SAMPLE_W{1'b0}};
       sample_q_reg <= {SAMPLE_W{1'b0}};
@@ -77,7 +69,7 @@ module cvt_rxfe (
 
   cvt_hb_decim u_decim (
       .clk    (clk),
-      .rst    (local_rst_reg),
+      .rst    (local_rst),
       .log2f  (log2f),
       .s_valid(sample_valid_reg),
       .s_i    (sample_i_reg),
@@ -97,7 +89,7 @@ module cvt_rxfe (
 
   cvt_rxfe_dc u_dc (
       .clk    (clk),
-      .rst    (local_rst_reg),
+      .rst    (local_rst),
       .s_valid(decim_valid),
       .s_i    (decim_i),
       .s_q    (decim_q),
@@ -118,7 +110,7 @@ module cvt_rxfe (
 
   cvt_rxfe_agc u_agc (
       .clk        (clk),
-      .rst        (local_rst_reg),
+      .rst        (local_rst),
       .gain_code  (agc_gain),
       .s_valid    (dc_valid),
       .s_i        (dc_i),
@@ -136,7 +128,7 @@ module cvt_rxfe (
 
   cvt_rxfe_mf u_mf (
       .clk    (clk),
-      .rst    (local_rst_reg),
+      .rst    (local_rst),
       .log2f  (log2f),
       .s_valid(agc_valid),
       .s_i    (agc_i),
@@ -148,7 +140,7 @@ module cvt_rxfe (
       .m_tag  (m_tag)
   );
 
-  assign m_valid = mf_valid && !held;
-  assign signal_step = agc_signal_step && !held;
+  assign m_valid = mf_valid && !local_rst;
+  assign signal_step = agc_signal_step && !local_rst;
 
 endmodule
