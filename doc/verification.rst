@@ -907,9 +907,10 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
      - 1,997 packets per port of 2,000 frames at 16 iterations (the first three
        frames of each port arrive before lock), receive host ready half of the
        time, no RX_OVERFLOW and no DEC_HOSTDROP: met
-   * - ``make synth BUILD=large``, committed RTL
-     - 343,049 cells (93,859 registers), the clock estimated missed by 191 ps
-       on a path into the demapper's multiplier (see the known issues)
+   * - ``make synth BUILD=large``, commit 20aa5aa, two runs
+     - 342,989 cells (94,387 registers), the clock estimated missed by 40 ps
+       on a path from ``s_axis_tx_tdata`` into the transmit queue's launch
+       check (see the known issues)
    * - ``make run-tb_launch_sweep BUILD=small SEED=7``
      - 225 steps, 450 frames on their samples, every event phase with every
        modulation and F; 30 s alone, 120 s with another simulation running
@@ -1196,10 +1197,11 @@ of the coarse frequency unit as a whole gave no answer in 30 minutes, so its
 power, correlation and arctangent modules keep their own modules and ports in
 the unit's netlist and are proved alone. The rest of the unit is proved with
 them as black boxes, and the routed netlist is proved against the synthesized
-one. In the correlation
-module an unknown value of the RTL may take any value in the netlist. The only
-one is a read of the 40-word history memory past its last word, which the
-history pointer never makes because it wraps at the last word.
+one. Every proof treats an unknown value of the RTL as one that the netlist
+must match whatever it is, so no proof may rest on a read past the end of a
+memory. The correlation module's 40-word history sits on a 6-bit pointer, and
+its address is limited to the last word in the RTL. No value of the pointer
+then reads past the memory, and the proof needs no invariant on the pointer.
 
 The gate-level check (``make gate BUILD=small``) synthesizes the whole small
 build and simulates the netlist with every register unknown at the start and no
@@ -1218,13 +1220,13 @@ three cores of a loaded machine) routed every net of every unit with no router
 violation and no port delay left untimed, met setup and hold at both corners
 and proved every unit equal to its RTL. Slacks
 are in picoseconds after extraction, WC being the slow corner and BC the fast
-one, and cells are counted after synthesis. The rows of ``cvt_rxfe`` and
-``cvt_fsync`` come from a later run of the changed units alone (``make -j3
-unit-cvt_rxfe unit-cvt_fsync unit-cvt_cfc BUILD=small NUM_CORES=1``), and the
-row of ``cvt_cfc`` from one after its last change (``make unit-cvt_cfc
-BUILD=small NUM_CORES=3``). The frame synchronizer and the timing loop changed
-after those runs, and their rows come from ``make unit-cvt_fsync BUILD=small``
-and ``make unit-cvt_tim BUILD=small`` (``NUM_CORES=2``) on the committed RTL.
+one, and cells are counted after synthesis. The frame synchronizer changed
+after that run, and its row comes from ``make unit-cvt_fsync BUILD=small
+NUM_CORES=2`` on the committed RTL. The rows of ``cvt_rxfe``, ``cvt_cfc``,
+``cvt_tim`` and ``cvt_demap`` come from runs of those units alone after their
+multipliers took registered operands and the filters' tags moved a cycle ahead
+(``make unit-<unit> BUILD=small NUM_CORES=2``), the timing loop on commit
+5f8d863 and the other three on 20aa5aa.
 No other unit's RTL changed after its run.
 
 ============== ====== ====== ======== ======= ======== ======= ===========
@@ -1236,12 +1238,12 @@ unit           cells  nets   setup WC hold WC setup BC hold BC equivalence
 ``cvt_txq``    4707   8563   42.6     77.6    299.6    11.5    equal
 ``cvt_enc``    2835   5141   152.0    80.0    341.8    9.3     equal
 ``cvt_mod``    9655   18239  33.1     73.9    291.9    9.4     equal
-``cvt_rxfe``   17177  28126  69.3     72.6    306.7    8.7     equal
-``cvt_cfc``    13420  20113  38.1     69.2    573.7    9.5     equal
+``cvt_rxfe``   17488  28355  64.8     68.9    301.0    9.6     equal
+``cvt_cfc``    13363  19902  16.6     68.0    567.7    8.7     equal
 ``cvt_ffc``    4483   6676   21.2     74.6    563.8    10.0    equal
-``cvt_tim``    6582   10505  40.4     73.1    575.9    9.6     equal
+``cvt_tim``    6541   10465  27.6     76.9    577.2    9.0     equal
 ``cvt_fsync``  13539  22792  75.9     78.4    601.3    9.3     equal
-``cvt_demap``  2790   5448   71.5     77.4    328.4    8.8     equal
+``cvt_demap``  2869   5763   90.3     74.4    341.4    9.8     equal
 ============== ====== ====== ======== ======= ======== ======= ===========
 
 ``make gate BUILD=small`` on the committed RTL synthesized 122,470 cells, and both gate-level runs
@@ -1383,21 +1385,25 @@ missed too, and these weaknesses are known.
        decoder does not correct, which points to the symbols ahead of the frame
        synchronizer. No change that meets the target has been shown yet.
    * - whole-design timing margin
-     - ``make synth BUILD=large`` on the committed RTL estimates the clock
-       missed by 191 ps (343,049 cells), the latest path running from the
-       demapper's scale step register of port 0 into its multiplier. The best
-       figure was met with 0 ps to spare, on the RTL before the last receive
-       changes. Since then the estimate has moved between misses of 58 and 237
-       ps with changes far from its latest path, because synthesis times the
-       whole design against an estimate of its wires, and the late paths lie
-       in the receive datapath's multipliers. Two attempts were made on this
-       clock: the strobe and the converter samples registered once at the top,
-       and the reset registered and replicated per unit. The reset copies
-       removed the paths from ``rst`` (the same RTL without them is estimated
-       237 ps short on a path from ``rst`` into the coarse frequency unit), but
-       not the misses in the datapath. Every unit meets both corners after its
-       own layout (``make pnr BUILD=small``). A further stage in the
-       multipliers' inputs would be the next step.
+     - ``make synth BUILD=large`` on commit 20aa5aa estimates the clock missed
+       by 40 ps (342,989 cells, the same in two runs), the latest path running
+       from ``s_axis_tx_tdata`` into the launch check of the transmit queue, a
+       32-bit difference taken straight from the pins. Before the demapper,
+       coarse correlation and interpolator started their multipliers from
+       registers, and the decimator and matched filter formed their tags a
+       cycle ahead, the estimate was 191 ps short, into the demapper's
+       multiplier. Synthesis builds every path that fits just fast enough, so
+       the estimate sits near zero and moves by tens of ps with changes far
+       from its latest path (misses of 14 to 76 ps were seen on copies with
+       further changes outside these files). The later paths lie in the
+       operand selects of the coarse and fine loop multipliers, the timing
+       loop and the power stage, the AGC's shift, the event counters, the
+       register file's write decode and the launch checks. With those changed
+       on a copy the estimate was still 53 ps short, on a path from the port's
+       reset copy through the front end's output valid into the power stage's
+       operand select, so that select needs its own register too. A spare of
+       100 ps is not yet shown. Every unit meets both corners after its own
+       layout (see Layout, equivalence and gate level).
    * - recovery bound margin
      - Worked step by step, a port locked on a false header can deliver its
        first good packet 12.2 slots after a clean signal starts when the first
