@@ -1225,8 +1225,9 @@ after that run, and its row comes from ``make unit-cvt_fsync BUILD=small
 NUM_CORES=2`` on the committed RTL. The rows of ``cvt_rxfe``, ``cvt_cfc``,
 ``cvt_tim`` and ``cvt_demap`` come from runs of those units alone after their
 multipliers took registered operands and the filters' tags moved a cycle ahead
-(``make unit-<unit> BUILD=small NUM_CORES=2``), the timing loop on commit
-5f8d863 and the other three on 20aa5aa.
+(``make unit-<unit> BUILD=small NUM_CORES=2``): the timing loop on commit
+5f8d863, the coarse unit and the demapper on dc5318b and the front end on
+20aa5aa.
 No other unit's RTL changed after its run.
 
 ============== ====== ====== ======== ======= ======== ======= ===========
