@@ -108,8 +108,8 @@ CTRL register. A cleared enable holds that half alone in reset:
 
 * transmit half disabled: ``tready`` of the port is low, the frames it holds
   (ingest buffer, encoder job, launch queue, armed launch) are discarded and
-  counted in TX_REFUSED, a frame being sent stops at once, the stream ends and
-  the DAC outputs are zero;
+  counted in TX_REFUSED, and the stream stops at once with no closing header
+  (see "Stream end"), so the DAC outputs are zero;
 * receive half disabled: the chain from the converter to the demapper is held in
   reset, a frame that is not yet complete is abandoned and its slot freed, and
   frames already complete are still decoded and delivered. A frame is complete
@@ -117,8 +117,16 @@ CTRL register. A cleared enable holds that half alone in reset:
   written but that still waits for its close is abandoned like one still being
   received.
 
-Setting the enable again starts the half from its reset state. The first frame
-after a transmit enable starts a new stream.
+Setting the enable again starts the half from its reset state.
+
+For the transmit half, let W be the edge of the later handshake of the CTRL
+write. A write that clears TX_EN takes effect in the cycle after edge W:
+``tready`` of the port is low from then on, so the last word it can take is
+the one at edge W, and ``dac_i`` and ``dac_q`` of the port are zero from edge
+W + 1. A write that sets TX_EN raises ``tready`` in the cycle after edge W, so
+the first word can be taken at edge W + 1. The first frame after a transmit
+enable starts a new stream. No limit from the stream before the disable
+applies to it, because that stream left nothing on the DAC.
 
 Time base
 ---------
@@ -236,7 +244,8 @@ whole up to its ``tlast``.
 
 The port's committed transmit mode (MOD and LOG2F) is captured with each frame
 when its first word is accepted. The frame is sent with that mode whatever is
-committed later.
+committed later. A commit whose later handshake is at edge C applies to frames
+whose first word is taken at edge C + 1 or later.
 
 Launch
 ~~~~~~
@@ -245,26 +254,22 @@ The launch time L is the DAC sample of the frame's reference point. A stream
 starts with the first frame after the transmit half is enabled, after a mode
 change, or after a stream has ended. That frame is sent so that its reference
 point is DAC sample L exactly. The stream then sends a frame every slot, slot s
-at ``G = L + s * slot length``. A frame with launch L is handled when it reaches
-the head of the port's launch queue:
+at ``G = L + s * slot length``, and a frame ends where its slot ends, one slot
+length after its launch. A frame with launch L is handled when it reaches the
+head of the port's launch queue:
 
 * no stream running: the frame starts a stream at L;
 * L = G (the next slot): the frame is sent in that slot;
 * L > G and on the grid: idle frames fill the slots before it;
 * L < G, or off the grid: the frame is refused;
-* a mode other than the stream's: the stream ends, and the frame starts a new
-  stream at L. Its launch must leave room for the last data frame of the old
-  stream and the flush of the old filter, measured with the new mode's LEAD:
+* a mode other than the stream's: the stream ends as described under "Stream
+  end", and the frame starts a new stream at L if
   ``L - LEAD(new) >= E + FLUSH(old)``, where E is the end of the old stream's
-  last data frame. Otherwise it is refused. The old stream sends idle frames
-  after E only while each of them ends no later than ``L - LEAD(new) -
-  FLUSH(old)``, so the idle frames never delay the new stream.
+  last data frame. Otherwise it is refused and the old stream goes on.
 
 A slot with no frame due carries an idle frame, so the stream is continuous
 while the queue is empty. The stream ends only when the transmit half is
-disabled, on a time set, or for a frame with another mode. When a stream ends
-on a time set or a mode change, the last frame is sent whole and the DAC then
-carries the filter's tail and zeros.
+disabled, on a time set, or for a frame with another mode.
 
 A frame needs time to be encoded and queued before its compare value can be
 loaded. The ingest test therefore uses the minimum lead ``LEAD_MIN = LEAD(mode) +
@@ -277,14 +282,82 @@ refused there.
 Refused frames are counted in TX_REFUSED and set IRQ_STATUS bit REFUSED of the
 port. Their encoder time is not spent where the refusal is known at ingest.
 
+Every packet the port takes is counted once. A malformed packet counts in
+TX_MALFORMED alone, also when its launch fails LEAD_MIN or a time set falls
+during it. Any other frame counts either in TX_SENT, when the converter takes
+its launch sample (at the strobe of sample L + 1), or in TX_REFUSED, if it is
+refused or discarded before that.
+
 A time set refuses every frame the port has accepted but not started (ingest
 buffer, encoder, launch queue, armed launch). With S the edge that samples the
 strobe which gets the set value, this is every frame with a word taken at edge
 S + 2 or earlier. A frame whose first word is taken later is checked and
-launched in the new time base. A frame already being sent finishes, and the
-stream ends after it. The first frame after that starts a new stream under
-the same limit as a mode change, ``L - LEAD(new) >= E + FLUSH(old)`` with E the
-end of the last frame sent, and is refused if its launch is earlier.
+launched in the new time base. The stream ends after the frame being sent, as
+described under "Stream end", and the first frame after that starts a new
+stream under the same limit as a mode change, ``L - LEAD(new) >= E + FLUSH(old)``
+with E the end of the last frame sent. It is refused if its launch is earlier.
+
+Stream end
+~~~~~~~~~~
+
+Every data frame is followed by a header, so that the receiver can check the
+carrier's rotation after it (see "Receive"). A stream therefore ends with a
+closing header in the slot after its last frame, data or idle. The closing
+header is the idle frame's header alone: the 13 symbols ``A[k]`` mapped as in an
+idle frame of the stream's mode, with its reference point on the DAC sample at
+which the last frame ends, and no payload symbols after it. The DAC then
+carries the filter's tail, and from FLUSH + 1 samples after the end of the last
+frame it is zero until the next stream. For example, at the end of a QPSK
+stream the DAC carries the waveform of ``A[0..12]`` on both rails through the
+transmit filter, as if 13 symbols were followed by silence.
+
+How the stream ends depends on its cause:
+
+=================== =========================================== ===========================================
+cause               E (in the limit for the next stream)        closing header
+=================== =========================================== ===========================================
+frame of another    end of the last data frame                  after the idle frames that fit (below), at
+mode                                                            E when none fits
+time set            end of the frame being sent at the set,     at E
+                    data or idle, which is sent whole
+transmit disable    none, the frame on the air is cut           none
+=================== =========================================== ===========================================
+
+At a mode change the old stream goes on after its last data frame with idle
+frames, each only if it and a closing header after it end in time for the new
+stream, ``G + slot length + FLUSH(old) <= L - LEAD(new)`` for the idle frame in
+slot G. When the frame of the new mode reaches the head of the queue only after
+an idle frame that fails this test has begun, the new stream's start cuts that
+idle frame. The DAC then carries the idle frame up to and including sample
+``L - LEAD(new)`` and the new stream from the next sample, with no closing
+header. None is needed, because the slot at E began with a header, which the
+limit leaves whole with its tail. In either case the E of the limit stays the
+end of the last data frame, so idle frames never delay the new stream. For
+example, a QPSK stream at F = 1 whose last data frame ends at E = 10,564 and
+whose next frame is a BPSK frame at F = 1 launched at 11,300 sends an idle
+frame at 10,564 (it ends at 11,128, and 11,128 + 64 <= 11,300 - 18) and the
+closing header at 11,128.
+
+Every frame of a stream starts at its compared sample ``G - LEAD``, as the
+first one does when its compare fires. At a time set the frame being sent is
+the one that started last before the strobe that gets the set value. It is
+sent whole, data or idle, and the closing header follows it at E. The held frame of a later slot is refused with
+the other frames not started. E is given in the new time base: a DAC sample that
+would have had count x has count ``x - n + V``, where V is the set value and n
+the count that the set strobe would have had. A time set while a closing header
+or its tail is on the air leaves them as they are, and E stays the end of that
+stream's last frame.
+
+A transmit disable stops the stream at once (see "Reset"). It cuts the data
+frame, idle frame or closing header on the air and sends no closing header. The converter takes
+DAC sample L at the strobe of sample L + 1, so with W the edge of the CTRL
+write, a cut data frame counts in TX_SENT if that strobe is sampled at edge
+W + 1 or earlier, and in TX_REFUSED otherwise. The receiver discards a data
+frame that no header follows, so a cut data frame is lost and never
+delivered. So is the data frame before a header that the disable cuts, unless
+enough of that header was sent for the receiver to find it. To end a stream
+without losing a frame, TX_EN is cleared once TIME_LO reads ``E + FLUSH + 1``
+or more, with E the end of the last data frame.
 
 LEAD and FLUSH are constants per mode, given in the table below in samples.
 
@@ -327,7 +400,8 @@ from the frame's own header, at the same OQPSK rail                             
 pairing
 any other data or idle header found                    handed to the decoder       (none)
 missing header that is split by a half turn (below)    handed to the decoder       (none)
-second missing header in a row, not split              handed to the decoder       (none)
+second missing header in a row, not split              discarded                   RX_LOSS, IRQ_STATUS
+                                                                                   bit LOSS
 return to search after four failures                   discarded                   the loss of lock, one
                                                                                    count for both
 ====================================================== =========================== ======================
@@ -341,18 +415,26 @@ some k from 1 to 12, in at least 24 of the 26 rail values (all 13 values of
 the I rail, each counted twice, for BPSK). A split header confirms the frame
 before it, and it counts as a missing header otherwise.
 
-A frame handed on at the second missing header is not confirmed. A slip of 180
-degrees within the first symbols of a frame that is followed by two or more
-missing headers therefore still delivers the complement of its payload with
-SYN_OK. This includes the last frame of every stream, which silence follows.
-A slip later in the frame leaves a word that fails its syndrome check.
+A data frame therefore goes to the decoder only once a header after it has
+confirmed its rotation. The transmitter sends a header after every data frame,
+the last frame of a stream included (its closing header, see "Stream end"), so
+a frame meets two missing headers only when the signal was cut or lost. It is
+then discarded, because a slip of 180 degrees in its first symbols would
+otherwise deliver the complement of its payload with SYN_OK. A discard at the
+second missing header does not change the failure count below.
 
-A discard at a header keeps the lock and the loops. A frame is handed to the
-decoder at the header found, nominally 13 symbols after its last payload
-symbol, one slot later when one header is missing, at a split header 14
-symbols after its last payload symbol, and otherwise at the second missing
-header. For example, a QPSK frame that is the last of its stream goes to the
-decoder 155 symbols after its last payload symbol.
+A discard keeps the lock and the loops. A frame is handed to the decoder at
+the header found, nominally 13 symbols after its last payload symbol, one slot
+later when one header is missing, or at a split header 14 symbols after its
+last payload symbol. The last frame of a stream goes to the decoder at its
+closing header, 13 symbols after its last payload symbol.
+
+The closing header is an idle header found in its slot, and it decides the
+waiting frame as in the table. The idle frame that it begins has no payload on
+the air. Like every idle frame it is never decoded and takes no LLR slot, no
+sequence number and no RX_FRAMES count. The header positions after it are
+missing, unless a new stream's headers fall on the same grid, and the third
+of them returns the port to search as a loss of lock.
 
 The failure rule takes the port's events in the order in which they happen.
 A decoder result counts when the decoder finishes the frame (results come in
@@ -387,8 +469,9 @@ next 16-bit receive sequence number, dropped frames included, so a gap in the
 numbers shows a drop. A gap comes from a frame dropped for want of an LLR slot
 (RX_OVERFLOW) or output room (DEC_HOSTDROP), from a frame that the receive
 half discarded, which counts in RX_LOSS (at most one frame for each count: the
-frame in progress or waiting for its close at a loss of lock, or the frame
-before a header that turned the rotation by 180 degrees), or from the one frame
+frame in progress or waiting for its close at a loss of lock, the frame
+before a header that turned the rotation by 180 degrees, or a frame discarded
+at its second missing header), or from the one frame
 abandoned by a receive disable (see "Reset").
 
 The receive half takes a newly committed mode at the end of a frame, or at once
@@ -491,7 +574,7 @@ offset  name             access reset       content
 0x24    TX_MALFORMED     RO     0           transmit packets discarded as malformed
 0x28    TX_REFUSED       RO     0           transmit frames refused or discarded
 0x2C    RX_FRAMES        RO     0           data headers received in lock
-0x30    RX_LOSS          RO     0           losses of lock and frames discarded after a 180 degree turn
+0x30    RX_LOSS          RO     0           losses of lock and frames discarded turned or unconfirmed
 0x34    RX_OVERFLOW      RO     0           frames dropped for want of an LLR slot
 0x38    DEC_FRAMES       RO     0           frames decoded
 0x3C    DEC_SYNFAIL      RO     0           frames decoded with a nonzero syndrome after the last iteration
