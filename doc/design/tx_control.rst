@@ -170,12 +170,14 @@ Disable and time set
 ~~~~~~~~~~~~~~~~~~~~
 
 A port with ``tx_enable`` low holds ``tready`` and ``m_frame_valid`` low and
-its ring free. In the first disabled cycle every held frame is discarded,
-the partial packet included, and counted. Jobs of that port already granted
-still come back from the encoder. They are older than any later job of the
-port, so the port counts them and drops that many results before it takes
-results again. This holds across a fast re-enable and never stalls the
-encoder.
+its ring free. ``tready`` follows ``tx_enable`` with no register in between,
+so it falls in the cycle after the CTRL write that clears the enable and rises
+in the cycle after the write that sets it. In the first disabled cycle every
+held frame is discarded, the partial packet included, and counted. Jobs of
+that port already granted still come back from the encoder. They are older
+than any later job of the port, so the port counts them and drops that many
+results before it takes results again. This holds across a fast re-enable and
+never stalls the encoder.
 
 On ``time_set_event`` every frame in the wait, code and done states is
 discarded and counted. A packet that is filling, or whose word is taken in
@@ -190,8 +192,9 @@ Events
 
 ``ev_malformed`` and ``ev_refused_count`` are registered, so they come one
 cycle after the discard. ``ev_refused_count`` is the number of frames refused
-or discarded in that cycle, at most three. A frame that is both malformed and
-marked by a time set counts as malformed only.
+or discarded in that cycle, at most three. A packet that is malformed counts
+as malformed only, also when its launch failed the check at ingest or a time
+set marked it, so the host sees one count for it.
 
 Encoder
 -------
