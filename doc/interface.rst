@@ -317,7 +317,8 @@ How the stream ends depends on its cause:
 cause               E (in the limit for the next stream)        closing header
 =================== =========================================== ===========================================
 frame of another    end of the last data frame                  after the idle frames that fit (below), at
-mode                                                            E when none fits
+mode                                                            E when none fits, none after a cut idle
+                                                                frame
 time set            end of the frame being sent at the set,     at E
                     data or idle, which is sent whole
 transmit disable    none, the frame on the air is cut           none
@@ -341,18 +342,19 @@ closing header at 11,128.
 Every frame of a stream starts at its compared sample ``G - LEAD``, as the
 first one does when its compare fires. At a time set the frame being sent is
 the one that started last before the strobe that gets the set value. It is
-sent whole, data or idle, and the closing header follows it at E. The held frame of a later slot is refused with
-the other frames not started. E is given in the new time base: a DAC sample that
-would have had count x has count ``x - n + V``, where V is the set value and n
-the count that the set strobe would have had. A time set while a closing header
+sent whole, data or idle, and the closing header follows it at E. The held
+frame of a later slot is refused with the other frames not started. E is given
+in the new time base: a DAC sample that would have had count x has count
+``x - n + V``, where V is the set value and n the count that the set strobe
+would have had. A time set while a closing header
 or its tail is on the air leaves them as they are, and E stays the end of that
 stream's last frame.
 
 A transmit disable stops the stream at once (see "Reset"). It cuts the data
-frame, idle frame or closing header on the air and sends no closing header. The converter takes
-DAC sample L at the strobe of sample L + 1, so with W the edge of the CTRL
-write, a cut data frame counts in TX_SENT if that strobe is sampled at edge
-W + 1 or earlier, and in TX_REFUSED otherwise. The receiver discards a data
+frame, idle frame or closing header on the air and sends no closing header.
+The converter takes DAC sample L at the strobe of sample L + 1, so with W the
+edge of the CTRL write, a cut data frame counts in TX_SENT if that strobe is
+sampled at edge W + 1 or earlier, and in TX_REFUSED otherwise. The receiver discards a data
 frame that no header follows, so a cut data frame is lost and never
 delivered. So is the data frame before a header that the disable cuts, unless
 enough of that header was sent for the receiver to find it. To end a stream
