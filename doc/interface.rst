@@ -284,9 +284,10 @@ port. Their encoder time is not spent where the refusal is known at ingest.
 
 Every packet the port takes is counted once. A malformed packet counts in
 TX_MALFORMED alone, also when its launch fails LEAD_MIN or a time set falls
-during it. Any other frame counts either in TX_SENT, when the converter takes
-its launch sample (at the strobe of sample L + 1), or in TX_REFUSED, if it is
-refused or discarded before that.
+during it. Any other frame counts either in TX_SENT, when it starts on the air
+at its compared sample ``G - LEAD``, or in TX_REFUSED, if it is refused or
+discarded before that. A frame that a transmit disable cuts after it started
+counts as sent.
 
 A time set refuses every frame the port has accepted but not started (ingest
 buffer, encoder, launch queue, armed launch). With S the edge that samples the
@@ -352,12 +353,12 @@ stream's last frame.
 
 A transmit disable stops the stream at once (see "Reset"). It cuts the data
 frame, idle frame or closing header on the air and sends no closing header.
-The converter takes DAC sample L at the strobe of sample L + 1, so with W the
-edge of the CTRL write, a cut data frame counts in TX_SENT if that strobe is
-sampled at edge W + 1 or earlier, and in TX_REFUSED otherwise. The receiver discards a data
-frame that no header follows, so a cut data frame is lost and never
-delivered. So is the data frame before a header that the disable cuts, unless
-enough of that header was sent for the receiver to find it. To end a stream
+The receiver finds no header after a cut data frame, so it hands the frame to
+the decoder at the second missing header, unconfirmed and marked so (see
+"Receive"). Part of its payload is missing, so it will almost always fail its
+syndrome check. The data frame before a header that the disable cuts is handed
+on the same way, unless enough of that header was sent for the receiver to
+find it. To end a stream
 without losing a frame, TX_EN is cleared once TIME_LO reads ``E + FLUSH + 1``
 or more, with E the end of the last data frame.
 
@@ -402,8 +403,8 @@ from the frame's own header, at the same OQPSK rail                             
 pairing
 any other data or idle header found                    handed to the decoder       (none)
 missing header that is split by a half turn (below)    handed to the decoder       (none)
-second missing header in a row, not split              discarded                   RX_LOSS, IRQ_STATUS
-                                                                                   bit LOSS
+second missing header in a row, not split              handed to the decoder,      RX_UNCONFIRMED
+                                                       unconfirmed
 return to search after four failures                   discarded                   the loss of lock, one
                                                                                    count for both
 ====================================================== =========================== ======================
@@ -417,19 +418,23 @@ some k from 1 to 12, in at least 24 of the 26 rail values (all 13 values of
 the I rail, each counted twice, for BPSK). A split header confirms the frame
 before it, and it counts as a missing header otherwise.
 
-A data frame therefore goes to the decoder only once a header after it has
-confirmed its rotation. The transmitter sends a header after every data frame,
-the last frame of a stream included (its closing header, see "Stream end"), so
-a frame meets two missing headers only when the signal was cut or lost. It is
-then discarded, because a slip of 180 degrees in its first symbols would
-otherwise deliver the complement of its payload with SYN_OK. A discard at the
-second missing header does not change the failure count below.
+The transmitter sends a header after every data frame, the last frame of a
+stream included (its closing header, see "Stream end"), so a frame meets two
+missing headers in a row only when the signal fades or is cut, or when noise
+hides two headers. A frame handed on at the second missing header is not
+confirmed: a slip of 180 degrees within its first symbols would deliver the
+complement of its payload with SYN_OK. Its packet therefore carries the status
+bit UNCONF (see "Decoded packet"), and it is counted in RX_UNCONFIRMED. The
+host must not take the payload of a packet with UNCONF set as checked for
+rotation. A slip later in the frame leaves a word that fails its syndrome
+check.
 
 A discard keeps the lock and the loops. A frame is handed to the decoder at
 the header found, nominally 13 symbols after its last payload symbol, one slot
-later when one header is missing, or at a split header 14 symbols after its
-last payload symbol. The last frame of a stream goes to the decoder at its
-closing header, 13 symbols after its last payload symbol.
+later when one header is missing, at a split header 14 symbols after its last
+payload symbol, and otherwise at the second missing header. The last frame of
+a stream goes to the decoder at its closing header, 13 symbols after its last
+payload symbol.
 
 The closing header is an idle header found in its slot, and it decides the
 waiting frame as in the table. The idle frame that it begins has no payload on
@@ -471,9 +476,8 @@ next 16-bit receive sequence number, dropped frames included, so a gap in the
 numbers shows a drop. A gap comes from a frame dropped for want of an LLR slot
 (RX_OVERFLOW) or output room (DEC_HOSTDROP), from a frame that the receive
 half discarded, which counts in RX_LOSS (at most one frame for each count: the
-frame in progress or waiting for its close at a loss of lock, the frame
-before a header that turned the rotation by 180 degrees, or a frame discarded
-at its second missing header), or from the one frame
+frame in progress or waiting for its close at a loss of lock, or the frame
+before a header that turned the rotation by 180 degrees), or from the one frame
 abandoned by a receive disable (see "Reset").
 
 The receive half takes a newly committed mode at the end of a frame, or at once
@@ -576,7 +580,7 @@ offset  name             access reset       content
 0x24    TX_MALFORMED     RO     0           transmit packets discarded as malformed
 0x28    TX_REFUSED       RO     0           transmit frames refused or discarded
 0x2C    RX_FRAMES        RO     0           data headers received in lock
-0x30    RX_LOSS          RO     0           losses of lock and frames discarded turned or unconfirmed
+0x30    RX_LOSS          RO     0           losses of lock and frames discarded after a 180 degree turn
 0x34    RX_OVERFLOW      RO     0           frames dropped for want of an LLR slot
 0x38    DEC_FRAMES       RO     0           frames decoded
 0x3C    DEC_SYNFAIL      RO     0           frames decoded with a nonzero syndrome after the last iteration
