@@ -234,3 +234,133 @@ the design descriptions alone, by a reviewer who had no part in them.
        fsync_slip_miss_qpsk, fsync_slip_miss_bpsk, fsync_slip_miss2_oqpsk,
        fsync_slip_miss3_qpsk, fsync_split_qpsk, fsync_split_oqpsk,
        fsync_split_bpsk
+
+Fourth review
+-------------
+
+The closing header and the transmit stream-end rules (the closing idle header
+after every stream, the larger FLUSH, the end of a stream by each of its three
+causes, the transmit enable and disable timing, the counting of sent, refused
+and malformed frames, the position of a mode commit, and the unconfirmed frame
+at the receiver) were reviewed from the specification and the design
+descriptions alone, by a reviewer who had no part in them. The RTL was not
+read and nothing was simulated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 8 40 40 24
+
+   * - case
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - 1
+     - medium
+     - The modulator's design description was not changed with the
+       specification. It still derives ``FLUSH = 17F - 5`` under the table that
+       now gives ``69F - 5`` (12 against 64 at F = 1), its slot boundary ends
+       the stream without a closing header, and mod_mode expects a frame at
+       F = 16 launched at 10,924 after a QPSK F = 1 frame ending at 10,564 to
+       be sent, where the limit is now 10,564 + 64 + 348 = 10,976.
+     - The derivation places the closing header's last symbol 48F samples
+       after E, which gives ``FLUSH = 69F - 5`` (2F more for OQPSK). The slot
+       boundary sends the closing header where it ends a stream. mod_mode uses
+       10,975 (refused) and 10,976 (sent).
+     - mod_mode, mod_closing_header (new)
+   * - 2
+     - medium
+     - A frame of another mode that reaches the head late, while the idle frame
+       on the air ends before ``L - LEAD(new)``, has no defined waveform. QPSK
+       F = 1, E = 10,564, the idle frame of slot 10,564 has begun when a BPSK
+       F = 1 frame at L = 11,160 reaches the head. That idle frame fails the
+       test (10,564 + 564 + 64 > 11,142), so the specification cuts it at
+       11,142, but it ended at 11,128. Samples 11,129 to 11,142 are not
+       specified. The design's boundary would start a closing header there and
+       cut it after 14 samples.
+     - The specification says that the old stream sends its closing header
+       after the frame on the air, and that the new stream's start cuts
+       whatever of the old stream is on the air at ``L - LEAD(new)``.
+     - mod_mode (new case), tb_stream_end_late_mode (new)
+   * - 3
+     - medium
+     - The specification starts a frame at its compared sample ``G - LEAD``,
+       while the design starts it when its first symbol enters the filter, at
+       ``G - LEAD + 1``. A transmit disable whose first disabled cycle falls
+       between the strobes of these two samples counts the frame in TX_SENT by
+       the specification and in TX_REFUSED by the design, and none of that
+       frame reached the DAC. A time set whose set strobe is the strobe of
+       ``G - LEAD + 1`` sends the frame of slot G whole by the specification
+       and refuses it by the design.
+     - A frame starts on the strobe of sample ``G - LEAD + 1``, at which its
+       first symbol enters the filter. TX_SENT, the cut at a disable and the
+       frame being sent at a time set all use this strobe, and a set strobe
+       that is the start strobe of slot G refuses that frame.
+     - tb_stream_end_disable (new), mod_timeset (new case)
+   * - 4
+     - low
+     - A packet cut by a transmit disable is counted twice. Words 0 to 2 are
+       taken and TX_EN is cleared, so the partial packet is discarded and
+       counted in TX_REFUSED. The host must keep word 3 valid, so after the
+       enable words 3 to 7 arrive as a five-word packet and count in
+       TX_MALFORMED. This breaks the rule that every packet is counted once.
+     - After an enable the port takes and drops the rest of a packet that the
+       disable cut, up to its ``tlast``, with no further count.
+     - txq_directed (new case), tb_disable_mid_packet (new)
+   * - 5
+     - none
+     - FLUSH and the mode-change limit recomputed at every LOG2F. The closing
+       header's last symbol reaches ``48F + 16F + 5(F - 1)`` past E, which
+       gives 64, 133, 271, 547 and 1,099 samples (66 to 1,131 for OQPSK), as
+       the table says. When the frame of the new mode is at the head in time,
+       the last idle frame that passed its test leaves
+       ``G + FLUSH(old) <= L - LEAD(new)`` for the closing header at G, and
+       with no idle frame the limit gives the same at E.
+     - No fault. The examples (11,128 + 64 <= 11,282 and 10,976) are right.
+     - tb_mode_limit
+   * - 6
+     - none
+     - An idle frame cut by a late frame of another mode. In the design's
+       example (QPSK F = 2, E = 22,514, BPSK F = 1 at 23,733) the header at E
+       ends its energy by 22,647, before the compare at 23,715, so the last
+       data frame is confirmed.
+     - No fault.
+     - mod_random, tb_stream_end_late_mode (new)
+   * - 7
+     - none
+     - A time set during a data frame, during an idle frame (also one before
+       an armed frame of another mode), during a closing header and during its
+       tail. The armed frame is refused, the frame on the air is sent whole,
+       and the next limit counts from the end of the last frame, which keeps
+       the closing header whole.
+     - No fault.
+     - tb_stream_end_tset (new)
+   * - 8
+     - none
+     - A transmit disable in a data frame, in a closing header and just after
+       one, and a re-enable soon after. The waiting frame goes out unconfirmed
+       with UNCONF, and a disable at ``E + FLUSH + 1`` or later leaves the
+       confirming header whole. The first word after the enable is taken at
+       edge W + 1 with the half out of reset.
+     - No fault.
+     - tb_stream_end_disable (new), tb_probe_tx_cut
+   * - 9
+     - none
+     - A 180 degree slip in the first symbols of a stream's last frame. The
+       closing header is found turned by 180 degrees and the frame is
+       discarded. A cut frame confirmed by a new stream's header on the old
+       grid is checked against that header's rotation too. No path was found
+       that delivers a complemented payload with SYN_OK and UNCONF clear.
+     - No fault. The residual of the third review's case 11 now carries
+       UNCONF.
+     - tb_rec_slip_last_frame
+   * - 10
+     - none
+     - Back-to-back streams at the minimum spacing. At QPSK F = 1 the new
+       header comes 82 samples after E, off the old grid, and the first
+       missing position (E + 564) lies in the new stream's first slot, so the
+       recovery count is the same as for a signal without a closing header.
+       A new stream on the old grid at E + slot keeps the lock, because
+       ``564F - LEAD(new) >= FLUSH(old)`` at every mode.
+     - No fault.
+     - tb_rec_midstream_loss, tb_mode_change
