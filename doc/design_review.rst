@@ -304,9 +304,11 @@ read and nothing was simulated.
        counted in TX_REFUSED. The host must keep word 3 valid, so after the
        enable words 3 to 7 arrive as a five-word packet and count in
        TX_MALFORMED. This breaks the rule that every packet is counted once.
-     - After an enable the port takes and drops the rest of a packet that the
-       disable cut, up to its ``tlast``, with no further count.
-     - txq_directed (new case), tb_disable_mid_packet (new)
+     - No change to the port. The specification tells the host to expect
+       one cut packet to show as two counts, one refused and one malformed.
+       Dropping words up to ``tlast`` after the enable would silently drop the
+       next whole packet of a host that resets its source with the disable.
+     - tb_disable_mid_packet (new)
    * - 5
      - none
      - FLUSH and the mode-change limit recomputed at every LOG2F. The closing
@@ -364,3 +366,15 @@ read and nothing was simulated.
        ``564F - LEAD(new) >= FLUSH(old)`` at every mode.
      - No fault.
      - tb_rec_midstream_loss, tb_mode_change
+   * - 11
+     - high
+     - A 180 degree slip in the first symbols of a stream's last frame,
+       then a transmit disable before its closing header. The disable cuts
+       the closing header, so no header confirms the frame. It is handed on
+       at the second missing header with SYN_OK and a complemented payload,
+       marked only by UNCONF.
+     - A transmit disable ends the stream as a time set does. The frame on
+       the air is sent whole and followed by the closing header and the
+       filter tail, and the half is held in reset only from
+       ``E + FLUSH + 1``.
+     - tb_stream_end_slip (new)

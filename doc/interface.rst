@@ -106,10 +106,12 @@ units, which could then still report events and status from before the reset.
 Each port's transmit and receive halves have their own enable bit in the port's
 CTRL register. A cleared enable holds that half alone in reset:
 
-* transmit half disabled: ``tready`` of the port is low, the frames it holds
-  (ingest buffer, encoder job, launch queue, armed launch) are discarded and
-  counted in TX_REFUSED, and the stream stops at once with no closing header
-  (see "Stream end"), so the DAC outputs are zero;
+* transmit half disabled: ``tready`` of the port is low, and the frames it
+  holds but has not started (ingest buffer, encoder job, launch queue, armed
+  launch) are discarded and counted in TX_REFUSED. The frame on the air is
+  sent whole, the stream ends with its closing header and the filter tail
+  (see "Stream end"), and only then is the half held in reset with its DAC
+  outputs at zero;
 * receive half disabled: the chain from the converter to the demapper is held in
   reset, a frame that is not yet complete is abandoned and its slot freed, and
   frames already complete are still decoded and delivered. A frame is complete
@@ -117,16 +119,18 @@ CTRL register. A cleared enable holds that half alone in reset:
   written but that still waits for its close is abandoned like one still being
   received.
 
-Setting the enable again starts the half from its reset state.
+Setting RX_EN again starts the receive half from its reset state.
 
 For the transmit half, let W be the edge of the later handshake of the CTRL
 write. A write that clears TX_EN takes effect in the cycle after edge W:
 ``tready`` of the port is low from then on, so the last word it can take is
-the one at edge W, and ``dac_i`` and ``dac_q`` of the port are zero from edge
-W + 1. A write that sets TX_EN raises ``tready`` in the cycle after edge W, so
-the first word can be taken at edge W + 1. The first frame after a transmit
-enable starts a new stream. No limit from the stream before the disable
-applies to it, because that stream left nothing on the DAC.
+the one at edge W. A frame whose start strobe (see "Launch") is sampled at
+edge W - 1 or earlier is sent whole, and one whose start strobe is sampled at
+edge W or later is refused. A write that sets TX_EN raises ``tready`` in the
+cycle after edge W, so the first word can be taken at edge W + 1. The first
+frame after a transmit enable starts a new stream. When the stream before the
+disable is still ending (STATUS bit 2 set), that frame is under the same limit
+as after a time set, ``L - LEAD(new) >= E + FLUSH(old)``.
 
 Time base
 ---------
@@ -282,19 +286,34 @@ refused there.
 Refused frames are counted in TX_REFUSED and set IRQ_STATUS bit REFUSED of the
 port. Their encoder time is not spent where the refusal is known at ingest.
 
-Every packet the port takes is counted once. A malformed packet counts in
-TX_MALFORMED alone, also when its launch fails LEAD_MIN or a time set falls
-during it. Any other frame counts either in TX_SENT, when it starts on the air
-at its compared sample ``G - LEAD``, or in TX_REFUSED, if it is refused or
-discarded before that. A frame that a transmit disable cuts after it started
-counts as sent.
+A frame starts on the strobe of sample ``G - LEAD + 1``, at which its first
+symbol enters the transmit filter. For the first frame of a stream this is the
+strobe after the one that fires its compare. A frame that has started is sent
+whole, whatever happens later short of a reset of the block.
+
+Every packet the port takes is counted once, with the one exception below. A
+malformed packet counts in TX_MALFORMED alone, also when its launch fails
+LEAD_MIN or a time set falls during it. Any other frame counts either in
+TX_SENT, on its start strobe, or in TX_REFUSED, if it is refused or discarded
+before that.
+
+The exception is a packet that a transmit disable cuts. Its words taken up to
+the disable are discarded and counted in TX_REFUSED. The rest of the packet,
+as far as the host still presents it after the enable, is taken as a packet of
+its own. It is shorter than eight words, so it counts in TX_MALFORMED. For
+example, a packet cut after its third word shows as one TX_REFUSED count and,
+once its last five words arrive, one TX_MALFORMED count. The host should
+expect this. The port does not drop words up to the next ``tlast`` after an
+enable, because a host that resets its source with the disable would then lose
+its next whole packet.
 
 A time set refuses every frame the port has accepted but not started (ingest
 buffer, encoder, launch queue, armed launch). With S the edge that samples the
 strobe which gets the set value, this is every frame with a word taken at edge
 S + 2 or earlier. A frame whose first word is taken later is checked and
 launched in the new time base. The stream ends after the frame being sent, as
-described under "Stream end", and the first frame after that starts a new
+described under "Stream end". A set strobe that would have been the start
+strobe of slot G refuses the frame of slot G. The first frame after that starts a new
 stream under the same limit as a mode change, ``L - LEAD(new) >= E + FLUSH(old)``
 with E the end of the last frame sent. It is refused if its launch is earlier.
 
@@ -317,50 +336,61 @@ How the stream ends depends on its cause:
 =================== =========================================== ===========================================
 cause               E (in the limit for the next stream)        closing header
 =================== =========================================== ===========================================
-frame of another    end of the last data frame                  after the idle frames that fit (below), at
-mode                                                            E when none fits, none after a cut idle
-                                                                frame
+frame of another    end of the last data frame                  after the last idle frame that fits
+mode                                                            (below), at E when none fits
 time set            end of the frame being sent at the set,     at E
                     data or idle, which is sent whole
-transmit disable    none, the frame on the air is cut           none
+transmit disable    end of the frame being sent at the          at E
+                    disable, data or idle, which is sent whole
 =================== =========================================== ===========================================
 
 At a mode change the old stream goes on after its last data frame with idle
 frames, each only if it and a closing header after it end in time for the new
 stream, ``G + slot length + FLUSH(old) <= L - LEAD(new)`` for the idle frame in
-slot G. When the frame of the new mode reaches the head of the queue only after
-an idle frame that fails this test has begun, the new stream's start cuts that
-idle frame. The DAC then carries the idle frame up to and including sample
-``L - LEAD(new)`` and the new stream from the next sample, with no closing
-header. None is needed, because the slot at E began with a header, which the
-limit leaves whole with its tail. In either case the E of the limit stays the
-end of the last data frame, so idle frames never delay the new stream. For
-example, a QPSK stream at F = 1 whose last data frame ends at E = 10,564 and
-whose next frame is a BPSK frame at F = 1 launched at 11,300 sends an idle
-frame at 10,564 (it ends at 11,128, and 11,128 + 64 <= 11,300 - 18) and the
-closing header at 11,128.
+slot G. For example, a QPSK stream at F = 1 whose last data frame ends at
+E = 10,564 and whose next frame is a BPSK frame at F = 1 launched at 11,300
+sends an idle frame at 10,564 (it ends at 11,128, and 11,128 + 64 <= 11,300 -
+18) and the closing header at 11,128.
 
-Every frame of a stream starts at its compared sample ``G - LEAD``, as the
-first one does when its compare fires. At a time set the frame being sent is
-the one that started last before the strobe that gets the set value. It is
-sent whole, data or idle, and the closing header follows it at E. The held
-frame of a later slot is refused with the other frames not started. E is given
-in the new time base: a DAC sample that would have had count x has count
-``x - n + V``, where V is the set value and n the count that the set strobe
-would have had. A time set while a closing header
-or its tail is on the air leaves them as they are, and E stays the end of that
-stream's last frame.
+The frame of the new mode can reach the head of the queue only after an idle
+frame that fails this test has begun. The old stream then sends its closing
+header after the frame on the air, as for any other end, and the new stream's
+start cuts whatever of the old stream is on the air at ``L - LEAD(new)``, an
+idle frame, a closing header or its tail. The DAC carries the old stream up to
+and including sample ``L - LEAD(new)`` and the new stream from the next sample.
+Nothing is lost by the cut, because the slot at E began with a header, which
+the limit leaves whole with its tail. In either case the E of the limit stays
+the end of the last data frame, so idle frames never delay the new stream.
+For example, with the QPSK stream above and a BPSK frame at F = 1 launched at
+11,160 that reaches the head while the idle frame of slot 10,564 is on the
+air, the closing header has its reference point at 11,128 and the new stream
+cuts it after sample 11,142.
 
-A transmit disable stops the stream at once (see "Reset"). It cuts the data
-frame, idle frame or closing header on the air and sends no closing header.
-The receiver finds no header after a cut data frame, so it hands the frame to
-the decoder at the second missing header, unconfirmed and marked so (see
-"Receive"). Part of its payload is missing, so it will almost always fail its
-syndrome check. The data frame before a header that the disable cuts is handed
-on the same way, unless enough of that header was sent for the receiver to
-find it. To end a stream
-without losing a frame, TX_EN is cleared once TIME_LO reads ``E + FLUSH + 1``
-or more, with E the end of the last data frame.
+At a time set the frame being sent is the one that started last before the
+strobe that gets the set value. It is sent whole, data or idle, and the
+closing header follows it at E. The held frame of a later slot is refused with
+the other frames not started. E is given in the new time base: a DAC sample
+that would have had count x has count ``x - n + V``, where V is the set value
+and n the count that the set strobe would have had. A time set while a
+closing header or its tail is on the air leaves them as they are, and E stays
+the end of that stream's last frame.
+
+A transmit disable ends the stream in the same way. The frame that started
+last before the disable took effect is sent whole, data or idle, and the
+closing header and the filter tail follow it. Frames not started are refused
+(see "Reset"). The transmit half is held in reset only from DAC sample
+``E + FLUSH + 1`` on, so the DAC carries the whole tail and is zero from that
+sample. A write that sets TX_EN again before then lets the port take frames at
+once, and the first of them starts a new stream under the limit
+``L - LEAD(new) >= E + FLUSH(old)``. A disable never cuts a frame or a closing
+header, so the receiver can confirm the stream's last data frame whenever the
+host clears TX_EN. A reset of the block, by contrast, cuts the stream at once
+with no closing header.
+
+STATUS bit 2 (transmit stream running) is set from the start strobe of a
+stream's first frame until DAC sample ``E + FLUSH + 1``, whatever ends the
+stream. A host that wants the transmit half quiet clears TX_EN and waits for
+the bit to clear.
 
 LEAD and FLUSH are constants per mode, given in the table below in samples.
 
