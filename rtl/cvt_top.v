@@ -101,6 +101,7 @@ module cvt_top #(
   wire [          `CVT_TIME_W-1:0] time_set_value;
   wire                             time_set_request;
   wire                             time_set_event;
+  wire                             time_set_pending;
   wire [          `CVT_TIME_W-1:0] pps_time;
   wire                             pps_event;
   wire                             strobe_error;
@@ -191,6 +192,7 @@ module cvt_top #(
       .set_value   (time_set_value),
       .set_request (time_set_request),
       .time_now    (time_now),
+      .set_pending (time_set_pending),
       .set_event   (time_set_event),
       .pps_time    (pps_time),
       .pps_event   (pps_event),
@@ -327,6 +329,7 @@ module cvt_top #(
           .enable        (tx_enable[port]),
           .strobe        (strobe_tx[port]),
           .time_now      (time_now),
+          .set_pending   (time_set_pending),
           .time_set_event(time_set_event),
           .s_frame_valid (frame_valid[port]),
           .s_frame_ready (frame_ready[port]),

@@ -16,7 +16,9 @@ module cvt_mod_checker (
     input logic [`CVT_DAC_W-1:0] dac_q,
     input logic                  streaming,
     input logic                  ev_sent,
-    input logic                  ev_refused
+    input logic                  ev_refused,
+    input logic                  closing,
+    input logic [           8:0] symbol_index
 );
 
   // Handshake with the launch queue
@@ -26,10 +28,16 @@ module cvt_mod_checker (
   assert property (@(posedge clk) disable iff (rst) !enable |-> !s_frame_ready)
   else $error("cvt_mod: frame taken while disabled");
 
-  // Nothing leaves in a cycle of reset or while disabled, but for the refusal
-  // of a held frame in the cycle the enable falls
-  assert property (@(posedge clk) rst || !enable |-> !s_frame_ready && !cmp_load && !ev_sent && !streaming)
+  // Nothing leaves in a cycle of reset. While disabled no frame is taken or
+  // armed, and only a frame that started before the disable counts as sent.
+  assert property (@(posedge clk) rst |-> !s_frame_ready && !cmp_load && !ev_sent && !streaming)
   else $error("cvt_mod: activity in reset");
+
+  assert property (@(posedge clk) disable iff (rst) !enable |-> !s_frame_ready && !cmp_load)
+  else $error("cvt_mod: frame taken or armed while disabled");
+
+  assert property (@(posedge clk) disable iff (rst) !enable && ev_sent |-> $past(enable))
+  else $error("cvt_mod: frame started while disabled");
 
   assert property (@(posedge clk) rst |-> !ev_refused)
   else $error("cvt_mod: refusal in reset");
@@ -41,15 +49,16 @@ module cvt_mod_checker (
   assert property (@(posedge clk) disable iff (rst) cmp_load |=> !cmp_load)
   else $error("cvt_mod: compare loaded twice in a row");
 
-  assert property (@(posedge clk) disable iff (rst) !enable |-> cmp_clear && !cmp_load)
+  assert property (@(posedge clk) disable iff (rst) (!enable) [* 4] |-> !cmp_armed)
   else $error("cvt_mod: compare left armed while disabled");
 
   // Events
   assert property (@(posedge clk) disable iff (rst) !(ev_sent && ev_refused))
   else $error("cvt_mod: one frame both sent and refused");
 
-  assert property (@(posedge clk) disable iff (rst) !enable |-> !ev_sent && !streaming)
-  else $error("cvt_mod: activity while disabled");
+  // A disabled port that has gone quiet stays quiet
+  assert property (@(posedge clk) disable iff (rst) !enable && !streaming |=> !streaming)
+  else $error("cvt_mod: stream activity after the disabled port went quiet");
 
   assert property (@(posedge clk) disable iff (rst) !enable && ev_refused |-> $fell(enable))
   else $error("cvt_mod: refusal after the first disabled cycle");
@@ -57,9 +66,14 @@ module cvt_mod_checker (
   assert property (@(posedge clk) disable iff (rst) ev_sent |=> streaming)
   else $error("cvt_mod: frame sent without a stream");
 
-  // Disabled outputs are zero from the next cycle
-  assert property (@(posedge clk) disable iff (rst) !enable |=> (dac_i == '0) && (dac_q == '0))
-  else $error("cvt_mod: DAC not zero after disable");
+  // The DAC is zero whenever no stream and no closing tail is on the air,
+  // which from the end of a stream is sample E + FLUSH + 1 on
+  assert property (@(posedge clk) disable iff (rst) !streaming |-> (dac_i == '0) && (dac_q == '0))
+  else $error("cvt_mod: DAC not zero with no stream on the air");
+
+  // A closing header carries its 13 header symbols and no payload symbol
+  assert property (@(posedge clk) disable iff (rst) closing |-> symbol_index <= 9'd13)
+  else $error("cvt_mod: payload symbol after a closing header");
 
   assert property (@(posedge clk) disable iff (rst) !$isunknown(
       {s_frame_ready, cmp_load, cmp_clear, streaming, ev_sent, ev_refused, dac_i, dac_q}
@@ -103,5 +117,7 @@ bind cvt_mod cvt_mod_checker u_cvt_mod_checker (
     .dac_q         (dac_q),
     .streaming     (streaming),
     .ev_sent       (ev_sent),
-    .ev_refused    (ev_refused)
+    .ev_refused    (ev_refused),
+    .closing       (u_symbols.close_reg && u_symbols.active_reg),
+    .symbol_index  (u_symbols.index_reg)
 );

@@ -11,6 +11,7 @@ module cvt_mod_ctrl_checker (
     input logic       s_frame_ready,
     input logic       boundary,
     input logic       load,
+    input logic       load_close,
     input logic       start,
     input logic [2:0] grid_carry_reg,
     input logic       act
@@ -43,6 +44,15 @@ module cvt_mod_ctrl_checker (
   assert property (@(posedge clk) disable iff (rst) load && !start |-> boundary)
   else $error("cvt_mod_ctrl: frame loaded off a slot boundary");
 
+  // Every stream that ends short of a reset loads its closing header, and
+  // a closing header is loaded only where a stream ends
+  assert property (@(posedge clk) disable iff (rst) state_reg == STATE_STREAM && !start |=>
+      state_reg == STATE_STREAM || $past(load_close))
+  else $error("cvt_mod_ctrl: stream ended without a closing header");
+
+  assert property (@(posedge clk) disable iff (rst) load_close |-> boundary ##1 state_reg != STATE_STREAM)
+  else $error("cvt_mod_ctrl: closing header loaded inside a stream");
+
   // The carry of G ripples one chunk at a time, and no head frame is acted
   // on while it does
   assert property (@(posedge clk) disable iff (rst) $onehot0(grid_carry_reg))
@@ -64,6 +74,7 @@ bind cvt_mod_ctrl cvt_mod_ctrl_checker u_cvt_mod_ctrl_checker (
     .s_frame_ready     (s_frame_ready),
     .boundary          (boundary),
     .load              (load),
+    .load_close        (load_close),
     .start             (start),
     .grid_carry_reg    (grid_carry_reg),
     .act               (act)

@@ -14,15 +14,17 @@ function automatic [15:0] cvt_lead;
   end
 endfunction
 
-// FLUSH = 17F - 5, and 19F - 5 for OQPSK, whose quadrature rail ends 2F later.
+// FLUSH = 69F - 5, and 71F - 5 for OQPSK, whose quadrature rail ends 2F later.
+// The closing header's last symbol peaks 48F samples after the end of the
+// last frame, and its pulse reaches 16F + 5(F - 1) samples past the peak.
 function automatic [15:0] cvt_flush;
   input [`CVT_MOD_W-1:0] modulation;
   input [`CVT_LOG2F_W-1:0] log2f;
   begin
     if (modulation == `CVT_MOD_OQPSK) begin
-      cvt_flush = (16'd19 << log2f) - 16'd5;
+      cvt_flush = (16'd71 << log2f) - 16'd5;
     end else begin
-      cvt_flush = (16'd17 << log2f) - 16'd5;
+      cvt_flush = (16'd69 << log2f) - 16'd5;
     end
   end
 endfunction

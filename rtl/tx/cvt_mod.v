@@ -12,6 +12,7 @@ module cvt_mod (
     input wire strobe,
 
     input wire [`CVT_TIME_W-1:0] time_now,
+    input wire                   set_pending,
     input wire                   time_set_event,
 
     input  wire                       s_frame_valid,
@@ -49,14 +50,17 @@ module cvt_mod (
   wire                       unused_inputs = ^{time_now, cmp_armed, CMP_SLACK[0]};
   // verilator lint_on UNUSEDSIGNAL
 
-  // The enable holds the whole transmit half in reset, and nothing leaves
-  // the control in a cycle of reset
-  wire                       local_rst = rst || !enable;
+  // A cleared enable lets the stream end with its closing header and tail,
+  // and only then holds the transmit half in reset. Nothing leaves the
+  // control in a cycle of reset.
+  wire                       ctrl_active;
+  wire                       local_rst = rst || (!enable && !ctrl_active);
 
   // Stream control
   wire                       start;
   wire                       load;
   wire                       load_idle;
+  wire                       load_close;
   wire [`CVT_FRAME_BITS-1:0] load_bits;
   wire [     `CVT_MOD_W-1:0] load_mod;
   wire [        LOG2F_W-1:0] load_log2f;
@@ -67,7 +71,6 @@ module cvt_mod (
   wire                       ctrl_frame_ready;
   wire                       ctrl_cmp_load;
   wire                       ctrl_cmp_clear;
-  wire                       ctrl_streaming;
   wire                       ctrl_holding;
   wire                       ctrl_sent;
   wire                       ctrl_refused;
@@ -75,7 +78,9 @@ module cvt_mod (
   cvt_mod_ctrl u_ctrl (
       .clk           (clk),
       .rst           (local_rst),
+      .enable        (enable),
       .strobe        (strobe),
+      .set_pending   (set_pending),
       .time_set_event(time_set_event),
       .s_frame_valid (s_frame_valid),
       .s_frame_ready (ctrl_frame_ready),
@@ -93,12 +98,13 @@ module cvt_mod (
       .start         (start),
       .load          (load),
       .load_idle     (load_idle),
+      .load_close    (load_close),
       .load_bits     (load_bits),
       .load_mod      (load_mod),
       .load_log2f    (load_log2f),
       .stream_mod    (stream_mod),
       .stream_log2f  (stream_log2f),
-      .streaming     (ctrl_streaming),
+      .active        (ctrl_active),
       .holding       (ctrl_holding),
       .ev_sent       (ctrl_sent),
       .ev_refused    (ctrl_refused)
@@ -107,10 +113,12 @@ module cvt_mod (
   assign s_frame_ready = !local_rst && ctrl_frame_ready;
   assign cmp_load = !local_rst && ctrl_cmp_load;
   assign cmp_clear = local_rst || ctrl_cmp_clear;
-  assign streaming = !local_rst && ctrl_streaming;
+  assign streaming = !local_rst && ctrl_active;
 
-  // A frame held but not started when the enable falls is discarded. We
-  // count it in the first disabled cycle, while the hold is still intact.
+  // A frame armed when the enable falls with no stream on the air is
+  // discarded with the control in reset. We count it in the first disabled
+  // cycle, while the hold is still intact. With a stream on the air the
+  // control stays out of reset and counts its own discards.
   reg enable_reg;
 
   always @(posedge clk) begin
@@ -181,6 +189,7 @@ module cvt_mod (
       .tick       (tick),
       .load       (load),
       .load_idle  (load_idle),
+      .load_close (load_close),
       .load_bits  (load_bits),
       .load_mod   (load_mod),
       .symbol_i   (symbol_i),

@@ -6,13 +6,16 @@
 // and compare each head frame with it: equal takes the slot, later and on the
 // slot grid waits behind idle frames, earlier or off the grid is refused. A
 // frame of another mode is armed at once if it leaves room for the flush after
-// the last data frame; its fire starts the new stream, cutting short an idle
-// frame of the old one if need be.
+// the last data frame; its fire starts the new stream, cutting short whatever
+// of the old one is on the air. Every stream ends with a closing header at a
+// slot boundary, whether a mode change, a time set or a disable ends it.
 
 module cvt_mod_ctrl (
     input wire clk,
     input wire rst,
+    input wire enable,
     input wire strobe,
+    input wire set_pending,
     input wire time_set_event,
 
     input  wire                       s_frame_valid,
@@ -34,13 +37,14 @@ module cvt_mod_ctrl (
     output wire                       start,
     output wire                       load,
     output wire                       load_idle,
+    output wire                       load_close,
     output wire [`CVT_FRAME_BITS-1:0] load_bits,
     output wire [     `CVT_MOD_W-1:0] load_mod,
     output wire [   `CVT_LOG2F_W-1:0] load_log2f,
     output reg  [     `CVT_MOD_W-1:0] stream_mod,
     output reg  [   `CVT_LOG2F_W-1:0] stream_log2f,
 
-    output wire streaming,
+    output wire active,
     output wire holding,
     output wire ev_sent,
     output wire ev_refused
@@ -90,6 +94,7 @@ module cvt_mod_ctrl (
   reg start_pending_reg;
   reg end_pending_reg;
   reg [15:0] drain_reg;
+  reg [1:0] quiet_wait_reg;
 
   // Held frame: armed in the compare channel or committed to the next slot
   reg hold_valid_reg;
@@ -114,9 +119,14 @@ module cvt_mod_ctrl (
 
   wire stream = (state_reg == STATE_STREAM);
   wire armed_state = (state_reg == STATE_ARMED);
-  wire start_now = start_pending_reg && strobe && !time_set_event;
+
+  // A strobe that takes the set value starts no frame, so the set refuses the
+  // frame of that slot. The set event itself comes a cycle after the strobe,
+  // too late for the tick, so we look at the pending set instead.
+  wire set_due = strobe && set_pending;
+  wire start_now = start_pending_reg && strobe && !time_set_event && !set_due && enable;
   wire boundary = stream && tick && at_boundary && !start_now;
-  wire stopping = end_pending_reg || time_set_event;
+  wire stopping = end_pending_reg || time_set_event || set_due || !enable;
   wire send_held = boundary && !stopping && hold_valid_reg && !hold_successor_reg;
   wire send_idle = boundary && !stopping && !hold_valid_reg;
   wire stop_stream = boundary && (stopping || (hold_valid_reg && hold_successor_reg));
@@ -254,7 +264,7 @@ module cvt_mod_ctrl (
   wire head_taken = act && (verdict_reg == VERDICT_TAKE);
 
   // Idle: arm the head once the last stream's tail has drained
-  wire arm = (state_reg == STATE_IDLE) && s_frame_valid && (drain_reg == 16'd0) && !time_set_event;
+  wire arm = (state_reg == STATE_IDLE) && s_frame_valid && (drain_reg == 16'd0) && !time_set_event && enable;
   wire hold_take = arm || head_taken;
 
   always @(posedge clk) begin
@@ -311,11 +321,12 @@ module cvt_mod_ctrl (
   // The held frame owns the compare channel when armed, and also while a
   // stream runs if it is the next stream's first frame
   wire compare_owner = hold_valid_reg && (armed_state || (stream && hold_successor_reg));
+  wire drop_event = time_set_event || set_due || !enable;
   wire armed_refused = compare_owner && value_loaded_reg && !start_pending_reg && cmp_late;
-  wire armed_dropped = compare_owner && time_set_event;
-  wire hold_dropped = stream && time_set_event && hold_valid_reg;
+  wire armed_dropped = compare_owner && drop_event;
+  wire hold_dropped = hold_valid_reg && !compare_owner && drop_event;
 
-  assign cmp_load = compare_owner && (value_wait_reg == 4'b0000) && !value_loaded_reg && !time_set_event;
+  assign cmp_load = compare_owner && (value_wait_reg == 4'b0000) && !value_loaded_reg && !drop_event;
   assign cmp_value = value_reg;
   assign cmp_clear = armed_dropped;
 
@@ -364,7 +375,7 @@ module cvt_mod_ctrl (
             end
           end
           STATE_STREAM: begin
-            if (time_set_event) begin
+            if (drop_event) begin
               end_pending_reg <= 1'b1;
             end
             if (stop_stream) begin
@@ -385,14 +396,22 @@ module cvt_mod_ctrl (
   // Tail of the stream that just ended, in strobes
   // The drain runs out at the strobe before E + FLUSH, where E ends the last
   // frame. A frame armed then is first compared at E + FLUSH, so the compare
-  // channel itself refuses a new stream that would cut the tail.
+  // channel itself refuses a new stream that would cut the tail. The port
+  // stays active two strobes longer, up to the strobe of E + FLUSH + 1, so a
+  // disable never zeroes the DAC before the last sample of the tail has left.
   always @(posedge clk) begin
     if (rst) begin
       drain_reg <= 16'd0;
+      quiet_wait_reg <= 2'd0;
     end else if (stop_stream) begin
       drain_reg <= stream_tail_reg;
-    end else if (strobe && (drain_reg != 16'd0)) begin
-      drain_reg <= drain_reg - 16'd1;
+      quiet_wait_reg <= 2'd2;
+    end else if (strobe) begin
+      if (drain_reg != 16'd0) begin
+        drain_reg <= drain_reg - 16'd1;
+      end else if (quiet_wait_reg != 2'd0) begin
+        quiet_wait_reg <= quiet_wait_reg - 2'd1;
+      end
     end
   end
 
@@ -465,13 +484,14 @@ module cvt_mod_ctrl (
 
   // Outputs
   assign start = start_now;
-  assign load = start_now || send_held || send_idle;
-  assign load_idle = send_idle;
+  assign load = start_now || send_held || send_idle || stop_stream;
+  assign load_idle = send_idle || stop_stream;
+  assign load_close = stop_stream;
   assign load_bits = hold_bits_reg;
   assign load_mod = start_now ? hold_mod_reg : stream_mod;
   assign load_log2f = start_now ? hold_log2f_reg : stream_log2f;
   assign s_frame_ready = arm || head_taken || head_refused;
-  assign streaming = stream;
+  assign active = stream || (drain_reg != 16'd0) || (quiet_wait_reg != 2'd0);
   assign holding = hold_valid_reg;
   assign ev_sent = start_now || send_held;
   assign ev_refused = head_refused || hold_dropped || armed_dropped || armed_refused;

@@ -1,8 +1,9 @@
 `include "cvt_defs.vh"
 
 // Frame symbol source: header, then the whitened coded bits mapped to +1/-1.
-// A frame is loaded on the tick that sends its first symbol, and the source
-// sends zeros once a frame ends without a successor.
+// A frame is loaded on the tick that sends its first symbol. A closing header
+// is an idle frame cut after its 13 header symbols, and the source sends zeros
+// once it ends.
 
 module cvt_mod_symbols (
     input wire clk,
@@ -11,6 +12,7 @@ module cvt_mod_symbols (
 
     input wire                       load,
     input wire                       load_idle,
+    input wire                       load_close,
     input wire [`CVT_FRAME_BITS-1:0] load_bits,
     input wire [     `CVT_MOD_W-1:0] load_mod,
 
@@ -23,6 +25,7 @@ module cvt_mod_symbols (
   localparam HEADER = `CVT_HEADER_SYMBOLS;
   localparam [8:0] SYMBOLS_BPSK = 9'd269;
   localparam [8:0] SYMBOLS_QUAD = 9'd141;
+  localparam [8:0] HEADER_SYMBOLS = HEADER;
   localparam [1:0] SYMBOL_ZERO = 2'b00;
   localparam [1:0] SYMBOL_PLUS = 2'b10;
   localparam [1:0] SYMBOL_MINUS = 2'b11;
@@ -30,17 +33,19 @@ module cvt_mod_symbols (
   localparam [15:0] BARKER_PADDED = {BARKER, 3'b000};
   localparam [8:0] PN9_SEED = 9'h1ff;
 
-  reg                   active_reg;
-  reg                   idle_reg;
-  reg  [`CVT_MOD_W-1:0] mod_reg;
-  reg  [           8:0] index_reg;
-  reg  [FRAME_BITS-1:0] bits_reg;
-  reg  [           8:0] whitening_reg;
+  reg active_reg;
+  reg idle_reg;
+  reg close_reg;
+  reg [`CVT_MOD_W-1:0] mod_reg;
+  reg [8:0] index_reg;
+  reg [FRAME_BITS-1:0] bits_reg;
+  reg [8:0] whitening_reg;
 
-  wire                  bpsk = (mod_reg == `CVT_MOD_BPSK);
-  wire [           8:0] frame_symbols = bpsk ? SYMBOLS_BPSK : SYMBOLS_QUAD;
+  wire bpsk = (mod_reg == `CVT_MOD_BPSK);
+  wire [8:0] data_symbols = bpsk ? SYMBOLS_BPSK : SYMBOLS_QUAD;
+  wire [8:0] frame_symbols = close_reg ? HEADER_SYMBOLS : data_symbols;
 
-  assign at_boundary = active_reg && (index_reg == frame_symbols);
+  assign at_boundary = active_reg && !close_reg && (index_reg == frame_symbols);
 
   // PN9 of x^9 + x^5 + 1: bit 0 holds the current whitening bit
   wire [8:0] whitening_one = {whitening_reg[5] ^ whitening_reg[0], whitening_reg[8:1]};
@@ -83,12 +88,14 @@ module cvt_mod_symbols (
     if (rst) begin
       active_reg <= 1'b0;
       idle_reg <= 1'b0;
+      close_reg <= 1'b0;
       mod_reg <= `CVT_MOD_BPSK;
       index_reg <= 9'd0;
     end else if (tick) begin
       if (load) begin
         active_reg <= 1'b1;
         idle_reg <= load_idle;
+        close_reg <= load_close;
         mod_reg <= load_mod;
         index_reg <= 9'd1;
       end else if (in_frame) begin

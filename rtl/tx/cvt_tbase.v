@@ -18,6 +18,7 @@ module cvt_tbase #(
     input  wire [`CVT_TIME_W-1:0] set_value,
     input  wire                   set_request,
     output wire [`CVT_TIME_W-1:0] time_now,
+    output wire                   set_pending,
     output wire                   set_event,
     output wire [`CVT_TIME_W-1:0] pps_time,
     output wire                   pps_event,
@@ -102,7 +103,8 @@ module cvt_tbase #(
     end
   end
 
-  assign time_now  = {count_high_reg, count_low_reg};
+  assign time_now = {count_high_reg, count_low_reg};
+  assign set_pending = set_pending_reg;
   assign set_event = set_event_reg;
 
   // Strobe spacing
