@@ -100,6 +100,7 @@ module tb_mod;
   wire cmp_late;
   wire cmp_armed;
   wire dut_time_set_event;
+  wire dut_time_set_pending;
   wire [`CVT_TIME_W-1:0] dut_time_now;
 
 `ifdef CVT_TB_TBASE
@@ -116,6 +117,7 @@ module tb_mod;
       .set_value   (set_value),
       .set_request (set_pending && !set_pending_last),
       .time_now    (dut_time_now),
+      .set_pending (dut_time_set_pending),
       .set_event   (dut_time_set_event),
       .pps_time    (),
       .pps_event   (),
@@ -133,6 +135,10 @@ module tb_mod;
       $error("time base count %0d, model %0d", dut_time_now, time_now);
     if (!rst && (dut_time_set_event != time_set_event))
       $error("time base set event differs from the model");
+    // the model's request reaches the time base a cycle later, so only the
+    // strobe cycles, where the set is applied, must agree
+    if (!rst && strobe && (dut_time_set_pending != set_pending))
+      $error("time base pending set on a strobe differs from the model");
     if (!rst && ((cmp_fire != model_fire) || (cmp_late != model_late))) begin
       $error("time base compare (fire %0b late %0b) differs from the model (%0b %0b)", cmp_fire,
              cmp_late, model_fire, model_late);
@@ -143,6 +149,7 @@ module tb_mod;
   assign cmp_late = model_late;
   assign cmp_armed = armed;
   assign dut_time_set_event = time_set_event;
+  assign dut_time_set_pending = set_pending;
   assign dut_time_now = time_now;
 `endif
 
@@ -196,6 +203,7 @@ module tb_mod;
       .enable        (enable),
       .strobe        (strobe),
       .time_now      (dut_time_now),
+      .set_pending   (dut_time_set_pending),
       .time_set_event(dut_time_set_event),
       .s_frame_valid (s_frame_valid),
       .s_frame_ready (s_frame_ready),
@@ -375,8 +383,46 @@ module tb_mod;
   endfunction
 
   function automatic longint flush_samples(input int modulation, input int log2f);
-    return ((modulation == `CVT_MOD_OQPSK) ? (19 << log2f) : (17 << log2f)) - 5;
+    return ((modulation == `CVT_MOD_OQPSK) ? (71 << log2f) : (69 << log2f)) - 5;
   endfunction
+
+  // Closing header: the idle header alone, reference point at the end of the
+  // last frame
+  task automatic add_closing(input longint peak_sample, input int modulation, input int log2f);
+    int factor;
+    int header_sign;
+    factor = 1 << log2f;
+    for (int k = 0; k < 13; k++) begin
+      header_sign = BARKER[12-k] ? 1 : -1;
+      if (k % 2 == 1) header_sign = -header_sign;
+      add_pulse(peak_sample + k * 4 * factor, log2f, header_sign, 1'b0);
+      if (modulation != `CVT_MOD_BPSK) begin
+        add_pulse(peak_sample + k * 4 * factor + ((modulation == `CVT_MOD_OQPSK) ? 2 * factor : 0),
+                  log2f, header_sign, 1'b1);
+      end
+    end
+  endtask
+
+  // After a stream that ended at E the DAC is exactly zero and the port
+  // quiet from E + FLUSH + 1, and the stream flag is still set at E + FLUSH
+  task automatic check_stream_end(input longint stream_end, input int modulation, input int log2f,
+                                  input string label);
+    longint last;
+    int nonzero;
+    last = stream_end + flush_samples(modulation, log2f);
+    nonzero = 0;
+    for (longint n = last + 1; n < last + 200; n++) begin
+      if (captured_i[n] != 0 || captured_q[n] != 0) nonzero++;
+    end
+    check(nonzero == 0, $sformatf(
+          "%s: %0d nonzero DAC samples after E + FLUSH = %0d", label, nonzero, last));
+    check(captured_streaming[last] && !captured_streaming[last+1], $sformatf(
+          "%s: stream flag %0b at E + FLUSH and %0b after it",
+          label,
+          captured_streaming[last],
+          captured_streaming[last+1]
+          ));
+  endtask
 
   // Compare the captured DAC samples with the expected waveform
   task automatic compare_window(input longint from, input longint to, input string label);
@@ -479,6 +525,7 @@ module tb_mod;
     enable <= 1'b0;
     source.delete();
     repeat (3 * CYCLES_PER_SAMPLE) @(posedge clk);
+    while (streaming) @(posedge clk);
     check(dac_i == '0 && dac_q == '0 && !streaming, $sformatf(
           "%s: transmit half not quiet while disabled", label));
     enable <= 1'b1;
@@ -515,12 +562,13 @@ module tb_mod;
     add_frame(base + 3 * slot, modulation, log2f, 1'b1, '0);
     add_frame(base + 4 * slot, modulation, log2f, 1'b0, bits[2]);
     add_frame(base + 5 * slot, modulation, log2f, 1'b1, '0);
-    add_frame(base + 6 * slot, modulation, log2f, 1'b1, '0);
+    add_closing(base + 6 * slot, modulation, log2f);
     wait_until_sample(stop);
-    // disable mid-frame: outputs drop to zero at once
+    // disable in mid-frame: the idle frame on the air ends whole, and the
+    // closing header and the tail follow it
     @(posedge clk);
     enable <= 1'b0;
-    wait_samples(4);
+    wait_until_sample(base + 6 * slot + flush_samples(modulation, log2f) + 250);
     if ($test$plusargs("debug")) begin
       for (longint n = first - 4; n < first + 120; n++)
       $display(
@@ -532,22 +580,18 @@ module tb_mod;
           expected_q[n]
       );
     end
-    compare_window(first - 64, stop, label);
-    for (longint n = stop + 2; n < stop + 4; n++) begin
-      check(captured_i[n] == 0 && captured_q[n] == 0, $sformatf(
-            "%s: DAC sample %0d not zero after disable", label, n));
-    end
+    compare_window(first - 64, base + 6 * slot + flush_samples(modulation, log2f) + 200, label);
+    check_stream_end(base + 6 * slot, modulation, log2f, label);
     check_reference(base, modulation, log2f, 1'b0, label);
     check_reference(base + slot, modulation, log2f, 1'b0, {label, " back to back"});
     check_reference(base + 2 * slot, modulation, log2f, 1'b1, {label, " idle"});
     check_reference(base + 4 * slot, modulation, log2f, 1'b0, {label, " after idle"});
+    check_reference(base + 6 * slot, modulation, log2f, 1'b1, {label, " closing header"});
     check(sent_count == 3, $sformatf("%s: %0d frames sent, expected 3", label, sent_count));
     check(refused_count == 0, $sformatf("%s: %0d frames refused, expected 0", label, refused_count
           ));
     check(popped_count == 3, $sformatf("%s: %0d frames taken, expected 3", label, popped_count));
     check(captured_streaming[stop-1] == 1'b1, $sformatf("%s: not streaming mid-stream", label));
-    check(captured_streaming[stop+2] == 1'b0, $sformatf("%s: still streaming after disable", label
-          ));
   endtask
 
   // Off the grid, behind the grid, then frames on the grid
@@ -639,6 +683,8 @@ module tb_mod;
     int idle_slots;
     logic [`CVT_FRAME_BITS-1:0] bits[2];
     restart(label);
+    // a negative first launch is counted from the time after the restart
+    if (first_launch < 0) first_launch = longint'(time_now) - first_launch;
     offset = sample_index - longint'(time_now);
     slot = slot_samples(old_mod, old_log2f);
     bits[0] = random_bits();
@@ -668,12 +714,14 @@ module tb_mod;
     add_frame(first_launch + offset, old_mod, old_log2f, 1'b0, bits[0]);
     for (int k = 1; k <= idle_slots; k++)
       add_frame(first_launch + offset + k * slot, old_mod, old_log2f, 1'b1, '0);
+    add_closing(grid + offset, old_mod, old_log2f);
     add_frame(legal + offset, new_mod, new_log2f, 1'b0, bits[1]);
     add_frame(legal + offset + slot_samples(new_mod, new_log2f), new_mod, new_log2f, 1'b1, '0);
     stop = legal + offset + slot_samples(new_mod, new_log2f) + slot_samples(new_mod, new_log2f) / 2;
     wait_until_sample(stop);
     compare_window(first_launch + offset - 1024, stop, label);
     check_reference(legal + offset, new_mod, new_log2f, 1'b0, label);
+    check_reference(grid + offset, old_mod, old_log2f, 1'b1, {label, " closing header"});
     check(sent_count == 2, $sformatf("%s: %0d frames sent, expected 2", label, sent_count));
     check(refused_count == ((early_launch != 0) ? 2 : 0), $sformatf(
           "%s: %0d frames refused", label, refused_count));
@@ -738,6 +786,7 @@ module tb_mod;
     push_frame(time_of(base + slot), modulation, log2f, random_bits());
     clear_expected(base - 2048, base + 3 * slot);
     add_frame(base, modulation, log2f, 1'b0, bits);
+    add_closing(base + slot, modulation, log2f);
     mark = base + slot / 2;
     wait_until_sample(mark);
     @(posedge clk);
@@ -751,8 +800,8 @@ module tb_mod;
           ));
     check(captured_streaming[base+slot-lead_samples(log2f)-4] == 1'b1, $sformatf(
           "%s: stream ended early", label));
-    check(captured_streaming[base+slot] == 1'b0, $sformatf(
-          "%s: stream did not end after the frame", label));
+    check_stream_end(base + slot, modulation, log2f, label);
+    check_reference(base + slot, modulation, log2f, 1'b1, {label, " closing header"});
     // the port starts a new stream on the new time
     base = sample_index + 40 + lead_samples(log2f);
     bits = random_bits();
@@ -764,6 +813,85 @@ module tb_mod;
     wait_until_sample(stop);
     compare_window(base - pulse_centre[log2f] - 64, stop, {label, " new stream"});
     check(sent_count == 2, $sformatf("%s: new stream not started", label));
+  endtask
+
+  // A set strobe that is the start strobe of slot G refuses the frame of
+  // slot G and the closing header goes out at G; a set one strobe later
+  // leaves that frame whole and the closing header follows it
+  task automatic scenario_time_set_boundary(input int modulation, input int log2f, input int after
+                                            );
+    longint base;
+    longint slot;
+    longint stream_end;
+    longint set_sample;
+    logic [`CVT_FRAME_BITS-1:0] bits[2];
+    string label;
+    label = $sformatf("time set %0d strobes after the start strobe MOD=%0d LOG2F=%0d", after,
+                      modulation, log2f);
+    restart(label);
+    slot = slot_samples(modulation, log2f);
+    base = sample_index + 40 + lead_samples(log2f);
+    bits[0] = random_bits();
+    bits[1] = random_bits();
+    push_frame(time_of(base), modulation, log2f, bits[0]);
+    push_frame(time_of(base + slot), modulation, log2f, bits[1]);
+    stream_end = base + slot + ((after != 0) ? slot : 0);
+    clear_expected(base - 2048, base + 4 * slot);
+    add_frame(base, modulation, log2f, 1'b0, bits[0]);
+    if (after != 0) add_frame(base + slot, modulation, log2f, 1'b0, bits[1]);
+    add_closing(stream_end, modulation, log2f);
+    set_sample = base + slot - lead_samples(log2f) + 1 + after;
+    wait_until_sample(set_sample - 1);
+    @(negedge clk);
+    set_value   = time_now + 64'd40_000;
+    set_pending = 1'b1;
+    wait_until_sample(stream_end + flush_samples(modulation, log2f) + 300);
+    compare_window(base - 2048, stream_end + flush_samples(modulation, log2f) + 250, label);
+    check_stream_end(stream_end, modulation, log2f, label);
+    check_reference(stream_end, modulation, log2f, 1'b1, {label, " closing header"});
+    check(sent_count == ((after != 0) ? 2 : 1) && refused_count == ((after != 0) ? 0 : 1),
+          $sformatf("%s: %0d sent and %0d refused", label, sent_count, refused_count));
+  endtask
+
+  // A frame of another mode that reaches the head while an idle frame that
+  // fails the room test is on the air: the closing header follows the idle
+  // frame and the new stream's start cuts it
+  task automatic scenario_mode_cut(input int modulation, input int log2f, input int new_mod,
+                                   input int new_log2f, input int into_header);
+    longint base;
+    longint slot;
+    longint launch;
+    longint cut;
+    longint stop;
+    logic [`CVT_FRAME_BITS-1:0] bits[2];
+    string label;
+    label = $sformatf("mode change cutting the closing header MOD=%0d LOG2F=%0d", modulation, log2f);
+    restart(label);
+    slot = slot_samples(modulation, log2f);
+    base = sample_index + 40 + lead_samples(log2f);
+    bits[0] = random_bits();
+    bits[1] = random_bits();
+    push_frame(time_of(base), modulation, log2f, bits[0]);
+    launch = base + 2 * slot + into_header + lead_samples(new_log2f);
+    cut = launch - lead_samples(new_log2f) + 1;
+    clear_expected(base - 2048, launch + 2 * slot_samples(new_mod, new_log2f));
+    pulse_limit = cut;
+    add_frame(base, modulation, log2f, 1'b0, bits[0]);
+    add_frame(base + slot, modulation, log2f, 1'b1, '0);
+    add_closing(base + 2 * slot, modulation, log2f);
+    pulse_limit = MAX_SAMPLES;
+    add_frame(launch, new_mod, new_log2f, 1'b0, bits[1]);
+    add_frame(launch + slot_samples(new_mod, new_log2f), new_mod, new_log2f, 1'b1, '0);
+    wait_until_sample(base + slot - lead_samples(log2f) + 20);
+    push_frame(time_of(launch), new_mod, new_log2f, bits[1]);
+    stop = launch + slot_samples(new_mod, new_log2f) + slot_samples(new_mod, new_log2f) / 2;
+    wait_until_sample(stop);
+    compare_window(base - 2048, stop, label);
+    check_reference(launch, new_mod, new_log2f, 1'b0, {label, " new stream"});
+    check(sent_count == 2 && refused_count == 0, $sformatf(
+          "%s: %0d sent and %0d refused, expected 2 and 0", label, sent_count, refused_count));
+    check(captured_streaming[cut-2] && captured_streaming[cut+2], $sformatf(
+          "%s: stream flag dropped across the cut", label));
   endtask
 
   // Compare loads and armed cycles from the set event on
@@ -850,15 +978,8 @@ module tb_mod;
         ));
   endtask
 
-  // Disable with a frame armed, then with one committed to the next slot; each
-  // held frame is refused once, in the cycle the enable falls
-  task automatic scenario_disable(input int modulation, input int log2f);
-    longint base;
-    longint slot;
-    string  label;
-    label = $sformatf("disable MOD=%0d LOG2F=%0d", modulation, log2f);
-    restart(label);
-    slot = slot_samples(modulation, log2f);
+  // Disable with a frame armed and no stream: refused at once, nothing on the air
+  task automatic disable_armed(input int modulation, input int log2f, input string label);
     push_frame(time_of(sample_index + 3000), modulation, log2f, random_bits());
     wait_samples(20);
     check(cmp_armed, $sformatf("%s: frame not armed", label));
@@ -872,26 +993,126 @@ module tb_mod;
     repeat (4 * CYCLES_PER_SAMPLE) @(posedge clk);
     check(refused_count == 1, $sformatf(
           "%s: %0d refusals on disable, expected 1", label, refused_count));
+    check(dac_i == '0 && dac_q == '0 && !streaming, $sformatf(
+          "%s: port not quiet after a disable with no stream", label));
     push_frame(time_of(sample_index + 500), modulation, log2f, random_bits());
     wait_samples(4);
     check(source.size() == 1, $sformatf("%s: a frame was taken while disabled", label));
     source.delete();
-    enable <= 1'b1;
+  endtask
+
+  // Disable in a stream: the frame on the air ends whole with the closing
+  // header and the tail, the frame committed to the next slot is refused once.
+  // The enable comes back during the tail, and a frame of another mode at
+  // E + FLUSH + LEAD + shortfall is sent (no shortfall) or refused.
+  task automatic disable_stream(input int modulation, input int log2f, input int new_mod,
+                                input int new_log2f, input int shortfall, input string label);
+    longint base;
+    longint slot;
+    longint stream_end;
+    longint launch;
+    longint stop;
+    logic [`CVT_FRAME_BITS-1:0] bits[2];
+    int sent_before;
+    int refused_before;
+    sent_before = sent_count;
+    refused_before = refused_count;
+    slot = slot_samples(modulation, log2f);
     base = sample_index + 40 + lead_samples(log2f);
-    push_frame(time_of(base), modulation, log2f, random_bits());
+    bits[0] = random_bits();
+    bits[1] = random_bits();
+    push_frame(time_of(base), modulation, log2f, bits[0]);
     push_frame(time_of(base + slot), modulation, log2f, random_bits());
+    stream_end = base + slot;
+    launch = stream_end + flush_samples(modulation, log2f) + lead_samples(new_log2f) - shortfall;
+    clear_expected(base - 2048, launch + 2 * slot_samples(new_mod, new_log2f));
+    add_frame(base, modulation, log2f, 1'b0, bits[0]);
+    add_closing(stream_end, modulation, log2f);
     wait_until_sample(base + slot / 3);
     check(captured_streaming[base+slot/3-1], $sformatf("%s: no stream after enable", label));
     check(source.size() == 0, $sformatf("%s: second frame not taken", label));
-    check(refused_count == 1 && sent_count == 1, $sformatf(
-          "%s: %0d sent and %0d refused before the second disable", label, sent_count, refused_count
-          ));
     @(posedge clk);
     enable <= 1'b0;
-    wait_samples(3);
-    check(dac_i == '0 && dac_q == '0 && !streaming, $sformatf("%s: not stopped at once", label));
-    check(refused_count == 2 && sent_count == 1, $sformatf(
-          "%s: committed frame not refused once on disable (%0d refused)", label, refused_count));
+    @(posedge clk);
+    @(negedge clk);
+    check(refused_count == refused_before + 1, $sformatf(
+          "%s: committed frame not refused in the first disabled cycle", label));
+    wait_until_sample(base + slot / 2);
+    check(streaming, $sformatf("%s: stream flag cleared before the tail has passed", label));
+    @(posedge clk);
+    enable <= 1'b1;
+    push_frame(time_of(launch), new_mod, new_log2f, bits[1]);
+    if (shortfall == 0) begin
+      add_frame(launch, new_mod, new_log2f, 1'b0, bits[1]);
+      add_frame(launch + slot_samples(new_mod, new_log2f), new_mod, new_log2f, 1'b1, '0);
+    end
+    stop = launch + slot_samples(new_mod, new_log2f) + slot_samples(new_mod, new_log2f) / 2;
+    wait_until_sample(stop);
+    compare_window(base - pulse_centre[log2f] - 64, stop, label);
+    check_reference(stream_end, modulation, log2f, 1'b1, {label, " closing header"});
+    if (shortfall == 0) begin
+      check_reference(launch, new_mod, new_log2f, 1'b0, {label, " frame at the limit"});
+    end else begin
+      check_stream_end(stream_end, modulation, log2f, label);
+    end
+    check(sent_count == sent_before + ((shortfall == 0) ? 2 : 1) &&
+              refused_count == refused_before + ((shortfall == 0) ? 1 : 2), $sformatf(
+          "%s: %0d sent and %0d refused", label, sent_count - sent_before,
+          refused_count - refused_before));
+    check(source.size() == 0, $sformatf("%s: frame left at the head", label));
+  endtask
+
+  // The first disabled cycle on the start strobe of the first frame refuses
+  // it; one cycle later the frame has started and is sent whole
+  task automatic disable_at_start(input int modulation, input int log2f, input int delay,
+                                  input string label);
+    longint base;
+    longint slot;
+    longint start_sample;
+    int sent_before;
+    int refused_before;
+    logic [`CVT_FRAME_BITS-1:0] bits;
+    sent_before = sent_count;
+    refused_before = refused_count;
+    slot = slot_samples(modulation, log2f);
+    base = sample_index + 40 + lead_samples(log2f);
+    start_sample = base - lead_samples(log2f) + 1;
+    bits = random_bits();
+    push_frame(time_of(base), modulation, log2f, bits);
+    clear_expected(base - 2048, base + 3 * slot);
+    if (delay != 0) begin
+      add_frame(base, modulation, log2f, 1'b0, bits);
+      add_closing(base + slot, modulation, log2f);
+    end
+    @(posedge clk iff (strobe_count == 0 && sample_index == start_sample - 1));
+    repeat (delay) @(posedge clk);
+    enable <= 1'b0;
+    wait_until_sample(base + 2 * slot);
+    compare_window(base - 2048, base + 2 * slot, label);
+    if (delay != 0) check_stream_end(base + slot, modulation, log2f, label);
+    check(sent_count == sent_before + ((delay != 0) ? 1 : 0) &&
+              refused_count == refused_before + ((delay != 0) ? 0 : 1), $sformatf(
+          "%s: %0d sent and %0d refused", label, sent_count - sent_before,
+          refused_count - refused_before));
+    while (streaming) @(posedge clk);
+    @(posedge clk);
+    enable <= 1'b1;
+  endtask
+
+  task automatic scenario_disable(input int modulation, input int log2f);
+    string label;
+    int other_mod;
+    label = $sformatf("disable MOD=%0d LOG2F=%0d", modulation, log2f);
+    other_mod = (modulation == `CVT_MOD_BPSK) ? `CVT_MOD_OQPSK : `CVT_MOD_BPSK;
+    restart(label);
+    disable_armed(modulation, log2f, label);
+    enable <= 1'b1;
+    disable_stream(modulation, log2f, other_mod, log2f, 0, {label, " at the limit"});
+    restart(label);
+    disable_stream(modulation, log2f, modulation, (log2f + 1) % 5, 1, {label, " one short"});
+    restart(label);
+    disable_at_start(modulation, log2f, 0, {label, " on the start strobe"});
+    disable_at_start(modulation, log2f, 1, {label, " after the start strobe"});
   endtask
 
   // Random frame sequences against a predictor written from the launch rules:
@@ -904,6 +1125,7 @@ module tb_mod;
     bit idle;
     logic [`CVT_FRAME_BITS-1:0] bits;
     longint limit;
+    bit closing;
   } expected_frame_t;
 
   task automatic scenario_random(input int frames);
@@ -934,7 +1156,7 @@ module tb_mod;
     first = sample_index + 100 + lead_samples(log2f);
     bits = random_bits();
     push_frame(time_of(first), modulation, log2f, bits);
-    out.push_back('{first, modulation, log2f, 1'b0, bits, MAX_SAMPLES});
+    out.push_back('{first, modulation, log2f, 1'b0, bits, MAX_SAMPLES, 1'b0});
     sent_expected++;
     grid = first + slot;
     data_end = grid;
@@ -946,10 +1168,10 @@ module tb_mod;
         launch = grid + $urandom_range(2, 0) * slot;
         push_frame(time_of(launch), modulation, log2f, bits);
         while (grid < launch) begin
-          out.push_back('{grid, modulation, log2f, 1'b1, '0, MAX_SAMPLES});
+          out.push_back('{grid, modulation, log2f, 1'b1, '0, MAX_SAMPLES, 1'b0});
           grid += slot;
         end
-        out.push_back('{grid, modulation, log2f, 1'b0, bits, MAX_SAMPLES});
+        out.push_back('{grid, modulation, log2f, 1'b0, bits, MAX_SAMPLES, 1'b0});
         sent_expected++;
         grid += slot;
         data_end = grid;
@@ -989,16 +1211,17 @@ module tb_mod;
           ) >= grid + slot + flush_samples(
               modulation, log2f
           )) begin
-            out.push_back('{grid, modulation, log2f, 1'b1, '0, MAX_SAMPLES});
+            out.push_back('{grid, modulation, log2f, 1'b1, '0, MAX_SAMPLES, 1'b0});
             grid += slot;
           end
+          out.push_back('{grid, modulation, log2f, 1'b1, '0, MAX_SAMPLES, 1'b1});
           // the old stream ends where the new one starts
           foreach (out[k])
           if (out[k].limit == MAX_SAMPLES) out[k].limit = launch - lead_samples(new_log2f) + 1;
           modulation = new_mod;
           log2f = new_log2f;
           slot = slot_samples(modulation, log2f);
-          out.push_back('{launch, modulation, log2f, 1'b0, bits, MAX_SAMPLES});
+          out.push_back('{launch, modulation, log2f, 1'b0, bits, MAX_SAMPLES, 1'b0});
           sent_expected++;
           grid = launch + slot;
           data_end = grid;
@@ -1006,20 +1229,21 @@ module tb_mod;
       end
     end
     // the stream goes on with idle frames
-    out.push_back('{grid, modulation, log2f, 1'b1, '0, MAX_SAMPLES});
-    out.push_back('{grid + slot, modulation, log2f, 1'b1, '0, MAX_SAMPLES});
+    out.push_back('{grid, modulation, log2f, 1'b1, '0, MAX_SAMPLES, 1'b0});
+    out.push_back('{grid + slot, modulation, log2f, 1'b1, '0, MAX_SAMPLES, 1'b0});
     stop = grid + slot;
     check(stop < MAX_SAMPLES, $sformatf("%s: sequence too long for the capture", label));
     clear_expected(window_start, stop + 2 * slot);
     foreach (out[k]) begin
       pulse_limit = out[k].limit;
-      add_frame(out[k].peak, out[k].modulation, out[k].log2f, out[k].idle, out[k].bits);
+      if (out[k].closing) add_closing(out[k].peak, out[k].modulation, out[k].log2f);
+      else add_frame(out[k].peak, out[k].modulation, out[k].log2f, out[k].idle, out[k].bits);
     end
     pulse_limit = MAX_SAMPLES;
     wait_until_sample(stop);
     compare_window(window_start, stop, label);
     foreach (out[k]) begin
-      if (!out[k].idle) begin
+      if (!out[k].idle || out[k].closing) begin
         check_reference(out[k].peak, out[k].modulation, out[k].log2f, 1'b0, $sformatf(
                         "%s frame at %0d", label, out[k].peak));
       end
@@ -1122,15 +1346,23 @@ module tb_mod;
       `TB_MOD_FORK(scenario_off_grid(`CVT_MOD_BPSK, 2))
       `TB_MOD_FORK(scenario_off_grid(`CVT_MOD_OQPSK, 0))
     end else if (scenario == "mode") begin
-      // QPSK at F = 1 launched at 10,000, then F = 16 at 10,600: refused
+      // QPSK at F = 1 launched at 10,000, then F = 16 at 10,600 and 10,975 (refused) and 10,976
       `TB_MOD_FORK(scenario_mode_change(`CVT_MOD_QPSK, 0, `CVT_MOD_QPSK, 4, 64'd10_000, 64'd10_600,
                                         "mode change F=1 to F=16"))
-      `TB_MOD_FORK(scenario_mode_change(`CVT_MOD_OQPSK, 1, `CVT_MOD_BPSK, 0, time_now + 300, 0,
+      `TB_MOD_FORK(scenario_mode_change(`CVT_MOD_OQPSK, 1, `CVT_MOD_BPSK, 0, -300, 0,
                                         "mode change with idle frames"))
       `TB_MOD_FORK(scenario_mode_late(`CVT_MOD_QPSK, 1, `CVT_MOD_BPSK, 0))
+      // QPSK at F = 1 with E at base + 564, a BPSK frame at F = 1 whose compare
+      // falls 14 samples into the closing header at base + 1,128
+      `TB_MOD_FORK(scenario_mode_cut(`CVT_MOD_QPSK, 0, `CVT_MOD_BPSK, 0, 14))
+      `TB_MOD_FORK(scenario_mode_cut(`CVT_MOD_OQPSK, 1, `CVT_MOD_QPSK, 0, 100))
     end else if (scenario == "timeset") begin
       `TB_MOD_FORK(scenario_time_set(`CVT_MOD_QPSK, 0))
       `TB_MOD_FORK(scenario_time_set(`CVT_MOD_OQPSK, 2))
+      for (int after = 0; after <= 1; after++) begin
+        `TB_MOD_FORK(scenario_time_set_boundary(`CVT_MOD_QPSK, 0, after))
+        `TB_MOD_FORK(scenario_time_set_boundary(`CVT_MOD_BPSK, 2, after))
+      end
     end else if (scenario == "timeset_take") begin
       for (int ahead = 1; ahead <= 4; ahead++) begin
         `TB_MOD_FORK(scenario_time_set_take(`CVT_MOD_QPSK, 0, ahead))

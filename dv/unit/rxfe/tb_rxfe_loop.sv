@@ -81,6 +81,7 @@ module tb_rxfe_loop;
       .enable        (tx_enable),
       .strobe        (strobe),
       .time_now      (time_now),
+      .set_pending   (1'b0),
       .time_set_event(1'b0),
       .s_frame_valid (frame_valid),
       .s_frame_ready (frame_ready),
@@ -229,6 +230,7 @@ module tb_rxfe_loop;
     tx_enable <= 1'b0;
     rx_enable <= 1'b0;
     repeat (40) @(posedge clk);
+    while (streaming) @(posedge clk);
     cfg[`CVT_CFG_LOG2F] <= log2f[`CVT_LOG2F_W-1:0];
     cfg[`CVT_CFG_AGC_GAIN] <= `CVT_DEF_AGC_GAIN;
     out_count = 0;
