@@ -57,8 +57,11 @@ waits, and the test runs again every time G moves.
 
 At the slot boundary (the strobe at which slot G's first symbol must enter
 the filter, sample ``G - LEAD + 1``) the modulator sends the held frame, or an
-idle frame, or ends the stream when it holds a frame of another mode. A frame
-must have been at the head for seven cycles before that strobe to take slot G.
+idle frame, or ends the stream. A stream ends there when it holds a frame of
+another mode, after a time set, and after a transmit disable. Ending it loads
+the closing header into the symbol source: an idle frame of the stream's mode
+that stops after its 13 header symbols and then feeds zeros. A frame must have
+been at the head for seven cycles before the boundary strobe to take slot G.
 One that comes later meets a G that has already moved on and is refused.
 
 G is kept in four 16-bit chunks. A new slot adds the slot length to the low
@@ -70,33 +73,52 @@ five cycles after the frame is taken.
 A frame of another mode owns the compare channel from the moment it is taken,
 even while the old stream still runs. Its fire starts the new stream, and the
 start clears the filters. Usually the old stream has ended at a boundary by
-then and its tail has passed. When the old stream is sending an idle frame
-that would not end in time, the start cuts that idle frame short, because the
-limit counts from the last data frame and idle frames must never delay the
-new stream. The last data frame is always whole, since its tail ends by
-``E + FLUSH(old)``. For example, a QPSK stream at F = 2 whose last data frame
-ended at E = 22,514 and which has sent idle frames since can take a BPSK frame
-at F = 1 launched at 23,733: its compare value 23,715 lies inside the idle
-frame that ends at 24,770, which is cut at sample 23,716. A late compare
-refuses such a frame and leaves the old stream running.
+then with its closing header, and the tail has passed. When the frame reached
+the head only after an idle frame that does not leave room for the new stream
+had begun, the start cuts whatever of the old stream is on the air, that idle
+frame or the closing header after it, because the limit counts from the last
+data frame and idle frames must never delay the new stream. The last data
+frame is always whole, and so is the header after it, since the limit keeps
+its tail inside ``E + FLUSH(old)``. For example, a QPSK stream at F = 2 whose
+last data frame ended at E = 22,514 and which has sent idle frames since can
+take a BPSK frame at F = 1 launched at 23,733: its compare value 23,715 lies
+inside the idle frame that ends at 24,770, which is cut at sample 23,716. A
+late compare refuses such a frame and leaves the old stream running.
 
 A time set refuses the held frame (armed or committed to the next slot),
 clears the compare channel, lets the frame being sent finish and then ends
-the stream. After a stream ends this way, the next frame is armed once
-``LEAD + FLUSH - 2`` strobes of the old mode have passed since the last
-boundary tick, which is the strobe before E + FLUSH (E the end of the last
-frame). Its first compare is then at E + FLUSH, so the compare channel itself
-refuses a start that would cut off the old tail, and a frame exactly at the
-mode-change limit is sent. Clearing the enable holds the whole modulator in reset: the DAC
-outputs go to zero at the next clock edge and the compare channel is cleared.
-A frame that is held but not started (armed, or committed to the next slot)
-is dropped and refused, with one ``ev_refused`` pulse in the first disabled
-cycle. The queue counts the frames that it holds itself.
+the stream at the next boundary. The set event comes a cycle after the strobe
+that takes the set value, which is too late for a boundary or a start on that
+same strobe. The time base therefore also passes on its pending set, and a
+strobe that takes the set value starts no frame: a set on the start strobe of
+slot G refuses the frame of slot G and puts the closing header at G. A set one
+strobe later leaves that frame on the air, and the closing header follows it.
 
-``ev_sent`` pulses once for every data frame, when its first symbol enters
-the filter. ``ev_refused`` pulses once for every refused or dropped frame.
-``streaming`` is high from the start of a stream to the boundary at which it
-ends.
+After a stream ends, the next frame is armed once ``LEAD + FLUSH - 2`` strobes
+of the old mode have passed since the boundary tick, which is the strobe before
+E + FLUSH (E the end of the last frame). Its first compare is then at E + FLUSH,
+so the compare channel itself refuses a start that would cut off the old tail,
+and a frame exactly at the mode-change limit is sent.
+
+Clearing the enable ends the stream the same way. Every frame not started is
+dropped and refused at once, with one ``ev_refused`` pulse in the first
+disabled cycle, and no frame is taken or armed while the enable is low. A start
+or boundary strobe in a disabled cycle starts nothing, so the first disabled
+cycle decides which frame was the last one. The modulator is held in reset only
+once the stream and its tail are over: ``cvt_mod`` keeps the control out of
+reset while it reports the port active, which is from the start of a stream up
+to the strobe of sample E + FLUSH + 1 (two strobes after the drain count runs
+out). The DAC is then already zero, so the reset changes nothing on it. A
+frame armed when the enable falls with no stream on the air is dropped with
+the control in reset, and ``cvt_mod`` counts it. Setting the enable again
+during the tail lets the port take frames at once, under the same drain count.
+The queue counts the frames that it holds itself.
+
+``ev_sent`` pulses once for every data frame, in the cycle after its first
+symbol enters the filter. ``ev_refused`` pulses once for every refused or
+dropped frame. ``streaming`` (STATUS bit 2) is high from the start of a stream
+to the strobe of sample E + FLUSH + 1 after it ends, and it stays high across a
+mode change whose new stream starts before that.
 
 Symbols
 ~~~~~~~
@@ -158,9 +180,11 @@ The compare channel fires three cycles after the strobe of sample
 ``L - LEAD``, and the first symbol enters the shaping filter on the next
 strobe. Its first output leaves on the strobe after that, and its centre tap
 comes 16F samples later. The halfband stages add 6(F - 1) samples, so
-``LEAD = 2 + 16F + 6(F - 1) = 22F - 4``. The last symbol of a frame peaks 4F
-samples before the end of its slot, and its pulse reaches 16F + 5(F - 1)
-samples past the peak, which gives ``FLUSH = 17F - 5`` (2F more for OQPSK).
+``LEAD = 2 + 16F + 6(F - 1) = 22F - 4``. The closing header has its reference
+point at E, the end of the last frame, so its last symbol peaks 48F samples
+after E. That pulse reaches 16F + 5(F - 1) samples past its peak, which gives
+``FLUSH = 69F - 5`` (2F more for OQPSK, whose Q rail runs half a symbol late).
+The unit test checks that the DAC is exactly zero from E + FLUSH + 1.
 
 .. include:: ../lead_table.rst
 
@@ -356,23 +380,36 @@ test            what it checks
 mod_launch      every modulation at every F: the whole DAC waveform within 2 codes of the
                 reference, the header's reference point on its launch sample (best fit of the
                 header), back-to-back frames, two idle frames between frames and the idle
-                header, disable in mid-stream
+                header, disable in mid-stream: the idle frame on the air ends whole, then the
+                closing header, the DAC exactly zero from E + FLUSH + 1 and ``streaming``
+                falling there
 mod_refuse      off-grid launch and launch behind G (both refused at the head), then frames on the
                 grid, the first of them at the G that the refused ones met
 mod_off_grid    frames at L0, L0 + S, L0 + 3S, L0 + 4S + 1 (refused), L0 + 4S, L0 + 6S, then a
                 frame a quarter symbol past L0 + 9S (refused) and one at L0 + 7S, at four modes
-mod_mode        QPSK at F = 1 launched at 10,000 with frames at F = 16 for 10,600 and 10,923
-                (refused) and 10,924 (sent), a mode change with idle frames between, and a
-                frame of another mode that has fallen behind (refused, old stream untouched)
+mod_mode        QPSK at F = 1 launched at 10,000 with frames at F = 16 for 10,600 and 10,975
+                (refused) and 10,976 (sent), a mode change with idle frames and the closing
+                header between, a frame of another mode that has fallen behind (refused, old
+                stream untouched), and one that reaches the head during the idle frame of
+                slot E and cuts the closing header after it 14 samples in (QPSK to BPSK at
+                F = 1) or 100 samples in (OQPSK at F = 2 to QPSK at F = 1)
 mod_random      four random sequences of 16 frames (on the grid, ahead, off the grid, behind,
-                mode changes with and without room, idle frames cut short) against a
+                mode changes with and without room, idle frames cut short, the closing header
+                of every stream that ends) against a
                 predictor of the launch rules, the whole waveform compared, strobe spacing of
                 15 to 17 cycles
 mod_timeset     time set with a frame armed, and during a frame with the next one committed
+                (closing header after the frame), and a set on the start strobe of slot G
+                (frame of slot G refused, closing header at G) and one strobe later (frame
+                sent, closing header after it), QPSK at F = 1 and BPSK at F = 4
 mod_reset       block reset in mid-frame, a frame at the head taken in the first cycle after it
-mod_disable     disable with a frame armed and with one committed to the next slot (each
-                refused once, in the cycle the enable falls), no frame taken while disabled,
-                restart
+mod_disable     disable with a frame armed and no stream (refused in the cycle the enable
+                falls, nothing on the air, no frame taken while disabled); disable in a
+                frame with the next one committed (refused once, the frame whole with its
+                closing header), enable again during the tail with a frame of another mode
+                at E + FLUSH + LEAD (sent) or one sample short (refused); the first disabled
+                cycle on the start strobe of a stream's first frame (refused, nothing sent)
+                and one cycle later (sent whole with its closing header)
 mod_tbase_*     mod_launch at F = 2 and mod_timeset with the project's time base driving the
                 compare channel, checked cycle by cycle against the testbench's model. In
                 mod_tbase_timeset_take the head frame is taken 1 to 4 cycles before the set
@@ -393,14 +430,17 @@ rxfe_loop       modulator into the front end at every F: signs at every symbol i
                 matched filter peaking there, symbol level within 15% of the table above
 =============== ==================================================================================
 
-All sixteen pass in the simulator (``make run-mod_launch SEED=7`` and so on).
-The testbenches also build in Verilator, where the launch, refuse, off-grid,
-mode, random, reset, time set, disable, AGC, tag and loopback scenarios were
-run and pass. Runs of mod_disable and
-rxfe_tag with the unit's registers starting from random values also pass, but
-they are not yet part of the regression.
+All sixteen pass in the simulator (``make run-mod_launch SEED=7`` and so on),
+and mod_launch, mod_disable and mod_random also at seeds 1 to 4. The
+testbenches also build in Verilator, where the launch, refuse, off-grid, mode,
+random, reset, time set, disable, AGC, tag and loopback scenarios were run and
+passed before the closing header was added. They have not been run in
+Verilator since. Runs of mod_disable and rxfe_tag with the unit's registers
+starting from random values also passed then, but they are not yet part of
+the regression.
 
-Each unit was also synthesized alone for ASAP7 at the slow corner, with a
+Each unit was also synthesized alone for ASAP7 at the slow corner, before the
+closing header was added, with a
 third of the period kept outside the block on every port. Neither has a latch,
 and both reach the 1,666 ps clock by the synthesis estimate of the layout:
 
