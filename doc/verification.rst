@@ -85,20 +85,41 @@ threshold allows for the halfband filters and the 12-bit DAC. Forcing one parity
 bit of the encoder's output to zero was seen to fail both this check and the
 encoder checker.
 
+The monitor also follows each port's stream and expects its closing header. A
+frame of another mode ends the stream after the idle frames that fit before it,
+so the closing header goes to the first slot G after the last data frame with
+``G + slot length + FLUSH(old) > L - LEAD(new)``. A time set or a transmit
+disable ends it at the first slot G whose start strobe (sample ``G - LEAD + 1``)
+is the set strobe or the first strobe sampled at or after the CTRL write's edge,
+or later. The closing header is checked like a frame, with the last eight symbols
+of the frame before it (the data frame of that slot, or an idle frame) placed
+ahead of it, because their tails reach into its window. Its fit starts two
+symbols before the header and each lag is normalized by its own signal energy,
+which keeps the peak unbiased although the window starts where the signal is
+large. After the tail the DAC must then be exactly zero from sample
+``E + FLUSH + 1`` for 256 samples, or up to the start strobe of the next stream
+where that comes first. A frame of another mode that a test marks as reaching the
+head late, after the old stream's idle frame began, cuts the old stream, and no
+closing header is expected for it.
+
 The monitor runs in every test and in every measurement run, and no option
-turns it off. A frame stays on its list until it has been checked. Only a reset
-and a transmit disable made through the testbench's enable task take frames off
-unchecked, and only those that had not left the DAC whole by then, because the
-specification discards them. The run prints how many frames were checked and how
-many were taken off this way, and how many frames that a test marked as ones the
-specification may refuse were not launched (no test marks any yet). A frame fails when any sample that its check reads
+turns it off. A frame stays on its list until it has been checked. A reset takes
+off unchecked the frames that had not left the DAC whole by then. A time set and a
+transmit disable take off the frames whose start strobe is the set strobe or comes
+after the disable, because the specification refuses them, and the frame on the
+air stays on the list and must leave whole. The run prints how many frames, idle
+frames and closing headers were checked and how many frames were taken off this
+way, and how many frames that a test marked as ones the specification may refuse
+were not launched. A frame fails when any sample that its check reads
 has left the history. At the end of a run the testbench waits for the frames
 still on the list to leave the DAC, checks them, and fails every frame that is
 still unchecked. DAC outputs that are unknown after the first reset fail the run
 as well, and so does a DAC output that changes on any edge other than the one
 after a strobe's edge, unless it changes to zero in reset or with the port's
-TX_EN cleared. The testbench follows TX_EN from the CTRL writes it sees at the
-pins.
+TX_EN cleared, and a nonzero DAC sample of a disabled port from ``E + FLUSH + 1``
+on. The testbench follows TX_EN from the CTRL writes it sees at the pins, and its
+enable task waits after a transmit disable until the tail has passed, unless a
+test asks for an enable during the tail.
 
 The DAC is read two edges after each strobe's edge, and the sample is filed
 under the index of that strobe, so the history runs on across resets and nothing
@@ -510,9 +531,10 @@ tb_probe_hostdrop_ports       both builds, every port receiving QPSK or OQPSK; t
                               is set
 tb_probe_tx_cut               both builds, port 1 in the large build beside streaming transmit disable in the middle
                               ports; transmit disabled 200 samples into a QPSK, OQPSK of a frame
-                              or BPSK frame with one more armed: the DAC is zero from
-                              then until the next stream, the armed frame is refused,
-                              the cut frame counts in TX_SENT, and a frame exactly
+                              or BPSK frame with one more armed: the frame ends whole
+                              with its closing header, the DAC is zero from E + FLUSH
+                              + 1 until the next stream, the armed frame is refused,
+                              the frame counts in TX_SENT, and a frame exactly
                               LEAD_MIN ahead handed over right after the enable goes
                               out on its sample; the other ports lose nothing
 tb_probe_rx_disable_missing   both builds, last port; the header after frame 8 and    receive disable around the

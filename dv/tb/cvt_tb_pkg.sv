@@ -206,13 +206,32 @@ package cvt_tb_pkg;
     bit idle = 0;
     longint high_word_cycle = -1;
 
+    // A closing header is an idle header alone. The DAC must be exactly zero
+    // from zero_from up to zero_to (exclusive), where the next stream may begin.
+    bit closing = 0;
+    longint zero_from = -1;
+    longint zero_to = -1;
+
+    // The frame before a closing header, data or idle, whose last symbols
+    // reach into the closing header's window
+    cvt_tb_frame previous;
+
+    // A frame of another mode that reaches the head of the queue after the old
+    // stream's idle frame has begun, so that it cuts the old stream's end
+    bit late_change = 0;
+
+    // Part of a packet: words from word_offset on, with tlast left low if no_last
+    int word_offset = 0;
+    bit no_last = 0;
+
     function void randomize_info();
       for (int w = 0; w < 6; w++) info[w*32+:32] = $urandom;
       info[INFO_BITS-1:0] = info[INFO_BITS-1:0];
     endfunction
 
-    function bit [31:0] word(int index);
+    function bit [31:0] word(int beat);
       bit [191:0] padded;
+      int index = beat + word_offset;
       padded = '0;
       padded[INFO_BITS-1:0] = info;
       if (bad_padding) padded[191] = 1'b1;
@@ -236,6 +255,7 @@ package cvt_tb_pkg;
         sym_i.push_back(real'(header));
         sym_q.push_back(modulation == MOD_BPSK ? 0.0 : real'(header));
       end
+      if (closing) return;
       if (modulation == MOD_BPSK) begin
         for (int m = 0; m < FRAME_BITS; m++) begin
           sym_i.push_back(bits[m] ? -1.0 : 1.0);
@@ -434,10 +454,14 @@ package cvt_tb_pkg;
   endclass
 
   // Checks that each data frame leaves the DAC with its reference point on
-  // the launch sample, by correlating against an ideal waveform.
+  // the launch sample, by correlating against an ideal waveform. The closing
+  // header of every stream is checked the same way, and then the silence
+  // after its tail.
   class cvt_tb_dac_monitor;
     localparam int HISTORY = 65536;
     localparam int LAGS = 6;
+    localparam int ZERO_SPAN = 256;
+    localparam int CLOSING_BEFORE = 8;
     int port;
     real history_i[HISTORY];
     real history_q[HISTORY];
@@ -449,6 +473,7 @@ package cvt_tb_pkg;
     int checked_frames = 0;
     int optional_not_launched = 0;
     int idle_frames = 0;
+    int closing_headers = 0;
     int released = 0;
     real worst_offset = 0.0;
 
@@ -476,8 +501,54 @@ package cvt_tb_pkg;
       pending_index.insert(position, index);
     endfunction
 
+    // Closing header of a stream whose last frame ends at sample index E. A
+    // later data frame of the port may already wait in the list.
+    function cvt_tb_frame expect_closing(longint index, int modulation, int log2f, longint zero_from,
+                                         longint zero_to, longint launch, cvt_tb_frame previous);
+      cvt_tb_frame frame = new();
+      frame.previous = previous;
+      frame.id = -1;
+      frame.port = port;
+      frame.launch = launch;
+      frame.modulation = modulation;
+      frame.log2f = log2f;
+      frame.idle = 1;
+      frame.closing = 1;
+      frame.zero_from = zero_from;
+      frame.zero_to = zero_to;
+      expect_frame(frame, index);
+      return frame;
+    endfunction
+
+    // Frames of slots from index on never start
+    function int drop_from(longint index);
+      int count = 0;
+      for (int j = pending.size() - 1; j >= 0; j--)
+        if (pending_index[j] >= index && !pending[j].closing) begin
+          pending.delete(j);
+          pending_index.delete(j);
+          count++;
+        end
+      released += count;
+      return count;
+    endfunction
+
+    // Frames still to check, closing headers aside
+    function int pending_frames();
+      int count = 0;
+      foreach (pending[j]) if (!pending[j].closing) count++;
+      return count;
+    endfunction
+
+    function longint zero_end(cvt_tb_frame frame);
+      return (frame.zero_to < frame.zero_from + ZERO_SPAN) ? frame.zero_to : frame.zero_from + ZERO_SPAN;
+    endfunction
+
     function longint frame_end(cvt_tb_frame frame, longint index);
-      return index + (longint'(frame_symbols(frame.modulation) + 8) << (frame.log2f + 2));
+      longint symbols_end;
+      symbols_end = index + (longint'((frame.closing ? 13 : frame_symbols(frame.modulation)) + 8) << (frame.log2f + 2));
+      if (frame.closing && zero_end(frame) > symbols_end) return zero_end(frame);
+      return symbols_end;
     endfunction
 
     function bit ready_to_check();
@@ -491,7 +562,7 @@ package cvt_tb_pkg;
     // Last sample that the check of a frame reads
     function longint last_sample(cvt_tb_frame frame, longint index);
       int samples = 4 << frame.log2f;
-      return index + longint'(frame_symbols(frame.modulation) + 3) * samples +
+      return index + longint'((frame.closing ? 13 : frame_symbols(frame.modulation)) + 3) * samples +
           ((frame.modulation == MOD_OQPSK) ? samples / 2 : 0) + LAGS;
     endfunction
 
@@ -515,6 +586,7 @@ package cvt_tb_pkg;
       checked_frames = 0;
       optional_not_launched = 0;
       idle_frames = 0;
+      closing_headers = 0;
       released = 0;
       worst_offset = 0.0;
     endfunction
@@ -527,7 +599,7 @@ package cvt_tb_pkg;
       real template_i[], template_q[];
       real corr[2*LAGS+1];
       real energy_template, energy_signal, rho, offset, denominator, t, value;
-      int samples, span, oqpsk_delay, best, length, symbol_errors, missing;
+      int samples, span, oqpsk_delay, best, length, symbol_errors, missing, nonzero, first;
       longint position;
       frame = pending.pop_front();
       index = pending_index.pop_front();
@@ -535,6 +607,18 @@ package cvt_tb_pkg;
       span = 4 * samples;
       oqpsk_delay = (frame.modulation == MOD_OQPSK) ? samples / 2 : 0;
       frame.symbols(frame.idle, sym_i, sym_q);
+
+      // The last symbols of the frame before a closing header reach into its
+      // window, so they are placed ahead of it and checked with it
+      if (frame.closing && frame.previous != null) begin
+        real before_i[$], before_q[$];
+        frame.previous.symbols(frame.previous.idle, before_i, before_q);
+        for (int k = 1; k <= CLOSING_BEFORE; k++) begin
+          sym_i.push_front(before_i[before_i.size()-k]);
+          sym_q.push_front(before_q[before_q.size()-k]);
+        end
+        index -= CLOSING_BEFORE * samples;
+      end
 
       // Ideal waveform from the first pulse's start to the last pulse's end
       length = (sym_i.size() - 1) * samples + 2 * span + oqpsk_delay + 1;
@@ -563,17 +647,25 @@ package cvt_tb_pkg;
         return 0;
       end
 
+      // A closing header is fitted from two symbols before it, where the symbols
+      // placed ahead of it account for everything on the air. The window then
+      // starts where the signal is large, so each lag is normalized by its own
+      // energy to keep the peak unbiased.
+      first = frame.closing ? span + (CLOSING_BEFORE - 2) * samples : 0;
       energy_template = 0.0;
-      foreach (template_i[n]) energy_template += template_i[n] ** 2 + template_q[n] ** 2;
+      for (int n = first; n < length; n++) energy_template += template_i[n] ** 2 + template_q[n] ** 2;
       for (int lag = -LAGS; lag <= LAGS; lag++) begin
+        real energy_lag = 0.0;
         corr[lag+LAGS] = 0.0;
-        for (int n = 0; n < length; n++) begin
+        for (int n = first; n < length; n++) begin
           position = index + lag - span + n;
           corr[lag+LAGS] += history_i[position%HISTORY] * template_i[n] + history_q[position%HISTORY] * template_q[n];
+          energy_lag += history_i[position%HISTORY] ** 2 + history_q[position%HISTORY] ** 2;
         end
+        if (frame.closing && energy_lag > 0.0) corr[lag+LAGS] /= $sqrt(energy_lag);
       end
       energy_signal = 0.0;
-      for (int n = 0; n < length; n++) begin
+      for (int n = first; n < length; n++) begin
         position = index - span + n;
         energy_signal += history_i[position%HISTORY] ** 2 + history_q[position%HISTORY] ** 2;
       end
@@ -587,7 +679,8 @@ package cvt_tb_pkg;
 
       best = 0;
       for (int j = 1; j < 2 * LAGS + 1; j++) if (corr[j] > corr[best]) best = j;
-      rho = (energy_signal > 0.0) ? corr[LAGS] / $sqrt(energy_signal * energy_template) : 0.0;
+      if (frame.closing) rho = (energy_signal > 0.0) ? corr[LAGS] / $sqrt(energy_template) : 0.0;
+      else rho = (energy_signal > 0.0) ? corr[LAGS] / $sqrt(energy_signal * energy_template) : 0.0;
       offset = real'(best - LAGS);
       if (best > 0 && best < 2 * LAGS) begin
         denominator = corr[best-1] - 2.0 * corr[best] + corr[best+1];
@@ -609,14 +702,23 @@ package cvt_tb_pkg;
         if (sym_q[k] != 0.0 && (filtered_q > 0.0) != (sym_q[k] > 0.0)) symbol_errors++;
       end
 
+      // After a closing header and its tail the DAC carries exact zeros
+      nonzero = 0;
+      if (frame.closing)
+        for (longint n = frame.zero_from; n < zero_end(frame); n++)
+          if (history_i[n%HISTORY] != 0.0 || history_q[n%HISTORY] != 0.0) nonzero++;
+
       checks++;
-      if (frame.idle) idle_frames++;
+      if (frame.closing) closing_headers++;
+      else if (frame.idle) idle_frames++;
       else checked_frames++;
       if (magnitude(offset) > magnitude(worst_offset)) worst_offset = offset;
       $sformat(report, "port %0d %s %0d %s F=%0d launch %0d: peak at %.3f samples, correlation %.3f, %0d symbol errors",
-               port, frame.idle ? "idle frame" : "frame", frame.id, mod_name(frame.modulation),
-               1 << frame.log2f, frame.launch, offset, rho, symbol_errors);
-      if (best != LAGS || magnitude(offset) >= 0.5 || rho < 0.9 || symbol_errors != 0) begin
+               port, frame.closing ? "closing header" : frame.idle ? "idle frame" : "frame", frame.id,
+               mod_name(frame.modulation), 1 << frame.log2f, frame.launch, offset, rho, symbol_errors);
+      if (frame.closing)
+        report = {report, $sformatf(", %0d nonzero samples in [%0d, %0d)", nonzero, frame.zero_from, zero_end(frame))};
+      if (best != LAGS || magnitude(offset) >= 0.5 || rho < 0.9 || symbol_errors != 0 || nonzero != 0) begin
         errors++;
         return 0;
       end

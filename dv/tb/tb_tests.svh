@@ -54,6 +54,11 @@ task automatic run_test(string name);
     "tb_rec_slip_missing_header": `TB_TEST_FORK(test_rec_slip_missing_header())
     "tb_rec_slip_last_frame": `TB_TEST_FORK(test_rec_slip_last_frame())
     "tb_rec_step20": `TB_TEST_FORK(test_rec_step20())
+    "tb_stream_end_slip": `TB_TEST_FORK(test_stream_end_slip())
+    "tb_stream_end_late_mode": `TB_TEST_FORK(test_stream_end_late_mode())
+    "tb_stream_end_disable": `TB_TEST_FORK(test_stream_end_disable())
+    "tb_stream_end_tset": `TB_TEST_FORK(test_stream_end_tset())
+    "tb_disable_mid_packet": `TB_TEST_FORK(test_disable_mid_packet())
     "tb_rec_midstream_loss": `TB_TEST_FORK(test_rec_midstream_loss())
     "tb_rec_failure_count": `TB_TEST_FORK(test_rec_failure_count())
     "tb_rec_missing_headers": `TB_TEST_FORK(test_rec_missing_headers())
@@ -315,7 +320,7 @@ task automatic test_tx_launch();
                  $sformatf("TX_REFUSED after a launch LEAD_MIN - 1 ahead (%s LOG2F %0d)", mod_name(modulation), log2f));
       send_ahead(new_frame(0, 0), lead_min_of(modulation, log2f));
       wait_samples(slot + (40 << (log2f + 2)));
-      check(dac_monitor[0].pending.size() == 0,
+      check(dac_monitor[0].pending_frames() == 0,
             $sformatf("frame launched LEAD_MIN ahead not seen at the DAC (%s LOG2F %0d)", mod_name(modulation), log2f));
       enable_port(0, 1'b0, 1'b0);
       wait_samples(8);
@@ -339,7 +344,7 @@ task automatic test_tx_launch();
   read_reg(REG_IRQ_STATUS, data);
   check(data[IRQ_REFUSED], "IRQ_STATUS REFUSED not set after refusals");
   check_port_counters(0, 1'b0);
-  check(dac_monitor[0].pending.size() == 0, "frames still waiting for the DAC monitor");
+  check(dac_monitor[0].pending_frames() == 0, "frames still waiting for the DAC monitor");
   check(dac_monitor[0].idle_frames == 2 * 5 * 3 || log2f_max != 4,
         $sformatf("%0d idle frames checked at the DAC", dac_monitor[0].idle_frames));
   check(dac_nonzero_while_disabled == 0, $sformatf("DAC nonzero on %0d samples with the transmit half disabled",
@@ -468,9 +473,8 @@ task automatic test_reset_halves();
   read_reg(port_reg(0, PREG_CTRL), data);
   check(data == 32'h2, $sformatf("CTRL read 0x%08x right after the transmit disable", data));
   axil_max_delay = 3;
-  while (dac_monitor[0].pending.size() > 0 && dac_monitor[0].pending[$].launch > disable_time) begin
-    void'(dac_monitor[0].pending.pop_back());
-    void'(dac_monitor[0].pending_index.pop_back());
+  // The DAC monitor has taken off the frames that never start
+  while (scoreboard[0].expected.size() > 0 && scoreboard[0].expected[$].launch > disable_time) begin
     void'(scoreboard[0].expected.pop_back());
     void'(scoreboard[0].expected_arrival.pop_back());
     expected_refused[0]++;

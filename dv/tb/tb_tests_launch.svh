@@ -298,9 +298,9 @@ task automatic sweep_step(sweep_step_t step, int number);
   wait_samples(index_of_time(second.launch) - strobe_index +
                (longint'(frame_symbols(step.next_modulation) + 12) << (step.next_log2f + 2)));
 
-  check(dac_monitor[step.port].pending.size() == 0 && dac_monitor[step.port].checked_frames == 2,
+  check(dac_monitor[step.port].pending_frames() == 0 && dac_monitor[step.port].checked_frames == 2,
         $sformatf("%0d frames checked at the DAC and %0d waiting, expected 2 checked (%s)",
-                  dac_monitor[step.port].checked_frames, dac_monitor[step.port].pending.size(), where));
+                  dac_monitor[step.port].checked_frames, dac_monitor[step.port].pending_frames(), where));
   read_counter(step.port, PREG_TX_SENT, sent);
   read_counter(step.port, PREG_TX_REFUSED, refused);
   check(sent == 2 && refused == 0, $sformatf("TX_SENT %0d and TX_REFUSED %0d, expected 2 and 0 (%s)", sent, refused,

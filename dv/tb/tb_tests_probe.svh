@@ -1142,7 +1142,7 @@ task automatic probe_encoder_race();
              sent_round, NUM_PORTS);
     check(sent_round >= 1, $sformatf("round %0d: no frame sent, though the encoder was free for the first", r));
     for (int p = 0; p < NUM_PORTS; p++) begin
-      check(dac_monitor[p].pending.size() == 0, $sformatf("round %0d port %0d: frame not checked", r, p));
+      check(dac_monitor[p].pending_frames() == 0, $sformatf("round %0d port %0d: frame not checked", r, p));
       enable_port(p, 1'b0, 1'b0);
     end
     wait_samples(8);
@@ -1177,7 +1177,7 @@ task automatic probe_encoder_race();
                       frames[p].high_word_cycle - strobe_at));
     wait_samples(5 * slot);
     for (int p = 0; p < NUM_PORTS; p++)
-      check(dac_monitor[p].pending.size() == 0, $sformatf("port %0d: frame after port %0d alone not checked", p, q));
+      check(dac_monitor[p].pending_frames() == 0, $sformatf("port %0d: frame after port %0d alone not checked", p, q));
   end
   for (int p = 0; p < NUM_PORTS; p++) check_port_counters(p, 1'b0);
 endtask
@@ -1720,7 +1720,7 @@ task automatic probe_commit_capture();
              mod_name(frame.modulation));
     tx_mode[port] = MOD_BPSK;
     wait_samples(index_of_time(frame.launch) - strobe_index + 2 * slot_length(MOD_BPSK, 0));
-    check(dac_monitor[port].pending.size() == 0, "frame not checked at the DAC");
+    check(dac_monitor[port].pending_frames() == 0, "frame not checked at the DAC");
   end
   for (int offset = -1; offset <= 1; offset++)
     check(reached.exists(offset), $sformatf("no commit %0d edges from a first word", offset));
@@ -1790,7 +1790,7 @@ task automatic probe_grid_lead_min();
         dac_monitor[port].expect_frame(frame, index_of_time(frame.launch));
       end
     wait_samples(index_of_time(first + 5 * slot) + (40 << (modes[m][1] + 2)) - strobe_index);
-    check(dac_monitor[port].pending.size() == 0, $sformatf("%s F=%0d: frames not checked", mod_name(modes[m][0]),
+    check(dac_monitor[port].pending_frames() == 0, $sformatf("%s F=%0d: frames not checked", mod_name(modes[m][0]),
                                                            1 << modes[m][1]));
     expect_reg(port_reg(port, PREG_TX_REFUSED), 32'(expected_refused[port]),
                $sformatf("TX_REFUSED after a frame one sample short of LEAD_MIN in a %s F=%0d stream",
@@ -1852,10 +1852,11 @@ task automatic probe_hostdrop_ports();
   finish_loopback(4);
 endtask
 
-// Transmit disable in the middle of a frame on the DAC: the frame stops at once and
-// the DAC is zero from then on, the frame armed behind it is refused, and the cut frame
-// counts as launched. A frame exactly LEAD_MIN ahead, handed over right after the
-// enable, starts a new stream on its sample. The other ports stream on untouched.
+// Transmit disable in the middle of a frame on the DAC: the frame ends whole with its
+// closing header, the DAC is zero from E + FLUSH + 1, the frame armed behind it is
+// refused, and the frame on the air counts as launched. A frame exactly LEAD_MIN
+// ahead, handed over right after the enable, starts a new stream on its sample. The
+// other ports stream on untouched.
 task automatic probe_tx_cut();
   int port = (NUM_PORTS > 1) ? 1 : 0;
   int modes[3] = '{MOD_QPSK, MOD_OQPSK, MOD_BPSK};
@@ -1881,21 +1882,23 @@ task automatic probe_tx_cut();
     wait_source_empty(port);
     read_counter(port, PREG_TX_SENT, sent);
 
-    // Disabled 200 samples into the second frame
+    // Disabled 200 samples into the second frame, which ends whole with its
+    // closing header and tail before the enable task returns
     wait_samples(index_of_time(first + slot) + 200 - strobe_index);
-    cut_index = strobe_index;
     enable_port(port, 1'b0, 1'b0);
+    cut_index = model_quiet[port];
     repeat (20) @(posedge clk);
     enable_port(port, 1'b1, 1'b0);
     frame = new_frame(port, 0);
     send_ahead(frame, lead_min_of(modes[m], 0));
     restart = index_of_time(frame.launch);
     wait_samples(restart - strobe_index + slot + 40);
-    probe_dac_zero(port, cut_index + 2, restart - cut_index - 40,
-                   $sformatf("between a transmit disable in a %s frame and the next stream", mod_name(modes[m])));
-    check(dac_monitor[port].pending.size() == 0, "frame of the new stream not checked");
+    probe_dac_zero(port, cut_index, restart - lead_of(modes[m], 0) - cut_index,
+                   $sformatf("between the tail after a transmit disable in a %s frame and the next stream",
+                             mod_name(modes[m])));
+    check(dac_monitor[port].pending_frames() == 0, "frame of the new stream not checked");
     expect_reg(port_reg(port, PREG_TX_SENT), 32'(sent + 3),
-               $sformatf("TX_SENT after a %s frame cut by a transmit disable, counted as launched", mod_name(modes[m])));
+               $sformatf("TX_SENT after a %s frame on the air at a transmit disable", mod_name(modes[m])));
     expect_reg(port_reg(port, PREG_TX_REFUSED), 32'(expected_refused[port]),
                $sformatf("TX_REFUSED after a transmit disable with one %s frame armed", mod_name(modes[m])));
     enable_port(port, 1'b0, 1'b0);
@@ -1907,7 +1910,7 @@ task automatic probe_tx_cut();
   for (int p = 0; p < NUM_PORTS; p++)
     if (p != port) begin
       wait_source_empty(p);
-      while (dac_monitor[p].pending.size() > 0) wait_samples(64);
+      while (dac_monitor[p].pending_frames() > 0) wait_samples(64);
       check_port_counters(p, 1'b0);
     end
 endtask
@@ -2079,7 +2082,7 @@ task automatic probe_ingest_pause();
     if (pauses[j] >= 40)
       probe_dac_zero(port, enabled_index, launch_index + 2 * slot - enabled_index,
                      $sformatf("from the enable on, for a frame left behind by a pause of %0d samples", pauses[j]));
-    check(dac_monitor[port].pending.size() == 0, "frame not checked at the DAC");
+    check(dac_monitor[port].pending_frames() == 0, "frame not checked at the DAC");
     expect_reg(port_reg(port, PREG_TX_REFUSED), 32'(expected_refused[port] + dac_monitor[port].optional_not_launched),
                $sformatf("TX_REFUSED after a pause of %0d samples in the ingest", pauses[j]));
   end

@@ -100,6 +100,20 @@ module tb_top #(
   bit rx_listening[NUM_PORTS];
   bit stream_running[NUM_PORTS];
   longint stream_grid[NUM_PORTS];
+
+  // Stream on the air per port, as the DAC monitor expects it: the mode, the
+  // sample index of its first and last data frames, its pending closing
+  // header, and the index from which a disabled port's DAC must be zero. A
+  // stream with an optional frame is not followed exactly.
+  bit model_open[NUM_PORTS];
+  bit model_uncertain[NUM_PORTS];
+  int model_mode[NUM_PORTS];
+  int model_log2f[NUM_PORTS];
+  longint model_first[NUM_PORTS];
+  longint model_last[NUM_PORTS];
+  longint model_quiet[NUM_PORTS];
+  cvt_tb_frame model_closing[NUM_PORTS];
+  cvt_tb_frame model_last_frame[NUM_PORTS];
   int frame_serial = 0;
   int expected_malformed[NUM_PORTS];
   int expected_refused[NUM_PORTS];
@@ -142,6 +156,7 @@ module tb_top #(
   longint dac_unknown_samples[NUM_PORTS];
   int dac_total_frames[NUM_PORTS];
   int dac_total_idle[NUM_PORTS];
+  int dac_total_closing[NUM_PORTS];
   int dac_total_released[NUM_PORTS];
   int dac_total_optional[NUM_PORTS];
   bit reset_done = 1'b0;
@@ -196,6 +211,12 @@ module tb_top #(
   bit [31:0] ctrl_data = '0;
   bit [3:0] ctrl_strobe = '0;
 
+  // A cleared TX_EN refuses every frame whose start strobe is sampled at the
+  // write's edge or later. The index of that first strobe is worked out on the
+  // edge after, once the strobe count of the write's edge has settled.
+  bit [NUM_PORTS-1:0] tx_disable_mark = '0;
+  bit [NUM_PORTS-1:0] tx_disable_strobe = '0;
+
   // The DAC changes only on the edge after a strobe's edge, except to zero in reset
   // or once the transmit half is disabled. The check shares the block of the TX_EN
   // tracking, which it reads.
@@ -207,6 +228,11 @@ module tb_top #(
   longint dac_off_edge_changes[NUM_PORTS];
 
   always @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++)
+      if (tx_disable_mark[p]) begin
+        tx_disable_mark[p] = 1'b0;
+        if (!rst) end_stream(p, tx_disable_strobe[p] ? strobe_index : strobe_index + 1);
+      end
     if (adc_strobe) tx_enable_at_strobe = ctrl_tx_enable;
     if (s_axil_awvalid && s_axil_awready === 1'b1) begin
       ctrl_aw_taken = 1'b1;
@@ -219,7 +245,13 @@ module tb_top #(
     end
     if (ctrl_aw_taken && ctrl_w_taken) begin
       for (int p = 0; p < NUM_PORTS; p++)
-        if (ctrl_address[11:2] == port_reg(p, PREG_CTRL) >> 2 && ctrl_strobe[0]) ctrl_tx_enable[p] = ctrl_data[0];
+        if (ctrl_address[11:2] == port_reg(p, PREG_CTRL) >> 2 && ctrl_strobe[0]) begin
+          if (ctrl_tx_enable[p] && !ctrl_data[0]) begin
+            tx_disable_mark[p] = 1'b1;
+            tx_disable_strobe[p] = adc_strobe;
+          end
+          ctrl_tx_enable[p] = ctrl_data[0];
+        end
       ctrl_aw_taken = 1'b0;
       ctrl_w_taken = 1'b0;
     end
@@ -262,7 +294,8 @@ module tb_top #(
           if (reset_done && !rst) dac_unknown_samples[p]++;
         end
         dac_monitor[p].push_at(strobe_index - 1, source_i, source_q);
-        if (!tx_enable_at_strobe[p] && !rst && (source_i != 0 || source_q != 0)) dac_nonzero_while_disabled++;
+        if (!tx_enable_at_strobe[p] && !rst && (source_i != 0 || source_q != 0) && strobe_index - 1 >= model_quiet[p])
+          dac_nonzero_while_disabled++;
         if (source_i != 0 || source_q != 0) dac_active_samples[p]++;
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -282,8 +315,10 @@ module tb_top #(
   end
 
   // DAC monitor. Every frame handed over for launch is checked once its samples are
-  // in. Only a reset or a transmit disable takes frames off the list, and only those
-  // that had not left the DAC whole by then. What is left at the end of a run fails.
+  // in, and so is the closing header that ends every stream. A reset takes off the
+  // list the frames that had not left the DAC whole by then, and a time set or a
+  // transmit disable the frames that had not started. What is left at the end of a
+  // run fails.
   function automatic void check_dac_frames(int p);
     string report;
     while (dac_monitor[p].ready_to_check()) begin
@@ -302,10 +337,117 @@ module tb_top #(
                             count, reason, index);
   endfunction
 
+  // A data frame joins the port's stream or starts one. A frame of another mode
+  // ends the old stream after the idle frames that fit before it, with the closing
+  // header at the first slot G where G + FLUSH(old) <= L - LEAD(new) no longer
+  // leaves room for one more idle frame.
+  function automatic void model_frame(cvt_tb_frame frame, longint index);
+    int p = frame.port;
+    longint slot, grid, start;
+    start = index - lead_of(frame.modulation, frame.log2f);
+    if (!model_open[p] && model_closing[p] != null && model_closing[p].zero_to > start + 1)
+      model_closing[p].zero_to = start + 1;
+    if (frame.optional) begin
+      model_uncertain[p] = 1'b1;
+      model_open[p] = 1'b0;
+      return;
+    end
+    if (model_open[p] && frame.late_change) begin
+      model_open[p] = 1'b0;
+      model_closing[p] = null;
+    end
+    if (model_open[p] && (model_mode[p] != frame.modulation || model_log2f[p] != frame.log2f)) begin
+      slot = slot_length(model_mode[p], model_log2f[p]);
+      grid = model_last[p] + slot;
+      while (grid + slot + flush_of(model_mode[p], model_log2f[p]) <= start) grid += slot;
+      close_stream(p, grid, start + 1);
+    end
+    if (!model_open[p]) begin
+      model_open[p] = 1'b1;
+      model_mode[p] = frame.modulation;
+      model_log2f[p] = frame.log2f;
+      model_first[p] = index;
+      model_last[p] = index;
+      model_last_frame[p] = frame;
+    end else if (index > model_last[p]) begin
+      model_last[p] = index;
+      model_last_frame[p] = frame;
+    end
+  endfunction
+
+  // The frame before the closing header is the data frame of the slot before it
+  // where there is one, or else an idle frame
+  function automatic void close_stream(int p, longint stream_end, longint zero_to);
+    longint quiet = stream_end + flush_of(model_mode[p], model_log2f[p]) + 1;
+    longint slot = slot_length(model_mode[p], model_log2f[p]);
+    cvt_tb_frame previous = null;
+    foreach (dac_monitor[p].pending[j])
+      if (!dac_monitor[p].pending[j].closing && dac_monitor[p].pending_index[j] == stream_end - slot)
+        previous = dac_monitor[p].pending[j];
+    if (previous == null && stream_end == model_last[p] + slot) previous = model_last_frame[p];
+    if (previous == null) begin
+      previous = new();
+      previous.modulation = model_mode[p];
+      previous.log2f = model_log2f[p];
+      previous.idle = 1'b1;
+    end
+    model_closing[p] = dac_monitor[p].expect_closing(stream_end, model_mode[p], model_log2f[p], quiet, zero_to,
+                                                     stream_end + time_offset, previous);
+    model_quiet[p] = quiet;
+    model_open[p] = 1'b0;
+  endfunction
+
+  // A time set or a transmit disable whose first strobe has index x: the frames
+  // whose start strobe (launch - LEAD + 1) is x or later never start, and the
+  // closing header follows the last frame that did, at the first slot G of the
+  // stream with G - LEAD + 1 >= x.
+  function automatic void end_stream(int p, longint x);
+    longint slot, lead, grid;
+    int dropped = 0;
+    for (int j = dac_monitor[p].pending.size() - 1; j >= 0; j--)
+      if (!dac_monitor[p].pending[j].closing &&
+          dac_monitor[p].pending_index[j] - lead_of(dac_monitor[p].pending[j].modulation, dac_monitor[p].pending[j].log2f) + 1 >= x) begin
+        dac_monitor[p].pending.delete(j);
+        dac_monitor[p].pending_index.delete(j);
+        dropped++;
+      end
+    dac_monitor[p].released += dropped;
+    if (dropped > 0) $display("tb_top: DAC monitor port %0d: %0d frames not started before sample %0d", p, dropped, x);
+    if (model_uncertain[p]) begin
+      model_quiet[p] = x + 2 * slot_length(MOD_BPSK, 4) + 2048;
+      model_uncertain[p] = 1'b0;
+      model_open[p] = 1'b0;
+      return;
+    end
+    if (!model_open[p]) begin
+      if (model_quiet[p] < x) model_quiet[p] = x;
+      return;
+    end
+    lead = lead_of(model_mode[p], model_log2f[p]);
+    slot = slot_length(model_mode[p], model_log2f[p]);
+    if (model_first[p] - lead + 1 >= x) begin
+      model_open[p] = 1'b0;
+      model_quiet[p] = x;
+      return;
+    end
+    grid = model_first[p] + ((x + lead - 1 - model_first[p] + slot - 1) / slot) * slot;
+    close_stream(p, grid, grid + flush_of(model_mode[p], model_log2f[p]) + 1 + dac_monitor[p].ZERO_SPAN);
+  endfunction
+
+  function automatic void model_reset();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      model_open[p] = 1'b0;
+      model_uncertain[p] = 1'b0;
+      model_quiet[p] = 0;
+      model_closing[p] = null;
+    end
+  endfunction
+
   function automatic void total_dac_counts(int p);
     dac_total_optional[p] += dac_monitor[p].optional_not_launched;
     dac_total_frames[p] += dac_monitor[p].checked_frames;
     dac_total_idle[p] += dac_monitor[p].idle_frames;
+    dac_total_closing[p] += dac_monitor[p].closing_headers;
     dac_total_released[p] += dac_monitor[p].released;
     dac_monitor[p].restart();
   endfunction
@@ -317,7 +459,10 @@ module tb_top #(
   bit rst_sampled = 1'b1;
   always @(posedge clk) begin
     rst_sampled <= rst;
-    if (rst && !rst_sampled) for (int p = 0; p < NUM_PORTS; p++) release_dac_frames(p, strobe_index - 1, "reset");
+    if (rst && !rst_sampled) begin
+      for (int p = 0; p < NUM_PORTS; p++) release_dac_frames(p, strobe_index - 1, "reset");
+      model_reset();
+    end
   end
 
   // Waits for the frames still on the lists to leave the DAC, checks them, and fails
@@ -340,8 +485,8 @@ module tb_top #(
       check(dac_off_edge_changes[p] == 0, $sformatf("port %0d DAC changed on %0d edges other than the one after a strobe",
                                                     p, dac_off_edge_changes[p]));
       total_dac_counts(p);
-      $display("tb_top: DAC monitor port %0d: %0d frames and %0d idle frames checked, %0d released by a reset or disable, %0d optional frames not launched",
-               p, dac_total_frames[p], dac_total_idle[p], dac_total_released[p], dac_total_optional[p]);
+      $display("tb_top: DAC monitor port %0d: %0d frames, %0d idle frames and %0d closing headers checked, %0d released by a reset, time set or disable, %0d optional frames not launched",
+               p, dac_total_frames[p], dac_total_idle[p], dac_total_closing[p], dac_total_released[p], dac_total_optional[p]);
     end
   endtask
 
@@ -463,6 +608,7 @@ module tb_top #(
       stream_grid[frame.port] = frame.launch;
     end
     index = index_of_time(frame.launch);
+    model_frame(frame, index);
     dac_monitor[frame.port].expect_frame(frame, index);
     for (int q = 0; q < NUM_PORTS; q++)
       if (link[q] == frame.port && rx_listening[q])
@@ -498,7 +644,7 @@ module tb_top #(
             if (tx_current[gp] != null && $urandom_range(99, 0) >= tx_gap_percent) begin
               s_axis_tx_tvalid[gp] <= 1'b1;
               s_axis_tx_tdata[gp*32+:32] <= tx_current[gp].word(tx_beat[gp]);
-              s_axis_tx_tlast[gp] <= (tx_beat[gp] == tx_current[gp].length - 1);
+              s_axis_tx_tlast[gp] <= (tx_beat[gp] == tx_current[gp].length - 1) && !tx_current[gp].no_last;
             end else begin
               s_axis_tx_tvalid[gp] <= 1'b0;
               s_axis_tx_tdata[gp*32+:32] <= $urandom;
@@ -682,6 +828,7 @@ module tb_top #(
         tset_value   = value;
         tset_pending = 1'b1;
         for (int p = 0; p < NUM_PORTS; p++) stream_running[p] = 1'b0;
+        for (int p = 0; p < NUM_PORTS; p++) end_stream(p, index + 1);
         check(strobe_index == index, $sformatf("time set write accepted %0d cycles after a strobe, past the next one", cycle - strobe_cycle));
       end
     join
@@ -689,13 +836,17 @@ module tb_top #(
     wait_strobe();
   endtask
 
-  task automatic enable_port(int port, bit tx, bit rx);
-    longint index = strobe_index - 1;
+  // A transmit disable lets the stream end with its closing header and tail. By
+  // default we wait for that, so that the next enable finds the port quiet.
+  task automatic enable_port(int port, bit tx, bit rx, bit wait_quiet = 1'b1);
+    bit was_enabled = tx_enabled[port];
     write_reg(port_reg(port, PREG_CTRL), {30'd0, rx, tx});
+    while (tx_disable_mark[port]) @(posedge clk);
     if (!tx) stream_running[port] = 1'b0;
-    if (!tx && tx_enabled[port]) release_dac_frames(port, index, "transmit disable");
     tx_enabled[port] = tx;
     rx_listening[port] = rx;
+    if (!tx && was_enabled && wait_quiet && model_quiet[port] + 2 > strobe_index)
+      wait_samples(model_quiet[port] + 2 - strobe_index);
   endtask
 
   function automatic cvt_tb_frame new_frame(int port, longint launch);
@@ -770,9 +921,9 @@ module tb_top #(
     read_counter(port, PREG_DEC_HOSTDROP, hostdrop);
     $display("tb_top: port %0d counters: sent %0d malformed %0d refused %0d rx %0d loss %0d overflow %0d decoded %0d synfail %0d hostdrop %0d",
              port, sent, malformed, refused, frames, loss, overflow, decoded, synfail, hostdrop);
-    check(sent == dac_monitor[port].checked_frames + dac_monitor[port].pending.size(),
+    check(sent == dac_monitor[port].checked_frames + dac_monitor[port].pending_frames(),
           $sformatf("port %0d TX_SENT %0d, DAC monitor saw %0d frames", port, sent,
-                    dac_monitor[port].checked_frames + dac_monitor[port].pending.size()));
+                    dac_monitor[port].checked_frames + dac_monitor[port].pending_frames()));
     check(malformed == expected_malformed[port], $sformatf("port %0d TX_MALFORMED %0d, expected %0d", port,
                                                            malformed, expected_malformed[port]));
     check(refused == expected_refused[port] + dac_monitor[port].optional_not_launched,
@@ -826,6 +977,7 @@ module tb_top #(
   `include "tb_tests_recovery.svh"
   `include "tb_tests_launch.svh"
   `include "tb_tests_probe.svh"
+  `include "tb_tests_stream_end.svh"
 
   // Test selection
   initial begin
@@ -858,6 +1010,7 @@ module tb_top #(
       dac_off_edge_changes[p] = 0;
       dac_total_frames[p] = 0;
       dac_total_idle[p] = 0;
+      dac_total_closing[p] = 0;
       dac_total_released[p] = 0;
       dac_total_optional[p] = 0;
       expected_malformed[p] = 0;

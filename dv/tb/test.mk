@@ -227,3 +227,17 @@ $(addprefix run-,$(TB_PROBE_LINK)): run-%:
 $(addprefix run-,$(TB_PROBE_SHORT)): run-%:
 	$(call tb_run,$*,)
 	$(call tb_check,$*,8)
+
+# Stream end: the closing header after every stream, whatever ends it
+TB_STREAM_END := tb_stream_end_late_mode tb_stream_end_disable tb_stream_end_tset tb_disable_mid_packet
+TESTS_small += tb_stream_end_slip $(TB_STREAM_END)
+TESTS_large += tb_stream_end_slip $(TB_STREAM_END)
+
+.PHONY: run-tb_stream_end_slip $(addprefix run-,$(TB_STREAM_END))
+
+run-tb_stream_end_slip:
+	$(call tb_run,tb_stream_end_slip,)
+	$(call tb_check,tb_stream_end_slip,16)
+
+$(addprefix run-,$(TB_STREAM_END)): run-%:
+	$(call tb_run,$*,)
