@@ -267,7 +267,7 @@ read and nothing was simulated.
        after E, which gives ``FLUSH = 69F - 5`` (2F more for OQPSK). The slot
        boundary sends the closing header where it ends a stream. mod_mode uses
        10,975 (refused) and 10,976 (sent).
-     - mod_mode, mod_closing_header (new)
+     - mod_mode, mod_launch, mod_timeset, mod_disable
    * - 2
      - medium
      - A frame of another mode that reaches the head late, while the idle frame
@@ -296,7 +296,8 @@ read and nothing was simulated.
        first symbol enters the filter. TX_SENT, the cut at a disable and the
        frame being sent at a time set all use this strobe, and a set strobe
        that is the start strobe of slot G refuses that frame.
-     - tb_stream_end_disable (new), mod_timeset (new case)
+     - mod_disable (new cases), mod_timeset (new case), tb_stream_end_disable
+       (new)
    * - 4
      - low
      - A packet cut by a transmit disable is counted twice. Words 0 to 2 are
@@ -355,7 +356,7 @@ read and nothing was simulated.
        that delivers a complemented payload with SYN_OK and UNCONF clear.
      - No fault. The residual of the third review's case 11 now carries
        UNCONF.
-     - tb_rec_slip_last_frame
+     - tb_rec_slip_last_frame, tb_stream_end_slip (new)
    * - 10
      - none
      - Back-to-back streams at the minimum spacing. At QPSK F = 1 the new
