@@ -177,7 +177,9 @@ held frame is discarded, the partial packet included, and counted. Jobs of
 that port already granted still come back from the encoder. They are older
 than any later job of the port, so the port counts them and drops that many
 results before it takes results again. This holds across a fast re-enable and
-never stalls the encoder.
+never stalls the encoder. The modulator is not reset with the queue. It sends
+the frame on the air whole, then the closing header and the filter tail, and
+only then holds itself in reset (see the modulator's description).
 
 On ``time_set_event`` every frame in the wait, code and done states is
 discarded and counted. A packet that is filling, or whose word is taken in
