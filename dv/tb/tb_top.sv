@@ -413,8 +413,11 @@ module tb_top #(
       end
     dac_monitor[p].released += dropped;
     if (dropped > 0) $display("tb_top: DAC monitor port %0d: %0d frames not started before sample %0d", p, dropped, x);
+    // With an optional frame the stream is not known: the frame on the air can
+    // take up to a slot, and the closing header and its tail follow it
     if (model_uncertain[p]) begin
-      model_quiet[p] = x + 2 * slot_length(MOD_BPSK, 4) + 2048;
+      model_quiet[p] = x + 2 * slot_length(tx_mode[p], tx_log2f[p]) + flush_of(tx_mode[p], tx_log2f[p]) +
+          lead_of(tx_mode[p], tx_log2f[p]);
       model_uncertain[p] = 1'b0;
       model_open[p] = 1'b0;
       return;
