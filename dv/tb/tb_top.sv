@@ -114,6 +114,7 @@ module tb_top #(
   longint model_quiet[NUM_PORTS];
   cvt_tb_frame model_closing[NUM_PORTS];
   cvt_tb_frame model_last_frame[NUM_PORTS];
+  bit model_poll[NUM_PORTS];
   int frame_serial = 0;
   int expected_malformed[NUM_PORTS];
   int expected_refused[NUM_PORTS];
@@ -184,18 +185,23 @@ module tb_top #(
   event strobe_event;
   always @(posedge clk) begin
     if (adc_strobe) begin
+      bit time_set;
       strobe_cycle = cycle;
+      time_set = 1'b0;
       if (rst) begin
         tb_time = 0;
         tset_pending = 1'b0;
       end else if (tset_pending) begin
         tb_time = tset_value;
         tset_pending = 1'b0;
+        time_set = 1'b1;
       end else begin
         tb_time = tb_time + 1;
       end
       time_offset = tb_time - strobe_index;
       strobe_index = strobe_index + 1;
+      // Every stream ends at the set strobe, whichever task made the set
+      if (time_set) for (int p = 0; p < NUM_PORTS; p++) end_stream(p, strobe_index);
       ->strobe_event;
     end
   end
@@ -418,6 +424,7 @@ module tb_top #(
     if (model_uncertain[p]) begin
       model_quiet[p] = x + 2 * slot_length(tx_mode[p], tx_log2f[p]) + flush_of(tx_mode[p], tx_log2f[p]) +
           lead_of(tx_mode[p], tx_log2f[p]);
+      model_poll[p] = 1'b1;
       model_uncertain[p] = 1'b0;
       model_open[p] = 1'b0;
       return;
@@ -443,6 +450,7 @@ module tb_top #(
       model_uncertain[p] = 1'b0;
       model_quiet[p] = 0;
       model_closing[p] = null;
+      model_poll[p] = 1'b0;
     end
   endfunction
 
@@ -831,7 +839,6 @@ module tb_top #(
         tset_value   = value;
         tset_pending = 1'b1;
         for (int p = 0; p < NUM_PORTS; p++) stream_running[p] = 1'b0;
-        for (int p = 0; p < NUM_PORTS; p++) end_stream(p, index + 1);
         check(strobe_index == index, $sformatf("time set write accepted %0d cycles after a strobe, past the next one", cycle - strobe_cycle));
       end
     join
@@ -848,8 +855,18 @@ module tb_top #(
     if (!tx) stream_running[port] = 1'b0;
     tx_enabled[port] = tx;
     rx_listening[port] = rx;
-    if (!tx && was_enabled && wait_quiet && model_quiet[port] + 2 > strobe_index)
+    // Where the stream was not followed, STATUS bit 2 tells when it is over
+    if (!tx && was_enabled && wait_quiet && model_poll[port]) begin
+      bit [31:0] status;
+      do begin
+        wait_samples(8);
+        read_reg(port_reg(port, PREG_STATUS), status);
+      end while (status[2] && model_quiet[port] + 2 > strobe_index);
+      model_quiet[port] = strobe_index;
+    end else if (!tx && was_enabled && wait_quiet && model_quiet[port] + 2 > strobe_index) begin
       wait_samples(model_quiet[port] + 2 - strobe_index);
+    end
+    model_poll[port] = 1'b0;
   endtask
 
   function automatic cvt_tb_frame new_frame(int port, longint launch);
