@@ -106,10 +106,12 @@ units, which could then still report events and status from before the reset.
 Each port's transmit and receive halves have their own enable bit in the port's
 CTRL register. A cleared enable holds that half alone in reset:
 
-* transmit half disabled: ``tready`` of the port is low, the frames it holds
-  (ingest buffer, encoder job, launch queue, armed launch) are discarded and
-  counted in TX_REFUSED, a frame being sent stops at once, the stream ends and
-  the DAC outputs are zero;
+* transmit half disabled: ``tready`` of the port is low, and the frames it
+  holds but has not started (ingest buffer, encoder job, launch queue, armed
+  launch) are discarded and counted in TX_REFUSED. The frame on the air is
+  sent whole, the stream ends with its closing header and the filter tail
+  (see "Stream end"), and only then is the half held in reset with its DAC
+  outputs at zero;
 * receive half disabled: the chain from the converter to the demapper is held in
   reset, a frame that is not yet complete is abandoned and its slot freed, and
   frames already complete are still decoded and delivered. A frame is complete
@@ -117,8 +119,18 @@ CTRL register. A cleared enable holds that half alone in reset:
   written but that still waits for its close is abandoned like one still being
   received.
 
-Setting the enable again starts the half from its reset state. The first frame
-after a transmit enable starts a new stream.
+Setting RX_EN again starts the receive half from its reset state.
+
+For the transmit half, let W be the edge of the later handshake of the CTRL
+write. A write that clears TX_EN takes effect in the cycle after edge W:
+``tready`` of the port is low from then on, so the last word it can take is
+the one at edge W. A frame whose start strobe (see "Launch") is sampled at
+edge W - 1 or earlier is sent whole, and one whose start strobe is sampled at
+edge W or later is refused. A write that sets TX_EN raises ``tready`` in the
+cycle after edge W, so the first word can be taken at edge W + 1. The first
+frame after a transmit enable starts a new stream. When the stream before the
+disable is still ending (STATUS bit 2 set), that frame is under the same limit
+as after a time set, ``L - LEAD(new) >= E + FLUSH(old)``.
 
 Time base
 ---------
@@ -243,7 +255,8 @@ whole up to its ``tlast``.
 
 The port's committed transmit mode (MOD and LOG2F) is captured with each frame
 when its first word is accepted. The frame is sent with that mode whatever is
-committed later.
+committed later. A commit whose later handshake is at edge C applies to frames
+whose first word is taken at edge C + 1 or later.
 
 Launch
 ~~~~~~
@@ -252,26 +265,22 @@ The launch time L is the DAC sample of the frame's reference point. A stream
 starts with the first frame after the transmit half is enabled, after a mode
 change, or after a stream has ended. That frame is sent so that its reference
 point is DAC sample L exactly. The stream then sends a frame every slot, slot s
-at ``G = L + s * slot length``. A frame with launch L is handled when it reaches
-the head of the port's launch queue:
+at ``G = L + s * slot length``, and a frame ends where its slot ends, one slot
+length after its launch. A frame with launch L is handled when it reaches the
+head of the port's launch queue:
 
 * no stream running: the frame starts a stream at L;
 * L = G (the next slot): the frame is sent in that slot;
 * L > G and on the grid: idle frames fill the slots before it;
 * L < G, or off the grid: the frame is refused;
-* a mode other than the stream's: the stream ends, and the frame starts a new
-  stream at L. Its launch must leave room for the last data frame of the old
-  stream and the flush of the old filter, measured with the new mode's LEAD:
+* a mode other than the stream's: the stream ends as described under "Stream
+  end", and the frame starts a new stream at L if
   ``L - LEAD(new) >= E + FLUSH(old)``, where E is the end of the old stream's
-  last data frame. Otherwise it is refused. The old stream sends idle frames
-  after E only while each of them ends no later than ``L - LEAD(new) -
-  FLUSH(old)``, so the idle frames never delay the new stream.
+  last data frame. Otherwise it is refused and the old stream goes on.
 
 A slot with no frame due carries an idle frame, so the stream is continuous
 while the queue is empty. The stream ends only when the transmit half is
-disabled, on a time set, or for a frame with another mode. When a stream ends
-on a time set or a mode change, the last frame is sent whole and the DAC then
-carries the filter's tail and zeros.
+disabled, on a time set, or for a frame with another mode.
 
 A frame needs time to be encoded and queued before its compare value can be
 loaded. The ingest test therefore uses the minimum lead ``LEAD_MIN = LEAD(mode) +
@@ -284,14 +293,111 @@ refused there.
 Refused frames are counted in TX_REFUSED and set IRQ_STATUS bit REFUSED of the
 port. Their encoder time is not spent where the refusal is known at ingest.
 
+A frame starts on the strobe of sample ``G - LEAD + 1``, at which its first
+symbol enters the transmit filter. For the first frame of a stream this is the
+strobe after the one that fires its compare. A frame that has started is sent
+whole, whatever happens later short of a reset of the block.
+
+Every packet the port takes is counted once, with the one exception below. A
+malformed packet counts in TX_MALFORMED alone, also when its launch fails
+LEAD_MIN or a time set falls during it. Any other frame counts either in
+TX_SENT, on its start strobe, or in TX_REFUSED, if it is refused or discarded
+before that.
+
+The exception is a packet that a transmit disable cuts. Its words taken up to
+the disable are discarded and counted in TX_REFUSED. The rest of the packet,
+as far as the host still presents it after the enable, is taken as a packet of
+its own. It is shorter than eight words, so it counts in TX_MALFORMED. For
+example, a packet cut after its third word shows as one TX_REFUSED count and,
+once its last five words arrive, one TX_MALFORMED count. The host should
+expect this. The port does not drop words up to the next ``tlast`` after an
+enable, because a host that resets its source with the disable would then lose
+its next whole packet.
+
 A time set refuses every frame the port has accepted but not started (ingest
 buffer, encoder, launch queue, armed launch). With S the edge that samples the
 strobe which gets the set value, this is every frame with a word taken at edge
 S + 2 or earlier. A frame whose first word is taken later is checked and
-launched in the new time base. A frame already being sent finishes, and the
-stream ends after it. The first frame after that starts a new stream under
-the same limit as a mode change, ``L - LEAD(new) >= E + FLUSH(old)`` with E the
-end of the last frame sent, and is refused if its launch is earlier.
+launched in the new time base. The stream ends after the frame being sent, as
+described under "Stream end". A set strobe that would have been the start
+strobe of slot G refuses the frame of slot G. The first frame after that starts a new
+stream under the same limit as a mode change, ``L - LEAD(new) >= E + FLUSH(old)``
+with E the end of the last frame sent. It is refused if its launch is earlier.
+
+Stream end
+~~~~~~~~~~
+
+Every data frame is followed by a header, so that the receiver can check the
+carrier's rotation after it (see "Receive"). A stream therefore ends with a
+closing header in the slot after its last frame, data or idle. The closing
+header is the idle frame's header alone: the 13 symbols ``A[k]`` mapped as in an
+idle frame of the stream's mode, with its reference point on the DAC sample at
+which the last frame ends, and no payload symbols after it. The DAC then
+carries the filter's tail, and from FLUSH + 1 samples after the end of the last
+frame it is zero until the next stream. For example, at the end of a QPSK
+stream the DAC carries the waveform of ``A[0..12]`` on both rails through the
+transmit filter, as if 13 symbols were followed by silence.
+
+How the stream ends depends on its cause:
+
+=================== =========================================== ===========================================
+cause               E (in the limit for the next stream)        closing header
+=================== =========================================== ===========================================
+frame of another    end of the last data frame                  after the last idle frame that fits
+mode                                                            (below), at E when none fits
+time set            end of the frame being sent at the set,     at E
+                    data or idle, which is sent whole
+transmit disable    end of the frame being sent at the          at E
+                    disable, data or idle, which is sent whole
+=================== =========================================== ===========================================
+
+At a mode change the old stream goes on after its last data frame with idle
+frames, each only if it and a closing header after it end in time for the new
+stream, ``G + slot length + FLUSH(old) <= L - LEAD(new)`` for the idle frame in
+slot G. For example, a QPSK stream at F = 1 whose last data frame ends at
+E = 10,564 and whose next frame is a BPSK frame at F = 1 launched at 11,300
+sends an idle frame at 10,564 (it ends at 11,128, and 11,128 + 64 <= 11,300 -
+18) and the closing header at 11,128.
+
+The frame of the new mode can reach the head of the queue only after an idle
+frame that fails this test has begun. The old stream then sends its closing
+header after the frame on the air, as for any other end, and the new stream's
+start cuts whatever of the old stream is on the air at ``L - LEAD(new)``, an
+idle frame, a closing header or its tail. The DAC carries the old stream up to
+and including sample ``L - LEAD(new)`` and the new stream from the next sample.
+Nothing is lost by the cut, because the slot at E began with a header, which
+the limit leaves whole with its tail. In either case the E of the limit stays
+the end of the last data frame, so idle frames never delay the new stream.
+For example, with the QPSK stream above and a BPSK frame at F = 1 launched at
+11,160 that reaches the head while the idle frame of slot 10,564 is on the
+air, the closing header has its reference point at 11,128 and the new stream
+cuts it after sample 11,142.
+
+At a time set the frame being sent is the one that started last before the
+strobe that gets the set value. It is sent whole, data or idle, and the
+closing header follows it at E. The held frame of a later slot is refused with
+the other frames not started. E is given in the new time base: a DAC sample
+that would have had count x has count ``x - n + V``, where V is the set value
+and n the count that the set strobe would have had. A time set while a
+closing header or its tail is on the air leaves them as they are, and E stays
+the end of that stream's last frame.
+
+A transmit disable ends the stream in the same way. The frame that started
+last before the disable took effect is sent whole, data or idle, and the
+closing header and the filter tail follow it. Frames not started are refused
+(see "Reset"). The transmit half is held in reset only from DAC sample
+``E + FLUSH + 1`` on, so the DAC carries the whole tail and is zero from that
+sample. A write that sets TX_EN again before then lets the port take frames at
+once, and the first of them starts a new stream under the limit
+``L - LEAD(new) >= E + FLUSH(old)``. A disable never cuts a frame or a closing
+header, so the receiver can confirm the stream's last data frame whenever the
+host clears TX_EN. A reset of the block, by contrast, cuts the stream at once
+with no closing header.
+
+STATUS bit 2 (transmit stream running) is set from the start strobe of a
+stream's first frame until DAC sample ``E + FLUSH + 1``, whatever ends the
+stream. A host that wants the transmit half quiet clears TX_EN and waits for
+the bit to clear.
 
 LEAD and FLUSH are constants per mode, given in the table below in samples.
 
@@ -334,7 +440,8 @@ from the frame's own header, at the same OQPSK rail                             
 pairing
 any other data or idle header found                    handed to the decoder       (none)
 missing header that is split by a half turn (below)    handed to the decoder       (none)
-second missing header in a row, not split              handed to the decoder       (none)
+second missing header in a row, not split              handed to the decoder,      RX_UNCONFIRMED
+                                                       unconfirmed
 return to search after four failures                   discarded                   the loss of lock, one
                                                                                    count for both
 ====================================================== =========================== ======================
@@ -348,19 +455,20 @@ some k from 1 to 12, in at least 24 of the 26 rail values (all 13 values of
 the I rail, each counted twice, for BPSK). A split header confirms the frame
 before it, and it counts as a missing header otherwise.
 
-A frame handed on at the second missing header is not confirmed. Its packet
-has UNCONF set, and it is counted in RX_UNCONFIRMED when it becomes a decoder
-job. A slip of 180 degrees within the first symbols of such a frame delivers
-the complement of its payload with SYN_OK, so a host must not take the payload
-of a packet with UNCONF set as confirmed. This includes the last frame of
-every stream, which silence follows. A slip later in the frame leaves a word
-that fails its syndrome check. Every other frame handed to the decoder has
-UNCONF clear.
+The transmitter sends a header after every data frame, the last frame of a
+stream included (its closing header, see "Stream end"), so a frame meets two
+missing headers in a row only when the signal fades or is cut, or when noise
+hides two headers. A frame handed on at the second missing header is not
+confirmed: a slip of 180 degrees within its first symbols would deliver the
+complement of its payload with SYN_OK. Its packet therefore has UNCONF set
+(see "Decoded packet"), and it is counted in RX_UNCONFIRMED when it becomes a
+decoder job. A host must not take the payload of a packet with UNCONF set as
+checked for rotation. A slip later in the frame leaves a word that fails its
+syndrome check. Every other frame handed to the decoder has UNCONF clear.
 
-Within a stream, a frame is unconfirmed only when the two headers after it
-are both missed. With ideal synchronization and independent symbol decisions,
-a header in lock is missed with the probability below, and the rate of
-unconfirmed frames is its square:
+With ideal synchronization and independent symbol decisions, a header in lock
+is missed with the probability below, and the rate of unconfirmed frames
+within a stream is its square:
 
 =========== ============= ======================= =========================
 modulation  Eb/N0 (dB)    header missed in lock   frame unconfirmed
@@ -371,12 +479,19 @@ BPSK        4             7.3e-3                  5.4e-5
 BPSK        8             1.3e-6                  1.6e-12
 =========== ============= ======================= =========================
 
-A discard at a header keeps the lock and the loops. A frame is handed to the
-decoder at the header found, nominally 13 symbols after its last payload
-symbol, one slot later when one header is missing, at a split header 14
-symbols after its last payload symbol, and otherwise at the second missing
-header. For example, a QPSK frame that is the last of its stream goes to the
-decoder 155 symbols after its last payload symbol.
+A discard keeps the lock and the loops. A frame is handed to the decoder at
+the header found, nominally 13 symbols after its last payload symbol, one slot
+later when one header is missing, at a split header 14 symbols after its last
+payload symbol, and otherwise at the second missing header. The last frame of
+a stream goes to the decoder at its closing header, 13 symbols after its last
+payload symbol.
+
+The closing header is an idle header found in its slot, and it decides the
+waiting frame as in the table. The idle frame that it begins has no payload on
+the air. Like every idle frame it is never decoded and takes no LLR slot, no
+sequence number and no RX_FRAMES count. The header positions after it are
+missing, unless a new stream's headers fall on the same grid, and the third
+of them returns the port to search as a loss of lock.
 
 At the pins, the header position that decides a frame ends when the peak of its
 last symbol reaches the ADC pins, 12 symbols after the reference point of that
