@@ -383,8 +383,10 @@ task automatic test_rec_slip_two_missing();
 endtask
 
 // A 180 degree slip just after the header of the last frame of a stream. The time
-// set after that header ends the stream, so no header follows the frame, and its
-// inverted payload must not leave with SYN_OK.
+// set after that header ends the stream, so only the closing header follows the
+// frame. It shows the half turn, so the frame is discarded and its inverted
+// payload never leaves with SYN_OK. RX_LOSS counts the discard and then the loss
+// of lock after the closing header.
 task automatic test_rec_slip_last_frame();
   longint slot, last_launch;
   watchdog_cycles = 4_000_000;
@@ -398,9 +400,7 @@ task automatic test_rec_slip_last_frame();
   wait_samples(index_of_time(last_launch) + longint'(channel[0].delay) + 2 - strobe_index);
   set_time(tb_time + 1_000_000);
   scoreboard[0].allowed_tset = 1;
-  scoreboard[0].allowed_losses = 1;
-  // The last frame is handed on unconfirmed, but UNCONF does not make its complement good
-  scoreboard[0].allowed_unconf = 1;
+  scoreboard[0].allowed_losses = 2;
   // A new stream in the new time base, whose frames must decode
   wait_samples(4 * slot);
   scoreboard[0].started = 1'b0;
