@@ -279,7 +279,7 @@ def gain_code(code):
 
 
 DEFAULT_GAINS = {"cfc": gain_code(0x0200), "ffc_kp": gain_code(0x2AA6), "ffc_ki": gain_code(0x6A43),
-                 "tim_kp": gain_code(0x3C9B), "tim_ki": gain_code(0x73EE)}
+                 "tim_kp": gain_code(0x3C9B), "tim_ki": gain_code(0x73EE), "agc": 0.1}
 
 # Coarse estimator lags and loop gears
 LAGS = 10
@@ -309,11 +309,15 @@ class CoarseFrequency:
     holding from then on. Six limited estimates of one sign in a row return the loop to acquisition.
     acquire_starts lists the samples at which the first block of an acquisition took effect, acquired
     those at which the fourth did, and acquiring_spans the spans in between (acquiring high).
+    With freeze the word stays where acquisition left it until the next restart. exact replaces the
+    word by a given frequency per input sample, the loop's own bookkeeping running on.
     """
 
     def __init__(self, mod, lags=LAGS, gain=DEFAULT_GAINS["cfc"], block=LUISE_BLOCK, update_delay=3,
-                 limit=TRACKING_LIMIT, line_test=True):
+                 limit=TRACKING_LIMIT, line_test=True, exact=None, freeze=False):
         self.power = power_of(mod)
+        self.exact = exact
+        self.freeze = freeze
         self.lags = lags
         if np.ndim(gain) == 0:
             gain = [gain] * ACQUISITION_BLOCKS + [gain / 4]
@@ -349,6 +353,7 @@ class CoarseFrequency:
         """Derotated samples; at each restart index W, the block count and the lag history are cleared
         and a new block starts, the NCO phase carrying on."""
         out = np.empty(len(x), dtype=complex)
+        self.phases = np.empty(len(x))
         restarts = sorted(r for r in restarts if 0 < r < len(x))
         start = 0
         applied = 0
@@ -360,8 +365,11 @@ class CoarseFrequency:
             words = np.full(stop - start, self.word)
             if self.pending is not None:
                 words[:self.update_delay] = self.pending
+            if self.exact is not None:
+                words = self.exact[start:stop]
             phases = self.phase + np.concatenate([[0.0], np.cumsum(words[:-1])])
             self.phase = phases[-1] + words[-1]
+            self.phases[start:stop] = phases
             y = x[start:stop] * np.exp(-2j * np.pi * phases)
             out[start:stop] = y
             self.pending = None
@@ -372,7 +380,7 @@ class CoarseFrequency:
                 same_sign = (0, 0)
                 if len(self.acquiring_from) == len(self.acquired):
                     self.acquiring_from.append(cut)
-            elif stop - start == self.block:
+            elif stop - start == self.block and not (self.freeze and applied >= ACQUISITION_BLOCKS):
                 z = y ** 2 / 2 if self.power == 2 else y ** 4
                 estimate, line = self.estimate(z)
                 if not line:
@@ -410,13 +418,19 @@ class PhaseLoop:
 
     For the first gear_samples input samples after reset or a restart kp is doubled and ki multiplied by
     four. Within a hold span the integrator is held at zero. The BPSK error is a quarter of Im(y^2).
+    With transfer_limit an integrator that grows past the limit is moved whole into the coarse word at
+    one sample. Both NCOs advance by the same total from then on, so the transfer leaves the phase
+    continuous, and in floating point the output is that of a loop without transfers.
     """
 
-    def __init__(self, mod, kp=DEFAULT_GAINS["ffc_kp"], ki=DEFAULT_GAINS["ffc_ki"], gear_samples=GEAR_SAMPLES):
+    def __init__(self, mod, kp=DEFAULT_GAINS["ffc_kp"], ki=DEFAULT_GAINS["ffc_ki"], gear_samples=GEAR_SAMPLES,
+                 transfer_limit=None):
         self.mod = mod
         self.kp = kp
         self.ki = ki
         self.gear_samples = gear_samples
+        self.transfer_limit = transfer_limit
+        self.transfers = []
 
     def run(self, x, restarts=(), holds=()):
         restarts = set(restarts)
@@ -426,6 +440,7 @@ class PhaseLoop:
         gear_start = 0
         theta = np.zeros(len(x) + 2)
         integral = 0.0
+        moved = 0.0
         out = np.empty(len(x), dtype=complex)
         self.frequency = np.empty(len(x))
         for k, sample in enumerate(x):
@@ -438,13 +453,19 @@ class PhaseLoop:
             if k in restarts:
                 gear_start = k
             gear = k - gear_start < self.gear_samples
+            # a hold span starts at a restart of the coarse unit, which clears what was moved into its word
             if held[k]:
                 integral = 0.0
+                moved = 0.0
             v = self.kp * (2 if gear else 1) * error + integral
             if not held[k]:
                 integral += self.ki * (4 if gear else 1) * error
-            theta[k + 2] = theta[k + 1] + v
-            self.frequency[k] = integral
+            theta[k + 2] = theta[k + 1] + v + moved
+            if self.transfer_limit is not None and abs(integral) > self.transfer_limit:
+                self.transfers.append((k, integral))
+                moved += integral
+                integral = 0.0
+            self.frequency[k] = integral + moved
         self.theta = theta[:len(x)]
         return out
 
@@ -542,15 +563,54 @@ def _mf_gain(mod, rng):
     return MF_LEVEL[mod] * np.mean(magnitude_estimate(samples[100:-100])) / 0.5
 
 
-def transmit_stream(payloads, mod, idle=(), log2f=0):
+def transmit_stream(payloads, mod, idle=(), log2f=0, closing=False, silence=0):
     """Frames back to back on the slot grid; returns samples and each frame's reference sample.
 
-    Frames whose index is in idle are sent as idle frames.
+    Frames whose index is in idle are sent as idle frames. With closing the stream ends with one idle
+    header after its last frame, and silence appends that many empty slots.
     """
-    symbols = np.concatenate([cvt_model.frame_symbols(p, mod, idle=f in idle) for f, p in enumerate(payloads)])
+    symbols = [cvt_model.frame_symbols(p, mod, idle=f in idle) for f, p in enumerate(payloads)]
+    if closing:
+        symbols.append(cvt_model.header_symbols(mod, idle=True))
+    symbols.append(np.zeros(silence * cvt_model.frame_length_symbols(mod), dtype=complex))
+    symbols = np.concatenate(symbols)
     samples, reference = cvt_model.shape_symbols(symbols, mod, log2f)
     slot = cvt_model.slot_samples(mod, log2f)
     return samples, reference + slot * np.arange(len(payloads))
+
+
+def exact_timing(x, times, first, period, mod, spacing, residual):
+    """Symbols as the timing loop delivers them, interpolated at the true instants first + k period.
+
+    times holds the time of every sample of x in converter samples, spaced by spacing, and residual the
+    carrier phase left on it in cycles. Where that phase sits near 90 or 270 degrees, OQPSK symbols
+    are taken half a symbol later, as the timing loop does when the quadrature rail carries the
+    in-phase symbols.
+    """
+    base_time = times[0]
+    half = period / 2 if mod == cvt_model.OQPSK else 0.0
+    low = int(np.ceil((base_time + 2 * spacing - first) / period))
+    high = int(np.floor((base_time + (len(x) - 4) * spacing - half - first) / period))
+    instants = first + period * np.arange(low, high + 1)
+    if mod == cvt_model.OQPSK:
+        index = np.round((instants - base_time) / spacing).astype(np.int64)
+        odd = np.round(4 * residual[index]).astype(np.int64) % 2 == 1
+        instants = np.where(odd, instants + half, instants)
+        high_time = base_time + (len(x) - 4) * spacing - half
+        instants = instants[instants <= high_time]
+
+    def at(t):
+        position = (t - base_time) / spacing
+        b = np.floor(position).astype(np.int64)
+        return farrow(x, b, position - b)
+
+    i_values = at(instants)
+    q_values = at(instants + half)
+    return list(zip(i_values.real, q_values.imag, instants, instants + half))
+
+
+IDEAL_ELEMENTS = ("agc", "coarse", "phase", "timing", "headers", "scale")
+TRANSFER_LIMIT = 2.0 ** -12
 
 
 def header_correlation(symbols, start, mod, rotation, pairing):
@@ -572,7 +632,8 @@ def header_correlation(symbols, start, mod, rotation, pairing):
 
 def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, phase=None, lags=LAGS,
          gains=None, noise=True, decode_k=None, frontend="design", level=0.25, sync="aided", idle=(), log2f=0,
-         restart_rule="every", adc_bits=None, step_detector="average", settle_on_step=False):
+         restart_rule="every", adc_bits=None, step_detector="average", settle_on_step=False, ideal=(),
+         carrier="documented", closing=True):
     """Random frames through the channel and the floating-point loops.
 
     offset is in cycles per symbol and ramp in cycles per symbol squared, delay in converter samples.
@@ -591,16 +652,30 @@ def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, 
     result also lists the delivered frames with the transmitted frame each one matches.
     restart_rule "every" restarts the loops on every signal step, "never" on none, and "search" (with
     sync "search") only on steps while the frame synchronizer is out of lock.
+
+    ideal replaces elements by their ideal (names from IDEAL_ELEMENTS): "agc" fixes the AGC gain at its
+    mean over the signal, "coarse" sets the coarse word to the true frequency, "phase" derotates by the
+    true carrier phase, "timing" interpolates at the true symbol instants, "headers" hands every data
+    frame to the decoder at its true header position with the rotation and pairing that correlate best
+    with the known header, and "scale" demaps with the amplitude and noise variance of the frame's own
+    payload rails, measured with the transmitted bits known. carrier "transfer" freezes the coarse word
+    when acquisition ends and lets the phase loop's integrator carry the residual frequency, moving it
+    into the coarse word past TRANSFER_LIMIT. With closing the stream ends with a closing idle header.
+    Two slots of silence end every stream.
     """
+    unknown = set(ideal) - set(IDEAL_ELEMENTS)
+    if unknown:
+        raise ValueError(f"unknown ideal elements {sorted(unknown)}")
     gains = dict(DEFAULT_GAINS, **(gains or {}))
     payloads = rng.integers(0, 2, (frames, cvt_model.INFO_BITS), dtype=np.uint8)
-    tx, references = transmit_stream(payloads, mod, idle, log2f)
+    tx, references = transmit_stream(payloads, mod, idle, log2f, closing, 2)
     scale = 1 + ppm * 1e-6
     rx = plant_delay(tx, delay, ppm, length=int(len(tx) / scale + delay) + 64)
     truth = references / scale + delay
 
     rate = SAMPLES_PER_SYMBOL << log2f
-    rx = frequency_offset(rx, offset / rate, ramp / rate ** 2, rng.uniform(0, 2 * np.pi) if phase is None else phase)
+    start_phase = rng.uniform(0, 2 * np.pi) if phase is None else phase
+    rx = frequency_offset(rx, offset / rate, ramp / rate ** 2, start_phase)
     if noise:
         rx = add_awgn(rx, ebn0_db, log2f, rng)
     rx, times = decimate(rx, np.arange(len(rx), dtype=np.float64), log2f)
@@ -612,7 +687,12 @@ def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, 
             converter = (np.clip(np.round(converter.real / step) * step, -1, 1 - step)
                          + 1j * np.clip(np.round(converter.imag / step) * step, -1, 1 - step))
         gain_trace = []
-        regulated = agc(converter, gains=gain_trace)
+        regulated = agc(converter, mu=gains["agc"], gains=gain_trace)
+        if "agc" in ideal:
+            settled = np.mean(gain_trace[int(truth[0]):])
+            regulated = converter * settled
+            regulated = (np.clip(regulated.real, -32767 / 16384, 32767 / 16384)
+                         + 1j * np.clip(regulated.imag, -32767 / 16384, 32767 / 16384))
         restarts = signal_steps(regulated) if step_detector == "average" else gain_steps(gain_trace)
         filtered = design_matched_filter(regulated)
     else:
@@ -621,15 +701,30 @@ def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, 
     times = np.concatenate([times, times[-1] + spacing * np.arange(1, len(filtered) - len(times) + 1)])
     times = times - spacing * (cvt_model.RRC_TAPS - 1) / 2
 
+    # true carrier of every matched-filter output, in cycles and cycles per input sample
+    carrier_phase = offset / rate * times + 0.5 * ramp / rate ** 2 * times ** 2 + start_phase / (2 * np.pi)
+    carrier_frequency = (offset / rate + ramp / rate ** 2 * times) * spacing
+
     def loops(kept):
         # Restarts reach the coarse unit. The phase loop holds its integrator while the coarse loop
         # acquires and starts its gear when it has acquired, and the timing loop's gear starts at
         # every restart and every first applied block of an acquisition (acquire_start)
-        coarse = CoarseFrequency(mod, lags, gains["cfc"])
-        fine = PhaseLoop(mod, gains["ffc_kp"], gains["ffc_ki"])
+        transfer = carrier == "transfer"
+        coarse = CoarseFrequency(mod, lags, gains["cfc"], exact=carrier_frequency if "coarse" in ideal else None,
+                                 freeze=transfer)
+        fine = PhaseLoop(mod, gains["ffc_kp"], gains["ffc_ki"], transfer_limit=TRANSFER_LIMIT if transfer else None)
         timing = TimingLoop(mod, gains["tim_kp"], gains["tim_ki"], spacing)
         derotated = coarse.run(filtered, kept)
-        phase = fine.run(derotated, coarse.acquired, _acquiring_spans(coarse))
+        if "phase" in ideal:
+            phase = filtered * np.exp(-2j * np.pi * carrier_phase)
+            fine.frequency = np.zeros(len(phase))
+        else:
+            phase = fine.run(derotated, coarse.acquired, _acquiring_spans(coarse))
+        if "timing" in ideal:
+            timing.errors = []
+            applied = carrier_phase if "phase" in ideal else coarse.phases + fine.theta
+            return (exact_timing(phase, times, truth[0], rate / scale, mod, spacing, carrier_phase - applied),
+                    coarse, fine, timing)
         timing_gears = sorted(set(kept) | set(coarse.acquire_starts))
         return timing.run(phase, times, timing_gears), coarse, fine, timing
 
@@ -651,8 +746,10 @@ def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, 
             return [int(np.searchsorted(times, r)) for r in kept if r in steps]
 
         kept = steps
-        result = _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, spacing, waits_for(kept))
-        for _ in range(12):
+        options = {"headers": "headers" in ideal, "true_scale": "scale" in ideal, "idle": idle}
+        result = _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, spacing, waits_for(kept),
+                              **options)
+        for _ in range(12 if "headers" not in ideal else 0):
             spans = [(sample_of(a), sample_of(b) if b is not None else np.inf) for a, b in result["lock_spans"]]
             allowed = steps if restart_rule != "search" else [
                 r for r in steps if not any(a <= r < b for a, b in spans)]
@@ -662,7 +759,7 @@ def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, 
             kept = wanted
             symbols, coarse, fine, timing = loops(kept)
             result = _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, spacing,
-                                  waits_for(kept))
+                                  waits_for(kept), **options)
         result["restarts"] = kept
         result["steps"] = list(restarts)
         return result
@@ -824,6 +921,21 @@ class FrameSync:
                 return (kind,) + self._rotation(metrics, kind, n)
         return None
 
+    def split(self, symbols, n, rotation, shifted):
+        """True when the 13 symbols ending at n, read at the rotation and pairing, agree with a data or an
+        idle header up to some symbol k (1 to 12) and with its complement from k on, in at least 24 of
+        the 26 rail values (the I rail counted twice for BPSK)."""
+        values = np.array([complex(symbols[m][0], symbols[m - 1][1] if shifted else symbols[m][1])
+                           for m in range(n - 12, n + 1)]) * 1j ** (-rotation)
+        i_signs = np.where(values.real < 0, -1, 1)
+        q_signs = i_signs if self.mod == cvt_model.BPSK else np.where(values.imag < 0, -1, 1)
+        for reference in (cvt_model.BARKER, cvt_model.IDLE_HEADER):
+            for k in range(1, 13):
+                expected = reference * np.where(np.arange(13) < k, 1, -1)
+                if np.sum(i_signs == expected) + np.sum(q_signs == expected) >= 24:
+                    return True
+        return False
+
     def payload(self, symbols, n, rotation, shifted):
         count = self.slot - 13
         rails = []
@@ -836,12 +948,13 @@ class FrameSync:
     def run(self, symbols, decode=None, restarts=()):
         """Delivered data frames; decode(frame) -> bool reports the decoder's result of each frame.
 
-        A data frame waits for the decision at the next header position. It is discarded when that
-        header turns the rotation by 180 degrees at the same pairing, and decoded otherwise. A failed or
-        discarded frame in lock adds one to the failure count and a good one clears it. Four in a row, or three
-        missing headers, return to search, and four failures discard the frame just begun. No lock is
-        entered within 512 symbols of the start or of a loss (restarts lists further symbols that start
-        such a wait).
+        A data frame waits for the next header position in lock, across one missing header. It is
+        discarded when the header found turns the rotation by 180 degrees at the same pairing, and decoded
+        at any other header found, at a split header, or unconfirmed (its "unconfirmed" set) at the second
+        missing header in a row. A failed or discarded frame in lock adds one to the failure count and a
+        good one clears it. Four in a row, or three missing headers, return to search, and four failures
+        discard the frame just begun. No lock is entered within 512 symbols of the start or of a loss
+        (restarts lists further symbols that start such a wait). Discarded frames are listed in discarded.
         """
         metrics = self.metrics(symbols)
         state = "search"
@@ -856,6 +969,8 @@ class FrameSync:
         self.losses = 0
         self.failures = 0
         self.discards = 0
+        self.discarded = []
+        self.unconfirmed = 0
         self.lock_spans = []
         self.loss_symbols = []
         n = 13
@@ -890,9 +1005,11 @@ class FrameSync:
                 if found is None:
                     missing += 1
                     lost = missing == 3
-                    if waiting is not None:
+                    if waiting is not None and (missing == 2 or self.split(symbols, nominal, rotation, shifted)):
                         frame, waiting = waiting, None
-                        lost |= close(frame, not lost)
+                        frame["unconfirmed"] = missing == 2
+                        self.unconfirmed += missing == 2
+                        lost |= close(frame, True)
                     if lost:
                         lose(nominal + 1)
                         state, candidates = "search", []
@@ -909,6 +1026,7 @@ class FrameSync:
                     frame, waiting = waiting, None
                     if new_shifted == shifted and new_rotation == (rotation + 2) % 4:
                         self.discards += 1
+                        self.discarded.append(frame)
                         failures += 1
                     else:
                         close(frame, True)
@@ -955,25 +1073,68 @@ class FrameSync:
     def _frame(self, symbols, n, rotation, shifted):
         first = n - 12
         stamp = symbols[first - 1][3] if shifted else symbols[first][2]
-        return {"n": n, "rotation": rotation, "shifted": shifted, "stamp": stamp,
+        return {"n": n, "rotation": rotation, "shifted": shifted, "stamp": stamp, "unconfirmed": False,
                 "rails": self.payload(symbols, n, rotation, shifted)}
 
 
-def _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, spacing, waits=()):
+def _true_scale_codes(rails, payload, mod):
+    """LLR codes of a frame's payload rail values scaled by 4 A / sigma^2, with the amplitude A and the
+    noise variance measured against the transmitted rails, and that scale."""
+    sent = cvt_model.payload_symbols(cvt_model.frame_bits(payload), mod)
+    if mod == cvt_model.BPSK:
+        values, signs = rails.real, sent.real
+    else:
+        values = np.column_stack([rails.real, rails.imag]).ravel()
+        signs = np.column_stack([sent.real, sent.imag]).ravel()
+    amplitude = np.mean(values * signs)
+    variance = np.mean((values - amplitude * signs) ** 2)
+    scale = 4 * amplitude / variance
+    codes = np.clip(np.round(values * scale), -cvt_demap.LLR_MAX, cvt_demap.LLR_MAX).astype(np.int64)
+    return np.where(cvt_model.whitening_sequence(), -codes, codes), scale
+
+
+def _genie_frames(symbols, mod, truth, idle):
+    """Every data frame at its true header position, with the rotation and pairing that correlate best
+    with the known header."""
+    strobe_times = np.array([s[2] for s in symbols])
+    sync = FrameSync(mod)
+    frames = []
+    for f, time in enumerate(truth):
+        first = int(np.argmin(np.abs(strobe_times - time)))
+        n = first + 12
+        if f in idle or first < 1 or n + sync.slot - 12 >= len(symbols):
+            continue
+        best = max((header_correlation(symbols, first, mod, rotation, pairing), rotation, pairing)
+                   for rotation in range(4) for pairing in ((False, True) if mod == cvt_model.OQPSK else (False,)))
+        _, rotation, pairing = best
+        # the payload read of frame synchronization turns the other way
+        frames.append(sync._frame(symbols, n, (-rotation) % 4, pairing))
+    return frames
+
+
+def _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, spacing, waits=(), headers=False,
+                 true_scale=False, idle=()):
     demapper = cvt_demap.Demapper()
     stamps = np.full(len(truth), np.nan)
     decoded = np.zeros(len(truth), dtype=bool)
     k = 2 if decode_k is None else decode_k
+    scale_ratios = []
 
     def decode(frame):
         nonlocal demapper
+        match = int(np.argmin(np.abs(truth - frame["stamp"])))
+        frame["frame"] = match if abs(truth[match] - frame["stamp"]) < 2 * SAMPLES_PER_SYMBOL * spacing else -1
         rails = frame["rails"] * 32768
         i_values = np.clip(np.round(rails.real), -32768, 32767).astype(np.int64)
         q_values = np.clip(np.round(rails.imag), -32768, 32767).astype(np.int64)
+        mantissa, shift = demapper.scale()
         llr, demapper = cvt_demap.demap(i_values, None if mod == cvt_model.BPSK else q_values, mod, demapper)
+        if frame["frame"] >= 0:
+            true_llr, scale = _true_scale_codes(i_values + 1j * q_values, payloads[frame["frame"]], mod)
+            scale_ratios.append(mantissa * 2.0 ** -shift / scale)
+            if true_scale:
+                llr = true_llr
         bits, _, syn_ok = cvt_decoder.decode(llr, 16, True, k)
-        match = int(np.argmin(np.abs(truth - frame["stamp"])))
-        frame["frame"] = match if abs(truth[match] - frame["stamp"]) < 2 * SAMPLES_PER_SYMBOL * spacing else -1
         frame["good"] = bool(syn_ok and frame["frame"] >= 0 and np.array_equal(bits, payloads[frame["frame"]]))
         if frame["frame"] >= 0:
             stamps[frame["frame"]] = frame["stamp"]
@@ -981,10 +1142,29 @@ def _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, 
         return bool(syn_ok)
 
     sync = FrameSync(mod)
-    delivered = sync.run(symbols, decode, waits)
+    if headers:
+        delivered = _genie_frames(symbols, mod, truth, idle)
+        for frame in delivered:
+            decode(frame)
+        sync.losses, sync.failures, sync.discards, sync.unconfirmed = 0, 0, 0, 0
+        sync.discarded, sync.lock_spans, sync.loss_symbols = [], [], []
+    else:
+        delivered = sync.run(symbols, decode, waits)
+
+    # fate of every transmitted frame: decoded, failed in the decoder, discarded, or never delivered
+    outcome = np.full(len(truth), "missed", dtype=object)
+    for frame in sync.discarded:
+        match = int(np.argmin(np.abs(truth - frame["stamp"])))
+        if abs(truth[match] - frame["stamp"]) < 2 * SAMPLES_PER_SYMBOL * spacing:
+            outcome[match] = "discarded"
+    for frame in delivered:
+        if frame["frame"] >= 0:
+            outcome[frame["frame"]] = "failed"
+    outcome[decoded] = "good"
     return {"truth": truth, "stamps": stamps, "rotations": np.array([f["rotation"] for f in delivered]),
             "losses": sync.losses, "synfail": sync.failures, "lock_spans": sync.lock_spans,
-            "loss_symbols": sync.loss_symbols, "discards": sync.discards,
+            "loss_symbols": sync.loss_symbols, "discards": sync.discards, "unconfirmed": sync.unconfirmed,
+            "outcome": outcome, "scale_ratios": np.array(scale_ratios),
             "symbols": symbols, "decoded": decoded, "delivered": delivered, "cfc_words": np.array(coarse.words),
             "ffc_frequency": fine.frequency, "tim_errors": timing.errors}
 

@@ -99,7 +99,6 @@ for mod, name in ((cvt_model.QPSK, "QPSK"), (cvt_model.OQPSK, "OQPSK"), (cvt_mod
     slot = cvt_model.frame_length_symbols(mod)
     for quarter in range(4 if mod != cvt_model.BPSK else 2):
         phase = 0.3 + quarter * np.pi / (2 if mod != cvt_model.BPSK else 1)
-        # A frame is delivered at the next header, so the last frame of the stream never is
         count = 10 if mod != cvt_model.BPSK else 8
         result = cvt_chain.link(count, mod, 20.0, rng, delay=60.0, phase=phase, decode_k=2, frontend="ideal",
                                 sync="search")
@@ -116,5 +115,62 @@ result = cvt_chain.link(11, cvt_model.QPSK, 20.0, rng, delay=60.0, phase=1.0, de
 frames = [f["frame"] for f in result["delivered"]]
 check(not set(frames) & {5, 6, 8} and {4, 7, 9} <= set(frames) and all(f["good"] for f in result["delivered"]),
       f"idle frames 5, 6 and 8 skipped, delivered {frames}")
+
+# The closing idle header confirms the last frame of a stream, and without it the last frame is handed
+# on unconfirmed at the second missing header
+for closing in (True, False):
+    result = cvt_chain.link(8, cvt_model.QPSK, 20.0, rng, delay=60.0, phase=1.0, decode_k=2, frontend="ideal",
+                            sync="search", closing=closing)
+    last = [f for f in result["delivered"] if f["frame"] == 7]
+    check(len(last) == 1 and last[0]["good"] and last[0]["unconfirmed"] != closing
+          and result["unconfirmed"] == (not closing),
+          f"closing header {closing}: last frame delivered {len(last)} times, unconfirmed "
+          f"{[f['unconfirmed'] for f in last]}, {result['unconfirmed']} unconfirmed in all")
+
+# Frame close on clean QPSK symbol streams: a waiting frame crosses one missing header
+SLOT = cvt_model.frame_length_symbols(cvt_model.QPSK)
+
+
+def clean_stream(frames, turned_from=None, turn_symbol=0, spoiled=()):
+    """Timing-loop symbols of clean QPSK frames. From symbol turn_symbol of frame turned_from on the signal
+    is turned by 180 degrees, and the headers of the frames in spoiled have their Q rail inverted in
+    symbols 0 to 8 (a held metric of zero, so they are missing)."""
+    values = []
+    for f in range(frames):
+        frame = np.array(cvt_model.frame_symbols(rng.integers(0, 2, cvt_model.INFO_BITS, dtype=np.uint8),
+                                                 cvt_model.QPSK), dtype=complex) * 0.34
+        if f in spoiled:
+            frame[:9] = frame[:9].real - 1j * frame[:9].imag
+        values.append(frame)
+    values = np.concatenate(values)
+    if turned_from is not None:
+        values[turned_from * SLOT + turn_symbol:] *= -1
+    return [(z.real, z.imag, 0.0, 0.0) for z in values]
+
+
+def closed(stream):
+    sync = cvt_chain.FrameSync(cvt_model.QPSK)
+    delivered = sync.run(stream, lambda frame: True)
+    return sync, {(f["n"] - 12) // SLOT: f.get("unconfirmed", False) for f in delivered}
+
+
+sync, frames = closed(clean_stream(14, spoiled=(8,)))
+check(frames.get(7) is False and 8 not in frames and 9 in frames and sync.losses == 0,
+      f"frame 7 waits across missing header 8 and is confirmed at header 9: delivered {frames}")
+
+sync, frames = closed(clean_stream(14, turned_from=9, spoiled=(8,)))
+check(7 not in frames and sync.discards == 1 and frames.get(9) is False,
+      f"frame 7 discarded at header 9, turned by 180 degrees after missing header 8: delivered {frames}, "
+      f"discards {sync.discards}")
+
+sync, frames = closed(clean_stream(14, spoiled=(8, 9)))
+check(frames.get(7) is True and sync.unconfirmed == 1 and 10 in frames and sync.losses == 0,
+      f"frame 7 handed on unconfirmed at the second missing header: delivered {frames}")
+
+for k in (2, 6, 9):
+    sync, frames = closed(clean_stream(14, turned_from=8, turn_symbol=k))
+    check(frames.get(7) is False and 8 not in frames and sync.discards == 0 and frames.get(9) is False,
+          f"slip at symbol {k} of header 8: the split header confirms frame 7: delivered {frames}, "
+          f"discards {sync.discards}")
 
 selftest.finish()
