@@ -1,0 +1,114 @@
+#!/usr/bin/env python3
+"""Loss budget of the receive chain model: FER with one element at a time replaced by its ideal."""
+
+import argparse
+import concurrent.futures
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
+
+import cvt_chain  # noqa: E402
+import cvt_fer  # noqa: E402
+
+MODES = {"BPSK": 0, "QPSK": 1, "OQPSK": 2}
+
+# Chain cases: keyword arguments of cvt_chain.link
+CASES = {
+    "documented": {},
+    "agc": {"ideal": ("agc",)},
+    "coarse": {"ideal": ("coarse",)},
+    "phase": {"ideal": ("phase",)},
+    "timing": {"ideal": ("timing",)},
+    "headers": {"ideal": ("headers",)},
+    "scale": {"ideal": ("scale",)},
+    "all": {"ideal": cvt_chain.IDEAL_ELEMENTS},
+    "transfer": {"carrier": "transfer"},
+    "ffc-half": {"gains": {"ffc_kp": cvt_chain.DEFAULT_GAINS["ffc_kp"] / 2,
+                           "ffc_ki": cvt_chain.DEFAULT_GAINS["ffc_ki"] / 4}},
+    "ffc-double": {"gains": {"ffc_kp": cvt_chain.DEFAULT_GAINS["ffc_kp"] * 2,
+                             "ffc_ki": cvt_chain.DEFAULT_GAINS["ffc_ki"] * 4}},
+    "agc-slow": {"gains": {"agc": cvt_chain.DEFAULT_GAINS["agc"] / 4}},
+}
+
+# Decoder cases with ideal synchronization: (LLR source, decoder) of cvt_fer.fer_point
+DECODER_CASES = {
+    "float-minsum": ("exact", "minsum"),
+    "quantized-fixed": ("exact", "fixed"),
+    "demapper-fixed": ("demap", "fixed"),
+}
+
+
+def one_link(job):
+    """Counted frames of one link from its first good frame on, by fate."""
+    case, ebn0, frames, mod, k, seed = job
+    rng = np.random.default_rng(seed)
+    result = cvt_chain.link(frames, MODES[mod], ebn0, rng, delay=rng.uniform(1148, 1328), decode_k=k, sync="search",
+                            **CASES[case])
+    first = cvt_chain.first_good_delivered(result)
+    outcome = result["outcome"][first - 1:] if first > 0 else result["outcome"]
+    counts = {fate: int((outcome == fate).sum()) for fate in ("good", "failed", "discarded", "missed")}
+    counts.update(losses=result["losses"], unconfirmed=result["unconfirmed"],
+                  scale=float(np.median(result["scale_ratios"])) if len(result["scale_ratios"]) else np.nan)
+    return counts
+
+
+def decoder_point(job):
+    case, ebn0, frames, k, seed = job
+    source, decoder = DECODER_CASES[case]
+    result = cvt_fer.fer_point(ebn0, frames, 16, k, np.random.default_rng(seed), decoders=(decoder,), source=source)
+    return result[decoder]["errors"], frames
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--cases", default=",".join(CASES), help=f"comma-separated, from {', '.join(CASES)} "
+                        f"and {', '.join(DECODER_CASES)}")
+    parser.add_argument("--ebn0", default="4.0,3.75,4.25")
+    parser.add_argument("--links", type=int, default=21)
+    parser.add_argument("--frames", type=int, default=100, help="frames per link")
+    parser.add_argument("--decoder-frames", type=int, default=4000)
+    parser.add_argument("--mod", default="OQPSK")
+    parser.add_argument("--k", type=int, default=2)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+
+    points = cvt_fer.parse_range(args.ebn0)
+    cases = args.cases.split(",")
+    print(f"loss budget: {args.mod}, {args.links} links of {args.frames} frames from reset per point, signal 1148 "
+          f"to 1328 samples after reset, counted from each link's first good frame, K {args.k}, seed {args.seed}")
+    print(f"{'case':>16} {'Eb/N0':>6} {'frames':>6} {'errors':>6} {'FER':>8} {'95% interval':>19} "
+          f"{'before':>6} {'discard':>7} {'decoder':>7} {'losses':>6} {'unconf':>6} {'scale':>6}", flush=True)
+    with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for ebn0 in points:
+            for case in cases:
+                i = int(round(ebn0 * 100))
+                if case in DECODER_CASES:
+                    # with ideal synchronization "before" the decoder loses nothing
+                    chunks = [(case, ebn0, args.decoder_frames // 4, args.k, args.seed * 100000 + i * 10 + j)
+                              for j in range(4)]
+                    results = list(pool.map(decoder_point, chunks))
+                    errors, frames = (sum(r[c] for r in results) for c in range(2))
+                    before = discarded = losses = unconfirmed = 0
+                    decoder, scale = errors, np.nan
+                else:
+                    jobs = [(case, ebn0, args.frames, args.mod, args.k, args.seed * 1000 + i * 100 + j)
+                            for j in range(args.links)]
+                    links = list(pool.map(one_link, jobs))
+                    total = {key: sum(r[key] for r in links) for key in links[0] if key != "scale"}
+                    frames = total["good"] + total["failed"] + total["discarded"] + total["missed"]
+                    errors = frames - total["good"]
+                    before = total["discarded"] + total["missed"]
+                    discarded, decoder = total["discarded"], total["failed"]
+                    losses, unconfirmed = total["losses"], total["unconfirmed"]
+                    scale = float(np.nanmedian([r["scale"] for r in links]))
+                low, high = cvt_fer.fer_bound(errors, frames)
+                print(f"{case:>16} {ebn0:6.2f} {frames:6d} {errors:6d} {errors / frames:8.4f} [{low:8.2e},{high:8.2e}] "
+                      f"{before:6d} {discarded:7d} {decoder:7d} {losses:6d} {unconfirmed:6d} {scale:6.3f}", flush=True)
+
+
+if __name__ == "__main__":
+    main()
