@@ -720,10 +720,11 @@ def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, 
             fine.frequency = np.zeros(len(phase))
         else:
             phase = fine.run(derotated, coarse.acquired, _acquiring_spans(coarse))
+        # carrier phase left on the symbols, in cycles
+        fine.residual = carrier_phase - (carrier_phase if "phase" in ideal else coarse.phases + fine.theta)
         if "timing" in ideal:
             timing.errors = []
-            applied = carrier_phase if "phase" in ideal else coarse.phases + fine.theta
-            return (exact_timing(phase, times, truth[0], rate / scale, mod, spacing, carrier_phase - applied),
+            return (exact_timing(phase, times, truth[0], rate / scale, mod, spacing, fine.residual),
                     coarse, fine, timing)
         timing_gears = sorted(set(kept) | set(coarse.acquire_starts))
         return timing.run(phase, times, timing_gears), coarse, fine, timing
@@ -762,6 +763,8 @@ def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, 
                                   waits_for(kept), **options)
         result["restarts"] = kept
         result["steps"] = list(restarts)
+        strobes = np.round((np.array([s[2] for s in symbols]) - times[0]) / spacing).astype(np.int64)
+        result["carrier_residual"] = fine.residual[np.clip(strobes, 0, len(filtered) - 1)]
         return result
 
     strobe_times = np.array([s[2] for s in symbols])

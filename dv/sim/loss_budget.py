@@ -14,6 +14,7 @@ import cvt_chain  # noqa: E402
 import cvt_fer  # noqa: E402
 
 MODES = {"BPSK": 0, "QPSK": 1, "OQPSK": 2}
+SLOT_SYMBOLS = 141
 
 # Chain cases: keyword arguments of cvt_chain.link
 CASES = {
@@ -52,6 +53,16 @@ def one_link(job):
     counts = {fate: int((outcome == fate).sum()) for fate in ("good", "failed", "discarded", "missed")}
     counts.update(losses=result["losses"], unconfirmed=result["unconfirmed"],
                   scale=float(np.median(result["scale_ratios"])) if len(result["scale_ratios"]) else np.nan)
+
+    # carrier phase error on the counted symbols, modulo 90 degrees, and changes of its quadrant from
+    # slot to slot
+    times = np.array([s[2] for s in result["symbols"]])
+    residual = result["carrier_residual"][times >= result["truth"][max(first, 1) - 1]]
+    wrapped = (4 * residual + 0.5) % 1 - 0.5
+    slot = len(residual) // SLOT_SYMBOLS * SLOT_SYMBOLS
+    quadrants = np.round(4 * residual[:slot].reshape(-1, SLOT_SYMBOLS).mean(axis=1))
+    counts.update(phase_square=float(np.sum((90 * wrapped) ** 2)), phase_symbols=len(wrapped),
+                  slips=int(np.count_nonzero(np.diff(quadrants))))
     return counts
 
 
@@ -81,7 +92,8 @@ def main():
     print(f"loss budget: {args.mod}, {args.links} links of {args.frames} frames from reset per point, signal 1148 "
           f"to 1328 samples after reset, counted from each link's first good frame, K {args.k}, seed {args.seed}")
     print(f"{'case':>16} {'Eb/N0':>6} {'frames':>6} {'errors':>6} {'FER':>8} {'95% interval':>19} "
-          f"{'before':>6} {'discard':>7} {'decoder':>7} {'losses':>6} {'unconf':>6} {'scale':>6}", flush=True)
+          f"{'before':>6} {'discard':>7} {'decoder':>7} {'losses':>6} {'unconf':>6} {'scale':>6} {'phase':>5} "
+          f"{'slips':>5}", flush=True)
     with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for ebn0 in points:
             for case in cases:
@@ -92,13 +104,15 @@ def main():
                               for j in range(4)]
                     results = list(pool.map(decoder_point, chunks))
                     errors, frames = (sum(r[c] for r in results) for c in range(2))
-                    before = discarded = losses = unconfirmed = 0
-                    decoder, scale = errors, np.nan
+                    before = discarded = losses = unconfirmed = slips = 0
+                    decoder, scale, phase = errors, np.nan, np.nan
                 else:
                     jobs = [(case, ebn0, args.frames, args.mod, args.k, args.seed * 1000 + i * 100 + j)
                             for j in range(args.links)]
                     links = list(pool.map(one_link, jobs))
                     total = {key: sum(r[key] for r in links) for key in links[0] if key != "scale"}
+                    phase = np.sqrt(total["phase_square"] / total["phase_symbols"])
+                    slips = total["slips"]
                     frames = total["good"] + total["failed"] + total["discarded"] + total["missed"]
                     errors = frames - total["good"]
                     before = total["discarded"] + total["missed"]
@@ -107,7 +121,8 @@ def main():
                     scale = float(np.nanmedian([r["scale"] for r in links]))
                 low, high = cvt_fer.fer_bound(errors, frames)
                 print(f"{case:>16} {ebn0:6.2f} {frames:6d} {errors:6d} {errors / frames:8.4f} [{low:8.2e},{high:8.2e}] "
-                      f"{before:6d} {discarded:7d} {decoder:7d} {losses:6d} {unconfirmed:6d} {scale:6.3f}", flush=True)
+                      f"{before:6d} {discarded:7d} {decoder:7d} {losses:6d} {unconfirmed:6d} {scale:6.3f} {phase:5.1f} "
+                      f"{slips:5d}", flush=True)
 
 
 if __name__ == "__main__":
