@@ -1097,21 +1097,22 @@ def _true_scale_codes(rails, payload, mod):
 
 
 def _genie_frames(symbols, mod, truth, idle):
-    """Every data frame at its true header position, with the rotation and pairing that correlate best
-    with the known header."""
+    """Every data frame at its true header position from 512 symbols on, when frame synchronization
+    may lock first. The rotation and pairing, and with them which of the symbols next to the true time
+    starts the header, are those that correlate best with the known header."""
     strobe_times = np.array([s[2] for s in symbols])
     sync = FrameSync(mod)
     frames = []
     for f, time in enumerate(truth):
-        first = int(np.argmin(np.abs(strobe_times - time)))
-        n = first + 12
-        if f in idle or first < 1 or n + sync.slot - 12 >= len(symbols):
+        near = int(np.argmin(np.abs(strobe_times - time)))
+        if f in idle or near + 12 < SETTLE_SYMBOLS or near + sync.slot + 1 >= len(symbols):
             continue
-        best = max((header_correlation(symbols, first, mod, rotation, pairing), rotation, pairing)
-                   for rotation in range(4) for pairing in ((False, True) if mod == cvt_model.OQPSK else (False,)))
-        _, rotation, pairing = best
+        _, first, rotation, pairing = max(
+            (header_correlation(symbols, first, mod, rotation, pairing), first, rotation, pairing)
+            for first in (near - 1, near, near + 1) for rotation in range(4)
+            for pairing in ((False, True) if mod == cvt_model.OQPSK else (False,)))
         # the payload read of frame synchronization turns the other way
-        frames.append(sync._frame(symbols, n, (-rotation) % 4, pairing))
+        frames.append(sync._frame(symbols, first + 12, (-rotation) % 4, pairing))
     return frames
 
 
