@@ -12,6 +12,7 @@ sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "model"))
 
 import cvt_chain  # noqa: E402
 import cvt_fer  # noqa: E402
+import cvt_model  # noqa: E402
 
 MODES = {"BPSK": 0, "QPSK": 1, "OQPSK": 2}
 SLOT_SYMBOLS = 141
@@ -32,6 +33,8 @@ CASES = {
     "ffc-double": {"gains": {"ffc_kp": cvt_chain.DEFAULT_GAINS["ffc_kp"] * 2,
                              "ffc_ki": cvt_chain.DEFAULT_GAINS["ffc_ki"] * 4}},
     "agc-slow": {"gains": {"agc": cvt_chain.DEFAULT_GAINS["agc"] / 4}},
+    "transfer-half": {"carrier": "transfer", "gains": {"ffc_kp": cvt_chain.DEFAULT_GAINS["ffc_kp"] / 2,
+                                                       "ffc_ki": cvt_chain.DEFAULT_GAINS["ffc_ki"] / 4}},
 }
 
 # Decoder cases with ideal synchronization: (LLR source, decoder) of cvt_fer.fer_point
@@ -73,6 +76,27 @@ def decoder_point(job):
     return result[decoder]["errors"], frames
 
 
+def side_checks():
+    """AGC gain ripple on a steady OQPSK signal at 4 dB, and the range of the bit-exact demapper's codes."""
+    rng = np.random.default_rng(3)
+    samples, _ = cvt_chain.transmit_stream(rng.integers(0, 2, (20, cvt_model.INFO_BITS), dtype=np.uint8),
+                                           cvt_model.OQPSK)
+    converter = cvt_chain.add_awgn(samples, 4.0, 0, rng) * 0.25 / np.sqrt(cvt_chain.rail_energy(0) / 4)
+    for gain in (cvt_chain.DEFAULT_GAINS["agc"], cvt_chain.DEFAULT_GAINS["agc"] / 4):
+        trace = []
+        cvt_chain.agc(converter, mu=gain, gains=trace)
+        levels = 20 * np.log10(np.array(trace[2000:-2000]))
+        print(f"AGC loop gain {gain:.3f}: gain ripple {levels.std():.2f} dB RMS, {np.ptp(levels):.1f} dB peak to peak")
+
+    rng = np.random.default_rng(2)
+    for ebn0 in (3.75, 4.0, 4.25):
+        payloads = rng.integers(0, 2, (300, cvt_model.INFO_BITS), dtype=np.uint8)
+        codes, _ = cvt_fer.demapped_llr(payloads, ebn0, rng)
+        magnitude = np.abs(codes)
+        print(f"demapper at {ebn0} dB, 300 frames: mean |code| {magnitude.mean():.1f}, "
+              f"at 63 {np.mean(magnitude >= 63):.2e}, zero {np.mean(magnitude == 0):.3f}")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--cases", default=",".join(CASES), help=f"comma-separated, from {', '.join(CASES)} "
@@ -85,7 +109,11 @@ def main():
     parser.add_argument("--k", type=int, default=2)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--side", action="store_true", help="AGC ripple and demapper code range only")
     args = parser.parse_args()
+    if args.side:
+        side_checks()
+        return
 
     points = cvt_fer.parse_range(args.ebn0)
     cases = args.cases.split(",")
