@@ -811,3 +811,139 @@ Known limits
   exact, but the interpolants are spaced unevenly by up to ``2 |v|`` samples.
 * The history of the lag sums has 40 entries, so its address counter wraps at
   39 rather than at a power of two.
+
+Loss budget of the receive chain
+--------------------------------
+
+The small build reaches FER 1e-2 about 0.9 dB later than the model with ideal
+synchronization, where the specification allows 0.3 dB, and the floating-point
+chain model of the loops described here loses about as much. To find the
+element that carries the loss, we ran the chain model
+(``dv/model/cvt_chain.py``) with one element at a time replaced by its ideal.
+The model contains the AGC loop, the front end's matched filter, the coarse,
+phase and timing loops, frame synchronization with the frame close of the
+interface specification ("Receive"), the bit-exact demapper and the decoder
+of the small build (K = 2, 16 iterations).
+
+Every run is OQPSK without carrier offset or clock error, as in the FER run.
+A link starts from reset with the signal arriving 1,148 to 1,328 samples
+later, carries 100 frames and ends with a closing idle header. As in the FER
+run, frames are counted from the first good frame of each link, and a frame
+that is never decoded with its own payload is an error. A point has 21 links,
+so 2,100 frames are sent and about 1,900 to 2,060 are counted. Every case
+uses the same seeds, so the cases see the same noise. The ideals are:
+
+================ ==============================================================
+element          ideal
+================ ==============================================================
+AGC              gain held at the loop's mean over the signal
+coarse word      NCO word set to the true carrier frequency
+carrier phase    derotation by the true carrier phase, in place of both NCOs
+symbol timing    interpolation at the true symbol instants (for OQPSK half a
+                 symbol later while the phase loop sits at 90 or 270 degrees)
+header positions every data frame from symbol 512 on goes to the decoder at
+                 its true header, with the rotation and pairing that correlate
+                 best with the known header
+demapper scale   4A/sigma^2 from the frame's own payload rails, with the
+                 amplitude A and the noise variance measured against the
+                 transmitted bits
+================ ==============================================================
+
+Each cell below gives the FER, then the counted frames lost before the decoder
+(header missed, lock lost or discarded) and the frames that the decoder failed.
+A dash marks a point that was not run.
+
+================== ================= ================ ===============
+case               3.75 dB           4.0 dB           4.25 dB
+================== ================= ================ ===============
+documented loops   0.191 (127 / 242) 0.077 (34 / 117) 0.057 (38 / 76)
+AGC                \-                0.099 (62 / 131) \-
+coarse word        0.114 (28 / 206)  0.051 (19 / 86)  0.033 (20 / 48)
+carrier phase      0.023 (0 / 47)    0.0054 (0 / 11)  0.0029 (0 / 6)
+symbol timing      \-                0.067 (20 / 114) \-
+header positions   \-                0.074 (0 / 146)  \-
+demapper scale     \-                0.079 (38 / 118) \-
+frozen coarse word 0.142 (86 / 189)  0.050 (18 / 81)  0.036 (19 / 53)
+================== ================= ================ ===============
+
+The phase loop carries the loss. With the carrier phase exact the chain's FER
+is that of ideal synchronization, and no other single ideal comes close. The
+phase error left on the counted symbols of the documented loops is 9.0 degrees
+RMS at 4.25 dB and 11.1 degrees at 3.75 dB (modulo 90 degrees), and the loop
+slips by a quarter turn now and then (42 and 108 slips in about 2,000 slots).
+We count a slip as a change of the quadrant of the mean phase error from one
+slot to the next. A slip spoils the frame that it falls in, a slip of 180
+degrees also discards the frame before it, and slips in a row cost the lock.
+Slips alone do not explain the decoder failures, though (29 slips against 146
+failed frames with ideal header positions at 4 dB), so most failed frames come
+from the phase error itself, which is why ideal header positions do not help.
+An exact coarse word removes about a third of the loss. Holding the AGC gain
+fixed does not help (it lost the lock more often in these runs), and ideal
+symbol timing and an ideal demapper scale move the FER by no more than the
+spread between runs.
+
+With ideal synchronization the fixed-point demapper and decoder lose nothing
+measurable against the floating-point ones (4,000 frames a point, QPSK, which
+equals OQPSK with ideal synchronization):
+
+================================== ======= ====== =======
+LLRs and decoder                   3.75 dB 4.0 dB 4.25 dB
+================================== ======= ====== =======
+exact LLRs, floating-point min-sum 0.019   0.0055 0.0010
+exact LLRs in (5,1), fixed point   0.017   0.0067 0.0013
+bit-exact demapper, fixed point    0.014   0.0047 0.0008
+================================== ======= ====== =======
+
+The demapper's running estimate sets the LLR scale about 12 % above 4A/sigma^2
+at these points (its mean magnitude reads high and its variance low when the
+SNR is low). Min-sum does not depend on the scale except through quantization
+and saturation. With ideal synchronization at 4 dB the mean LLR code is about
+15, no code of 300 frames reached the limit of 63, and about 1 % were zero, so
+the (5,1) format has ample range here (``python3 dv/sim/loss_budget.py
+--side``, which also gives the AGC ripple below).
+
+Loop variants
+~~~~~~~~~~~~~
+
+We also modelled the usual arrangement of the two carrier loops as a variant
+(``link(..., carrier="transfer")``). The coarse word is frozen when
+acquisition ends. The phase loop's integrator then carries the residual
+offset and any Doppler ramp, and when it grows past 2^-12 cycle per sample it
+is moved whole into the coarse word at one sample, so the total frequency and
+the phase stay continuous. In floating point such a transfer changes no
+output, so the variant differs from the documented loops only in the frozen
+word. The same table also gives the phase loop at half and at twice its
+bandwidth (kp and ki scaled by 1/2 and 1/4, or by 2 and 4) and the AGC with a
+quarter of its loop gain. The AGC's gain ripple at its default gain is
+0.71 dB RMS at 4 dB (0.33 dB with a quarter of the gain).
+
+=========================== ======= ====== ======= ====== ========= =====
+case at 4.0 dB              FER     before decoder losses phase RMS slips
+=========================== ======= ====== ======= ====== ========= =====
+documented loops            0.077   34     117     7      \-        \-
+frozen coarse word          0.050   18     81      6      \-        \-
+phase loop at half          0.204   142    246     26     12.9      101
+phase loop at twice         0.479   539    377     68     16.2      531
+frozen word, phase at half  0.044   44     39      12     6.3       39
+AGC at a quarter gain       0.062   25     98      3      8.7       26
+ideal header positions      0.074   0      146     0      9.1       29
+=========================== ======= ====== ======= ====== ========= =====
+
+At 4.0 and 4.25 dB the frozen coarse word gains about what the exact word
+gains. At 3.75 dB it loses more frames before the decoder than the exact word
+(11 losses of lock against 2), which we have not traced. Widening the phase
+loop lets more noise through and loses far more. Narrowing it alone loses far
+more too, and we take it that the coarse loop's tracking steps then meet a
+loop too slow to follow them, because with the word frozen the narrower loop
+halves the decoder failures (phase error 6.3 degrees RMS). It loses the lock
+more often, though, so the FER gains only a little more. A slower AGC gains a
+little. None of these reaches the target. The most promising arrangement
+found is a narrower phase loop behind a frozen coarse word, once its pull-in
+and its losses of lock are understood.
+
+The figures were produced by ``python3 dv/sim/loss_budget.py --cases <cases>
+--ebn0 <points> --jobs 2 --seed 1`` (the case names are those of the script,
+and its "scale" column gives the ratio of the demapper's scale to the true
+one). The seeds depend only on the point and
+the link, so any row can be rerun alone. The runs behind the table took about
+3 to 14 minutes a row with two processes.
