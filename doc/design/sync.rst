@@ -868,15 +868,16 @@ frozen coarse word 0.142 (86 / 189)  0.050 (18 / 81)  0.036 (19 / 53)
 
 The phase loop carries the loss. With the carrier phase exact the chain's FER
 is that of ideal synchronization, and no other single ideal comes close. The
-phase error left on the counted symbols of the documented loops is 9.0 degrees
-RMS at 4.25 dB and 11.1 degrees at 3.75 dB (modulo 90 degrees), and the loop
-slips by a quarter turn now and then (42 and 108 slips in about 2,000 slots).
+phase error left on the counted symbols of the documented loops is 11.1, 9.2
+and 9.0 degrees RMS at 3.75, 4.0 and 4.25 dB (modulo 90 degrees), and the
+loop slips by a quarter turn now and then (108, 29 and 42 slips in about
+2,000 slots).
 We count a slip as a change of the quadrant of the mean phase error from one
 slot to the next. A slip spoils the frame that it falls in, a slip of 180
 degrees also discards the frame before it, and slips in a row cost the lock.
-Slips alone do not explain the decoder failures, though (29 slips against 146
-failed frames with ideal header positions at 4 dB), so most failed frames come
-from the phase error itself, which is why ideal header positions do not help.
+Slips alone do not explain the decoder failures, though (29 slips against 117
+failed frames at 4 dB), so most failed frames come from the phase error
+itself, which is why ideal header positions do not help.
 An exact coarse word removes about a third of the loss. Holding the AGC gain
 fixed does not help (it lost the lock more often in these runs), and ideal
 symbol timing and an ideal demapper scale move the FER by no more than the
@@ -920,8 +921,8 @@ quarter of its loop gain. The AGC's gain ripple at its default gain is
 =========================== ======= ====== ======= ====== ========= =====
 case at 4.0 dB              FER     before decoder losses phase RMS slips
 =========================== ======= ====== ======= ====== ========= =====
-documented loops            0.077   34     117     7      \-        \-
-frozen coarse word          0.050   18     81      6      \-        \-
+documented loops            0.077   34     117     7      9.2       29
+frozen coarse word          0.050   18     81      6      8.0       14
 phase loop at half          0.204   142    246     26     12.9      101
 phase loop at twice         0.479   539    377     68     16.2      531
 frozen word, phase at half  0.044   44     39      12     6.3       39
