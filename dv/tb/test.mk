@@ -139,15 +139,21 @@ run-tb_launch_tset_limit:
 
 # Recovery from bad states of the receive chain, and short acquisition and frame error rate runs
 TB_RECOVERY := tb_rec_rotation tb_rec_oqpsk_pairing tb_rec_freq_far tb_rec_freq_transient tb_rec_slip180
-TB_RECOVERY += tb_rec_slip_missing_header tb_rec_slip_last_frame tb_rec_step20 tb_rec_unlocked_far
+TB_RECOVERY += tb_rec_slip_missing_header tb_rec_step20 tb_rec_unlocked_far
 TB_RECOVERY += tb_rec_midstream_loss tb_rec_failure_count tb_rec_missing_headers
 TB_RECOVERY += tb_rec_slip_two_missing
 TB_TARGETS := tb_acquisition_plus tb_acquisition_minus tb_fer_short
 
-TESTS_small += tb_rec_barker_payload $(TB_RECOVERY) $(TB_TARGETS)
-TESTS_large += tb_rec_barker_payload $(TB_RECOVERY) $(TB_TARGETS)
+TESTS_small += tb_rec_barker_payload tb_rec_slip_last_frame $(TB_RECOVERY) $(TB_TARGETS)
+TESTS_large += tb_rec_barker_payload tb_rec_slip_last_frame $(TB_RECOVERY) $(TB_TARGETS)
 
-.PHONY: run-tb_rec_barker_payload $(addprefix run-,$(TB_RECOVERY) $(TB_TARGETS))
+.PHONY: run-tb_rec_barker_payload run-tb_rec_slip_last_frame $(addprefix run-,$(TB_RECOVERY) $(TB_TARGETS))
+
+# Eight frames with the slipped last one discarded, then six in a new stream, each stream
+# giving up to three frames to acquisition and one of them up to four
+run-tb_rec_slip_last_frame:
+	$(call tb_run,tb_rec_slip_last_frame,)
+	$(call tb_check,tb_rec_slip_last_frame,6)
 
 $(addprefix run-,$(TB_RECOVERY)): run-%:
 	$(call tb_run,$*,)
