@@ -13,6 +13,7 @@ module cvt_fsync_checker (
     input logic                        result_ok,
     input logic                        loops_restart,
     input logic                        acquire_start,
+    input logic                        loops_settled,
     input logic                        sym_valid,
     input logic [`CVT_LLR_INDEX_W-1:0] sym_index,
     input logic                        frame_start,
@@ -27,19 +28,18 @@ module cvt_fsync_checker (
   wire        run = enable && !rst;
   wire  [8:0] payload_length = (cfg[`CVT_CFG_MOD] == `CVT_MOD_BPSK) ? 9'd256 : 9'd128;
 
-  // No lock in the first 512 symbols after reset, a loss of lock or a restart
-  // of the loops, nor in the first 320 after the coarse loop's first block
-  logic [9:0] symbols_reg;
+  // No lock unless the loops have reported settled at a symbol since reset,
+  // the last loss of lock, restart of the loops or first coarse block
+  logic seen_settled_reg;
 
   always @(posedge clk) begin
-    if (!run || ev_loss || loops_restart) symbols_reg <= 10'd0;
-    else if (acquire_start && symbols_reg > 10'd192) symbols_reg <= 10'd192;
-    else if (s_valid && symbols_reg != 10'd512) symbols_reg <= symbols_reg + 1'b1;
+    if (!run || ev_loss || loops_restart || acquire_start) seen_settled_reg <= 1'b0;
+    else if (s_valid && loops_settled) seen_settled_reg <= 1'b1;
   end
 
   assert property (@(posedge clk) disable iff (!run)
       lock_state == `CVT_LOCK_LOCKED && $past(lock_state) != `CVT_LOCK_LOCKED |->
-      symbols_reg == 10'd512)
+      $past(seen_settled_reg))
   else $error("cvt_fsync: lock before the loops settled");
 
   // Decoder results: one for every frame queued, none before it
@@ -147,6 +147,7 @@ bind cvt_fsync cvt_fsync_checker u_cvt_fsync_checker (
     .result_ok     (result_ok),
     .loops_restart (loops_restart),
     .acquire_start (acquire_start),
+    .loops_settled (loops_settled),
     .sym_valid     (sym_valid),
     .sym_index     (sym_index),
     .frame_start   (frame_start),

@@ -17,7 +17,11 @@ module cvt_tim_checker (
     input logic        midpoint_reg,
     input logic        swap,
     input logic        swap_pending_reg,
-    input logic [23:0] level_reg
+    input logic [23:0] level_reg,
+    input logic [15:0] error_reg,
+    input logic        acquiring,
+    input logic        present_reg,
+    input logic        settled_reg
 );
 
   wire active = !rst && enable;
@@ -69,6 +73,20 @@ module cvt_tim_checker (
   assert property (@(posedge clk) !active |=> (level_reg == 24'd0) && !swap_pending_reg)
   else $error("cvt_tim: slip detector not cleared by reset");
 
+  // Without a signal the loop error is zero, so the integrator and the slip detector hold
+  assert property (@(posedge clk) disable iff (!active) loop_reg[1] && !$past(present_reg) |-> error_reg == 16'd0)
+  else $error("cvt_tim: loop error taken without a signal");
+
+  assert property (@(posedge clk) disable iff (!active) !present_reg |-> !swap)
+  else $error("cvt_tim: swap without a signal");
+
+  // Settled only after a cycle with a signal and the coarse loop done
+  assert property (@(posedge clk) disable iff (!active) settled_reg |-> $past(present_reg && !acquiring))
+  else $error("cvt_tim: settled while the coarse loop acquires or without a signal");
+
+  assert property (@(posedge clk) !active |=> !present_reg && !settled_reg)
+  else $error("cvt_tim: presence or settling not cleared by reset");
+
 endmodule
 
 bind cvt_tim cvt_tim_checker u_cvt_tim_checker (
@@ -88,5 +106,9 @@ bind cvt_tim cvt_tim_checker u_cvt_tim_checker (
     .midpoint_reg     (midpoint_reg),
     .swap             (swap),
     .swap_pending_reg (swap_pending_reg),
-    .level_reg        (level_reg)
+    .level_reg        (level_reg),
+    .error_reg        (error_reg),
+    .acquiring        (acquiring),
+    .present_reg      (present_reg),
+    .settled_reg      (settled_reg)
 );

@@ -16,6 +16,7 @@ module cvt_cfc #(
     input wire rst,
     input wire enable,
     input wire restart,
+    input wire hold,
     // cfg carries the fields of every receive unit, and this one reads only its own
     // verilator lint_off UNUSEDSIGNAL
     input wire [`CVT_CFG_W-1:0] cfg,
@@ -284,7 +285,7 @@ module cvt_cfc #(
   wire limited = over_reg || under_reg;
   wire same_sign = (run_reg != {RUN_W{1'b0}}) && (under_reg == run_negative_reg);
   wire reacquire = same_sign && (run_reg == RUN_LAST);
-  wire apply = update_reg[6] && line_reg && !block_rst;
+  wire apply = update_reg[6] && line_reg && !hold && !block_rst;
 
   always @(posedge clk) begin
     if (angle_valid) begin

@@ -12,6 +12,7 @@ module cvt_ffc (
     input wire enable,
     input wire restart,
     input wire hold,
+    input wire coast,
     // cfg carries the fields of every receive unit, and this one reads only its own
     // verilator lint_off UNUSEDSIGNAL
     input wire [`CVT_CFG_W-1:0] cfg,
@@ -108,7 +109,8 @@ module cvt_ffc (
   // slope of the fourth power at the AGC's level, so the quarter gives both
   // modulations the same loop bandwidth for the same gain codes.
   wire signed [SAMPLE_W-1:0] power_imag_signed = power_imag;
-  wire signed [SAMPLE_W-1:0] error = !fourth ? (power_imag_signed >>> 2) :
+  // While coasting the error is zero, so the phase turns at the integrator's frequency
+  wire signed [SAMPLE_W-1:0] error = coast ? 16'sd0 : !fourth ? (power_imag_signed >>> 2) :
       (power_imag_signed == -16'sd32768) ? 16'sd32767 : -power_imag_signed;
 
   // Loop filter steps, loop_reg[j] marks step j + 1 after the error

@@ -26,6 +26,7 @@ module cvt_fsync (
     input wire                   result_ok,
     input wire                   loops_restart,
     input wire                   acquire_start,
+    input wire                   loops_settled,
 
     input wire                     s_valid,
     input wire [`CVT_SAMPLE_W-1:0] s_i,
@@ -428,6 +429,7 @@ module cvt_fsync (
       .decide         (decide),
       .loops_restart  (loops_restart),
       .acquire_start  (acquire_start),
+      .loops_settled  (loops_settled),
       .lost           (lost),
       .locked         (state_reg == LOCKED),
       .lock_next      (state_next == LOCKED),

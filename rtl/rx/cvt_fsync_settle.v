@@ -1,10 +1,11 @@
 `include "cvt_defs.vh"
 
-// Settling wait and restart of an unlocked port. Lock is declared no earlier
-// than 512 symbols after reset, a restart of the loops or a loss of lock, and
-// no earlier than 320 symbols after the coarse loop's first acquisition block.
-// A port that has not locked three slots after the wait asks for a restart of
-// its loops, as a loss of lock would.
+// Settling wait and restart of an unlocked port. Lock is declared only once
+// the loops have reported settled since the last reset, restart of the loops,
+// loss of lock or first acquisition block of the coarse loop. A port that has
+// not locked three slots after a fixed wait of 512 symbols (320 after the
+// first acquisition block) asks for a restart of its loops, as a loss of lock
+// would, also when its loops never settled.
 
 module cvt_fsync_settle (
     input wire clk,
@@ -14,6 +15,7 @@ module cvt_fsync_settle (
     input wire decide,
     input wire loops_restart,
     input wire acquire_start,
+    input wire loops_settled,
     input wire lost,
     input wire locked,
     input wire lock_next,
@@ -30,26 +32,38 @@ module cvt_fsync_settle (
   localparam [UNLOCKED_W-1:0] UNLOCKED_BPSK = 10'd806;
 
   // Loop settling
-  // The coarse loop's first block restarts the timing loop's gear, whose first
-  // large steps would otherwise fall in the first frame taken in lock and
-  // spoil its stamp. A header verified before the wait ends stays a candidate
-  // for the next slot.
-  reg [SETTLE_W-1:0] settle_count_reg;
+  // A header verified before the loops settle stays a candidate for the next
+  // slot.
   reg settled_reg;
+  wire settling = decide && loops_settled && !settled_reg;
+
+  always @(posedge clk) begin
+    if (rst || loops_restart || (decide && lost) || acquire_start) begin
+      settled_reg <= 1'b0;
+    end else if (settling) begin
+      settled_reg <= 1'b1;
+    end
+  end
+
+  // Wait ahead of the restart count
+  // The coarse loop's first block restarts the timing loop's gear, so the
+  // wait is shortened to 320 symbols from it.
+  reg [SETTLE_W-1:0] wait_count_reg;
+  reg waited_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      settle_count_reg <= {SETTLE_W{1'b0}};
-      settled_reg      <= 1'b0;
+      wait_count_reg <= {SETTLE_W{1'b0}};
+      waited_reg     <= 1'b0;
     end else if (loops_restart || (decide && lost)) begin
-      settle_count_reg <= {SETTLE_W{1'b0}};
-      settled_reg      <= 1'b0;
+      wait_count_reg <= {SETTLE_W{1'b0}};
+      waited_reg     <= 1'b0;
     end else if (acquire_start) begin
-      if (settled_reg || settle_count_reg > SETTLE_ACQUIRE) settle_count_reg <= SETTLE_ACQUIRE;
-      settled_reg <= 1'b0;
-    end else if (decide && !settled_reg) begin
-      settle_count_reg <= settle_count_reg + 1'b1;
-      if (settle_count_reg == SETTLE_LAST) settled_reg <= 1'b1;
+      if (waited_reg || wait_count_reg > SETTLE_ACQUIRE) wait_count_reg <= SETTLE_ACQUIRE;
+      waited_reg <= 1'b0;
+    end else if (decide && !waited_reg) begin
+      wait_count_reg <= wait_count_reg + 1'b1;
+      if (wait_count_reg == SETTLE_LAST) waited_reg <= 1'b1;
     end
   end
 
@@ -57,10 +71,12 @@ module cvt_fsync_settle (
   // Only a step or a loss restarts the loops otherwise, and a coarse loop
   // still holding the frequency of an earlier signal may keep every header
   // of a new one below the search threshold, so the port would never lock.
+  // The count starts again when the loops settle, so that a port always has
+  // three slots in which to lock after its loops have settled.
   reg [UNLOCKED_W-1:0] unlocked_count_reg;
   reg restart_request_reg;
   wire [UNLOCKED_W-1:0] unlocked_last = bpsk ? UNLOCKED_BPSK : UNLOCKED_QPSK;
-  wire unlocked_expired = decide && settled_reg && !locked && !lock_next &&
+  wire unlocked_expired = decide && waited_reg && !locked && !lock_next &&
       (unlocked_count_reg == unlocked_last);
 
   always @(posedge clk) begin
@@ -69,7 +85,7 @@ module cvt_fsync_settle (
       restart_request_reg <= 1'b0;
     end else begin
       restart_request_reg <= unlocked_expired;
-      if (!settled_reg || locked || unlocked_expired) begin
+      if (!waited_reg || locked || unlocked_expired || settling) begin
         unlocked_count_reg <= {UNLOCKED_W{1'b0}};
       end else if (decide) begin
         unlocked_count_reg <= unlocked_count_reg + 1'b1;

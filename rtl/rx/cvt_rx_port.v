@@ -103,11 +103,17 @@ module cvt_rx_port (
   // carrier line, because a weak new signal gives no signal step.
   wire                     timing_restart = restart || acquire_start;
 
+  // The loops coast while the timing unit sees noise alone at the matched
+  // filter, so that they keep what they learnt through silent slots.
+  wire                     signal_present;
+  wire                     timing_settled;
+
   cvt_cfc u_cfc (
       .clk    (clk),
       .rst    (rst),
       .enable (enable),
       .restart(restart),
+      .hold   (!signal_present),
       .cfg    (active_cfg_reg),
       .s_valid(fe_valid),
       .s_i    (fe_i),
@@ -135,6 +141,7 @@ module cvt_rx_port (
       .enable (enable),
       .restart(acquired),
       .hold   (acquiring),
+      .coast  (!signal_present),
       .cfg    (active_cfg_reg),
       .s_valid(cfc_valid),
       .s_i    (cfc_i),
@@ -156,22 +163,25 @@ module cvt_rx_port (
   wire [  `CVT_FRAC_W-1:0] tim_frac_q;
 
   cvt_tim u_tim (
-      .clk     (clk),
-      .rst     (rst),
-      .enable  (enable),
-      .restart (timing_restart),
-      .cfg     (active_cfg_reg),
-      .s_valid (ffc_valid),
-      .s_i     (ffc_i),
-      .s_q     (ffc_q),
-      .s_tag   (ffc_tag),
-      .m_valid (tim_valid),
-      .m_i     (tim_i),
-      .m_q     (tim_q),
-      .m_tag_i (tim_tag_i),
-      .m_frac_i(tim_frac_i),
-      .m_tag_q (tim_tag_q),
-      .m_frac_q(tim_frac_q)
+      .clk      (clk),
+      .rst      (rst),
+      .enable   (enable),
+      .restart  (timing_restart),
+      .acquiring(acquiring),
+      .cfg      (active_cfg_reg),
+      .s_valid  (ffc_valid),
+      .s_i      (ffc_i),
+      .s_q      (ffc_q),
+      .s_tag    (ffc_tag),
+      .m_valid  (tim_valid),
+      .m_i      (tim_i),
+      .m_q      (tim_q),
+      .m_tag_i  (tim_tag_i),
+      .m_frac_i (tim_frac_i),
+      .m_tag_q  (tim_tag_q),
+      .m_frac_q (tim_frac_q),
+      .present  (signal_present),
+      .settled  (timing_settled)
   );
 
   // Frame synchronization
@@ -199,6 +209,7 @@ module cvt_rx_port (
       .result_ok      (result_ok),
       .loops_restart  (restart),
       .acquire_start  (acquire_start),
+      .loops_settled  (timing_settled),
       .s_valid        (tim_valid),
       .s_i            (tim_i),
       .s_q            (tim_q),

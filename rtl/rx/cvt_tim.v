@@ -13,6 +13,7 @@ module cvt_tim (
     input wire rst,
     input wire enable,
     input wire restart,
+    input wire acquiring,
     // cfg carries the fields of every receive unit, and this one reads only its own
     // verilator lint_off UNUSEDSIGNAL
     input wire [`CVT_CFG_W-1:0] cfg,
@@ -29,7 +30,10 @@ module cvt_tim (
     output wire [   `CVT_TAG_W-1:0] m_tag_i,
     output wire [  `CVT_FRAC_W-1:0] m_frac_i,
     output wire [   `CVT_TAG_W-1:0] m_tag_q,
-    output wire [  `CVT_FRAC_W-1:0] m_frac_q
+    output wire [  `CVT_FRAC_W-1:0] m_frac_q,
+
+    output wire present,
+    output wire settled
 );
 
   localparam SAMPLE_W = `CVT_SAMPLE_W;
@@ -68,26 +72,6 @@ module cvt_tim (
       .kp_shift(kp_shift),
       .ki_shift(ki_shift)
   );
-
-  // Carrier wait
-  // The OQPSK detector only works with the carrier at a multiple of 90 degrees,
-  // because a turning carrier mixes the offset rails and biases the error. For
-  // the first 2,048 input samples after a restart (the coarse loop's four
-  // acquisition blocks) the integrator is held at zero, so that it neither
-  // winds up nor keeps what it learnt on an earlier signal.
-  localparam WAIT_W = 11;
-  reg [WAIT_W-1:0] carrier_wait_count_reg;
-  reg carrier_wait_reg;
-
-  always @(posedge clk) begin
-    if (local_rst || restart) begin
-      carrier_wait_count_reg <= {WAIT_W{1'b0}};
-      carrier_wait_reg       <= 1'b1;
-    end else if (s_valid && carrier_wait_reg) begin
-      carrier_wait_count_reg <= carrier_wait_count_reg + 1'b1;
-      if (carrier_wait_count_reg == {WAIT_W{1'b1}}) carrier_wait_reg <= 1'b0;
-    end
-  end
 
   // Sample window x(b-1) .. x(b+2) and the tag of x(b)
   reg signed [SAMPLE_W-1:0] window_i_reg[0:3];
@@ -149,6 +133,57 @@ module cvt_tim (
       step_reg <= {STEPS{1'b0}};
     end else begin
       step_reg <= {step_reg[STEPS-2:0], s_valid};
+    end
+  end
+
+  // Signal presence
+  // The AGC holds the power ahead of the matched filter constant, so noise
+  // alone leaves the filter with a magnitude estimate of about 7,400 against
+  // 9,800 to 13,300 for a signal at 3 dB and above. A running mean over 64
+  // samples with two thresholds tells them apart, and while it reads noise the
+  // loops coast on their integrators.
+  localparam PRESENCE_SHIFT = 6;
+  localparam PRESENCE_W = SAMPLE_W + PRESENCE_SHIFT + 1;
+  localparam [SAMPLE_W:0] PRESENT_ON = 17'd9216;
+  localparam [SAMPLE_W:0] PRESENT_OFF = 17'd8704;
+
+  reg [SAMPLE_W-1:0] input_i_mag_reg;
+  reg [SAMPLE_W-1:0] input_q_mag_reg;
+  reg [SAMPLE_W:0] input_estimate_reg;
+  reg [PRESENCE_W-1:0] presence_reg;
+  reg present_reg;
+
+  wire [SAMPLE_W-1:0] input_larger = (input_i_mag_reg > input_q_mag_reg) ? input_i_mag_reg : input_q_mag_reg;
+  wire [SAMPLE_W-1:0] input_smaller = (input_i_mag_reg > input_q_mag_reg) ? input_q_mag_reg : input_i_mag_reg;
+  // 0.3125 min = 5 min / 16
+  // verilator lint_off UNUSEDSIGNAL
+  wire [SAMPLE_W+2:0] smaller_share = {1'b0, input_smaller, 2'b00} + {3'b000, input_smaller};
+  // verilator lint_on UNUSEDSIGNAL
+  wire [SAMPLE_W:0] presence_level = presence_reg[PRESENCE_W-1-:SAMPLE_W+1];
+
+  always @(posedge clk) begin
+    if (step_reg[0]) begin
+      input_i_mag_reg <= magnitude(window_i_reg[3]);
+      input_q_mag_reg <= magnitude(window_q_reg[3]);
+    end
+    if (step_reg[1]) begin
+      input_estimate_reg <= {1'b0, input_larger} + {2'b00, smaller_share[SAMPLE_W+2:4]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (local_rst) begin
+      presence_reg <= {PRESENCE_W{1'b0}};
+      present_reg  <= 1'b0;
+    end else begin
+      if (step_reg[2]) begin
+        presence_reg <= presence_reg - (presence_reg >> PRESENCE_SHIFT) +
+            {{(PRESENCE_W - SAMPLE_W - 1) {1'b0}}, input_estimate_reg};
+      end
+      if (step_reg[3]) begin
+        if (presence_level > PRESENT_ON) present_reg <= 1'b1;
+        else if (presence_level < PRESENT_OFF) present_reg <= 1'b0;
+      end
     end
   end
 
@@ -311,7 +346,7 @@ module cvt_tim (
 
   reg [ARMED_W-1:0] armed_count_reg;
   wire armed = armed_count_reg != {ARMED_W{1'b0}};
-  wire swap = detect_reg[3] && offset && armed && (level_reg > SWAP_LEVEL);
+  wire swap = detect_reg[3] && offset && present_reg && armed && (level_reg > SWAP_LEVEL);
 
   always @(posedge clk) begin
     if (local_rst) begin
@@ -354,7 +389,7 @@ module cvt_tim (
       swap_pending_reg <= 1'b0;
       armed_count_reg  <= {ARMED_W{1'b0}};
     end else begin
-      if (detect_reg[3]) begin
+      if (detect_reg[3] && present_reg) begin
         if (swap) begin
           armed_count_reg <= {ARMED_W{1'b0}};
         end else if (level_reg < ALIGNED_LEVEL) begin
@@ -363,7 +398,7 @@ module cvt_tim (
           armed_count_reg <= armed_count_reg - 1'b1;
         end
       end
-      if (detect_reg[2]) begin
+      if (detect_reg[2] && present_reg) begin
         level_reg <= decayed_reg + {{(LEVEL_W - SAMPLE_W - 2) {excess_reg[SAMPLE_W+1]}}, excess_reg};
       end else if (swap) begin
         level_reg <= -level_reg;
@@ -406,7 +441,47 @@ module cvt_tim (
 
   always @(posedge clk) begin
     if (loop_reg[0]) begin
-      error_reg <= error_sum[SAMPLE_W:1];
+      error_reg <= present_reg ? error_sum[SAMPLE_W:1] : {SAMPLE_W{1'b0}};
+    end
+  end
+
+  // Settling measure
+  // The mean error is the detector slope times the timing offset, so a mean
+  // below 1,024 (0.0625) puts a QPSK or OQPSK strobe within about 0.1 of a
+  // symbol at 6 dB, and 640 does the same for the lower slope of BPSK. The
+  // loop counts as settled after 64 symbols in a row under that level, taken
+  // only with a signal present, the coarse loop done and the integrator free.
+  localparam MEAN_SHIFT = 5;
+  localparam MEAN_W = SAMPLE_W + MEAN_SHIFT + 1;
+  localparam signed [MEAN_W-1:0] SETTLE_LEVEL = 22'sd32768;
+  localparam signed [MEAN_W-1:0] SETTLE_LEVEL_BPSK = 22'sd20480;
+  localparam QUIET_W = 6;
+
+  reg signed [MEAN_W-1:0] error_mean_reg;
+  reg [QUIET_W-1:0] quiet_count_reg;
+  reg settled_reg;
+
+  wire signed [MEAN_W-1:0] settle_level = single_rail ? SETTLE_LEVEL_BPSK : SETTLE_LEVEL;
+  wire quiet = (error_mean_reg < settle_level) && (error_mean_reg > -settle_level);
+  wire settle_block = acquiring || !present_reg;
+
+  always @(posedge clk) begin
+    if (local_rst || restart) begin
+      error_mean_reg  <= {MEAN_W{1'b0}};
+      quiet_count_reg <= {QUIET_W{1'b0}};
+      settled_reg     <= 1'b0;
+    end else begin
+      if (loop_reg[1]) begin
+        error_mean_reg <= error_mean_reg - (error_mean_reg >>> MEAN_SHIFT) +
+            $signed({{(MEAN_W - SAMPLE_W) {error_reg[SAMPLE_W-1]}}, error_reg});
+      end
+      if (settle_block || (loop_reg[2] && !quiet)) begin
+        quiet_count_reg <= {QUIET_W{1'b0}};
+        settled_reg     <= 1'b0;
+      end else if (loop_reg[2]) begin
+        if (quiet_count_reg == {QUIET_W{1'b1}}) settled_reg <= 1'b1;
+        else quiet_count_reg <= quiet_count_reg + 1'b1;
+      end
     end
   end
 
@@ -457,6 +532,36 @@ module cvt_tim (
   wire signed [WIDE_W-1:0] control_sum = widen(proportional_reg) + widen(integral_reg);
   wire signed [WIDE_W-1:0] integral_sum = widen(increment_reg) + widen(integral_reg);
 
+  // Integrator snapshots
+  // The last symbols of a burst pull the detector one way as the pulses die
+  // out, and the presence measure takes about 20 symbols to see the end, so
+  // the integrator has moved by then. At the end of a signal the integrator
+  // is set back to a copy taken 32 to 64 symbols earlier.
+  localparam SNAPSHOT_W = 5;
+  reg [SNAPSHOT_W-1:0] snapshot_count_reg;
+  reg signed [COUNTER_W-1:0] recent_integral_reg;
+  reg signed [COUNTER_W-1:0] older_integral_reg;
+
+  wire signal_end = step_reg[3] && present_reg && (presence_level < PRESENT_OFF);
+
+  always @(posedge clk) begin
+    if (local_rst) begin
+      snapshot_count_reg  <= {SNAPSHOT_W{1'b0}};
+      recent_integral_reg <= {COUNTER_W{1'b0}};
+      older_integral_reg  <= {COUNTER_W{1'b0}};
+    end else if (loop_reg[5] && present_reg) begin
+      snapshot_count_reg <= snapshot_count_reg + 1'b1;
+      if (snapshot_count_reg == {SNAPSHOT_W{1'b1}}) begin
+        recent_integral_reg <= integral_reg;
+        older_integral_reg  <= recent_integral_reg;
+      end
+    end
+  end
+
+  // The OQPSK detector only works with the carrier at a multiple of 90 degrees,
+  // because a turning carrier mixes the offset rails and biases the error. The
+  // integrator is therefore held at zero while the coarse loop acquires, so
+  // that it neither winds up nor keeps what it learnt on an earlier signal.
   always @(posedge clk) begin
     if (local_rst) begin
       control_reg  <= {COUNTER_W{1'b0}};
@@ -465,8 +570,10 @@ module cvt_tim (
       if (loop_reg[4]) begin
         control_reg <= limit(control_sum);
       end
-      if (swap || (offset && carrier_wait_reg)) begin
+      if (swap || (offset && acquiring)) begin
         integral_reg <= {COUNTER_W{1'b0}};
+      end else if (signal_end) begin
+        integral_reg <= older_integral_reg;
       end else if (loop_reg[5]) begin
         integral_reg <= limit(integral_sum);
       end
@@ -480,6 +587,8 @@ module cvt_tim (
   assign m_frac_i = out_frac_i_reg;
   assign m_tag_q  = out_tag_q_reg;
   assign m_frac_q = out_frac_q_reg;
+  assign present  = present_reg;
+  assign settled  = settled_reg;
 
   // Midpoint value times (d(k) - d(k-1)) / 2, d being the sign decision
   function [SAMPLE_W-1:0] crossing;

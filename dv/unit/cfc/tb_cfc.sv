@@ -18,6 +18,7 @@ module tb_cfc;
       .rst    (rst),
       .enable (enable),
       .restart(1'b0),
+      .hold   (1'b0),
       .cfg    (cfg),
       .s_valid(s_valid),
       .s_i    (s_i),

@@ -16,6 +16,7 @@ module tb_ffc;
       .enable (enable),
       .restart(1'b0),
       .hold   (1'b0),
+      .coast  (1'b0),
       .cfg    (cfg),
       .s_valid(s_valid),
       .s_i    (s_i),

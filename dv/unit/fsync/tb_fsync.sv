@@ -47,6 +47,15 @@ module tb_fsync;
   wire                         ev_discard;
   wire                         restart_request;
 
+  // Loops modelled as settled 512 symbols after reset, a restart or a loss of lock
+  logic [9:0] settle_symbols = '0;
+  wire        loops_settled = settle_symbols == 10'd512;
+
+  always @(posedge clk) begin
+    if (rst || !enable || restart_request || ev_loss) settle_symbols <= '0;
+    else if (s_valid && !loops_settled) settle_symbols <= settle_symbols + 1'b1;
+  end
+
   cvt_fsync u_dut (
       .clk            (clk),
       .rst            (rst),
@@ -59,6 +68,7 @@ module tb_fsync;
       .result_ok      (result_ok),
       .loops_restart  (restart_request),
       .acquire_start  (1'b0),
+      .loops_settled  (loops_settled),
       .s_valid        (s_valid),
       .s_i            (s_i),
       .s_q            (s_q),

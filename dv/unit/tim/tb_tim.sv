@@ -29,12 +29,15 @@ module tb_tim;
   wire acquire_start;
   wire acquired;
   wire acquiring;
+  wire present;
+  wire settled;
 
   cvt_cfc u_cfc (
       .clk    (clk),
       .rst    (rst),
       .enable (enable),
       .restart(1'b0),
+      .hold   (!present),
       .cfg    (cfg),
       .s_valid(s_valid),
       .s_i    (s_i),
@@ -56,6 +59,7 @@ module tb_tim;
       .enable (enable),
       .restart(acquired),
       .hold   (acquiring),
+      .coast  (!present),
       .cfg    (cfg),
       .s_valid(cfc_valid),
       .s_i    (cfc_i),
@@ -68,22 +72,25 @@ module tb_tim;
   );
 
   cvt_tim dut (
-      .clk     (clk),
-      .rst     (rst),
-      .enable  (enable),
-      .restart (acquire_start && !bypass),
-      .cfg     (cfg),
-      .s_valid (bypass ? s_valid : ffc_valid),
-      .s_i     (bypass ? s_i : ffc_i),
-      .s_q     (bypass ? s_q : ffc_q),
-      .s_tag   (bypass ? s_tag : ffc_tag),
-      .m_valid (m_valid),
-      .m_i     (m_i),
-      .m_q     (m_q),
-      .m_tag_i (m_tag_i),
-      .m_frac_i(m_frac_i),
-      .m_tag_q (m_tag_q),
-      .m_frac_q(m_frac_q)
+      .clk      (clk),
+      .rst      (rst),
+      .enable   (enable),
+      .restart  (acquire_start && !bypass),
+      .acquiring(acquiring),
+      .cfg      (cfg),
+      .s_valid  (bypass ? s_valid : ffc_valid),
+      .s_i      (bypass ? s_i : ffc_i),
+      .s_q      (bypass ? s_q : ffc_q),
+      .s_tag    (bypass ? s_tag : ffc_tag),
+      .m_valid  (m_valid),
+      .m_i      (m_i),
+      .m_q      (m_q),
+      .m_tag_i  (m_tag_i),
+      .m_frac_i (m_frac_i),
+      .m_tag_q  (m_tag_q),
+      .m_frac_q (m_frac_q),
+      .present  (present),
+      .settled  (settled)
   );
 
   integer reset_at;
