@@ -1044,34 +1044,42 @@ task automatic test_zero_payload();
   foreach (modes[m]) begin
     reset_dut();
     fresh_models();
-    configure_port(0, modes[m][0], modes[m][1]);
     slot = slot_length(modes[m][0], modes[m][1]);
-    channel[0].noise_on = 1;
-    channel[0].ebn0_db = 10.0;
-    channel[0].delay = uniform(20.0, 200.0);
-    channel[0].phase = uniform(0.0, 360.0);
-    channel[0].freq = uniform(-0.0005, 0.0005) / 4.0;
-    channel[0].origin = strobe_index;
-    enable_port(0, 1'b1, 1'b1);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      configure_port(p, modes[m][0], modes[m][1]);
+      channel[p].noise_on = 1;
+      channel[p].ebn0_db = 10.0;
+      channel[p].delay = uniform(20.0, 200.0);
+      channel[p].phase = uniform(0.0, 360.0);
+      channel[p].freq = uniform(-0.0005, 0.0005) / 4.0;
+      channel[p].origin = strobe_index;
+      enable_port(p, 1'b1, 1'b1);
+    end
     first = launch_ahead(0, 2);
-    for (int n = 0; n < frames; n++) begin
-      frame = new_frame(0, first + n * slot);
-      frame.info = (n < 6) ? '0 : (n < 10) ? '1 : alternating;
-      queue_frame(frame);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int n = 0; n < frames; n++) begin
+        frame = new_frame(p, first + n * slot);
+        frame.info = (n < 6) ? '0 : (n < 10) ? '1 : alternating;
+        queue_frame(frame);
+      end
     end
     wait_packets(longint'(frames + 4) * slot);
-    $display("tb_top: %s constant payloads: %0d packets, first good frame after %0d", mod_name(modes[m][0]),
-             scoreboard[0].received, scoreboard[0].skipped_before_lock);
-    check(dac_monitor[0].checked_frames == frames,
-          $sformatf("%0d of %0d frames checked at the DAC", dac_monitor[0].checked_frames, frames));
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      $display("tb_top: port %0d %s constant payloads: %0d packets, first good frame after %0d", p,
+               mod_name(modes[m][0]), scoreboard[p].received, scoreboard[p].skipped_before_lock);
+      check(dac_monitor[p].checked_frames == frames,
+            $sformatf("port %0d: %0d of %0d frames checked at the DAC", p, dac_monitor[p].checked_frames, frames));
+    end
     finish_loopback(4);
 
     // The nominal power changes with the mode, so the measured power is judged per mode
-    check(magnitude(channel[0].measured_power() / channel[0].nominal_power - 1.0) < 0.1,
-          $sformatf("%s: DAC power %.0f differs from the nominal %.0f by more than 10%%", mod_name(modes[m][0]),
-                    channel[0].measured_power(), channel[0].nominal_power));
-    channel[0].power_sum = 0.0;
-    channel[0].power_count = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      check(magnitude(channel[p].measured_power() / channel[p].nominal_power - 1.0) < 0.1,
+            $sformatf("port %0d %s: DAC power %.0f differs from the nominal %.0f by more than 10%%", p,
+                      mod_name(modes[m][0]), channel[p].measured_power(), channel[p].nominal_power));
+      channel[p].power_sum = 0.0;
+      channel[p].power_count = 0;
+    end
   end
 endtask
 

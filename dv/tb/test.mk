@@ -28,6 +28,7 @@ TESTS_small += $(TB_LOOPBACK)
 TESTS_small += tb_reset_halves tb_backpressure tb_skip_stuff_header tb_power_step tb_slip180
 TESTS_small += tb_launch_armed tb_mode_change tb_idle_gaps tb_oqpsk_phases tb_static_phase tb_tset_rx tb_commit_rx
 TESTS_small += tb_mode_limit tb_zero_payload tb_smoke_random_start tb_reset_halves_random_start
+TESTS_large += tb_zero_payload
 TESTS_large += tb_large_smoke tb_ports_finish_stall tb_throughput
 TESTS_small += tb_launch_sweep tb_launch_sweep_random_start tb_launch_tset_limit
 TESTS_large += tb_launch_sweep tb_launch_sweep_random_start tb_launch_tset_limit
