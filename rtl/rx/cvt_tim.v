@@ -141,11 +141,15 @@ module cvt_tim (
   // alone leaves the filter with a magnitude estimate of about 7,400 against
   // 9,800 to 13,300 for a signal at 3 dB and above. A running mean over 64
   // samples with two thresholds tells them apart, and while it reads noise the
-  // loops coast on their integrators.
+  // loops coast on their integrators. Above F = 1 the halfband stages remove
+  // part of the noise ahead of the AGC, so noise alone reads 8 % higher and
+  // both thresholds are raised by a sixteenth.
   localparam PRESENCE_SHIFT = 6;
   localparam PRESENCE_W = SAMPLE_W + PRESENCE_SHIFT + 1;
   localparam [SAMPLE_W:0] PRESENT_ON = 17'd9216;
   localparam [SAMPLE_W:0] PRESENT_OFF = 17'd8704;
+  localparam [SAMPLE_W:0] PRESENT_ON_DECIMATED = PRESENT_ON + (PRESENT_ON >> 4);
+  localparam [SAMPLE_W:0] PRESENT_OFF_DECIMATED = PRESENT_OFF + (PRESENT_OFF >> 4);
 
   reg [SAMPLE_W-1:0] input_i_mag_reg;
   reg [SAMPLE_W-1:0] input_q_mag_reg;
@@ -160,6 +164,9 @@ module cvt_tim (
   wire [SAMPLE_W+2:0] smaller_share = {1'b0, input_smaller, 2'b00} + {3'b000, input_smaller};
   // verilator lint_on UNUSEDSIGNAL
   wire [SAMPLE_W:0] presence_level = presence_reg[PRESENCE_W-1-:SAMPLE_W+1];
+  wire decimated = log2f != {`CVT_LOG2F_W{1'b0}};
+  wire [SAMPLE_W:0] present_on = decimated ? PRESENT_ON_DECIMATED : PRESENT_ON;
+  wire [SAMPLE_W:0] present_off = decimated ? PRESENT_OFF_DECIMATED : PRESENT_OFF;
 
   always @(posedge clk) begin
     if (step_reg[0]) begin
@@ -181,8 +188,8 @@ module cvt_tim (
             {{(PRESENCE_W - SAMPLE_W - 1) {1'b0}}, input_estimate_reg};
       end
       if (step_reg[3]) begin
-        if (presence_level > PRESENT_ON) present_reg <= 1'b1;
-        else if (presence_level < PRESENT_OFF) present_reg <= 1'b0;
+        if (presence_level > present_on) present_reg <= 1'b1;
+        else if (presence_level < present_off) present_reg <= 1'b0;
       end
     end
   end
@@ -542,7 +549,7 @@ module cvt_tim (
   reg signed [COUNTER_W-1:0] recent_integral_reg;
   reg signed [COUNTER_W-1:0] older_integral_reg;
 
-  wire signal_end = step_reg[3] && present_reg && (presence_level < PRESENT_OFF);
+  wire signal_end = step_reg[3] && present_reg && (presence_level < present_off);
 
   always @(posedge clk) begin
     if (local_rst) begin
