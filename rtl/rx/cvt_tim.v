@@ -330,14 +330,14 @@ module cvt_tim (
   // because it has wound up on the slip. Swaps are made for OQPSK only, whose
   // timing also jumps by half a symbol at a 90 degree slip of the phase loop.
   // A swap is armed for 511 symbols after the mean last showed a well-timed
-  // signal (below -2,560) and disarmed by the swap, so a signal whose timing
+  // signal (below -3,072) and disarmed by the swap, so a signal whose timing
   // has not come back after a swap cannot swap again at once. Without a signal
   // the mean is held, so noise alone cannot arm it.
   localparam LEVEL_W = 24;
   localparam LEVEL_SHIFT = 4;
   localparam DETECT_STEPS = 4;
   localparam signed [LEVEL_W-1:0] SWAP_LEVEL = 24'sh00_8000;
-  localparam signed [LEVEL_W-1:0] ALIGNED_LEVEL = -24'sh00_A000;
+  localparam signed [LEVEL_W-1:0] ALIGNED_LEVEL = -24'sh00_C000;
   localparam ARMED_W = 9;
 
   wire symbol_event = interpolant_valid && midpoint_reg;
