@@ -305,13 +305,22 @@ progress, or the frame still waiting for its close, is discarded. After the
 four failures the header position that failed is not accepted again for the
 next four slots. A loss of lock restarts the
 port's frequency, phase and timing loops as a signal step does. A port does not
-lock within 512 symbols of a reset, a receive enable, a signal step or a loss of
-lock, nor within 320 symbols of the coarse frequency loop's first acquisition
-block (which restarts the timing loop), so that its loops can settle first and
-the first frame in lock carries a settled arrival time. A port that has not
-locked within three slots (423 symbols, 807 for BPSK) after that wait ends
-restarts its loops as on a loss of lock and waits again. This restart is not a
-loss of lock and is not counted in RX_LOSS.
+lock before its loops have settled, so that the first frame in lock carries a
+settled arrival time. The loops have settled when the coarse frequency loop has
+applied its four acquisition blocks and the timing loop's mean error has then
+stayed below the settling level of the design description for 64 symbols in a
+row with a signal present, all since the last reset, receive enable, signal
+step, loss of lock or restart of the loops. The header that verifies the lock
+must come after that, and a header found before it still counts as the first
+header. A port that has not locked within three slots (423 symbols, 807 for
+BPSK) of a fixed wait, or of the moment its loops settle if that is later,
+restarts its loops as on a loss of lock and waits again. The fixed wait ends
+512 symbols after a reset, a receive enable, a signal step or a loss of lock,
+or 320 symbols after the coarse loop's first acquisition block. This restart
+is not a loss of lock and is not counted in RX_LOSS. While the matched filter
+sees noise alone, as in a silent slot, the loops hold their frequencies and
+the timing loop its rate, so a port that stays locked across missing headers
+meets the next header where it left the last one.
 
 A carrier slip of 180 degrees during a frame inverts its payload, and the
 complement of a codeword is also a codeword, so the frame's syndrome cannot
@@ -413,6 +422,10 @@ word   content
 ====== ==========================================================================================
 
 SYN_OK is set when the decoded word has zero syndrome over the 80 rows.
+At Eb/N0 of 8 dB or more, every packet with SYN_OK set and TSET clear carries
+an arrival time within 0.1 of a symbol (0.4F samples) of the time at which its
+frame's reference point reached the ADC pins, the first frame in lock and the
+first after silent slots included.
 TSET is set when the time base was set between the frame's header and the
 extension of its arrival time to 64 bits. The iterations field is the number of
 decoder iterations run (0 when the channel decisions already have a zero

@@ -166,22 +166,18 @@ locked    At the nominal position the lock threshold applies, one symbol early o
           pulse ``ev_loss``.
 ========= =========================================================================
 
-After a reset (``rst`` or a cleared ``enable``), a loss of lock or a signal
-step (the loops' ``restart``, input ``loops_restart``) the unit does not enter
-lock before it has seen 512 symbols. The coarse loop's first acquisition block
-(input ``acquire_start``) restarts the timing loop's gear, and the unit then
-waits at least 320 more symbols, or the rest of the 512 if that is longer. In
-``tb_large_smoke`` (seed 7) a port used to lock 223 symbols after that block
-and stamp its first frame 1.0 sample late, where the bound is 0.4 sample. A
-header that verifies earlier stays a candidate for the next slot. The 512 symbols are the 2,048
-input samples of the coarse frequency loop's acquisition blocks, and its last
-large steps would otherwise fall into the first frames taken in lock. Over the
-same span the phase loop holds its integrator while the coarse loop acquires,
-and the phase and timing loops then run in their wider acquisition gears (see
-the synchronization design), so they have caught up by the time the first frame
-is delivered. In the top-level loopback tests at Eb/N0 10 dB (seed 7, F = 1)
-the first frame in lock then decodes, where it used to fail its syndrome with
-an EVM ratio of 0.20 to 0.24.
+The unit enters lock only after the timing unit has reported its loops
+settled (input ``loops_settled``) since the last reset (``rst`` or a cleared
+``enable``), loss of lock, signal step (the loops' ``restart``, input
+``loops_restart``) or first acquisition block of the coarse loop (input
+``acquire_start``, which restarts the timing loop's gear). The timing unit
+reports settled only after the coarse loop has ended its acquisition and its
+own mean error has stayed small for 64 symbols (see the synchronization
+design, Settling). A header that verifies earlier stays a candidate for the
+next slot. The rule replaces a fixed wait of 512 symbols (320 after the first
+acquisition block), which the top-level tests showed too short when the coarse
+loop acquires late and too long when it acquires early. The fixed wait is kept
+only to start the count of the unlocked restart below.
 
 A loss of lock restarts the loops. ``cvt_rx_port`` ORs the unit's loss of
 lock into the ``restart`` pulse of ``cvt_cfc`` that the AGC's signal step also
@@ -344,7 +340,7 @@ number of frames queued and not yet reported (``pending_reg``, reset by
 ``rst`` only, because the decoder also finishes the frames of a disabled
 port). On entering lock it copies that number into ``stale_reg``, and that
 many results are then skipped. Every result that is counted therefore belongs
-to a frame of the current lock. With the 512-symbol wait after a loss and the
+to a frame of the current lock. With the settling wait after a loss and the
 lag of the decoder this rarely matters, but it keeps the rule exact whatever
 the lag. The count holds at most 7 frames, and the bound checker flags more.
 
@@ -363,15 +359,17 @@ signal to its first good packet, from any state. The worst cases are these,
 counted in slots of the clean signal:
 
 * Locked on a position where the new signal has no header: three missing
-  headers (slots 1 to 3), the 512-symbol wait after the loss (3.6 slots for
-  QPSK and OQPSK, 1.9 for BPSK), lock at the first header after the wait,
-  verified from a candidate found during it (slot 7), the close of that frame
-  at the next header (slot 8) and its decoding in the same slot.
+  headers (slots 1 to 3), the coarse loop's four acquisition blocks and 64
+  settled symbols after the loss (2,304 samples, 4.1 slots for QPSK and OQPSK
+  and 2.1 for BPSK, when every block holds a carrier line), lock at the first
+  header after that, verified from a candidate found before it (slot 8), the
+  close of that frame at the next header (slot 9) and its decoding in the
+  same slot.
 * Locked on a repeated false header: four failed frames, each closed at the
   next false header (slots 2 to 5), the last result in slot 5 or 6 behind the
-  decoder's lag, the wait (to slot 9 or 10), lock on the true header, which was
-  verified during the wait while the false one was barred, and the close and
-  decoding of its frame one slot later (slot 10 or 11).
+  decoder's lag, the settling wait (to slot 10 or 11), lock on the true
+  header, which was found during the wait while the false one was barred, and
+  the close and decoding of its frame one slot later (slot 11 or 12).
 
 * Out of lock with the coarse loop on an earlier signal: a port whose wait
   has ended and whose loops hold the frequency of a signal that has gone (for
@@ -382,11 +380,11 @@ counted in slots of the clean signal:
   for BPSK) past the wait without lock, and ``cvt_rx_port`` ORs it into the
   loops' ``restart`` with the signal step and the loss, which clears the coarse
   frequency word and starts a new wait. In the worst case the clean signal
-  starts just as the count begins: the restart (slot 3), the 512-symbol wait
-  and the 320 symbols after the coarse loop's first block (to about slot 8
-  when that block comes 390 symbols after the restart), lock at the next
-  header verified during the wait (slot 9), and the close and decoding of its
-  frame one slot later (slot 10). The unit tests
+  starts just as the count begins: the restart (slot 3), the coarse loop's
+  four acquisition blocks and 64 settled symbols (to about slot 8 when the
+  first block comes 390 symbols after the restart), lock at the next header
+  verified after that (slot 9), and the close and decoding of its frame one
+  slot later (slot 10). The unit tests
   ``fsync_dark_restart_qpsk`` and ``fsync_dark_restart_oqpsk`` feed 14 frames
   that turn too fast for any header to pass and check the two restarts and the
   lock after them.
@@ -642,9 +640,11 @@ result_valid       1     input: the decoder finished a frame of the port
 result_ok          1     input: that frame has zero syndrome, with
                          ``result_valid``
 loops_restart      1     input: the loops restart (signal step or loss of
-                         lock), a new 512-symbol wait
+                         lock), wait for settled loops again
 acquire_start      1     input: the coarse loop's first acquisition block,
-                         at least 320 more symbols of wait
+                         wait for settled loops again
+loops_settled      1     input, a level: the timing unit reports its loops
+                         settled
 restart_request    1     three slots past the wait without lock, restart the
                          loops
 sym_valid          1     one payload symbol of a data frame in lock
@@ -684,7 +684,7 @@ Verification
 
 The bound checkers (``cvt_fsync_checker``, ``cvt_demap_checker``) assert the
 frame bracket, the payload and LLR order, input spacing, the lock state of
-every output, the 512-symbol wait after reset and after a loss, one decoder
+every output, no lock before the loops report settled, one decoder
 result for every queued frame and known control outputs.
 
 ``tb_demap`` drives 60 random frames of all three modulations with random
@@ -786,12 +786,10 @@ fsync_dark_restart_*     QPSK and OQPSK whose first 14 frames turn a quarter
 Limitations
 -----------
 
-* The 320 symbols of wait after the coarse loop's first block were chosen from
-  one trace (a stamp 1.0 sample off at 223 symbols, within bound at 364), not
-  from a sweep. They cost acquisition time: ``make sim BUILD=large TEST=acq
-  FOFF=0.01 SEEDS=40`` gives 38 of 40 trials within eight frames (most at frame
-  4), against 39 of 40 (most at frames 3 and 4) with the wait counted from the
-  enable alone.
+* The unlocked restart counts from the fixed wait of 512 symbols (320 after
+  the coarse loop's first block), or from the moment the loops settle if that
+  is later. A port whose loops never settle, for example at an Eb/N0 far below
+  the specification's, therefore still restarts three slots after the wait.
 
 * The correlators use hard decisions. The thresholds were set by counting
   errors, not with the floating-point model at the acquisition target, and the

@@ -205,13 +205,21 @@ cvt_cfc    W and the block count are cleared, the block in progress and any
 W is cleared because a restart means a new signal, whose offset need not be
 near the old one, and acquisition from zero covers +-2.27 % as after reset.
 
+The ``hold`` input of ``cvt_cfc`` keeps a block from being applied, as a block
+that fails the line test is kept. ``cvt_rx_port`` drives it while the timing
+unit finds no signal at the matched filter (see Signal presence below). The
+line test alone already rejects nearly every block of noise, so the hold only
+matters for the rare block that passes it in a silent slot.
+
 Two outputs of ``cvt_cfc`` tell the phase loop about acquisition. ``acquiring`` is high while the coarse loop acquires (fewer than
 four blocks applied since reset, a restart or a return from tracking), and
 ``acquired`` pulses for one cycle when the fourth block has been applied.
 ``cvt_rx_port`` routes ``acquiring`` to the ``hold`` input of ``cvt_ffc``,
 which holds the phase loop's integrator at zero, and ``acquired`` to the
 ``restart`` input of ``cvt_ffc``, whose acquisition gear (4,096 input
-samples, see below) then starts again with its NCO and detector kept. A
+samples, see below) then starts again with its NCO and detector kept.
+``acquiring`` also goes to ``cvt_tim``, which holds its OQPSK integrator and
+its settling count while it is high. A
 third output, ``acquire_start``, pulses when the first block of an
 acquisition has been applied, which is the first sign of a signal after
 reset or a restart. ``cvt_rx_port`` starts the timing loop's gear with it and
@@ -344,6 +352,17 @@ offset         channel gain      good frame within eight frames
 The rows with a gain of 1 were run before the timing loop's gear was tied to
 ``acquire_start``, and the others after.
 
+The settling rule (see Settling) moves the lock behind the end of the coarse
+loop's acquisition. With it, ``make sim BUILD=large TEST=acq FOFF=0.01
+SEEDS=200 JOBS=1`` decodes the first good frame within eight frames in 198 of
+200 trials (99.0 %), at frame 5 in 140 trials, 6 in 51, 7 in 7 and 11 and 12
+in one each. At ``FOFF=-0.01`` it does so in 198 of 200 (99.0 %), at frame 5
+in 152, 6 in 38, 7 in 7 and 8 in 1, and two trials find no good frame in 12.
+With the fixed wait the same run on an earlier revision had its first good
+frame at frame 3 or 4 in 128 of 200 trials, and the last measurement with the
+fixed wait gave 194 of 200 at both offsets. The lock comes about two frames
+later, and fewer trials lose their first frames to a lock taken too early.
+
 Latency
 ~~~~~~~
 
@@ -399,6 +418,12 @@ and that of ki two less (kp doubled, ki four times, the same damping), down to
 a shift of zero. The integrator carries over, so the change to the tracking
 gains is smooth. ``restart`` is the coarse unit's ``acquired``, so the gear
 starts again at the end of every acquisition of the coarse loop.
+
+While ``coast`` is high the phase error is taken as zero, so the
+proportional path is silent, the integrator keeps its value and the NCO turns
+at the frequency that the integrator holds. ``cvt_rx_port`` drives it while no
+signal is present, so that the loop neither wanders on noise in a silent slot
+nor loses the residual frequency that it had learnt.
 
 The sample leaves 4 cycles after it arrives, as in ``cvt_cfc``.
 
@@ -469,18 +494,122 @@ phase loop, twice as wide for the first 4,096 input samples after reset or a
 ``restart`` (the coarse unit's ``restart`` or ``acquire_start``). v
 and I are in units of 2^-32 and saturate at +-2^28.
 
-For OQPSK the integrator is also held at zero for the first 2,048 input samples
-after reset or a ``restart``, which is the time that the coarse loop takes for
-its four acquisition blocks. The OQPSK detector works only while the carrier
-sits at a multiple of 90 degrees. A turning carrier mixes the offset rails, and
-the biased error then wound the integrator up to 0.3 % of the symbol rate in
-the top-level traces. The loop drifted on it well after the carrier had locked,
+For OQPSK the integrator is also held at zero while the coarse loop acquires
+(``acquiring``). The OQPSK detector works only while the carrier sits at a
+multiple of 90 degrees. A turning carrier mixes the offset rails, and the
+biased error then wound the integrator up to 0.3 % of the symbol rate in the
+top-level traces. The loop drifted on it well after the carrier had locked,
 and the first frame in lock could carry an arrival time half a sample off. The
 integrator is cleared rather than frozen, because a restart means a new signal.
 A first version froze it, and in ``tb_rec_unlocked_far`` the value learnt on
 the old signal then held the first stamp of the new one 0.46 samples off. The
 proportional path still follows the timing during the hold, and a clock error
 of 200 ppm leaves it only 0.03 to 0.06 samples off without the integrator.
+An earlier revision held the integrator for a fixed 2,048 input samples from
+the coarse loop's first block. The coarse loop ends its acquisition 1,536
+samples after that block, so the fixed hold kept the integrator at zero for
+another block and delayed the settling described below by as much.
+
+Signal presence
+~~~~~~~~~~~~~~~
+
+The AGC holds the magnitude estimate ahead of the matched filter at 0.5 of
+full scale whatever the input is. Noise alone fills the whole band at the
+filter's input, and the filter keeps only its own band of it, while a signal
+passes whole. We use that to tell a signal from noise. The timing unit keeps a
+running mean over 64 input samples of the magnitude estimate
+``max(|I|, |Q|) + 0.3125 min(|I|, |Q|)`` of its input samples,
+
+::
+
+  P = P - P / 64 + m              (P is 64 times the mean)
+
+and declares a signal present when the mean rises above 9,216 and absent when
+it falls below 8,704 (at F = 1). The study ``dv/unit/tim/presence_study.py``
+(floating point, the unit tests' model of the AGC and the filter's taps, 20,000
+symbols, seed 3) gives the mean and its spread:
+
+============ ====== ======== ======== ======== ========
+input        Eb/N0  mean     std      min      max
+============ ====== ======== ======== ======== ========
+noise alone  --     7,456    644      5,357    10,180
+BPSK         3 dB   9,795    738      7,155    12,734
+BPSK         6 dB   10,977   720      8,394    13,743
+BPSK         10 dB  12,418   639      10,172   14,722
+QPSK         3 dB   11,012   711      8,466    13,756
+QPSK         6 dB   12,171   633      9,830    14,558
+QPSK         10 dB  13,216   509      11,300   15,207
+OQPSK        3 dB   11,031   709      8,682    13,599
+OQPSK        6 dB   12,208   628      9,887    14,621
+OQPSK        10 dB  13,290   487      11,469   15,264
+============ ====== ======== ======== ======== ========
+
+The thresholds sit about three standard deviations above noise alone and
+three or more below a QPSK or OQPSK signal at 3 dB. Noise alone passes the
+upper threshold 0.5 % of the time. The study models F = 1 only. At higher
+rate factors the halfband stages remove the noise above their passband ahead
+of the AGC, so noise alone reaches the matched filter with more of its power in
+band. Passing white noise through the receive halfband stages in floating
+point gave a mean of 8,070 at F = 2 and 8,057 at F = 4, 8 % above F = 1, so
+both thresholds are raised by a sixteenth (to 9,792 and 9,248) when LOG2F is
+not zero. Noise alone then passes the upper threshold 0.8 to 1 % of the time,
+and a signal reads higher too, since less noise comes with it. The top-level
+trace of ``tb_probe_silent_slots`` showed the same levels, 6,300 to 8,400 in
+silent slots and 11,600 to 13,800 with the signal at 10 dB. The mean crosses the upper
+threshold about eight symbols after a signal appears and the lower one about
+20 symbols after it stops. BPSK at 3 dB lies close to the upper threshold, and
+its loops then coast for a few percent of the time (see Known limits).
+
+While no signal is present the timing error is taken as zero, so the counter
+runs at the rate that the integrator holds, and the slip detector's mean and
+arming count are held. The last symbols of a burst pull the detector one way
+as their pulses die out, and in ``tb_probe_silent_slots`` (large build, port 2)
+this moved the integrator by 0.9e-4 of a cycle per sample in the 20 symbols
+that the measure takes to see the end, which then put the first frame after
+the silence 0.46 samples off. The unit therefore copies the integrator every
+32 symbols while a signal is present, keeps the last two copies, and at the
+end of the signal sets the integrator back to the older one, taken 32 to 64
+symbols earlier. The same signal holds the phase loop (``coast``) and the
+coarse loop's blocks (``hold``). Without the hold the loops drifted on noise
+through silent slots, and in ``tb_probe_silent_slots`` the first frame after
+two silent slots carried an arrival time up to 1.07 samples off.
+
+Settling
+~~~~~~~~
+
+The frame synchronizer locks only after the timing unit reports ``settled``,
+so that the first frame in lock is stamped by a loop that has finished its
+pull-in. The unit keeps a running mean of the detector's error at every strobe,
+
+::
+
+  E = E - E / 32 + e               (E is 32 times the mean)
+
+and counts the symbols in a row at which ``|E| / 32`` lies below a settling
+level. ``settled`` is set at the 64th such symbol and cleared by any symbol
+above the level, by ``acquiring``, by the absence of a signal and by a
+restart. Near lock the mean error is ``Kd`` times the timing offset in symbols,
+so the level follows from the bound on the arrival time of a frame, 0.1 of a
+symbol. With ``Kd`` = 0.62 for QPSK and OQPSK at 6 dB the level is
+0.062, which is 1,024 in the units of e (Q2.14), and with 0.38 for BPSK it is
+640. At 8 dB the same levels stand for 0.084 of a symbol. In the trace of the
+acquisition test at 6 dB the error has a standard deviation of 2,300 per
+symbol, so the mean over 32 symbols has about 290 (440 with the pull-in
+transients), and the level lies 3.5 standard deviations away from a settled
+loop. A loop that is still pulling in shows a mean of 1,200 to 2,000 for a
+hundred symbols or more, as in the trace of the first frame of
+``tb_zero_payload`` that was stamped 1.36 samples off before this rule.
+
+The count of 64 symbols keeps a single quiet stretch of a loop still moving
+from passing. A mean that is near zero because the strobes sit half a symbol
+off is unstable for QPSK and BPSK, and for OQPSK the slip detector moves the
+strobes at once. Most of the wait is the coarse loop's acquisition. Its four
+blocks take 2,048 samples (about 3.6 slots) from the first block with a
+carrier line, and the timing loop is usually settled 64 symbols after they
+end, so the first header after that verifies the lock. The fixed wait that
+this rule replaces let the lock come up to one block before the coarse loop
+had acquired, so the first good frame now comes about two frames later (see
+Acquisition study), still well within the acquisition target.
 
 Half-symbol slips
 ~~~~~~~~~~~~~~~~~
@@ -516,15 +645,19 @@ integrator is cleared at the swap, because it has wound up while the loop began
 to slide, and it would otherwise push the timing back the way it came.
 
 Noise alone gives a mean near zero, and with a lock that coasts through silent
-slots a swap on noise would shift the symbol count against the slot grid. A
-swap is therefore armed only for 511 symbols after L / 16 was last below
--3,072, which a well-timed signal reaches at 6 dB and above and noise seldom
-does, and a swap disarms it. Noise can then shift the count by one symbol at
-most, which the frame synchronizer takes as it takes the swap after a real
-jump. The window is long because after a carrier transient the phase loop may
-settle 90 degrees away only a few hundred symbols after the mean last looked
-well timed. With 63 symbols, ``tb_rec_freq_transient`` failed at two of eight
-seeds of the small build, where the loop slid instead.
+slots a swap on noise would shift the symbol count against the slot grid. The
+mean and the arming count are therefore held while no signal is present (see
+Signal presence), and a swap is armed only for 511 symbols after L / 16 was
+last below -3,072, which a well-timed signal reaches at 6 dB and above. A swap
+disarms it, so a signal whose timing has not come back after a swap cannot
+swap again at once. The window is long because after a carrier transient the
+phase loop may settle 90 degrees away only a few hundred symbols after the
+mean last looked well timed. With 63 symbols, ``tb_rec_freq_transient`` failed
+at two of eight seeds of the small build, where the loop slid instead. We also
+tried an arming level of -2,560. It let the small build at seed 6 swap a
+second time and stamp the first frame after the transient in bound, but in
+the large build at seed 7 the detector then swapped back and forth five times
+while the phase loop pulled in, and the port lost its lock.
 
 The floating-point study ``dv/unit/tim/slip_study.py`` (cubic interpolation of
 the unit tests' stimulus, 20,000 symbols, no carrier offset, seed 3) gives the
@@ -637,11 +770,13 @@ m_valid      out   1      one output sample (one symbol for ``cvt_tim``)
 m_i, m_q     out   16     output, Q1.15
 ============ ===== ====== =====================================================
 
-``cvt_cfc`` also has the outputs ``acquire_start``, ``acquiring`` and
-``acquired``, and
-``cvt_ffc`` the input ``hold`` (see Leaving and restarting acquisition). In
-``cvt_ffc`` and ``cvt_tim`` the ``restart`` input starts only the
-acquisition gear.
+``cvt_cfc`` also has the input ``hold`` and the outputs ``acquire_start``,
+``acquiring`` and ``acquired``, and ``cvt_ffc`` the inputs ``hold`` and
+``coast`` (see Leaving and restarting acquisition). ``cvt_tim`` has the input
+``acquiring`` and the outputs ``present`` and ``settled`` (see Signal
+presence and Settling). In ``cvt_ffc`` and ``cvt_tim`` the ``restart`` input
+starts only the acquisition gear, and in ``cvt_tim`` it also clears the
+settling count.
 
 Default gains
 -------------
@@ -807,6 +942,15 @@ Known limits
   a phase loop that pulls in slowly after a carrier transient can drag the
   timing through a slide of its own (see the verification plan's known issue
   ``tb_rec_freq_transient``).
+* A BPSK signal at 3 dB lies close to the upper presence threshold, and its
+  loops coast for a few percent of the time. Noise alone passes the upper
+  threshold now and then (0.5 % of the time at F = 1, up to 1 % above), and
+  the loops then follow it for a few symbols. The thresholds above F = 1 rest
+  on the floating-point check of the halfband stages alone, not on a study
+  with a signal.
+* The settling level holds a timing offset of 0.1 of a symbol at 6 dB. Below
+  about 4 dB the detector's slope falls and its noise grows, so the wait for
+  lock grows too.
 * mu = 2 eta ignores the loop output in the fraction. The interpolant time stays
   exact, but the interpolants are spaced unevenly by up to ``2 |v|`` samples.
 * The history of the lag sums has 40 entries, so its address counter wraps at
