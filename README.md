@@ -75,7 +75,7 @@ below were measured on the RTL as committed, unless the row says otherwise.
 | decoder cycles per frame at 16 iterations, large / small | 2,115 / 8,460 | 1,696 / 5,568 | `make test` (`dec_rate`) |
 | four ports back to back, 16 iterations, 2,000 frames | no drop | 1,997 of 2,000 packets per port (the first three arrive before lock), no RX_OVERFLOW and no DEC_HOSTDROP | `make sim TEST=throughput BUILD=large JOBS=1` |
 | every header on its programmed sample | every frame | 450 frames per build, every event phase against the strobe, all on their samples | `make test` (`tb_launch_sweep`) |
-| first good frame within eight frames at +1% / -1%, 6 dB, OQPSK | 95% of 200 | 97.0% / 97.0% | `make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200` (and `FOFF=-0.01`) |
+| first good frame within eight frames at +1% / -1%, 6 dB, OQPSK | 95% of 200 | 99.0% / 99.0% (most at frame 5, since the lock waits for settled loops) | `make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200` (and `FOFF=-0.01`) |
 | timestamp bias / RMS at 8 dB, -200 to +200 ppm, 20 random delays each, four ports | 1% / 3% of a symbol | 0.07% / 1.80% over 5,528 stamps; worst port and ppm value 0.31% / 2.51% | `make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200 SEEDS=20` |
 | FER 1e-2 against the model with ideal sync, small build | within 0.3 dB | missed: 1e-2 at 4.72 dB against the model's 3.86 dB, a gap of 0.87 dB | `make sim TEST=fer EBN0=3.5:0.25:5.5` |
 | clock, whole large build, synthesis estimate | 600 MHz | missed by 191 ps, 343,049 cells (best figure, on earlier RTL: met with 0 ps to spare) | `make synth BUILD=large` |
