@@ -838,35 +838,81 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
    * - run
      - result
    * - ``make test BUILD=small SEED=7``
-     - every registered test passes except the known issues below
+     - on main 41fe3ce every registered test passed except the known issues
+       below. Not run in full since the lock-wait change; the rows below list
+       what was
    * - ``make test BUILD=large SEED=7``
-     - every registered test passes except the known issues below
-   * - ``python3 dv/regress.py --build large --seed 7 --jobs 2`` with the three ``_busy`` tests, committed RTL
+     - the same
+   * - ``make run-<test> SEED=7`` in both builds, committed RTL, for
+       ``tb_zero_payload``, ``tb_probe_evm``, ``tb_probe_silent_slots``,
+       ``tb_rec_freq_far``, ``tb_rec_freq_transient``, ``tb_range_short`` and
+       ``tb_acquisition_plus``, and ``tb_rec_freq_far_busy`` in the large
+       build
+     - all pass. Every frame delivered with SYN_OK carries an arrival time
+       within 0.1 of a symbol, the first frame in lock and the first after
+       silent slots included. ``tb_zero_payload`` runs on every port of the
+       large build
+   * - ``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200 JOBS=1``, commit
+       93587a5 (the committed RTL differs from it only above F = 1)
+     - 198 of 200 trials (99.0%, 95% interval 96.4 to 99.7%) decode within
+       eight frames, target 95%: met. First good frame 5 in 140 trials, 6 in
+       51, 7 in 7, 11 and 12 in one each
+   * - ``make sim BUILD=large TEST=acq FOFF=-0.01 SEEDS=200 JOBS=1``, commit
+       93587a5
+     - 198 of 200 (99.0%): met. First good frame 5 in 152 trials, 6 in 38, 7
+       in 7, 8 in 1, and none within 12 frames in 2
+   * - ``make run-ffc_lock``, ``ffc_slip`` and ``cfc_loop`` (``SEED=7``),
+       committed RTL of both units
+     - all pass. ``cfc_offset`` fails as listed below
+   * - ``python3 dv/regress.py --build small --seed 7 --jobs 1 tim_lock
+       tim_stamp tim_oqpsk tim_acquire tim_reset``, committed RTL
+     - all five pass (18.8, 18.4, 8.3, 6.2 and 4.5 s)
+   * - ``python3 dv/regress.py --build small --seed 7 --jobs 1`` with
+       ``tb_rec_barker_payload``, ``tb_rec_rotation``,
+       ``tb_rec_oqpsk_pairing``, ``tb_rec_slip180``,
+       ``tb_rec_slip_missing_header``, ``tb_rec_slip_last_frame``,
+       ``tb_rec_step20``, ``tb_rec_unlocked_far``, ``tb_rec_midstream_loss``
+       and ``tb_rec_failure_count``, committed RTL
+     - all pass but ``tb_rec_slip_last_frame``, a known issue below, in 7 to
+       23 s each. The rest of the small build's receive tests and the large
+       build's other ``tb_rec`` tests were not run on the committed RTL
+   * - the frame synchronizer's unit tests ``fsync_beacon_qpsk``,
+       ``fsync_beacon_qpsk_quick``, ``fsync_beacon_qpsk_lag`` and
+       ``fsync_dark_restart_qpsk`` (``SEED=7``), committed RTL
+     - all pass, with the testbench modelling the loops as settled 512
+       symbols after a reset, a restart or a loss of lock. ``fsync_qpsk_r0``,
+       ``fsync_oqpsk_r1``, ``fsync_bpsk_r0``, ``fsync_qpsk_noisy``,
+       ``fsync_fail_runs_qpsk``, ``fsync_dark_restart_oqpsk``,
+       ``fsync_slip_miss_qpsk``, ``fsync_split_qpsk``, ``fsync_qpsk_spin`` and
+       ``fsync_oqpsk_weak_header`` passed with the settled input tied high,
+       before the testbench had that model, and the three beacon tests failed
+       then. The other unit tests of the frame synchronizer were not run
+   * - ``python3 dv/regress.py --build large --seed 7 --jobs 2`` with the three ``_busy`` tests, main 41fe3ce
      - ``tb_rec_barker_payload_busy`` and ``tb_rec_missing_headers_busy``
        pass (89 and 63 s), recovery in at most 9.69 and 4.69 slots.
        ``tb_rec_freq_far_busy`` fails on the arrival time of its first frame
        in lock (below), with recovery in at most 10.69 slots
-   * - ``python3 dv/regress.py --build small --seed 7 --jobs 2`` with the 23 ``tb_probe`` tests of the small build, committed RTL
+   * - ``python3 dv/regress.py --build small --seed 7 --jobs 2`` with the 23 ``tb_probe`` tests of the small build, main 41fe3ce
      - 22 pass in 3 to 41 s each, ``tb_probe_silent_slots`` fails as listed
        below
-   * - ``python3 dv/regress.py --build large --seed 7 --jobs 2`` with the 27 ``tb_probe`` tests of the large build, committed RTL
+   * - ``python3 dv/regress.py --build large --seed 7 --jobs 2`` with the 27 ``tb_probe`` tests of the large build, main 41fe3ce
      - 25 pass in 2 to 99 s each. ``tb_probe_silent_slots`` and
        ``tb_probe_evm`` fail as listed below, each on the arrival time of one
        frame
-   * - ``make run-tb_probe_evm BUILD=large SEED=7``, committed RTL
+   * - ``make run-tb_probe_evm BUILD=large SEED=7``, main 41fe3ce
      - mean EVM error sum over reference sum against N0/Es of the plant: at
        10 dB QPSK 0.0775 (0.0731), OQPSK 0.0798 (0.0731), BPSK 0.1439
        (0.1463); at 16 dB QPSK 0.0224 (0.0184), OQPSK 0.0293 (0.0184), BPSK
        0.0397 (0.0367)
-   * - ``make run-tb_range_short BUILD=small SEED=7``, committed RTL
+   * - ``make run-tb_range_short BUILD=small SEED=7``, main 41fe3ce
      - 155 timestamps over 9 trials: bias 0.0009 and RMS 0.0173 of a symbol
        overall: passes in 30 s with another simulation running
-   * - ``make run-tb_range_short BUILD=large SEED=7``, committed RTL
+   * - ``make run-tb_range_short BUILD=large SEED=7``, main 41fe3ce
      - 616 timestamps over 9 trials on four ports: bias 0.0013 and RMS 0.0177
        of a symbol overall, worst ppm value and port RMS 0.0210, but one first
        frame in lock fails its syndrome: fails (a known issue below), 137 s
        with another simulation running
-   * - ``python3 dv/regress.py --build large --seed 7 --jobs 2`` with the 12 ``tb_rec`` tests, committed RTL
+   * - ``python3 dv/regress.py --build large --seed 7 --jobs 2`` with the 12 ``tb_rec`` tests, main 41fe3ce
      - all 12 pass, in 32 to 92 s each with another simulation running
    * - ``make run-tb_range_short BUILD=large SEED=7``, with the timing loop's slip detector
      - 616 timestamps: bias 0.0013 and RMS 0.0177 of a symbol overall, every
@@ -879,15 +925,15 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
        clears the timing integrator where this one froze it. The committed
        version passes both tests in both builds at ``SEED=7``, and the sweep
        has not been repeated on it.
-   * - ``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200 JOBS=3``, committed RTL
+   * - ``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200 JOBS=3``, main 41fe3ce
      - 194 of 200 trials (97.0%, 95% interval 93.6 to 98.6%) decode within
        eight frames, target 95%: met
-   * - ``make sim BUILD=large TEST=acq FOFF=-0.01 SEEDS=200 JOBS=3``, committed RTL
+   * - ``make sim BUILD=large TEST=acq FOFF=-0.01 SEEDS=200 JOBS=3``, main 41fe3ce
      - 194 of 200 trials (97.0%, 95% interval 93.6 to 98.6%): met
    * - the same two runs on main 10581f7, before the timing loop's slip
        detector and the frame synchronizer's confirmation rule
      - 192 of 200 (96.0%) and 191 of 200 (95.5%)
-   * - ``make sim BUILD=small TEST=fer EBN0=3.5:0.25:5.5 JOBS=4``, committed RTL
+   * - ``make sim BUILD=small TEST=fer EBN0=3.5:0.25:5.5 JOBS=4``, main 41fe3ce
      - about 1,000 frames a point: FER 0.32, 0.13, 0.063, 0.037, 0.024,
        0.009, 0.0060, 0.0010 and 0 from 3.5 to 5.5 dB. The receiver reaches
        1e-2 at 4.72 dB and the model with ideal synchronization at 3.86 dB, a
@@ -896,18 +942,18 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
        and the frame synchronizer's confirmation rule
      - FER 0.23, 0.17, 0.070, 0.043, 0.019, 0.016, 0.0040, 0.0010 and 0.0010;
        1e-2 at 4.83 dB, a gap of 0.98 dB
-   * - ``make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200 SEEDS=20 JOBS=3``, committed RTL
+   * - ``make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200 SEEDS=20 JOBS=3``, main 41fe3ce
      - OQPSK, 20 trials per ppm value, four ports, 5,528 timestamps: bias
        0.00073 and RMS 0.0180 of a symbol overall: met. Worst ppm value and
        port: bias 0.0031 (-200 ppm, port 3), RMS 0.0251 (-200 ppm, port 2).
        Three stamps are more than 0.1 symbol off, two of them first frames in
        lock (-1.39 and +1.04 samples). On main 10581f7 the same run gave bias
        0.00066 and RMS 0.0191 over 5,519 stamps, with nine such stamps
-   * - ``make sim TEST=throughput BUILD=large JOBS=1``, committed RTL
+   * - ``make sim TEST=throughput BUILD=large JOBS=1``, main 41fe3ce
      - 1,997 packets per port of 2,000 frames at 16 iterations (the first three
        frames of each port arrive before lock), receive host ready half of the
        time, no RX_OVERFLOW and no DEC_HOSTDROP: met
-   * - ``make synth BUILD=large``, committed RTL
+   * - ``make synth BUILD=large``, main 41fe3ce
      - 343,049 cells (93,859 registers), the clock estimated missed by 191 ps
        on a path into the demapper's multiplier (see the known issues)
    * - ``make run-tb_launch_sweep BUILD=small SEED=7``
@@ -988,6 +1034,72 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
        each within 0.23% (95%), with no trend against the level. A settled AGC
        gives +0.32%, so the AGC adds no bias that these 192 timestamps a level
        can resolve
+
+Seed sweep of the first-frame and recovery tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests named in the lock-wait change ran once at each seed with ``make
+run-<test> BUILD=<build> SEED=<n>`` on the committed RTL, two simulations at a
+time. A run passes when its simulation and its dump check pass. The other
+``tb_rec`` tests ran at ``SEED=7`` only, and the seeds marked "not run" were
+left for want of time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - test
+     - build
+     - runs passed of seeds 1 to 8
+   * - ``tb_zero_payload``
+     - small
+     - 8 of 8
+   * - ``tb_zero_payload``
+     - large
+     - 5 of 5; not run at seeds 4, 5, 6
+   * - ``tb_probe_evm``
+     - small
+     - 8 of 8
+   * - ``tb_probe_evm``
+     - large
+     - 8 of 8
+   * - ``tb_probe_silent_slots``
+     - small
+     - 8 of 8
+   * - ``tb_probe_silent_slots``
+     - large
+     - 4 of 5; fails at seed 2 (two losses of lock, a payload out of order); not run at seeds 4, 5, 6
+   * - ``tb_rec_freq_far``
+     - small
+     - 8 of 8
+   * - ``tb_rec_freq_far``
+     - large
+     - 3 of 5; fails at seed 1 (recovery in 12.16 slots, bound 12); seed 8 (recovery in 12.16 slots); not run at seeds 4, 5, 6
+   * - ``tb_rec_freq_far_busy``
+     - large
+     - 5 of 5; not run at seeds 4, 5, 6
+   * - ``tb_rec_freq_transient``
+     - small
+     - 5 of 8; fails at seed 1 (15 packets, 16 required); seed 3 (+0.50 samples); seed 6 (+1.49 samples)
+   * - ``tb_rec_freq_transient``
+     - large
+     - 5 of 8; fails at seed 4 (+0.50 samples); seed 5 (-0.75 samples); seed 6 (+1.00 samples)
+   * - ``tb_range_short``
+     - small
+     - 6 of 8; fails at seed 5 (a frame after the first good one fails its syndrome); seed 6 (a frame missing)
+   * - ``tb_range_short``
+     - large
+     - 4 of 4; not run at seeds 3, 4, 5, 6
+   * - ``tb_acquisition_plus``
+     - small
+     - 8 of 8
+   * - ``tb_acquisition_plus``
+     - large
+     - 4 of 4; not run at seeds 3, 4, 5, 6
+
+The RTL of main 41fe3ce fails in the same way at every failing seed above
+except ``tb_rec_freq_transient`` at seeds 1 and 3 of the small build and
+seed 5 of the large build, which it passes (see the known issues).
 
 Coverage
 ~~~~~~~~
@@ -1224,8 +1336,11 @@ unit-cvt_rxfe unit-cvt_fsync unit-cvt_cfc BUILD=small NUM_CORES=1``), and the
 row of ``cvt_cfc`` from one after its last change (``make unit-cvt_cfc
 BUILD=small NUM_CORES=3``). The frame synchronizer and the timing loop changed
 after those runs, and their rows come from ``make unit-cvt_fsync BUILD=small``
-and ``make unit-cvt_tim BUILD=small`` (``NUM_CORES=2``) on the committed RTL.
-No other unit's RTL changed after its run.
+and ``make unit-cvt_tim BUILD=small`` (``NUM_CORES=2``) on the RTL of main
+41fe3ce. Since then ``cvt_tim``, ``cvt_ffc``, ``cvt_cfc``, ``cvt_fsync`` and
+the settling unit have changed for the lock wait and the presence hold, and
+their layouts have not been run again. No other unit's RTL changed after its
+run.
 
 ============== ====== ====== ======== ======= ======== ======= ===========
 unit           cells  nets   setup WC hold WC setup BC hold BC equivalence
@@ -1244,7 +1359,7 @@ unit           cells  nets   setup WC hold WC setup BC hold BC equivalence
 ``cvt_demap``  2790   5448   71.5     77.4    328.4    8.8     equal
 ============== ====== ====== ======== ======= ======== ======= ===========
 
-``make gate BUILD=small`` on the committed RTL synthesized 122,470 cells, and both gate-level runs
+``make gate BUILD=small`` on the RTL of main 41fe3ce synthesized 122,470 cells, and both gate-level runs
 passed: the reset test's 1,608 checks of the control outputs and the 165 checks
 of ``tb_smoke``. The data outputs were known after reset too, but for
 ``m_axis_rx_tdata``, which holds no reset.
@@ -1274,65 +1389,38 @@ missed too, and these weaknesses are known.
        6 dB (see the synchronization design, Where the bounds come from). The
        bound stays, and the test is a known issue.
    * - ``tb_rec_freq_transient`` at other seeds (weakness)
-     - The test passes in both builds at ``SEED=7``. Over seeds 1 to 8 it
-       passed 13 of 16 runs one step before the committed version (see the
-       results above): at seed 4 of the large build and seed 6 of both
-       builds the first good packet after the transient is 0.50 to 1.51
-       samples off, against 0.4. The phase loop settles 90 degrees away only
-       late after the transient, and the OQPSK timing loop then slides half a
-       symbol instead of swapping, because the slip detector is no longer
-       armed (see the synchronization design, Half-symbol slips). Before the
-       slip detector the test passed 7 of the same 16 runs.
+     - The test passes in both builds at ``SEED=7``. Over seeds 1 to 8 on the
+       committed RTL (see the seed sweep) it passes 10 of 16 runs. In the
+       small build seeds 3 and 6 stamp the first good frame after the
+       transient 0.50 and 1.49 samples off (bound 0.4), and seed 1 loses the
+       lock after the transient and delivers 15 packets where the dump check
+       wants 16 (recovery in 8.16 slots). In the large build seeds 4, 5 and 6
+       stamp it 0.50, -0.75 and 1.00 samples off. On the RTL of main 41fe3ce
+       the small build fails only at seed 6 and the large build at seeds 4 and
+       6 (seed 5 passes), so seeds 1 and 3 of the small build and seed 5 of
+       the large build are worse. The presence hold and the lock wait change
+       nothing while the port stays locked with a signal present, but the
+       loops now start each run from other states (they no longer run on the
+       noise ahead of the signal), and the outcome of the transient depends
+       on them. The cause is unchanged: the phase loop settles 90 degrees
+       away only late after the transient, and the OQPSK timing loop slides
+       half a symbol instead of swapping, because the slip detector is no
+       longer armed (see the synchronization design, Half-symbol slips). A
+       frame stamped during the slide still decodes, so it is delivered as
+       good with a wrong arrival time. An arming level of -2,560 fixed seed 6
+       of the small build but made the detector swap back and forth at seed 7
+       of the large build, which then lost its lock, so it was not kept.
    * - OQPSK lock through silent slots (weakness)
-     - With OQPSK the slip detector stays armed for 511 symbols after the
-       signal goes, so noise in a silent slot can trigger one half-symbol swap,
-       which shifts the symbol count against the slot grid by one symbol. No
-       test covers an OQPSK lock through silent slots.
-   * - ``tb_probe_silent_slots``
-     - The first frame after two silent slots in lock (a time set ends the
-       stream, and the next one goes on along the old grid) carries an arrival
-       time up to 1.07 samples off the plant's, against a bound of 0.4, with
-       SYN_OK and no TSET. Both builds show it at seed 7, and the small build
-       at seeds 1 to 3 too. Frames after one silent slot stay in bound.
-   * - ``tb_probe_evm``
-     - In the large build at seed 7 the first frame in lock of port 2 (OQPSK
-       F = 1 at 16 dB, after a reset, an enable and the 512-symbol wait)
-       carries an arrival time 0.59 samples off the plant's, against a bound
-       of 0.4. Every EVM check of the test passes. The EVM measured at 16 dB is
-       1.2 (QPSK) and 1.6 (OQPSK) times N0/Es, so the receiver adds error of
-       its own that the test does not bound. With the timing loop's slip
-       detector and carrier wait, but before the frame synchronizer's changes
-       of the same release, the small build failed too at seed 7: the first
-       frame in lock of the OQPSK trial at 16 dB was 1.04 samples off, locked
-       while the coarse loop still acquired. With both it passes.
-   * - ``tb_range_short``
-     - In the large build the first frame in lock of port 2 (0 ppm, trial 0)
-       fails its syndrome at 8 dB, where the model's decoder has no error in
-       20,000 frames. The timing is half a symbol off as the lock is declared,
-       and the timing loop's slip detector swaps 60 symbols into the payload.
-       Every bias and RMS figure is met (overall 0.0013 and 0.0177 of a
-       symbol). Before the slip detector the run failed on its RMS instead
-       (0.0301 of a symbol at -200 ppm on port 3), because first frames in lock
-       carried arrival times 0.67 samples off, and the full range measurement
-       run (``make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200
-       SEEDS=20``) met its targets with 9 of 5,519 timestamps more than 0.4
-       samples off, 6 of them on the first frame in lock. On the committed RTL
-       that run meets them with 3 of 5,528 such timestamps, 2 of them on the
-       first frame in lock. The small build passes.
+     - The slip detector is held while the timing unit finds no signal, so
+       noise in a silent slot no longer moves its mean or arms a swap. Noise
+       alone passes the presence threshold about 0.5 % of the time, for a few
+       symbols each, which is far too short to arm a swap. No test covers an
+       OQPSK lock through silent slots.
    * - range test in the coverage run
      - ``tb_range_short`` starts its simulations from ``dv/tb/sim_run.py``, as
        the range measurement run does, and not from its make recipe. The
        coverage run finds no simulation in the recipe, so it reports the test
        as running none and counts none of its lines or branches.
-   * - ``tb_rec_freq_far_busy``
-     - In the large build the first frame in lock of port 0 carries an arrival
-       time 0.98 samples off the plant's, against the per-frame bound of 0.4
-       samples (0.1 of a symbol). Recovery stays within its bound (10.69 slots
-       at most) and the busy ports decode every frame. ``tb_rec_freq_far``
-       without the busy ports failed the same way in the large build (0.68
-       samples) before the timing loop's slip detector, and passes now in both
-       builds. In the small build it failed with either the slip detector or
-       the frame synchronizer's changes of the same release alone.
    * - ``tb_rec_slip_last_frame``
      - Data corruption. A 180 degree slip just after the header of the last
        frame of a stream delivers the complement of its payload with SYN_OK in
@@ -1340,24 +1428,6 @@ missed too, and these weaknesses are known.
        decoder unconfirmed at the second missing header. The same holds for
        any frame slipped in its first symbols and followed by two or more
        missing headers.
-   * - ``tb_acquisition_plus``
-     - In the large build at seed 7, 18 of its 20 trials decode within eight
-       frames, one short of its limit of 19. It passed before this release's
-       receive changes. The 200-trial measurement on the same RTL gives 194 of
-       200 (97.0%) at both offsets, and the small build passes, so the short
-       test's fixed sample falls below a rate that meets the target.
-   * - ``tb_zero_payload``
-     - In the small build at seed 7 the first frame in lock of the OQPSK part
-       carries an arrival time 1.36 samples off the plant's, against a bound
-       of 0.4. Every frame decodes. The test passed before the timing loop's
-       slip detector, the frame synchronizer's confirmation rule and the reset
-       copies were merged, so this is a regression of this release. It is the
-       same weakness as ``tb_probe_evm``: with OQPSK the lock can be declared
-       while the coarse loop still acquires and the timing integrator is still
-       held, so the first frame in lock is stamped before the timing settles.
-       Holding the OQPSK lock until the coarse loop has acquired would remove
-       it, at the cost of about two frames of acquisition, which would then
-       have to be measured against its target again.
    * - ``tb_fer_short``
      - At 4.15 dB the small build has 11 frame errors in 302 frames and the
        large build 3 in 299, just above the limit of 1e-2. This is the FER
@@ -1370,7 +1440,7 @@ missed too, and these weaknesses are known.
        clipping at the lowest Eb/N0 in use.
    * - FER target
      - The receiver reaches FER 1e-2 at 4.72 dB in the small build on the
-       committed RTL (``make sim TEST=fer EBN0=3.5:0.25:5.5``) against 3.86 dB
+       RTL of main 41fe3ce (``make sim TEST=fer EBN0=3.5:0.25:5.5``) against 3.86 dB
        for the model with ideal synchronization, a gap of 0.87 dB where 0.3 dB
        is allowed. The large build reached it at 4.50 dB (a gap of 0.64 dB) on
        main de14b12 and was not measured again. QPSK at 4.15 dB has
@@ -1383,7 +1453,7 @@ missed too, and these weaknesses are known.
        decoder does not correct, which points to the symbols ahead of the frame
        synchronizer. No change that meets the target has been shown yet.
    * - whole-design timing margin
-     - ``make synth BUILD=large`` on the committed RTL estimates the clock
+     - ``make synth BUILD=large`` on the RTL of main 41fe3ce estimates the clock
        missed by 191 ps (343,049 cells), the latest path running from the
        demapper's scale step register of port 0 into its multiplier. The best
        figure was met with 0 ps to spare, on the RTL before the last receive
@@ -1402,13 +1472,31 @@ missed too, and these weaknesses are known.
      - Worked step by step, a port locked on a false header can deliver its
        first good packet 12.2 slots after a clean signal starts when the first
        true header falls just after the lock wait and the decoder is busy with
-       three other ports, against the bound of 12. The recovery tests measure
-       8.2 to 11.2 slots in their cases on the small build, and at most 10.16
-       slots on the large build (``make test BUILD=large SEED=7``). With the
-       decoder busy with three other ports (the ``_busy`` tests) they take
-       9.69 slots for the false header and 10.69 for the frequency steps.
-       None of them places the first true header just after the lock wait as
-       the case above does, so that case is still not simulated.
+       three other ports, against the bound of 12. The lock now waits for the
+       coarse loop's four acquisition blocks and 64 settled symbols after the
+       restart, 4.1 slots where the fixed wait took 3.6, so the same case comes
+       to about 12.7 slots. In the seed sweep the frequency steps of
+       ``tb_rec_freq_far`` recover in up to 11.16 slots in the small build,
+       and ``tb_rec_freq_far_busy`` in up to 11.69 in the large build. None of
+       the tests places the first true header just after the lock wait as the
+       case above does, so that case is still not simulated.
+   * - ``tb_rec_freq_far`` at other seeds (weakness)
+     - In the large build at seeds 1 and 8 the step from +1 % to -1 % of the
+       symbol rate is recovered in 12.16 slots, against the bound of 12, on
+       the committed RTL and on the RTL of main 41fe3ce alike. The trace of
+       seed 1 shows the coarse loop's acquisition ending 2,048 samples after
+       the restart and the header of the slot before the lock not carried
+       over as a candidate, so the lock comes at the next header. A shorter
+       settling count (16 symbols) did not change it. It passes at seed 7 and
+       in the small build at all eight seeds.
+   * - ``tb_range_short`` and ``tb_probe_silent_slots`` at other seeds (weakness)
+     - ``tb_range_short`` fails in the small build at seeds 5 and 6 (a frame
+       after the first good one fails its syndrome, or one is missing), and
+       ``tb_probe_silent_slots`` in the large build at seed 2 (two losses of
+       lock on port 0 and a payload out of order in the scoreboard). Both
+       fail the same way on the RTL of main 41fe3ce, where the silent-slot run
+       also stamps two frames 0.45 and 0.60 samples off. Neither was looked
+       into further.
    * - unknown read taken as any value
      - The correlation module of the coarse frequency unit is proved equal with
        an unknown value of the RTL allowed to take any value in the netlist,

@@ -907,6 +907,11 @@ acquisition, 6 dB   QPSK: bias -0.23 %, RMS 1.75 %, 45 wrong decisions. OQPSK: -
 interpolator        worst error 18.7 LSB
 =================== ======================================================================
 
+The figures above were taken before the signal-presence hold and the
+settling measure were added. The timing tests (``tim_lock``, ``tim_stamp``,
+``tim_oqpsk``, ``tim_acquire``, ``tim_reset``) and the phase-loop tests pass on
+the committed RTL, but their figures were not taken again.
+
 Each unit was also synthesized alone for the ASAP7 slow corner with the
 project's constraints, and each met the 1,666 ps clock by the layout estimate
 (``cvt_cfc`` 11,258 cells, ``cvt_ffc`` 4,558, ``cvt_tim`` 5,317). Place and
