@@ -876,6 +876,16 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
      - all pass but ``tb_rec_slip_last_frame``, a known issue below, in 7 to
        23 s each. The rest of the small build's receive tests and the large
        build's other ``tb_rec`` tests were not run on the committed RTL
+   * - ``python3 dv/regress.py --build small --seed 7 --jobs 1`` with the
+       other 42 receive tests of the small build (the loopback tests, the
+       directed receive tests, ``tb_rec_missing_headers``,
+       ``tb_acquisition_minus`` and the ``tb_probe`` tests with a link),
+       committed RTL
+     - 36 pass, in 1.5 to 26 s each. ``tb_loopback_qpsk_f16``,
+       ``tb_loopback_oqpsk_f8``, ``tb_loopback_oqpsk_f16``, ``tb_tset_rx``,
+       ``tb_probe_rx_disable`` and ``tb_probe_rx_disable_missing`` fail on the
+       later lock (see the known issues). ``tb_fer_short``, the launch tests
+       and the tests without a link were not run
    * - the frame synchronizer's unit tests ``fsync_beacon_qpsk``,
        ``fsync_beacon_qpsk_quick``, ``fsync_beacon_qpsk_lag`` and
        ``fsync_dark_restart_qpsk`` (``SEED=7``), committed RTL
@@ -1056,7 +1066,7 @@ left for want of time.
      - 8 of 8
    * - ``tb_zero_payload``
      - large
-     - 5 of 5; not run at seeds 4, 5, 6
+     - 6 of 6; not run at seeds 5, 6
    * - ``tb_probe_evm``
      - small
      - 8 of 8
@@ -1068,16 +1078,16 @@ left for want of time.
      - 8 of 8
    * - ``tb_probe_silent_slots``
      - large
-     - 4 of 5; fails at seed 2 (two losses of lock, a payload out of order); not run at seeds 4, 5, 6
+     - 4 of 6; fails at seed 2 (two losses of lock, a payload out of order); seed 4 (port 2 loses its lock and five frames in the silent slots); not run at seeds 5, 6
    * - ``tb_rec_freq_far``
      - small
      - 8 of 8
    * - ``tb_rec_freq_far``
      - large
-     - 3 of 5; fails at seed 1 (recovery in 12.16 slots, bound 12); seed 8 (recovery in 12.16 slots); not run at seeds 4, 5, 6
+     - 4 of 7; fails at seed 1 (recovery in 12.16 slots, bound 12); seed 5 (recovery in 12.16 slots); seed 8 (recovery in 12.16 slots); not run at seeds 6
    * - ``tb_rec_freq_far_busy``
      - large
-     - 5 of 5; not run at seeds 4, 5, 6
+     - 5 of 7; fails at seed 4 (recovery in 12.69 slots); seed 5 (recovery in 12.70 slots); not run at seeds 6
    * - ``tb_rec_freq_transient``
      - small
      - 5 of 8; fails at seed 1 (15 packets, 16 required); seed 3 (+0.50 samples); seed 6 (+1.49 samples)
@@ -1089,17 +1099,20 @@ left for want of time.
      - 6 of 8; fails at seed 5 (a frame after the first good one fails its syndrome); seed 6 (a frame missing)
    * - ``tb_range_short``
      - large
-     - 4 of 4; not run at seeds 3, 4, 5, 6
+     - 6 of 6; not run at seeds 5, 6
    * - ``tb_acquisition_plus``
      - small
      - 8 of 8
    * - ``tb_acquisition_plus``
      - large
-     - 4 of 4; not run at seeds 3, 4, 5, 6
+     - 6 of 6; not run at seeds 5, 6
 
-The RTL of main 41fe3ce fails in the same way at every failing seed above
-except ``tb_rec_freq_transient`` at seeds 1 and 3 of the small build and
-seed 5 of the large build, which it passes (see the known issues).
+The RTL of main 41fe3ce was run at every failing seed above but seed 5 of
+``tb_rec_freq_far_busy``. It fails at all of them too, except
+``tb_rec_freq_transient`` at seeds 1 and 3 of the small build and seed 5 of
+the large build, which it passes (see the known issues). At seeds 2 and 4 of
+``tb_probe_silent_slots`` it also stamps frames 0.45 to 0.74 samples off,
+where the committed RTL stamps no frame off.
 
 Coverage
 ~~~~~~~~
@@ -1480,23 +1493,42 @@ missed too, and these weaknesses are known.
        and ``tb_rec_freq_far_busy`` in up to 11.69 in the large build. None of
        the tests places the first true header just after the lock wait as the
        case above does, so that case is still not simulated.
-   * - ``tb_rec_freq_far`` at other seeds (weakness)
-     - In the large build at seeds 1 and 8 the step from +1 % to -1 % of the
-       symbol rate is recovered in 12.16 slots, against the bound of 12, on
-       the committed RTL and on the RTL of main 41fe3ce alike. The trace of
-       seed 1 shows the coarse loop's acquisition ending 2,048 samples after
-       the restart and the header of the slot before the lock not carried
-       over as a candidate, so the lock comes at the next header. A shorter
-       settling count (16 symbols) did not change it. It passes at seed 7 and
-       in the small build at all eight seeds.
+   * - ``tb_rec_freq_far`` and ``tb_rec_freq_far_busy`` at other seeds (weakness)
+     - In the large build the frequency steps are recovered in 12.16 slots at
+       seeds 1, 5 and 8 of ``tb_rec_freq_far`` and in 12.69 and 12.70 slots at
+       seeds 4 and 5 of ``tb_rec_freq_far_busy``, against the bound of 12. The
+       RTL of main 41fe3ce misses the bound at seeds 1, 5 and 8 and at seed 4
+       of the busy test as well (seed 5 of it was not run there). The trace
+       of seed 1 shows the coarse loop's acquisition ending 2,048 samples
+       after the restart and the header of the slot before the lock not
+       carried over as a candidate, so the lock comes at the next header. A
+       shorter settling count (16 symbols) did not change it. Both tests pass
+       at seed 7 and the small build at all eight seeds.
    * - ``tb_range_short`` and ``tb_probe_silent_slots`` at other seeds (weakness)
      - ``tb_range_short`` fails in the small build at seeds 5 and 6 (a frame
-       after the first good one fails its syndrome, or one is missing), and
-       ``tb_probe_silent_slots`` in the large build at seed 2 (two losses of
-       lock on port 0 and a payload out of order in the scoreboard). Both
-       fail the same way on the RTL of main 41fe3ce, where the silent-slot run
-       also stamps two frames 0.45 and 0.60 samples off. Neither was looked
-       into further.
+       after the first good one fails its syndrome, or one is missing).
+       ``tb_probe_silent_slots`` fails in the large build at seed 2 (two
+       losses of lock on port 0 and a payload reported out of order by the
+       scoreboard) and at seed 4 (port 2 loses its lock and five frames in the
+       silent slots). The RTL of main 41fe3ce fails at all four, and at seeds
+       2 and 4 of the silent-slot test it also stamps frames up to 0.74
+       samples off. The payload out of order was not looked into, and it may
+       be wrong data delivered as good.
+   * - short tests that lose frames to the later lock
+     - ``tb_loopback_qpsk_f16``, ``tb_loopback_oqpsk_f8``,
+       ``tb_loopback_oqpsk_f16``, ``tb_tset_rx``, ``tb_probe_rx_disable`` and
+       ``tb_probe_rx_disable_missing`` fail in the small build at ``SEED=7``
+       and are listed in ``dv/known_issues.txt``. The lock now waits for the
+       end of the coarse loop's acquisition and 64 settled symbols, about two
+       frames later than the fixed wait allowed, and these tests send too few
+       frames after it (two packets where three are wanted, the first good
+       frame after five where four are allowed, or 13 and 14 packets where 16
+       are wanted). The acquisition target itself is still met (99.0 % at
+       both offsets). Letting the settling count start 320 symbols after the
+       coarse loop's first block, while the coarse loop still acquires, made
+       ``tb_loopback_oqpsk_f8`` pass but not the other three that were tried,
+       so it was not kept. The large build's regression was not run, and its
+       short tests may fail the same way.
    * - unknown read taken as any value
      - The correlation module of the coarse frequency unit is proved equal with
        an unknown value of the RTL allowed to take any value in the netlist,

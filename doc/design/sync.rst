@@ -361,7 +361,8 @@ in 152, 6 in 38, 7 in 7 and 8 in 1, and two trials find no good frame in 12.
 With the fixed wait the same run on an earlier revision had its first good
 frame at frame 3 or 4 in 128 of 200 trials, and the last measurement with the
 fixed wait gave 194 of 200 at both offsets. The lock comes about two frames
-later, and fewer trials lose their first frames to a lock taken too early.
+later, which short tests that send few frames feel (see the verification
+plan's known issues).
 
 Latency
 ~~~~~~~
