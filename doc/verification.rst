@@ -886,6 +886,18 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
        ``tb_probe_rx_disable`` and ``tb_probe_rx_disable_missing`` fail on the
        later lock (see the known issues). ``tb_fer_short``, the launch tests
        and the tests without a link were not run
+   * - ``python3 dv/regress.py --build large --seed 7 --jobs 2`` with
+       ``tb_large_smoke``, ``tb_acquisition_minus``, the ten other ``tb_rec``
+       tests (the two ``_busy`` ones included) and ``tb_probe_rx_disable``,
+       ``tb_probe_rx_disable_missing``, ``tb_probe_tset_inflight``,
+       ``tb_probe_mode_ports``, ``tb_probe_port_rates``,
+       ``tb_probe_slip_modes``, ``tb_probe_disable_busy``,
+       ``tb_probe_commit_unlocked`` and ``tb_probe_bpsk_failures``, committed
+       RTL
+     - 19 of 22 pass, in 17 to 83 s each. ``tb_probe_rx_disable``,
+       ``tb_probe_rx_disable_missing`` and ``tb_probe_port_rates`` fail on the
+       later lock (see the known issues). The other tests of the large build
+       were not run on the committed RTL
    * - the frame synchronizer's unit tests ``fsync_beacon_qpsk``,
        ``fsync_beacon_qpsk_quick``, ``fsync_beacon_qpsk_lag`` and
        ``fsync_dark_restart_qpsk`` (``SEED=7``), committed RTL
@@ -1523,12 +1535,15 @@ missed too, and these weaknesses are known.
        frames later than the fixed wait allowed, and these tests send too few
        frames after it (two packets where three are wanted, the first good
        frame after five where four are allowed, or 13 and 14 packets where 16
-       are wanted). The acquisition target itself is still met (99.0 % at
-       both offsets). Letting the settling count start 320 symbols after the
+       are wanted). In the large build ``tb_probe_rx_disable`` and
+       ``tb_probe_rx_disable_missing`` fail the same way, and
+       ``tb_probe_port_rates`` finds the first good frame of port 3 after five
+       frames where four are allowed. The acquisition target itself is still
+       met (99.0 % at both offsets). Letting the settling count start 320 symbols after the
        coarse loop's first block, while the coarse loop still acquires, made
        ``tb_loopback_oqpsk_f8`` pass but not the other three that were tried,
-       so it was not kept. The large build's regression was not run, and its
-       short tests may fail the same way.
+       so it was not kept. Of the large build's regression only the 22
+       tests in the results above were run.
    * - unknown read taken as any value
      - The correlation module of the coarse frequency unit is proved equal with
        an unknown value of the RTL allowed to take any value in the netlist,
