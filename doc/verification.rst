@@ -887,14 +887,14 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
        later lock (see the known issues). ``tb_fer_short``, the launch tests
        and the tests without a link were not run
    * - ``python3 dv/regress.py --build large --seed 7 --jobs 2`` with
-       ``tb_large_smoke``, ``tb_acquisition_minus``, the ten other ``tb_rec``
+       ``tb_large_smoke``, ``tb_acquisition_minus``, the eleven other ``tb_rec``
        tests (the two ``_busy`` ones included) and ``tb_probe_rx_disable``,
        ``tb_probe_rx_disable_missing``, ``tb_probe_tset_inflight``,
        ``tb_probe_mode_ports``, ``tb_probe_port_rates``,
        ``tb_probe_slip_modes``, ``tb_probe_disable_busy``,
        ``tb_probe_commit_unlocked`` and ``tb_probe_bpsk_failures``, committed
        RTL
-     - 19 of 22 pass, in 17 to 83 s each. ``tb_probe_rx_disable``,
+     - 19 of 22 pass, in 18 to 82 s each. ``tb_probe_rx_disable``,
        ``tb_probe_rx_disable_missing`` and ``tb_probe_port_rates`` fail on the
        later lock (see the known issues). The other tests of the large build
        were not run on the committed RTL
