@@ -15,7 +15,11 @@ module cvt_cfc_checker (
     input logic        apply,
     input logic        acquire_start,
     input logic        acquired,
-    input logic [ 2:0] blocks_reg
+    input logic [ 2:0] blocks_reg,
+    input logic [ 2:0] hold_block,
+    input logic        take_transfer,
+    input logic        transfer_request,
+    input logic        m_transfer
 );
 
   wire active = !rst && enable;
@@ -49,16 +53,25 @@ module cvt_cfc_checker (
   else $error("cvt_cfc: frequency word out of range");
 
   // A restart clears the frequency word, which otherwise moves only with an
-  // applied block
+  // applied block or a transfer
   assert property (@(posedge clk) disable iff (!active) restart |=> (frequency_reg == '0))
   else $error("cvt_cfc: frequency word not cleared by a restart");
 
   assert property (@(posedge clk) disable iff (!active) (frequency_reg != $past(
       frequency_reg
   )) |-> $past(
-      apply || restart
+      apply || restart || take_transfer
   ))
   else $error("cvt_cfc: frequency word moved without an applied block");
+
+  // A transfer is taken with a sample, only while the word is held and the
+  // phase loop asks for one, and its flag leaves with that sample
+  assert property (@(posedge clk) disable iff (!active) take_transfer |-> s_valid && transfer_request &&
+                   (blocks_reg == hold_block))
+  else $error("cvt_cfc: transfer taken without a request");
+
+  assert property (@(posedge clk) disable iff (!active) m_valid |-> (m_transfer == $past(take_transfer, 4)))
+  else $error("cvt_cfc: transfer flag not with its sample");
 
   // The timing loop's gear restarts with the first applied acquisition block,
   // the phase loop's with the last
@@ -72,8 +85,8 @@ module cvt_cfc_checker (
   ))
   else $error("cvt_cfc: gear restart without a last acquisition block");
 
-  assert property (@(posedge clk) disable iff (!active) (blocks_reg <= 3'd4))
-  else $error("cvt_cfc: block count past the acquisition blocks");
+  assert property (@(posedge clk) disable iff (!active) (blocks_reg <= hold_block))
+  else $error("cvt_cfc: block count past the held state");
 
   assert property (@(posedge clk) disable iff (!active) !$isunknown(restart))
   else $error("cvt_cfc: unknown restart");
@@ -100,5 +113,9 @@ bind cvt_cfc cvt_cfc_checker u_cvt_cfc_checker (
     .apply        (apply),
     .acquire_start(acquire_start),
     .acquired     (acquired),
-    .blocks_reg   (blocks_reg)
+    .blocks_reg   (blocks_reg),
+    .hold_block   (HOLD_BLOCK),
+    .take_transfer(take_transfer),
+    .transfer_request(transfer_request),
+    .m_transfer   (m_transfer)
 );

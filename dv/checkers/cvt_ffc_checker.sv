@@ -11,7 +11,10 @@ module cvt_ffc_checker (
     input logic [31:0] step_reg,
     input logic [31:0] integral_reg,
     input logic [ 3:0] loop_reg,
-    input logic        hold
+    input logic        hold,
+    input logic        s_transfer,
+    input logic        transfer_request,
+    input logic [31:0] transfer_amount
 );
 
   wire active = !rst && enable;
@@ -43,6 +46,18 @@ module cvt_ffc_checker (
   assert property (@(posedge clk) disable iff (!active) hold |=> (integral_reg == '0))
   else $error("cvt_ffc: integrator moved while held");
 
+  // The amount offered to the coarse word stays put until the word takes it,
+  // and a sample carries a transfer only after one was offered
+  assert property (@(posedge clk) disable iff (!active) transfer_request && $past(transfer_request) |->
+                   $stable(transfer_amount))
+  else $error("cvt_ffc: transfer amount changed while offered");
+
+  assert property (@(posedge clk) disable iff (!active) s_valid && s_transfer |-> $past(transfer_request, 4))
+  else $error("cvt_ffc: transfer arrived without a request");
+
+  assert property (@(posedge clk) disable iff (!active) s_valid && s_transfer |=> !transfer_request)
+  else $error("cvt_ffc: request still offered after the transfer");
+
 endmodule
 
 bind cvt_ffc cvt_ffc_checker u_cvt_ffc_checker (
@@ -56,5 +71,8 @@ bind cvt_ffc cvt_ffc_checker u_cvt_ffc_checker (
     .step_reg    (step_reg),
     .integral_reg(integral_reg),
     .loop_reg    (loop_reg),
-    .hold        (hold)
+    .hold        (hold),
+    .s_transfer  (s_transfer),
+    .transfer_request(transfer_request),
+    .transfer_amount(transfer_amount)
 );

@@ -7,6 +7,7 @@
 `define CVT_DAC_W 12
 `define CVT_SAMPLE_W 16
 `define CVT_TAG_W 32
+`define CVT_PHASE_W 32
 `define CVT_CYCLES_PER_SAMPLE 15
 // Register stages from the converter pins to the units
 `define CVT_INPUT_DELAY 1
@@ -82,8 +83,8 @@
 `define CVT_DEF_MODE 32'h0001_1001
 `define CVT_DEF_AGC_GAIN 16'h2666
 `define CVT_DEF_CFC_GAIN 16'h0200
-`define CVT_DEF_FFC_KP 16'h2AA6
-`define CVT_DEF_FFC_KI 16'h6A43
+`define CVT_DEF_FFC_KP 16'h32A6
+`define CVT_DEF_FFC_KI 16'h7A43
 `define CVT_DEF_TIM_KP 16'h3C9B
 `define CVT_DEF_TIM_KI 16'h73EE
 

@@ -4,10 +4,11 @@
 // leaves at once; the derotated stream is also raised to the fourth power
 // (second for BPSK) and correlated at M symbol-spaced lags over blocks of 512
 // samples. A block whose correlation is too weak to hold a carrier line is
-// dropped, and from each other block the angle of the correlation gives the
-// residual frequency, of which the CFC gain (the first four blocks after
-// reset, a restart or a run of limited estimates) or a quarter of it (an
-// estimate limited to 1/4 % of the symbol rate) is added to the frequency word.
+// dropped. The angle of each other block moves the frequency word by the CFC
+// gain during acquisition, the first four applied blocks. After that the word
+// is held and changes only when the phase loop hands over its integrator in a
+// phase-continuous transfer; the estimates then only watch for an offset that
+// runs away, which sends the loop back to acquisition.
 
 module cvt_cfc #(
     parameter LAGS = 10
@@ -30,6 +31,10 @@ module cvt_cfc #(
     output wire [`CVT_SAMPLE_W-1:0] m_i,
     output wire [`CVT_SAMPLE_W-1:0] m_q,
     output wire [   `CVT_TAG_W-1:0] m_tag,
+    output wire                     m_transfer,
+
+    input wire                     transfer_request,
+    input wire [`CVT_PHASE_W-1:0]  transfer_amount,
 
     output reg  acquire_start,
     output reg  acquired,
@@ -38,7 +43,7 @@ module cvt_cfc #(
 
   localparam SAMPLE_W = `CVT_SAMPLE_W;
   localparam TAG_W = `CVT_TAG_W;
-  localparam PHASE_W = 32;
+  localparam PHASE_W = `CVT_PHASE_W;
   localparam PRODUCT_W = 28;
   localparam ACC_W = 32;
   localparam ANGLE_W = 16;
@@ -57,15 +62,15 @@ module cvt_cfc #(
   wire [10:0] gain_mantissa = gain[`CVT_GAIN_MANT];
   wire [4:0] gain_shift = gain[`CVT_GAIN_SHIFT];
 
-  // Acquisition takes the full gain for the first blocks after reset or a
-  // restart, and tracking a quarter of it, so that block noise jolts the phase
-  // loop less.
+  // Acquisition applies the CFC gain to the first blocks after reset or a
+  // restart, and then the word is held. Every block update is a frequency step
+  // for the phase loop, and at low SNR the phase loop's integrator follows the
+  // residual far more quietly than block estimates can.
   localparam ACQUIRE_BLOCKS = 4;
-  localparam TRACK_SHIFT = 2;
-  reg [2:0] blocks_reg;
-  wire tracking = blocks_reg == ACQUIRE_BLOCKS[2:0];
-  wire [5:0] shift_total = {1'b0, gain_shift} + (tracking ? TRACK_SHIFT[5:0] : 6'd0);
-  wire [4:0] effective_shift = shift_total[5] ? 5'd31 : shift_total[4:0];
+  localparam BLOCKS_W = 3;
+  localparam [BLOCKS_W-1:0] HOLD_BLOCK = ACQUIRE_BLOCKS;
+  reg [BLOCKS_W-1:0] blocks_reg;
+  wire holding = blocks_reg == HOLD_BLOCK;
 
   // NCO
   reg [PHASE_W-1:0] phase_reg;
@@ -221,8 +226,8 @@ module cvt_cfc #(
     end
   end
 
-  // In tracking an estimate is limited to 1/4 % of the symbol rate, which is
-  // A = 2 P (M + 1) / 1600 cycles, so that a wild block cannot jolt the phase loop.
+  // While the word is held, an estimate beyond 1/4 % of the symbol rate, which
+  // is A = 2 P (M + 1) / 1600 cycles, counts towards a return to acquisition.
   localparam integer LIMIT_FOURTH = (8 * (LAGS + 1) * 65536 + 800) / 1600;
   localparam integer LIMIT_SECOND = (4 * (LAGS + 1) * 65536 + 800) / 1600;
   wire signed [ANGLE_W-1:0] angle_signed = angle;
@@ -230,13 +235,7 @@ module cvt_cfc #(
 
   always @(posedge clk) begin
     if (angle_valid) begin
-      if (tracking && (angle_signed > angle_limit)) begin
-        angle_reg <= angle_limit;
-      end else if (tracking && (angle_signed < -angle_limit)) begin
-        angle_reg <= -angle_limit;
-      end else begin
-        angle_reg <= angle_signed;
-      end
+      angle_reg <= angle_signed;
     end
   end
 
@@ -270,26 +269,26 @@ module cvt_cfc #(
       scaled_reg <= product[SAMPLE_W+10:11];
     end
     if (update_reg[5]) begin
-      step_reg <= product_wide >>> effective_shift;
+      step_reg <= product_wide >>> gain_shift;
     end
   end
 
-  // Limited estimates in a row, all of one sign; eight send the loop back
+  // Estimates beyond the limit in a row, all of one sign; eight send the loop back
   localparam RUN_W = 3;
   localparam [RUN_W-1:0] RUN_LAST = 3'd7;
   reg over_reg;
   reg under_reg;
   reg [RUN_W-1:0] run_reg;
   reg run_negative_reg;
-  wire limited = over_reg || under_reg;
+  wire outside = over_reg || under_reg;
   wire same_sign = (run_reg != {RUN_W{1'b0}}) && (under_reg == run_negative_reg);
   wire reacquire = same_sign && (run_reg == RUN_LAST);
   wire apply = update_reg[6] && line_reg && !block_rst;
 
   always @(posedge clk) begin
     if (angle_valid) begin
-      over_reg  <= tracking && (angle_signed > angle_limit);
-      under_reg <= tracking && (angle_signed < -angle_limit);
+      over_reg  <= holding && (angle_signed > angle_limit);
+      under_reg <= holding && (angle_signed < -angle_limit);
     end
   end
 
@@ -298,7 +297,7 @@ module cvt_cfc #(
       run_reg          <= {RUN_W{1'b0}};
       run_negative_reg <= 1'b0;
     end else if (apply) begin
-      if (!limited || reacquire) begin
+      if (!outside || reacquire) begin
         run_reg <= {RUN_W{1'b0}};
       end else if (same_sign) begin
         run_reg <= run_reg + 1'b1;
@@ -309,21 +308,21 @@ module cvt_cfc #(
     end
   end
 
-  // A run of limited estimates means the offset has moved by more than the
-  // tracking gear can follow, so the loop goes back to acquisition.
+  // A run of estimates beyond the limit means the offset has moved away faster
+  // than the phase loop follows, so the loop goes back to acquisition.
   always @(posedge clk) begin
     if (block_rst) begin
-      blocks_reg <= 3'd0;
+      blocks_reg <= {BLOCKS_W{1'b0}};
     end else if (apply && reacquire) begin
-      blocks_reg <= 3'd0;
-    end else if (apply && !tracking) begin
+      blocks_reg <= {BLOCKS_W{1'b0}};
+    end else if (apply && !holding) begin
       blocks_reg <= blocks_reg + 1'b1;
     end
   end
 
   // The last block applied in acquisition starts the phase loop's gear, and
   // the phase loop's integrator is held at zero until then.
-  localparam [2:0] LAST_ACQUIRE_BLOCK = ACQUIRE_BLOCKS - 1;
+  localparam [BLOCKS_W-1:0] LAST_ACQUIRE_BLOCK = ACQUIRE_BLOCKS - 1;
 
   always @(posedge clk) begin
     if (block_rst) begin
@@ -339,18 +338,40 @@ module cvt_cfc #(
     if (block_rst) begin
       acquire_start <= 1'b0;
     end else begin
-      acquire_start <= apply && (blocks_reg == 3'd0);
+      acquire_start <= apply && (blocks_reg == {BLOCKS_W{1'b0}});
     end
   end
 
-  assign acquiring = !tracking;
+  assign acquiring = !holding;
+
+  // Transfer from the phase loop's integrator. The word takes it at a sample,
+  // from which the NCO runs on the new word one sample later, and the flag
+  // travels with that sample so that the phase loop takes the same amount off
+  // its step for the same sample. A transfer that would pass the word's limit
+  // is left pending, because saturating it would break the phase continuity.
+  wire signed [PHASE_W-1:0] transfer_signed = transfer_amount;
+  wire signed [PHASE_W:0] transfer_sum = {frequency_reg[PHASE_W-1], frequency_reg} +
+      {transfer_signed[PHASE_W-1], transfer_signed};
+  wire transfer_fits = (transfer_sum <= FREQUENCY_LIMIT) && (transfer_sum >= -FREQUENCY_LIMIT);
+  wire take_transfer = s_valid && holding && transfer_request && transfer_fits && !block_rst;
+  reg transfer_taken_reg;
+
+  always @(posedge clk) begin
+    if (local_rst) begin
+      transfer_taken_reg <= 1'b0;
+    end else if (s_valid) begin
+      transfer_taken_reg <= take_transfer;
+    end
+  end
 
   // A restart clears the frequency word as well, so that acquisition after a
   // loss or a new signal starts from zero as after reset.
   always @(posedge clk) begin
     if (block_rst) begin
       frequency_reg <= {PHASE_W{1'b0}};
-    end else if (apply) begin
+    end else if (take_transfer) begin
+      frequency_reg <= transfer_sum[PHASE_W-1:0];
+    end else if (apply && !holding) begin
       if (frequency_sum > FREQUENCY_LIMIT) begin
         frequency_reg <= FREQUENCY_LIMIT[PHASE_W-1:0];
       end else if (frequency_sum < -FREQUENCY_LIMIT) begin
@@ -365,5 +386,6 @@ module cvt_cfc #(
   assign m_i = y_i;
   assign m_q = y_q;
   assign m_tag = tag_reg;
+  assign m_transfer = transfer_taken_reg;
 
 endmodule

@@ -5,6 +5,9 @@
 // at once; the imaginary part of its fourth power (second for BPSK) is the
 // phase error, which a proportional-plus-integral filter turns into the next
 // phase step. The error of sample k reaches the derotator at sample k + 2.
+// When the integrator grows past a limit it is handed to the coarse word, and
+// the step of the sample that carries the hand-over is lowered by the same
+// amount, so the total phase runs on unbroken.
 
 module cvt_ffc (
     input wire clk,
@@ -21,16 +24,20 @@ module cvt_ffc (
     input wire [`CVT_SAMPLE_W-1:0] s_i,
     input wire [`CVT_SAMPLE_W-1:0] s_q,
     input wire [   `CVT_TAG_W-1:0] s_tag,
+    input wire                     s_transfer,
 
     output wire                     m_valid,
     output wire [`CVT_SAMPLE_W-1:0] m_i,
     output wire [`CVT_SAMPLE_W-1:0] m_q,
-    output wire [   `CVT_TAG_W-1:0] m_tag
+    output wire [   `CVT_TAG_W-1:0] m_tag,
+
+    output wire                    transfer_request,
+    output wire [`CVT_PHASE_W-1:0] transfer_amount
 );
 
   localparam SAMPLE_W = `CVT_SAMPLE_W;
   localparam TAG_W = `CVT_TAG_W;
-  localparam PHASE_W = 32;
+  localparam PHASE_W = `CVT_PHASE_W;
   localparam PRODUCT_W = 28;
   // Gain scaling: e_f = e / 2^13 and theta in 2^-32 cycle, so m e 2^(9-s)
   localparam GAIN_LEFT = 9;
@@ -180,6 +187,40 @@ module cvt_ffc (
   wire signed [PHASE_W:0] integral_sum = {increment_reg[PHASE_W-1], increment_reg} +
       {integral_reg[PHASE_W-1], integral_reg};
 
+  // Hand-over to the coarse word: 2^19 units is 1.2e-4 cycle per sample,
+  // 0.05 % of the symbol rate
+  localparam signed [PHASE_W-1:0] TRANSFER_LIMIT = 32'sh0008_0000;
+
+  reg transfer_request_reg;
+  reg transfer_pending_reg;
+  reg signed [PHASE_W-1:0] transfer_amount_reg;
+  wire integral_large = (integral_reg > TRANSFER_LIMIT) || (integral_reg < -TRANSFER_LIMIT);
+  wire signed [PHASE_W:0] integral_less = {integral_reg[PHASE_W-1], integral_reg} -
+      {transfer_amount_reg[PHASE_W-1], transfer_amount_reg};
+
+  always @(posedge clk) begin
+    if (local_rst) begin
+      transfer_request_reg <= 1'b0;
+      transfer_pending_reg <= 1'b0;
+      transfer_amount_reg  <= {PHASE_W{1'b0}};
+    end else begin
+      if (s_valid && s_transfer) begin
+        transfer_request_reg <= 1'b0;
+        transfer_pending_reg <= 1'b1;
+      end else if (hold) begin
+        transfer_request_reg <= 1'b0;
+      end else if (!transfer_request_reg && !transfer_pending_reg && integral_large) begin
+        transfer_request_reg <= 1'b1;
+        transfer_amount_reg  <= integral_reg;
+      end
+      if (loop_reg[0]) begin
+        transfer_pending_reg <= 1'b0;
+      end
+    end
+  end
+
+  // The amount leaves the integrator ahead of the sample's own update, so the
+  // step v(k) of the carrying sample is already lowered by it.
   always @(posedge clk) begin
     if (local_rst) begin
       step_reg     <= {PHASE_W{1'b0}};
@@ -190,6 +231,8 @@ module cvt_ffc (
       end
       if (hold) begin
         integral_reg <= {PHASE_W{1'b0}};
+      end else if (loop_reg[0] && transfer_pending_reg) begin
+        integral_reg <= clip(integral_less);
       end else if (loop_reg[3]) begin
         integral_reg <= clip(integral_sum);
       end
@@ -200,6 +243,8 @@ module cvt_ffc (
   assign m_i = y_i;
   assign m_q = y_q;
   assign m_tag = tag_reg;
+  assign transfer_request = transfer_request_reg;
+  assign transfer_amount = transfer_amount_reg;
 
   function signed [PHASE_W-1:0] saturate;
     input signed [WIDE_W-1:0] value;

@@ -98,6 +98,9 @@ module cvt_rx_port (
   wire                     acquire_start;
   wire                     acquired;
   wire                     acquiring;
+  wire                     cfc_transfer;
+  wire                     transfer_request;
+  wire [ `CVT_PHASE_W-1:0] transfer_amount;
 
   // The timing loop's gear also starts when the coarse loop first finds a
   // carrier line, because a weak new signal gives no signal step.
@@ -117,6 +120,10 @@ module cvt_rx_port (
       .m_i    (cfc_i),
       .m_q    (cfc_q),
       .m_tag  (cfc_tag),
+      .m_transfer(cfc_transfer),
+
+      .transfer_request(transfer_request),
+      .transfer_amount (transfer_amount),
 
       .acquire_start(acquire_start),
       .acquired     (acquired),
@@ -140,10 +147,14 @@ module cvt_rx_port (
       .s_i    (cfc_i),
       .s_q    (cfc_q),
       .s_tag  (cfc_tag),
+      .s_transfer(cfc_transfer),
       .m_valid(ffc_valid),
       .m_i    (ffc_i),
       .m_q    (ffc_q),
-      .m_tag  (ffc_tag)
+      .m_tag  (ffc_tag),
+
+      .transfer_request(transfer_request),
+      .transfer_amount (transfer_amount)
   );
 
   // Symbol timing

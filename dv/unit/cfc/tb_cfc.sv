@@ -27,6 +27,12 @@ module tb_cfc;
       .m_i    (m_i),
       .m_q    (m_q),
       .m_tag  (m_tag),
+      // verilator lint_off PINCONNECTEMPTY
+      .m_transfer(),
+      // verilator lint_on PINCONNECTEMPTY
+
+      .transfer_request(1'b0),
+      .transfer_amount (32'd0),
 
       .acquire_start(acquire_start),
       .acquired     (acquired),

@@ -21,10 +21,15 @@ module tb_ffc;
       .s_i    (s_i),
       .s_q    (s_q),
       .s_tag  (s_tag),
+      .s_transfer(1'b0),
       .m_valid(m_valid),
       .m_i    (m_i),
       .m_q    (m_q),
-      .m_tag  (m_tag)
+      .m_tag  (m_tag),
+      // verilator lint_off PINCONNECTEMPTY
+      .transfer_request(),
+      .transfer_amount ()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   `include "tb_tag_order.svh"

@@ -29,6 +29,9 @@ module tb_tim;
   wire acquire_start;
   wire acquired;
   wire acquiring;
+  wire cfc_transfer;
+  wire transfer_request;
+  wire [31:0] transfer_amount;
 
   cvt_cfc u_cfc (
       .clk    (clk),
@@ -44,6 +47,10 @@ module tb_tim;
       .m_i    (cfc_i),
       .m_q    (cfc_q),
       .m_tag  (cfc_tag),
+      .m_transfer(cfc_transfer),
+
+      .transfer_request(transfer_request),
+      .transfer_amount (transfer_amount),
 
       .acquire_start(acquire_start),
       .acquired     (acquired),
@@ -61,10 +68,14 @@ module tb_tim;
       .s_i    (cfc_i),
       .s_q    (cfc_q),
       .s_tag  (cfc_tag),
+      .s_transfer(cfc_transfer),
       .m_valid(ffc_valid),
       .m_i    (ffc_i),
       .m_q    (ffc_q),
-      .m_tag  (ffc_tag)
+      .m_tag  (ffc_tag),
+
+      .transfer_request(transfer_request),
+      .transfer_amount (transfer_amount)
   );
 
   cvt_tim dut (
