@@ -32,3 +32,13 @@ run-ffc_slip:
 	$(FFC_STIM) --out $(OUT)/ffc_slip --mod qpsk --symbols 4000 --ebn0 6 --phase 10 --foff 0.002 --slip-symbol 2500 --slip-deg 180 --seed $(SEED)
 	$(call sim,ffc_slip,dv/unit/ffc/ffc.f,tb_ffc,+mod=1)
 	$(FFC_CHECK) $(OUT)/ffc_slip --rms 6 --bias 2
+
+# Hand-over of the integrator to the coarse word under a Doppler ramp at 20 dB, against the same chain
+# without hand-overs: the total phase must not move at a transfer. The run stops before the chain
+# without hand-overs would see the ramp pass the coarse limit and return to acquisition.
+TESTS += ffc_transfer
+run-ffc_transfer:
+	$(FFC_STIM) --out $(OUT)/ffc_transfer --mod qpsk --symbols 3200 --ebn0 20 --phase 25 --foff 0.01 --ramp 1e-6 --seed $(SEED)
+	$(call sim,ffc_transfer,dv/unit/ffc/ffc_transfer.f,tb_ffc_transfer,+mod=1 +stim=$(OUT)/ffc_transfer/stim.hex)
+	$(call sim,ffc_transfer_plain,dv/unit/ffc/ffc_transfer.f,tb_ffc_transfer,+mod=1 +no_transfer +stim=$(OUT)/ffc_transfer/stim.hex)
+	$(PYTHON) dv/unit/ffc/check_transfer.py $(OUT)/ffc_transfer/total_phase.txt $(OUT)/ffc_transfer_plain/total_phase.txt --max-deg 1
