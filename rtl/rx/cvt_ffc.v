@@ -49,11 +49,15 @@ module cvt_ffc (
   wire [15:0] kp = cfg[`CVT_CFG_FFC_KP];
   wire [15:0] ki = cfg[`CVT_CFG_FFC_KI];
 
-  // Acquisition gear
+  // Acquisition gear, four times as wide for its first 1,024 samples, because
+  // the loop pulls in the residual that the coarse acquisition leaves, up to a
+  // few tenths of a percent of the symbol rate at low SNR
   wire [4:0] kp_shift;
   wire [4:0] ki_shift;
 
-  cvt_loop_gear u_gear (
+  cvt_loop_gear #(
+      .FIRST_WIDER(2)
+  ) u_gear (
       .clk     (clk),
       .rst     (local_rst),
       .restart (restart),

@@ -1,9 +1,12 @@
 // Acquisition gear shared by the phase and timing loops. For the first 4,096
-// input samples after reset or a restart the loop runs about twice as wide
-// (kp doubled, ki four times, same damping); the loop's integrator carries over,
-// so the change to the tracking gains is smooth.
+// input samples after reset or a restart the loop runs twice as wide (kp
+// doubled, ki four times, same damping), and for the first 1,024 of them
+// 2^FIRST_WIDER times as wide; the loop's integrator carries over, so each
+// change of gains is smooth.
 
-module cvt_loop_gear (
+module cvt_loop_gear #(
+    parameter FIRST_WIDER = 1
+) (
     input wire clk,
     input wire rst,
     input wire restart,
@@ -17,6 +20,7 @@ module cvt_loop_gear (
 
   localparam ACQUIRE_W = 12;
   localparam [ACQUIRE_W-1:0] ACQUIRE_LAST = {ACQUIRE_W{1'b1}};
+  localparam FIRST_W = 2;
 
   reg [ACQUIRE_W-1:0] acquire_count_reg;
   reg                 acquire_reg;
@@ -31,8 +35,15 @@ module cvt_loop_gear (
     end
   end
 
-  assign kp_shift = acquire_reg ? wider(kp_base, 5'd1) : kp_base;
-  assign ki_shift = acquire_reg ? wider(ki_base, 5'd2) : ki_base;
+  // The first quarter of the gear is the top two bits of the count at zero
+  localparam [4:0] FIRST_KP_OCTAVES = FIRST_WIDER;
+  localparam [4:0] FIRST_KI_OCTAVES = 2 * FIRST_WIDER;
+  wire first = acquire_count_reg[ACQUIRE_W-1-:FIRST_W] == {FIRST_W{1'b0}};
+  wire [4:0] kp_octaves = first ? FIRST_KP_OCTAVES : 5'd1;
+  wire [4:0] ki_octaves = first ? FIRST_KI_OCTAVES : 5'd2;
+
+  assign kp_shift = acquire_reg ? wider(kp_base, kp_octaves) : kp_base;
+  assign ki_shift = acquire_reg ? wider(ki_base, ki_octaves) : ki_base;
 
   function [4:0] wider;
     input [4:0] base;
