@@ -222,6 +222,20 @@ same speed whatever the input level (about 20 samples per time constant at
 the default mu). At the default mu a 20 dB step in either direction is back
 within 1 dB (averaged over 128 samples) in 200 samples.
 
+At the Eb/N0 where the code works the estimate of a single sample is mostly
+noise, and with a time constant of 20 samples the gain ripples by several
+percent within a symbol, which the matched filter turns into distortion of
+the pulse. ``dv/unit/ffc/bandwidth_study.py`` puts the cost at about 0.08 dB
+of rail SNR for OQPSK at 4.15 dB, against an AGC at mu / 8. We tried a settled
+gear at mu / 8, with the full mu while the short average of the signal-step
+detector lay outside 0.7 to 1.5 times the reference and for 128 samples after.
+In the top-level FER runs at 4.15 dB (``make sim BUILD=small TEST=fer
+EBN0=4.15 FRAMES=1000``) it cut the errors of the settled links, but the first
+good frame of a link came 5 to 30 frames later. In a trace of one such link
+the coarse word was acquired 0.25 to 0.43 % of the symbol rate off three times
+in a row, with a loss of lock after each. We did not find the cause, so the
+AGC keeps its single gear.
+
 Signal step
 ~~~~~~~~~~~
 

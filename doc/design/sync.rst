@@ -115,23 +115,49 @@ W follows a frequency-locked loop
 
 W saturates at +-2^28 (1/16 cycle per sample). The CFC gain ``g_cfc`` is the
 fraction of each block's estimate that is applied during acquisition, the first
-four applied blocks after reset or a restart. From the fifth applied block on
-the loop tracks with a quarter of it (the shift s grows by 2, up to 31), and
-each estimate is first limited to +-1/4 % of the symbol rate
-(``|A| <= 2 P (M + 1) / 1600`` cycles, 3,604 units for the fourth power and
-1,802 for the square). With g = 1 a single block removes the whole measured
-offset, and with g < 1 the loop averages over about ``(2 - g) / g`` blocks. In
-hardware ``W`` grows by ``((m (A*1489 >>> 11)) <<< (P==2)) >>> s``, where
-1489/2^14 stands for 1/(M+1) = 1/11 (0.03 % low).
+four applied blocks after reset, a restart or a return to acquisition. With
+g = 1 a single block removes the whole measured offset, and with g < 1 the loop
+averages over about ``(2 - g) / g`` blocks. In hardware ``W`` grows by
+``((m (A*1489 >>> 11)) <<< (P==2)) >>> s``, where 1489/2^14 stands for
+1/(M+1) = 1/11 (0.03 % low).
 
-We track with the smaller gain because every block update is a frequency step
-for the phase loop. A step of 0.13 % of the symbol rate swings the phase loop
-by about 25 degrees, which spoils a frame at 6 dB. At the default gain that is
-what an ordinary OQPSK block error of 0.26 % does during acquisition. In
-tracking, a quarter of the gain keeps ordinary errors to a few degrees, and the
-limit keeps the rare wild block (about one in 100 for QPSK and one in 40 for
-OQPSK reads more than 1 % off at 6 dB) from doing the same damage. The
-acquisition study below shows the effect.
+After the fourth block the word is held. From then on it moves only by
+transfers from the phase loop (see Hand-over from the phase loop), and the
+block estimates only watch for an offset that runs away (see Leaving and
+restarting acquisition). Every block update is a frequency step for the phase
+loop, and the estimator is noisy at the Eb/N0 where the code works. Its spread
+is about 0.26 % of the symbol rate for QPSK at 6 dB and about twice that at
+3.5 dB. An earlier revision went on tracking with a quarter of the gain and
+each estimate limited to 1/4 % of the symbol rate, and at 4 dB nearly every
+estimate reached the limit, so W walked by 0.031 % of the symbol rate at every
+block and each step shook the phase loop. The phase loop's integrator measures
+the same residual frequency far more quietly, because it works on every
+sample, so it carries the residual that acquisition leaves and any Doppler
+that follows. Its acquisition gear (4,096 samples from the end of the coarse
+acquisition) pulls that residual in.
+
+The top-level FER run at 4.15 dB (``make sim BUILD=small TEST=fer EBN0=4.15
+FRAMES=750``, OQPSK, ``SEED=7``) gave these frame errors after the first good
+frame, summed over its three links of 250 frames (745 frames counted), which
+see the same channel in every row:
+
+============================================================ ==============
+design                                                       frame errors
+============================================================ ==============
+tracking at a quarter of the gain, phase loop at 1 %         45
+the same, phase loop at 0.5 %                                156
+held after acquisition, phase loop at 0.5 %, no transfers    14
+eight more blocks at a quarter of the gain, then held,       20
+phase loop at 0.5 %, transfers
+held after acquisition, phase loop at 0.5 %, transfers       15
+============================================================ ==============
+
+The narrower phase loop alone makes things worse, because every block step
+then takes it longer to follow. Holding the word is what allows the narrower
+loop (see Fine frequency and phase). Most of the remaining errors fall in the
+first 25 frames after the first good frame of a link, while the phase loop
+is still in its acquisition gear or pulling in, and in short bursts of two or
+three frames.
 
 Carrier line test
 ~~~~~~~~~~~~~~~~~
@@ -177,17 +203,19 @@ noise block that passes can cost the whole acquisition.
 Leaving and restarting acquisition
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Tracking returns to acquisition when eight applied blocks in a row have been
-limited with the same sign. This happens when the offset has moved by more
-than the tracking gear follows (0.031 % of the symbol rate per block) without
-a loss of lock, which would restart acquisition anyway. It takes eight blocks
-to notice and four to acquire, where the tracking gear alone would take about
-32 blocks for a 1 % step. The count of eight keeps the rule quiet on a steady
-signal. With the open-loop spread of the ``cfc_offset`` test (OQPSK, 0.25 %)
-an estimate is limited with a probability of about 0.16 per sign at 6 dB,
-and eight in a row come about once in 1e6 blocks. At 3.5 dB (spread about
-0.7 % in the floating-point study) the probability is 0.36 and the rule fires
-about once in 1,800 blocks, where six in a row would fire once in 230.
+The held word returns to acquisition when eight applied blocks
+in a row have been limited with the same sign. In the held gear the block
+estimates see only what the phase loop has not yet handed over, which stays
+below 0.05 % of the symbol rate while the phase loop tracks, so a run of
+limited estimates means that the offset has moved away faster than the phase
+loop follows, without a loss of lock (which would restart acquisition
+anyway). It takes eight blocks to notice and four to acquire. The count of
+eight keeps the rule quiet on a steady signal. With the open-loop spread of
+the ``cfc_offset`` test (OQPSK, 0.25 %) an estimate is limited with a
+probability of about 0.16 per sign at 6 dB, and eight in a row come about
+once in 1e6 blocks. At 3.5 dB (spread about 0.7 % in the floating-point
+study) the probability is 0.36 and the rule fires about once in 1,800 blocks,
+where six in a row would fire once in 230.
 
 ``restart`` starts acquisition again at once. ``cvt_rx_port`` drives it with
 the AGC's ``signal_step`` (see filters.rst), which fires on a rise in input
@@ -205,8 +233,9 @@ cvt_cfc    W and the block count are cleared, the block in progress and any
 W is cleared because a restart means a new signal, whose offset need not be
 near the old one, and acquisition from zero covers +-2.27 % as after reset.
 
-Two outputs of ``cvt_cfc`` tell the phase loop about acquisition. ``acquiring`` is high while the coarse loop acquires (fewer than
-four blocks applied since reset, a restart or a return from tracking), and
+Two outputs of ``cvt_cfc`` tell the phase loop about acquisition.
+``acquiring`` is high while the coarse loop acquires (fewer than four blocks
+applied since reset, a restart or a return to acquisition), and
 ``acquired`` pulses for one cycle when the fourth block has been applied.
 ``cvt_rx_port`` routes ``acquiring`` to the ``hold`` input of ``cvt_ffc``,
 which holds the phase loop's integrator at zero, and ``acquired`` to the
@@ -228,6 +257,50 @@ ended, from where the loop pulls in only after many frames. With the hold the
 proportional path alone follows the phase during acquisition, and the
 integrator starts from zero when the residual is within the coarse loop's
 accuracy.
+
+Hand-over from the phase loop
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the held gear the integrator I of the phase loop carries the residual
+frequency, including any Doppler ramp. When ``|I|`` exceeds 2^19 units
+(1.2e-4 cycle per sample, 0.05 % of the symbol rate) the phase loop offers
+its value D to the coarse word, and the two units move D from one NCO to the
+other without a step in the total phase:
+
+======================== ========= ==========================================
+signal                   direction meaning
+======================== ========= ==========================================
+``transfer_request``     ffc->cfc  an amount is offered
+``transfer_amount``      ffc->cfc  D in 2^-32 cycle per sample, captured
+                                   when the offer is made and stable until
+                                   it is taken
+``m_transfer``           cfc->ffc  with ``m_valid``, the sample that took the
+(``s_transfer``)                   transfer
+======================== ========= ==========================================
+
+``cvt_cfc`` takes an offer with an input sample n, in the held gear only:
+W becomes W + D in the cycle of ``s_valid``. The NCO has already stepped from
+sample n to n + 1 with the old word, so the coarse phase grows by D from
+sample n + 2 on, by 2D from n + 3, and so on. Sample n leaves with
+``m_transfer`` high. When ``cvt_ffc`` receives it, it lowers I by D ahead of
+the loop update of sample n, so the step v(n), which takes the fine phase from
+sample n + 1 to n + 2, and every later step are lower by D. The sum of the two
+phases is the same for every sample as without the transfer, and only the
+split between the two NCOs moves. Because each NCO addresses its own 10-bit
+sine table, the derotated samples after a transfer differ by the table's
+quantization, at most two steps of 0.35 degrees. An offer that would take W
+past its limit is left pending, because a saturated transfer would break the
+continuity, and the phase loop withdraws its offer while ``hold`` is high.
+
+The test ``ffc_transfer`` runs the two units in a chain at 20 dB under a
+Doppler ramp of 1e-6 cycle per symbol squared, with and without transfers, and
+compares the total derotation phase of every sample. It must be equal up to
+three samples after the first transfer and stay within 1 degree afterwards
+(twice the table step with the peak of the loop's closed-loop response, about
+1.3). The run stops after 3,200 symbols, because later the chain without
+transfers sees the ramp pass the coarse limit and returns to acquisition,
+after which the two runs part. With ``SEED=7`` it gave 6 transfers and a
+largest difference of 0.15 degrees.
 
 Choice of M
 ~~~~~~~~~~~
@@ -273,6 +346,10 @@ S-curve slope with aligned rails was 30 % lower.
 
 Acquisition study
 ~~~~~~~~~~~~~~~~~
+
+The runs of this section were made on the earlier revision that went on
+tracking with a quarter of the CFC gain after acquisition, and with the phase
+loop at 1 % of the symbol rate. They have not been repeated on the held word.
 
 We ran the whole chain (``cvt_cfc``, ``cvt_ffc``, ``cvt_tim``) from reset at +-1 %
 offset, with phase and delay drawn from the seed, and counted from which frame
@@ -384,21 +461,67 @@ so the error of sample k reaches the derotator two samples later. The
 integrator I is the residual frequency in cycles per input sample. v and I are
 32-bit numbers in units of 2^-32 cycle and saturate at +-2^31.
 
-The default gains give a loop noise bandwidth of 1 % of the symbol rate
-(B_L T_s = 0.0025 per input sample) with a damping of 0.707 for QPSK at 6 dB:
-``kp`` = 0.02069 cycles per unit error (code 0x2AA6) and ``ki`` = 6.902e-5
-(code 0x6A43), from ``K1 = 2 pi kp Kd = 0.00664`` and ``K2 = 2 pi ki Kd = 2.2e-5``.
-The bandwidth scales with Kd, so it is 1.4 % at 8 dB, and BPSK runs about
-0.93 times as wide as QPSK.
+The default gains give a loop noise bandwidth of 0.5 % of the symbol rate
+(B_L T_s = 0.00125 per input sample) with a damping of 0.707 for QPSK at 6 dB:
+``kp`` = 0.01034 cycles per unit error (code 0x32A6) and ``ki`` = 1.726e-5
+(code 0x7A43), from ``K1 = 2 pi kp Kd = 0.00332`` and
+``K2 = 2 pi ki Kd = 5.5e-6``. The bandwidth scales with Kd, so it is 0.7 % at
+8 dB, and BPSK runs about 0.93 times as wide as QPSK.
+
+The phase jitter of the fourth-power detector at the code's working point
+sets this bandwidth. The floating-point study ``dv/unit/ffc/bandwidth_study.py``
+runs the loop alone on OQPSK at 4.15 dB (the AGC and matched filter of the
+chain model, ideal timing, 150 frames, seed 3) and compares the rail SNR at the
+symbol instants with that of an ideal derotation:
+
+========================= ============= =============
+loop bandwidth            phase RMS     rail SNR loss
+========================= ============= =============
+1 % of the symbol rate    7.3 degrees   0.25 dB
+0.5 %                     4.7 degrees   0.11 dB
+0.25 %                    2.9 degrees   0.04 dB
+========================= ============= =============
+
+A bandwidth of 1 % was the first default. The narrower loop follows less of
+a frequency ramp: the phase lags a ramp of r cycles per sample squared by
+``2 pi r / omega_n^2`` radians, 4.1 degrees for the ``ffc_lock`` ramp of
+1e-6 cycle per symbol squared where the first default lagged by 1.0 degree.
+Doppler rates of a satellite link are many orders of magnitude below that
+ramp. A quarter of the first bandwidth could not pull in the residual that
+acquisition leaves at 4 dB, and the top-level FER run lost whole links to
+slips with it.
 
 While ``hold`` is high the integrator is held at zero, so v = kp e_f (see
 Leaving and restarting acquisition). For the first 4,096 input samples after
-reset or a ``restart`` (about seven frames) the loop
-runs in an acquisition gear about twice as wide: the shift of kp is one less
-and that of ki two less (kp doubled, ki four times, the same damping), down to
-a shift of zero. The integrator carries over, so the change to the tracking
-gains is smooth. ``restart`` is the coarse unit's ``acquired``, so the gear
-starts again at the end of every acquisition of the coarse loop.
+reset or a ``restart`` (about seven frames) the loop runs in an acquisition
+gear. Its first 1,024 samples are four times as wide as tracking, 2 % of the
+symbol rate (the shift of kp two less and that of ki four less, kp times 4
+and ki times 16, the same damping), with a lock-in range of 0.21 % of the
+symbol rate. The rest of the gear is twice as wide (kp doubled, ki times 4).
+Shifts stop at zero. The integrator carries over, so each change of gains is
+smooth. ``restart`` is the coarse unit's ``acquired``, so the gear starts
+again at the end of every acquisition of the coarse loop, and its first part
+pulls in the residual that the held word carries. A second-order loop pulls
+in an offset of 0.4 % of the symbol rate in about 70 samples at 2 % and in
+about 4,000 at 1 %.
+
+The top-level runs below chose this gear (``SEED=7``). ``acq`` is ``make sim
+BUILD=large TEST=acq FOFF=0.01 SEEDS=60`` and counts trials with a good frame
+within eight frames, and ``FER`` is ``make sim BUILD=small TEST=fer EBN0=4.25
+FRAMES=2000``:
+
+=========================================== ============ ==============
+acquisition gear of the phase loop          acq          FER at 4.25 dB
+=========================================== ============ ==============
+twice as wide for 4,096 samples             53 of 60     0.014
+four times as wide for 4,096 samples        59 of 60     0.034
+four times for 1,024, then twice            59 of 60     0.012
+=========================================== ============ ==============
+
+With four times for the whole gear most errors fell in the frames of the gear
+itself, where the phase jitter of a 2 % loop spoils frames at 4 dB. With twice
+as wide the loop pulled the residual in slowly, slipping on the way, and the
+first good frame came late.
 
 The sample leaves 4 cycles after it arrives, as in ``cvt_cfc``.
 
@@ -638,8 +761,10 @@ m_i, m_q     out   16     output, Q1.15
 ============ ===== ====== =====================================================
 
 ``cvt_cfc`` also has the outputs ``acquire_start``, ``acquiring`` and
-``acquired``, and
-``cvt_ffc`` the input ``hold`` (see Leaving and restarting acquisition). In
+``acquired``, and ``cvt_ffc`` the input ``hold`` (see Leaving and restarting
+acquisition). The two carrier units are joined by ``transfer_request``,
+``transfer_amount`` and ``m_transfer``/``s_transfer`` (see Hand-over from the
+phase loop). In
 ``cvt_ffc`` and ``cvt_tim`` the ``restart`` input starts only the
 acquisition gear.
 
@@ -651,9 +776,9 @@ register      code    gain            meaning
 ============= ======= =============== =========================================
 CFC           0x0200  0.5             fraction of each block estimate applied
                                       in the first four blocks, a quarter of
-                                      the limited estimate afterwards
-FFC kp        0x2AA6  2.069e-2        cycles per unit phase error
-FFC ki        0x6A43  6.902e-5        cycles per sample per unit phase error
+                                      the limited estimate in the next eight
+FFC kp        0x32A6  1.034e-2        cycles per unit phase error
+FFC ki        0x7A43  1.726e-5        cycles per sample per unit phase error
 TIM kp        0x3C9B  8.995e-3        eta cycles per sample per unit error
 TIM ki        0x73EE  5.996e-5        the same, integral path
 ============= ======= =============== =========================================
@@ -731,13 +856,21 @@ case                             raw error rate   mean count   bound
 ================================ ================ ============ =======
 
 The bias of the closed frequency loop must stay inside the lock-in range of
-the phase loop in its tracking gear, so that the phase loop takes over the
-remaining offset without slipping cycles. With B_L T_s = 0.0025 and a damping
-of 0.707 the natural frequency is ``8 zeta B_L / (1 + 4 zeta^2) = 0.0047`` rad
-per sample and the lock-in range ``2 zeta omega_n = 0.0067`` rad per sample in
-the fourth-power phase, which is 0.106 % of the symbol rate on the carrier,
-and about twice that (0.21 %) in the acquisition gear.
-The loop test therefore allows a bias of 0.1 %. Its spread of 0.1 % and the
+the phase loop, so that the phase loop takes over the remaining offset without
+slipping cycles. With the first default bandwidth, B_L T_s = 0.0025 and a
+damping of 0.707, the natural frequency is ``8 zeta B_L / (1 + 4 zeta^2) =
+0.0047`` rad per sample and the lock-in range ``2 zeta omega_n = 0.0067`` rad
+per sample in the fourth-power phase, which is 0.106 % of the symbol rate on
+the carrier. The loop test therefore allows a bias of 0.1 %. Today's tracking
+gear is half as wide (lock-in 0.053 %), and its acquisition gear, which starts
+when the coarse word is held, has 0.21 %. The word is now held from the
+fifth applied block, so over blocks 7 to 40 the test sees a single held word,
+whose error the phase loop's integrator carries in the chain. With the CFC
+gain of 0.5 that error is about 0.58 times the spread of one block estimate,
+0.15 % for QPSK at 6 dB, which the test's spread bound no longer measures and
+its bias bound of 0.1 % does not always meet. What the chain needs is a held
+word inside the lock-in range of the phase loop's acquisition gear, 0.21 %.
+The bound is left at 0.1 % until that change is agreed. Its spread of 0.1 % and the
 open-loop and phase-loop bounds are the first values chosen for these tests,
 at a time when the stimulus took Eb/N0 per coded bit (1.65 dB easier than
 today). The QPSK open-loop spread now exceeds its bound (see Known limits and
@@ -759,10 +892,13 @@ measurement         result
 open-loop estimate  QPSK +1 %: bias -0.000 %, spread 0.233 %, which fails the bound; the
                     test stops there. Before the bounds were restored: QPSK -1 %: 0.034 %,
                     0.258 %. BPSK: 0.030 %, 0.062 %. OQPSK -1 %: -0.111 %, 0.254 %
-closed loop         QPSK +1 %: bias -0.078 %, spread 0.029 %. QPSK -1 %: 0.003 %, 0.053 %.
-                    OQPSK -1 %: -0.037 %, 0.057 %
-phase loop          QPSK RMS 4.3 to 5.6 degrees, OQPSK 5.0, BPSK 4.1, mean within 1.9
-                    degrees, span at most 31.7 degrees, also across the 180 degree step
+closed loop         held word: QPSK +1 %: bias -0.081 %, spread 0 %. QPSK -1 %: 0.140 %,
+                    which fails the bound; the test stops there
+phase loop          static cases: QPSK RMS 2.9 to 4.0 degrees, OQPSK 3.7, BPSK 2.9,
+                    mean within 1.0 degree, span at most 22.8 degrees, also across the
+                    180 degree step (2.9 degrees). Ramp: mean 5.07 degrees, which fails
+                    the bound
+hand-over           6 transfers, total phase equal at the first, within 0.15 degrees after
 timing lock, 12 dB  no decision errors, bias within 0.44 %, RMS 0.85 to 1.28 % of a symbol
 timestamps, 8 dB    QPSK F = 1, +200 ppm: bias 0.011 %, RMS 1.52 %, 24 errors. QPSK F = 4,
                     -200 ppm: 0.047 %, 1.44 %, 13. OQPSK at 0 degrees: 0.42 %, 1.53 %, 18.
@@ -785,6 +921,16 @@ restored, and those runs have not been repeated.
 Known limits
 ------------
 
+* The phase loop at 0.5 % of the symbol rate lags a frequency ramp of r cycles
+  per sample squared by ``2 pi r / omega_n^2`` radians, 4.1 degrees at the
+  ``ffc_lock`` ramp. A link whose Doppler rate comes near that ramp needs the
+  wider gains of the first default (FFC 0x6A43_2AA6), which cost about 0.15 dB
+  at the code's working point.
+* The word held after acquisition carries the error of four block estimates
+  (about 0.58 times the spread of one, 0.3 % of the symbol rate for OQPSK at
+  4 dB). The phase loop's acquisition gear pulls it in, and at 4 dB this often
+  takes a few slips, so the first frames after the first good frame of a link
+  fail more often than later ones.
 * The estimator has rare wild blocks at 6 dB (one in about 100 for QPSK and one
   in 40 for OQPSK more than 1 % off). During the four acquisition blocks such a
   block is applied at half its size and can cost a frame.

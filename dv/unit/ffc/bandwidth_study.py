@@ -15,6 +15,9 @@ import cvt_model  # noqa: E402
 
 SETTLED = 20000
 PHASE = 0.6
+# Gains of a loop bandwidth of 1 % of the symbol rate (QPSK at 6 dB), scaled down from there
+WIDE_KP = 0x2AA6
+WIDE_KI = 0x6A43
 
 
 def rail_snr_db(y, reference, quadrature_delay):
@@ -46,12 +49,12 @@ def main():
     fronts = {"AGC mu": cvt_chain.design_matched_filter(cvt_chain.agc(rx * level)),
               "AGC mu/8": cvt_chain.design_matched_filter(cvt_chain.agc(rx * level, mu=0.1 / 8))}
     ideal = rail_snr_db(fronts["AGC mu"] * np.exp(-1j * PHASE), reference, 2)
-    gains = cvt_chain.DEFAULT_GAINS
+    kp, ki = cvt_chain.gain_code(WIDE_KP), cvt_chain.gain_code(WIDE_KI)
     print(f"OQPSK {args.ebn0} dB, {args.frames} frames: ideal derotation after the AGC (mu) {ideal:.3f} dB")
     print(f"{'loop bandwidth':>16} {'AGC':>9} {'phase RMS':>10} {'rail SNR loss':>14}")
     for width, scale in (("1 %", 1), ("0.5 %", 2), ("0.25 %", 4)):
         for name, x in fronts.items():
-            loop = cvt_chain.PhaseLoop(mod, gains["ffc_kp"] / scale, gains["ffc_ki"] / scale ** 2)
+            loop = cvt_chain.PhaseLoop(mod, kp / scale, ki / scale ** 2)
             y = loop.run(x)
             turn = np.angle(np.mean(y[SETTLED:] / x[SETTLED:]))
             y = y * np.exp(1j * (np.pi / 2) * np.round((-turn - PHASE) / (np.pi / 2)))
