@@ -908,6 +908,30 @@ acquisition, 6 dB   QPSK: bias -0.23 %, RMS 1.75 %, 45 wrong decisions. OQPSK: -
 interpolator        worst error 18.7 LSB
 =================== ======================================================================
 
+The top-level runs of the held word and the current gains (``SEED=7``) gave:
+
+================================ ===========================================
+run                              result
+================================ ===========================================
+FER, small build                 1e-2 at 4.27 dB, model 3.86 dB, gap 0.40 dB
+FER, large build                 1e-2 at 4.31 dB, gap 0.45 dB
+acquisition at +1 %, 6 dB        191 of 200 trials within eight frames
+acquisition at -1 %, 6 dB        190 of 200 trials within eight frames
+================================ ===========================================
+
+The small build's FER comes from ``make sim BUILD=small TEST=fer
+EBN0=4.25:0.25:4.5 FRAMES=2000`` (0.011 and 0.0030) with ``EBN0=3.75:0.25:4.0
+FRAMES=1000`` (0.051 and 0.015), the two results merged with
+``dv/tb/fer_table.py``. The large build's is ``make sim BUILD=large TEST=fer
+EBN0=4.25:0.25:4.5 FRAMES=2000`` (0.0195 and 0.0010), against the same model
+crossing. The acquisition runs are ``make sim BUILD=large TEST=acq
+FOFF=<offset> SEEDS=200``. Both FER gaps miss the 0.3 dB of the
+specification. Of the 39 errors of the large build at 4.25 dB, 29 fell in one
+link of eight, whose first good frame came while the phase loop was still
+pulling in, and which then lost lock and acquired again. Without that link
+the rate was 0.006. The range and throughput runs were not repeated on this
+design.
+
 Each unit was also synthesized alone for the ASAP7 slow corner with the
 project's constraints, and each met the 1,666 ps clock by the layout estimate
 (``cvt_cfc`` 11,258 cells, ``cvt_ffc`` 4,558, ``cvt_tim`` 5,317). Place and
