@@ -300,7 +300,7 @@ three samples after the first transfer and stay within 1 degree afterwards
 1.3). The run stops after 3,200 symbols, because later the chain without
 transfers sees the ramp pass the coarse limit and returns to acquisition,
 after which the two runs part. With ``SEED=7`` it gave 6 transfers and a
-largest difference of 0.15 degrees.
+largest difference of 0.11 degrees.
 
 Choice of M
 ~~~~~~~~~~~
@@ -892,19 +892,19 @@ measurement         result
 open-loop estimate  QPSK +1 %: bias -0.000 %, spread 0.233 %, which fails the bound; the
                     test stops there. Before the bounds were restored: QPSK -1 %: 0.034 %,
                     0.258 %. BPSK: 0.030 %, 0.062 %. OQPSK -1 %: -0.111 %, 0.254 %
-closed loop         held word: QPSK +1 %: bias -0.081 %, spread 0 %. QPSK -1 %: 0.140 %,
-                    which fails the bound; the test stops there
+closed loop         held word: QPSK +1 %: bias -0.081 %, spread 0 %. QPSK -1 %: 0.140 %
+                    and OQPSK -1 %: 0.122 %, which fail the bound
 phase loop          static cases: QPSK RMS 2.9 to 4.0 degrees, OQPSK 3.7, BPSK 2.9,
                     mean within 1.0 degree, span at most 22.8 degrees, also across the
-                    180 degree step (2.9 degrees). Ramp: mean 5.07 degrees, which fails
+                    180 degree step (2.9 degrees). Ramp: mean 5.08 degrees, which fails
                     the bound
-hand-over           6 transfers, total phase equal at the first, within 0.15 degrees after
-timing lock, 12 dB  no decision errors, bias within 0.44 %, RMS 0.85 to 1.28 % of a symbol
-timestamps, 8 dB    QPSK F = 1, +200 ppm: bias 0.011 %, RMS 1.52 %, 24 errors. QPSK F = 4,
-                    -200 ppm: 0.047 %, 1.44 %, 13. OQPSK at 0 degrees: 0.42 %, 1.53 %, 18.
-                    OQPSK at 90 degrees: 0.40 %, 1.58 %, 17
-acquisition, 6 dB   QPSK: bias -0.23 %, RMS 1.75 %, 45 wrong decisions. OQPSK: -0.46 %,
-                    2.19 %, 48
+hand-over           6 transfers, total phase equal at the first, within 0.11 degrees after
+timing lock, 12 dB  no decision errors, bias within 0.41 %, RMS 0.77 to 1.29 % of a symbol
+timestamps, 8 dB    QPSK F = 1, +200 ppm: bias 0.057 %, RMS 1.51 %, 20 errors. QPSK F = 4,
+                    -200 ppm: 0.009 %, 1.41 %, 13. OQPSK at 0 degrees: 0.37 %, 1.46 %, 18.
+                    OQPSK at 90 degrees: 0.38 %, 1.53 %, 15
+acquisition, 6 dB   QPSK: bias -0.02 %, RMS 1.80 %, 45 wrong decisions. OQPSK: -0.75 %,
+                    2.20 %, 46
 interpolator        worst error 18.7 LSB
 =================== ======================================================================
 
