@@ -3,6 +3,8 @@
 
 import argparse
 import concurrent.futures
+import json
+import os
 import pathlib
 import subprocess
 import sys
@@ -10,7 +12,10 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[1]
 KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
+TEST_TIMES = ROOT / "dv" / "test_times.txt"
 TEST_TIMEOUT_S = 1200
+# A test never timed is taken to be as long as this, so that it starts among the long ones
+UNTIMED_S = 60.0
 
 
 def known_issues():
@@ -24,6 +29,35 @@ def known_issues():
             name, _, reason = line.partition(" ")
             issues[name] = reason.strip()
     return issues
+
+
+def test_times(build, out):
+    """Seconds of each test, from this output folder's last run or else from dv/test_times.txt."""
+    times = {}
+    if TEST_TIMES.exists():
+        for line in TEST_TIMES.read_text().splitlines():
+            fields = line.split()
+            if len(fields) == 3 and not line.startswith("#") and fields[0] == build:
+                times[fields[1]] = float(fields[2])
+    try:
+        times.update(json.loads((pathlib.Path(out) / "durations.json").read_text()))
+    except (OSError, ValueError):
+        pass
+    return times
+
+
+def save_times(build, seconds):
+    """Writes the times of this run into dv/test_times.txt, keeping those of tests not run."""
+    header = ["# Seconds of each test of make test, written by dv/regress.py --save-times from its "
+              "last run; the regression starts the slowest first"]
+    kept = []
+    if TEST_TIMES.exists():
+        kept = [line for line in TEST_TIMES.read_text().splitlines()
+                if line.strip() and not line.startswith("#")
+                and not (line.split()[0] == build and line.split()[1] in seconds)]
+    kept += [f"{build} {name} {value:.1f}" for name, value in seconds.items()]
+    kept.sort(key=lambda line: (line.split()[0], line.split()[1]))
+    TEST_TIMES.write_text("\n".join(header + kept) + "\n")
 
 
 def list_tests(build):
@@ -59,18 +93,28 @@ def main():
     parser.add_argument("--build", default="small")
     parser.add_argument("--seed", default="7")
     parser.add_argument("--out", default=None)
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--save-times", action="store_true",
+                        help="write this run's times into dv/test_times.txt")
     parser.add_argument("tests", nargs="*")
     args = parser.parse_args()
     if args.out is None:
         args.out = f"build/{args.build}"
     args.out = str((ROOT / args.out).resolve())
 
+    start = time.monotonic()
     names = args.tests or list_tests(args.build)
     issues = known_issues()
+    times = test_times(args.build, args.out)
+    # Slowest first, so that no long test starts while the others run out
+    names.sort(key=lambda name: -times.get(name, UNTIMED_S))
+    seconds_of = {}
     passed, failed, known = [], [], []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for name, ok, seconds, text in pool.map(lambda n: run_test(n, args), names):
+        futures = [pool.submit(run_test, name, args) for name in names]
+        for future in concurrent.futures.as_completed(futures):
+            name, ok, seconds, text = future.result()
+            seconds_of[name] = seconds
             if ok:
                 note = "  (listed as a known issue; it now passes)" if name in issues else ""
                 print(f"PASS  {name:32s} {seconds:7.1f} s{note}", flush=True)
@@ -83,10 +127,20 @@ def main():
                 print("      " + "\n      ".join(text.strip().splitlines()[-15:]), flush=True)
                 failed.append(name)
 
+    durations = pathlib.Path(args.out) / "durations.json"
+    try:
+        recorded = json.loads(durations.read_text())
+    except (OSError, ValueError):
+        recorded = {}
+    recorded.update(seconds_of)
+    durations.write_text(json.dumps(recorded, indent=1, sort_keys=True))
+    if args.save_times:
+        save_times(args.build, dict(sorted(seconds_of.items())))
     if known:
         print(f"known issues: {len(known)} tests failed as listed in dv/known_issues.txt: "
               + ", ".join(known))
-    print(f"{len(passed)} passed, {len(failed)} failed")
+    print(f"{len(passed)} passed, {len(failed)} failed, {time.monotonic() - start:.0f} s with "
+          f"{args.jobs} jobs")
     sys.exit(1 if failed else 0)
 
 
