@@ -3,7 +3,12 @@
 COV_OUT ?= build/cov
 COV_BUILDS ?= small large
 
-.PHONY: coverage
+.PHONY: coverage release-regress
 
+# Every test of make test but those of dv/cov/left_out.txt
 coverage:
 	$(PYTHON) dv/cov/run_cov.py --builds $(COV_BUILDS) --seed $(SEED) --jobs $(JOBS) --out $(COV_OUT) $(COV_TESTS)
+
+# Every test of make test under coverage, the tests left out of CI included
+release-regress:
+	$(PYTHON) dv/cov/run_cov.py --all --builds $(COV_BUILDS) --seed $(SEED) --jobs $(JOBS) --out build/release

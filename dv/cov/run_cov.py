@@ -18,6 +18,8 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 SCRIPT = pathlib.Path(__file__).resolve()
 EXCLUSIONS = ROOT / "dv" / "cov" / "exclusions.txt"
 COVER_POINTS = ROOT / "dv" / "cov" / "cover_points.txt"
+LEFT_OUT = ROOT / "dv" / "cov" / "left_out.txt"
+TIMES = ROOT / "dv" / "cov" / "times.txt"
 # The project's known issues, and the tests that fail only in Verilator
 KNOWN_ISSUES = [ROOT / "dv" / "known_issues.txt", ROOT / "dv" / "cov" / "known_issues.txt"]
 FILELIST = ROOT / "rtl" / "cvt.f"
@@ -277,6 +279,25 @@ def simulation_cpu(text):
     return float(match.group(1)) if match else None
 
 
+# Times of the last run, to start the longest work first
+
+def committed_times():
+    times = {}
+    if TIMES.exists():
+        for line in TIMES.read_text().splitlines():
+            fields = line.split()
+            if len(fields) >= 3 and not line.startswith("#"):
+                times[" ".join(fields[:-1])] = float(fields[-1])
+    return times
+
+
+def save_times(durations):
+    lines = ["# Seconds of each testbench build and test of the coverage run, written by "
+             "dv/cov/run_cov.py --save-times from its last run; only the order of work depends on them"]
+    lines += [f"{key} {value:.0f}" for key, value in sorted(durations.items())]
+    TIMES.write_text("\n".join(lines) + "\n")
+
+
 # Tests
 
 def known_issues():
@@ -392,6 +413,23 @@ def read_cover_points():
     return points
 
 
+def read_left_out(builds):
+    """Tests of make test that the coverage run leaves out, per build, each with its reason."""
+    left_out = {}
+    for number, line in enumerate(LEFT_OUT.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        parts = [part.strip() for part in line.split("|")]
+        if len(parts) != 3 or parts[0] not in ("small", "large", "both") or not parts[1] or not parts[2]:
+            raise PlanError(f"{LEFT_OUT.name}:{number}: expected 'small, large or both | test | reason'")
+        for build in (("small", "large") if parts[0] == "both" else (parts[0],)):
+            if (build, parts[1]) in left_out:
+                raise PlanError(f"{LEFT_OUT.name}:{number}: {build} {parts[1]} is listed twice")
+            left_out[(build, parts[1])] = {"reason": parts[2], "where": f"{LEFT_OUT.name}:{number}",
+                                           "known": build in builds}
+    return left_out
+
+
 def excluded_by(rules, fields):
     for rule in rules:
         if not fnmatch.fnmatch(fields["f"], rule["pattern"]):
@@ -450,7 +488,7 @@ def figure(hit, total):
     return f"{hit:5d}/{total:<5d} {value:5.1f}%" if value is not None else f"{'':5s} {'no points':>12s}"
 
 
-def report(tests, design, user, rules, cover_points, models, args, seconds):
+def report(tests, skipped, design, user, rules, cover_points, models, args, seconds):
     """Returns the summary's lines and the reasons for which the run fails."""
     lines = []
     failures = []
@@ -513,6 +551,9 @@ def report(tests, design, user, rules, cover_points, models, args, seconds):
                             f"in the data ({point['where']})")
         else:
             lines.append(f"  {point['point']}: {hit}/{len(bins)} bins hit")
+            if hit < len(bins):
+                failures.append(f"cover point '{point['point']}' has {len(bins) - hit} of its "
+                                f"{len(bins)} bins missed")
         for name in bins:
             lines.append(f"    {'hit   ' if counts[name] else 'MISSED'} {name:56s} {counts[name]}")
     lines.append("")
@@ -554,6 +595,11 @@ def report(tests, design, user, rules, cover_points, models, args, seconds):
         ("check", "failed a check after simulation"), ("known", "failed as known issues"),
         ("none", "run no simulation (not counted)"))))
     lines.append("")
+    if skipped:
+        lines.append(f"Left out of this run ({LEFT_OUT.name}, run all with --all):")
+        for test in skipped:
+            lines.append(f"  {test['build']:5s} {test['name']:28s} {test['reason']}")
+        lines.append("")
     lines.append("Slowest tests and testbench builds:")
     timed = sorted((test for test in tests if test.get("seconds")), key=lambda test: -test["seconds"])
     for test in timed[:12]:
@@ -573,9 +619,11 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--builds", nargs="+", default=["small", "large"])
     parser.add_argument("--seed", default="7")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--out", default="build/cov")
     parser.add_argument("--timeout", type=int, default=SIM_TIMEOUT_S)
+    parser.add_argument("--all", action="store_true", help="also run the tests of left_out.txt")
+    parser.add_argument("--save-times", action="store_true", help="write this run's times into times.txt")
     parser.add_argument("tests", nargs="*")
     if len(sys.argv) > 1 and sys.argv[1] == "sim":
         sim_parser = argparse.ArgumentParser()
@@ -594,11 +642,20 @@ def main():
     try:
         rules = read_exclusions()
         cover_points = read_cover_points()
+        left_out = read_left_out(args.builds)
         tests = []
+        skipped = []
         for build in args.builds:
             names = list_tests(build)
+            for (where, name), entry in left_out.items():
+                if where == build and name not in names:
+                    raise PlanError(f"{entry['where']}: {name} is not a test of the {build} build")
             if args.tests:
                 names = [name for name in names if name in args.tests]
+            elif not args.all:
+                skipped += [{"name": name, "build": build, "reason": left_out[(build, name)]["reason"]}
+                            for name in names if (build, name) in left_out]
+                names = [name for name in names if (build, name) not in left_out]
             tests += [{"name": name, "build": build} for name in names]
         if not tests:
             raise PlanError("no tests selected")
@@ -664,10 +721,11 @@ def main():
                             + (f" ({test['reason']})" if test["reason"] else ""))
 
     durations_path = out / "durations.json"
+    durations = committed_times()
     try:
-        durations = json.loads(durations_path.read_text())
+        durations.update(json.loads(durations_path.read_text()))
     except (OSError, ValueError):
-        durations = {}
+        pass
 
     def test_estimate(test):
         key = f"test {test['build']} {test['name']}"
@@ -748,6 +806,8 @@ def main():
                     future.result()
                     durations[f"test {item['build']} {item['name']}"] = item["seconds"]
     durations_path.write_text(json.dumps(durations, indent=1, sort_keys=True))
+    if args.save_times:
+        save_times(durations)
     if waiting:
         sys.exit(f"coverage: {len(waiting)} tests were never started")
 
@@ -770,7 +830,7 @@ def main():
         detail = getattr(error, "stderr", "") or ""
         sys.exit(f"coverage: {error} {detail}")
 
-    lines, failures = report(tests, design, user, rules, cover_points, models, args,
+    lines, failures = report(tests, skipped, design, user, rules, cover_points, models, args,
                              time.monotonic() - start)
     failures += [f"incomplete denominator: {problem}" for problem in problems]
     if failed:
