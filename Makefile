@@ -5,6 +5,8 @@ SEED ?= 7
 OUT ?= build/$(BUILD)
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
+# --save-times records each test's time for the order of later runs
+REGRESS_OPTIONS ?=
 
 ifeq ($(BUILD),large)
 NUM_PORTS := 4
@@ -36,7 +38,7 @@ include $(wildcard dv/formal/*/formal.mk)
 all: lint elab test
 
 test:
-	$(PYTHON) dv/regress.py --build $(BUILD) --seed $(SEED) --out $(OUT) --jobs $(JOBS)
+	$(PYTHON) dv/regress.py --build $(BUILD) --seed $(SEED) --out $(OUT) --jobs $(JOBS) $(REGRESS_OPTIONS)
 
 list-tests:
 	@echo $(TESTS) $(TESTS_$(BUILD))
