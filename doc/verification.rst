@@ -993,9 +993,11 @@ Coverage
 ~~~~~~~~
 
 We measure line and branch coverage of the RTL in Verilator, because the
-project's simulator counts none. ``make coverage`` runs every test that ``make
-test`` runs, on both builds, through the test's own recipe. Only the simulation
-step is replaced. The testbench is built once in Verilator for each file list,
+project's simulator counts none. ``make coverage`` runs the tests of ``make
+test`` on both builds, through each test's own recipe, but for the tests listed
+in ``dv/cov/left_out.txt`` (see Tests left out below). ``make release-regress``
+runs every test, those included, into ``build/release``. Only the simulation
+step of a recipe is replaced. The testbench is built once in Verilator for each file list,
 top and parameter set, with ``--timing --assert --coverage-line
 --coverage-user``, and run with the test's plusargs and
 ``+verilator+seed+$(SEED)``. Stimulus generators and the Python checks of a
@@ -1020,9 +1022,11 @@ processor time with the runtime and 4 s without).
 Ready work starts longest path first. A build is ranked by its own time plus
 that of its longest test, or of all its tests spread over ``JOBS`` cores when
 that is more, and a test by its own time. The times come from
-``durations.json`` of the previous run in the same output folder. Before any
-run, fixed first estimates start the top-level testbench's builds first and its
-tests ahead of the unit builds. A test starts as soon as all its models are
+``durations.json`` of the previous run in the same output folder, or else
+from ``dv/cov/times.txt`` when one is committed.
+Work that neither has timed gets fixed first estimates, which start the
+top-level testbench's builds first and its tests ahead of the unit builds. The
+times decide only the order of work. A test starts as soon as all its models are
 built. New tests join through ``make list-tests`` with no change to the
 coverage scripts.
 
@@ -1063,6 +1067,46 @@ so the launch cover point keeps all its bins.
    make coverage                      # both builds, seed 7
    make coverage COV_BUILDS=small     # one build
    make coverage COV_TESTS="dec_random tb_smoke"
+   make release-regress               # every test, none left out
+
+Tests left out
+^^^^^^^^^^^^^^
+
+The regression runs every test in the simulator on both builds, so the
+coverage run needs only the tests that reach the figures and every bin of the
+cover points. Each test it leaves out has a line in ``dv/cov/left_out.txt``
+with its reason. A line that names a test which its build no longer has stops
+the run, and a new test of ``make test`` joins the coverage run unless it is
+listed there.
+
+================================ ===================================================
+left out                         why
+================================ ===================================================
+launch sweeps and                16 to 23 minutes each in Verilator even when cut to
+``tb_tx_launch``                 F = 4. The loopbacks send every modulation at every
+                                 F, and the launch-limit, lead and refusal tests
+                                 place launches on the same gate
+acquisition and FER runs         many trials of what every loopback does once, and
+                                 ``tb_fer_short`` is a known issue
+known issues                     the expensive tests that fail in the simulator
+                                 (``tb_probe_silent_slots``, ``tb_rec_slip_last_frame``,
+                                 ``tb_zero_payload``, and in the large build
+                                 ``tb_probe_evm`` and ``tb_rec_freq_far_busy``),
+                                 whose points would not count
+one port's rules, large build    the recovery tests, their busy forms,
+                                 ``tb_throughput`` and the probes that drive one
+                                 port or the shared time base and bus, which run
+                                 through the same RTL in the small build
+================================ ===================================================
+
+Every unit test runs in both builds, so the decoder, the encoder queue and the
+register file are also covered at four ports and sixteen lanes. In the large
+build the coverage run keeps the tests in which the ports meet:
+``tb_large_smoke``, ``tb_ports_finish_stall``, ``tb_probe_regs``,
+``tb_probe_tset_ports``, ``tb_probe_tx_packets``, ``tb_probe_reset_traffic``,
+``tb_probe_hostdrop_ports``, ``tb_probe_encoder_race``, ``tb_probe_mode_ports``,
+``tb_probe_port_rates``, ``tb_probe_disable_busy`` and
+``tb_probe_port_iterations``.
 
 What counts
 ^^^^^^^^^^^
@@ -1105,7 +1149,9 @@ Pass and fail
 The run fails when a testbench does not build in Verilator, when a test fails
 in Verilator, when a data file or a line of the exclusion or cover-point lists
 cannot be read, when a cover point of the test plan is missing from the data,
-or when lines or branches are below 90%. A test listed in
+when a bin of one of them is missed, or when lines or branches are below 90%.
+A line of ``dv/cov/left_out.txt`` that cannot be read or names a test that its
+build does not have stops the run too. A test listed in
 ``dv/known_issues.txt`` that fails is reported as known and does not fail the
 run, and so is a test listed in ``dv/cov/known_issues.txt``, which holds the
 tests that fail in Verilator only, each with its reason. A testbench that does
@@ -1138,7 +1184,8 @@ because no port carries it.
 ``dv/cov/cover_points.txt`` lists the cover points of the test plan, each with
 a pattern for its bins and their number. The summary gives each point's bins as
 hit or missed, and a point whose bins are not all found in the data fails the
-run. A missed bin is reported but does not fail the run. All other bins and
+run. A missed bin fails it too, because the shortened list of tests must still
+reach every bin. All other bins and
 properties are listed after them with their counts. Note that
 ``get_coverage()`` returns 0 in Verilator and ``binsof`` is ignored, so the
 figures are read from the data files and not from the testbench.
@@ -1168,7 +1215,8 @@ Output
 file in ``build/cov``       contents
 =========================== ====================================================
 ``summary.txt``             per-module and total figures, cover points,
-                            exclusions, and every test with its result
+                            exclusions, every test with its result, and the
+                            tests left out with their reasons
 ``merged.dat``              merged data of the passing tests and the bare design
 ``annotate/``               sources annotated by ``verilator_coverage``
 ``models/``                 one Verilator build per testbench, with its log
@@ -1176,6 +1224,118 @@ file in ``build/cov``       contents
 ``small/run``                each test's logs, dumps and ``coverage.dat``
 ``large/run``                the same for the large build
 =========================== ====================================================
+
+
+Continuous integration
+----------------------
+
+``.ci/run`` runs on a clean clone, as root and with an empty ``HOME``. It
+installs NumPy, SciPy and galois with pip and then runs the steps below in
+order, each with as many jobs as ``nproc`` gives. ``nproc`` counts only the
+cores the run may use, so ``taskset -c 0,1 bash .ci/run`` runs every step with
+two jobs. As each step ends the script prints its wall time and the processor
+time of its processes, and at the end a table of both. The first step that
+fails ends the run with its exit code.
+
+The regression starts the slowest tests first, so that no long test is left
+running alone at the end. It takes their times from ``durations.json`` in its
+output folder, and in a clean clone from ``dv/test_times.txt``, which
+``dv/regress.py --save-times`` writes. The coverage run orders its work the
+same way from ``dv/cov/times.txt``, which ``run_cov.py --save-times`` writes
+(``make coverage COV_OPTIONS=--save-times``). No such file is committed yet, so
+a clean clone orders the coverage run by its fixed first estimates. The times
+decide only the order, never a result.
+
+The table gives each step's processor time (user and system time of all its
+processes) and wall time, measured with ``/usr/bin/time`` around the make
+command in a worktree of this branch. The machine has eight cores and was
+shared with other work. Its load average was under 1 for the first four steps
+and 30 to 46 for the rest, so those wall times are two to eight times what the
+same jobs take on cores of their own, and the processor times are inflated
+too, though less.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 42 14 30
+
+   * - step
+     - command
+     - processor
+     - wall
+   * - tables
+     - ``make tables``
+     - 16 s
+     - 12 s
+   * - lint
+     - ``make lint``
+     - 9 s
+     - 9 s
+   * - elab
+     - ``make elab``
+     - 1 s
+     - 1 s
+   * - formal
+     - ``make formal``
+     - 56 s
+     - 54 s, proofs one after the other
+   * - test-small
+     - ``make test BUILD=small SEED=7 JOBS=2``
+     - 1,602 s
+     - 1,789 s, tests in list order
+   * - test-large
+     - ``make test BUILD=large SEED=7 JOBS=2``
+     - 2,344 s
+     - 4,008 s, tests in list order
+   * - mutants
+     - ``make mutants JOBS=1``
+     - 103 s
+     - 203 s
+   * - coverage
+     - ``make coverage SEED=7 JOBS=4``
+     - not finished
+     - see the coverage results in Known issues
+
+The pip step was not timed, because the packages were already installed.
+
+We estimate CI on cores of its own from these figures. A step takes its
+processor time spread over the jobs, or its longest single job when that is
+longer. The coverage run is added up from its parts: the two builds of
+``tb_top`` (61 s and 46 s of processor time in Verilator's front end and about
+1,100 s each of C++ at ``-O1``), 24 unit testbench builds of about 30 s each,
+and the tests. Verilator reports each test's processor time at the end of its
+log. The loopbacks took 18 to 306 s each (F = 16 is the dearest), about three
+times their time in the simulator, and the other kept tests were scaled from
+the simulator's times. That gives about 145 minutes for the coverage run and
+214 minutes for the whole of CI, all on the loaded machine.
+
+=============== ===================== ==============================================
+cores           estimate              longest path
+=============== ===================== ==============================================
+eight           27 to 32 minutes      a ``tb_top`` build and its longest loopback
+                                      in the coverage run, and the large build's
+                                      launch sweep (768 s loaded) in the regression
+two             85 to 110 minutes     the processor time over two
+=============== ===================== ==============================================
+
+The upper ends take the processor times of the loaded machine as they are, and
+the lower ends assume a quiet machine needs a fifth less. Both ranges reach
+past the aims of 30 and 90 minutes, so a timed run of ``.ci/run`` on a clean
+clone with an empty ``HOME``, on eight cores and under ``taskset -c 0,1``, must
+decide. The largest further saving is the large build's top-level tests in the
+coverage run. The small build's ``tb_top`` alone holds 1,139 of the 1,141 line
+points and 1,681 of the 1,687 branch points, so those tests add at most 2 lines
+and 6 branches of their own, and leaving them out would save a ``tb_top``
+build and about 15 minutes of processor time. Which shared points they alone
+hit is not known.
+
+Release regression
+~~~~~~~~~~~~~~~~~~
+
+``make release-regress`` runs every test of both builds under coverage, the
+tests of ``dv/cov/left_out.txt`` included, into ``build/release``, with the
+same checks as ``make coverage``. It does not run in CI and must pass before a
+release. Its last result is the first row of the coverage results in Known
+issues, from the run of every test before the coverage run left any out.
 
 
 Layout, equivalence and gate level
@@ -1445,17 +1605,35 @@ missed too, and these weaknesses are known.
      - The timing and frequency unit tests have their first bounds again, or
        bounds derived from the requirement-level budget in the synchronization
        design. The tests were run with seed 7 only since then.
-   * - coverage run
-     - ``make coverage SEED=7`` on the committed design (42.5 minutes with
-       eight jobs on a lightly loaded machine with eight cores) gave 98.3% of
-       the RTL's lines (1,122 of 1,141) and 99.0% of its branches (1,670 of
-       1,687), and every bin of the test plan's cover points was hit. 273
-       tests passed and 9 failed as known issues. ``tb_rec_freq_far`` failed
-       in the large build with Verilator's stimulus: the first good frame
-       after the last frequency step carried an arrival time 0.57 samples off,
-       against 0.4. It passes in the project's simulator on both builds, and
-       it is listed in ``dv/cov/known_issues.txt``. The whole of ``.ci/run``
-       takes about an hour on such a machine, against the aim of half an
-       hour; the launch sweeps alone take 16 to 23 minutes each in Verilator.
-       ``tb_range_short`` runs its simulations from ``dv/tb/sim_run.py`` and
-       is not seen by the coverage run.
+   * - coverage of every test
+     - The last run of every test under coverage, which ``make
+       release-regress`` now makes, was ``make coverage SEED=7`` before the
+       coverage run left any test out, on the RTL of main 41fe3ce (42.5
+       minutes with eight jobs on a lightly loaded machine with eight cores).
+       It gave 98.3% of the RTL's lines (1,122 of 1,141) and 99.0% of its
+       branches (1,670 of 1,687), and every bin of the test plan's cover points
+       was hit. 273 tests passed and 9 failed as known issues.
+       ``tb_rec_freq_far`` failed in the large build with Verilator's
+       stimulus: the first good frame after the last frequency step carried an
+       arrival time 0.57 samples off, against 0.4. It passes in the project's
+       simulator on both builds, and it is listed in
+       ``dv/cov/known_issues.txt``. The large build's recovery tests are left
+       out of the coverage run of CI, so only ``make release-regress`` runs it
+       in Verilator. ``tb_range_short`` runs its simulations from
+       ``dv/tb/sim_run.py`` and is not seen by either run.
+   * - coverage run of CI
+     - ``make coverage SEED=7 JOBS=4`` with the tests of ``dv/cov/left_out.txt``
+       left out had not finished on the loaded machine when this was written
+       (about 90 minutes for the two ``tb_top`` builds and 17 tests). The 17
+       passing tests of the small build so far (``tb_smoke``, ``tb_pps``,
+       ``tb_strobe_error``, ``tb_launch_one_ahead`` and the 15 loopbacks but
+       two) hit 1,073 line points and 1,582 branch points. Further tests only
+       add hits, and the full run counted 1,141 and 1,687 points on the same
+       RTL, so the run will reach at least 94.0% of lines and 93.8% of
+       branches. Of the 53 bins of the test plan's cover points 38 were hit.
+       The others are the tests' own subject in ``tb_oqpsk_phases``,
+       ``tb_static_phase``, ``tb_rec_rotation``, ``tb_probe_slip_modes``,
+       ``tb_rec_midstream_loss``, ``tb_probe_rx_disable``,
+       ``tb_probe_port_iterations``, ``tb_commit_rx``, ``tb_rec_failure_count``,
+       ``tb_backpressure`` and ``tb_probe_regs``, which all run, but they were
+       not yet seen hit. The summary of this run will show it.
