@@ -1623,17 +1623,16 @@ missed too, and these weaknesses are known.
        ``dv/tb/sim_run.py`` and is not seen by either run.
    * - coverage run of CI
      - ``make coverage SEED=7 JOBS=4`` with the tests of ``dv/cov/left_out.txt``
-       left out had not finished on the loaded machine when this was written
-       (about 90 minutes for the two ``tb_top`` builds and 17 tests). The 17
-       passing tests of the small build so far (``tb_smoke``, ``tb_pps``,
-       ``tb_strobe_error``, ``tb_launch_one_ahead`` and the 15 loopbacks but
-       two) hit 1,073 line points and 1,582 branch points. Further tests only
-       add hits, and the full run counted 1,141 and 1,687 points on the same
-       RTL, so the run will reach at least 94.0% of lines and 93.8% of
-       branches. Of the 53 bins of the test plan's cover points 38 were hit.
-       The others are the tests' own subject in ``tb_oqpsk_phases``,
-       ``tb_static_phase``, ``tb_rec_rotation``, ``tb_probe_slip_modes``,
-       ``tb_rec_midstream_loss``, ``tb_probe_rx_disable``,
-       ``tb_probe_port_iterations``, ``tb_commit_rx``, ``tb_rec_failure_count``,
-       ``tb_backpressure`` and ``tb_probe_regs``, which all run, but they were
-       not yet seen hit. The summary of this run will show it.
+       left out had not finished on the loaded machine when this was written,
+       100 minutes after its start. Its 46 tests that had passed by then, all
+       of the small build's top level (the loopbacks, the recovery tests and
+       the first probes), hit 1,113 line points and 1,649 branch points, and
+       no test had failed. Further tests only add hits, and the full run
+       counted 1,141 and 1,687 points on the same RTL, so the run will reach
+       at least 97.5% of lines and 97.7% of branches. 51 of the 53 bins of the
+       test plan's cover points were hit. The BPSK rotation at 0 degrees and
+       the iteration counts of 5 to 15 were not yet hit. The tests left to run
+       include ``tb_probe_slip_modes``, which turns a BPSK carrier by 180
+       degrees after lock, and ``tb_probe_port_iterations``, which runs
+       MAX_ITER 5 and 7. The summary of this run will show whether they hit
+       them.
