@@ -1624,15 +1624,13 @@ missed too, and these weaknesses are known.
    * - coverage run of CI
      - ``make coverage SEED=7 JOBS=4`` with the tests of ``dv/cov/left_out.txt``
        left out had not finished on the loaded machine when this was written,
-       100 minutes after its start. Its 46 tests that had passed by then, all
-       of the small build's top level (the loopbacks, the recovery tests and
-       the first probes), hit 1,113 line points and 1,649 branch points, and
-       no test had failed. Further tests only add hits, and the full run
-       counted 1,141 and 1,687 points on the same RTL, so the run will reach
-       at least 97.5% of lines and 97.7% of branches. 51 of the 53 bins of the
-       test plan's cover points were hit. The BPSK rotation at 0 degrees and
-       the iteration counts of 5 to 15 were not yet hit. The tests left to run
-       include ``tb_probe_slip_modes``, which turns a BPSK carrier by 180
-       degrees after lock, and ``tb_probe_port_iterations``, which runs
-       MAX_ITER 5 and 7. The summary of this run will show whether they hit
-       them.
+       107 minutes after its start. Its 64 tests that had passed by then, all
+       of the small build's top level, hit 1,115 line points and 1,651 branch
+       points, and no test had failed. Further tests only add hits, and the
+       full run counted 1,141 and 1,687 points on the same RTL, so the run will
+       reach at least 97.7% of lines and 97.8% of branches. 52 of the 53 bins
+       of the test plan's cover points were hit. The iteration counts of 5 to
+       15 were not yet hit, and the large build's
+       ``tb_probe_port_iterations``, still to run, sets MAX_ITER 5 and 7
+       without early termination. The summary of this run will show whether it
+       hits them.
