@@ -26,6 +26,8 @@ TESTS_small :=
 TESTS_large :=
 FORMAL :=
 
+.DEFAULT_GOAL := all
+
 include tools/tools.mk
 include tools/flow.mk
 include $(wildcard dv/cov/coverage.mk)
