@@ -8,7 +8,8 @@
 // demapper. A data frame is closed at the next header found in lock, and it
 // is discarded when that header shows a half turn, because a carrier slip may
 // have inverted its payload. The decoder's result for every frame ends a lock
-// whose frames keep failing.
+// whose frames keep failing, and a rival header grid ends a lock that finds
+// only idle headers.
 
 module cvt_fsync (
     input wire clk,
@@ -81,6 +82,9 @@ module cvt_fsync (
   localparam [METRIC_W-1:0] THRESHOLD_LOCK_BPSK = 5'd18;
   localparam [1:0] MISS_LIMIT = 2'd3;
   localparam [2:0] EXCLUDE_SLOTS = 3'd4;
+  localparam [METRIC_W-1:0] THRESHOLD_RIVAL = 5'd24;
+  localparam [METRIC_W-1:0] THRESHOLD_RIVAL_BPSK = 5'd26;
+  localparam [1:0] RIVAL_LAST = 2'd3;
   localparam CANDIDATES = 4;
 
   // EVM reference sums
@@ -358,6 +362,26 @@ module cvt_fsync (
   wire payload = (state_reg == LOCKED) && in_data_reg && (pos_next <= payload_length);
   wire last_payload = payload && (pos_next == payload_length);
 
+  // Rival header grid
+  // A false idle header in a repeated payload starts no frame, so no decoder
+  // result can end its lock. While the lock finds no data header, we follow
+  // one other slot phase that holds a near-perfect header of either kind, and
+  // four of them in a row end the lock. The idle payload scores at most 18
+  // off its header, so a true idle stream needs several symbol errors in each
+  // of four slots to trip this.
+  reg rival_valid_reg;
+  reg [POS_W-1:0] rival_phase_reg;
+  reg [1:0] rival_count_reg;
+
+  wire [METRIC_W-1:0] threshold_rival = bpsk ? THRESHOLD_RIVAL_BPSK : THRESHOLD_RIVAL;
+  wire rival_seen = detect_ready && !in_window &&
+      ((data_over_idle && data_metric_reg >= threshold_rival) ||
+       (idle_over_data && idle_metric_reg >= threshold_rival));
+  wire rival_due = rival_valid_reg && (rival_phase_reg == phase_next);
+  wire rival_trip = (state_reg == LOCKED) && rival_due && rival_seen &&
+      (rival_count_reg == RIVAL_LAST);
+  wire trip = fail_trip || rival_trip;
+
   wire settled;
 
   reg header_data;
@@ -377,7 +401,7 @@ module cvt_fsync (
         else state_next = SEARCH;
       end
       default: begin
-        if (fail_trip) begin
+        if (trip) begin
           state_next = SEARCH;
         end else begin
           header_data = lock_data;
@@ -478,10 +502,9 @@ module cvt_fsync (
   // in the same step starts the next frame's sums.
   wire half_turn = !held_choice && (chosen_rotation == (held_rotation ^ 2'd2)) &&
       (chosen_shifted == held_shifted);
-  wire miss_close = at_late && !header && !fail_trip &&
-      (split_found || miss_count_reg != 2'd0);
+  wire miss_close = at_late && !header && !trip && (split_found || miss_count_reg != 2'd0);
   wire end_resolve = decide && end_wait_reg && (state_reg == LOCKED) &&
-      (fail_trip || header || miss_close);
+      (trip || header || miss_close);
   wire end_discard = header ? half_turn : !miss_close;
   wire end_turned = header && half_turn;
 
@@ -523,6 +546,9 @@ module cvt_fsync (
       ev_loss_reg         <= 1'b0;
       stamp_pending_reg   <= 1'b0;
       evm_ref_reg         <= {EVM_W{1'b0}};
+      rival_valid_reg     <= 1'b0;
+      rival_phase_reg     <= {POS_W{1'b0}};
+      rival_count_reg     <= 2'd0;
     end else begin
       sym_valid_reg  <= 1'b0;
       abort_reg      <= 1'b0;
@@ -553,7 +579,7 @@ module cvt_fsync (
         if (state_next == LOCKED || state_next == SEARCH) candidate_valid_reg <= {CANDIDATES{1'b0}};
 
         // Payload of a data frame
-        if (payload && !fail_trip) begin
+        if (payload && !trip) begin
           sym_valid_reg <= 1'b1;
           sym_i_reg     <= out_i;
           sym_q_reg     <= out_q;
@@ -595,14 +621,26 @@ module cvt_fsync (
           in_data_reg <= 1'b0;
           abort_reg   <= in_data_reg;
           ev_loss_reg <= lost;
-          if (fail_trip) begin
-            // The failing header position stays barred for a few slots so the
-            // search can find the true header first.
+          if (trip) begin
+            // The header position that failed or was outrun stays barred for a
+            // few slots so the search can find the true header first.
             exclude_phase_reg <= header_phase_reg;
             exclude_slots_reg <= EXCLUDE_SLOTS;
           end
         end
         if (state_next == LOCKED && state_reg != LOCKED) exclude_slots_reg <= 3'd0;
+
+        // Rival grid: cleared by a data header in lock, dropped when it skips a slot
+        if (state_reg != LOCKED || state_next != LOCKED || header_data) begin
+          rival_valid_reg <= 1'b0;
+        end else if (rival_due) begin
+          rival_valid_reg <= rival_seen;
+          rival_count_reg <= rival_count_reg + 1'b1;
+        end else if (!rival_valid_reg && rival_seen) begin
+          rival_valid_reg <= 1'b1;
+          rival_phase_reg <= phase_next;
+          rival_count_reg <= 2'd1;
+        end
 
         // Close of the frame that waited for this header
         if (end_resolve) begin
@@ -632,7 +670,7 @@ module cvt_fsync (
       .result_ok      (result_ok),
       .locked         (state_reg == LOCKED),
       .lock_entry     (lock_entry),
-      .trip_clear     (decide && (state_reg == LOCKED) && fail_trip),
+      .trip_clear     (decide && (state_reg == LOCKED) && trip),
       .discard_counted(end_resolve && end_turned),
       .trip           (fail_trip)
   );
