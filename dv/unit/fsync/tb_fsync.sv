@@ -147,6 +147,9 @@ module tb_fsync;
   int rotation;
   bit beacon;
   bit beacon_idle;
+  bit idle_pn9;
+  int idle_from;
+  int idle_slots;
   bit weak_header;
   int weak_frame;
   int num_frames;
@@ -170,6 +173,12 @@ module tb_fsync;
     int value = BARKER[12-k] ? 1 : -1;
     return (idle && (k % 2 == 1)) ? -value : value;
   endfunction
+
+  // Whitening sequence, the payload bits of an idle frame
+  bit whitening[256];
+  initial begin
+    for (int k = 0; k < 256; k++) whitening[k] = (k < 9) ? 1'b1 : whitening[k-4] ^ whitening[k-9];
+  end
 
   // Transmitted symbols with noise, in the transmitter's frame
   int tx_i[$];
@@ -245,6 +254,10 @@ module tb_fsync;
       end else if (weak_header && number == weak_frame && k == 13) begin
         ideal_i = -1;
         ideal_q = $urandom_range(1) ? 1 : -1;
+      end else if (idle && idle_pn9) begin
+        // An idle frame carries the whitened all-zero payload, the same in every slot
+        ideal_i = (mod == 0) ? (whitening[k-13] ? -1 : 1) : (whitening[2*(k-13)] ? -1 : 1);
+        ideal_q = (mod == 0) ? 0 : (whitening[2*(k-13)+1] ? -1 : 1);
       end else if (beacon && k >= 43 && k < 56) begin
         // The repeated beacon carries the Barker code, or the idle header, in its payload
         ideal_i = header_symbol(k - 43, beacon_idle);
@@ -309,6 +322,7 @@ module tb_fsync;
       bit idle;
       bit bad;
       if (beacon) idle = 1'b0;
+      else if (f >= idle_from && f < idle_from + idle_slots) idle = 1'b1;
       else if (f == skip_frame - 1 || f == stuff_frame - 1 || (split_idle && f == slip_frame + 1))
         idle = 1'b1;
       else if (f == skip_frame || f == stuff_frame || f == slip_frame || f == set_frame ||
@@ -486,6 +500,8 @@ module tb_fsync;
   bit queue_pending = 1'b0;
   int true_ended = 0;
   bit tripped = 1'b0;
+  int first_lock_cycle = -1;
+  int first_true_cycle = -1;
 
   // The demapper reports a frame abandoned by the disable in its first cycle
   always @(posedge clk) if (!rst && llr_abort) llr_aborts++;
@@ -524,6 +540,7 @@ module tb_fsync;
         if (current >= 0 && !current_false) frame_aborted[current]++;
         current = -1;
       end
+      if (lock_state == `CVT_LOCK_LOCKED && first_lock_cycle < 0) first_lock_cycle = cycle;
       if (frame_start) begin
         int m = rx_tx[driven];
         int f = tx_frame[m];
@@ -545,6 +562,7 @@ module tb_fsync;
           check(!frame_idle[f], $sformatf("frame_start for idle frame %0d", f));
           frame_received[f]++;
           true_received++;
+          if (first_true_cycle < 0) first_true_cycle = cycle;
           if (tripped) true_after_trip++;
           if (!near) begin
             check(frame_tset == straddles, $sformatf(
@@ -655,6 +673,9 @@ module tb_fsync;
     if (!$value$plusargs("rotation=%d", rotation)) rotation = 0;
     if (!$value$plusargs("beacon=%d", beacon)) beacon = 1'b0;
     if (!$value$plusargs("beacon_idle=%d", beacon_idle)) beacon_idle = 1'b0;
+    if (!$value$plusargs("idle_pn9=%d", idle_pn9)) idle_pn9 = 1'b0;
+    if (!$value$plusargs("idle_from=%d", idle_from)) idle_from = -1;
+    if (!$value$plusargs("idle_slots=%d", idle_slots)) idle_slots = 0;
     if (!$value$plusargs("frames=%d", num_frames)) num_frames = 48;
     if (!$value$plusargs("noise=%d", noise)) noise = 6;
     if (!$value$plusargs("fail_delay=%d", fail_delay)) fail_delay = 2000;
@@ -739,9 +760,8 @@ module tb_fsync;
       check(restarts == expected_restarts, $sformatf(
             "%0d restarts of an unlocked port, expected %0d", restarts, expected_restarts));
     end
-    if (!beacon_idle)
-      check(losses == expected_losses, $sformatf(
-            "%0d losses of lock, expected %0d", losses, expected_losses));
+    check(losses == expected_losses, $sformatf(
+          "%0d losses of lock, expected %0d", losses, expected_losses));
     // The receive port counts both in RX_LOSS with one increment a cycle
     check(loss_events == losses + discards, $sformatf(
           "%0d cycles with a loss or discard for %0d losses and %0d discards", loss_events, losses,
@@ -774,10 +794,18 @@ module tb_fsync;
     if (weak_header)
       check(frame_received[weak_frame] == 1, "frame with the weak_header header not received");
     if (beacon_idle) begin
-      // A false idle header starts no frame, so no decoder result can end its
-      // lock, and the recovery bound still asks for the true frames
+      // A false idle header starts no frame, so only the rival grid of true
+      // headers can end its lock: four of them, the 512-symbol wait and the
+      // true header after it, within eight slots of the false lock.
       check(true_received >= 4, $sformatf(
             "only %0d true frames received behind a repeated idle header", true_received));
+      check(first_true_cycle >= 0 && first_lock_cycle >= 0 &&
+            first_true_cycle - first_lock_cycle <= 8 * slot * SYMBOL_CYCLES, $sformatf(
+            "first true frame %0d cycles after the false lock, limit %0d",
+            first_true_cycle - first_lock_cycle, 8 * slot * SYMBOL_CYCLES));
+      check(false_frames == 0 && aborts == 0 && discards == 0, $sformatf(
+            "%0d false frames, %0d aborts and %0d discards behind a false idle header",
+            false_frames, aborts, discards));
     end else if (beacon) begin
       check(tripped, "no return to search after four failing frames");
       check(true_after_trip >= 4, $sformatf(

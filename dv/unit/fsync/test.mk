@@ -7,7 +7,8 @@ FSYNC_TESTS := fsync_qpsk_r0 fsync_qpsk_r1 fsync_qpsk_r2 fsync_qpsk_r3 \
 	fsync_beacon_oqpsk_quick fsync_fail_runs_qpsk fsync_fail_runs_oqpsk fsync_beacon_qpsk_lag \
 	fsync_oqpsk_weak_header fsync_qpsk_spin fsync_dark_restart_qpsk fsync_dark_restart_oqpsk \
 	fsync_slip_miss_qpsk fsync_slip_miss_bpsk fsync_slip_miss2_oqpsk fsync_slip_miss3_qpsk \
-	fsync_split_qpsk fsync_split_oqpsk fsync_split_bpsk fsync_beacon_idle_qpsk
+	fsync_split_qpsk fsync_split_oqpsk fsync_split_bpsk fsync_beacon_idle_qpsk \
+	fsync_beacon_idle_oqpsk fsync_beacon_idle_bpsk fsync_idle_run_qpsk fsync_idle_run_bpsk
 
 TESTS += $(FSYNC_TESTS)
 
@@ -28,9 +29,16 @@ FSYNC_OPTIONS_fsync_beacon_qpsk := +mod=1 +rotation=0 +beacon=1
 FSYNC_OPTIONS_fsync_beacon_oqpsk := +mod=2 +rotation=1 +beacon=1
 FSYNC_OPTIONS_fsync_beacon_bpsk := +mod=0 +rotation=2 +beacon=1
 
-# The repeated beacon carries the idle header instead, and the port must still
-# find the true frames behind it
+# The repeated beacon carries the idle header instead, which starts no frame.
+# The true headers at another phase end that lock as a rival grid.
 FSYNC_OPTIONS_fsync_beacon_idle_qpsk := +mod=1 +rotation=0 +beacon=1 +beacon_idle=1
+FSYNC_OPTIONS_fsync_beacon_idle_oqpsk := +mod=2 +rotation=3 +beacon=1 +beacon_idle=1
+FSYNC_OPTIONS_fsync_beacon_idle_bpsk := +mod=0 +rotation=2 +beacon=1 +beacon_idle=1
+
+# Thirty idle frames in a row with the whitened all-zero payload, the same in
+# every slot, and noise; the rival grid must not end the lock on a true idle run.
+FSYNC_OPTIONS_fsync_idle_run_qpsk := +mod=1 +rotation=1 +noise=2 +frames=84 +idle_pn9=1 +idle_from=50 +idle_slots=30
+FSYNC_OPTIONS_fsync_idle_run_bpsk := +mod=0 +rotation=2 +noise=3 +frames=84 +idle_pn9=1 +idle_from=50 +idle_slots=30
 
 # A false frame closes at the next false header. With the default decoder
 # delay of 33 symbols the 512-symbol wait after the return to search ends
