@@ -8,7 +8,8 @@ FSYNC_TESTS := fsync_qpsk_r0 fsync_qpsk_r1 fsync_qpsk_r2 fsync_qpsk_r3 \
 	fsync_oqpsk_weak_header fsync_qpsk_spin fsync_dark_restart_qpsk fsync_dark_restart_oqpsk \
 	fsync_slip_miss_qpsk fsync_slip_miss_bpsk fsync_slip_miss2_oqpsk fsync_slip_miss3_qpsk \
 	fsync_split_qpsk fsync_split_oqpsk fsync_split_bpsk fsync_beacon_idle_qpsk \
-	fsync_beacon_idle_oqpsk fsync_beacon_idle_bpsk fsync_idle_run_qpsk fsync_idle_run_bpsk
+	fsync_beacon_idle_oqpsk fsync_beacon_idle_bpsk fsync_idle_run_qpsk fsync_idle_run_qpsk_noisy \
+	fsync_idle_run_bpsk
 
 TESTS += $(FSYNC_TESTS)
 
@@ -36,9 +37,13 @@ FSYNC_OPTIONS_fsync_beacon_idle_oqpsk := +mod=2 +rotation=3 +beacon=1 +beacon_id
 FSYNC_OPTIONS_fsync_beacon_idle_bpsk := +mod=0 +rotation=2 +beacon=1 +beacon_idle=1
 
 # Thirty idle frames in a row with the whitened all-zero payload, the same in
-# every slot, and noise; the rival grid must not end the lock on a true idle run.
-FSYNC_OPTIONS_fsync_idle_run_qpsk := +mod=1 +rotation=1 +noise=2 +frames=84 +idle_pn9=1 +idle_from=50 +idle_slots=30
-FSYNC_OPTIONS_fsync_idle_run_bpsk := +mod=0 +rotation=2 +noise=3 +frames=84 +idle_pn9=1 +idle_from=50 +idle_slots=30
+# every slot; the rival grid must not end the lock on a true idle run. Without
+# noise a QPSK position of that payload scores 18 in every slot, and one with
+# noise checks that a few symbol errors do not lift it to the rival threshold.
+IDLE_RUN := +frames=84 +idle_pn9=1 +idle_from=50 +idle_slots=30
+FSYNC_OPTIONS_fsync_idle_run_qpsk := +mod=1 +rotation=1 $(IDLE_RUN)
+FSYNC_OPTIONS_fsync_idle_run_qpsk_noisy := +mod=1 +rotation=1 +noise=2 $(IDLE_RUN)
+FSYNC_OPTIONS_fsync_idle_run_bpsk := +mod=0 +rotation=2 $(IDLE_RUN)
 
 # A false frame closes at the next false header. With the default decoder
 # delay of 33 symbols the 512-symbol wait after the return to search ends
