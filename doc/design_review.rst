@@ -240,3 +240,17 @@ the design descriptions alone, by a reviewer who had no part in them.
        fsync_slip_miss_qpsk, fsync_slip_miss_bpsk, fsync_slip_miss2_oqpsk,
        fsync_slip_miss3_qpsk, fsync_split_qpsk, fsync_split_oqpsk,
        fsync_split_bpsk
+   * - 12
+     - high
+     - A repeated payload that carries the idle header at one place locked
+       frame synchronization on it for good. An idle header starts no frame,
+       so no decoder result ended the lock, and no true frame was received,
+       against the recovery bound.
+     - While the lock finds no data header, the port follows one rival
+       position that holds a header at 25 of 26 rail values (13 of 13 for
+       BPSK). Four such headers in a row return the port to search as a loss
+       of lock, with the lock's own position barred for four slots. A true
+       idle stream scores at most 18 off its header, so its lock holds.
+     - fsync_beacon_idle_qpsk, fsync_beacon_idle_oqpsk,
+       fsync_beacon_idle_bpsk, fsync_idle_run_qpsk, fsync_idle_run_qpsk_noisy,
+       fsync_idle_run_bpsk, tb_rec_idle_payload

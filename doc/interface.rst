@@ -305,12 +305,12 @@ either kind exactly one slot later, and then stays locked while each header is
 found in its slot. Each header resolves the carrier's phase and OQPSK rail
 ambiguity again. In lock the resolution of the last header is kept unless the
 new header shows another one clearly, by the thresholds of the design
-description. Three missing headers in a row, or four decoded frames in a row
-that fail their syndrome check, return the port to search. Either return
-counts as a loss of lock (RX_LOSS, IRQ_STATUS bit LOSS), and the frame in
-progress, or the frame still waiting for its close, is discarded. After the
-four failures the header position that failed is not accepted again for the
-next four slots. A loss of lock restarts the
+description. Three missing headers in a row, four decoded frames in a row
+that fail their syndrome check, or a rival header position (below) return the
+port to search. Each return counts as a loss of lock (RX_LOSS, IRQ_STATUS bit
+LOSS), and the frame in progress, or the frame still waiting for its close, is
+discarded. After the four failures or a rival position, the header position of
+the lock is not accepted again for the next four slots. A loss of lock restarts the
 port's frequency, phase and timing loops as a signal step does. A port does not
 lock within 512 symbols of a reset, a receive enable, a signal step or a loss of
 lock, nor within 320 symbols of the coarse frequency loop's first acquisition
@@ -319,6 +319,19 @@ the first frame in lock carries a settled arrival time. A port that has not
 locked within three slots (423 symbols, 807 for BPSK) after that wait ends
 restarts its loops as on a loss of lock and waits again. This restart is not a
 loss of lock and is not counted in RX_LOSS.
+
+A lock that finds only idle headers can be false, for example on the idle
+header that a repeated payload carries at one place, and no decoder result can
+end it because an idle header starts no frame. In lock the port therefore
+follows one rival position. A symbol holds a rival header when it lies outside
+the lock's three header positions (the nominal one and one symbol either side)
+and a data or idle header, at any rotation and with the OQPSK rail pairing of
+that rotation, agrees with its window in at least 25 of the 26 rail values
+(all 13 I values for BPSK).
+The first rival header seen while no rival position is followed starts one at
+its slot phase. The position is dropped when the next slot has no rival header
+there, and whenever the lock finds a data header. When it holds a rival header
+in four slots in a row, the port returns to search at the fourth.
 
 A carrier slip of 180 degrees during a frame inverts its payload, and the
 complement of a codeword is also a codeword, so the frame's syndrome cannot

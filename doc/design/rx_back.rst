@@ -161,9 +161,10 @@ locked    At the nominal position the lock threshold applies, one symbol early o
           first position that holds a header becomes the new slot start, so a
           header shifted by a sample skip or stuff is followed. When none of the
           three positions holds a header, the header is missing and the slot grid
-          stays on the nominal position. Three missing headers in a row, or four
-          failed frames in a row (see "Decoder results"), return to search and
-          pulse ``ev_loss``.
+          stays on the nominal position. Three missing headers in a row, four
+          failed frames in a row (see "Decoder results") or a rival header
+          grid (see "Rival header grid") return to search and pulse
+          ``ev_loss``.
 ========= =========================================================================
 
 After a reset (``rst`` or a cleared ``enable``), a loss of lock or a signal
@@ -377,6 +378,65 @@ decoder's host drops all unchanged. We bar the position for four slots only,
 because a true header that failed four times at a poor signal-to-noise ratio
 would otherwise never be found again.
 
+Rival header grid
+~~~~~~~~~~~~~~~~~
+
+A repeated payload that carries the idle header at one place can be locked to
+as a false idle header. It is found in every slot, so the miss count never
+ends the lock, and an idle header starts no frame, so neither does the failure
+count. In ``fsync_beacon_idle_qpsk`` the unit used to receive no true frame in
+48 slots this way. We therefore follow one rival position while locked. A
+symbol outside the lock window (the nominal position and one symbol either
+side) is a rival header when the best metric of one kind reaches 24 (26 for
+BPSK) and is above the other kind's, which is 25 of 26 rail values (13 of 13)
+at some rotation and pairing. The first rival header seen while none is
+followed sets ``rival_phase_reg`` to its slot phase. One slot later it must be
+seen again at that phase, or it is dropped, and a data header found in lock
+drops it at once. The fourth rival header in a row is a trip, handled as the
+fourth failure is: return to search, ``ev_loss``, the loops restart, and the
+phase of the lock's last header is barred for four slots, so that the true
+header is verified during the wait while the false one is kept out.
+
+The threshold and the count come from the idle stream, which a link sends for
+as long as the host has nothing queued, and whose lock must hold. Every idle
+frame carries the whitened all-zero payload, so its false positions repeat
+from slot to slot just as the beacon's do. Off its own header the idle stream
+scores at most 18 as a data header and 16 as an idle header for QPSK and
+OQPSK (any pairing), and 18 for both kinds at many positions for BPSK. Noise
+must then flip three of the four wrong rail values of a QPSK position to reach
+24, or both wrong values of a BPSK position to reach 26, in each of four slots.
+With each rail decision wrong with probability ``p = Q(sqrt(2 R Eb/N0))`` and
+the terms summed over every position, kind, rotation and pairing, a true idle
+stream trips the rival grid with the probability per slot below. The second
+column is the chance that a true header reaches the rival threshold in a slot.
+
+=========== ============= ======================= ==========================
+modulation  Eb/N0 (dB)    true header passes      false trip per idle slot
+=========== ============= ======================= ==========================
+QPSK        4             0.80                    1.5e-17
+QPSK        10            0.999996                7.0e-46
+OQPSK       4             0.80                    3.1e-17
+OQPSK       10            0.999996                1.4e-45
+BPSK        4             0.66                    4.4e-12
+BPSK        10            0.9986                  3.3e-31
+=========== ============= ======================= ==========================
+
+Three missing headers in a row already end a lock at 4.6e-13 a slot for QPSK
+and 3.9e-7 for BPSK at 4 dB, so the rival grid adds little to the losses of a
+weak link. Two slots in a row instead of four would trip a BPSK idle stream at
+8.7e-6 a slot at 4 dB, about once every three seconds at F = 1. A threshold of
+24 for BPSK (one wrong symbol) would pass a BPSK position at 18 with a single
+flip. The figures are computed from independent hard decisions, not measured.
+``fsync_idle_run_qpsk`` and ``fsync_idle_run_bpsk`` run 30 idle frames with this
+payload and no noise, where a threshold of 18 trips within the run, and
+``fsync_idle_run_qpsk_noisy`` runs them with 2.3 % rail errors.
+
+A stream whose data frames alternate with idle frames still ends a false idle
+lock, because the true grid holds a data or idle header in every slot and the
+false one is missing in the idle slots without ever becoming a data header.
+A true lock over such a beacon is not disturbed by the false idle header at 26
+in every slot, because each data header found in lock drops the rival.
+
 Recovery
 ~~~~~~~~
 
@@ -408,7 +468,18 @@ counted in slots of the clean signal:
   and the 320 symbols after the coarse loop's first block (to about slot 8
   when that block comes 390 symbols after the restart), lock at the next
   header verified during the wait (slot 9), and the close and decoding of its
-  frame one slot later (slot 10). The unit tests
+  frame one slot later (slot 10).
+* Locked on a repeated false idle header, with the true header ``x`` symbols
+  after it: the true header is the rival in the first four slots after the
+  lock (the trip at slot 3 and ``x`` symbols), the 512-symbol wait, lock on the
+  true header four slots after the trip, verified from a candidate found in
+  the wait while the false position is barred (slot 7), the close of its frame
+  one slot and 13 symbols later (slot 8) and its decoding, at most 0.8 slot
+  behind three other jobs on the large build. That is at most 8.9 slots after
+  the first slot after the lock. BPSK waits only 1.9 slots and locks two slots
+  after the trip, at most 6.9 slots in all. A true header missed at the rival
+  threshold restarts the count and adds up to four slots, which happens in
+  4e-6 of slots for QPSK and 1.4e-3 for BPSK at 10 dB. The unit tests
   ``fsync_dark_restart_qpsk`` and ``fsync_dark_restart_oqpsk`` feed 14 frames
   that turn too fast for any header to pass and check the two restarts and the
   lock after them.
@@ -446,20 +517,13 @@ run (large build, seed 7)        x      W      recovery
 ================================ ====== ====== =========
 
 W and the recovery are in slots, against the bound of 12. The late-true test
-reads W from STATUS. In the busy test
+reads W from STATUS. ``make run-tb_rec_idle_payload`` (seed 7), the same
+stream with the idle header in the payload, recovers in 8.16 slots in both
+builds with one loss of lock, the trip of the rival grid. In the busy test
 we also took the unit's internal timing from its signals in a separate run of
 the same seed: D1 was 0.36 slot and D2 0.56 slot. Counting from the start of
 the slot in which the false lock is made, instead of the first slot after it,
 adds one slot.
-
-One state is not recovered from. A repeated payload that carries the idle
-header at one place can be locked to as a false idle header, and an idle header
-starts no frame, so there is never a decoder result to end the lock, and the
-true headers between the false ones are never searched. The unit test
-``fsync_beacon_idle_qpsk`` receives no true frame in 48 slots this way and is
-listed as a known issue. Leaving such a lock needs a new rule, for example a
-data header verified at another position while the lock finds only idle
-headers.
 
 The hold of the rotation and pairing costs at most one frame after a slip,
 because a clean header at another rotation scores 26 against a held metric
@@ -817,6 +881,13 @@ fsync_beacon_*_quick     the beacon with failures after 100 symbols, so the
                          header (with the default delay of 33 symbols the wait
                          ends between a true and a false header, and only the
                          barred position keeps the false one out)
+fsync_beacon_idle_*      the beacon with the idle header in its payload, for QPSK,
+                         OQPSK and BPSK; the rival grid must end the false lock
+                         with one loss and no false frame, and the first true
+                         frame must start within eight slots of the lock
+fsync_idle_run_*         30 idle frames in a row with the whitened all-zero
+                         payload (QPSK and BPSK, and QPSK with 2.3 % rail
+                         errors); the lock must hold through them
 fsync_fail_runs_*        QPSK and OQPSK streams whose true frames fail in runs of
                          three with a good frame between, reported 2.4 slots
                          late; the lock must hold (one loss, the planned one)
