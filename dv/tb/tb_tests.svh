@@ -45,6 +45,7 @@ task automatic run_test(string name);
       test_throughput(frames_or(2000));
     end)
     "tb_rec_barker_payload": `TB_TEST_FORK(test_rec_barker_payload())
+    "tb_rec_idle_payload": `TB_TEST_FORK(test_rec_barker_payload())
     "tb_rec_rotation": `TB_TEST_FORK(test_rec_rotation())
     "tb_rec_oqpsk_pairing": `TB_TEST_FORK(test_rec_oqpsk_pairing())
     "tb_rec_freq_far": `TB_TEST_FORK(test_rec_freq_far())

@@ -140,7 +140,9 @@ function automatic string recovery_place(int place);
 endfunction
 
 // A Barker header inside a repeated payload. The receive half is enabled so that the
-// first header it may lock to is the false one, which repeats in every slot.
+// first header it may lock to is the false one, which repeats in every slot. With an
+// idle header in the payload (tb_rec_idle_payload) the false lock starts no frame, and
+// only the true headers at another phase can end it.
 task automatic test_rec_barker_payload();
   string file_name;
   int fd, false_symbol, repeated, total, first_lockable, loss, synfail;
@@ -198,7 +200,7 @@ task automatic test_rec_barker_payload();
   $display("tb_top: receive half enabled at sample %0d, false header at payload symbol %0d", strobe_index,
            false_symbol - 13);
   if (recovery_poll) recovery_poll_lock(20 * slot);
-  recovery_segment("repeated payload with a Barker header in it", first_lockable, total - 1);
+  recovery_segment("repeated payload with a false header in it", first_lockable, total - 1);
   scoreboard[0].allowed_losses += first_lockable;
   recovery_finish(total);
   read_counter(0, PREG_RX_LOSS, loss);

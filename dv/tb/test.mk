@@ -144,10 +144,10 @@ TB_RECOVERY += tb_rec_midstream_loss tb_rec_failure_count tb_rec_missing_headers
 TB_RECOVERY += tb_rec_slip_two_missing
 TB_TARGETS := tb_acquisition_plus tb_acquisition_minus tb_fer_short
 
-TESTS_small += tb_rec_barker_payload $(TB_RECOVERY) $(TB_TARGETS)
-TESTS_large += tb_rec_barker_payload $(TB_RECOVERY) $(TB_TARGETS)
+TESTS_small += tb_rec_barker_payload tb_rec_idle_payload $(TB_RECOVERY) $(TB_TARGETS)
+TESTS_large += tb_rec_barker_payload tb_rec_idle_payload $(TB_RECOVERY) $(TB_TARGETS)
 
-.PHONY: run-tb_rec_barker_payload $(addprefix run-,$(TB_RECOVERY) $(TB_TARGETS))
+.PHONY: run-tb_rec_barker_payload run-tb_rec_idle_payload $(addprefix run-,$(TB_RECOVERY) $(TB_TARGETS))
 
 $(addprefix run-,$(TB_RECOVERY)): run-%:
 	$(call tb_run,$*,)
@@ -159,6 +159,13 @@ run-tb_rec_barker_payload:
 	$(PYTHON) dv/tb/barker_payload.py $(OUT)/tb_rec_barker_payload/barker_payload.txt
 	$(call tb_run,tb_rec_barker_payload,+barker_payload=$(OUT)/tb_rec_barker_payload/barker_payload.txt)
 	$(call tb_check,tb_rec_barker_payload,16)
+
+# The same with the idle header in the payload, a false lock that starts no frame
+run-tb_rec_idle_payload:
+	@mkdir -p $(OUT)/tb_rec_idle_payload
+	$(PYTHON) dv/tb/barker_payload.py --idle $(OUT)/tb_rec_idle_payload/barker_payload.txt
+	$(call tb_run,tb_rec_idle_payload,+barker_payload=$(OUT)/tb_rec_idle_payload/barker_payload.txt)
+	$(call tb_check,tb_rec_idle_payload,16)
 
 run-tb_acquisition_plus run-tb_acquisition_minus:
 	$(call tb_run,$(patsubst run-%,%,$@),)
