@@ -20,12 +20,23 @@ module cvt_fsync_checker (
     input logic                        frame_abort,
     input logic                        frame_boundary,
     input logic [     `CVT_LOCK_W-1:0] lock_state,
+    input logic                        ev_frame,
     input logic                        ev_loss,
-    input logic                        ev_discard
+    input logic                        ev_discard,
+    input logic                        frame_unconf,
+    // Decisions inside the unit
+    input logic                        decide,
+    input logic                        at_late,
+    input logic                        header,
+    input logic                        trip,
+    input logic                        split_found,
+    input logic                        rival_trip
 );
 
   wire        run = enable && !rst;
   wire  [8:0] payload_length = (cfg[`CVT_CFG_MOD] == `CVT_MOD_BPSK) ? 9'd256 : 9'd128;
+  wire  [9:0] slot_length = (cfg[`CVT_CFG_MOD] == `CVT_MOD_BPSK) ? 10'd269 : 10'd141;
+  wire        locked = (lock_state == `CVT_LOCK_LOCKED);
 
   // No lock in the first 512 symbols after reset, a loss of lock or a restart
   // of the loops, nor in the first 320 after the coarse loop's first block
@@ -126,6 +137,44 @@ module cvt_fsync_checker (
   assert property (@(posedge clk) disable iff (!run) !(ev_loss && ev_discard))
   else $error("cvt_fsync: loss and discard in one cycle");
 
+  // Unconfirmed close: only at the second missing header in a row, not split
+  logic [1:0] misses_reg;
+  logic       close_unconf_reg;
+  wire        missing = decide && locked && at_late && !header && !trip;
+
+  always @(posedge clk) begin
+    if (!run) begin
+      misses_reg       <= 2'd0;
+      close_unconf_reg <= 1'b0;
+    end else if (decide) begin
+      close_unconf_reg <= missing && misses_reg == 2'd1 && !split_found;
+      if (!locked || header) misses_reg <= 2'd0;
+      else if (missing && misses_reg != 2'd3) misses_reg <= misses_reg + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!run) frame_end |-> frame_unconf == close_unconf_reg)
+  else $error("cvt_fsync: frame closed with UNCONF %0b, expected %0b", frame_unconf, close_unconf_reg);
+
+  assert property (@(posedge clk) disable iff (!run) $rose(frame_unconf) |-> frame_end)
+  else $error("cvt_fsync: UNCONF set without a frame close");
+
+  assert property (@(posedge clk) disable iff (!run) $changed(frame_unconf) |-> frame_end || frame_abort)
+  else $error("cvt_fsync: UNCONF changed between closes");
+
+  // Rival grid: four rival headers one slot apart with no data header in lock
+  // between, so at least three slots after the last data header or lock entry
+  logic [10:0] since_data_reg;
+
+  always @(posedge clk) begin
+    if (!run || ev_frame || !locked) since_data_reg <= 11'd0;
+    else if (s_valid && since_data_reg != 11'h7FF) since_data_reg <= since_data_reg + 1'b1;
+  end
+
+  assert property (@(posedge clk) disable iff (!run) decide && rival_trip |->
+      locked && since_data_reg >= {slot_length, 1'b0} + {1'b0, slot_length})
+  else $error("cvt_fsync: rival trip %0d symbols after a data header", since_data_reg);
+
   assert property (@(posedge clk) disable iff (!run) lock_state != 2'd3)
   else $error("cvt_fsync: invalid lock state");
 
@@ -154,6 +203,14 @@ bind cvt_fsync cvt_fsync_checker u_cvt_fsync_checker (
     .frame_abort   (frame_abort),
     .frame_boundary(frame_boundary),
     .lock_state    (lock_state),
+    .ev_frame      (ev_frame),
     .ev_loss       (ev_loss),
-    .ev_discard    (ev_discard)
+    .ev_discard    (ev_discard),
+    .frame_unconf  (frame_unconf),
+    .decide        (decide),
+    .at_late       (at_late),
+    .header        (header),
+    .trip          (trip),
+    .split_found   (split_found),
+    .rival_trip    (rival_trip)
 );
