@@ -80,7 +80,7 @@ module cvt_fsync_cover (
 
 endmodule
 
-// Iteration counts and early termination of finished jobs
+// Iteration counts, early termination and unconfirmed frames of finished jobs
 module cvt_dec_cover (
     input wire                     clk,
     input wire                     rst,
@@ -89,7 +89,8 @@ module cvt_dec_cover (
     input wire                     take_et,
     input wire                     fin_valid,
     input wire [`CVT_ITER_W-1:0]   fin_iter,
-    input wire                     fin_syn_ok
+    input wire                     fin_syn_ok,
+    input wire                     fin_unconf
 );
 
   covergroup iteration_cover with function sample (int iterations, bit syn_ok);
@@ -102,8 +103,14 @@ module cvt_dec_cover (
     coverpoint outcome {bins et_off = {0}; bins et_stopped_early = {1}; bins et_ran_out = {2};}
   endgroup
 
+  // Frames handed on at the second missing header carry UNCONF
+  covergroup unconf_cover with function sample (bit unconf);
+    coverpoint unconf {bins confirmed = {0}; bins unconfirmed = {1};}
+  endgroup
+
   iteration_cover iteration_coverage = new();
   termination_cover termination_coverage = new();
+  unconf_cover unconf_coverage = new();
 
   reg [`CVT_ITER_W-1:0] max_iter_reg;
   reg et_reg;
@@ -116,6 +123,7 @@ module cvt_dec_cover (
     if (!rst && fin_valid) begin
       iteration_coverage.sample(int'(fin_iter), fin_syn_ok);
       termination_coverage.sample(!et_reg ? 0 : (fin_iter < max_iter_reg) ? 1 : 2);
+      unconf_coverage.sample(fin_unconf);
     end
   end
 
@@ -243,7 +251,8 @@ bind cvt_dec_core cvt_dec_cover u_cvt_dec_cover (
     .take_et      (take_et),
     .fin_valid    (fin_valid),
     .fin_iter     (fin_iter),
-    .fin_syn_ok   (fin_syn_ok)
+    .fin_syn_ok   (fin_syn_ok),
+    .fin_unconf   (fin_unconf)
 );
 
 bind cvt_dec cvt_hostdrop_cover #(
