@@ -818,7 +818,12 @@ Verification
 The bound checkers (``cvt_fsync_checker``, ``cvt_demap_checker``) assert the
 frame bracket, the payload and LLR order, input spacing, the lock state of
 every output, the 512-symbol wait after reset and after a loss, one decoder
-result for every queued frame and known control outputs.
+result for every queued frame and known control outputs. They also assert that
+``frame_unconf`` is set at exactly the closes made at the second missing header
+in a row without a split header and changes only at a close or an abort, and
+that a rival trip comes at least three slots after the last data header or
+entry into lock. The decoder's checker follows the flag from the slot at
+``llr_done`` to the job and to bit 11 of the packet's status word.
 
 ``tb_demap`` drives 60 random frames of all three modulations with random
 amplitudes and noise, full-scale, silent and tiny frames, a run of nearly
