@@ -954,5 +954,12 @@ Limitations
   (seen in ``tb_fsync`` with ``+split_at``, so ``fsync_split_bpsk`` splits at
   symbol 3).
 * The recovery bound is argued above and not yet measured at the top level.
+* Noise at a header position in lock passes the held metric's lock threshold
+  of 14 with about 1.6 % per header kind, so a silent slot in lock starts a
+  false data frame in about 3 % of cases. In ``tb_rules_silent_slots`` (small
+  build, seed 7) one of 15 silent slots scored 14 and started a frame that
+  fails its syndrome, against the rule that a missing header starts no frame.
+* The rival grid follows one position at a time, so a rival header on noise
+  that does not repeat can hold back the true one by a slot.
 * The EVM reference point is the nominal amplitude, so a gain error of the
   front end shows up in the EVM.
