@@ -11,21 +11,21 @@ module cvt_dec_checker #(
     input logic [            3:0] queue_level,
     input logic [            2:0] core_state,
     // Unconfirmed flag from the slot to the packet
-    input logic [NUM_PORTS-1:0] job_push,
-    input logic [NUM_PORTS-1:0] job_slot,
-    input logic [NUM_PORTS-1:0] llr_unconf,
-    input logic [NUM_PORTS-1:0] ev_unconf,
-    input logic job_take,
+    input logic [  NUM_PORTS-1:0] job_push,
+    input logic [  NUM_PORTS-1:0] job_slot,
+    input logic [  NUM_PORTS-1:0] llr_unconf,
+    input logic [  NUM_PORTS-1:0] ev_unconf,
+    input logic                   job_take,
     input logic [`CVT_PORT_W-1:0] job_port,
-    input logic job_head_slot,
-    input logic fin_valid,
+    input logic                   job_head_slot,
+    input logic                   fin_valid,
     input logic [`CVT_PORT_W-1:0] fin_port,
-    input logic [`CVT_SEQ_W-1:0] fin_seq,
-    input logic fin_unconf,
-    input logic [31:0] m_axis_tdata,
-    input logic m_axis_tvalid,
-    input logic m_axis_tready,
-    input logic m_axis_tlast,
+    input logic [ `CVT_SEQ_W-1:0] fin_seq,
+    input logic                   fin_unconf,
+    input logic [           31:0] m_axis_tdata,
+    input logic                   m_axis_tvalid,
+    input logic                   m_axis_tready,
+    input logic                   m_axis_tlast,
     input logic [`CVT_PORT_W-1:0] m_axis_tid
 );
 
@@ -71,7 +71,8 @@ module cvt_dec_checker #(
       packet_unconf.delete();
       first_beat <= 1'b1;
     end else begin
-      for (int p = 0; p < NUM_PORTS; p++) if (job_push[p]) slot_unconf[p][job_slot[p]] = llr_unconf[p];
+      for (int p = 0; p < NUM_PORTS; p++)
+      if (job_push[p]) slot_unconf[p][job_slot[p]] = llr_unconf[p];
       if (job_take) taken_unconf.push_back(slot_unconf[job_port][job_head_slot]);
       if (fin_valid) begin
         if (taken_unconf.size() == 0) begin
@@ -79,19 +80,31 @@ module cvt_dec_checker #(
         end else begin
           expected_fin = taken_unconf.pop_front();
           assert (fin_unconf == expected_fin)
-          else $error("cvt_dec: port %0d seq %0d finished with UNCONF %0b, its slot holds %0b", fin_port, fin_seq,
-                      fin_unconf, expected_fin);
+          else
+            $error(
+                "cvt_dec: port %0d seq %0d finished with UNCONF %0b, its slot holds %0b",
+                fin_port,
+                fin_seq,
+                fin_unconf,
+                expected_fin
+            );
           packet_unconf[{fin_port, fin_seq}] = expected_fin;
         end
       end
       if (m_axis_tvalid && m_axis_tready) begin
         if (first_beat) begin
           if (!packet_unconf.exists({m_axis_tid, m_axis_tdata[31:16]})) begin
-            $error("cvt_dec: packet port %0d seq %0d out without a finished job", m_axis_tid, m_axis_tdata[31:16]);
+            $error("cvt_dec: packet port %0d seq %0d out without a finished job", m_axis_tid,
+                   m_axis_tdata[31:16]);
           end else begin
             assert (m_axis_tdata[`CVT_ST_UNCONF] == packet_unconf[{m_axis_tid, m_axis_tdata[31:16]}])
-            else $error("cvt_dec: packet port %0d seq %0d carries UNCONF %0b against its slot's flag", m_axis_tid,
-                        m_axis_tdata[31:16], m_axis_tdata[`CVT_ST_UNCONF]);
+            else
+              $error(
+                  "cvt_dec: packet port %0d seq %0d carries UNCONF %0b against its slot's flag",
+                  m_axis_tid,
+                  m_axis_tdata[31:16],
+                  m_axis_tdata[`CVT_ST_UNCONF]
+              );
             packet_unconf.delete({m_axis_tid, m_axis_tdata[31:16]});
           end
         end
@@ -102,18 +115,25 @@ module cvt_dec_checker #(
 
   // RX_UNCONFIRMED counts a frame with the flag when it becomes a job
   assert property (@(posedge clk) disable iff (rst) ev_unconf == $past(job_push & llr_unconf))
-  else $error("cvt_dec: RX_UNCONFIRMED event %b for queued flags %b", ev_unconf, $past(job_push & llr_unconf));
+  else
+    $error(
+        "cvt_dec: RX_UNCONFIRMED event %b for queued flags %b",
+        ev_unconf,
+        $past(
+            job_push & llr_unconf
+        )
+    );
 
 endmodule
 
 bind cvt_dec cvt_dec_checker #(
     .NUM_PORTS(NUM_PORTS)
 ) u_cvt_dec_checker (
-    .clk        (clk),
-    .rst        (rst),
-    .slot_state (u_slots.slot_state),
-    .queue_level(4'(queue_level)),
-    .core_state (u_core.state_reg),
+    .clk          (clk),
+    .rst          (rst),
+    .slot_state   (u_slots.slot_state),
+    .queue_level  (4'(queue_level)),
+    .core_state   (u_core.state_reg),
     .job_push     (job_push),
     .job_slot     (job_slot),
     .llr_unconf   (llr_unconf),

@@ -154,12 +154,15 @@ module cvt_fsync_checker (
   end
 
   assert property (@(posedge clk) disable iff (!run) frame_end |-> frame_unconf == close_unconf_reg)
-  else $error("cvt_fsync: frame closed with UNCONF %0b, expected %0b", frame_unconf, close_unconf_reg);
+  else
+    $error("cvt_fsync: frame closed with UNCONF %0b, expected %0b", frame_unconf, close_unconf_reg);
 
   assert property (@(posedge clk) disable iff (!run) $rose(frame_unconf) |-> frame_end)
   else $error("cvt_fsync: UNCONF set without a frame close");
 
-  assert property (@(posedge clk) disable iff (!run) $changed(frame_unconf) |-> frame_end || frame_abort)
+  assert property (@(posedge clk) disable iff (!run) $changed(
+      frame_unconf
+  ) |-> frame_end || frame_abort)
   else $error("cvt_fsync: UNCONF changed between closes");
 
   // Rival grid: four rival headers one slot apart with no data header in lock
