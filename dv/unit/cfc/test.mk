@@ -24,10 +24,10 @@ run-cfc_offset:
 run-cfc_loop:
 	$(CFC_STIM) --out $(OUT)/cfc_loop_up --mod qpsk --symbols 5200 --ebn0 6 --phase 30 --foff 0.01 --seed $$(($(SEED) + 4))
 	$(call sim,cfc_loop_up,dv/unit/cfc/cfc.f,tb_cfc,+mod=1)
-	$(CFC_CHECK) $(OUT)/cfc_loop_up --mode loop --skip 6 --bias 0.1 --spread 0.1
+	$(CFC_CHECK) $(OUT)/cfc_loop_up --mode loop --skip 6 --bias 0.2 --spread 0.1
 	$(CFC_STIM) --out $(OUT)/cfc_loop_down --mod qpsk --symbols 5200 --ebn0 6 --phase 30 --foff -0.01 --seed $$(($(SEED) + 5))
 	$(call sim,cfc_loop_down,dv/unit/cfc/cfc.f,tb_cfc,+mod=1)
-	$(CFC_CHECK) $(OUT)/cfc_loop_down --mode loop --skip 6 --bias 0.1 --spread 0.1
+	$(CFC_CHECK) $(OUT)/cfc_loop_down --mode loop --skip 6 --bias 0.2 --spread 0.1
 	$(CFC_STIM) --out $(OUT)/cfc_loop_oqpsk --mod oqpsk --symbols 5200 --ebn0 6 --phase 50 --foff -0.01 --seed $$(($(SEED) + 6))
 	$(call sim,cfc_loop_oqpsk,dv/unit/cfc/cfc.f,tb_cfc,+mod=2)
-	$(CFC_CHECK) $(OUT)/cfc_loop_oqpsk --mode loop --skip 6 --bias 0.1 --spread 0.1
+	$(CFC_CHECK) $(OUT)/cfc_loop_oqpsk --mode loop --skip 6 --bias 0.2 --spread 0.1

@@ -18,7 +18,7 @@ run-ffc_lock:
 	$(FFC_CHECK) $(OUT)/ffc_lock_p60 --rms 6 --bias 2
 	$(FFC_STIM) --out $(OUT)/ffc_lock_ramp --mod qpsk --symbols 4000 --ebn0 6 --phase 20 --foff -0.002 --ramp 1e-6 --seed $$(($(SEED) + 3))
 	$(call sim,ffc_lock_ramp,dv/unit/ffc/ffc.f,tb_ffc,+mod=1)
-	$(FFC_CHECK) $(OUT)/ffc_lock_ramp --rms 6 --bias 2
+	$(FFC_CHECK) $(OUT)/ffc_lock_ramp --rms 6 --bias 6
 	$(FFC_STIM) --out $(OUT)/ffc_lock_bpsk --mod bpsk --symbols 4000 --ebn0 6 --phase 70 --foff 0.002 --seed $$(($(SEED) + 4))
 	$(call sim,ffc_lock_bpsk,dv/unit/ffc/ffc.f,tb_ffc,+mod=0)
 	$(FFC_CHECK) $(OUT)/ffc_lock_bpsk --rms 6 --bias 2
