@@ -1013,17 +1013,12 @@ outside it, and the chain then pulls in with a slip or two (see Known
 limits). The spread bound of 0.1 % stays, and with a held word it catches
 any movement of the word after acquisition.
 
-The phase loop follows a frequency ramp with a constant lag of
-``2 pi r / omega_n^2`` (r in cycles per sample squared). The tracking gear has
-``omega_n = 8 zeta B_L / (1 + 4 zeta^2) = 0.00236`` rad per sample (B_L T_s =
-0.00125 per sample, zeta = 0.707), and the test's ramp of 1e-6 cycle per
-symbol squared is 6.25e-8 cycle per sample squared, so the lag is 0.0707 rad,
-4.1 degrees. The ramp case allows that lag plus the 2 degrees of the static
-cases, 6 degrees in all.
+The ramp case of ``ffc_lock`` allows the tracking loop's lag of 4.1 degrees
+(see Fine frequency and phase) plus the 2 degrees of the static cases, so
+its mean may reach 6 degrees.
 
-The cfc_loop spread and the
-open-loop and phase-loop bounds are the first values chosen for these tests,
-at a time when the stimulus took Eb/N0 per coded bit (1.65 dB easier than
+The cfc_loop spread and the open-loop and phase-loop bounds are the first
+values chosen for these tests, at a time when the stimulus took Eb/N0 per coded bit (1.65 dB easier than
 today). The QPSK open-loop spread now exceeds its bound (see Known limits and
 the verification plan's known issues). The fault lies with neither the design
 nor the stimulus. ``dv/unit/cfc/offset_study.py`` rebuilds the test's stimuli
@@ -1131,8 +1126,7 @@ Known limits
 * With OQPSK a 90 degree slip of the phase loop also costs the timing loop half
   a symbol. The slip detector takes it in one step when the slip is abrupt, but
   a phase loop that pulls in slowly after a carrier transient can drag the
-  timing through a slide of its own (see the verification plan's known issue
-  ``tb_rec_freq_transient``).
+  timing through a slide of its own.
 * A BPSK signal at 3 dB lies close to the upper presence threshold, and its
   loops coast for a few percent of the time. Noise alone passes the upper
   threshold now and then (0.5 % of the time at F = 1, up to 1 % above), and
