@@ -18,6 +18,7 @@ endtask
 int rules_seq[NUM_PORTS][$];
 bit rules_tset[NUM_PORTS][$];
 bit rules_ok[NUM_PORTS][$];
+bit rules_unconf[NUM_PORTS][$];
 real rules_stamp[NUM_PORTS][$];
 longint rules_out_index[NUM_PORTS][$];
 bit [INFO_BITS-1:0] rules_info[NUM_PORTS][$];
@@ -31,6 +32,7 @@ function automatic void rules_record(int p);
   rules_seq[p].push_back(int'(rules_words[0][31:16]));
   rules_tset[p].push_back(rules_words[0][10]);
   rules_ok[p].push_back(rules_words[0][9]);
+  rules_unconf[p].push_back(rules_words[0][11]);
   rules_stamp[p].push_back(real'({rules_words[3], rules_words[2]}) + real'(rules_words[1][15:0]) / 65536.0);
   rules_out_index[p].push_back(rules_first_word_index);
   rules_info[p].push_back(payload[INFO_BITS-1:0]);
@@ -58,6 +60,7 @@ function automatic void rules_clear();
     rules_seq[p].delete();
     rules_tset[p].delete();
     rules_ok[p].delete();
+    rules_unconf[p].delete();
     rules_stamp[p].delete();
     rules_out_index[p].delete();
     rules_info[p].delete();
@@ -270,11 +273,13 @@ endtask
 
 // Headers taken off the air in lock: one alone, and two in a row. A slot whose header
 // is missing starts no frame: its frame is lost, takes no number and is not counted in
-// RX_FRAMES, and the frames on either side carry consecutive numbers.
+// RX_FRAMES, and the frames on either side carry consecutive numbers. The frame before
+// the two in a row is handed on at the second of them, unconfirmed.
 task automatic rules_missing_header();
   int port = NUM_PORTS - 1;
   int missing[4] = '{8, 15, 20, 21};
-  int frames = 26, rx_frames, loss, gap_expected, previous;
+  int unconfirmed_frame = 19;
+  int frames = 26, rx_frames, loss, unconfirmed, gap_expected, previous;
   bit is_missing;
   longint slot, first;
   watchdog_cycles = longint'(frames + 10) * 564 * 15 * 2;
@@ -290,6 +295,7 @@ task automatic rules_missing_header();
     channel[port].gap_length.push_back(12 * 4 + 32);
   end
   scoreboard[port].allowed_losses = $size(missing);
+  scoreboard[port].allowed_unconf = 1;
   wait_packets(longint'(frames + 6) * slot);
 
   foreach (missing[j])
@@ -301,6 +307,12 @@ task automatic rules_missing_header();
     if (!is_missing)
       check(rules_packet_of(port, k) >= 0 && rules_ok[port][rules_packet_of(port, k)],
             $sformatf("frame %0d, whose header was found in lock, not delivered with SYN_OK", k));
+  end
+  for (int j = 0; j < rules_info[port].size(); j++) begin
+    int k = rules_frame_of(port, j);
+    if (k < 0) continue;
+    check(rules_unconf[port][j] == (k == unconfirmed_frame),
+          $sformatf("frame %0d delivered with UNCONF %0d", k, rules_unconf[port][j]));
   end
 
   // Numbers of consecutive packets differ by the frames between them with a header
@@ -319,8 +331,10 @@ task automatic rules_missing_header();
   end
   read_counter(port, PREG_RX_FRAMES, rx_frames);
   read_counter(port, PREG_RX_LOSS, loss);
+  read_counter(port, PREG_RX_UNCONFIRMED, unconfirmed);
   rules_check_count(port, rx_frames);
   check(loss == 0, $sformatf("RX_LOSS %0d with no more than two missing headers in a row", loss));
+  check(unconfirmed == 1, $sformatf("RX_UNCONFIRMED %0d, expected 1", unconfirmed));
   check(scoreboard[port].lost == $size(missing), $sformatf("%0d frames lost without a number, expected %0d",
                                                            scoreboard[port].lost, $size(missing)));
   check_port_counters(port, 1'b1);
@@ -394,10 +408,10 @@ task automatic rules_silent_slots();
 endtask
 
 // Packet out against the last symbol of the header position that decides its frame:
-// the next header found, the one after a missing header, or the second missing one
-// after the last frame of a stream. The first word must come after that point and,
-// with the host ready, no later than one slot after it.
-task automatic rules_decision_out(int port, longint slot, real symbol, int missing[$], int last_frame);
+// the next header found, the closing header after the last frame of a stream, or the
+// one after a missing header. The first word must come after that point and, with the
+// host ready, no later than one slot after it.
+task automatic rules_decision_out(int port, longint slot, real symbol, int missing[$]);
   int k, slots_on;
   real decided, latency, worst = -1e9, least = 1e9;
   for (int j = 0; j < rules_info[port].size(); j++) begin
@@ -405,7 +419,6 @@ task automatic rules_decision_out(int port, longint slot, real symbol, int missi
     if (k < 0) continue;
     slots_on = 1;
     foreach (missing[m]) if (missing[m] == k + 1) slots_on = 2;
-    if (k == last_frame) slots_on = 2;
     decided = rules_arrival[port][k] + real'(slots_on * slot) + 12.0 * symbol;
     latency = real'(rules_out_index[port][j]) - decided;
     if (latency > worst) worst = latency;
@@ -449,7 +462,7 @@ task automatic rules_decision_latency();
     wait_samples(longint'(rules_arrival[port][last]) + slot / 2 - strobe_index);
     set_time(tb_time + 1000);
     wait_packets(6 * slot);
-    rules_decision_out(port, slot, real'(4 << configs[c][1]), missing, last);
+    rules_decision_out(port, slot, real'(4 << configs[c][1]), missing);
     check(rules_packet_of(port, last) >= 0, "last frame of the stream not delivered");
     rules_finish(port, 4);
   end
@@ -468,7 +481,7 @@ task automatic rules_decision_latency();
     for (int p = 0; p < NUM_PORTS; p++) rules_stream(p, p, 16, first);
     wait_packets(20 * slot);
     missing = {};
-    for (int p = 0; p < NUM_PORTS; p++) rules_decision_out(p, slot, 4.0, missing, -1);
+    for (int p = 0; p < NUM_PORTS; p++) rules_decision_out(p, slot, 4.0, missing);
     finish_loopback(4);
   end
 endtask
