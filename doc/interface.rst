@@ -433,7 +433,10 @@ or 320 symbols after the coarse loop's first acquisition block. This restart
 is not a loss of lock and is not counted in RX_LOSS. While the matched filter
 sees noise alone, as in a silent slot, the loops hold their frequencies and
 the timing loop its rate, so a port that stays locked across missing headers
-meets the next header where it left the last one.
+meets the next header where it left the last one. In that time a header in
+lock must also reach the search threshold, not the lock threshold, because
+noise alone passes the lock threshold at the held rotation at a few percent of
+header positions. A silent slot after a stream therefore starts no frame.
 
 A lock that finds only idle headers can be false, for example on the idle
 header that a repeated payload carries at one place, and no decoder result can

@@ -81,8 +81,9 @@ like the other kind.
 threshold   QPSK,    BPSK     used for
             OQPSK
 =========== ======== ======== ===============================================
-search      20       26       every symbol in search, and a change of rotation
-                              or pairing in lock
+search      20       26       every symbol in search, a change of rotation
+                              or pairing in lock, and the held metric in lock
+                              while no signal is present
 verify      20       18       the header one slot after a search hit
 lock        14       18       the held metric at the nominal position in lock
 shifted     20       18       the held metric one symbol early or late in lock
@@ -100,6 +101,22 @@ header already scores 13 on one rail. On random data
 the BPSK lock threshold (11 of 13 symbols) passes 2.2 % of the time and the
 QPSK lock threshold 1.6 %, while the QPSK search threshold passes 0.018 %
 (0.025 false hits a slot).
+
+In a silent slot the header positions in lock see noise alone, and at the lock
+threshold a slot would hold a header of one kind or the other about 3 % of the
+time for QPSK (1.6 % per kind at the nominal position) and about 13 % for BPSK
+(2.2 % per kind at each of the three positions). A false data header starts
+a frame that fails its syndrome and is handed on unconfirmed, and the loops
+then meet the next stream's first header off their track. While the timing
+unit's ``present`` output is low, the held metric must therefore reach
+the search threshold at all three positions, which noise passes at 0.018 %
+(QPSK) and 0.024 % (BPSK). We do not count the position as missing outright,
+because a weak BPSK signal near 3 dB dips below the presence threshold for a
+few percent of the time (see the synchronization notes, Signal presence), and
+a perfect BPSK header is still taken there. Presence falls about 20 symbols after
+a signal stops, so a short gap within a stream is not covered, and it rises
+about 8 symbols after a signal starts, which is normally before the end of the
+first header of a stream.
 
 Rotation and rail pairing
 ~~~~~~~~~~~~~~~~~~~~~~~~~

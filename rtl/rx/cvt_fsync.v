@@ -28,6 +28,7 @@ module cvt_fsync (
     input wire                   loops_restart,
     input wire                   acquire_start,
     input wire                   loops_settled,
+    input wire                   signal_present,
 
     input wire                     s_valid,
     input wire [`CVT_SAMPLE_W-1:0] s_i,
@@ -352,7 +353,11 @@ module cvt_fsync (
   // symbol off its slot is held to the lock threshold, not the perfect-header
   // search threshold, since the Barker sidelobes keep its neighbours far below.
   wire [METRIC_W-1:0] threshold_shifted = bpsk ? THRESHOLD_LOCK_BPSK : THRESHOLD_SEARCH;
-  wire [METRIC_W-1:0] threshold_held = at_nominal ? threshold_lock : threshold_shifted;
+  // With no signal at the matched filter a header in lock must reach the search
+  // threshold, because noise alone passes the lock threshold at a few percent
+  // of header positions.
+  wire [METRIC_W-1:0] threshold_present = at_nominal ? threshold_lock : threshold_shifted;
+  wire [METRIC_W-1:0] threshold_held = signal_present ? threshold_present : threshold_search;
   wire in_window = at_nominal || at_early || at_late;
   wire data_new = data_strong && (data_metric_reg > data_held_reg);
   wire idle_new = idle_strong && (idle_metric_reg > idle_held_reg);

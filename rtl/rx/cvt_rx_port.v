@@ -223,6 +223,7 @@ module cvt_rx_port (
       .loops_restart  (restart),
       .acquire_start  (acquire_start),
       .loops_settled  (timing_settled),
+      .signal_present (signal_present),
       .s_valid        (tim_valid),
       .s_i            (tim_i),
       .s_q            (tim_q),

@@ -70,6 +70,7 @@ module tb_fsync;
       .loops_restart  (restart_request),
       .acquire_start  (1'b0),
       .loops_settled  (loops_settled),
+      .signal_present (1'b1),
       .s_valid        (s_valid),
       .s_i            (s_i),
       .s_q            (s_q),
