@@ -77,20 +77,16 @@ module cvt_cfc_power (
   reg signed [  COEF_W-1:0] a_second;
   reg signed [SAMPLE_W-1:0] b_second;
 
+  // The new sample and the NCO phase are the default operands, so the select
+  // depends only on the step register and never on s_valid. Products of the
+  // idle cycles are not used.
   always @(*) begin
-    a_first  = {COEF_W{1'b0}};
-    b_first  = {SAMPLE_W{1'b0}};
-    a_second = {COEF_W{1'b0}};
-    b_second = {SAMPLE_W{1'b0}};
-    if (s_valid) begin
-      a_first  = cosine;
-      b_first  = s_i;
-      a_second = sine;
-      b_second = s_q;
-    end else if (step_reg[0]) begin
-      a_first  = cosine;
+    a_first  = cosine;
+    b_first  = s_i;
+    a_second = sine;
+    b_second = s_q;
+    if (step_reg[0]) begin
       b_first  = x_q_reg;
-      a_second = sine;
       b_second = x_i_reg;
     end else if (step_reg[3]) begin
       a_first  = y_i_reg[SAMPLE_W-1-:COEF_W];
