@@ -212,10 +212,8 @@ module cvt_cfc #(
   localparam UPDATE_STEPS = 7;
 
   reg [UPDATE_STEPS-1:0] update_reg;
-  reg signed [ANGLE_W-1:0] angle_reg;
-  reg signed [SAMPLE_W-1:0] scaled_reg;
-  reg signed [11:0] mul_a;
-  reg signed [SAMPLE_W-1:0] mul_b;
+  reg signed [11:0] mul_a_reg;
+  reg signed [SAMPLE_W-1:0] mul_b_reg;
   wire signed [PRODUCT_W-1:0] product;
   reg signed [PHASE_W:0] step_reg;
 
@@ -234,29 +232,23 @@ module cvt_cfc #(
   wire signed [ANGLE_W-1:0] angle_signed = angle;
   wire signed [ANGLE_W-1:0] angle_limit = fourth ? LIMIT_FOURTH[ANGLE_W-1:0] : LIMIT_SECOND[ANGLE_W-1:0];
 
+  // Operands from registers: the angle times R first, then the scaled
+  // product times the gain. The multiplier sees them at update steps 0 and 3,
+  // and the products of other cycles are not used.
   always @(posedge clk) begin
+    mul_a_reg <= update_reg[2] ? {1'b0, gain_mantissa} : RECIPROCAL;
     if (angle_valid) begin
-      angle_reg <= angle_signed;
-    end
-  end
-
-  always @(*) begin
-    mul_a = 12'sd0;
-    mul_b = {SAMPLE_W{1'b0}};
-    if (update_reg[0]) begin
-      mul_a = RECIPROCAL;
-      mul_b = angle_reg;
-    end else if (update_reg[3]) begin
-      mul_a = {1'b0, gain_mantissa};
-      mul_b = scaled_reg;
+      mul_b_reg <= angle_signed;
+    end else if (update_reg[2]) begin
+      mul_b_reg <= product[SAMPLE_W+10:11];
     end
   end
 
   cvt_mul12x16 u_mul (
       .clk(clk),
       .en (1'b1),
-      .a  (mul_a),
-      .b  (mul_b),
+      .a  (mul_a_reg),
+      .b  (mul_b_reg),
       .p  (product)
   );
 
@@ -266,9 +258,6 @@ module cvt_cfc #(
   wire signed [PHASE_W:0] frequency_sum = {frequency_reg[PHASE_W-1], frequency_reg} + step_reg;
 
   always @(posedge clk) begin
-    if (update_reg[2]) begin
-      scaled_reg <= product[SAMPLE_W+10:11];
-    end
     if (update_reg[5]) begin
       step_reg <= product_wide >>> gain_shift;
     end
