@@ -118,15 +118,20 @@ module cvt_ffc (
 
   // Phase error, -Im(y^4) or Im(y^2) / 4. The square has about four times the
   // slope of the fourth power at the AGC's level, so the quarter gives both
-  // modulations the same loop bandwidth for the same gain codes.
+  // modulations the same loop bandwidth for the same gain codes. The minus
+  // sign of the fourth power goes into the gains, and -32768 is taken as
+  // -32767 so that the product matches a saturated error.
   wire signed [SAMPLE_W-1:0] power_imag_signed = power_imag;
-  // While coasting the error is zero, so the phase turns at the integrator's frequency
-  wire signed [SAMPLE_W-1:0] error = coast ? 16'sd0 : !fourth ? (power_imag_signed >>> 2) :
-      (power_imag_signed == -16'sd32768) ? 16'sd32767 : -power_imag_signed;
+  wire signed [SAMPLE_W-1:0] error_magnitude = !fourth ? (power_imag_signed >>> 2) :
+      (power_imag_signed == -16'sd32768) ? -16'sd32767 : power_imag_signed;
+  wire signed [11:0] kp_signed = fourth ? -$signed({1'b0, kp[`CVT_GAIN_MANT]}) :
+      $signed({1'b0, kp[`CVT_GAIN_MANT]});
+  wire signed [11:0] ki_signed = fourth ? -$signed({1'b0, ki[`CVT_GAIN_MANT]}) :
+      $signed({1'b0, ki[`CVT_GAIN_MANT]});
 
   // Loop filter steps, loop_reg[j] marks step j + 1 after the error
   reg [STEPS-1:0] loop_reg;
-  reg signed [SAMPLE_W-1:0] error_reg;
+  reg coast_reg;
 
   always @(posedge clk) begin
     if (local_rst) begin
@@ -136,32 +141,27 @@ module cvt_ffc (
     end
   end
 
-  always @(posedge clk) begin
-    if (error_valid) begin
-      error_reg <= error;
-    end
-  end
-
-  reg signed [11:0] mul_a;
-  reg signed [SAMPLE_W-1:0] mul_b;
+  // Proportional product at the error, integral product a cycle later. The
+  // gain is loaded a cycle ahead and the power stays in its register through
+  // both products, whose other cycles are not used. While coasting the error
+  // is zero, so the phase turns at the integrator's frequency, and the coast
+  // flag of the error's cycle serves both products.
+  reg signed [11:0] mul_a_reg;
+  wire coast_now = error_valid ? coast : coast_reg;
+  wire signed [SAMPLE_W-1:0] mul_b = coast_now ? {SAMPLE_W{1'b0}} : error_magnitude;
   wire signed [PRODUCT_W-1:0] product;
 
-  always @(*) begin
-    mul_a = 12'sd0;
-    mul_b = {SAMPLE_W{1'b0}};
+  always @(posedge clk) begin
+    mul_a_reg <= error_valid ? ki_signed : kp_signed;
     if (error_valid) begin
-      mul_a = {1'b0, kp[`CVT_GAIN_MANT]};
-      mul_b = error;
-    end else if (loop_reg[0]) begin
-      mul_a = {1'b0, ki[`CVT_GAIN_MANT]};
-      mul_b = error_reg;
+      coast_reg <= coast;
     end
   end
 
   cvt_mul12x16 u_mul (
       .clk(clk),
       .en (1'b1),
-      .a  (mul_a),
+      .a  (mul_a_reg),
       .b  (mul_b),
       .p  (product)
   );
