@@ -494,27 +494,20 @@ module cvt_tim (
   end
 
   // Loop filter: v(k) = kp e(k) + I(k-1), I(k) = I(k-1) + ki e(k)
-  reg signed [11:0] mul_a;
-  reg signed [SAMPLE_W-1:0] mul_b;
+  // The gain is loaded a cycle ahead, kp for step 1 and ki for step 2, and
+  // the products of other cycles are not used.
+  reg signed [11:0] mul_a_reg;
   wire signed [PRODUCT_W-1:0] product;
 
-  always @(*) begin
-    mul_a = 12'sd0;
-    mul_b = {SAMPLE_W{1'b0}};
-    if (loop_reg[1]) begin
-      mul_a = {1'b0, kp[`CVT_GAIN_MANT]};
-      mul_b = error_reg;
-    end else if (loop_reg[2]) begin
-      mul_a = {1'b0, ki[`CVT_GAIN_MANT]};
-      mul_b = error_reg;
-    end
+  always @(posedge clk) begin
+    mul_a_reg <= loop_reg[0] ? {1'b0, kp[`CVT_GAIN_MANT]} : {1'b0, ki[`CVT_GAIN_MANT]};
   end
 
   cvt_mul12x16 u_mul (
       .clk(clk),
       .en (1'b1),
-      .a  (mul_a),
-      .b  (mul_b),
+      .a  (mul_a_reg),
+      .b  (error_reg),
       .p  (product)
   );
 
