@@ -99,19 +99,18 @@ module cvt_rxfe_agc (
   // would double or halve this one sample.
   reg signed [PRODUCT_W-1:0] shifted_i_reg;
   reg signed [PRODUCT_W-1:0] shifted_q_reg;
-  reg [EXP_W-1:0] exponent_used_reg;
-  wire [4:0] right_shift = ROUND_POSITION - {1'b0, exponent_used_reg};
+  reg [4:0] right_shift_reg;
 
   always @(posedge clk) begin
     if (s_valid) begin
-      exponent_used_reg <= exponent_reg;
+      right_shift_reg <= ROUND_POSITION - {1'b0, exponent_reg};
     end
   end
 
   always @(posedge clk) begin
     if (step_reg[2]) begin
-      shifted_i_reg <= product_i >>> right_shift;
-      shifted_q_reg <= product_q >>> right_shift;
+      shifted_i_reg <= product_i >>> right_shift_reg;
+      shifted_q_reg <= product_q >>> right_shift_reg;
     end
   end
 
