@@ -206,22 +206,34 @@ module cvt_txq_port (
     end
   end
 
-  // Launch check, stage 1: both halves of launch - time_now
-  // It runs on the launch's high word against time_now of that cycle, and
-  // its result is ready long before the packet's last word.
+  // Launch check, stage 1: the low half of launch - time_now, and the high
+  // word and time of the launch-high beat held for the next cycle. The check
+  // runs against time_now of that beat, and its result is ready long before
+  // the packet's last word.
   reg [HALF_W-1:0] check_low_reg;
   reg              check_borrow_reg;
+  reg [HALF_W-1:0] launch_high_reg;
+  reg [HALF_W-1:0] time_high_reg;
   reg [HALF_W-1:0] check_high_reg;
+  reg              check_high_valid_reg;
   reg              check_valid_reg;
 
   always @(posedge clk) begin
     if (launch_high_beat) begin
       {check_borrow_reg, check_low_reg} <= {1'b0, fill_launch_low} - {1'b0, time_now[HALF_W-1:0]};
-      check_high_reg <= s_axis_tdata - time_now[TIME_W-1:HALF_W];
+      launch_high_reg <= s_axis_tdata;
+      time_high_reg   <= time_now[TIME_W-1:HALF_W];
     end
   end
 
-  // Launch check, stage 2: late when the difference is negative or below the minimum lead
+  // Launch check, stage 2: the high half
+  always @(posedge clk) begin
+    if (check_high_valid_reg) begin
+      check_high_reg <= launch_high_reg - time_high_reg;
+    end
+  end
+
+  // Launch check, stage 3: late when the difference is negative or below the minimum lead
   wire [HALF_W-1:0] check_high = check_high_reg - {{(HALF_W - 1) {1'b0}}, check_borrow_reg};
   wire check_high_zero = (check_high_reg == {{(HALF_W - 1) {1'b0}}, check_borrow_reg});
   wire [LEAD_W-1:0] lead = cvt_lead(fill_mod, fill_log2f) + LEAD_MARGIN;
@@ -230,10 +242,12 @@ module cvt_txq_port (
 
   always @(posedge clk) begin
     if (rst) begin
-      check_valid_reg <= 1'b0;
-      late_reg        <= 1'b0;
+      check_high_valid_reg <= 1'b0;
+      check_valid_reg      <= 1'b0;
+      late_reg             <= 1'b0;
     end else begin
-      check_valid_reg <= launch_high_beat;
+      check_high_valid_reg <= launch_high_beat;
+      check_valid_reg      <= check_high_valid_reg;
       if (check_valid_reg) begin
         late_reg <= check_high[HALF_W-1] || (check_high_zero && check_low_below);
       end
