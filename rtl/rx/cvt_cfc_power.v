@@ -72,40 +72,57 @@ module cvt_cfc_power (
   reg signed [SAMPLE_W-1:0] z_r_reg;
   reg signed [SAMPLE_W-1:0] z_i_reg;
 
-  reg signed [  COEF_W-1:0] a_first;
-  reg signed [SAMPLE_W-1:0] b_first;
-  reg signed [  COEF_W-1:0] a_second;
-  reg signed [SAMPLE_W-1:0] b_second;
+  // Operand selects
+  // Each step has its own select register, set a cycle ahead, and the steps
+  // never overlap because samples come at least STEPS cycles apart. The
+  // operands are then a plain AND-OR of registers and the new sample, with no
+  // priority and no s_valid in front of the multipliers. Products of the idle
+  // cycles are not used.
+  reg select_sample_reg;
+  reg select_rotate_reg;
+  reg select_square_reg;
+  reg select_cross_reg;
+  reg select_fourth_cross_reg;
+  reg select_fourth_square_reg;
 
-  // The new sample and the NCO phase are the default operands, so the select
-  // depends only on the step register and never on s_valid. Products of the
-  // idle cycles are not used.
-  always @(*) begin
-    a_first  = cosine;
-    b_first  = s_i;
-    a_second = sine;
-    b_second = s_q;
-    if (step_reg[0]) begin
-      b_first  = x_q_reg;
-      b_second = x_i_reg;
-    end else if (step_reg[3]) begin
-      a_first  = y_i_reg[SAMPLE_W-1-:COEF_W];
-      b_first  = y_i_reg;
-      a_second = y_q_reg[SAMPLE_W-1-:COEF_W];
-      b_second = y_q_reg;
-    end else if (step_reg[4]) begin
-      a_first = y_i_reg[SAMPLE_W-1-:COEF_W];
-      b_first = y_q_reg;
-    end else if (step_reg[7]) begin
-      a_first = u_r_reg[SAMPLE_W-1-:COEF_W];
-      b_first = u_i_reg;
-    end else if (step_reg[8]) begin
-      a_first  = u_r_reg[SAMPLE_W-1-:COEF_W];
-      b_first  = u_r_reg;
-      a_second = u_i_reg[SAMPLE_W-1-:COEF_W];
-      b_second = u_i_reg;
+  always @(posedge clk) begin
+    if (rst) begin
+      select_sample_reg        <= 1'b1;
+      select_rotate_reg        <= 1'b0;
+      select_square_reg        <= 1'b0;
+      select_cross_reg         <= 1'b0;
+      select_fourth_cross_reg  <= 1'b0;
+      select_fourth_square_reg <= 1'b0;
+    end else begin
+      select_sample_reg <= !(s_valid || step_reg[2] || step_reg[3] || step_reg[6] || step_reg[7]);
+      select_rotate_reg        <= s_valid;
+      select_square_reg        <= step_reg[2];
+      select_cross_reg         <= step_reg[3];
+      select_fourth_cross_reg  <= step_reg[6];
+      select_fourth_square_reg <= step_reg[7];
     end
   end
+
+  wire select_nco = select_sample_reg || select_rotate_reg;
+  wire select_y = select_square_reg || select_cross_reg;
+  wire select_u = select_fourth_cross_reg || select_fourth_square_reg;
+
+  wire signed [COEF_W-1:0] a_first = ({COEF_W{select_nco}} & cosine) |
+      ({COEF_W{select_y}} & y_i_reg[SAMPLE_W-1-:COEF_W]) |
+      ({COEF_W{select_u}} & u_r_reg[SAMPLE_W-1-:COEF_W]);
+  wire signed [SAMPLE_W-1:0] b_first = ({SAMPLE_W{select_sample_reg}} & s_i) |
+      ({SAMPLE_W{select_rotate_reg}} & x_q_reg) |
+      ({SAMPLE_W{select_square_reg}} & y_i_reg) |
+      ({SAMPLE_W{select_cross_reg}} & y_q_reg) |
+      ({SAMPLE_W{select_fourth_cross_reg}} & u_i_reg) |
+      ({SAMPLE_W{select_fourth_square_reg}} & u_r_reg);
+  wire signed [COEF_W-1:0] a_second = ({COEF_W{select_nco}} & sine) |
+      ({COEF_W{select_square_reg}} & y_q_reg[SAMPLE_W-1-:COEF_W]) |
+      ({COEF_W{select_fourth_square_reg}} & u_i_reg[SAMPLE_W-1-:COEF_W]);
+  wire signed [SAMPLE_W-1:0] b_second = ({SAMPLE_W{select_sample_reg}} & s_q) |
+      ({SAMPLE_W{select_rotate_reg}} & x_i_reg) |
+      ({SAMPLE_W{select_square_reg}} & y_q_reg) |
+      ({SAMPLE_W{select_fourth_square_reg}} & u_i_reg);
 
   wire signed [PRODUCT_W-1:0] p_first;
   wire signed [PRODUCT_W-1:0] p_second;
