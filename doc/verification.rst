@@ -1079,10 +1079,10 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
      - 1,997 packets per port of 2,000 frames at 16 iterations (the first three
        frames of each port arrive before lock), receive host ready half of the
        time, no RX_OVERFLOW and no DEC_HOSTDROP: met
-   * - ``make synth BUILD=large``, commit 20aa5aa, two runs
-     - 342,989 cells (94,387 registers), the clock estimated missed by 40 ps
-       on a path from ``s_axis_tx_tdata`` into the transmit queue's launch
-       check (see the known issues)
+   * - ``make synth BUILD=large JOBS=4``, commit 2693f6e, two runs
+     - 347,876 cells (95,649 registers), the clock estimated missed by 16 ps
+       on a path inside the modulator's launch control, from the launch grid
+       to the high half of its distance (see the known issues)
    * - ``make run-tb_launch_sweep BUILD=small SEED=7``
      - 225 steps, 450 frames on their samples, every event phase with every
        modulation and F; 30 s alone, 120 s with another simulation running
@@ -1463,15 +1463,16 @@ and proved every unit equal to its RTL. Slacks
 are in picoseconds after extraction, WC being the slow corner and BC the fast
 one, and cells are counted after synthesis. The frame synchronizer changed
 after that run, and its row comes from ``make unit-cvt_fsync BUILD=small
-NUM_CORES=2`` on the committed RTL. The rows of ``cvt_rxfe``, ``cvt_cfc``,
-``cvt_tim`` and ``cvt_demap`` come from runs of those units alone after their
-multipliers took registered operands and the filters' tags moved a cycle ahead
-(``make unit-<unit> BUILD=small NUM_CORES=2``): the timing loop on commit
-5f8d863, the coarse unit and the demapper on dc5318b and the front end on
-20aa5aa.
-Since then ``cvt_tim``, ``cvt_ffc``, ``cvt_cfc`` and ``cvt_fsync`` have changed
-for the lock wait and the presence hold, and their layouts have not been run
-again. No other unit's RTL changed after its run.
+NUM_CORES=2`` on the committed RTL. The demapper's row comes from a run of
+that unit alone on commit dc5318b, after its multiplier took registered
+operands. The rows of ``cvt_txq``, ``cvt_rxfe``, ``cvt_cfc``, ``cvt_ffc`` and
+``cvt_tim`` come from runs of those units alone (``make unit-<unit>
+BUILD=small NUM_CORES=2``) on the RTL of commit 2693f6e, after the loop
+multipliers, the AGC's shift and the launch check took their operands from
+registers.
+Since the fsync run ``cvt_fsync`` has changed for the lock wait and the
+presence hold, and its layout has not been run again. No other unit's RTL
+changed after its run.
 
 ============== ====== ====== ======== ======= ======== ======= ===========
 unit           cells  nets   setup WC hold WC setup BC hold BC equivalence
@@ -1479,13 +1480,13 @@ unit           cells  nets   setup WC hold WC setup BC hold BC equivalence
 ``cvt_dec``    43642  70297  58.8     76.0    299.5    9.2     equal
 ``cvt_regs``   3636   6940   74.7     79.0    327.3    8.0     equal
 ``cvt_tbase``  1452   3427   226.2    78.8    716.6    10.1    equal
-``cvt_txq``    4707   8563   42.6     77.6    299.6    11.5    equal
+``cvt_txq``    4874   9861   73.2     75.4    319.8    9.3     equal
 ``cvt_enc``    2835   5141   152.0    80.0    341.8    9.3     equal
 ``cvt_mod``    9655   18239  33.1     73.9    291.9    9.4     equal
-``cvt_rxfe``   17488  28355  64.8     68.9    301.0    9.6     equal
-``cvt_cfc``    13363  19902  16.6     68.0    567.7    8.7     equal
-``cvt_ffc``    4483   6676   21.2     74.6    563.8    10.0    equal
-``cvt_tim``    6541   10465  27.6     76.9    577.2    9.0     equal
+``cvt_rxfe``   17605  28571  89.7     70.0    312.5    8.9     equal
+``cvt_cfc``    13300  20528  9.6      74.9    567.8    8.5     equal
+``cvt_ffc``    4580   6978   44.6     78.5    578.0    9.7     equal
+``cvt_tim``    7311   11777  52.7     71.5    595.4    9.1     equal
 ``cvt_fsync``  13539  22792  75.9     78.4    601.3    9.3     equal
 ``cvt_demap``  2869   5763   90.3     74.4    341.4    9.8     equal
 ============== ====== ====== ======== ======= ======== ======= ===========
@@ -1584,25 +1585,26 @@ missed too, and these weaknesses are known.
        decoder does not correct, which points to the symbols ahead of the frame
        synchronizer. No change that meets the target has been shown yet.
    * - whole-design timing margin
-     - ``make synth BUILD=large`` on commit 20aa5aa estimates the clock missed
-       by 40 ps (342,989 cells, the same in two runs), the latest path running
-       from ``s_axis_tx_tdata`` into the launch check of the transmit queue, a
-       32-bit difference taken straight from the pins. Before the demapper,
-       coarse correlation and interpolator started their multipliers from
-       registers, and the decimator and matched filter formed their tags a
-       cycle ahead, the estimate was 191 ps short, into the demapper's
-       multiplier. Synthesis builds every path that fits just fast enough, so
-       the estimate sits near zero and moves by tens of ps with changes far
-       from its latest path (misses of 14 to 76 ps were seen on copies with
-       further changes outside these files). The later paths lie in the
-       operand selects of the coarse and fine loop multipliers, the timing
-       loop and the power stage, the AGC's shift, the event counters, the
-       register file's write decode and the launch checks. With those changed
-       on a copy the estimate was still 53 ps short, on a path from the port's
-       reset copy through the front end's output valid into the power stage's
-       operand select, so that select needs its own register too. A spare of
-       100 ps is not yet shown. Every unit meets both corners after its own
-       layout (see Layout, equivalence and gate level).
+     - ``make synth BUILD=large JOBS=4`` on commit 2693f6e estimates the clock
+       missed by 16 ps (347,876 cells, the same in two runs). The latest path
+       runs inside the modulator's launch control, from the launch grid
+       (``grid_reg``) to the high half of the launch distance
+       (``diff_high_less_reg``), a 32-bit subtraction between registers.
+       Synthesis builds every path that fits just fast enough, so the estimate
+       sits near zero and moves by tens of ps with changes far from its latest
+       path. On commit 20aa5aa it was 40 ps short, into the transmit queue's
+       launch check. Since then the coarse, phase and timing loops load their
+       gains into operand registers a cycle ahead, the AGC registers its
+       output shift, and the transmit queue subtracts the launch's high word
+       a cycle after the beat. With those changes (commit 460f46e) the
+       estimate was 59 ps short, from the power stage's step register into
+       its multiplier, so each of its operand selects now has its own
+       register. The event
+       counters still form the increment of their upper part from the count,
+       because a copy held a cycle in a register is not updated by the value
+       that the register testbench deposits into the count. A spare of 100 ps
+       is not yet shown. Every unit meets both corners after its own layout
+       (see Layout, equivalence and gate level).
    * - recovery bound margin
      - Worked step by step, a port locked on a false header can deliver its
        first good packet 12.2 slots after a clean signal starts when the first
