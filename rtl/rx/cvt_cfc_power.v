@@ -95,10 +95,10 @@ module cvt_cfc_power (
       select_fourth_square_reg <= 1'b0;
     end else begin
       select_sample_reg <= !(s_valid || step_reg[2] || step_reg[3] || step_reg[6] || step_reg[7]);
-      select_rotate_reg        <= s_valid;
-      select_square_reg        <= step_reg[2];
-      select_cross_reg         <= step_reg[3];
-      select_fourth_cross_reg  <= step_reg[6];
+      select_rotate_reg <= s_valid;
+      select_square_reg <= step_reg[2];
+      select_cross_reg <= step_reg[3];
+      select_fourth_cross_reg <= step_reg[6];
       select_fourth_square_reg <= step_reg[7];
     end
   end

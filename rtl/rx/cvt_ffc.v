@@ -124,10 +124,10 @@ module cvt_ffc (
   wire signed [SAMPLE_W-1:0] power_imag_signed = power_imag;
   wire signed [SAMPLE_W-1:0] error_magnitude = !fourth ? (power_imag_signed >>> 2) :
       (power_imag_signed == -16'sd32768) ? -16'sd32767 : power_imag_signed;
-  wire signed [11:0] kp_signed = fourth ? -$signed({1'b0, kp[`CVT_GAIN_MANT]}) :
-      $signed({1'b0, kp[`CVT_GAIN_MANT]});
-  wire signed [11:0] ki_signed = fourth ? -$signed({1'b0, ki[`CVT_GAIN_MANT]}) :
-      $signed({1'b0, ki[`CVT_GAIN_MANT]});
+  wire signed [11:0] kp_gain = {1'b0, kp[`CVT_GAIN_MANT]};
+  wire signed [11:0] ki_gain = {1'b0, ki[`CVT_GAIN_MANT]};
+  wire signed [11:0] kp_signed = fourth ? -kp_gain : kp_gain;
+  wire signed [11:0] ki_signed = fourth ? -ki_gain : ki_gain;
 
   // Loop filter steps, loop_reg[j] marks step j + 1 after the error
   reg [STEPS-1:0] loop_reg;

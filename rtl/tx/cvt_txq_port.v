@@ -222,7 +222,7 @@ module cvt_txq_port (
     if (launch_high_beat) begin
       {check_borrow_reg, check_low_reg} <= {1'b0, fill_launch_low} - {1'b0, time_now[HALF_W-1:0]};
       launch_high_reg <= s_axis_tdata;
-      time_high_reg   <= time_now[TIME_W-1:HALF_W];
+      time_high_reg <= time_now[TIME_W-1:HALF_W];
     end
   end
 
