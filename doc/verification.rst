@@ -1079,7 +1079,7 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
      - 1,997 packets per port of 2,000 frames at 16 iterations (the first three
        frames of each port arrive before lock), receive host ready half of the
        time, no RX_OVERFLOW and no DEC_HOSTDROP: met
-   * - ``make synth BUILD=large JOBS=4``, commit 2693f6e, two runs
+   * - ``make synth BUILD=large JOBS=4``, commit d593ff3, two runs
      - 347,876 cells (95,649 registers), the clock estimated missed by 16 ps
        on a path inside the modulator's launch control, from the launch grid
        to the high half of its distance (see the known issues)
@@ -1467,9 +1467,10 @@ NUM_CORES=2`` on the committed RTL. The demapper's row comes from a run of
 that unit alone on commit dc5318b, after its multiplier took registered
 operands. The rows of ``cvt_txq``, ``cvt_rxfe``, ``cvt_cfc``, ``cvt_ffc`` and
 ``cvt_tim`` come from runs of those units alone (``make unit-<unit>
-BUILD=small NUM_CORES=2``) on the RTL of commit 2693f6e, after the loop
-multipliers, the AGC's shift and the launch check took their operands from
-registers.
+BUILD=small NUM_CORES=2``) after the loop multipliers, the AGC's shift and
+the launch check took their operands from registers. The phase loop ran on
+commit d593ff3 and the others on the RTL of commit 2693f6e, which differs
+from d593ff3 only in formatting.
 Since the fsync run ``cvt_fsync`` has changed for the lock wait and the
 presence hold, and its layout has not been run again. No other unit's RTL
 changed after its run.
@@ -1585,7 +1586,7 @@ missed too, and these weaknesses are known.
        decoder does not correct, which points to the symbols ahead of the frame
        synchronizer. No change that meets the target has been shown yet.
    * - whole-design timing margin
-     - ``make synth BUILD=large JOBS=4`` on commit 2693f6e estimates the clock
+     - ``make synth BUILD=large JOBS=4`` on commit d593ff3 estimates the clock
        missed by 16 ps (347,876 cells, the same in two runs). The latest path
        runs inside the modulator's launch control, from the launch grid
        (``grid_reg``) to the high half of the launch distance
@@ -1602,8 +1603,10 @@ missed too, and these weaknesses are known.
        register. The event
        counters still form the increment of their upper part from the count,
        because a copy held a cycle in a register is not updated by the value
-       that the register testbench deposits into the count. A spare of 100 ps
-       is not yet shown. Every unit meets both corners after its own layout
+       that the register testbench deposits into the count. The path report
+       of the same synthesis ranks those counters, the phase loop's
+       multiplier behind its error step and the launch control's distance
+       first. A spare of 100 ps is not yet shown. Every unit meets both corners after its own layout
        (see Layout, equivalence and gate level).
    * - recovery bound margin
      - Worked step by step, a port locked on a false header can deliver its
