@@ -490,10 +490,11 @@ tb_probe_port_iterations      large build; MAX_ITER 1, 16, 7 and 2 on ports 0 to
 tb_probe_bpsk_failures        both builds, BPSK F = 1; payload symbols 30 to 69 of    failure count and its barred
                               chosen frames turned by 180 degrees; three failures and header position, BPSK
                               a good frame keep the lock, four in a row end it once
-                              (RX_LOSS 1, IRQ LOSS); no verify within five slots and
-                              no lock within six slots of the header of the frame
-                              that failed fourth, which the four barred slots demand
-                              and the 512-symbol wait alone would not at BPSK;
+                              (RX_LOSS 1, IRQ LOSS); the four headers after the
+                              return to search are barred, so no verify at the lock's
+                              slot phase before the fifth header after the packet
+                              that failed fourth, and no lock before the sixth
+                              (verifies at other phases come from payloads);
                               recovery within the bound
 tb_probe_slip_modes           both builds; a 180 degree slip in the middle of a       180 degree slips in every
                               payload and one just after a header, in BPSK, OQPSK and modulation

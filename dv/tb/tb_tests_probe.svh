@@ -1427,15 +1427,18 @@ endtask
 
 // BPSK: payload symbols 30 to 69 of chosen frames turned by 180 degrees, which the
 // loops do not see. Three failures and a good frame keep the lock, four in a row end
-// it once. The failed header position is then barred for four slots, which at BPSK
-// outlasts the 512-symbol wait, so the port cannot lock again before the sixth slot
-// after the frame that failed fourth.
+// it once. The return to search follows the decoder's result for the frame that failed
+// fourth, after its close at the next header, and the header position of the lock is
+// then barred for the four slots after it. In slots from the header of that frame, no
+// true header before the sixth may start a verify, and the lock comes at the seventh
+// at the earliest.
 task automatic probe_bpsk_failures();
   int failing[$] = '{8, 9, 10, 16, 17, 18, 19};
   int frames = 40;
   int loss, failed_packets;
   longint slot = slot_length(MOD_BPSK, 0);
-  real verify_at = -1.0, lock_at = -1.0, fourth;
+  real verify_at = -1.0, lock_at = -1.0, fourth, first_free;
+  real verifies[$];
   bit [1:0] state_before = 2'd0;
   bit [FRAME_BITS-1:0] pattern;
   bit [31:0] data;
@@ -1463,25 +1466,38 @@ task automatic probe_bpsk_failures();
   while (scoreboard[0].received - scoreboard[0].received_ok < failing.size()) wait_samples(1);
   fourth = (real'(strobe_index) - recovery_arrival(19)) / real'(slot);
 
-  // The port returns to search at the next symbol after the decoder's result
+  // The port returns to search at the next symbol after the decoder's result, which
+  // comes just ahead of its packet, so the four barred slots are those whose headers
+  // follow the packet
+  first_free = $floor(fourth) + 5.0;
   wait_samples(8);
-  // A verify that starts off the true header positions comes from a false header and
-  // is not counted
   while (strobe_index < recovery_at(19, 10 * slot)) begin
     real position = (real'(strobe_index) - recovery_arrival(19)) / real'(slot);
     read_reg(port_reg(0, PREG_STATUS), data);
     if (data[1:0] == 1 && state_before == 0) begin
       $display("tb_top: verify from %.2f slots", position);
-      if (verify_at < 0.0 && position - $floor(position) < 0.2) verify_at = position;
+      verifies.push_back(position);
     end
     if (data[1:0] == 2 && lock_at < 0.0) lock_at = position;
     state_before = data[1:0];
     wait_samples(8);
   end
-  $display("tb_top: slots after the header of the frame that failed fourth: its packet %.2f, verify %.2f, lock %.2f",
+
+  // The lock is on a true header, and a verify seen at its phase within the slot
+  // (two symbols and one poll, 16 samples) also starts on one. Verifies at other
+  // phases come from false headers in the payloads, which are not barred. A verify
+  // that starts while a false one is still open is not seen here, but the lock check
+  // below still covers it.
+  foreach (verifies[n]) begin
+    real apart = (verifies[n] - lock_at) - $floor(verifies[n] - lock_at);
+    if (apart > 0.5) apart = 1.0 - apart;
+    if (verify_at < 0.0 && lock_at >= 0.0 && apart * real'(slot) <= 16.0) verify_at = verifies[n];
+  end
+  $display("tb_top: slots after the header of the frame that failed fourth: its packet %.2f, verify on a true header %.2f, lock %.2f",
            fourth, verify_at, lock_at);
-  check(verify_at >= 5.0, $sformatf("verify on a true header %.2f slots after the header of the frame that failed fourth, within its four barred slots", verify_at));
-  check(lock_at >= 6.0, $sformatf("locked %.2f slots after the header of the frame that failed fourth, before a verify after the barred slots", lock_at));
+  check(verify_at < 0.0 || verify_at >= first_free,
+        $sformatf("verify on a true header %.2f slots after the header of the frame that failed fourth, within the four barred slots after its packet at %.2f", verify_at, fourth));
+  check(lock_at >= first_free + 1.0, $sformatf("locked %.2f slots after the header of the frame that failed fourth, before a verify after the barred slots", lock_at));
   recovery_finish();
   read_counter(0, PREG_RX_LOSS, loss);
   check(loss == 1, $sformatf("%0d losses of lock after four failures in a row, expected 1", loss));
