@@ -323,8 +323,9 @@ tb_rec_barker_payload         QPSK stream whose first 20 frames repeat one paylo
                               its whitened bits carrying the Barker header at payload false header
                               symbol 40 (payload from the model's encoder and
                               whitening); the receive half is enabled so that the
-                              false header is the first it may lock to; counted from
-                              the first slot after the 512-symbol hold
+                              false header is the first it may lock to after the
+                              settling wait (2,304 samples nominal); counted from the
+                              first slot after that wait
 tb_rec_rotation               90 degree carrier jumps after lock, in a payload, just  recovery bound: wrong rotation
                               after a header and inside a header, 16 frames apart
 tb_rec_oqpsk_pairing          OQPSK with the plant delay jumping by half a symbol at  recovery bound: wrong OQPSK
@@ -373,10 +374,12 @@ tb_rec_barker_payload_busy    large build; tb_rec_barker_payload with ports 1 to
                               termination, see Recovery tests                         other ports
 tb_rec_freq_far_busy          the same for tb_rec_freq_far                            the same
 tb_rec_barker_late_true       large build; the false header at payload symbol 29 and  recovery bound, false header
-                              ports 1 to 3 launched 144 samples further ahead, so     with the true header just
-                              that the wait after the four failures ends just after a after the wait
-                              true header; STATUS is read back to back, and the lock
-                              must come 0.85 slot or more after the wait
+                              ports 1 to 3 launched 150 and, in a second run, 120     with the true header just
+                              samples behind port 0, so that the wait after the four  after the wait
+                              failures ends just after a true header; STATUS is read
+                              back to back, the end of the wait is taken from the
+                              frame synchronizer, and one run must lock 0.85 slot or
+                              more after it
 tb_acquisition_plus           small and large build, 20 acquisition trials at +1%,    requirements: acquisition
                               see Short target runs                                   (short form)
 tb_acquisition_minus          the same at -1%                                         requirements: acquisition

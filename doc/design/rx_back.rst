@@ -506,20 +506,21 @@ after the true header, the first good packet leaves at
 
 ::
 
-    7.72 slots + (4 x + D1 + W + D2) / 564
+    9.18 slots + (4 x + D1 + W + D2) / 564
 
-where the fixed part is the four false frames (4 slots), the 512-symbol wait
-(3.63 slots, because the coarse loop's first block after the restart comes
-about 128 symbols into the wait and does not lengthen it) and the close of the
-first true frame (one slot and 13 symbols). D1 is the decoder's lag on the
-fourth false frame, W the time from the end of the wait to the next true
-header, and D2 the lag on the first true frame, all in samples. A job of 16
+where the fixed part is the four false frames (4 slots), the settling wait
+(the coarse loop's four acquisition blocks and 64 settled symbols, which took
+2,308 samples or 4.09 slots after the return to search in both late-true
+runs) and the close of the first true frame (one slot and 13 symbols). D1 is
+the decoder's lag on the fourth false frame, W the time from the end of the
+wait to the next true header, and D2 the lag on the first true frame, all in
+samples. A job of 16
 iterations takes 1,684 cycles (about 112 samples) on the large build (see the
 decoder's design description), so D1 is at most four such jobs and D2 at most
-three and a short one. Even with every
-term at its maximum at once (x = 87, the last place the pattern fits in the
-information bits, and W a whole slot) the sum is 10.8 slots. The terms cannot
-all be at their maximum together, because the other ports' jobs come once a
+three and a short one. With every term at its maximum at once (x = 87, the
+last place the pattern fits in the information bits, and W a whole slot) the
+sum would be 12.3 slots, above the bound. The terms cannot all be at their
+maximum together, though, because the other ports' jobs come once a
 slot at one phase: when port 0's false frames wait behind them, its true
 frames, which close 4x samples earlier in the slot, do not, and the end of
 the wait is then tied to the other ports' phase.
@@ -527,18 +528,19 @@ the wait is then tied to the other ports' phase.
 ================================ ====== ====== =========
 run (large build, seed 7)        x      W      recovery
 ================================ ====== ====== =========
-``tb_rec_barker_payload_busy``   53     0.63   9.69
-``tb_rec_barker_late_true``      42     0.87   9.44
+``tb_rec_barker_payload_busy``   53     0.17   10.69
+``tb_rec_barker_late_true``      42     0.96   11.16
 ================================ ====== ====== =========
 
 W and the recovery are in slots, against the bound of 12. The late-true test
-reads W from STATUS. ``make run-tb_rec_idle_payload`` (seed 7), the same
-stream with the idle header in the payload, recovers in 8.16 slots in both
-builds with one loss of lock, the trip of the rival grid. In the busy test
-we also took the unit's internal timing from its signals in a separate run of
-the same seed: D1 was 0.36 slot and D2 0.56 slot. Counting from the start of
-the slot in which the false lock is made, instead of the first slot after it,
-adds one slot.
+reads the lock from STATUS and the end of the wait from the frame synchronizer,
+and the table gives the later of its two runs. ``make run-tb_rec_idle_payload``
+(seed 7), the same stream with the idle header in the payload, recovers in
+9.16 slots in both builds with one loss of lock, the trip of the rival grid.
+In the busy test with the earlier 512-symbol wait we also took the unit's
+internal timing from its signals in a separate run of the same seed: D1 was
+0.36 slot and D2 0.56 slot. Counting from the start of the slot in which the
+false lock is made, instead of the first slot after it, adds one slot.
 
 The hold of the rotation and pairing costs at most one frame after a slip,
 because a clean header at another rotation scores 26 against a held metric

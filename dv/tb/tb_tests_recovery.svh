@@ -3,6 +3,10 @@
 // Recovery bound of the interface specification, in frame slots
 localparam int RECOVERY_SLOTS = 12;
 
+// Nominal settling wait of QPSK at F = 1 after a restart of the loops: the coarse
+// loop's four acquisition blocks and 64 settled symbols
+localparam longint RECOVERY_SETTLE_SAMPLES = 2304;
+
 cvt_tb_frame recovery_frames[$];
 int recovery_first_clean[$];
 int recovery_last_clean[$];
@@ -14,6 +18,7 @@ bit recovery_poll = 1'b0;
 longint recovery_false_lock = -1;
 longint recovery_search = -1;
 longint recovery_true_lock = -1;
+longint recovery_settled = -1;
 
 // Port 0 in loopback at Eb/N0 10 dB, with a stream of frames held for the recovery checks
 task automatic recovery_start(int modulation, int frames, real foff = 0.0);
@@ -35,7 +40,7 @@ endtask
 // With recovery_busy the other ports carry clean streams of their own at 16 iterations
 // with early termination off. Each is launched a few samples ahead of port 0 over the
 // same delay, so every frame of port 0 reaches the decoder just behind three others.
-// recovery_lead launches them that many samples earlier still.
+// recovery_lead launches them that many samples earlier still (later when negative).
 task automatic recovery_load(int modulation, int frames);
   if (!recovery_busy) return;
   if (NUM_PORTS < 2) begin
@@ -191,9 +196,9 @@ task automatic test_rec_barker_payload();
   scoreboard[0].require_syn_ok = 1'b0;
   scoreboard[0].check_failed_stamps = 1'b0;
 
-  // No lock within 512 symbols of the enable, which ends 30 symbols after the true
-  // header of frame 3, so the false header of frame 3 comes first
-  enable_at = recovery_at(3, 30 * 4) - 512 * 4;
+  // The settling wait after the enable ends about 30 symbols after the true header
+  // of frame 3, so the false header of frame 3 comes first
+  enable_at = recovery_at(3, 30 * 4) - RECOVERY_SETTLE_SAMPLES;
   wait_samples(enable_at - strobe_index);
   write_reg(port_reg(0, PREG_CTRL), 32'h3);
   first_lockable = 4;
@@ -209,7 +214,9 @@ task automatic test_rec_barker_payload();
 endtask
 
 // Port 0's lock state from its STATUS register, read back to back from the receive
-// enable until the lock that follows the first return to search
+// enable until the lock that follows the first return to search. The end of the
+// settling wait after that return is an internal measure, so it is taken from the
+// frame synchronizer itself.
 task automatic recovery_poll_lock(longint limit_samples);
   bit [31:0] data;
   int last = 0;
@@ -217,6 +224,7 @@ task automatic recovery_poll_lock(longint limit_samples);
   recovery_false_lock = -1;
   recovery_search = -1;
   recovery_true_lock = -1;
+  recovery_settled = -1;
   while (strobe_index < stop && recovery_true_lock < 0) begin
     read_reg(port_reg(0, PREG_STATUS), data);
     if (data[1:0] == 2 && last != 2) begin
@@ -224,21 +232,23 @@ task automatic recovery_poll_lock(longint limit_samples);
       else recovery_true_lock = strobe_index;
     end
     if (data[1:0] != 2 && last == 2 && recovery_search < 0) recovery_search = strobe_index;
+    if (recovery_search >= 0 && recovery_settled < 0 && u_dut.g_port[0].u_rx.u_fsync.u_settle.settled === 1'b1)
+      recovery_settled = strobe_index;
     last = int'(data[1:0]);
   end
 endtask
 
 // The false-header case of the recovery bound with the true header late: the return to
-// search after the four failures comes so late that the 512-symbol wait ends just after
+// search after the four failures comes so late that the settling wait ends just after
 // a true header, and the port locks only at the next one, almost a slot later. The
 // three other ports keep the decoder busy. The false header sits at payload symbol 29,
-// and the other ports are launched about a quarter of a slot ahead of port 0, so that
-// port 0's false frames reach the decoder ahead of theirs. The return to search then
-// depends on port 0's own decoding time. The lock is read from STATUS, so a change of
-// that time that moves the end of the wait off the true header fails the test.
+// and the other ports are launched just behind port 0, so that their frames close
+// shortly before port 0's false frames and each of these waits behind three jobs.
+// The lock is read from STATUS, so a change of the decoding time or of the settling
+// wait that moves the end of the wait off the true header fails the test.
 task automatic test_rec_barker_late_true();
   longint slot = slot_length(MOD_QPSK, 0);
-  longint leads[] = '{144};
+  longint leads[] = '{-150, -120};
   real late, latest = 0.0, slowest = 0.0;
   if (NUM_PORTS < 2) begin
     fail("the late true header needs the large build");
@@ -249,13 +259,13 @@ task automatic test_rec_barker_late_true();
   foreach (leads[n]) begin
     recovery_lead = leads[n];
     test_rec_barker_payload();
-    if (recovery_search < 0 || recovery_true_lock < 0) begin
-      fail($sformatf("lead %0d: no return to search and lock seen in STATUS", leads[n]));
+    if (recovery_search < 0 || recovery_true_lock < 0 || recovery_settled < 0) begin
+      fail($sformatf("lead %0d: no return to search, end of the wait and lock seen", leads[n]));
       continue;
     end
-    late = real'(recovery_true_lock - recovery_search - 512 * 4) / real'(slot);
-    $display("tb_top: lead %0d: false lock at %0d, search at %0d, lock %.2f slots after the wait, recovery %.2f slots",
-             leads[n], recovery_false_lock, recovery_search, late, recovery_slots);
+    late = real'(recovery_true_lock - recovery_settled) / real'(slot);
+    $display("tb_top: lead %0d: false lock at %0d, search at %0d, wait over at %0d, lock %.2f slots after the wait, recovery %.2f slots",
+             leads[n], recovery_false_lock, recovery_search, recovery_settled, late, recovery_slots);
     if (late > latest) latest = late;
     if (recovery_slots > slowest) slowest = recovery_slots;
   end
