@@ -42,8 +42,11 @@ all: lint elab test
 test:
 	$(PYTHON) dv/regress.py --build $(BUILD) --seed $(SEED) --out $(OUT) --jobs $(JOBS) $(REGRESS_OPTIONS)
 
+# REGRESS_SET=release adds the tests that run only in the release regression
+REGRESS_SET ?= ci
+
 list-tests:
-	@echo $(TESTS) $(TESTS_$(BUILD))
+	@echo $(TESTS) $(if $(filter release,$(REGRESS_SET)),$(TESTS_$(BUILD)),$(filter-out $(RELEASE_$(BUILD)),$(TESTS_$(BUILD))))
 
 lint: lint-verilator lint-slang
 

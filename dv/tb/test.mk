@@ -271,6 +271,7 @@ $(addprefix run-,$(TB_RULES_PLAIN)): run-%:
 $(addprefix run-,$(TB_RULES_LINK)): run-%:
 	$(call tb_run,$*,)
 	$(call tb_check,$*,8)
+
 # Stream end: the closing header after every stream, whatever ends it
 TB_STREAM_END := tb_stream_end_late_mode tb_stream_end_disable tb_stream_end_tset tb_disable_mid_packet
 TESTS_small += tb_stream_end_slip $(TB_STREAM_END)
@@ -284,3 +285,13 @@ run-tb_stream_end_slip:
 
 $(addprefix run-,$(TB_STREAM_END)): run-%:
 	$(call tb_run,$*,)
+
+# Large-build runs of one port's rules, whose small-build runs are in make test. They
+# leave the per-landing regression for time and run in the release regression
+# (make test BUILD=large REGRESS_SET=release), and each still runs alone by name.
+RELEASE_large := tb_rec_rotation tb_rec_oqpsk_pairing tb_rec_freq_far tb_rec_freq_transient tb_rec_slip180
+RELEASE_large += tb_rec_slip_missing_header tb_rec_step20 tb_rec_unlocked_far tb_rec_midstream_loss
+RELEASE_large += tb_rec_failure_count tb_rec_missing_headers tb_rec_slip_two_missing tb_rec_slip_last_frame
+RELEASE_large += tb_rec_idle_payload tb_rules_regs tb_rules_rx_sequence tb_rules_missing_header
+RELEASE_large += tb_rules_silent_slots tb_rules_tset_point tb_rules_commit_wait tb_rules_recovery_start
+RELEASE_large += $(TB_STREAM_END)
