@@ -39,6 +39,7 @@ pnr:
 	exit $$status
 
 $(addprefix unit-,$(PNR_UNITS)): unit-%:
+	@mkdir -p $(PNR_OUT)
 	@status=0; \
 	$(MAKE) --no-print-directory pnr-$* OUT=$(OUT) BUILD=$(BUILD) > $(PNR_OUT)/$*.log 2>&1 || status=1; \
 	$(MAKE) --no-print-directory eqcheck-$* OUT=$(OUT) BUILD=$(BUILD) >> $(PNR_OUT)/$*.log 2>&1 || status=1; \
