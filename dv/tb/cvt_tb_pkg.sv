@@ -756,6 +756,7 @@ package cvt_tb_pkg;
     bit unconf_complement_ok = 0;
     int unconf_seen = 0;
     int unconf_complements = 0;
+    int unconf_good = 0;
     int lost = 0;
     real stamp_bound = 0.1;
     string notes[$];
@@ -843,6 +844,7 @@ package cvt_tb_pkg;
           position = find(~info, stamp);
           if (position >= 0) unconf_complements++;
         end
+        if (position >= 0 && words[0][11]) unconf_good++;
         if (position < 0) begin
           error($sformatf("port %0d: SYN_OK packet seq %0d carries no payload sent on the link%s", port, seq_number,
                           (find(~info, stamp) >= 0) ? " (it is the complement of one)" : ""));

@@ -812,6 +812,7 @@ task automatic sim_range();
       scoreboard[p].stamp_bound = 1e9;
       scoreboard[p].require_syn_ok = strict;
       scoreboard[p].allowed_losses = strict ? 0 : sim_frames;
+      scoreboard[p].allowed_unconf = strict ? 0 : sim_frames;
     end
     wait_packets(longint'(sim_frames + 6) * slot_length(sim_modulation, 0));
     for (int p = 0; p < sim_ports; p++) begin
@@ -846,6 +847,7 @@ task automatic sim_acq();
     scoreboard[0].require_syn_ok = 1'b0;
     scoreboard[0].stamp_bound = 1e9;
     scoreboard[0].allowed_losses = 12;
+    scoreboard[0].allowed_unconf = 12;
     wait_packets(16 * slot_length(sim_modulation, 0));
     needed = scoreboard[0].started ? scoreboard[0].skipped_before_lock + 1 : -1;
     read_counter(0, PREG_RX_FRAMES, rx_frames);
@@ -853,9 +855,9 @@ task automatic sim_acq();
     read_counter(0, PREG_DEC_SYNFAIL, synfail);
     read_counter(0, PREG_RX_LOSS, losses);
     read_reg(port_reg(0, PREG_STATUS), status);
-    $display("acq: trial %0d: %s: %s (packets %0d, RX_FRAMES %0d, DEC_FRAMES %0d, DEC_SYNFAIL %0d, RX_LOSS %0d, lock state %0d, clipped %0d)",
+    $display("acq: trial %0d: %s: %s (packets %0d, UNCONF %0d, RX_FRAMES %0d, DEC_FRAMES %0d, DEC_SYNFAIL %0d, RX_LOSS %0d, lock state %0d, clipped %0d)",
              trial, link_text, (needed > 0) ? $sformatf("first good frame is frame %0d", needed) : "no good frame in 12 frames",
-             scoreboard[0].received, rx_frames, decoded, synfail, losses, status[1:0],
+             scoreboard[0].received, scoreboard[0].unconf_seen, rx_frames, decoded, synfail, losses, status[1:0],
              channel[0].clipped - clipped_before[0]);
     if (needed > 0 && needed <= 8) in_target++;
     enable_port(0, 1'b0, 1'b0);
@@ -893,11 +895,13 @@ task automatic sim_fer();
     scoreboard[0].require_syn_ok = 1'b0;
     scoreboard[0].stamp_bound = 1e9;
     scoreboard[0].allowed_losses = sim_frames;
+    scoreboard[0].allowed_unconf = sim_frames;
     wait_packets(longint'(sim_frames + 8) * slot_length(sim_modulation, 0));
+    // A packet with UNCONF counts as an error even when its payload is right
     frames_seen = sim_frames + 4 - scoreboard[0].skipped_before_lock;
-    errors_seen = frames_seen - scoreboard[0].received_ok;
-    $display("fer: %s: %0d frame errors in %0d frames, FER %.4g, %s, clipped %0d", link_text, errors_seen,
-             frames_seen, real'(errors_seen) / frames_seen, scoreboard[0].started ?
+    errors_seen = frames_seen - scoreboard[0].received_ok + scoreboard[0].unconf_good;
+    $display("fer: %s: %0d frame errors in %0d frames, FER %.4g, UNCONF %0d, %s, clipped %0d", link_text, errors_seen,
+             frames_seen, real'(errors_seen) / frames_seen, scoreboard[0].unconf_seen, scoreboard[0].started ?
              $sformatf("first good frame %0d", scoreboard[0].skipped_before_lock + 1) : "no good frame",
              channel[0].clipped - clipped_before[0]);
     if (fd != 0) $fwrite(fd, "%.4f %0d %0d\n", ebn0, errors_seen, frames_seen);
