@@ -940,11 +940,11 @@ fsync_split_*            a half turn inside the header after frame 21 (QPSK at
                          symbol 6, OQPSK at 90 degrees with an idle header at
                          symbol 4, BPSK at symbol 3), which is then missing; the
                          frame before it must be closed with its payload right
-fsync_dark_restart_*     QPSK and OQPSK whose first 14 frames turn a quarter
-                         every four symbols, so no header passes; the unit must
-                         ask for exactly two restarts (512 + 423 symbols apart,
-                         fed back as ``loops_restart``) and then lock; every
-                         other test must ask for none
+fsync_dark_restart_*     QPSK and OQPSK whose first 14 frames take a random
+                         quarter turn at every symbol, so no header passes; the
+                         unit must ask for exactly two restarts (512 + 423
+                         symbols apart, fed back as ``loops_restart``) and then
+                         lock; every other test must ask for none
 ======================== ==========================================================
 
 Limitations

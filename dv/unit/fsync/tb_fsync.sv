@@ -373,8 +373,13 @@ module tb_fsync;
           r = (mod == 0) ? r : (r + 1) % 4;
         if (f == disable_frame && tx_pos[m] == 50) disable_at = rx_tx.size();
         rx_tx.push_back(m);
-        // A dark frame turns a quarter every four symbols, so no header passes
-        rx_rot.push_back((f < dark_slots) ? (r + m / 4) % 4 : r);
+        // A dark frame takes a random quarter turn at every symbol, so its
+        // headers score no better than random payload. A steady spin of a
+        // quarter every few symbols leaves runs that line up with the Barker
+        // code, and an OQPSK header one symbol early then reached the search
+        // threshold in two slots in a row.
+        if (f < dark_slots) rx_rot.push_back((r + $urandom_range(3)) % 4);
+        else rx_rot.push_back(r);
         if (f == stuff_frame - 1 && tx_pos[m] == slot - 2) begin
           rx_tx.push_back(m);
           rx_rot.push_back(r);
