@@ -1620,46 +1620,38 @@ bound checkers. Both testbenches take their reset sequence from
 Results
 ~~~~~~~
 
-The last full run (``make -j3 pnr BUILD=small NUM_CORES=1``, 38 minutes on
-three cores of a loaded machine) routed every net of every unit with no router
-violation and no port delay left untimed, met setup and hold at both corners
-and proved every unit equal to its RTL. Slacks
-are in picoseconds after extraction, WC being the slow corner and BC the fast
-one, and cells are counted after synthesis. The frame synchronizer changed
-after that run, and its row comes from ``make unit-cvt_fsync BUILD=small
-NUM_CORES=2`` on the committed RTL. The demapper's row comes from a run of
-that unit alone on commit dc5318b, after its multiplier took registered
-operands. The rows of ``cvt_txq``, ``cvt_rxfe``, ``cvt_cfc``, ``cvt_ffc`` and
-``cvt_tim`` come from runs of those units alone (``make unit-<unit>
-BUILD=small NUM_CORES=2``) after the loop multipliers, the AGC's shift and
-the launch check took their operands from registers. The phase loop ran on
-commit d593ff3 and the others on the RTL of commit 2693f6e, which differs
-from d593ff3 only in formatting.
-Since the fsync run ``cvt_fsync`` has changed for the lock wait and the
-presence hold, and its layout has not been run again. No other unit's RTL
-changed after its run.
+Every unit was laid out on the RTL as committed, each with ``make
+unit-<unit> BUILD=small NUM_CORES=2``: ``cvt_fsync``, ``cvt_mod``,
+``cvt_dec``, ``cvt_regs`` and ``cvt_tbase`` on commit be9ec7b, whose RTL is
+the committed RTL, ``cvt_txq``, ``cvt_rxfe``, ``cvt_cfc`` and ``cvt_tim`` on
+commit 2693f6e and ``cvt_ffc`` on d593ff3 (their RTL is unchanged since),
+``cvt_demap`` on dc5318b and ``cvt_enc`` in the last full run of ``make pnr
+BUILD=small`` (its RTL is unchanged since). Every net is routed with no router
+violation and no port delay left untimed, setup and hold are met at both
+corners, and every unit is proved equal to its RTL, with an unknown value of
+the RTL matched whatever it is. Slacks are in picoseconds after extraction, WC being the slow corner and
+BC the fast one, and cells are counted after synthesis.
 
 ============== ====== ====== ======== ======= ======== ======= ===========
 unit           cells  nets   setup WC hold WC setup BC hold BC equivalence
 ============== ====== ====== ======== ======= ======== ======= ===========
-``cvt_dec``    43642  70297  58.8     76.0    299.5    9.2     equal
-``cvt_regs``   3636   6940   74.7     79.0    327.3    8.0     equal
-``cvt_tbase``  1452   3427   226.2    78.8    716.6    10.1    equal
+``cvt_dec``    43723  69946  121.2    76.6    329.4    9.0     equal
+``cvt_regs``   3787   7364   42.5     78.2    309.2    10.4    equal
+``cvt_tbase``  1521   3514   137.2    79.3    619.5    10.2    equal
 ``cvt_txq``    4874   9861   73.2     75.4    319.8    9.3     equal
 ``cvt_enc``    2835   5141   152.0    80.0    341.8    9.3     equal
-``cvt_mod``    9655   18239  33.1     73.9    291.9    9.4     equal
+``cvt_mod``    9665   18249  26.2     70.1    278.2    9.0     equal
 ``cvt_rxfe``   17605  28571  89.7     70.0    312.5    8.9     equal
 ``cvt_cfc``    13300  20528  9.6      74.9    567.8    8.5     equal
 ``cvt_ffc``    4580   6978   44.6     78.5    578.0    9.7     equal
 ``cvt_tim``    7311   11777  52.7     71.5    595.4    9.1     equal
-``cvt_fsync``  13539  22792  75.9     78.4    601.3    9.3     equal
+``cvt_fsync``  13787  22919  37.9     76.9    586.6    9.3     equal
 ``cvt_demap``  2869   5763   90.3     74.4    341.4    9.8     equal
 ============== ====== ====== ======== ======= ======== ======= ===========
 
-``make gate BUILD=small`` on the RTL of main 41fe3ce synthesized 122,470 cells, and both gate-level runs
-passed: the reset test's 1,608 checks of the control outputs and the 165 checks
-of ``tb_smoke``. The data outputs were known after reset too, but for
-``m_axis_rx_tdata``, which holds no reset.
+``make gate BUILD=small`` on commit be9ec7b (the committed RTL) synthesized
+123,896 cells, and both gate-level runs passed: the reset test's 1,608 checks
+of the control outputs and the 168 checks of ``tb_smoke``.
 
 
 Known issues
@@ -1667,7 +1659,8 @@ Known issues
 
 The tests below fail on the committed design and are listed in
 ``dv/known_issues.txt``, so they do not fail ``make test``. These targets are
-missed too, and these weaknesses are known.
+missed too, and these weaknesses are known. Figures name the command that gave
+them and were taken at ``SEED=7`` unless the row says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -1675,216 +1668,135 @@ missed too, and these weaknesses are known.
 
    * - issue
      - reason
-   * - cfc_offset
-     - The open-loop QPSK block estimate at 6 dB spreads 0.23 to 0.26 % of the
-       symbol rate (``make run-cfc_offset SEED=7``), above the bound of 0.2 %
-       that the test had before the stimulus changed to Eb/N0 per information
-       bit. The floating-point estimator on the same noise
-       (``python3 dv/unit/cfc/offset_study.py``) spreads as much, 0.229 and
-       0.263 %, and 0.20 to 0.36 % over seeds 1 to 10, so the hardware follows
-       the estimator and the bound is below what the estimator reaches at
-       6 dB (see the synchronization design, Where the bounds come from). The
-       bound stays, and the test is a known issue.
-   * - ``tb_rec_freq_transient`` at other seeds (weakness)
-     - The test passes in both builds at ``SEED=7``. Over seeds 1 to 8 on the
-       committed RTL (see the seed sweep) it passes 10 of 16 runs. In the
-       small build seeds 3 and 6 stamp the first good frame after the
-       transient 0.50 and 1.49 samples off (bound 0.4), and seed 1 loses the
-       lock after the transient and delivers 15 packets where the dump check
-       wants 16 (recovery in 8.16 slots). In the large build seeds 4, 5 and 6
-       stamp it 0.50, -0.75 and 1.00 samples off. On the RTL of main 41fe3ce
-       the small build fails only at seed 6 and the large build at seeds 4 and
-       6 (seed 5 passes), so seeds 1 and 3 of the small build and seed 5 of
-       the large build are worse. The presence hold and the lock wait change
-       nothing while the port stays locked with a signal present, but the
-       loops now start each run from other states (they no longer run on the
-       noise ahead of the signal), and the outcome of the transient depends
-       on them. The cause is unchanged: the phase loop settles 90 degrees
-       away only late after the transient, and the OQPSK timing loop slides
-       half a symbol instead of swapping, because the slip detector is no
-       longer armed (see the synchronization design, Half-symbol slips). A
-       frame stamped during the slide still decodes, so it is delivered as
-       good with a wrong arrival time. An arming level of -2,560 fixed seed 6
-       of the small build but made the detector swap back and forth at seed 7
-       of the large build, which then lost its lock, so it was not kept.
-   * - OQPSK lock through silent slots (weakness)
-     - The slip detector is held while the timing unit finds no signal, so
-       noise in a silent slot no longer moves its mean or arms a swap. Noise
-       alone passes the presence threshold about 0.5 % of the time, for a few
-       symbols each, which is far too short to arm a swap. No test covers an
-       OQPSK lock through silent slots.
-   * - range test in the coverage run
-     - ``tb_range_short`` starts its simulations from ``dv/tb/sim_run.py``, as
-       the range measurement run does, and not from its make recipe. The
-       coverage run finds no simulation in the recipe, so it reports the test
-       as running none and counts none of its lines or branches.
-   * - ``tb_rec_slip_last_frame``
-     - Data corruption. A 180 degree slip just after the header of the last
-       frame of a stream delivers the complement of its payload with SYN_OK in
-       both builds. No header follows that frame, so it is handed to the
-       decoder unconfirmed at the second missing header. The same holds for
-       any frame slipped in its first symbols and followed by two or more
-       missing headers.
-   * - ``tb_fer_short``
-     - At 4.15 dB the small build has 11 frame errors in 302 frames and the
-       large build 3 in 299, just above the limit of 1e-2. This is the FER
-       target below.
-   * - converter clipping
-     - Clipping each rail of the converter separately leaves a fourth-power
-       line at zero frequency in the converter's frame, which the coarse
-       frequency estimator reads as part of the carrier, and it adds distortion
-       to every decision. The gain ahead of the converter must keep it out of
-       clipping at the lowest Eb/N0 in use.
+   * - arrival time outlier in the range run
+     - Data corruption. In ``make sim BUILD=large TEST=range EBN0=8
+       PPM=-200,-180,0,200 SEEDS=20`` one frame of port 3 at +200 ppm (trial
+       10, sequence number 1) was delivered with SYN_OK and an arrival time
+       2.2 samples from the plant's, where the specification allows 0.1 of a
+       symbol (0.4 samples at F = 1). That trial's RMS error of 0.139 symbols
+       makes the port's figure at +200 ppm 0.035 symbols, above the target of
+       0.03, while every other port and ppm value meets it. The frame is one
+       of the first after the lock, which points to the timing loop sliding
+       half a symbol, as in ``tb_rec_freq_transient`` at other seeds. It was
+       not traced.
+   * - ``tb_rec_freq_transient`` at other seeds
+     - Data corruption at seeds other than 7. On RTL before the held coarse
+       word was merged the test passed 10 of 16 runs over seeds 1 to 8 of both
+       builds, and the failures stamped the first good frame after the
+       frequency transient 0.50 to 1.49 samples off (bound 0.4), because the
+       OQPSK timing loop slides half a symbol instead of swapping. A frame
+       stamped during the slide decodes and is delivered as good. The sweep
+       was not repeated on the committed RTL.
+   * - later lock after the settling wait
+     - The lock now waits until the coarse loop has acquired and the timing
+       loop has settled for 64 symbols, which keeps unsettled arrival times off
+       the first frames (``tb_zero_payload``, ``tb_probe_evm``,
+       ``tb_probe_silent_slots``, ``tb_rec_freq_far_busy`` and
+       ``tb_range_short`` pass again). It comes about two frames later than
+       the fixed wait did, and short tests written for the earlier lock now
+       fail: ``tb_loopback_qpsk_f16`` and ``tb_loopback_oqpsk_f16`` (two
+       packets where three are wanted), ``tb_tset_rx`` (four where six are
+       wanted), ``tb_probe_rx_disable`` and ``tb_probe_rx_disable_missing``
+       (13 and 14 where 16 are wanted), ``tb_rec_slip_last_frame`` (first good
+       frame after five frames, limit four) and ``tb_loopback_oqpsk_f1``
+       (arrival bias 0.0107 symbols over the eight frames left after the lock,
+       target 0.01). Their bounds stay. Starting the settling count during the
+       coarse loop's last block did not move the lock past a header. Shorter
+       acquisition blocks, or an OQPSK timing integrator that runs during
+       acquisition, would be the next step, and either needs the 200-trial
+       acquisition run again.
+   * - recovery bound
+     - ``tb_rec_unlocked_far`` (small build) delivers the first good packet of
+       the second signal at sample 12,056, after the end of the 12th slot at
+       10,836.6, and ``tb_rec_freq_far`` (large build) misses the bound by 91
+       samples after its step from +1 % to -1 %. With the settling wait the
+       fixed part of the worked recovery case rises from 7.72 to 9.18 slots,
+       and the bound holds only because the decoder lags cannot all peak at
+       once (see the receive back end's design description). In
+       ``tb_rec_unlocked_far`` the port locks while the phase loop still pulls
+       in the held coarse word's residual, which the timing loop's settling
+       measure does not see.
+   * - unconfirmed frames after the lock
+     - In the measurement runs, frames handed on unconfirmed appear among the
+       first four frames after the lock at 4 to 6 dB (two of 200 acquisition
+       trials at -1 %, two of 27 frame error rate links), far above the rate
+       that the specification derives from the header's miss probability with
+       ideal synchronization. The phase loop is then still pulling in the held
+       coarse word's residual, so two headers in a row are missed. The frames
+       carry UNCONF, so none is delivered as confirmed. The measurement runs
+       count such a frame as a frame error.
+   * - ``tb_rules_commit_wait``
+     - A commit from QPSK F = 2 to F = 1 that a searching port takes at once
+       does not restart its loops and the 512-symbol wait, as the
+       specification now requires: the port locked 1,137 samples (284
+       symbols) after the commit in the small build and 1,124 in the large.
    * - FER target
-     - The receiver reaches FER 1e-2 at 4.72 dB in the small build on the
-       RTL of main 41fe3ce (``make sim TEST=fer EBN0=3.5:0.25:5.5``) against 3.86 dB
-       for the model with ideal synchronization, a gap of 0.87 dB where 0.3 dB
-       is allowed. The large build reached it at 4.50 dB (a gap of 0.64 dB) on
-       main de14b12 and was not measured again. QPSK at 4.15 dB has
-       FER 0.039 against the model's 0.003. The model of the documented chain
-       with its own loops and frame synchronizer loses about as much (FER
-       0.045 at 4.25 dB and 0.036 at 4.5 dB with ``dv/sim/fer_chain.py``), so
-       the documented loops themselves miss the target. The bit-exact demapper
-       costs nothing measurable. In a trace of a 4.0 dB link the lock holds
-       with no loss or discard, and the failures are single frames that the
-       decoder does not correct, which points to the symbols ahead of the frame
-       synchronizer. No change that meets the target has been shown yet.
+     - See the results table of the README and the loss budget in the
+       synchronization design. The held coarse word, the halved phase-loop
+       bandwidth and the graded acquisition gear brought the gap from 0.87 dB
+       to the figure in the README, which still misses 0.3 dB. The loss budget
+       of the chain model puts nearly all of the loss in the phase loop's
+       jitter and slips. ``tb_fer_short`` fails for the same reason.
+   * - ``cfc_offset``
+     - The open-loop QPSK block estimate at 6 dB spreads 0.23 to 0.26 % of the
+       symbol rate, above the bound of 0.2 %. The floating-point estimator on
+       the same noise spreads as much (``python3 dv/unit/cfc/offset_study.py``),
+       so the bound lies below what the estimator reaches at 6 dB. The bound
+       stays.
    * - whole-design timing margin
-     - ``make synth BUILD=large JOBS=4`` on commit d593ff3 estimates the clock
-       missed by 16 ps (347,876 cells, the same in two runs). The latest path
-       runs inside the modulator's launch control, from the launch grid
+     - ``make synth BUILD=large`` on the committed RTL estimates the clock
+       missed by 65 ps (349,430 cells, the same in two runs), the latest path
+       inside the modulator's launch control, from the launch grid
        (``grid_reg``) to the high half of the launch distance
-       (``diff_high_less_reg``), a 32-bit subtraction between registers.
-       Synthesis builds every path that fits just fast enough, so the estimate
-       sits near zero and moves by tens of ps with changes far from its latest
-       path. On commit 20aa5aa it was 40 ps short, into the transmit queue's
-       launch check. Since then the coarse, phase and timing loops load their
-       gains into operand registers a cycle ahead, the AGC registers its
-       output shift, and the transmit queue subtracts the launch's high word
-       a cycle after the beat. With those changes (commit 460f46e) the
-       estimate was 59 ps short, from the power stage's step register into
-       its multiplier, so each of its operand selects now has its own
-       register. The event
-       counters still form the increment of their upper part from the count,
-       because a copy held a cycle in a register is not updated by the value
-       that the register testbench deposits into the count. The path report
-       of the same synthesis ranks those counters, the phase loop's
-       multiplier behind its error step and the launch control's distance
-       first. A spare of 100 ps is not yet shown. Every unit meets both corners after its own layout
-       (see Layout, equivalence and gate level).
-   * - recovery bound margin
-     - Worked step by step, a port locked on a false header can deliver its
-       first good packet 12.2 slots after a clean signal starts when the first
-       true header falls just after the lock wait and the decoder is busy with
-       three other ports, against the bound of 12. The lock now waits for the
-       coarse loop's four acquisition blocks and 64 settled symbols after the
-       restart, 4.1 slots where the fixed wait took 3.6, so the same case comes
-       to about 12.7 slots. In the seed sweep the frequency steps of
-       ``tb_rec_freq_far`` recover in up to 11.16 slots in the small build,
-       and ``tb_rec_freq_far_busy`` in up to 11.69 in the large build. None of
-       the tests places the first true header just after the lock wait as the
-       case above does, so that case is still not simulated.
-   * - ``tb_rec_freq_far`` and ``tb_rec_freq_far_busy`` at other seeds (weakness)
-     - In the large build the frequency steps are recovered in 12.16 slots at
-       seeds 1, 5 and 8 of ``tb_rec_freq_far`` and in 12.69 and 12.70 slots at
-       seeds 4 and 5 of ``tb_rec_freq_far_busy``, against the bound of 12. The
-       RTL of main 41fe3ce misses the bound at seeds 1, 5 and 8 and at seed 4
-       of the busy test as well (seed 5 of it was not run there). The trace
-       of seed 1 shows the coarse loop's acquisition ending 2,048 samples
-       after the restart and the header of the slot before the lock not
-       carried over as a candidate, so the lock comes at the next header. A
-       shorter settling count (16 symbols) did not change it. Both tests pass
-       at seed 7 and the small build at all eight seeds.
-   * - ``tb_range_short`` and ``tb_probe_silent_slots`` at other seeds (weakness)
-     - ``tb_range_short`` fails in the small build at seeds 5 and 6 (a frame
-       after the first good one fails its syndrome, or one is missing).
-       ``tb_probe_silent_slots`` fails in the large build at seed 2 (two
-       losses of lock on port 0 and a payload reported out of order by the
-       scoreboard) and at seed 4 (port 2 loses its lock and five frames in the
-       silent slots). The RTL of main 41fe3ce fails at all four, and at seeds
-       2 and 4 of the silent-slot test it also stamps frames up to 0.74
-       samples off. The payload out of order was not looked into, and it may
-       be wrong data delivered as good.
-   * - short tests that lose frames to the later lock
-     - ``tb_loopback_qpsk_f16``, ``tb_loopback_oqpsk_f8``,
-       ``tb_loopback_oqpsk_f16``, ``tb_tset_rx``, ``tb_probe_rx_disable`` and
-       ``tb_probe_rx_disable_missing`` fail in the small build at ``SEED=7``
-       and are listed in ``dv/known_issues.txt``. The lock now waits for the
-       end of the coarse loop's acquisition and 64 settled symbols, about two
-       frames later than the fixed wait allowed, and these tests send too few
-       frames after it (two packets where three are wanted, the first good
-       frame after five where four are allowed, or 13 and 14 packets where 16
-       are wanted). In the large build ``tb_probe_rx_disable`` and
-       ``tb_probe_rx_disable_missing`` fail the same way, and
-       ``tb_probe_port_rates`` finds the first good frame of port 3 after five
-       frames where four are allowed. The acquisition target itself is still
-       met (99.0 % at both offsets). Letting the settling count start 320 symbols after the
-       coarse loop's first block, while the coarse loop still acquires, made
-       ``tb_loopback_oqpsk_f8`` pass but not the other three that were tried,
-       so it was not kept. Of the large build's regression only the 22
-       tests in the results above were run.
-   * - unknown read taken as any value
-     - The correlation module of the coarse frequency unit is proved equal with
-       an unknown value of the RTL allowed to take any value in the netlist,
-       because the proof that its history pointer never reads past the last
-       word gave no answer in 10 minutes. A netlist that differs only on such a
-       read passes.
-   * - gate level
-     - The gate-level runs take the synthesized netlist of the whole small build,
-       not the routed units, and simulate no cell delays. Only ``tb_smoke`` runs
-       on it, without the LLR dump and the bound checkers.
+       (``diff_high_less_reg``), a 32-bit subtraction between registers. The
+       best figure, on the RTL before the frame synchronizer's last changes,
+       was a miss of 16 ps. Synthesis builds every path that fits just fast
+       enough, so the estimate moves by tens of ps with changes far from its
+       latest path. Splitting that subtraction into two halves with a
+       registered carry, and keeping the event counters' upper increment in a
+       register (which needs the register testbench's counter deposit to set
+       it too), are the next steps. A spare of 100 ps is not shown. Every unit
+       meets both corners after its own layout.
+   * - CI on two cores
+     - See Continuous integration. The run on two cores was not measured.
+   * - ``tb_probe_silent_slots`` and ``tb_range_short`` at other seeds
+     - On RTL before the held coarse word was merged, ``tb_probe_silent_slots``
+       failed in the large build at seeds 2 and 4 (losses of lock, and at
+       seed 2 a payload reported out of order by the scoreboard, which was
+       not looked into and may be wrong data delivered as good), and
+       ``tb_range_short`` failed in the small build at seeds 5 and 6. The
+       sweep was not repeated on the committed RTL.
+   * - presence measure and weak BPSK
+     - While no signal is present a header in lock must reach the search
+       threshold. BPSK near 3 dB sits about 1.5 standard deviations above the
+       absent threshold, so its headers are then held to the stricter
+       threshold some of the time. The cost in headers was not measured. The
+       presence measure falls about 20 symbols after a signal stops, so noise
+       in a short gap inside a stream can still start a BPSK frame.
    * - inverted payload passes
      - A payload derotated by a wrong 180 degrees is the complement of a
-       codeword, which has zero syndrome because every row of the code has even
-       weight. A frame waits across one missing header for a header that
-       confirms its rotation, and is handed on unconfirmed at the second, so a
-       slip just after a header followed by two or more missing headers still
-       leaves an inverted payload with SYN_OK (``tb_rec_slip_last_frame``).
-       After one missing header that is only noise, the split-header check
-       passes at about 1.1e-4 of positions (2.8e-3 for BPSK), from the check's
-       score on random signs, and the inverted payload is then delivered too.
+       codeword and has zero syndrome. A frame handed on at the second missing
+       header in a row carries UNCONF, so a host can tell it apart. After one
+       missing header that is only noise, the split-header check passes at
+       about 1.1e-4 of positions (2.8e-3 for BPSK) from the check's score on
+       random signs, and an inverted payload is then delivered as confirmed.
        That rate was not measured at the top level.
    * - split BPSK header taken off its slot
      - A BPSK header split by a half turn at symbols 4 to 9 can be taken one
        symbol early or late at the lock threshold, which starts a false frame
        (found with ``tb_fsync`` and ``+split_at``). The frame before it is
        closed at that header, and the false frame fails or is discarded.
-   * - chain model behind the specification
-     - The floating-point chain model (``dv/model/cvt_chain.py``), which the
-       FER and acquisition studies of the documented design use, still closes
-       a frame at the first missing header. The specification now holds such
-       a frame for the next header. The bit-exact models of the encoder,
-       demapper and decoder are not affected.
+   * - gate level
+     - The gate-level runs take the synthesized netlist of the whole small
+       build, not the routed units, and simulate no cell delays. Only
+       ``tb_smoke`` runs on it, without the LLR dump and the bound checkers.
+   * - range test in the coverage run
+     - ``tb_range_short`` starts its simulations from ``dv/tb/sim_run.py`` and
+       not from its make recipe, so the coverage run counts none of its lines
+       or branches.
    * - unit bounds
-     - The timing and frequency unit tests have their first bounds again, or
-       bounds derived from the requirement-level budget in the synchronization
-       design. The tests were run with seed 7 only since then.
-   * - coverage of every test
-     - The last run of every test under coverage, which ``make
-       release-regress`` now makes, was ``make coverage SEED=7`` before the
-       coverage run left any test out, on the RTL of main 41fe3ce (42.5
-       minutes with eight jobs on a lightly loaded machine with eight cores).
-       It gave 98.3% of the RTL's lines (1,122 of 1,141) and 99.0% of its
-       branches (1,670 of 1,687), and every bin of the test plan's cover points
-       was hit. 273 tests passed and 9 failed as known issues.
-       ``tb_rec_freq_far`` failed in the large build with Verilator's
-       stimulus: the first good frame after the last frequency step carried an
-       arrival time 0.57 samples off, against 0.4. It passes in the project's
-       simulator on both builds, and it is listed in
-       ``dv/cov/known_issues.txt``. The large build's recovery tests are left
-       out of the coverage run of CI, so only ``make release-regress`` runs it
-       in Verilator. ``tb_range_short`` runs its simulations from
-       ``dv/tb/sim_run.py`` and is not seen by either run.
-   * - coverage run of CI
-     - ``make coverage SEED=7 JOBS=4`` with the tests of ``dv/cov/left_out.txt``
-       left out had not finished on the loaded machine when this was written,
-       107 minutes after its start. Its 64 tests that had passed by then, all
-       of the small build's top level, hit 1,115 line points and 1,651 branch
-       points, and no test had failed. Further tests only add hits, and the
-       full run counted 1,141 and 1,687 points on the same RTL, so the run will
-       reach at least 97.7% of lines and 97.8% of branches. 52 of the 53 bins
-       of the test plan's cover points were hit. The iteration counts of 5 to
-       15 were not yet hit, and the large build's
-       ``tb_probe_port_iterations``, still to run, sets MAX_ITER 5 and 7
-       without early termination. The summary of this run will show whether it
-       hits them.
+     - The bias bound of ``cfc_loop`` is 0.2 % and the ramp bound of
+       ``ffc_lock`` 6 degrees, both derived in the synchronization design from
+       the held coarse word and the halved phase-loop bandwidth. The held
+       word's own scatter is about 0.15 % for QPSK at 6 dB, so ``cfc_loop``
+       may fail at other seeds. The loop unit tests were run at seed 7 only.
