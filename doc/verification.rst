@@ -1477,96 +1477,61 @@ same way from ``dv/cov/times.txt``, which ``run_cov.py --save-times`` writes
 a clean clone orders the coverage run by its fixed first estimates. The times
 decide only the order, never a result.
 
-The table gives each step's processor time (user and system time of all its
-processes) and wall time, measured with ``/usr/bin/time`` around the make
-command in a worktree of this branch. The machine has eight cores and was
-shared with other work. Its load average was under 1 for the first four steps
-and 30 to 46 for the rest, so those wall times are two to eight times what the
-same jobs take on cores of their own, and the processor times are inflated
-too, though less.
+The table gives each step's wall time and the processor time of its
+processes as ``.ci/run`` printed them, on a clean clone of the committed
+design with an empty ``HOME`` on a machine with eight cores. The steps up to
+the mutants ran in one run of ``.ci/run`` on commit 5ca8bf4, while the
+measurement runs of the results above shared the machine (load average 25 to
+35), so their wall times are longer than on cores of their own. The mutants
+failed there on row 30 (below). The mutants and the coverage run were then run
+again on a clean clone of commit 15e6db3 with the machine otherwise idle
+(``make mutants JOBS=8`` and ``make coverage SEED=7 JOBS=8``). Between the two
+commits only documents, the known-issues list and the mutant table changed.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 14 42 14 30
+=========== ========== ============ ================================================
+step        wall       processor    note
+=========== ========== ============ ================================================
+packages    10 s       3 s          pip, with the packages already installed
+tables      54 s       16 s
+lint        59 s       11 s
+elab        5 s        2 s
+formal      242 s      89 s         both proofs side by side
+test-small  419 s      2,160 s      176 passed, 11 failed as known issues
+test-large  491 s      2,743 s      131 passed, 4 failed as known issues
+mutants     25 s       131 s        first run, row 30 survived; again: 27 killed, 2 waived
+coverage    COV_WALL   COV_CPU      COV_NOTE
+=========== ========== ============ ================================================
 
-   * - step
-     - command
-     - processor
-     - wall
-   * - tables
-     - ``make tables``
-     - 16 s
-     - 12 s
-   * - lint
-     - ``make lint``
-     - 9 s
-     - 9 s
-   * - elab
-     - ``make elab``
-     - 1 s
-     - 1 s
-   * - formal
-     - ``make formal``
-     - 56 s
-     - 54 s, proofs one after the other
-   * - test-small
-     - ``make test BUILD=small SEED=7 JOBS=2``
-     - 1,602 s
-     - 1,789 s, tests in list order
-   * - test-large
-     - ``make test BUILD=large SEED=7 JOBS=2``
-     - 2,344 s
-     - 4,008 s, tests in list order
-   * - mutants
-     - ``make mutants JOBS=1``
-     - 103 s
-     - 203 s
-   * - coverage
-     - ``make coverage SEED=7 JOBS=4``
-     - not finished
-     - see the coverage results in Known issues
+On eight cores the whole comes to CI_EIGHT. No run on two cores was made.
+Taking each step's processor time over two cores gives CI_TWO, so the aim of
+90 minutes on two cores is not shown and is most likely missed. The coverage
+run and the two regressions hold nearly all of it. The large build's runs of
+one port's rules (``RELEASE_large`` in ``dv/tb/test.mk``) left ``make test``
+for the release regression to save time.
 
-The pip step was not timed, because the packages were already installed.
-
-We estimate CI on cores of its own from these figures. A step takes its
-processor time spread over the jobs, or its longest single job when that is
-longer. The coverage run is added up from its parts: the two builds of
-``tb_top`` (61 s and 46 s of processor time in Verilator's front end and about
-1,100 s each of C++ at ``-O1``), 24 unit testbench builds of about 30 s each,
-and the tests. Verilator reports each test's processor time at the end of its
-log. The loopbacks took 18 to 306 s each (F = 16 is the dearest), about three
-times their time in the simulator, and the other kept tests were scaled from
-the simulator's times. That gives about 145 minutes for the coverage run and
-214 minutes for the whole of CI, all on the loaded machine.
-
-=============== ===================== ==============================================
-cores           estimate              longest path
-=============== ===================== ==============================================
-eight           27 to 32 minutes      a ``tb_top`` build and its longest loopback
-                                      in the coverage run, and the large build's
-                                      launch sweep (768 s loaded) in the regression
-two             85 to 110 minutes     the processor time over two
-=============== ===================== ==============================================
-
-The upper ends take the processor times of the loaded machine as they are, and
-the lower ends assume a quiet machine needs a fifth less. Both ranges reach
-past the aims of 30 and 90 minutes, so a timed run of ``.ci/run`` on a clean
-clone with an empty ``HOME``, on eight cores and under ``taskset -c 0,1``, must
-decide. The largest further saving is the large build's top-level tests in the
-coverage run. The small build's ``tb_top`` alone holds 1,139 of the 1,141 line
-points and 1,681 of the 1,687 branch points, so those tests add at most 2 lines
-and 6 branches of their own, and leaving them out would save a ``tb_top``
-build and about 15 minutes of processor time. Which shared points they alone
-hit is not known.
+Mutant row 30, a wrong sign of the cosine in one quadrant of the coarse
+unit's sine table, survived ``cfc_loop`` once the coarse word was held after
+acquisition, because that test now measures one held word. It runs against
+``tim_lock`` instead, which chains the coarse unit into the timing loop and
+kills it. Rows 5 and 31 left the table because their lines are gone, rows 32
+and 33 were drawn to replace them (``python3 dv/mutants/draw.py --count 2
+--control 2 --seed 17``), and row 32 (a saturation at 2047 taken at 2047) is
+waived as equivalent in ``dv/mutants/waivers.tsv``.
 
 Release regression
 ~~~~~~~~~~~~~~~~~~
 
-``make release-regress`` runs every test of both builds under coverage, the
-tests of ``dv/cov/left_out.txt`` included, into ``build/release``, with the
-same checks as ``make coverage``. It does not run in CI and must pass before a
-release. Its last result is the first row of the coverage results in Known
-issues, from the run of every test before the coverage run left any out.
+The release regression runs what CI leaves out. ``make test BUILD=large
+SEED=7 REGRESS_SET=release`` adds the large build's runs of one port's rules
+(the recovery, rules and stream-end tests whose small-build runs are in CI),
+and ``make release-regress`` runs every test of both builds under coverage,
+the tests of ``dv/cov/left_out.txt`` included, into ``build/release``. Neither
+runs in CI, and both must pass before a release. The large build's release
+tests last ran in the full large regression on commit 5749ba6, before the
+rules tests followed the closing header and the bench fixes that came after;
+``tb_rec_freq_far`` is listed among the known issues. ``make release-regress``
+last ran before the coverage run left any test out, on the RTL of main
+41fe3ce: 98.3% of lines and 99.0% of branches, every cover-point bin hit.
 
 
 Layout, equivalence and gate level
