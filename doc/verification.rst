@@ -1499,14 +1499,31 @@ formal      242 s      89 s         both proofs side by side
 test-small  419 s      2,160 s      176 passed, 11 failed as known issues
 test-large  491 s      2,743 s      131 passed, 4 failed as known issues
 mutants     25 s       131 s        first run, row 30 survived; again: 27 killed, 2 waived
-coverage    COV_WALL   COV_CPU      COV_NOTE
+coverage    3,384 s    15,430 s     see below
 =========== ========== ============ ================================================
 
-On eight cores the whole comes to CI_EIGHT. No run on two cores was made.
-Taking each step's processor time over two cores gives CI_TWO, so the aim of
-90 minutes on two cores is not shown and is most likely missed. The coverage
-run and the two regressions hold nearly all of it. The large build's runs of
-one port's rules (``RELEASE_large`` in ``dv/tb/test.mk``) left ``make test``
+On eight cores the whole came to about 78 minutes, against the aim of 30. No
+run on two cores was made. The processor time of all steps is about 340
+minutes, so two cores would take about 170 minutes, past the aim of 90 and past
+the two hours that a CI run may take. The coverage run holds most of it. Its
+two builds of ``tb_top`` now spend 12 minutes each in Verilator's conversion
+(``cvt=708 s`` in the build log), where they spent about one minute before the
+tests of the stream end, the rules and the unconfirmed frames joined the
+testbench, and that conversion runs on one core while the build holds four.
+The cause was not traced. The last test of the run, ``tb_rules_tset_point``,
+ran for about 25 minutes alone, so it has since left the coverage run
+(``dv/cov/left_out.txt``), which should take about 20 minutes off its wall
+time. That was not measured.
+
+The coverage run (``make coverage SEED=7 JOBS=8`` on commit 15e6db3) reached
+98.3% of the RTL's lines (1,128 of 1,147) and 98.9% of its branches (1,735 of
+1,754), and every bin of the test plan's cover points was hit (the bin of an
+unconfirmed packet seven times). It failed on one test,
+``tb_rec_freq_transient``, which delivers a packet with UNCONF under
+Verilator's stimulus and is now listed in ``dv/cov/known_issues.txt``, and on
+no other.
+
+The large build's runs of one port's rules (``RELEASE_large`` in ``dv/tb/test.mk``) left ``make test``
 for the release regression to save time.
 
 Mutant row 30, a wrong sign of the cosine in one quadrant of the coarse

@@ -89,8 +89,8 @@ on the RTL as committed, at `SEED=7`.
 | clock, every unit after layout, slow and fast corners | no negative slack | met; worst setup 9.6 ps (`cvt_cfc`, slow), worst hold 8.5 ps (`cvt_cfc`, fast); every net routed, no router violation | `make pnr BUILD=small` (unit by unit) |
 | routed units proved equal to the RTL | 12 | 12, no unknown value of the RTL left free (the coarse frequency unit in five proofs) | `make pnr BUILD=small` (unit by unit) |
 | gate level, small build | known control outputs after reset, one test | 1,608 reset checks and `tb_smoke` pass (123,896 cells) | `make gate BUILD=small` |
-| line / branch coverage, test plan's cover points | 90% / 90%, every bin | COVERAGE | `make coverage` |
-| CI on eight cores / two cores | 30 / 90 minutes | CI_TIME | `.ci/run` |
+| line / branch coverage, test plan's cover points | 90% / 90%, every bin | 98.3% / 98.9%, every bin hit (one test that failed only in Verilator is now listed, and the longest test left the run afterwards) | `make coverage` |
+| CI on eight cores / two cores | 30 / 90 minutes | missed: about 78 minutes on eight cores (part of it on a loaded machine); two cores not run, about 170 minutes from the processor time | `.ci/run` |
 
 ## Release
 
