@@ -39,14 +39,15 @@ include $(wildcard dv/formal/*/formal.mk)
 
 all: lint elab test
 
-test:
-	$(PYTHON) dv/regress.py --build $(BUILD) --seed $(SEED) --out $(OUT) --jobs $(JOBS) $(REGRESS_OPTIONS)
-
-# REGRESS_SET=release adds the tests that run only in the release regression
+# REGRESS_SET=release adds the tests of dv/release_tests.txt, which CI leaves out
 REGRESS_SET ?= ci
 
+test:
+	$(PYTHON) dv/regress.py --build $(BUILD) --set $(REGRESS_SET) --seed $(SEED) --out $(OUT) --jobs $(JOBS) $(REGRESS_OPTIONS)
+
 list-tests:
-	@echo $(TESTS) $(if $(filter release,$(REGRESS_SET)),$(TESTS_$(BUILD)),$(filter-out $(RELEASE_$(BUILD)),$(TESTS_$(BUILD))))
+	@$(PYTHON) dv/test_sets.py --build $(BUILD) --set $(REGRESS_SET) --small "$(TESTS) $(TESTS_small)" \
+		--large "$(TESTS) $(TESTS_large)"
 
 lint: lint-verilator lint-slang
 

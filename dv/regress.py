@@ -60,10 +60,12 @@ def save_times(build, seconds):
     TEST_TIMES.write_text("\n".join(header + kept) + "\n")
 
 
-def list_tests(build):
+def list_tests(build, regress_set):
     result = subprocess.run(
-        ["make", "-s", "--no-print-directory", "list-tests", f"BUILD={build}"],
-        cwd=ROOT, capture_output=True, text=True, check=True)
+        ["make", "-s", "--no-print-directory", "list-tests", f"BUILD={build}", f"REGRESS_SET={regress_set}"],
+        cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0:
+        sys.exit(f"make list-tests BUILD={build} REGRESS_SET={regress_set} failed:\n{result.stderr.strip()}")
     names = result.stdout.split()
     if not names:
         sys.exit("no tests are registered")
@@ -91,6 +93,8 @@ def run_test(name, args):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="small")
+    parser.add_argument("--set", default="ci", choices=("ci", "release"),
+                        help="release adds the tests of dv/release_tests.txt")
     parser.add_argument("--seed", default="7")
     parser.add_argument("--out", default=None)
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
@@ -103,7 +107,7 @@ def main():
     args.out = str((ROOT / args.out).resolve())
 
     start = time.monotonic()
-    names = args.tests or list_tests(args.build)
+    names = args.tests or list_tests(args.build, args.set)
     issues = known_issues()
     times = test_times(args.build, args.out)
     # Slowest first, so that no long test starts while the others run out

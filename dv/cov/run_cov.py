@@ -104,11 +104,11 @@ def simulator_command():
     return result.stdout.strip()
 
 
-def list_tests(build):
-    result = subprocess.run(["make", "-s", "--no-print-directory", "list-tests", f"BUILD={build}"],
-                            cwd=ROOT, capture_output=True, text=True)
+def list_tests(build, regress_set):
+    result = subprocess.run(["make", "-s", "--no-print-directory", "list-tests", f"BUILD={build}",
+                             f"REGRESS_SET={regress_set}"], cwd=ROOT, capture_output=True, text=True)
     if result.returncode != 0:
-        raise PlanError(f"make list-tests BUILD={build} failed:\n{result.stderr}")
+        raise PlanError(f"make list-tests BUILD={build} REGRESS_SET={regress_set} failed:\n{result.stderr}")
     return list(dict.fromkeys(result.stdout.split()))
 
 
@@ -646,12 +646,14 @@ def main():
         tests = []
         skipped = []
         for build in args.builds:
-            names = list_tests(build)
+            # CI's tests, or with --all every test of the build, those of dv/release_tests.txt included
+            registered = list_tests(build, "release")
+            names = registered if args.all else list_tests(build, "ci")
             for (where, name), entry in left_out.items():
-                if where == build and name not in names:
+                if where == build and name not in registered:
                     raise PlanError(f"{entry['where']}: {name} is not a test of the {build} build")
             if args.tests:
-                names = [name for name in names if name in args.tests]
+                names = [name for name in registered if name in args.tests]
             elif not args.all:
                 skipped += [{"name": name, "build": build, "reason": left_out[(build, name)]["reason"]}
                             for name in names if (build, name) in left_out]

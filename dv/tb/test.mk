@@ -285,13 +285,3 @@ run-tb_stream_end_slip:
 
 $(addprefix run-,$(TB_STREAM_END)): run-%:
 	$(call tb_run,$*,)
-
-# Large-build runs of one port's rules, whose small-build runs are in make test. They
-# leave the per-landing regression for time and run in the release regression
-# (make test BUILD=large REGRESS_SET=release), and each still runs alone by name.
-RELEASE_large := tb_rec_rotation tb_rec_oqpsk_pairing tb_rec_freq_far tb_rec_freq_transient tb_rec_slip180
-RELEASE_large += tb_rec_slip_missing_header tb_rec_step20 tb_rec_unlocked_far tb_rec_midstream_loss
-RELEASE_large += tb_rec_failure_count tb_rec_missing_headers tb_rec_slip_two_missing tb_rec_slip_last_frame
-RELEASE_large += tb_rec_idle_payload tb_rules_regs tb_rules_rx_sequence tb_rules_missing_header
-RELEASE_large += tb_rules_silent_slots tb_rules_tset_point tb_rules_commit_wait tb_rules_recovery_start
-RELEASE_large += $(TB_STREAM_END)
