@@ -1303,7 +1303,7 @@ so the launch cover point keeps all its bins.
 Tests left out
 ^^^^^^^^^^^^^^
 
-The regression runs every test in the simulator on both builds, so the
+Every test runs in the simulator, in CI or in the release regression, so the
 coverage run needs only the tests that reach the figures and every bin of the
 cover points. Each test it leaves out has a line in ``dv/cov/left_out.txt``
 with its reason. A line that names a test which its build no longer has stops
@@ -1523,8 +1523,32 @@ unconfirmed packet seven times). It failed on one test,
 Verilator's stimulus and is now listed in ``dv/cov/known_issues.txt``, and on
 no other.
 
-The large build's runs of one port's rules (``RELEASE_large`` in ``dv/tb/test.mk``) left ``make test``
-for the release regression to save time.
+Since that run the large build's CI list has been cut to the tests in which
+its ports meet or that need its sixteen lanes (see Release regression below).
+Both lists were then run on commit 3eba9f5 with two jobs, each with
+``/usr/bin/time -v python3 dv/regress.py --build <build> --jobs 2 --out
+build/<build> --save-times``, while a coverage run held most of the machine
+(load average 9 to 17). A test kept about 1.3 cores busy, so two jobs used
+2.6 cores on average.
+
+======= ====== ====== ========== ===================================================
+build   tests  wall   processor  longest tests
+======= ====== ====== ========== ===================================================
+small   187    764 s  1,988 s    ``tb_launch_sweep`` 76 s, ``tb_rules_tset_point`` and
+                                 ``tb_launch_sweep_random_start`` 50 s each
+large   31     458 s  1,214 s    ``tb_launch_sweep_random_start`` 117 s,
+                                 ``tb_rec_barker_late_true`` 86 s
+======= ====== ====== ========== ===================================================
+
+The small build passed 176 tests and the large 30, and the rest failed as
+listed in ``dv/known_issues.txt``. Before the cut the large build's list held
+135 tests and took 2,743 s of processor time in the table above, so the two
+regressions now need about 3,200 s instead of 4,900 s, or some 27 minutes on
+two cores. The small build's list, which did not change, took 1,988 s here
+against 2,160 s there, so the two runs' conditions differ by about 8%. On
+eight cores the large build's step still cannot end before its sweep from
+random register values, which is about as long as the step's processor time
+spread over eight cores (150 s).
 
 Mutant row 30, a wrong sign of the cosine in one quadrant of the coarse
 unit's sine table, survived ``cfc_loop`` once the coarse word was held after
@@ -1538,17 +1562,105 @@ waived as equivalent in ``dv/mutants/waivers.tsv``.
 Release regression
 ~~~~~~~~~~~~~~~~~~
 
-The release regression runs what CI leaves out. ``make test BUILD=large
-SEED=7 REGRESS_SET=release`` adds the large build's runs of one port's rules
-(the recovery, rules and stream-end tests whose small-build runs are in CI),
-and ``make release-regress`` runs every test of both builds under coverage,
-the tests of ``dv/cov/left_out.txt`` included, into ``build/release``. Neither
-runs in CI, and both must pass before a release. The large build's release
-tests last ran in the full large regression on commit 5749ba6, before the
-rules tests followed the closing header and the bench fixes that came after;
-``tb_rec_freq_far`` is listed among the known issues. ``make release-regress``
-last ran before the coverage run left any test out, on the RTL of main
-41fe3ce: 98.3% of lines and 99.0% of branches, every cover-point bin hit.
+CI leaves some tests to the release regression, which must pass before a
+release. ``make test BUILD=<build> SEED=7 REGRESS_SET=release`` runs CI's tests
+of a build together with that build's lines of ``dv/release_tests.txt``, and
+``make release-regress`` runs every test of both builds under coverage into
+``build/release``, those of ``dv/release_tests.txt`` and
+``dv/cov/left_out.txt`` included. Neither runs in CI.
+
+Each line of ``dv/release_tests.txt`` gives a build, a test and the reason why
+CI leaves it out. ``make list-tests BUILD=<build>`` prints CI's tests, and with
+``REGRESS_SET=release`` every test of the build. A line that names a test its
+build does not register stops the planning of ``make test`` and of the
+coverage run, so a renamed test cannot drop out of both runs unseen. Every test
+still runs alone by name, for example ``make run-tb_launch_sweep BUILD=large``.
+
+A test leaves CI for one of two reasons: it is a large-build test that checks
+one port's rule through the same RTL that the small build runs, or it only
+repeats a load that another CI test gives. No check inside a test was changed
+for this. The large build keeps in CI the decoder and register file unit tests
+at its own parameters and the tests in which its ports meet or that need its
+sixteen lanes. These are ``tb_large_smoke``, ``tb_ports_finish_stall``,
+``tb_throughput``, ``tb_probe_regs``, ``tb_probe_tset_ports``,
+``tb_probe_tx_packets``, ``tb_probe_tx_disable_encoder``, ``tb_probe_tx_cut``,
+``tb_probe_reset_traffic``, ``tb_probe_hostdrop_ports``, the five large-build
+probes, the recovery tests with the decoder kept busy and
+``tb_rules_decision_latency``, whose last part has every port decoding at 16
+iterations. ``tb_fer_short`` stays because the frame error rate depends on the
+decoder's lanes, and ``tb_launch_sweep_random_start`` because it is the only
+test that starts the four-port design from random register values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - large-build tests left to the release regression
+     - reason
+   * - unit tests of ``cfc``, ``ffc``, ``tim``, ``fsync``, ``mod``, ``rxfe``,
+       ``enc``, ``demap`` and ``common``, and the model's self-tests (80)
+     - the same simulation or script as in the small build
+   * - ``tbase_directed``, ``txq_directed``, ``txq_random``
+     - the same simulations as the small build's ``tbase_directed_4``,
+       ``txq_directed_4`` and ``txq_random_4``, the last of which asks for 80
+       frames where the large build's asks for 20
+   * - recovery tests of port 0 (15), ``tb_acquisition_plus`` and
+       ``_minus``, ``tb_probe_bpsk_failures``, ``tb_probe_failure_discard``,
+       the stream-end tests (5), ``tb_launch_tset_limit``
+     - port 0 alone, run in the small build through the same RTL. The busy
+       forms of the recovery tests stay in CI.
+   * - rules tests of one port (6), ``tb_probe_rx_disable``,
+       ``tb_probe_rx_disable_missing``, ``tb_probe_commit_capture``,
+       ``tb_probe_ingest_pause``
+     - the last port alone, run in the small build through the same RTL
+   * - ``tb_rules_regs``, ``tb_probe_pps``, ``tb_probe_axil``
+     - the shared registers, the time base's 1PPS capture and the register
+       bus with one port or none, run in the small build. ``tb_probe_regs``
+       checks the fields of every port.
+   * - ``tb_launch_sweep``
+     - one port at a time through the steps of the small build's sweep. The
+       sweep from random register values covers every port of the build, and
+       ``tb_probe_encoder_race`` sends each port's frame exactly LEAD_MIN
+       ahead.
+   * - ``tb_probe_grid_lead_min``
+     - one port at a time, with the six modes that the small build runs on its
+       port
+   * - ``tb_probe_tset_inflight``, ``tb_probe_silent_slots``
+     - each port's TSET flag and lock at time sets, run in the small build.
+       ``tb_probe_tset_ports`` keeps a time set across all four ports.
+   * - ``tb_probe_slip_modes``
+     - each port slips in a mode of its own, and the small build runs the
+       three modes one after another
+   * - ``tb_probe_evm``
+     - each port's EVM sums, run in the small build at the same modes and
+       Eb/N0
+   * - ``tb_zero_payload``, ``tb_range_short``
+     - each port's whitening and arrival times, run in the small build.
+       ``tb_throughput`` loads all four ports more heavily.
+
+Two tests of the large build stay in CI although they check single ports.
+``tb_probe_strobe_gaps`` and ``tb_probe_commit_unlocked`` run modes on ports 1
+to 3 that the small build's runs never reach on its one port: OQPSK at F = 2,
+BPSK, and QPSK at F = 4 under strobe gaps, and commits to BPSK, to QPSK at F =
+4 and to OQPSK at F = 1 while searching.
+
+The small build leaves nothing to the release regression. Its list was
+compared for exact repeats and clear subsets of other CI tests, and none was
+found. The nearest pair, ``tb_pps`` beside ``tb_probe_pps``, differs in the
+1PPS pulses, which last 3 to 40 cycles in ``tb_pps`` and 3 to 8 in the probe.
+
+The release regression last ran on commit 3eba9f5 on 2026-12-21. ``make test
+BUILD=large SEED=7 REGRESS_SET=release JOBS=2`` ran the large build's 160 tests
+in 1,200 s with 3,198 s of processor time, and its longest test was
+``tb_launch_sweep`` at 202 s. 153 passed and 7 failed as listed in
+``dv/known_issues.txt`` (``cfc_offset``, ``tb_fer_short``,
+``tb_probe_rx_disable``, ``tb_probe_rx_disable_missing``, ``tb_rec_freq_far``,
+``tb_rec_slip_last_frame`` and ``tb_rules_commit_wait``). The small build's
+release set is its CI list, which passed on the same commit in the run above.
+``make release-regress`` last ran before the coverage run left any test out,
+on the RTL of main 41fe3ce (98.3% of lines and 99.0% of branches, every
+cover-point bin hit), and has not run since it took the tests of
+``dv/release_tests.txt``.
 
 
 Layout, equivalence and gate level

@@ -33,7 +33,7 @@ SystemVerilog and the reference model is Python.
 | command | what it does |
 |---|---|
 | `make test BUILD=small SEED=7` | unit and top-level regression of one build |
-| `make test BUILD=large SEED=7 REGRESS_SET=release` | the same with the large-build runs of one port's rules that only the release regression runs |
+| `make test BUILD=large SEED=7 REGRESS_SET=release` | the same with the tests of `dv/release_tests.txt`, which the release regression runs and CI does not |
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | synthesis front end: no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the encoder arbiter and the decoder job queue |
