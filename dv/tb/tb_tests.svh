@@ -1,9 +1,9 @@
 // Top-level tests, included in tb_top
 
-// In Verilator a test runs in a fork of its own, so that it compiles as a
-// function of its own rather than every test being inlined into one initial
-// block. Verilator's random stream differs from the simulator's in any case.
-// Elsewhere the test is a plain call, so the stimulus stays that of its seed.
+// In Verilator a test runs in a fork of its own, so that a test it inlines
+// compiles as a function of its own rather than as part of the initial block.
+// Its random stream differs from the simulator's in any case. Elsewhere the
+// test is a plain call, so the stimulus stays that of its seed.
 `ifdef VERILATOR
 `define TB_TEST_FORK(CALL) fork begin CALL; end join
 `else
@@ -35,8 +35,8 @@ task automatic run_test(string name);
     "tb_static_phase": `TB_TEST_FORK(test_static_phase())
     "tb_tset_rx": `TB_TEST_FORK(test_tset_rx())
     "tb_commit_rx": `TB_TEST_FORK(test_commit_rx())
-    "tb_launch_sweep": `TB_TEST_FORK(test_launch_sweep(1'b0))
-    "tb_launch_sweep_random_start": `TB_TEST_FORK(test_launch_sweep(1'b1))
+    "tb_launch_sweep", "tb_launch_sweep_random_start":
+      `TB_TEST_FORK(test_launch_sweep(name == "tb_launch_sweep_random_start"))
     "tb_launch_tset_limit": `TB_TEST_FORK(test_launch_tset_limit())
     "tb_throughput": `TB_TEST_FORK(test_throughput(frames_or(40)))
     "sim_throughput": `TB_TEST_FORK(begin
@@ -86,6 +86,7 @@ endtask
 // Reset, with a read presented in the first cycle after it. The read is not
 // driven during reset, which AXI forbids a master to do.
 task automatic reset_with_access(bit [11:0] addr, bit [31:0] value, string name);
+  /*verilator no_inline_task*/
   bit [31:0] data;
   longint release_cycle, accept_cycle;
   rst <= 1'b1;
@@ -108,6 +109,7 @@ task automatic reset_with_access(bit [11:0] addr, bit [31:0] value, string name)
 endtask
 
 task automatic test_smoke();
+  /*verilator no_inline_task*/
   int met;
   bit [31:0] data, low, high;
   bit [1:0] resp;
@@ -249,6 +251,7 @@ endfunction
 // Present one frame right after a strobe, launch samples ahead of the time base.
 // The launch high word must be accepted before the next strobe moves the count.
 task automatic send_ahead(cvt_tb_frame frame, longint ahead);
+  /*verilator no_inline_task*/
   int gap = tx_gap_percent;
   longint strobe_at;
   wait_strobe();
@@ -275,6 +278,7 @@ function automatic cvt_tb_frame refused_frame(int port);
 endfunction
 
 task automatic test_tx_launch();
+  /*verilator no_inline_task*/
   int idle_slots[2] = '{2, 5};
   int log2f_max = 4;
   int sent, refused, malformed;
@@ -357,6 +361,7 @@ endtask
 
 // A launch time one sample ahead is refused, counted and leaves nothing armed
 task automatic test_launch_one_ahead();
+  /*verilator no_inline_task*/
   cvt_tb_frame frame;
   bit [31:0] data;
   watchdog_cycles = 2_000_000;
@@ -380,6 +385,7 @@ endtask
 
 // Loopback of one port with the plant, decoding every frame after lock
 task automatic loopback(int port, int modulation, int log2f, int frames, real ebn0_db);
+  /*verilator no_inline_task*/
   longint first;
   void'($value$plusargs("loopback_ebn0=%f", ebn0_db));
   configure_port(port, modulation, log2f);
@@ -404,6 +410,7 @@ function automatic int frames_for(int log2f);
 endfunction
 
 task automatic finish_loopback(int lock_frames, bit stamp_targets = 1'b0);
+  /*verilator no_inline_task*/
   for (int p = 0; p < NUM_PORTS; p++) begin
     // Arrival time targets of the requirements, once there are enough frames to judge
     if (stamp_targets && scoreboard[p].stamp_errors.size() >= 8) begin
@@ -423,6 +430,7 @@ task automatic finish_loopback(int lock_frames, bit stamp_targets = 1'b0);
 endtask
 
 task automatic test_loopback_one(string name);
+  /*verilator no_inline_task*/
   int modulation, log2f, frames;
   string mod_text;
   mod_text = name.substr(12, name.len() - 1);
@@ -453,6 +461,7 @@ endtask
 
 // Disable and re-enable each half in mid-traffic
 task automatic test_reset_halves();
+  /*verilator no_inline_task*/
   longint slot, first, disable_time, base;
   int first_id;
   bit [31:0] data;
@@ -541,6 +550,7 @@ task automatic test_reset_halves();
 endtask
 
 task automatic test_backpressure();
+  /*verilator no_inline_task*/
   int frames = 30;
   void'($value$plusargs("frames=%d", frames));
   watchdog_cycles = longint'(frames + 8) * 8460 * 2;
@@ -560,6 +570,7 @@ endtask
 
 // Four ports, cross-wired, a few frames each
 task automatic test_large_smoke();
+  /*verilator no_inline_task*/
   int modulation;
   watchdog_cycles = 4_000_000;
   reset_dut();
@@ -581,6 +592,7 @@ endtask
 
 // Sample skip, then stuff, inside the header of a frame after lock
 task automatic test_skip_stuff_header();
+  /*verilator no_inline_task*/
   longint slot, first;
   watchdog_cycles = 3_000_000;
   reset_dut();
@@ -601,6 +613,7 @@ endtask
 
 // Every port completes in the same cycle while the host stalls
 task automatic test_ports_finish_stall();
+  /*verilator no_inline_task*/
   longint first, slot;
   int order[$];
   watchdog_cycles = 4_000_000;
@@ -623,6 +636,7 @@ endtask
 
 // A 20 dB power step up and then down, each in the middle of a frame
 task automatic test_power_step();
+  /*verilator no_inline_task*/
   longint slot, first;
   watchdog_cycles = 3_000_000;
   reset_dut();
@@ -644,6 +658,7 @@ endtask
 
 // A 180 degree carrier slip in the middle of a frame after lock costs at most that frame
 task automatic test_slip180();
+  /*verilator no_inline_task*/
   longint slot, first;
   watchdog_cycles = 3_000_000;
   reset_dut();
@@ -683,6 +698,7 @@ endtask
 
 // 1PPS captures the time of the last strobe at or before the edge
 task automatic test_pps();
+  /*verilator no_inline_task*/
   bit [31:0] low, high, data;
   longint expected;
   watchdog_cycles = 400_000;
@@ -729,6 +745,7 @@ int clipped_before[NUM_PORTS];
 localparam bit [31:0] TIM_HALF_PERCENT = 32'h73EE_3C9B;
 
 task automatic sim_arguments();
+  /*verilator no_inline_task*/
   void'($value$plusargs("ebn0=%f", sim_ebn0));
   void'($value$plusargs("ppm=%f", sim_ppm));
   void'($value$plusargs("delay=%f", sim_delay));
@@ -748,6 +765,7 @@ endtask
 // The line describes the trial for the model's rerun: the carrier phase at the enable,
 // and the first launch in samples after the enable.
 task automatic sim_link(int port, int frames, real ebn0_db, real delay, real ppm, real foff, output string text);
+  /*verilator no_inline_task*/
   longint enabled, first;
   real phase_at_enable;
   configure_port(port, sim_modulation, 0);
@@ -793,6 +811,7 @@ endtask
 // With +range_check every frame from the first good one on must decode with SYN_OK
 // and none may be lost, and the port counters are checked after each trial.
 task automatic sim_range();
+  /*verilator no_inline_task*/
   string link_text;
   int fd;
   bit strict = $test$plusargs("range_check");
@@ -832,6 +851,7 @@ endtask
 // Frames up to the first good frame, per trial from reset. The counters and the lock
 // state at the end of the trial are printed, and the packets are in the run's dump.
 task automatic sim_acq();
+  /*verilator no_inline_task*/
   string link_text;
   int needed;
   int in_target = 0;
@@ -870,6 +890,7 @@ endtask
 // Frame errors per Eb/N0 point, one link from reset per point. Frames before the first
 // good frame are acquisition and are not counted.
 task automatic sim_fer();
+  /*verilator no_inline_task*/
   string range, link_text;
   real low, step, high;
   int errors_seen, frames_seen, fd;
@@ -913,12 +934,14 @@ endtask
 
 // Wait until the host has handed every queued frame to the port
 task automatic wait_source_empty(int port);
+  /*verilator no_inline_task*/
   while (tx_queue[port].size() > 0 || tx_current[port] != null) @(posedge clk);
 endtask
 
 // Armed launches that can never fire: below LEAD after reset, time set forward and
 // back, and a transmit disable. Each is refused and counted, and the port still works.
 task automatic test_launch_armed();
+  /*verilator no_inline_task*/
   cvt_tb_frame frame;
   longint active_before;
   watchdog_cycles = 4_000_000;
@@ -968,6 +991,7 @@ endtask
 // Transmit mode changes under back-to-back traffic, each new stream launched at the
 // earliest sample that the old stream's flush allows
 task automatic test_mode_change();
+  /*verilator no_inline_task*/
   longint first, next_launch;
   int modes[3][2] = '{'{MOD_QPSK, 0}, '{MOD_QPSK, 1}, '{MOD_OQPSK, 0}};
   watchdog_cycles = 3_000_000;
@@ -995,6 +1019,7 @@ endtask
 // A frame of another mode at the limit L - LEAD(new) = E + FLUSH(old) is sent, one
 // sample earlier is refused. The old stream's last data frame must stay whole either way.
 task automatic test_mode_limit();
+  /*verilator no_inline_task*/
   int pairs[4][4] = '{'{MOD_QPSK, 0, MOD_QPSK, 1}, '{MOD_QPSK, 1, MOD_OQPSK, 0}, '{MOD_OQPSK, 0, MOD_BPSK, 2},
                       '{MOD_BPSK, 1, MOD_OQPSK, 3}};
   longint first, old_end, limit, handed_over;
@@ -1046,6 +1071,7 @@ endtask
 // All-zero, all-one and alternating payloads back to back through the loopback with
 // a small carrier offset. The whitening must give the receiver transitions to lock on.
 task automatic test_zero_payload();
+  /*verilator no_inline_task*/
   int modes[3][2] = '{'{MOD_QPSK, 0}, '{MOD_OQPSK, 0}, '{MOD_BPSK, 0}};
   bit [INFO_BITS-1:0] alternating;
   cvt_tb_frame frame;
@@ -1098,6 +1124,7 @@ endtask
 // Frames one to three slots apart through a compressing amplifier: lock holds
 // through idle frames, which are never decoded
 task automatic test_idle_gaps();
+  /*verilator no_inline_task*/
   longint launch, slot;
   watchdog_cycles = 6_000_000;
   reset_dut();
@@ -1120,6 +1147,7 @@ endtask
 // OQPSK with the carrier forced to each of the four lock phases. A timestamp taken
 // from the wrong rail is half a symbol off and fails the per-frame bound
 task automatic test_oqpsk_phases();
+  /*verilator no_inline_task*/
   watchdog_cycles = 8_000_000;
   for (int quadrant = 0; quadrant < 4; quadrant++) begin
     reset_dut();
@@ -1135,6 +1163,7 @@ endtask
 // QPSK at a static 45 degree carrier phase, then under a Doppler ramp with a
 // sample-clock error of 150 ppm
 task automatic test_static_phase();
+  /*verilator no_inline_task*/
   watchdog_cycles = 6_000_000;
   for (int run = 0; run < 2; run++) begin
     reset_dut();
@@ -1155,6 +1184,7 @@ endtask
 // Time set between a header's arrival and its detection: the packet carries TSET,
 // the stream ends, and a new stream in the new time base decodes normally
 task automatic test_tset_rx();
+  /*verilator no_inline_task*/
   longint slot, last_launch;
   watchdog_cycles = 4_000_000;
   reset_dut();
@@ -1179,6 +1209,7 @@ endtask
 // A commit in the middle of a received frame: that frame keeps the old decoder
 // settings, and every later header takes MAX_ITER = 1 without early termination
 task automatic test_commit_rx();
+  /*verilator no_inline_task*/
   longint slot, first, commit_time;
   watchdog_cycles = 4_000_000;
   reset_dut();
@@ -1198,6 +1229,7 @@ endtask
 // Every port busy with back-to-back OQPSK frames at F = 1, each decoded with all
 // 16 iterations, so the decoder runs at its budget and no frame may be dropped
 task automatic test_throughput(int frames);
+  /*verilator no_inline_task*/
   int overflow, hostdrop;
   longint first;
   watchdog_cycles = longint'(frames + 8) * 8460 * 2;

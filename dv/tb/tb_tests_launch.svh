@@ -72,6 +72,7 @@ bit sweep_placed_all = 1'b1;
 // handshake, so a set on a strobe edge takes effect at the strobe after it.
 task automatic write_at_phase(bit [11:0] addr, bit [31:0] data, int phase, bit time_set = 1'b0,
                               longint set_value = 0);
+  /*verilator no_inline_task*/
   longint target;
   int waits;
   bit aw_open, w_open;
@@ -123,6 +124,7 @@ endtask
 
 // Reset released so that the first edge sampling rst low has the given phase
 task automatic reset_at_phase(int phase);
+  /*verilator no_inline_task*/
   for (int p = 0; p < NUM_PORTS; p++) begin
     stream_running[p] = 1'b0;
     tx_enabled[p] = 1'b0;
@@ -178,6 +180,7 @@ endtask
 // next strobe's edge.
 task automatic send_at_phase(cvt_tb_frame frame, int phase, int lead_extra, output longint word1_edge,
                              output longint last_edge);
+  /*verilator no_inline_task*/
   int gap = tx_gap_percent;
   int offset;
   longint start_edge, start_time, word1_time;
@@ -367,6 +370,7 @@ endtask
 // time base, is sent at exactly E + FLUSH(old) + LEAD(new) on its sample, and one
 // sample earlier it is refused, as after a mode change without the set.
 task automatic test_launch_tset_limit();
+  /*verilator no_inline_task*/
   int pairs[4][4] = '{'{MOD_QPSK, 0, MOD_QPSK, 1}, '{MOD_QPSK, 1, MOD_OQPSK, 0}, '{MOD_OQPSK, 0, MOD_BPSK, 2},
                       '{MOD_BPSK, 1, MOD_OQPSK, 3}};
   longint first, last_index, limit, set_edge;

@@ -69,6 +69,7 @@ end
 
 // Moves to just after the given edge, when the design's outputs of that edge are settled
 task automatic probe_after_edge(longint at_edge);
+  /*verilator no_inline_task*/
   #0.1;
   while (cycle <= at_edge) begin
     @(posedge clk);
@@ -80,6 +81,7 @@ endtask
 // A time set enters the testbench time base right after the handshake.
 task automatic probe_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strobe, output longint at_edge,
                            output bit [1:0] resp, input bit time_set = 1'b0, input longint set_value = 0);
+  /*verilator no_inline_task*/
   bit aw_open = 1'b1, w_open = 1'b1;
 
   // The pins are driven a moment after the current time step, so that an update of
@@ -116,6 +118,7 @@ task automatic probe_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strobe, o
 endtask
 
 task automatic probe_write_strobe(bit [11:0] addr, bit [31:0] data, bit [3:0] strobe);
+  /*verilator no_inline_task*/
   longint at_edge;
   bit [1:0] resp;
   probe_write(addr, data, strobe, at_edge, resp);
@@ -126,6 +129,7 @@ endtask
 // Writable bits of a register: all ones reads back as the field mask, zero as zero,
 // and the old value is restored
 task automatic probe_field(bit [11:0] addr, bit [31:0] mask, string name);
+  /*verilator no_inline_task*/
   bit [31:0] old_value;
   read_reg(addr, old_value);
   write_reg(addr, 32'hFFFF_FFFF);
@@ -138,6 +142,7 @@ endtask
 
 // A read-only register keeps its value under a write, which is answered OKAY
 task automatic probe_read_only(bit [11:0] addr, string name);
+  /*verilator no_inline_task*/
   bit [31:0] before_value;
   read_reg(addr, before_value);
   write_reg(addr, ~before_value);
@@ -145,6 +150,7 @@ task automatic probe_read_only(bit [11:0] addr, string name);
 endtask
 
 task automatic probe_unmapped(bit [11:0] addr);
+  /*verilator no_inline_task*/
   bit [31:0] data;
   bit [1:0] resp;
   axil_read(addr, data, resp);
@@ -157,6 +163,7 @@ endtask
 // 1PPS edge first sampled high by the edge after the current one; returns the
 // time base after that edge, which is the time the capture must hold
 task automatic probe_pps_edge(int high_cycles, output longint expected, output longint at_edge);
+  /*verilator no_inline_task*/
   #0.3 pps_async = 1'b1;
   @(posedge clk);
   #0.1 expected = tb_time;
@@ -166,6 +173,7 @@ task automatic probe_pps_edge(int high_cycles, output longint expected, output l
 endtask
 
 task automatic probe_expect_pps(longint expected, string text);
+  /*verilator no_inline_task*/
   bit [31:0] low, high;
   read_reg(REG_PPS_LO, low);
   read_reg(REG_PPS_HI, high);
@@ -176,6 +184,7 @@ endtask
 // Time set written right after a strobe, so its strobe S is the next one. Returns
 // the edge of S, taken from the edge of the strobe before and the fixed period.
 task automatic probe_set_time(longint value, output longint set_edge);
+  /*verilator no_inline_task*/
   longint at_edge, earlier;
   bit [1:0] resp;
   write_reg(REG_TSET_LO, value[31:0]);
@@ -368,11 +377,13 @@ task automatic probe_regs();
 endtask
 
 task automatic disable_all_ports();
+  /*verilator no_inline_task*/
   for (int p = 0; p < NUM_PORTS; p++) if (tx_enabled[p] || rx_listening[p]) enable_port(p, 1'b0, 1'b0);
 endtask
 
 // irq as it stood after the edge of a write and after the edge that follows
 task automatic probe_check_irq(longint at_edge, bit before_value, bit after_value, string text);
+  /*verilator no_inline_task*/
   probe_after_edge(at_edge + 2);
   check(probe_irq_after[at_edge%64] === before_value,
         $sformatf("irq %b right after the edge of the %s, expected %b until one cycle later", probe_irq_after[at_edge%64],
@@ -384,6 +395,7 @@ endtask
 // 1PPS at every phase against the strobe, on the strobe of a time set, across a
 // carry between the PPS_LO and PPS_HI reads, and edges exactly 16 cycles apart
 task automatic probe_pps();
+  /*verilator no_inline_task*/
   longint expected, set_edge, strobe_edge, count, at_edge, second_edge, value;
   bit [31:0] data;
   watchdog_cycles = 1_500_000;
@@ -459,6 +471,7 @@ endtask
 // S + 2 of the strobe S that gets the set is refused, and one on S + 3 is launched
 // in the new time base.
 task automatic probe_tset_ports();
+  /*verilator no_inline_task*/
   int modes[4][2] = '{'{MOD_QPSK, 0}, '{MOD_OQPSK, 0}, '{MOD_BPSK, 0}, '{MOD_QPSK, 1}};
   longint first, first_index, set_edge, value;
   int sent_expected[NUM_PORTS];
@@ -553,6 +566,7 @@ endtask
 
 // DAC samples of a port from history index first_index for length samples, all zero
 task automatic probe_dac_zero(int port, longint first_index, longint length, string text);
+  /*verilator no_inline_task*/
   longint nonzero = 0, first_nonzero = -1;
   if (first_index + length >= dac_monitor[port].pushed) wait_samples(first_index + length - dac_monitor[port].pushed + 1);
   for (longint index = first_index; index < first_index + length; index++)
@@ -571,6 +585,7 @@ endtask
 // returns to search, the port does not lock within 512 symbols of the enable, and
 // no disable counts as a loss of lock.
 task automatic probe_rx_disable();
+  /*verilator no_inline_task*/
   int port = NUM_PORTS - 1;
   int frames = 30;
   int windows[2] = '{8, 19};
@@ -678,6 +693,7 @@ endtask
 // reach the host whole and in order, with every header on its sample. The changed
 // port's new stream starts clear of the old stream's idle frame on the DAC.
 task automatic probe_mode_ports();
+  /*verilator no_inline_task*/
   int changed = NUM_PORTS / 2;
   int frames = 30;
   longint slot, first, launch;
@@ -730,6 +746,7 @@ endtask
 // Every port of the large build receives at its own modulation and F, with BPSK at
 // F = 1 and 8 and OQPSK at F = 16 among them
 task automatic probe_port_rates();
+  /*verilator no_inline_task*/
   int modes[4][3] = '{'{MOD_BPSK, 0, 20}, '{MOD_QPSK, 2, 20}, '{MOD_BPSK, 3, 7}, '{MOD_OQPSK, 4, 7}};
   longint longest = 0;
   reset_dut();
@@ -746,6 +763,7 @@ endtask
 // A commit with MOD = 3, LOG2F above 4 or MAX_ITER outside 1..16 changes nothing that
 // the hardware uses: frames keep their launch mode and the decoder its MAX_ITER
 task automatic probe_bad_commit();
+  /*verilator no_inline_task*/
   bit [31:0] bad_modes[5] = '{32'h0000_0303, 32'h0000_0351, 32'h0000_0071, 32'h0000_0001, 32'h0000_1101};
   longint slot;
   bit [31:0] data;
@@ -808,6 +826,7 @@ end
 // same slot grid carries the carry of the low word between the headers of its frames
 // and their packets, where every stamp must extend to 64 bits correctly.
 task automatic probe_tset_inflight();
+  /*verilator no_inline_task*/
   int rounds = (NUM_PORTS == 1) ? 2 : 1;
   longint slot, first, last_index, set_index, grid_index, old_offset, value;
   real delay[4];
@@ -886,6 +905,7 @@ endtask
 // streams go on along the old slot grid after one or two silent slots, so the lock
 // holds. Every frame of the new streams must decode with its arrival time in bound.
 task automatic probe_silent_slots();
+  /*verilator no_inline_task*/
   int silent[6] = '{1, 2, 1, 2, 2, 1};
   longint slot, first, last_index;
   slot = slot_length(MOD_QPSK, 0);
@@ -943,6 +963,7 @@ end
 // job queue holds frames of the other ports. The handed frame must still be decoded
 // and delivered, the next one is abandoned, and the other ports lose nothing.
 task automatic probe_disable_busy();
+  /*verilator no_inline_task*/
   int port = 1;
   int offsets[6] = '{2, 3, 5, 15, 60, 300};
   int frames = 64;
@@ -1049,6 +1070,7 @@ endtask
 // counted once each, the other ports send every frame on its sample, and a frame
 // sent right after the enable goes out whole and alone.
 task automatic probe_tx_disable_encoder();
+  /*verilator no_inline_task*/
   int delays[9] = '{0, 1, 3, 10, 40, 100, 250, 600, 1200};
   int victim = (NUM_PORTS > 2) ? 2 : 0;
   int sent_expected[NUM_PORTS];
@@ -1103,6 +1125,7 @@ endtask
 // of its queue, but it is then counted and never sent late. The first frame the
 // encoder takes is sent, and a frame 80 samples beyond LEAD_MIN is always sent.
 task automatic probe_encoder_race();
+  /*verilator no_inline_task*/
   int margins[8][4] = '{'{0, 0, 0, 0}, '{0, 0, 0, 0}, '{0, 0, 0, 0}, '{0, 1, 2, 3}, '{0, 0, 0, 80}, '{80, 0, 0, 0},
                         '{0, 80, 0, 0}, '{0, 0, 80, 0}};
   longint slot, strobe_at, base;
@@ -1187,6 +1210,7 @@ endtask
 // AXI4-Lite: one read and one write in flight, AW and W far apart in either order with
 // the write taking effect at the later handshake, seen through irq one cycle after it
 task automatic probe_axil();
+  /*verilator no_inline_task*/
   longint first_edge, aw_edge, w_edge, later_edge;
   int early;
   bit [31:0] data;
@@ -1302,6 +1326,7 @@ endtask
 // W first when w_first is set. Returns the edges of both handshakes.
 task automatic probe_split_write(bit [11:0] addr, bit [31:0] data, bit w_first, int apart, output longint aw_edge,
                                  output longint w_edge);
+  /*verilator no_inline_task*/
   #0.1;
   s_axil_bready <= 1'b1;
   if (w_first) begin
@@ -1340,6 +1365,7 @@ endtask
 // whose launch is long past. Each malformed packet counts once in TX_MALFORMED and in
 // no other counter, and every good frame goes out on its sample.
 task automatic probe_tx_packets();
+  /*verilator no_inline_task*/
   int lengths[7] = '{1, 2, 3, 9, 16, 17, 8};
   int sent_expected[NUM_PORTS];
   longint slot, first[NUM_PORTS];
@@ -1386,6 +1412,7 @@ endtask
 // termination, and commits another one in the middle of a frame at its own time.
 // Every packet runs exactly its port's MAX_ITER as captured with its header.
 task automatic probe_port_iterations();
+  /*verilator no_inline_task*/
   int before_commit[4] = '{1, 16, 7, 2};
   int after_commit[4] = '{5, 3, 16, 1};
   int frames = 18;
@@ -1433,6 +1460,7 @@ endtask
 // true header before the sixth may start a verify, and the lock comes at the seventh
 // at the earliest.
 task automatic probe_bpsk_failures();
+  /*verilator no_inline_task*/
   int failing[$] = '{8, 9, 10, 16, 17, 18, 19};
   int frames = 40;
   int loss, failed_packets;
@@ -1510,6 +1538,7 @@ endtask
 // is discarded at the next header, counted in RX_LOSS and never delivered, neither as
 // sent nor as its complement, while the lock holds and every other frame decodes.
 task automatic probe_slip_modes();
+  /*verilator no_inline_task*/
   int modes[4] = '{MOD_BPSK, MOD_OQPSK, MOD_QPSK, MOD_BPSK};
   int slipped[2] = '{7, 11};
   int rounds = (NUM_PORTS == 1) ? 3 : 1;
@@ -1571,6 +1600,7 @@ endtask
 // comes out afterwards, every register is back at its reset value, and new traffic
 // decodes on every port.
 task automatic probe_reset_traffic();
+  /*verilator no_inline_task*/
   longint slot, reset_index;
   int packets_before, overflow;
   bit [31:0] data;
@@ -1631,6 +1661,7 @@ endtask
 // abandoned. Each time RX_LOSS counts the discard and the loss, and every discarded
 // or abandoned frame keeps its number.
 task automatic probe_failure_discard();
+  /*verilator no_inline_task*/
   int failing[$] = '{8, 9, 10, 27, 28, 29};
   int gone[$] = '{11, 12, 26, 30};
   int frames = 48;
@@ -1685,6 +1716,7 @@ endtask
 // a frame's first word. The frame is sent in the mode committed before that edge: the
 // new mode for a commit edge before the first word's, the old one from that edge on.
 task automatic probe_commit_capture();
+  /*verilator no_inline_task*/
   int offsets[9] = '{-3, -2, -1, 0, 1, 2, 3, 4, 5};
   int port = NUM_PORTS - 1;
   int write_latency;
@@ -1777,6 +1809,7 @@ endtask
 // frame. One sample short of LEAD_MIN, it is refused and the slot carries an idle
 // frame. Idle frames around both slots are checked at the DAC too.
 task automatic probe_grid_lead_min();
+  /*verilator no_inline_task*/
   int modes[6][2] = '{'{MOD_QPSK, 0}, '{MOD_OQPSK, 0}, '{MOD_BPSK, 0}, '{MOD_OQPSK, 1}, '{MOD_BPSK, 2}, '{MOD_QPSK, 4}};
   int port;
   longint slot, first, target;
@@ -1823,6 +1856,7 @@ endtask
 // its DEC_HOSTDROP, packets stay whole and in order, and each port's HOSTDROP bit of
 // IRQ_STATUS is set exactly when that port dropped, and set again by a drop after a clear
 task automatic probe_hostdrop_ports();
+  /*verilator no_inline_task*/
   int frames = 30;
   int hostdrop[NUM_PORTS], hostdrop_mid[NUM_PORTS], overflow, loss;
   bit [31:0] data;
@@ -1876,6 +1910,7 @@ endtask
 // ahead, handed over right after the enable, starts a new stream on its sample. The
 // other ports stream on untouched.
 task automatic probe_tx_cut();
+  /*verilator no_inline_task*/
   int port = (NUM_PORTS > 1) ? 1 : 0;
   int modes[3] = '{MOD_QPSK, MOD_OQPSK, MOD_BPSK};
   longint slot, first, cut_index, restart;
@@ -1938,6 +1973,7 @@ endtask
 // Disabled before that, the frame is abandoned; disabled well after it, the frame is
 // complete and delivered. Neither counts in RX_LOSS.
 task automatic probe_rx_disable_missing();
+  /*verilator no_inline_task*/
   int port = NUM_PORTS - 1;
   int frames = 32;
   int windows[2] = '{8, 18};
@@ -1990,6 +2026,7 @@ endtask
 // slots of noise in QPSK F = 1 every port commits another mode, and its frames then
 // decode as after an enable, the first good one within four frames
 task automatic probe_commit_unlocked();
+  /*verilator no_inline_task*/
   int modes[4][2] = '{'{MOD_OQPSK, 1}, '{MOD_BPSK, 0}, '{MOD_QPSK, 2}, '{MOD_OQPSK, 0}};
   longint longest = 0;
   watchdog_cycles = 30 * slot_length(MOD_QPSK, 2) * 15;
@@ -2021,6 +2058,7 @@ endtask
 // receiver's own error, the mean ratio of the packets must lie within a factor of 1.3
 // of it, and from 10 to 16 dB it must fall by a factor of 2.5 to 6 (the noise by 4).
 task automatic probe_evm();
+  /*verilator no_inline_task*/
   int modes[3] = '{MOD_QPSK, MOD_OQPSK, MOD_BPSK};
   real ebn0[2] = '{10.0, 16.0};
   real measured[2], expected, total;
@@ -2065,6 +2103,7 @@ endtask
 // launch time leaves it behind at the head of the queue: it is refused, counted, and
 // nothing of it reaches the DAC. A pause of one sample may go either way.
 task automatic probe_ingest_pause();
+  /*verilator no_inline_task*/
   int pauses[5] = '{0, 1, 40, 200, 0};
   int port = NUM_PORTS - 1;
   longint slot, launch_index, enabled_index;

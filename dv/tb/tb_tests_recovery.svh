@@ -22,6 +22,7 @@ longint recovery_settled = -1;
 
 // Port 0 in loopback at Eb/N0 10 dB, with a stream of frames held for the recovery checks
 task automatic recovery_start(int modulation, int frames, real foff = 0.0);
+  /*verilator no_inline_task*/
   reset_dut();
   fresh_models();
   recovery_frames.delete();
@@ -42,6 +43,7 @@ endtask
 // same delay, so every frame of port 0 reaches the decoder just behind three others.
 // recovery_lead launches them that many samples earlier still (later when negative).
 task automatic recovery_load(int modulation, int frames);
+  /*verilator no_inline_task*/
   if (!recovery_busy) return;
   if (NUM_PORTS < 2) begin
     fail("a recovery test with the decoder busy needs the large build");
@@ -60,6 +62,7 @@ endtask
 
 // A recovery test with the decoder kept busy by the other ports
 task automatic test_rec_busy(string name);
+  /*verilator no_inline_task*/
   recovery_busy = 1'b1;
   case (name)
     "barker_payload": fork test_rec_barker_payload(); join
@@ -89,6 +92,7 @@ endfunction
 // Wait for the stream, then judge every clean segment: its first good packet must
 // leave by the end of its 12th slot, and every later frame of it must decode.
 task automatic recovery_finish(int lock_frames = RECOVERY_SLOTS);
+  /*verilator no_inline_task*/
   longint slot = slot_length(tx_mode[0], tx_log2f[0]);
   wait_packets(longint'(recovery_frames.size() + 6) * slot);
   foreach (recovery_names[s]) begin
@@ -149,6 +153,7 @@ endfunction
 // idle header in the payload (tb_rec_idle_payload) the false lock starts no frame, and
 // only the true headers at another phase can end it.
 task automatic test_rec_barker_payload();
+  /*verilator no_inline_task*/
   string file_name;
   int fd, false_symbol, repeated, total, first_lockable, loss, synfail;
   bit [31:0] words[6];
@@ -218,6 +223,7 @@ endtask
 // settling wait after that return is an internal measure, so it is taken from the
 // frame synchronizer itself.
 task automatic recovery_poll_lock(longint limit_samples);
+  /*verilator no_inline_task*/
   bit [31:0] data;
   int last = 0;
   longint stop = strobe_index + limit_samples;
@@ -247,6 +253,7 @@ endtask
 // The lock is read from STATUS, so a change of the decoding time or of the settling
 // wait that moves the end of the wait off the true header fails the test.
 task automatic test_rec_barker_late_true();
+  /*verilator no_inline_task*/
   longint slot = slot_length(MOD_QPSK, 0);
   longint leads[] = '{-150, -120};
   real late, latest = 0.0, slowest = 0.0;
@@ -275,6 +282,7 @@ task automatic test_rec_barker_late_true();
 endtask
 
 task automatic test_rec_rotation();
+  /*verilator no_inline_task*/
   int frames = 6 + 3 * 16;
   recovery_start(MOD_QPSK, frames);
   recovery_segment("acquisition", 0, 5);
@@ -289,6 +297,7 @@ endtask
 
 // OQPSK with the delay jumping by half a symbol, which swaps the rail pairing
 task automatic test_rec_oqpsk_pairing();
+  /*verilator no_inline_task*/
   int frames = 6 + 3 * 16;
   recovery_start(MOD_OQPSK, frames);
   recovery_segment("acquisition", 0, 5);
@@ -303,6 +312,7 @@ endtask
 
 // Locked at -1% of the symbol rate, the carrier steps to +1% and back
 task automatic test_rec_freq_far();
+  /*verilator no_inline_task*/
   int frames = 8 + 2 * 16;
   recovery_start(MOD_OQPSK, frames, -0.01);
   recovery_segment("acquisition at -1%", 0, 7);
@@ -318,6 +328,7 @@ endtask
 // Locked at -1%, the carrier visits -5% for two slots to pull the coarse estimate
 // far off, and comes back to -1%
 task automatic test_rec_freq_transient();
+  /*verilator no_inline_task*/
   int frames = 8 + 3 + 16;
   recovery_start(MOD_OQPSK, frames, -0.01);
   recovery_segment("acquisition at -1%", 0, 7);
@@ -331,6 +342,7 @@ task automatic test_rec_freq_transient();
 endtask
 
 task automatic test_rec_slip180();
+  /*verilator no_inline_task*/
   int frames = 6 + 3 * 16;
   recovery_start(MOD_QPSK, frames);
   recovery_segment("acquisition", 0, 5);
@@ -346,6 +358,7 @@ endtask
 // A 180 degree slip just after a header, and the next header taken off the air, so
 // the inverted payload is not judged by the header after it
 task automatic test_rec_slip_missing_header();
+  /*verilator no_inline_task*/
   int frames = 6 + 2 * 16;
   recovery_start(MOD_QPSK, frames);
   recovery_segment("acquisition", 0, 5);
@@ -366,6 +379,7 @@ endtask
 // The slipped frame is handed on unconfirmed at the second missing header, so it
 // can leave with its complement payload and SYN_OK, and must carry UNCONF.
 task automatic test_rec_slip_two_missing();
+  /*verilator no_inline_task*/
   int frames = 6 + 2 * 16;
   int unconfirmed;
   recovery_start(MOD_QPSK, frames);
@@ -400,6 +414,7 @@ endtask
 // payload never leaves with SYN_OK. RX_LOSS counts the discard and then the loss
 // of lock after the closing header.
 task automatic test_rec_slip_last_frame();
+  /*verilator no_inline_task*/
   longint slot, last_launch;
   watchdog_cycles = 4_000_000;
   reset_dut();
@@ -428,6 +443,7 @@ endtask
 
 // The noise is set for 10 dB at the low level, so both levels are clean
 task automatic test_rec_step20();
+  /*verilator no_inline_task*/
   int frames = 6 + 2 * 16;
   recovery_start(MOD_QPSK, frames);
   channel[0].gain = 0.1;
@@ -443,6 +459,7 @@ endtask
 
 // The signal leaves the ADC for 6 slots and later for 20, with the noise still there
 task automatic test_rec_midstream_loss();
+  /*verilator no_inline_task*/
   int gaps[2] = '{6, 20};
   int hit = 6;
   int frames = 6 + 6 + 16 + 20 + 16 + 2;
@@ -468,6 +485,7 @@ endtask
 // on at the same power. The port has to restart its loops by itself, which is not a
 // loss of lock.
 task automatic test_rec_unlocked_far();
+  /*verilator no_inline_task*/
   int frames = 34;
   int first_b = 0;
   int losses, synfail;
@@ -523,6 +541,7 @@ endtask
 // phase and timing loops do not see. Three failures with a good frame after them,
 // three times, keep the lock. Four in a row end it exactly once.
 task automatic test_rec_failure_count();
+  /*verilator no_inline_task*/
   int failing[$] = '{8, 9, 10, 12, 13, 14, 16, 17, 18, 28, 29, 30, 31};
   int frames = 48;
   int loss;
@@ -574,6 +593,7 @@ endtask
 // Headers taken off the air, with the noise kept: two in a row keep the lock, three
 // in a row end it once
 task automatic test_rec_missing_headers();
+  /*verilator no_inline_task*/
   int blanked[$] = '{8, 9, 20, 21, 22};
   int frames = 40;
   int loss;
@@ -607,6 +627,7 @@ endtask
 
 // Port 0 counters and lock state, printed to help find the cause of a miss
 task automatic recovery_counters(string prefix);
+  /*verilator no_inline_task*/
   int rx_frames, decoded, synfail, losses;
   bit [31:0] status;
   read_counter(0, PREG_RX_FRAMES, rx_frames);
@@ -621,6 +642,7 @@ endtask
 // Acquisition at 6 dB, OQPSK F = 1, 20 trials at one carrier offset. A trial counts
 // when its first good frame is one of the first eight frames sent.
 task automatic test_acquisition_short(real foff);
+  /*verilator no_inline_task*/
   int trials = 20;
   int in_target = 0;
   longint slot = slot_length(MOD_OQPSK, 0);
@@ -656,6 +678,7 @@ endtask
 
 // Frame error rate of OQPSK F = 1 at the model's 1e-2 point plus 0.3 dB
 task automatic test_fer_short();
+  /*verilator no_inline_task*/
   real ebn0 = 4.15;
   int frames = 300;
   int frames_seen, errors_seen;

@@ -1,6 +1,7 @@
 // Top-level tests of the receive and register rules that flight software relies on, included in tb_top
 
 task automatic run_rules_test(string name);
+  /*verilator no_inline_task*/
   case (name)
     "tb_rules_regs": `TB_TEST_FORK(rules_regs())
     "tb_rules_rx_sequence": `TB_TEST_FORK(rules_rx_sequence())
@@ -70,6 +71,7 @@ function automatic void rules_clear();
 endfunction
 
 task automatic rules_stream(int port, int receiver, int count, longint first_launch, int slots_apart = 1);
+  /*verilator no_inline_task*/
   int start = tx_queue[port].size();
   queue_stream(port, count, first_launch, slots_apart);
   for (int n = start; n < tx_queue[port].size(); n++) begin
@@ -91,6 +93,7 @@ function automatic int rules_packet_of(int p, int k);
 endfunction
 
 task automatic rules_link(int port, int modulation, int log2f, int max_iter = 16, bit et = 1'b1);
+  /*verilator no_inline_task*/
   configure_port(port, modulation, log2f, max_iter, et);
   if (!et) begin
     scoreboard[port].change_time = 0.0;
@@ -105,6 +108,7 @@ endtask
 // End of a run with one port in use: its counters against the scoreboard, its first
 // good frame, and no packet from the other ports of the large build
 task automatic rules_finish(int port, int lock_frames);
+  /*verilator no_inline_task*/
   check(tx_queue[port].size() == 0 && tx_current[port] == null,
         $sformatf("port %0d: %0d frames never taken by the transmit port", port,
                   tx_queue[port].size() + (tx_current[port] != null)));
@@ -116,11 +120,13 @@ endtask
 
 // RX_FRAMES counts every number given since reset
 task automatic rules_check_count(int port, int rx_frames);
+  /*verilator no_inline_task*/
   int last = (rules_seq[port].size() > 0) ? rules_seq[port][$] : -1;
   check(last >= 0 && rx_frames == last + 1, $sformatf("RX_FRAMES %0d, last sequence number %0d", rx_frames, last));
 endtask
 
 task automatic rules_lock_state(int port, output int state);
+  /*verilator no_inline_task*/
   bit [31:0] data;
   read_reg(port_reg(port, PREG_STATUS), data);
   state = int'(data[1:0]);
@@ -130,6 +136,7 @@ endtask
 // COMMIT commits nothing and one to TSET_HI requests no time set, while byte 0 alone
 // is enough for either.
 task automatic rules_regs();
+  /*verilator no_inline_task*/
   int port = NUM_PORTS - 1;
   bit [31:0] enables, low, high;
   bit [1:0] resp;
@@ -208,6 +215,7 @@ endtask
 // abandons that frame. Numbering carries on from the last number given, the first
 // packet after reset has number 0, and RX_FRAMES counts every number given.
 task automatic rules_rx_sequence();
+  /*verilator no_inline_task*/
   int port = NUM_PORTS - 1;
   int idle_frame = 11, cut_frame = 18, before_packet, after_packet, rx_frames, loss;
   longint slot, first, disable_at;
@@ -276,6 +284,7 @@ endtask
 // RX_FRAMES, and the frames on either side carry consecutive numbers. The frame before
 // the two in a row is handed on at the second of them, unconfirmed.
 task automatic rules_missing_header();
+  /*verilator no_inline_task*/
   int port = NUM_PORTS - 1;
   int missing[4] = '{8, 15, 20, 21};
   int unconfirmed_frame = 19;
@@ -346,6 +355,7 @@ endtask
 // and each next stream follows on the old grid after one silent slot. No packet may
 // come from a silent slot, and every frame after the first good one must decode.
 task automatic rules_silent_slots();
+  /*verilator no_inline_task*/
   int port = NUM_PORTS - 1;
   real offsets[15] = '{-0.5, -0.25, 0.0, 0.25, 0.5, 8.0, 16.9, 19.1, 25.0, 4.0, 8.0, 15.0, 2.0, 8.0, 15.0};
   longint steps[15] = '{1000000, 1000000, 1000000, 1000000, 1000000, 1000000, 1000000, 1000000, 1000000, -40, -40, -40,
@@ -412,6 +422,7 @@ endtask
 // one after a missing header. The first word must come after that point and, with the
 // host ready, no later than one slot after it.
 task automatic rules_decision_out(int port, longint slot, real symbol, int missing[$]);
+  /*verilator no_inline_task*/
   int k, slots_on;
   real decided, latency, worst = -1e9, least = 1e9;
   for (int j = 0; j < rules_info[port].size(); j++) begin
@@ -437,6 +448,7 @@ task automatic rules_decision_out(int port, longint slot, real symbol, int missi
 endtask
 
 task automatic rules_decision_latency();
+  /*verilator no_inline_task*/
   int port = NUM_PORTS - 1;
   int configs[4][3] = '{'{MOD_QPSK, 0, 1}, '{MOD_QPSK, 0, 0}, '{MOD_BPSK, 0, 0}, '{MOD_OQPSK, 4, 0}};
   int frames = 10, missing[$], last;
@@ -496,6 +508,7 @@ endtask
 // silent slot disturbs the frame, and the plant's arrival stands in for T, with a
 // sample either side of it where T decides.
 task automatic rules_tset_round(int modulation, int log2f, real offset_symbols, longint step);
+  /*verilator no_inline_task*/
   int port = NUM_PORTS - 1;
   longint slot, set_index, value, old_offset, at_edge;
   int last, packet;
@@ -568,6 +581,7 @@ task automatic rules_tset_round(int modulation, int log2f, real offset_symbols, 
 endtask
 
 task automatic rules_tset_point();
+  /*verilator no_inline_task*/
   real forward[9] = '{-0.5, -0.25, 0.0, 0.25, 0.5, 8.0, 16.9, 19.1, 25.0};
   real backward[3] = '{2.0, 8.0, 15.0};
   real edges[4] = '{-0.25, 0.5, 16.9, 19.1};
@@ -587,6 +601,7 @@ endtask
 // the commit, so no signal step restarts the wait instead: the port's own stream of
 // QPSK F = 1 goes on with idle frames while the receive half searches at F = 2.
 task automatic rules_commit_wait();
+  /*verilator no_inline_task*/
   int port = NUM_PORTS - 1;
   int state;
   longint slot, enable_index, commit_index, lock_index;
@@ -650,6 +665,7 @@ endtask
 // that reaches the ADC after the enable. Then over plants of 40, 40.5 and 41.25 samples
 // the arrival times have a mean error within 1% of a symbol.
 task automatic rules_recovery_start();
+  /*verilator no_inline_task*/
   int port = NUM_PORTS - 1;
   int trials[5][3] = '{'{MOD_QPSK, 1, 0}, '{MOD_QPSK, -1, 0}, '{MOD_BPSK, -1, 0}, '{MOD_OQPSK, 1, 0},
                         '{MOD_QPSK, 0, 1}};

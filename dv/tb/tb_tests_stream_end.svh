@@ -1,6 +1,7 @@
 // Stream end tests: the closing header after every stream, whatever ends it
 
 task automatic wait_index(longint index);
+  /*verilator no_inline_task*/
   if (index > strobe_index) wait_samples(index - strobe_index);
 endtask
 
@@ -14,6 +15,7 @@ endfunction
 // syndrome, unless the receiver took the turn from the frame's own header. The
 // scoreboard fails any packet with SYN_OK and a complemented payload.
 task automatic test_stream_end_slip();
+  /*verilator no_inline_task*/
   int positions[4] = '{1, 10, 64, 127};
   string causes[3] = '{"a frame of another mode", "a time set", "a transmit disable"};
   longint slot, first, last_launch, stream_end, end_index;
@@ -104,6 +106,7 @@ endtask
 // E + 582 cuts the idle frame of slot E itself. The idle frame of slot E, where it is
 // not cut, and every data frame must be whole.
 task automatic test_stream_end_late_mode();
+  /*verilator no_inline_task*/
   int old_log2f[2] = '{0, 1};
   longint launch_after[2] = '{596, 582};
   longint slot, first, stream_end;
@@ -159,6 +162,7 @@ endtask
 // the limit E + FLUSH + LEAD (sent) or one sample short of it (refused), a disable
 // inside a closing header and one just after its tail.
 task automatic test_stream_end_disable();
+  /*verilator no_inline_task*/
   longint slot, first, stream_end, limit;
   bit [31:0] data;
   cvt_tb_frame frame;
@@ -249,6 +253,7 @@ endtask
 // sent whole with the closing header after it, and the closing header and its tail
 // stay whole through the later sets.
 task automatic test_stream_end_tset();
+  /*verilator no_inline_task*/
   longint slot, first, stream_end;
   cvt_tb_frame frame;
   watchdog_cycles = 6_000_000;
@@ -296,6 +301,7 @@ endtask
 // and counted as refused, and the five words that the host still presents after the
 // enable form a packet of their own, counted as malformed. The next packet is sent.
 task automatic test_disable_mid_packet();
+  /*verilator no_inline_task*/
   cvt_tb_frame whole, head, rest;
   longint first;
   watchdog_cycles = 2_000_000;

@@ -1,6 +1,11 @@
 // Cavite-ISL top-level testbench
 `timescale 1ns / 1ps
 
+// The tasks are not inlined in Verilator, whose gate pass took minutes over one
+// process holding every test. It then flags each task for touching module
+// variables, which we waive.
+// verilator lint_off IMPURE
+
 module tb_top #(
     parameter int NUM_PORTS = 1,
     parameter int NUM_LANES = 4
@@ -18,6 +23,7 @@ module tb_top #(
   int error_prints = 0;
 
   function automatic void check(bit condition, string text);
+    /*verilator no_inline_task*/
     checks++;
     if (!condition) begin
       errors++;
@@ -27,6 +33,7 @@ module tb_top #(
   endfunction
 
   function automatic void fail(string text);
+    /*verilator no_inline_task*/
     check(1'b0, text);
   endfunction
 
@@ -142,6 +149,8 @@ module tb_top #(
   // Strobe and the time base seen by the testbench
   int strobe_period = 15;
   int strobe_jitter = 0;
+  // Tests write these two blocking, which Verilator refuses inside a task it does
+  // not inline, so every task on the way to such a write stays inlined
   bit strobe_close = 1'b0;
   int strobe_stretch = 0;
   int strobe_counter = 0;
@@ -479,6 +488,7 @@ module tb_top #(
   // Waits for the frames still on the lists to leave the DAC, checks them, and fails
   // any that cannot be checked
   task automatic finish_dac_monitors();
+    /*verilator no_inline_task*/
     longint wait_for = 0, last;
     for (int p = 0; p < NUM_PORTS; p++)
       foreach (dac_monitor[p].pending[j]) begin
@@ -509,6 +519,7 @@ module tb_top #(
   longint pps_strobe_time = -1;
   bit pps_next_to_strobe = 1'b0;
   task automatic pps_pulse(int high_cycles);
+    /*verilator no_inline_task*/
     if ($urandom_range(1, 0)) #0.3;
     else #0.7;
     pps_async = 1'b1;
@@ -532,6 +543,7 @@ module tb_top #(
 
   task automatic axil_write(input bit [11:0] addr, input bit [31:0] data, output bit [1:0] resp,
                             input bit [3:0] strobe = 4'hF);
+    /*verilator no_inline_task*/
     int aw_delay = $urandom_range(axil_max_delay, 0);
     int w_delay = $urandom_range(axil_max_delay, 0);
     int b_delay = $urandom_range(axil_max_delay, 0);
@@ -561,6 +573,7 @@ module tb_top #(
   endtask
 
   task automatic axil_read(input bit [11:0] addr, output bit [31:0] data, output bit [1:0] resp);
+    /*verilator no_inline_task*/
     int ar_delay = $urandom_range(axil_max_delay, 0);
     int r_delay = $urandom_range(axil_max_delay, 0);
     repeat (ar_delay) @(posedge clk);
@@ -578,12 +591,14 @@ module tb_top #(
   endtask
 
   task automatic write_reg(input bit [11:0] addr, input bit [31:0] data);
+    /*verilator no_inline_task*/
     bit [1:0] resp;
     axil_write(addr, data, resp);
     check(resp == RESP_OKAY, $sformatf("write of 0x%08x to 0x%03x answered %0d", data, addr, resp));
   endtask
 
   task automatic read_reg(input bit [11:0] addr, output bit [31:0] data);
+    /*verilator no_inline_task*/
     bit [1:0] resp;
     axil_read(addr, data, resp);
     check(resp == RESP_OKAY, $sformatf("read of 0x%03x answered %0d", addr, resp));
@@ -591,12 +606,14 @@ module tb_top #(
   endtask
 
   task automatic expect_reg(input bit [11:0] addr, input bit [31:0] value, input string name);
+    /*verilator no_inline_task*/
     bit [31:0] data;
     read_reg(addr, data);
     check(data === value, $sformatf("%s (0x%03x) read 0x%08x, expected 0x%08x", name, addr, data, value));
   endtask
 
   task automatic read_counter(input int port, input bit [7:0] offset, output int value);
+    /*verilator no_inline_task*/
     bit [31:0] data;
     read_reg(port_reg(port, offset), data);
     value = int'(data);
@@ -798,12 +815,14 @@ module tb_top #(
   `include "tb_reset.svh"
 
   task automatic reset_dut(int cycles = 20);
+    /*verilator no_inline_task*/
     for (int p = 0; p < NUM_PORTS; p++) stream_running[p] = 1'b0;
     hold_reset(cycles);
     release_reset();
   endtask
 
   task automatic configure_port(int port, int modulation, int log2f, int max_iter = 16, bit et = 1'b1);
+    /*verilator no_inline_task*/
     write_reg(port_reg(port, PREG_MODE), (32'(et) << 16) | (32'(max_iter) << 8) | (32'(log2f) << 4) |
               32'(modulation));
     write_reg(port_reg(port, PREG_COMMIT), 32'h1);
@@ -819,6 +838,7 @@ module tb_top #(
   // Time set on the next strobe. The write is placed right after a strobe so that
   // the testbench and the design apply it at the same strobe.
   task automatic set_time(longint value);
+    /*verilator no_inline_task*/
     longint index;
     int delay = axil_max_delay;
     bit aw_done, w_done;
@@ -849,6 +869,7 @@ module tb_top #(
   // A transmit disable lets the stream end with its closing header and tail. By
   // default we wait for that, so that the next enable finds the port quiet.
   task automatic enable_port(int port, bit tx, bit rx, bit wait_quiet = 1'b1);
+    /*verilator no_inline_task*/
     bit was_enabled = tx_enabled[port];
     write_reg(port_reg(port, PREG_CTRL), {30'd0, rx, tx});
     while (tx_disable_mark[port]) @(posedge clk);
@@ -881,11 +902,13 @@ module tb_top #(
   endfunction
 
   task automatic queue_frame(cvt_tb_frame frame);
+    /*verilator no_inline_task*/
     tx_queue[frame.port].push_back(frame);
   endtask
 
   // Frames of one port, slots_apart slots between launches
   task automatic queue_stream(int port, int count, longint first_launch, int slots_apart = 1);
+    /*verilator no_inline_task*/
     for (int n = 0; n < count; n++)
       queue_frame(new_frame(port, first_launch + longint'(n * slots_apart) * slot_length(tx_mode[port], tx_log2f[port])));
   endtask
@@ -908,15 +931,18 @@ module tb_top #(
 
   // Returns once the testbench time base has taken the strobe
   task automatic wait_strobe();
+    /*verilator no_inline_task*/
     @(strobe_event);
   endtask
 
   task automatic wait_samples(longint samples);
+    /*verilator no_inline_task*/
     repeat (samples) wait_strobe();
   endtask
 
   // Wait until every port has its expected packets or the limit passes
   task automatic wait_packets(longint limit_samples, int tail_frames = 0);
+    /*verilator no_inline_task*/
     longint start = strobe_index;
     bit pending;
     do begin
@@ -929,6 +955,7 @@ module tb_top #(
 
   // End-of-test counter checks against the scoreboard
   task automatic check_port_counters(int port, bit expect_all);
+    /*verilator no_inline_task*/
     int sent, malformed, refused, frames, loss, overflow, decoded, synfail, hostdrop, unconfirmed;
     read_counter(port, PREG_TX_SENT, sent);
     read_counter(port, PREG_TX_MALFORMED, malformed);
@@ -975,6 +1002,7 @@ module tb_top #(
   endtask
 
   task automatic report_and_finish();
+    /*verilator no_inline_task*/
     int total_errors;
     // The noise is set from the DAC's nominal power, which the measured power must confirm
     for (int p = 0; p < NUM_PORTS; p++)
@@ -1059,6 +1087,7 @@ module tb_top #(
   end
 
   task automatic load_lead_table(string file_name);
+    /*verilator no_inline_task*/
     int fd, modulation, log2f, lead, flush, fields;
     fd = $fopen(file_name, "r");
     if (fd == 0) begin
