@@ -137,6 +137,22 @@ def plan_test(name, build, seed, out, simulator):
     return sims, result.stdout.replace(out, "$(OUT)")
 
 
+def plan_tests(tests, seed, out, jobs):
+    """Gives each test its simulations, and same_as when the other build runs the same recipe."""
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        simulator = simulator_command()
+        plans = pool.map(lambda test: plan_test(test["name"], test["build"], seed,
+                                                f"{out}/{test['build']}/run", simulator), tests)
+        recipes = {}
+        for test, (sims, recipe) in zip(tests, plans):
+            test["sims"] = sims
+            # A unit test that ignores the build runs exactly the same recipe in both
+            if sims and (test["name"], recipe) in recipes:
+                test["same_as"] = recipes[(test["name"], recipe)]
+            else:
+                recipes[(test["name"], recipe)] = test
+
+
 # Models
 
 def runtime_folder(model, models_dir):
@@ -488,6 +504,32 @@ def figure(hit, total):
     return f"{hit:5d}/{total:<5d} {value:5.1f}%" if value is not None else f"{'':5s} {'no points':>12s}"
 
 
+STATUS_LABELS = {"pass": "PASS", "build": "NOBUILD", "run": "FAIL", "check": "FAIL", "known": "KNOWN",
+                 "none": "NOSIM"}
+
+
+def read_test_results(summary):
+    """Each test's result as the Tests section of a summary gives it, by build and name."""
+    results = {}
+    section = False
+    pattern = (r"  (" + "|".join(set(STATUS_LABELS.values())) +
+               r") +(small|large) +(\S+) +(\d+) sims +([0-9.]+) s  ?(.*)")
+    for number, line in enumerate(summary.read_text().splitlines(), 1):
+        if line == "Tests:":
+            section = True
+        elif section and not line:
+            break
+        elif section:
+            match = re.fullmatch(pattern, line)
+            if not match:
+                raise PlanError(f"{summary}:{number}: unreadable test line")
+            label, build, name, sims, seconds, reason = match.groups()
+            results[(build, name)] = {"label": label, "sims": int(sims), "reason": reason}
+    if not section:
+        raise PlanError(f"{summary} has no Tests section")
+    return results
+
+
 def report(tests, skipped, design, user, rules, cover_points, models, args, seconds):
     """Returns the summary's lines and the reasons for which the run fails."""
     lines = []
@@ -584,11 +626,9 @@ def report(tests, skipped, design, user, rules, cover_points, models, args, seco
         counts[test["status"]] = counts.get(test["status"], 0) + 1
     lines.append("Tests:")
     for test in tests:
-        label = {"pass": "PASS", "build": "NOBUILD", "run": "FAIL", "check": "FAIL",
-                 "known": "KNOWN", "none": "NOSIM"}[test["status"]]
         sims = len(test["sims"])
-        lines.append(f"  {label:7s} {test['build']:5s} {test['name']:28s} {sims:2d} sims "
-                     f"{test.get('seconds', 0):7.1f} s  {test['reason']}")
+        lines.append(f"  {STATUS_LABELS[test['status']]:7s} {test['build']:5s} {test['name']:28s} "
+                     f"{sims:2d} sims {test.get('seconds', 0):7.1f} s  {test['reason']}")
     lines.append("")
     lines.append(", ".join(f"{counts.get(key, 0)} {text}" for key, text in (
         ("pass", "passed"), ("build", "did not build"), ("run", "failed in simulation"),
@@ -659,18 +699,7 @@ def main():
             tests += [{"name": name, "build": build} for name in names]
         if not tests:
             raise PlanError("no tests selected")
-        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            simulator = simulator_command()
-            plans = pool.map(lambda test: plan_test(test["name"], test["build"], args.seed,
-                                                    f"{args.out}/{test['build']}/run", simulator), tests)
-            recipes = {}
-            for test, (sims, recipe) in zip(tests, plans):
-                test["sims"] = sims
-                # A unit test that ignores the build runs exactly the same recipe in both
-                if sims and (test["name"], recipe) in recipes:
-                    test["same_as"] = recipes[(test["name"], recipe)]
-                else:
-                    recipes[(test["name"], recipe)] = test
+        plan_tests(tests, args.seed, args.out, args.jobs)
     except PlanError as error:
         sys.exit(f"coverage: {error}")
 
