@@ -224,6 +224,10 @@ def print_curve(order, kept, expected, stop_percent):
         print(f"---- no set of these tests reaches {stop_percent:.0f}% of lines and branches with every bin")
 
 
+def plural(count, noun):
+    return f"{count} {noun}" + ("" if count == 1 else "s")
+
+
 def ranked_reasons(units, reasons, kept_units, reference, cover_points):
     """The reason of every test that the ranking leaves out, by build and name."""
     explained = {name: reason for name, reason in reasons.items() if reason}
@@ -233,7 +237,7 @@ def ranked_reasons(units, reasons, kept_units, reference, cover_points):
         points, bins = unique_gain(unit, kept_units, reference, cover_points)
         seconds = unit["test"]["seconds"]
         if points or bins:
-            added = f"{points} points" + (f" and {bins} bins" if bins else "")
+            added = plural(points, "point") + (f" and {plural(bins, 'bin')}" if bins else "")
             reason = f"adds {added} beyond the kept tests at {seconds:.0f} s"
         else:
             reason = f"adds no point beyond the kept tests ({seconds:.0f} s)"
@@ -282,15 +286,26 @@ def main():
     except (PlanError, OSError, ValueError) as error:
         sys.exit(f"rank: {error}")
     units, reasons = candidates(tests, run_cov.known_issues())
-    order, kept, expected = rank(units, reference, references, build_seconds, cover_points, args.stop)
-
     described = " and ".join(f"{where} of commit {commit} (ended {ended})" for commit, ended, where in origins)
     print(f"Ranked from {described}: {len(units)} passing tests to choose from, builds of the bare "
           f"design {sum(build_seconds[name] for name in references):.0f} s")
-    print_curve(order, kept, expected, args.stop)
+
+    # The first test pays a top-level testbench's build, which costs more than most tests, and so
+    # decides the rest of a ranking over both builds. Each build is therefore also ranked alone.
+    choices = [[build] for build in args.builds] + ([args.builds] if len(args.builds) > 1 else [])
+    best = None
+    for choice in choices:
+        allowed = [unit for unit in units if any(build in choice for build, _ in unit["names"])]
+        order, kept, expected = rank(allowed, reference, references, build_seconds, cover_points, args.stop)
+        print(f"\nTests of the {' and '.join(choice)} build{'s' if len(choice) > 1 else ''}:")
+        print_curve(order, kept, expected, args.stop)
+        if kept is not None and (best is None or order[kept - 1]["cost"] < best[0][best[1] - 1]["cost"]):
+            best = order, kept, choice
     print("")
-    if kept is None:
+    if best is None:
         sys.exit("rank: the stopping rule is never met, so no list is written")
+    order, kept, choice = best
+    print(f"Cheapest: the list of the {' and '.join(choice)} build{'s' if len(choice) > 1 else ''}")
     kept_units = [entry["unit"] for entry in order[:kept]]
 
     figures = order[kept - 1]["figures"]
@@ -316,19 +331,19 @@ def main():
           f"{sum(unit['test']['seconds'] for unit in before) + sum(build_seconds[name] for name in models):.0f} s "
           f"with {len(models)} builds")
 
-    # A test that was not measured or failed keeps its earlier line, or else stays in the coverage run
+    # A test that was not measured or failed stays left out if it was, and stays in the coverage run if not
     explained = ranked_reasons(units, reasons, kept_units, reference, cover_points)
-    unranked = {}
+    unmeasured, failed = {}, {}
     for test in tests:
         name = (test["build"], test["name"])
         if name in explained or any(name in unit["names"] for unit in kept_units):
             continue
-        result = test["result"]["label"] if test["result"] else "not measured"
-        if name in earlier:
-            unranked[name] = earlier[name]["reason"]
-            print(f"{result:12s} {name[0]:5s} {name[1]:30s} stays left out: {earlier[name]['reason'][:60]}")
+        if name not in earlier:
+            print(f"{name[0]} {name[1]} stays in the coverage run, not measured or failed in the ranked runs")
+        elif test["result"]:
+            failed[name] = f"fails under coverage: {test['result']['reason'].split('%Error: ')[-1]}"
         else:
-            print(f"{result:12s} {name[0]:5s} {name[1]:30s} stays in the coverage run")
+            unmeasured[name] = earlier[name]["reason"]
 
     command = "python3 dv/cov/rank.py " + " ".join(f"--run {where}" for _, _, where in origins)
     if args.stop != STOP_PERCENT:
@@ -337,14 +352,18 @@ def main():
         "# Tests of make test that the coverage run leaves out: small, large or both | test | reason",
         "# make test still runs every one of them in the simulator, and make release-regress runs them "
         "under coverage.",
-        f"# Written by {command} --write, from the coverage runs at seed {args.seed} {described}.",
-        f"# The {len(kept_units)} tests kept reach {figures['line']:.1f}% of lines, "
-        f"{figures['branch']:.1f}% of branches and {figures['bins']} of {expected} cover-point bins "
-        f"there; the points and seconds below are of those runs.",
+        f"# Written by {command} --write",
+        f"# from these coverage runs at seed {args.seed}, a later one taking the place of the earlier for "
+        "the tests it ran:"] + [f"#   {where}, commit {commit}, ended {ended}" for commit, ended, where in origins] + [
+        f"# The {len(kept_units)} tests kept, of the {' and '.join(choice)} build{'s' if len(choice) > 1 else ''}, "
+        f"reach {figures['line']:.1f}% of lines, {figures['branch']:.1f}% of branches and {figures['bins']} of "
+        f"{expected} cover-point bins there. The points and seconds below are of those runs.",
         ""] + list_lines(tests, explained)) + "\n"
-    if unranked:
-        text += "\n# Not measured in those runs or failed there, so the earlier reasons stand\n"
-        text += "\n".join(list_lines(tests, unranked)) + "\n"
+    if failed:
+        text += "\n# Left out before and failed in those runs\n" + "\n".join(list_lines(tests, failed)) + "\n"
+    if unmeasured:
+        text += "\n# Left out before and not measured in those runs, so the earlier reasons stand\n"
+        text += "\n".join(list_lines(tests, unmeasured)) + "\n"
     if args.write:
         run_cov.LEFT_OUT.write_text(text)
         print(f"Wrote {run_cov.LEFT_OUT.relative_to(run_cov.ROOT)}")
