@@ -42,7 +42,7 @@ def read_runs(runs, builds, seed, jobs):
     """Plans every test of make test and reads its result, time and points from the runs. A later
     run takes the place of the earlier ones for the tests it ran."""
     tests = [{"name": name, "build": build, "result": None}
-             for build in builds for name in run_cov.list_tests(build)]
+             for build in builds for name in run_cov.list_tests(build, "ci")]
     run_cov.plan_tests(tests, seed, str(runs[0]), jobs)
     rules = run_cov.read_exclusions()
     build_seconds = {}
