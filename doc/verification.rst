@@ -1307,37 +1307,113 @@ The regression runs every test in the simulator on both builds, so the
 coverage run needs only the tests that reach the figures and every bin of the
 cover points. Each test it leaves out has a line in ``dv/cov/left_out.txt``
 with its reason. A line that names a test which its build no longer has stops
-the run, and a new test of ``make test`` joins the coverage run unless it is
-listed there.
+the run, and a new test of ``make test`` joins the coverage run until the list
+is ranked again.
 
-================================ ===================================================
-left out                         why
-================================ ===================================================
-launch sweeps and                16 to 23 minutes each in Verilator even when cut to
-``tb_tx_launch``                 F = 4. The loopbacks send every modulation at every
-                                 F, and the launch-limit, lead and refusal tests
-                                 place launches on the same gate
-acquisition and FER runs         many trials of what every loopback does once, and
-                                 ``tb_fer_short`` is a known issue
-known issues                     the expensive tests that fail in the simulator
-                                 (``tb_probe_silent_slots``, ``tb_rec_slip_last_frame``,
-                                 ``tb_zero_payload``, and in the large build
-                                 ``tb_probe_evm`` and ``tb_rec_freq_far_busy``),
-                                 whose points would not count
-one port's rules, large build    the recovery tests, their busy forms,
-                                 ``tb_throughput`` and the probes that drive one
-                                 port or the shared time base and bus, which run
-                                 through the same RTL in the small build
-================================ ===================================================
+The list is ranked from the data of a finished run of every test under
+coverage, which ``make release-regress`` gives:
 
-Every unit test runs in both builds, so the decoder, the encoder queue and the
-register file are also covered at four ports and sixteen lanes. In the large
-build the coverage run keeps the tests in which the ports meet:
-``tb_large_smoke``, ``tb_ports_finish_stall``, ``tb_probe_regs``,
-``tb_probe_tset_ports``, ``tb_probe_tx_packets``, ``tb_probe_reset_traffic``,
-``tb_probe_hostdrop_ports``, ``tb_probe_encoder_race``, ``tb_probe_mode_ports``,
-``tb_probe_port_rates``, ``tb_probe_disable_busy`` and
-``tb_probe_port_iterations``.
+.. code-block:: sh
+
+   make release-regress SEED=7
+   python3 dv/cov/rank.py --run build/release           # prints the curve
+   python3 dv/cov/rank.py --run build/release --write   # rewrites the list
+   python3 dv/cov/rank.py --run build/release --check   # fails if the list differs
+
+``rank.py`` reads the points of each passing test through the coverage
+script's own merge, so a point counts exactly as in the summary, and it
+figures the percentages over the bare designs and the kept tests as the
+coverage run will. It takes tests one at a time, each time the one that adds
+the most points not yet hit per second of cost. The points are the line and
+branch points of the RTL and the bins of the test plan's cover points. One bin
+weighs more than all line and branch points together, so a test that hits a
+missing bin always comes ahead of one that adds only lines and branches. The
+cost of a test is the processor time that Verilator reports for its
+simulations plus the rest of its recipe's time, so the load of the machine
+does not stretch it. The first test that needs a testbench model also pays
+that model's build, and the builds of the two bare designs are always paid. A
+unit test that runs the same recipe in both builds is a single candidate.
+
+The list stops at the first test after which lines and branches are both at
+93% or more and every bin is hit. That is three points over the goal, so that
+a small change of the RTL does not take CI below it. ``--stop`` sets another
+figure. The build of the top-level testbench costs more than most tests, so
+the first test taken decides which build a ranking pays for, and the rest
+follows from it. The ranking is therefore made three times, over the tests of
+the small build, of the large build and of both (the unit tests that run the
+same recipe in both builds take part in each), and the cheapest list that
+meets the rule is kept. Every curve is printed in full.
+
+Each test left out gets the points and bins that it adds beyond the kept
+tests, with its cost in seconds. Known issues of either list are never taken,
+because their points would not count, and neither is a test whose recipe runs
+no simulation that the coverage run can see. These are the model's self-tests
+and ``tb_range_short``, which starts its simulations from ``dv/tb/sim_run.py``.
+A test that the run did not measure keeps its earlier line, or stays in the
+coverage run if it had none. A test that failed there does the same, but a
+left-out one gets its failure as the reason. More than one run can be given
+with ``--run``, and a later run takes the place of the earlier ones for the
+tests it ran, so that tests lost from a long run can be measured alone with
+``make coverage COV_TESTS=...``. The header of the list names the command and
+every run with its commit and the time it ended.
+
+The committed list was ranked from ``make release-regress SEED=7 JOBS=8`` on
+commit 7f8e529. In that run the tests of the earlier list were stopped before
+they finished, so they were measured again on the same RTL with ``make coverage
+SEED=7 COV_BUILDS=... COV_TESTS=...`` in three runs, which the list's header
+names. Of the 214 passing tests that could be taken, the ranking keeps 18 of
+the small build:
+
+============================== ===== ================================================
+kept test                      s     adds beyond the other kept tests
+============================== ===== ================================================
+``tb_probe_slip_modes``        116   8 points, BPSK at 0 degrees
+``tb_smoke_random_start``      1     15 points
+``tb_probe_regs``              3     7 points, a read of WO and a write of RO
+``tb_power_step``              33    5 points, ET ran out
+``tb_stream_end_disable``      62    locked to search
+``tb_stream_end_tset``         25    2 points
+``tb_rec_slip_two_missing``    77    2 points, QPSK at 0 degrees, 5 to 15 iterations,
+                                     an unconfirmed frame
+``tb_loopback_oqpsk_f4``       71    2 points, OQPSK launched at F = 4
+``tb_commit_rx``               38    2 points
+``tb_probe_hostdrop_ports``    52    14 points, a packet dropped
+``tb_oqpsk_phases``            77    4 points, OQPSK at 0 degrees
+``tb_loopback_qpsk_f4``        83    QPSK launched at F = 4
+``tb_launch_tset_limit``       196   OQPSK launched at F = 8
+``tb_loopback_qpsk_f8``        137   2 points, QPSK launched at F = 8
+``tb_loopback_bpsk_f8``        254   BPSK launched at F = 8
+``tb_probe_grid_lead_min``     355   QPSK launched at F = 16
+``tb_rules_decision_latency``  388   6 points, OQPSK launched at F = 16
+``tb_loopback_bpsk_f16``       407   2 points, BPSK launched at F = 16
+============================== ===== ================================================
+
+The cost is in seconds of those runs, and the first test also pays the small
+build's testbench (1,209 s). No other testbench is built. The kept tests reach
+1,111 of 1,146 lines (96.9%), 1,701 of 1,750 branches (97.2%) and all 55 bins,
+where every passing test together reaches 98.4% and 99.1%. Lines and branches
+pass 93% after the fourth test. The other fourteen are taken for bins, the last
+six (1,737 s together) for the launch bins at F = 8 and 16. The estimate for
+the whole run is 3,729 s, of which 1,353 s are builds (the testbench and the
+two bare designs, as wall time of builds that hold up to four cores) and
+2,376 s tests. The earlier list came to 13,194 s on the same terms. The large
+build alone never hits QPSK launched at F = 8 or BPSK at F = 16, and the
+ranking over both builds starts with ``tb_zero_payload`` of the large build,
+pays both testbenches and keeps 14 tests for an estimated 5,791 s.
+
+Three points exist only in the large build, the last stage of the decoder's
+row tree at sixteen lanes (``cvt_dec_rows.v`` line 298), and the kept tests
+miss them. Every other point of the large build is also a point of the small
+build. No test under coverage now runs more than one port, while the
+regression in the simulator still runs every test of the large build.
+
+The list was checked with ``make coverage SEED=7 JOBS=4 COV_OUT=build/cov`` on
+commit 7f6966c, run under ``/usr/bin/time -v`` while other work loaded the
+machine (load average 11 to 25). It met every check with exactly the figures
+of the ranking: 1,111 of 1,146 lines (96.9%), 1,701 of 1,750 branches (97.2%)
+and all 55 bins. It took 2,059 s of wall time and 4,214 s of processor time.
+Of the wall time, the testbench's build took 1,088 s and the longest test
+(``tb_loopback_bpsk_f16``) 538 s.
 
 What counts
 ^^^^^^^^^^^
@@ -1510,10 +1586,14 @@ two builds of ``tb_top`` now spend 12 minutes each in Verilator's conversion
 (``cvt=708 s`` in the build log), where they spent about one minute before the
 tests of the stream end, the rules and the unconfirmed frames joined the
 testbench, and that conversion runs on one core while the build holds four.
-The cause was not traced. The last test of the run, ``tb_rules_tset_point``,
-ran for about 25 minutes alone, so it has since left the coverage run
-(``dv/cov/left_out.txt``), which should take about 20 minutes off its wall
-time. That was not measured.
+The cause was not traced.
+
+The coverage run has since been cut to the ranked list (see Tests left out
+under Coverage), which builds one ``tb_top`` and took 2,059 s of wall time and
+4,214 s of processor time with four jobs. With that figure in place of the one
+in the table, the processor time of all steps comes to about 155 minutes,
+which two cores kept busy would take about 78 minutes over. No CI run was
+made to confirm it.
 
 The coverage run (``make coverage SEED=7 JOBS=8`` on commit 15e6db3) reached
 98.3% of the RTL's lines (1,128 of 1,147) and 98.9% of its branches (1,735 of
