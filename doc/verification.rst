@@ -1267,24 +1267,81 @@ simulate seven to ten times slower (``tb_loopback_qpsk_f1`` took 90 s of
 processor time at ``-O0`` and 9 s at ``-O1``, ``fsync_qpsk_r1`` 7.5 s and
 1.1 s). The bare design only runs for no time and is compiled at ``-O0``.
 
-Verilator inlines every task that touches module variables into its caller,
-and it never splits a coroutine into several functions. So ``run_test()``
-starts each top-level test through ``TB_TEST_FORK``, and a new test must be
-added the same way. In Verilator that is a fork of its own, which it compiles
-as a function of its own. In the project's simulator it is a plain call,
-because a forked process draws from a random generator of its own and would
-change the stimulus of the seed. Verilator's random stream differs from the
-simulator's anyway, so each test sees other stimulus there. Handing the
-caller's random state to the fork was tried, but Verilator does not compile
-``process::self()`` inside the test-selection task. Without the fork the
-test-selection ``initial`` block
-of ``tb_top`` was one function of 201,000 lines in a 13 MB file, which one
-compiler process took most of 26 minutes over. With it the largest function
-has 8,800 lines, and the small build's C++ compiled in 335 s with four
-processes on a machine loaded with other work. The modulator's unit testbench
-had the same shape (one function of 207,000 lines, built in 2,430 s in a
-coverage run on the loaded machine) and forks each scenario call the same way
-(``TB_MOD_FORK``). Its build then took 119 s with two processes.
+Verilator inlines a task or function into every call unless it carries the
+``/*verilator no_inline_task*/`` pragma, and it never splits a coroutine into
+several functions. Every task of ``tb_top`` and its tests carries the pragma,
+and so do ``check()`` and ``fail()``. A new task must carry it too. Verilator
+then warns (IMPURE) that these tasks read and write the module's variables,
+which ``tb_top.sv`` waives. The pragma is a comment to the project's simulator.
+
+Without the pragma, the test-selection ``initial`` block held every test with
+every task inlined, ``check()`` 5,232 times and ``axil_write()`` 565 times. The
+small build then had about 80,000 variables and 400,000 references to them,
+against 9,600 and 65,000 with the pragma. Verilator's gate
+pass looks for duplicate logic, and for each variable written at one place
+only it walks every read in the block that writes it. Over that one block the
+pass took 670 of the 735 s of the small build's conversion (stage
+``077_gate`` in the file that ``--stats`` writes), a time that grows with the
+square of the testbench. With ``-fno-dedup`` the same conversion took 73 s,
+and the pass found nothing to merge in any case. The C++ came to 50 MB, of
+which 577,000 of 763,000 lines were the tests.
+
+Four test tasks stay inlined, because they write ``strobe_close`` or
+``strobe_stretch`` with a blocking assignment while the strobe process clears
+them with a non-blocking one, and Verilator refuses that mix (BLKANDNBLK) in a
+task it does not inline. They are ``probe_regs()``, ``probe_strobe_gaps()``,
+``test_strobe_error()`` and ``test_launch_sweep()`` with ``sweep_step()``, and
+with them ``run_test()`` and ``run_probe_test()``, which call them.
+``run_test()`` starts each test through ``TB_TEST_FORK``, which in Verilator
+is a fork of its own, so that an inlined test compiles as a function of its
+own. In the project's simulator it is a plain call, because a forked process
+draws from a random generator of its own and would change the stimulus of the
+seed. Verilator's random stream differs from the simulator's anyway, so each
+test sees other stimulus there. Handing the caller's random state to the fork
+was tried, but Verilator does not compile ``process::self()`` inside the
+test-selection task.
+
+The table gives the builds of ``tb_top`` with the tasks inlined (commit
+7f8e529) and with the pragma, each in a coverage run with two jobs (``make
+coverage COV_BUILDS=small JOBS=2`` with a handful of tests, and the same for
+the large build). Conversion is Verilator's processor time as its report in
+``models/*.log`` gives it. Compile is the processor time of the
+C++ at ``-O1`` with two compiler processes, Verilator's runtime left out,
+taken by running the model's make again under ``/usr/bin/time`` while the
+machine was shared with other work (load average 13 to 17). With the machine
+mostly idle the two builds with the pragma compiled in 136 s and 227 s. Wall
+is the whole build as ``durations.json`` records it, and the coverage runs with
+the tasks inlined shared the machine too (load average about 15).
+
+======= ========= ============ ========= ======== =========
+build   tasks     conversion   compile   wall     C++
+======= ========= ============ ========= ======== =========
+small   inlined   653 s        948 s     1,108 s  50 MB
+small   pragma    9 s          177 s     85 s     12 MB
+large   inlined   636 s        1,145 s   1,092 s  64 MB
+large   pragma    14 s         285 s     126 s    25 MB
+======= ========= ============ ========= ======== =========
+
+The tests also run faster in Verilator. In the small build
+``tb_rules_decision_latency`` took 346 s before and 56 s after,
+``tb_stream_end_slip`` 340 s and 49 s, and ``tb_slip180`` 28 s and 8 s, and in
+the large build ``tb_stream_end_slip`` took 410 s and 107 s.
+
+The change left every top-level test's ``sim.log`` in the simulator the same
+at seed 7, line for line but for the source line numbers in messages (139
+tests of both builds, ``dv/regress.py --jobs 2``). In Verilator the tests of
+the table's runs (``tb_smoke``, ``tb_slip180``, ``tb_probe_regs``,
+``tb_rules_regs``, ``tb_rules_decision_latency`` and ``tb_stream_end_slip`` in
+the small build, ``tb_probe_regs`` and ``tb_stream_end_slip`` in the large)
+printed the same logs and wrote the same packet and LLR dumps before and after,
+and hit the same coverage points of the RTL. Only the counts of some
+combinational blocks of the register file and a FIFO went up about threefold,
+because Verilator now evaluates them more often.
+
+The modulator's unit testbench had the shape of the old ``tb_top`` (one
+function of 207,000 lines, built in 2,430 s in a coverage run on the loaded
+machine) and forks each scenario call (``TB_MOD_FORK``). Its build then took
+119 s with two processes.
 
 The launch tests (``tb_tx_launch`` and the two launch sweeps) take most of
 their time at F = 8 and 16, and in Verilator the small build's sweep took 960
@@ -1506,11 +1563,15 @@ On eight cores the whole came to about 78 minutes, against the aim of 30. No
 run on two cores was made. The processor time of all steps is about 340
 minutes, so two cores would take about 170 minutes, past the aim of 90 and past
 the two hours that a CI run may take. The coverage run holds most of it. Its
-two builds of ``tb_top`` now spend 12 minutes each in Verilator's conversion
+two builds of ``tb_top`` spent 12 minutes each in Verilator's conversion
 (``cvt=708 s`` in the build log), where they spent about one minute before the
 tests of the stream end, the rules and the unconfirmed frames joined the
-testbench, and that conversion runs on one core while the build holds four.
-The cause was not traced. The last test of the run, ``tb_rules_tset_point``,
+testbench, and that conversion ran on one core while the build held four.
+Verilator's gate pass over a test-selection block with every task inlined was
+the cause (see Coverage above). With the tasks no longer inlined, each build
+takes under 15 s to convert and three to five minutes of processor time in
+all on the shared machine, and the tests run faster in Verilator. The CI run was not
+repeated after that change. The last test of the run, ``tb_rules_tset_point``,
 ran for about 25 minutes alone, so it has since left the coverage run
 (``dv/cov/left_out.txt``), which should take about 20 minutes off its wall
 time. That was not measured.
