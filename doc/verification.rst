@@ -1610,82 +1610,57 @@ same way from ``dv/cov/times.txt``, which ``run_cov.py --save-times`` writes
 a clean clone orders the coverage run by its fixed first estimates. The times
 decide only the order, never a result.
 
-The table gives each step's wall time and the processor time of its
-processes as ``.ci/run`` printed them, on a clean clone of the committed
-design with an empty ``HOME`` on a machine with eight cores. The steps up to
-the mutants ran in one run of ``.ci/run`` on commit 5ca8bf4, while the
-measurement runs of the results above shared the machine (load average 25 to
-35), so their wall times are longer than on cores of their own. The mutants
-failed there on row 30 (below). The mutants and the coverage run were then run
-again on a clean clone of commit 15e6db3 with the machine otherwise idle
-(``make mutants JOBS=8`` and ``make coverage SEED=7 JOBS=8``). Between the two
-commits only documents, the known-issues list and the mutant table changed.
+CI runs the whole regression of the small build in the simulator, the large
+build's tests in which its ports meet or that need its sixteen lanes (37 of
+its 160, see Release regression below), and under coverage the 18 tests of the
+small build that ``dv/cov/left_out.txt`` keeps (see Tests left out). The
+table gives each step's wall time and the processor time of its processes as
+``.ci/run`` printed them, on clean clones of commit 8b013cb with an empty
+``HOME``. The two runs were made side by side on a machine of eight cores, one
+confined to two cores (``taskset -c 0,1 bash .ci/run``) and the other to the
+remaining six (``taskset -c 2-7``), with every other process of the machine
+moved off cores 0 and 1 first.
 
-=========== ========== ============ ================================================
-step        wall       processor    note
-=========== ========== ============ ================================================
-packages    10 s       3 s          pip, with the packages already installed
-tables      54 s       16 s
-lint        59 s       11 s
-elab        5 s        2 s
-formal      242 s      89 s         both proofs side by side
-test-small  419 s      2,160 s      176 passed, 11 failed as known issues
-test-large  491 s      2,743 s      131 passed, 4 failed as known issues
-mutants     25 s       131 s        first run, row 30 survived; again: 27 killed, 2 waived
-coverage    3,384 s    15,430 s     see below
-=========== ========== ============ ================================================
+=========== ============= ============= ============= ============= ===========================================
+step        two cores     two cores     six cores     six cores     note
+            wall          processor     wall          processor
+=========== ============= ============= ============= ============= ===========================================
+packages    4 s           4 s           3 s           3 s           pip, with the packages already installed
+tables      13 s          14 s          14 s          15 s
+lint        11 s          10 s          11 s          10 s
+elab        1 s           1 s           1 s           1 s
+formal      53 s          69 s          51 s          68 s          both proofs side by side
+test-small  984 s         1,778 s       576 s         2,162 s       176 passed, 11 failed as known issues
+test-large  631 s         1,255 s       308 s         1,672 s       36 passed, 1 failed as a known issue
+mutants     49 s          91 s          26 s          117 s         27 killed, 2 waived
+coverage    456 s         818 s         220 s         876 s         18 tests, one testbench build
+total       2,202 s       4,040 s       1,210 s       4,924 s
+=========== ============= ============= ============= ============= ===========================================
 
-On eight cores the whole came to about 78 minutes, against the aim of 30. No
-run on two cores was made. The processor time of all steps is about 340
-minutes, so two cores would take about 170 minutes, past the aim of 90 and past
-the two hours that a CI run may take. The coverage run holds most of it. Its
-two builds of ``tb_top`` spent 12 minutes each in Verilator's conversion
-(``cvt=708 s`` in the build log), where they spent about one minute before the
-tests of the stream end, the rules and the unconfirmed frames joined the
-testbench, and that conversion ran on one core while the build held four.
-Verilator's gate pass over a test-selection block with every task inlined was
-the cause (see Coverage above). With the tasks no longer inlined, each build
-takes under 15 s to convert and three to five minutes of processor time in
-all on the shared machine, and the tests run faster in Verilator. The CI run was not
-repeated after that change. The last test of the run, ``tb_rules_tset_point``,
-ran for about 25 minutes alone, so it has since left the coverage run
-(``dv/cov/left_out.txt``), which should take about 20 minutes off its wall
-time. That was not measured.
+On two cores the whole took 37 minutes against the aim of 90, and on six
+cores 20 minutes against the aim of 30 for eight. No run on all eight cores
+was made on this commit. An earlier rehearsal on eight cores, on commit
+c1cd9e7 with the large build's list at 31 tests and other runs loading
+the machine, passed in 1,467 s (24 minutes) with 4,667 s of
+processor time. Every step takes its jobs from ``nproc``, so a run on eight
+cores should take no longer than the one on six. Before these changes the script took
+about 78 minutes on eight cores and about 340 minutes of processor time, most
+of it in the coverage run.
 
-The coverage run (``make coverage SEED=7 JOBS=8`` on commit 15e6db3) reached
-98.3% of the RTL's lines (1,128 of 1,147) and 98.9% of its branches (1,735 of
-1,754), and every bin of the test plan's cover points was hit (the bin of an
-unconfirmed packet seven times). It failed on one test,
-``tb_rec_freq_transient``, which delivers a packet with UNCONF under
-Verilator's stimulus and is now listed in ``dv/cov/known_issues.txt``, and on
-no other.
+Three changes brought it within the aims. The large build's regression keeps
+only the tests in which its ports meet (Release regression below). The
+coverage run keeps the fewest tests that reach its goals, ranked from measured
+data (Tests left out). The top-level testbench's build in Verilator, which
+spent twelve minutes per build in Verilator's gate pass and about twenty in
+all, now takes about one minute (68 s in the six-core run, see Coverage).
+No check inside a test was changed. The small build's
+regression now holds most of the time, and its longest tests
+(``tb_launch_sweep`` at 76 s and ``tb_rules_tset_point`` at 50 s with two
+jobs) set the least wall time of its step on many cores.
 
-Since that run the large build's CI list has been cut to the tests in which
-its ports meet or that need its sixteen lanes (see Release regression below).
-Both lists were then run on commit 3eba9f5 with two jobs, each with
-``/usr/bin/time -v python3 dv/regress.py --build <build> --jobs 2 --out
-build/<build> --save-times``, while a coverage run held most of the machine
-(load average 9 to 17). A test kept about 1.3 cores busy, so two jobs used
-2.6 cores on average.
-
-======= ====== ====== ========== ===================================================
-build   tests  wall   processor  longest tests
-======= ====== ====== ========== ===================================================
-small   187    764 s  1,988 s    ``tb_launch_sweep`` 76 s, ``tb_rules_tset_point`` and
-                                 ``tb_launch_sweep_random_start`` 50 s each
-large   31     458 s  1,214 s    ``tb_launch_sweep_random_start`` 117 s,
-                                 ``tb_rec_barker_late_true`` 86 s
-======= ====== ====== ========== ===================================================
-
-The small build passed 176 tests and the large 30, and the rest failed as
-listed in ``dv/known_issues.txt``. Before the cut the large build's list held
-135 tests and took 2,743 s of processor time in the table above, so the two
-regressions now need about 3,200 s instead of 4,900 s, or some 27 minutes on
-two cores. The small build's list, which did not change, took 1,988 s here
-against 2,160 s there, so the two runs' conditions differ by about 8%. On
-eight cores the large build's step still cannot end before its sweep from
-random register values, which is about as long as the step's processor time
-spread over eight cores (150 s).
+The coverage run of both measured runs reached 1,111 of 1,146 lines (96.9%)
+and 1,701 of 1,750 branches (97.2%) and hit all 55 bins of the test plan's
+cover points, the figures that its ranking predicted.
 
 Mutant row 30, a wrong sign of the cosine in one quadrant of the coarse
 unit's sine table, survived ``cfc_loop`` once the coarse word was held after
@@ -1762,18 +1737,13 @@ test that starts the four-port design from random register values.
    * - ``tb_probe_grid_lead_min``
      - one port at a time, with the six modes that the small build runs on its
        port
-   * - ``tb_probe_tset_inflight``, ``tb_probe_silent_slots``
-     - each port's TSET flag and lock at time sets, run in the small build.
-       ``tb_probe_tset_ports`` keeps a time set across all four ports.
-   * - ``tb_probe_slip_modes``
-     - each port slips in a mode of its own, and the small build runs the
-       three modes one after another
-   * - ``tb_probe_evm``
-     - each port's EVM sums, run in the small build at the same modes and
-       Eb/N0
-   * - ``tb_zero_payload``, ``tb_range_short``
-     - each port's whitening and arrival times, run in the small build.
-       ``tb_throughput`` loads all four ports more heavily.
+
+Six tests of the large build check a rule of each port but run it on all four
+ports at once, so the ports meet in them and they stay in CI:
+``tb_probe_tset_inflight``, ``tb_probe_silent_slots``, ``tb_probe_slip_modes``,
+``tb_probe_evm``, ``tb_zero_payload`` and ``tb_range_short``. The large build
+is also where ``tb_probe_silent_slots`` failed at other seeds and where the
+range run delivered a frame with a wrong arrival time (see Known issues).
 
 Two tests of the large build stay in CI although they check single ports.
 ``tb_probe_strobe_gaps`` and ``tb_probe_commit_unlocked`` run modes on ports 1
@@ -1794,10 +1764,17 @@ in 1,200 s with 3,198 s of processor time, and its longest test was
 ``tb_probe_rx_disable``, ``tb_probe_rx_disable_missing``, ``tb_rec_freq_far``,
 ``tb_rec_slip_last_frame`` and ``tb_rules_commit_wait``). The small build's
 release set is its CI list, which passed on the same commit in the run above.
-``make release-regress`` last ran before the coverage run left any test out,
-on the RTL of main 41fe3ce (98.3% of lines and 99.0% of branches, every
-cover-point bin hit), and has not run since it took the tests of
-``dv/release_tests.txt``.
+``make release-regress`` last ran in full before the coverage run left any
+test out, on the RTL of main 41fe3ce (98.3% of lines and 99.0% of branches,
+every cover-point bin hit). A run of ``make release-regress SEED=7 JOBS=8`` on
+commit 7f8e529 on 2026-12-21 gave the data of the coverage ranking, but it is
+not a complete release result. The 33 tests of the coverage run's earlier list
+of tests left out, and the known issues, were stopped in it before they
+finished. Those 33 tests were then run alone under coverage on the same RTL
+(the runs named in the header of ``dv/cov/left_out.txt``), and all passed but
+``tb_acquisition_minus`` in the small build and ``tb_probe_evm`` in the large,
+which fail with Verilator's stimulus only and are listed in
+``dv/cov/known_issues.txt``.
 
 
 Layout, equivalence and gate level
@@ -1976,8 +1953,21 @@ them and were taken at ``SEED=7`` unless the row says otherwise.
        register (which needs the register testbench's counter deposit to set
        it too), are the next steps. A spare of 100 ps is not shown. Every unit
        meets both corners after its own layout.
-   * - CI on two cores
-     - See Continuous integration. The run on two cores was not measured.
+   * - coverage run on one port
+     - The coverage run of CI keeps 18 tests of the small build (see Tests left
+       out), so no test under coverage in CI runs more than one port. The
+       three points that only the large build has (the last stage of the
+       decoder's row tree at sixteen lanes, ``cvt_dec_rows.v`` line 298) are
+       reached only by ``make release-regress``. The simulator's regression
+       still runs the large build's CI list.
+   * - tasks not inlined in Verilator
+     - The top-level testbench's tasks carry Verilator's no-inline pragma and
+       its IMPURE warning is waived. Verilator's scheduler does not look into
+       a task it does not inline for the variables it writes. The results of
+       eight tests were the same before and after the change, under coverage
+       and in the simulator, but a later test could meet a timing difference
+       there. A comment line that begins with the word Verilator is read as a
+       directive and stops the build.
    * - ``tb_probe_silent_slots`` and ``tb_range_short`` at other seeds
      - On RTL before the held coarse word was merged, ``tb_probe_silent_slots``
        failed in the large build at seeds 2 and 4 (losses of lock, and at
@@ -2018,7 +2008,7 @@ them and were taken at ``SEED=7`` unless the row says otherwise.
    * - range test in the coverage run
      - ``tb_range_short`` starts its simulations from ``dv/tb/sim_run.py`` and
        not from its make recipe, so the coverage run counts none of its lines
-       or branches.
+       or branches. ``dv/cov/left_out.txt`` names it with that reason.
    * - unit bounds
      - The bias bound of ``cfc_loop`` is 0.2 % and the ramp bound of
        ``ffc_lock`` 6 degrees, both derived in the synchronization design from
