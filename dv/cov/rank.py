@@ -350,8 +350,8 @@ def main():
         command += f" --stop {args.stop:g}"
     text = "\n".join([
         "# Tests of make test that the coverage run leaves out: small, large or both | test | reason",
-        "# make test still runs every one of them in the simulator, and make release-regress runs them "
-        "under coverage.",
+        "# make test runs every one of them in the simulator (with REGRESS_SET=release for those of "
+        "dv/release_tests.txt), and make release-regress runs them under coverage.",
         f"# Written by {command} --write",
         f"# from these coverage runs at seed {args.seed}, a later one taking the place of the earlier for "
         "the tests it ran:"] + [f"#   {where}, commit {commit}, ended {ended}" for commit, ended, where in origins] + [
