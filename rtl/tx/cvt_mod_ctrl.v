@@ -53,7 +53,6 @@ module cvt_mod_ctrl (
   `include "cvt_lead.vh"
 
   localparam TIME_W = `CVT_TIME_W;
-  localparam HALF_W = TIME_W / 2;
   localparam DIFF_W = 24;
   localparam NARROW_W = DIFF_W - 1;
   localparam SETTLE_W = 5;
@@ -90,6 +89,14 @@ module cvt_mod_ctrl (
     end
   endfunction
 
+  function automatic [MODULUS_W-1:0] grid_modulus_triple;
+    input [`CVT_MOD_W-1:0] modulation;
+    input [`CVT_LOG2F_W-1:0] log2f;
+    begin
+      grid_modulus_triple = ((modulation == `CVT_MOD_BPSK) ? 15'd807 : 15'd423) << log2f;
+    end
+  endfunction
+
   reg [1:0] state_reg;
   reg start_pending_reg;
   reg end_pending_reg;
@@ -108,6 +115,10 @@ module cvt_mod_ctrl (
 
   // Drain time of the running stream, LEAD + FLUSH - 2 strobes of its mode
   reg [15:0] stream_tail_reg;
+
+  // Slot lengths of the held frame and of the running stream
+  reg [15:0] hold_slot_reg;
+  reg [15:0] stream_slot_reg;
 
   // Launch of the next slot, its carry rippling one 16-bit chunk per cycle
   reg [TIME_W-1:0] grid_reg;
@@ -132,10 +143,12 @@ module cvt_mod_ctrl (
   wire stop_stream = boundary && (stopping || (hold_valid_reg && hold_successor_reg));
 
   // Head evaluation pipeline
-  reg [HALF_W-1:0] diff_low_reg;
-  reg diff_borrow_reg;
-  reg [HALF_W-1:0] diff_high_reg;
-  reg [HALF_W-1:0] diff_high_less_reg;
+  localparam CHUNKS = TIME_W / CHUNK_W;
+
+  reg [TIME_W-1:0] diff_plain_reg;
+  reg [CHUNKS-2:0] borrow_plain_reg;
+  reg [TIME_W-1:CHUNK_W] diff_less_reg;
+  reg [CHUNKS-2:1] borrow_less_reg;
   reg [TIME_W-1:0] diff_reg;
   reg [DIFF_W-1:0] distance_reg;
   reg [1:0] verdict_reg;
@@ -154,13 +167,50 @@ module cvt_mod_ctrl (
     head_log2f_reg <= s_frame_log2f;
   end
 
-  wire [HALF_W:0] diff_low = {1'b0, head_launch_reg[HALF_W-1:0]} - {1'b0, grid_reg[HALF_W-1:0]};
+  // Each 16-bit chunk of L - G is formed with and without a borrow in, and
+  // the next cycle ripples the borrows through the four chunks and picks, so
+  // no carry chain is longer than one chunk.
+  reg [CHUNK_W:0] chunk_plain;
+  reg [CHUNK_W:0] chunk_less;
+  reg [TIME_W-1:0] diff_plain;
+  reg [CHUNKS-2:0] borrow_plain;
+  reg [TIME_W-1:CHUNK_W] diff_less;
+  reg [CHUNKS-2:1] borrow_less;
+  reg [CHUNKS-1:1] borrow_in;
+  reg [TIME_W-1:0] diff_joined;
 
-  // The high half is formed with and without the borrow beside the low half,
-  // and the borrow picks one in the next cycle, so no carry runs through 64 bits.
-  wire [HALF_W-1:0] launch_high = head_launch_reg[TIME_W-1:HALF_W];
-  wire [HALF_W-1:0] grid_high = grid_reg[TIME_W-1:HALF_W];
-  wire [HALF_W-1:0] diff_high = diff_borrow_reg ? diff_high_less_reg : diff_high_reg;
+  integer chunk;
+  always @(*) begin
+    borrow_plain = {(CHUNKS - 1) {1'b0}};
+    borrow_less = {(CHUNKS - 2) {1'b0}};
+    diff_less = {(TIME_W - CHUNK_W) {1'b0}};
+    for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin
+      chunk_plain = {1'b0, head_launch_reg[chunk*CHUNK_W+:CHUNK_W]} - {1'b0, grid_reg[chunk*CHUNK_W+:CHUNK_W]};
+      chunk_less = chunk_plain - {{CHUNK_W{1'b0}}, 1'b1};
+      diff_plain[chunk*CHUNK_W+:CHUNK_W] = chunk_plain[CHUNK_W-1:0];
+      if (chunk > 0) begin
+        diff_less[chunk*CHUNK_W+:CHUNK_W] = chunk_less[CHUNK_W-1:0];
+      end
+      if (chunk < CHUNKS - 1) begin
+        borrow_plain[chunk] = chunk_plain[CHUNK_W];
+      end
+      if (chunk > 0 && chunk < CHUNKS - 1) begin
+        borrow_less[chunk] = chunk_less[CHUNK_W];
+      end
+    end
+  end
+
+  always @(*) begin
+    borrow_in[1] = borrow_plain_reg[0];
+    for (chunk = 2; chunk < CHUNKS; chunk = chunk + 1) begin
+      borrow_in[chunk] = borrow_in[chunk-1] ? borrow_less_reg[chunk-1] : borrow_plain_reg[chunk-1];
+    end
+    diff_joined[CHUNK_W-1:0] = diff_plain_reg[CHUNK_W-1:0];
+    for (chunk = 1; chunk < CHUNKS; chunk = chunk + 1) begin
+      diff_joined[chunk*CHUNK_W+:CHUNK_W] = borrow_in[chunk] ? diff_less_reg[chunk*CHUNK_W+:CHUNK_W] :
+          diff_plain_reg[chunk*CHUNK_W+:CHUNK_W];
+    end
+  end
 
   // Distances beyond 2**22 samples are clamped, which keeps every later
   // subtraction of a LEAD, FLUSH or slot length inside DIFF_W bits.
@@ -176,7 +226,7 @@ module cvt_mod_ctrl (
   )} + {8'd0, cvt_flush(
       stream_mod, stream_log2f
   )};
-  wire [DIFF_W-1:0] old_slot = {8'd0, slot_length(stream_mod, stream_log2f)};
+  wire [DIFF_W-1:0] old_slot = {8'd0, stream_slot_reg};
 
   reg [DIFF_W-1:0] change_room_reg;
   reg [DIFF_W-1:0] data_room_reg;
@@ -229,7 +279,7 @@ module cvt_mod_ctrl (
       residue_far_reg <= distance_far_reg;
       modulus_reg <= stream_modulus;
       modulus_double_reg <= stream_modulus << 1;
-      modulus_triple_reg <= (stream_modulus << 1) + stream_modulus;
+      modulus_triple_reg <= grid_modulus_triple(stream_mod, stream_log2f);
     end else if (residue_step) begin
       residue_bits_reg <= residue_bits_reg << 2;
       residue_reg <= residue_next;
@@ -278,16 +328,16 @@ module cvt_mod_ctrl (
   end
 
   always @(posedge clk) begin
-    diff_low_reg <= diff_low[HALF_W-1:0];
-    diff_borrow_reg <= diff_low[HALF_W];
-    diff_high_reg <= launch_high - grid_high;
-    diff_high_less_reg <= launch_high + ~grid_high;
-    diff_reg <= {diff_high, diff_low_reg};
+    diff_plain_reg <= diff_plain;
+    borrow_plain_reg <= borrow_plain;
+    diff_less_reg <= diff_less;
+    borrow_less_reg <= borrow_less;
+    diff_reg <= diff_joined;
     distance_reg <= diff_clamped;
     distance_far_reg <= !fits_in_window;
     same_mode_reg <= same_mode;
     change_room_reg <= change_room;
-    data_room_reg <= change_room - gap_reg;
+    data_room_reg <= change_room_reg - gap_reg;
     old_slot_reg <= old_slot;
     change_margin_reg <= distance_reg - change_room_reg;
     data_margin_reg <= distance_reg - data_room_reg;
@@ -341,6 +391,7 @@ module cvt_mod_ctrl (
       stream_mod <= `CVT_MOD_BPSK;
       stream_log2f <= {`CVT_LOG2F_W{1'b0}};
       stream_tail_reg <= 16'd0;
+      stream_slot_reg <= slot_length(`CVT_MOD_BPSK, {`CVT_LOG2F_W{1'b0}});
     end else begin
       value_wait_reg <= {1'b0, value_wait_reg[3:1]};
       if (hold_take) begin
@@ -362,6 +413,7 @@ module cvt_mod_ctrl (
         stream_mod <= hold_mod_reg;
         stream_log2f <= hold_log2f_reg;
         stream_tail_reg <= hold_tail_reg;
+        stream_slot_reg <= hold_slot_reg;
       end else begin
         case (state_reg)
           STATE_IDLE: begin
@@ -438,6 +490,7 @@ module cvt_mod_ctrl (
       hold_mod_reg <= s_frame_mod;
       hold_log2f_reg <= s_frame_log2f;
       hold_lead_reg <= cvt_lead(s_frame_mod, s_frame_log2f);
+      hold_slot_reg <= slot_length(s_frame_mod, s_frame_log2f);
       hold_tail_reg <= cvt_lead(
           s_frame_mod, s_frame_log2f
       ) + cvt_flush(
@@ -447,13 +500,13 @@ module cvt_mod_ctrl (
   end
 
   // Slot grid
-  wire [15:0] grid_step = start_now ? slot_length(
-      hold_mod_reg, hold_log2f_reg
-  ) : slot_length(
-      stream_mod, stream_log2f
-  );
-  wire [TIME_W-1:0] grid_base = start_now ? hold_launch_reg : grid_reg;
-  wire [CHUNK_W:0] grid_chunk0 = {1'b0, grid_base[CHUNK_W-1:0]} + {1'b0, grid_step};
+  // Both sums of the low chunk are formed before the strobe picks one, which
+  // keeps the adder off the path from the strobe.
+  wire [TIME_W-1:CHUNK_W] grid_base = start_now ? hold_launch_reg[TIME_W-1:CHUNK_W] :
+      grid_reg[TIME_W-1:CHUNK_W];
+  wire [CHUNK_W:0] grid_start_sum = {1'b0, hold_launch_reg[CHUNK_W-1:0]} + {1'b0, hold_slot_reg};
+  wire [CHUNK_W:0] grid_next_sum = {1'b0, grid_reg[CHUNK_W-1:0]} + {1'b0, stream_slot_reg};
+  wire [CHUNK_W:0] grid_chunk0 = start_now ? grid_start_sum : grid_next_sum;
   wire [CHUNK_W:0] grid_chunk1 = {1'b0, grid_reg[2*CHUNK_W-1:CHUNK_W]} + {{CHUNK_W{1'b0}}, grid_carry_reg[0]};
   wire [CHUNK_W:0] grid_chunk2 = {1'b0, grid_reg[3*CHUNK_W-1:2*CHUNK_W]} + {{CHUNK_W{1'b0}}, grid_carry_reg[1]};
   wire [CHUNK_W-1:0] grid_chunk3 = grid_reg[4*CHUNK_W-1:3*CHUNK_W] + {{(CHUNK_W - 1) {1'b0}}, grid_carry_reg[2]};
@@ -478,7 +531,7 @@ module cvt_mod_ctrl (
       gap_reg <= {DIFF_W{1'b0}};
     end else if (send_idle) begin
       gap_reg <= (gap_reg >= GAP_LIMIT) ? GAP_LIMIT :
-          gap_reg + {8'd0, slot_length(stream_mod, stream_log2f)};
+          gap_reg + {8'd0, stream_slot_reg};
     end
   end
 
