@@ -1,4 +1,4 @@
-// Saturating event counter with a carry-select increment
+// Saturating event counter with a registered upper increment
 
 module cvt_regs_counter #(
     parameter WIDTH  = 32,
@@ -11,34 +11,38 @@ module cvt_regs_counter #(
 );
 
   // The step is added to the low byte alone, and its carry picks between the
-  // upper part and its increment, which is formed in parallel. This keeps the
-  // path to one short add and a mux rather than a full 32-bit add.
+  // upper part and its increment. The increment and the all-ones flag are
+  // taken from the count a cycle early, so they are stale in the cycle after
+  // a carry. No carry can come then, because the low byte has just wrapped to
+  // less than the largest step and a step is below 128.
   localparam LOW_W = 8;
   localparam HIGH_W = WIDTH - LOW_W;
 
   reg  [ WIDTH-1:0] count_reg;
+  reg  [HIGH_W-1:0] high_inc_reg;
+  reg               high_full_reg;
   wire [   LOW_W:0] low_sum;
   wire              carry;
   wire [HIGH_W-1:0] high;
-  wire [HIGH_W-1:0] high_inc;
-  wire              high_full;
   wire [ WIDTH-1:0] count_next;
 
   assign low_sum = {1'b0, count_reg[LOW_W-1:0]} + {{(LOW_W + 1 - STEP_W) {1'b0}}, step};
   assign carry = low_sum[LOW_W];
   assign high = count_reg[WIDTH-1:LOW_W];
-  assign high_inc = high + 1'b1;
-  assign high_full = &high;
 
   // Saturate when the carry leaves the top
-  assign count_next = (carry && high_full) ? {WIDTH{1'b1}} :
-                      {carry ? high_inc : high, low_sum[LOW_W-1:0]};
+  assign count_next = (carry && high_full_reg) ? {WIDTH{1'b1}} :
+                      {carry ? high_inc_reg : high, low_sum[LOW_W-1:0]};
 
   always @(posedge clk) begin
     if (rst) begin
-      count_reg <= {WIDTH{1'b0}};
+      count_reg     <= {WIDTH{1'b0}};
+      high_inc_reg  <= {{(HIGH_W - 1) {1'b0}}, 1'b1};
+      high_full_reg <= 1'b0;
     end else begin
-      count_reg <= count_next;
+      count_reg     <= count_next;
+      high_inc_reg  <= high + 1'b1;
+      high_full_reg <= &high;
     end
   end
 

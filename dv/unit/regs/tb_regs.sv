@@ -579,24 +579,35 @@ module tb_regs;
     model.counter[p][index] = value;
   endtask
 
+  // The counter keeps its upper increment and all-ones flag in registers
+  // taken from the count a cycle early, so a deposit sets them too.
+  `define DEPOSIT(counter) \
+    begin \
+      dut.g_port[p].u_port.counter.count_reg = deposit_value; \
+      dut.g_port[p].u_port.counter.high_inc_reg = deposit_value[31:8] + 24'd1; \
+      dut.g_port[p].u_port.counter.high_full_reg = &deposit_value[31:8]; \
+    end
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_hook
     always @(deposit_now) begin
       if (deposit_port == p) begin
         case (deposit_index)
-          TX_SENT: dut.g_port[p].u_port.u_tx_sent.count_reg = deposit_value;
-          TX_MALFORMED: dut.g_port[p].u_port.u_tx_malformed.count_reg = deposit_value;
-          TX_REFUSED: dut.g_port[p].u_port.u_tx_refused.count_reg = deposit_value;
-          RX_FRAMES: dut.g_port[p].u_port.u_rx_frames.count_reg = deposit_value;
-          RX_LOSS: dut.g_port[p].u_port.u_rx_loss.count_reg = deposit_value;
-          RX_OVERFLOW: dut.g_port[p].u_port.u_rx_overflow.count_reg = deposit_value;
-          DEC_FRAMES: dut.g_port[p].u_port.u_dec_frames.count_reg = deposit_value;
-          DEC_SYNFAIL: dut.g_port[p].u_port.u_dec_synfail.count_reg = deposit_value;
-          DEC_HOSTDROP: dut.g_port[p].u_port.u_dec_hostdrop.count_reg = deposit_value;
-          default: dut.g_port[p].u_port.u_rx_unconfirmed.count_reg = deposit_value;
+          TX_SENT: `DEPOSIT(u_tx_sent)
+          TX_MALFORMED: `DEPOSIT(u_tx_malformed)
+          TX_REFUSED: `DEPOSIT(u_tx_refused)
+          RX_FRAMES: `DEPOSIT(u_rx_frames)
+          RX_LOSS: `DEPOSIT(u_rx_loss)
+          RX_OVERFLOW: `DEPOSIT(u_rx_overflow)
+          DEC_FRAMES: `DEPOSIT(u_dec_frames)
+          DEC_SYNFAIL: `DEPOSIT(u_dec_synfail)
+          DEC_HOSTDROP: `DEPOSIT(u_dec_hostdrop)
+          default: `DEPOSIT(u_rx_unconfirmed)
         endcase
       end
     end
   end
+
+  `undef DEPOSIT
 
   // Random traffic
   function automatic bit [11:0] pick_address();
