@@ -11,16 +11,19 @@ module cvt_regs_counter #(
 );
 
   // The step is added to the low byte alone, and its carry picks between the
-  // upper part and its increment. The increment and the all-ones flag are
-  // taken from the count a cycle early, so they are stale in the cycle after
-  // a carry. No carry can come then, because the low byte has just wrapped to
-  // less than the largest step and a step is below 128.
+  // upper part and its increment. The increment is formed a cycle ahead from
+  // byte flags that are a further cycle old, so it is stale for two cycles
+  // after a carry. No carry can come then, because the low byte has just
+  // wrapped to less than the largest step and a step is below 64.
   localparam LOW_W = 8;
   localparam HIGH_W = WIDTH - LOW_W;
+  localparam BYTES = HIGH_W / 8;
 
   reg  [ WIDTH-1:0] count_reg;
   reg  [HIGH_W-1:0] high_inc_reg;
+  reg  [ BYTES-1:0] byte_full_reg;
   reg               high_full_reg;
+  reg  [HIGH_W-1:0] high_inc;
   wire [   LOW_W:0] low_sum;
   wire              carry;
   wire [HIGH_W-1:0] high;
@@ -30,6 +33,18 @@ module cvt_regs_counter #(
   assign carry = low_sum[LOW_W];
   assign high = count_reg[WIDTH-1:LOW_W];
 
+  // Each byte of the upper part steps when every byte below it is full
+  integer index;
+  always @(*) begin
+    for (index = 0; index < BYTES; index = index + 1) begin
+      if (&(byte_full_reg | ~({BYTES{1'b1}} >> (BYTES - index)))) begin
+        high_inc[index*8+:8] = high[index*8+:8] + 8'd1;
+      end else begin
+        high_inc[index*8+:8] = high[index*8+:8];
+      end
+    end
+  end
+
   // Saturate when the carry leaves the top
   assign count_next = (carry && high_full_reg) ? {WIDTH{1'b1}} :
                       {carry ? high_inc_reg : high, low_sum[LOW_W-1:0]};
@@ -38,11 +53,15 @@ module cvt_regs_counter #(
     if (rst) begin
       count_reg     <= {WIDTH{1'b0}};
       high_inc_reg  <= {{(HIGH_W - 1) {1'b0}}, 1'b1};
+      byte_full_reg <= {BYTES{1'b0}};
       high_full_reg <= 1'b0;
     end else begin
-      count_reg     <= count_next;
-      high_inc_reg  <= high + 1'b1;
-      high_full_reg <= &high;
+      count_reg <= count_next;
+      high_inc_reg <= high_inc;
+      for (index = 0; index < BYTES; index = index + 1) begin
+        byte_full_reg[index] <= &high[index*8+:8];
+      end
+      high_full_reg <= &byte_full_reg;
     end
   end
 

@@ -579,12 +579,15 @@ module tb_regs;
     model.counter[p][index] = value;
   endtask
 
-  // The counter keeps its upper increment and all-ones flag in registers
-  // taken from the count a cycle early, so a deposit sets them too.
+  // The counter keeps its upper increment and its full flags in registers
+  // taken from the count a cycle or two early, so a deposit sets them too.
   `define DEPOSIT(counter) \
     begin \
       dut.g_port[p].u_port.counter.count_reg = deposit_value; \
       dut.g_port[p].u_port.counter.high_inc_reg = deposit_value[31:8] + 24'd1; \
+      dut.g_port[p].u_port.counter.byte_full_reg = { \
+        &deposit_value[31:24], &deposit_value[23:16], &deposit_value[15:8] \
+      }; \
       dut.g_port[p].u_port.counter.high_full_reg = &deposit_value[31:8]; \
     end
 
