@@ -275,17 +275,15 @@ module cvt_mod (
   );
 
   // DAC: drop four bits with rounding, saturate to 12 bits
+  // Only the top can clip, from 0x7ff8 up, and that test reads the sample
+  // itself, so no compare waits for the rounding add.
   function automatic [DAC_W-1:0] dac_code;
     input signed [SAMPLE_W-1:0] value;
-    reg signed [SAMPLE_W:0] rounded;
     begin
-      rounded = ($signed({value[SAMPLE_W-1], value}) + 17'sd8) >>> 4;
-      if (rounded > 17'sd2047) begin
+      if (!value[SAMPLE_W-1] && (&value[SAMPLE_W-2:3])) begin
         dac_code = 12'h7ff;
-      end else if (rounded < -17'sd2048) begin
-        dac_code = 12'h800;
       end else begin
-        dac_code = rounded[DAC_W-1:0];
+        dac_code = value[SAMPLE_W-1:4] + {{(DAC_W - 1) {1'b0}}, value[3]};
       end
     end
   endfunction

@@ -267,7 +267,7 @@ module cvt_mod_ctrl (
       !minus_double[MODULUS_W] ? minus_double[MODULUS_W-1:0] :
       !minus_single[MODULUS_W] ? minus_single[MODULUS_W-1:0] : residue_shifted;
   wire [MODULUS_W-1:0] stream_modulus = grid_modulus(stream_mod, stream_log2f);
-  wire residue_step = (settle_reg > RESIDUE_START) && (settle_reg < RESIDUE_DONE);
+  reg residue_step_reg;
   wire residue_done = (settle_reg >= RESIDUE_DONE);
   wire off_grid = !residue_far_reg && (!residue_low_zero_reg || (residue_reg != {MODULUS_W{1'b0}}));
 
@@ -280,7 +280,7 @@ module cvt_mod_ctrl (
       modulus_reg <= stream_modulus;
       modulus_double_reg <= stream_modulus << 1;
       modulus_triple_reg <= grid_modulus_triple(stream_mod, stream_log2f);
-    end else if (residue_step) begin
+    end else if (residue_step_reg) begin
       residue_bits_reg <= residue_bits_reg << 2;
       residue_reg <= residue_next;
     end
@@ -317,13 +317,21 @@ module cvt_mod_ctrl (
   wire arm = (state_reg == STATE_IDLE) && s_frame_valid && (drain_reg == 16'd0) && !time_set_event && enable;
   wire hold_take = arm || head_taken;
 
+  // The residue steps while the settle count runs from RESIDUE_START + 1 to
+  // RESIDUE_DONE - 1. That window is decoded a cycle early into its own
+  // register, so the step enable is not behind the count's compares.
   always @(posedge clk) begin
     if (rst) begin
       settle_reg <= {SETTLE_W{1'b0}};
+      residue_step_reg <= 1'b0;
     end else if (!evaluating || grid_moves || s_frame_ready) begin
       settle_reg <= {SETTLE_W{1'b0}};
-    end else if (settle_reg != SETTLE_LAST) begin
-      settle_reg <= settle_reg + {{(SETTLE_W - 1) {1'b0}}, 1'b1};
+      residue_step_reg <= 1'b0;
+    end else begin
+      if (settle_reg != SETTLE_LAST) begin
+        settle_reg <= settle_reg + {{(SETTLE_W - 1) {1'b0}}, 1'b1};
+      end
+      residue_step_reg <= (settle_reg >= RESIDUE_START) && (settle_reg < RESIDUE_DONE - 5'd1);
     end
   end
 

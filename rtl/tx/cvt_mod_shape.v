@@ -72,12 +72,38 @@ module cvt_mod_shape (
     end
   end
 
+  // Window controls, registered
+  // The taps run one cycle behind the window, so the phase arithmetic ahead
+  // of this module ends at a register. The sample is still out by cycle 12,
+  // two cycles before the earliest next strobe.
+  reg [3:0] tap_reg;
+  reg [1:0] phase_reg;
+  reg restart_reg;
+  reg accumulate_reg;
+  reg finish_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tap_reg <= 4'd15;
+      phase_reg <= 2'd0;
+      restart_reg <= 1'b0;
+      accumulate_reg <= 1'b0;
+      finish_reg <= 1'b0;
+    end else begin
+      tap_reg <= window_cycle;
+      phase_reg <= phase;
+      restart_reg <= (window_cycle == 4'd1);
+      accumulate_reg <= compute && (window_cycle >= 4'd1) && (window_cycle <= LAST_TAP + 4'd1);
+      finish_reg <= compute && (window_cycle == LAST_TAP + 4'd2);
+    end
+  end
+
   // Tap j of phase p uses coefficient p + 4j; the lines are padded to 16
   // symbols so that every 4-bit tap is in range
   wire [31:0] padded_i = {{(32 - LINE_W) {1'b0}}, line_i_reg};
   wire [31:0] padded_q = {{(32 - LINE_W) {1'b0}}, line_q_reg};
-  wire [3:0] tap = window_cycle;
-  wire [5:0] coef_index = {2'b00, tap} * 6'd4 + {4'b0000, phase};
+  wire [3:0] tap = tap_reg;
+  wire [5:0] coef_index = {tap, phase_reg};
   wire signed [SAMPLE_W-1:0] coef = (tap <= LAST_TAP) ? rrc_coef(coef_index) : 16'sd0;
   wire [1:0] tap_i = (tap <= LAST_TAP) ? padded_i[tap*2+:2] : 2'b00;
   wire [1:0] tap_q = (tap <= LAST_TAP) ? padded_q[tap*2+:2] : 2'b00;
@@ -101,9 +127,9 @@ module cvt_mod_shape (
     if (rst || clear) begin
       acc_i_reg <= {ACC_W{1'b0}};
       acc_q_reg <= {ACC_W{1'b0}};
-    end else if (compute && (tap >= 4'd1) && (tap <= LAST_TAP + 4'd1)) begin
-      acc_i_reg <= ((tap == 4'd1) ? {ACC_W{1'b0}} : acc_i_reg) + term_i_reg;
-      acc_q_reg <= ((tap == 4'd1) ? {ACC_W{1'b0}} : acc_q_reg) + term_q_reg;
+    end else if (accumulate_reg) begin
+      acc_i_reg <= (restart_reg ? {ACC_W{1'b0}} : acc_i_reg) + term_i_reg;
+      acc_q_reg <= (restart_reg ? {ACC_W{1'b0}} : acc_q_reg) + term_q_reg;
     end
   end
 
@@ -112,7 +138,7 @@ module cvt_mod_shape (
     if (rst || clear) begin
       m_i <= {SAMPLE_W{1'b0}};
       m_q <= {SAMPLE_W{1'b0}};
-    end else if (compute && (tap == LAST_TAP + 4'd2)) begin
+    end else if (finish_reg) begin
       m_i <= acc_i_reg[SAMPLE_W-1:0];
       m_q <= acc_q_reg[SAMPLE_W-1:0];
     end
