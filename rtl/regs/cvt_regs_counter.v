@@ -51,18 +51,20 @@ module cvt_regs_counter #(
 
   always @(posedge clk) begin
     if (rst) begin
-      count_reg     <= {WIDTH{1'b0}};
-      high_inc_reg  <= {{(HIGH_W - 1) {1'b0}}, 1'b1};
-      byte_full_reg <= {BYTES{1'b0}};
-      high_full_reg <= 1'b0;
+      count_reg <= {WIDTH{1'b0}};
     end else begin
       count_reg <= count_next;
-      high_inc_reg <= high_inc;
-      for (index = 0; index < BYTES; index = index + 1) begin
-        byte_full_reg[index] <= &high[index*8+:8];
-      end
-      high_full_reg <= &byte_full_reg;
     end
+  end
+
+  // No reset here, to keep the load on the reset pin down. These settle
+  // within two cycles of the cleared count, long before the first carry.
+  always @(posedge clk) begin
+    high_inc_reg <= high_inc;
+    for (index = 0; index < BYTES; index = index + 1) begin
+      byte_full_reg[index] <= &high[index*8+:8];
+    end
+    high_full_reg <= &byte_full_reg;
   end
 
   assign count = count_reg;
