@@ -26,6 +26,7 @@ module cvt_hb_decim (
 
   localparam SAMPLE_W = `CVT_SAMPLE_W;
   localparam TAG_W = `CVT_TAG_W;
+  localparam TAG_HALF = TAG_W / 2;
   localparam STAGES = 4;
   localparam LENGTH = 11;
   localparam CENTRE = 5;
@@ -107,14 +108,21 @@ module cvt_hb_decim (
         end
       end
 
-      // Output tag of the stage, one cycle behind its newest tag. Its readers
+      // Output tag of the stage, two cycles behind its newest tag. Its readers
       // (the next stage's push and the output) come ten or more cycles after
-      // a push, so the subtraction gets a cycle of its own with no select.
+      // a push, so the subtraction runs over two cycles, low half first, with
+      // the borrow registered between the halves.
+      reg tag_borrow_reg;
+
       always @(posedge clk) begin
         if (rst) begin
           output_tag_reg <= {TAG_W{1'b0}};
+          tag_borrow_reg <= 1'b0;
         end else begin
-          output_tag_reg <= tag_reg - GROUP_DELAY;
+          {tag_borrow_reg, output_tag_reg[TAG_HALF-1:0]} <=
+              {1'b0, tag_reg[TAG_HALF-1:0]} - {1'b0, GROUP_DELAY[TAG_HALF-1:0]};
+          output_tag_reg[TAG_W-1:TAG_HALF] <= tag_reg[TAG_W-1:TAG_HALF] - GROUP_DELAY[TAG_W-1:TAG_HALF] -
+              {{(TAG_W - TAG_HALF - 1) {1'b0}}, tag_borrow_reg};
         end
       end
 
