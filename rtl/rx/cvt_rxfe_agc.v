@@ -114,15 +114,22 @@ module cvt_rxfe_agc (
     end
   end
 
+  // Round off one bit and saturate to 16 bits, as (value + 1) >>> 1 would
+  // give. The range test reads the value itself, so it runs beside the
+  // rounding add of the low bits rather than behind a full-width one.
   function automatic [SAMPLE_W-1:0] round_saturate;
     input signed [PRODUCT_W-1:0] value;
-    reg signed [PRODUCT_W-1:0] halved;
+    reg [SAMPLE_W-1:0] rounded;
+    reg fits_high;
+    reg fits_low;
     begin
-      halved = (value + 1) >>> 1;
-      if (halved[PRODUCT_W-1:SAMPLE_W-1] == {(PRODUCT_W - SAMPLE_W + 1) {1'b0}} ||
-          halved[PRODUCT_W-1:SAMPLE_W-1] == {(PRODUCT_W - SAMPLE_W + 1) {1'b1}}) begin
-        round_saturate = halved[SAMPLE_W-1:0];
-      end else if (halved[PRODUCT_W-1]) begin
+      rounded = value[SAMPLE_W:1] + {{(SAMPLE_W - 1) {1'b0}}, value[0]};
+      fits_high = (value[PRODUCT_W-1:SAMPLE_W] == {(PRODUCT_W - SAMPLE_W) {1'b0}}) &&
+          !(&value[SAMPLE_W-1:0]);
+      fits_low = (&value[PRODUCT_W-1:SAMPLE_W+1]) && (value[SAMPLE_W] || (&value[SAMPLE_W-1:0]));
+      if (fits_high || fits_low) begin
+        round_saturate = rounded;
+      end else if (value[PRODUCT_W-1] || (&value[PRODUCT_W-2:0])) begin
         round_saturate = 16'h8000;
       end else begin
         round_saturate = 16'h7fff;
