@@ -125,7 +125,6 @@ module cvt_regs #(
   wire [       3:0] write_strb = w_full_reg ? w_strb_reg : s_axil_wstrb;
   wire [ADDR_W-1:0] write_word = {write_addr[ADDR_W-1:2], 2'b00};
   wire              write_hit = address_mapped(write_word);
-  wire              write_valid = write_go && write_hit;
 
   // The readies are registered and stay low while a response is pending,
   // which keeps one write in flight. They are also gated by rst so that
@@ -211,7 +210,8 @@ module cvt_regs #(
       rvalid_reg   <= rvalid_next;
       if (ar_accept) begin
         rresp_reg <= read_hit ? RESP_OKAY : RESP_SLVERR;
-        rdata_reg <= read_hit ? read_value : 32'd0;
+        // An unmapped word already reads as zero through the mux
+        rdata_reg <= read_value;
       end
     end
   end
@@ -232,8 +232,11 @@ module cvt_regs #(
   reg  [     HALF_W-1:0] time_hi_reg;
   reg  [     HALF_W-1:0] pps_hi_reg;
 
-  wire                   write_tset_lo = write_valid && (write_word == `CVT_REG_TSET_LO);
-  wire                   write_tset_hi = write_valid && (write_word == `CVT_REG_TSET_HI) && |write_strb;
+  // Every write enable compares the whole word, which implies a mapped
+  // address, so the map test only sets the response and stays off the
+  // path from the address pins.
+  wire                   write_tset_lo = write_go && (write_word == `CVT_REG_TSET_LO);
+  wire                   write_tset_hi = write_go && (write_word == `CVT_REG_TSET_HI) && |write_strb;
   wire [     HALF_W-1:0] tset_hi_next = merge(tset_hi_reg, byte_mask, write_ones);
 
   always @(posedge clk) begin
@@ -279,7 +282,7 @@ module cvt_regs #(
       cvt_regs_port u_port (
           .clk                 (clk),
           .rst                 (rst),
-          .write_en            (write_valid && (write_page == PAGE[PAGE_W-1:0])),
+          .write_en            (write_go && (write_page == PAGE[PAGE_W-1:0])),
           .write_offset        (write_offset),
           .write_data          (write_data),
           .write_strb          (write_strb),
@@ -323,9 +326,9 @@ module cvt_regs #(
   reg [IRQ_W-1:0] irq_enable_reg;
   reg irq_reg;
 
-  wire write_irq_status = write_valid && (write_word == `CVT_REG_IRQ_STATUS);
-  wire write_irq_enable = write_valid && (write_word == `CVT_REG_IRQ_ENABLE);
-  wire write_error = write_valid && (write_word == `CVT_REG_ERROR);
+  wire write_irq_status = write_go && (write_word == `CVT_REG_IRQ_STATUS);
+  wire write_irq_enable = write_go && (write_word == `CVT_REG_IRQ_ENABLE);
+  wire write_error = write_go && (write_word == `CVT_REG_ERROR);
 
   wire [ERROR_W-1:0] error_events;
   wire [ERROR_W-1:0] error_clear = write_error ? write_ones[ERROR_W-1:0] : {ERROR_W{1'b0}};
