@@ -239,7 +239,15 @@ module cvt_mod (
     end
   end
 
-  wire signed [SAMPLE_W-1:0] rail_q = (stream_mod == `CVT_MOD_OQPSK) ? offset_second_reg : shape_q;
+  // The rail is read only on strobes, at least 15 cycles after a start sets
+  // the mode, so its select can come from a registered copy of the mode.
+  reg offset_rail_reg;
+
+  always @(posedge clk) begin
+    offset_rail_reg <= (stream_mod == `CVT_MOD_OQPSK);
+  end
+
+  wire signed [SAMPLE_W-1:0] rail_q = offset_rail_reg ? offset_second_reg : shape_q;
 
   // Halfband interpolation, one shared multiplier per rail. The stages see the
   // running stream's phase even on a start strobe, so the last sample of a
