@@ -60,12 +60,15 @@ module cvt_rxfe_agc (
 
   // The gain code comes from the port's configuration register across the
   // block, so it is registered here first. It only changes at a commit.
-  reg  [      15:0] gain_code_reg;
-  wire [      10:0] mu_mantissa = gain_code_reg[`CVT_GAIN_MANT];
-  wire [       4:0] mu_shift = gain_code_reg[`CVT_GAIN_SHIFT];
+  reg  [      10:0] mu_mantissa_reg;
+  reg  [       5:0] step_shift_reg;
+  wire [      10:0] mu_mantissa = mu_mantissa_reg;
+  wire [       4:0] mu_shift = gain_code[`CVT_GAIN_SHIFT];
 
+  // The step's shift, 10 + s, is added up beside the register
   always @(posedge clk) begin
-    gain_code_reg <= gain_code;
+    mu_mantissa_reg <= gain_code[`CVT_GAIN_MANT];
+    step_shift_reg  <= 6'd10 + {1'b0, mu_shift};
   end
 
   // Shared multiplier operands
@@ -223,7 +226,7 @@ module cvt_rxfe_agc (
   end
 
   // Cycle 11: mu times the error, limited to half the gain
-  wire signed [PRODUCT_W-1:0] step_wide = product_i >>> (6'd10 + {1'b0, mu_shift});
+  wire signed [PRODUCT_W-1:0] step_wide = product_i >>> step_shift_reg;
   wire signed [SAMPLE_W-1:0] step_size = (step_wide > STEP_LIMIT) ? STEP_LIMIT[SAMPLE_W-1:0] :
       ((step_wide < -STEP_LIMIT) ? -STEP_LIMIT[SAMPLE_W-1:0] : step_wide[SAMPLE_W-1:0]);
 
