@@ -116,9 +116,12 @@ module cvt_mod_ctrl (
   // Drain time of the running stream, LEAD + FLUSH - 2 strobes of its mode
   reg [15:0] stream_tail_reg;
 
-  // Slot lengths of the held frame and of the running stream
+  // Slot lengths of the held frame and of the running stream, and the
+  // running stream's FLUSH
   reg [15:0] hold_slot_reg;
   reg [15:0] stream_slot_reg;
+  reg [15:0] hold_flush_reg;
+  reg [15:0] stream_flush_reg;
 
   // Launch of the next slot, its carry rippling one 16-bit chunk per cycle
   reg [TIME_W-1:0] grid_reg;
@@ -221,11 +224,7 @@ module cvt_mod_ctrl (
 
   // Mode-change room and the old slot are registered beside the first stage
   wire same_mode = (head_mod_reg == stream_mod) && (head_log2f_reg == stream_log2f);
-  wire [DIFF_W-1:0] change_room = {8'd0, cvt_lead(
-      head_mod_reg, head_log2f_reg
-  )} + {8'd0, cvt_flush(
-      stream_mod, stream_log2f
-  )};
+  wire [DIFF_W-1:0] change_room = {8'd0, cvt_lead(head_mod_reg, head_log2f_reg)} + {8'd0, stream_flush_reg};
   wire [DIFF_W-1:0] old_slot = {8'd0, stream_slot_reg};
 
   reg [DIFF_W-1:0] change_room_reg;
@@ -400,6 +399,7 @@ module cvt_mod_ctrl (
       stream_log2f <= {`CVT_LOG2F_W{1'b0}};
       stream_tail_reg <= 16'd0;
       stream_slot_reg <= slot_length(`CVT_MOD_BPSK, {`CVT_LOG2F_W{1'b0}});
+      stream_flush_reg <= cvt_flush(`CVT_MOD_BPSK, {`CVT_LOG2F_W{1'b0}});
     end else begin
       value_wait_reg <= {1'b0, value_wait_reg[3:1]};
       if (hold_take) begin
@@ -422,6 +422,7 @@ module cvt_mod_ctrl (
         stream_log2f <= hold_log2f_reg;
         stream_tail_reg <= hold_tail_reg;
         stream_slot_reg <= hold_slot_reg;
+        stream_flush_reg <= hold_flush_reg;
       end else begin
         case (state_reg)
           STATE_IDLE: begin
@@ -499,6 +500,7 @@ module cvt_mod_ctrl (
       hold_log2f_reg <= s_frame_log2f;
       hold_lead_reg <= cvt_lead(s_frame_mod, s_frame_log2f);
       hold_slot_reg <= slot_length(s_frame_mod, s_frame_log2f);
+      hold_flush_reg <= cvt_flush(s_frame_mod, s_frame_log2f);
       hold_tail_reg <= cvt_lead(
           s_frame_mod, s_frame_log2f
       ) + cvt_flush(
