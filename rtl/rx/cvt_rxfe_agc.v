@@ -65,10 +65,20 @@ module cvt_rxfe_agc (
   wire [      10:0] mu_mantissa = mu_mantissa_reg;
   wire [       4:0] mu_shift = gain_code[`CVT_GAIN_SHIFT];
 
-  // The step's shift, 10 + s, is added up beside the register
+  // The step's shift, 10 + s, is added up beside the register. The step's
+  // limits are tested on the product before that shift, against bounds kept
+  // here, so the compares run beside the shifter. From a shift of 14 up no
+  // product reaches them.
+  reg step_limited_reg;
+  reg signed [PRODUCT_W-1:0] step_high_reg;
+  reg signed [PRODUCT_W-1:0] step_low_reg;
+
   always @(posedge clk) begin
-    mu_mantissa_reg <= gain_code[`CVT_GAIN_MANT];
-    step_shift_reg  <= 6'd10 + {1'b0, mu_shift};
+    mu_mantissa_reg  <= gain_code[`CVT_GAIN_MANT];
+    step_shift_reg   <= 6'd10 + {1'b0, mu_shift};
+    step_limited_reg <= (mu_shift < 5'd4);
+    step_high_reg    <= (STEP_LIMIT + 28'sd1) <<< (5'd10 + {3'd0, mu_shift[1:0]});
+    step_low_reg     <= -(STEP_LIMIT <<< (5'd10 + {3'd0, mu_shift[1:0]}));
   end
 
   // Shared multiplier operands
@@ -226,9 +236,14 @@ module cvt_rxfe_agc (
   end
 
   // Cycle 11: mu times the error, limited to half the gain
+  // Only the low bits of the shifted step are kept once the limits are tested
+  /* verilator lint_off UNUSEDSIGNAL */
   wire signed [PRODUCT_W-1:0] step_wide = product_i >>> step_shift_reg;
-  wire signed [SAMPLE_W-1:0] step_size = (step_wide > STEP_LIMIT) ? STEP_LIMIT[SAMPLE_W-1:0] :
-      ((step_wide < -STEP_LIMIT) ? -STEP_LIMIT[SAMPLE_W-1:0] : step_wide[SAMPLE_W-1:0]);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire step_too_high = step_limited_reg && (product_i >= step_high_reg);
+  wire step_too_low = step_limited_reg && (product_i < step_low_reg);
+  wire signed [SAMPLE_W-1:0] step_size = step_too_high ? STEP_LIMIT[SAMPLE_W-1:0] :
+      (step_too_low ? -STEP_LIMIT[SAMPLE_W-1:0] : step_wide[SAMPLE_W-1:0]);
 
   // Operands: the gain at s_valid, mu and the error at cycle 8, the mantissa
   // and the step at cycle 11
