@@ -1,6 +1,7 @@
 # Synthesis with a report of the worst paths by endpoint group
 # Words: output folder, number of ports, number of lanes, then the liberty files
-# Threads from JOBS in the environment, 4 when unset
+# Threads from JOBS in the environment, 4 when unset, and endpoints from
+# PATHS, 400 when unset
 set out [lindex $argv 0]
 set ports [lindex $argv 1]
 set lanes [lindex $argv 2]
@@ -21,5 +22,6 @@ read_sdc syn/cvt.sdc
 synthesize -effort medium
 write_verilog $out/cvt_top.v
 report_estimate -path_count 4 > $out/estimate.txt
-report_checks -group_path_count 400 -format end -slack_max 100 > $out/violations.txt
+set endpoints [expr {[info exists ::env(PATHS)] ? $::env(PATHS) : 400}]
+report_checks -group_path_count $endpoints -format end -slack_max 100 > $out/violations.txt
 report_worst_slack -max
