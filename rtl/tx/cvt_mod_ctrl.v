@@ -149,8 +149,9 @@ module cvt_mod_ctrl (
   localparam CHUNKS = TIME_W / CHUNK_W;
 
   reg [TIME_W-1:0] diff_plain_reg;
+  reg [CHUNKS-2:0] borrow_plain_reg;
   reg [TIME_W-1:CHUNK_W] diff_less_reg;
-  reg [CHUNKS-1:1] borrow_in_reg;
+  reg [CHUNKS-2:1] borrow_less_reg;
   reg [TIME_W-1:0] diff_reg;
   reg [DIFF_W-1:0] distance_reg;
   reg [1:0] verdict_reg;
@@ -170,41 +171,46 @@ module cvt_mod_ctrl (
   end
 
   // Each 16-bit chunk of L - G is formed with and without a borrow in, and
-  // the borrow into each chunk is found from the chunks' own borrows beside
-  // them. The next cycle only picks, so no carry chain is longer than one
-  // chunk and no borrow drives the selects of the chunk above it.
+  // the next cycle ripples the borrows through the four chunks and picks, so
+  // no carry chain is longer than one chunk.
   reg [CHUNK_W:0] chunk_plain;
   reg [CHUNK_W:0] chunk_less;
   reg [TIME_W-1:0] diff_plain;
+  reg [CHUNKS-2:0] borrow_plain;
   reg [TIME_W-1:CHUNK_W] diff_less;
-  reg [CHUNKS-1:0] borrow_plain;
-  reg [CHUNKS-1:0] borrow_less;
+  reg [CHUNKS-2:1] borrow_less;
   reg [CHUNKS-1:1] borrow_in;
   reg [TIME_W-1:0] diff_joined;
 
   integer chunk;
   always @(*) begin
+    borrow_plain = {(CHUNKS - 1) {1'b0}};
+    borrow_less = {(CHUNKS - 2) {1'b0}};
     diff_less = {(TIME_W - CHUNK_W) {1'b0}};
     for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin
       chunk_plain = {1'b0, head_launch_reg[chunk*CHUNK_W+:CHUNK_W]} - {1'b0, grid_reg[chunk*CHUNK_W+:CHUNK_W]};
-      chunk_less = {1'b0, head_launch_reg[chunk*CHUNK_W+:CHUNK_W]} + {1'b0, ~grid_reg[chunk*CHUNK_W+:CHUNK_W]};
+      chunk_less = chunk_plain - {{CHUNK_W{1'b0}}, 1'b1};
       diff_plain[chunk*CHUNK_W+:CHUNK_W] = chunk_plain[CHUNK_W-1:0];
       if (chunk > 0) begin
         diff_less[chunk*CHUNK_W+:CHUNK_W] = chunk_less[CHUNK_W-1:0];
       end
-      borrow_plain[chunk] = chunk_plain[CHUNK_W];
-      borrow_less[chunk] = !chunk_less[CHUNK_W];
-    end
-    borrow_in[1] = borrow_plain[0];
-    for (chunk = 2; chunk < CHUNKS; chunk = chunk + 1) begin
-      borrow_in[chunk] = borrow_in[chunk-1] ? borrow_less[chunk-1] : borrow_plain[chunk-1];
+      if (chunk < CHUNKS - 1) begin
+        borrow_plain[chunk] = chunk_plain[CHUNK_W];
+      end
+      if (chunk > 0 && chunk < CHUNKS - 1) begin
+        borrow_less[chunk] = chunk_less[CHUNK_W];
+      end
     end
   end
 
   always @(*) begin
+    borrow_in[1] = borrow_plain_reg[0];
+    for (chunk = 2; chunk < CHUNKS; chunk = chunk + 1) begin
+      borrow_in[chunk] = borrow_in[chunk-1] ? borrow_less_reg[chunk-1] : borrow_plain_reg[chunk-1];
+    end
     diff_joined[CHUNK_W-1:0] = diff_plain_reg[CHUNK_W-1:0];
     for (chunk = 1; chunk < CHUNKS; chunk = chunk + 1) begin
-      diff_joined[chunk*CHUNK_W+:CHUNK_W] = borrow_in_reg[chunk] ? diff_less_reg[chunk*CHUNK_W+:CHUNK_W] :
+      diff_joined[chunk*CHUNK_W+:CHUNK_W] = borrow_in[chunk] ? diff_less_reg[chunk*CHUNK_W+:CHUNK_W] :
           diff_plain_reg[chunk*CHUNK_W+:CHUNK_W];
     end
   end
@@ -330,8 +336,9 @@ module cvt_mod_ctrl (
 
   always @(posedge clk) begin
     diff_plain_reg <= diff_plain;
+    borrow_plain_reg <= borrow_plain;
     diff_less_reg <= diff_less;
-    borrow_in_reg <= borrow_in;
+    borrow_less_reg <= borrow_less;
     diff_reg <= diff_joined;
     distance_reg <= diff_clamped;
     distance_far_reg <= !fits_in_window;
