@@ -988,11 +988,12 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
      - 1,996 packets per port of 2,000 frames at 16 iterations (the first four
        frames of each port arrive before lock), no RX_OVERFLOW and no
        DEC_HOSTDROP: met
-   * - ``make synth BUILD=large JOBS=4``, commit be9ec7b (the committed RTL),
-       two runs
-     - 349,430 cells (95,697 registers), the clock estimated missed by 65 ps in
-       both, on a path inside the modulator's launch control (see the known
-       issues)
+   * - ``make synth BUILD=large JOBS=4``, the committed RTL, two runs
+     - 350,101 cells (97,217 registers, area 51,262.7), the clock estimated met
+       with 7 ps to spare in both, with the same netlist. The latest path runs
+       from the ``rst`` pin to ``m_axis_rx_tvalid``. A run takes about 100 s of
+       wall time and 85 to 95 s of processor time with four threads. The spare
+       of 100 ps is not met (see the known issues)
    * - the named first-frame tests (``tb_zero_payload``, ``tb_probe_evm``,
        ``tb_probe_silent_slots``, ``tb_rec_freq_far``,
        ``tb_rec_freq_transient``, ``tb_range_short``,
@@ -1940,19 +1941,32 @@ them and were taken at ``SEED=7`` unless the row says otherwise.
        so the bound lies below what the estimator reaches at 6 dB. The bound
        stays.
    * - whole-design timing margin
-     - ``make synth BUILD=large`` on the committed RTL estimates the clock
-       missed by 65 ps (349,430 cells, the same in two runs), the latest path
-       inside the modulator's launch control, from the launch grid
-       (``grid_reg``) to the high half of the launch distance
-       (``diff_high_less_reg``), a 32-bit subtraction between registers. The
-       best figure, on the RTL before the frame synchronizer's last changes,
-       was a miss of 16 ps. Synthesis builds every path that fits just fast
-       enough, so the estimate moves by tens of ps with changes far from its
-       latest path. Splitting that subtraction into two halves with a
-       registered carry, and keeping the event counters' upper increment in a
-       register (which needs the register testbench's counter deposit to set
-       it too), are the next steps. A spare of 100 ps is not shown. Every unit
-       meets both corners after its own layout.
+     - ``make synth BUILD=large`` on the committed RTL estimates the clock met
+       with 7 ps to spare (350,101 cells, the same in two runs), short of the
+       100 ps asked for. The latest path is the reset gating of
+       ``m_axis_rx_tvalid``, which the reset rules of the specification
+       require to follow the ``rst`` pin within the cycle. With a third of the
+       period given to the outside at each port, that feedthrough keeps about
+       200 ps inside the block for the reset tree and its gate, and the
+       gatings of every ``tready``, ``bvalid`` and ``rvalid`` are close behind.
+       A timing exception for these paths, or a smaller input budget on
+       ``rst``, would change the constraints and is not made.
+
+       Synthesis builds every path that fits just fast enough, so the estimate
+       still moves by more than 100 ps with changes far from its latest
+       path. While the launch control, the event counters, the shaping window,
+       the DAC clip, the receive gain's rounding and step limit, the
+       decimator's tags and the register file's write decode were cut into
+       shorter stages, the runs gave misses of 33 to 128 ps, and the latest
+       path moved between the reset feedthroughs and the multiplier operands
+       of ``cvt_ffc`` and of the power detector in ``cvt_cfc``. The last RTL
+       change tried, the launch distance's chunk borrows registered ahead of
+       the select, gave a miss of 89 ps on the multiplier of ``cvt_ffc`` and
+       was taken back. With ``PATHS=30000`` the path report ranks the launch
+       distance's chunk select first on the transmit side (each borrow drives
+       16 selects, which that report times without repair), ahead of the
+       DAC's select by the stream's F and the receive gain's multiplier
+       operands. The unit layouts of ``make pnr`` were not run on this RTL.
    * - coverage run on one port
      - The coverage run of CI keeps 18 tests of the small build (see Tests left
        out), so no test under coverage in CI runs more than one port. The
