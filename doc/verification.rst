@@ -991,9 +991,9 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
    * - ``make synth BUILD=large JOBS=4``, the committed RTL, two runs
      - 350,101 cells (97,217 registers, area 51,262.7), the clock estimated met
        with 7 ps to spare in both, with the same netlist. The latest path runs
-       from the ``rst`` pin to ``m_axis_rx_tvalid``. A run takes about 100 s of
-       wall time and 85 to 95 s of processor time with four threads. The spare
-       of 100 ps is not met (see the known issues)
+       from the ``rst`` pin to ``m_axis_rx_tvalid``. A run took 93 to 108 s of
+       wall time and 82 to 95 s of processor time with four threads on a busy
+       machine. The spare of 100 ps is not met (see the known issues)
    * - the named first-frame tests (``tb_zero_payload``, ``tb_probe_evm``,
        ``tb_probe_silent_slots``, ``tb_rec_freq_far``,
        ``tb_rec_freq_transient``, ``tb_range_short``,
