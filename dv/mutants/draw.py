@@ -101,10 +101,10 @@ def mutate(text, operators):
     return None
 
 
-def candidates():
+def candidates(within=""):
     control, data = [], []
     for name in rtl_files():
-        if test_for(name) is None:
+        if test_for(name) is None or not name.startswith(within):
             continue
         in_module = False
         for number, text in enumerate((ROOT / name).read_text().splitlines(), start=1):
@@ -143,6 +143,7 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=7)
     parser.add_argument("--control", type=int, default=None, help="control rows, the rest data")
+    parser.add_argument("--within", default="", help="draw only from files whose path starts with this")
     args = parser.parse_args()
 
     existing = []
@@ -151,7 +152,7 @@ def main():
             existing = list(csv.DictReader(handle, delimiter="\t"))
     taken = {f"{row['file']}:{row['line']}" for row in existing}
 
-    control, data = candidates()
+    control, data = candidates(args.within)
     control = [row for row in control if row not in taken]
     data = [row for row in data if row not in taken]
     half = args.count // 2 if args.control is None else args.control
