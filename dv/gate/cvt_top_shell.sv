@@ -58,6 +58,49 @@ module cvt_top #(
 
   cvt_top_netlist u_netlist (.*);
 
+  // Strobe and reset copies for the top checker
+  // These registers carry keep in the RTL, so the netlist has a net of each
+  // under its flattened name. A renamed net stops the build, never the check.
+  wire                 strobe_tbase_reg = u_netlist.strobe_tbase_reg;
+  wire                 rst_tbase_reg = u_netlist.rst_tbase_reg;
+  wire                 rst_txq_reg = u_netlist.rst_txq_reg;
+  wire                 rst_enc_reg = u_netlist.rst_enc_reg;
+  wire                 rst_dec_reg = u_netlist.rst_dec_reg;
+  wire [NUM_PORTS-1:0] strobe_tx;
+  wire [NUM_PORTS-1:0] strobe_rx;
+  wire [NUM_PORTS-1:0] rst_tx;
+  wire [NUM_PORTS-1:0] rst_rx;
+
+  if (NUM_PORTS > 0) begin : g_copies_0
+    assign strobe_tx[0] = u_netlist.\g_port[0].strobe_tx_reg ;
+    assign strobe_rx[0] = u_netlist.\g_port[0].strobe_rx_reg ;
+    assign rst_tx[0]    = u_netlist.\g_port[0].rst_tx_reg ;
+    assign rst_rx[0]    = u_netlist.\g_port[0].rst_rx_reg ;
+  end
+  if (NUM_PORTS > 1) begin : g_copies_1
+    assign strobe_tx[1] = u_netlist.\g_port[1].strobe_tx_reg ;
+    assign strobe_rx[1] = u_netlist.\g_port[1].strobe_rx_reg ;
+    assign rst_tx[1]    = u_netlist.\g_port[1].rst_tx_reg ;
+    assign rst_rx[1]    = u_netlist.\g_port[1].rst_rx_reg ;
+  end
+  if (NUM_PORTS > 2) begin : g_copies_2
+    assign strobe_tx[2] = u_netlist.\g_port[2].strobe_tx_reg ;
+    assign strobe_rx[2] = u_netlist.\g_port[2].strobe_rx_reg ;
+    assign rst_tx[2]    = u_netlist.\g_port[2].rst_tx_reg ;
+    assign rst_rx[2]    = u_netlist.\g_port[2].rst_rx_reg ;
+  end
+  if (NUM_PORTS > 3) begin : g_copies_3
+    assign strobe_tx[3] = u_netlist.\g_port[3].strobe_tx_reg ;
+    assign strobe_rx[3] = u_netlist.\g_port[3].strobe_rx_reg ;
+    assign rst_tx[3]    = u_netlist.\g_port[3].rst_tx_reg ;
+    assign rst_rx[3]    = u_netlist.\g_port[3].rst_rx_reg ;
+  end
+
+  // The transmit enables are register bits with no kept name, so they are held
+  // high here and the checker's disabled-port rule (a_tx_disabled) is not
+  // checked at gate level.
+  wire [NUM_PORTS-1:0] tx_enable = {NUM_PORTS{1'b1}};
+
   // Decoder input taps that tb_top reads for its LLR dump. The netlist keeps no
   // inner names, so they are held idle and a gate-level run dumps no LLR frames.
   wire [                 NUM_PORTS-1:0] llr_start = '0;
@@ -70,5 +113,17 @@ module cvt_top #(
   wire [      NUM_PORTS*`CVT_LLR_W-1:0] llr_value = '0;
   wire [                 NUM_PORTS-1:0] llr_done = '0;
   wire [                 NUM_PORTS-1:0] llr_abort = '0;
+
+  // Settling flag that the recovery tests poll, held idle for the same reason.
+  // Those tests do not run at gate level.
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    if (1) begin : u_rx
+      if (1) begin : u_fsync
+        if (1) begin : u_settle
+          wire settled = 1'b0;
+        end
+      end
+    end
+  end
 
 endmodule
