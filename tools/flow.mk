@@ -129,26 +129,32 @@ $(addprefix eqcheck-,$(PNR_UNITS)): eqcheck-%:
 	else echo "equivalence $*: not proved" > $(EQ_DIR)/verdict.txt; fi; \
 	cat $(EQ_DIR)/verdict.txt; exit $$status
 
-# Gate-level reset check and one top-level test of the synthesized design
+# Gate-level reset check and top-level tests of the synthesized design
+include dv/gate/gate.mk
+
 GATE_OUT = $(OUT)/gate
-GATE_TEST ?= tb_smoke
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+define gate_test
+	@mkdir -p $(OUT)/gate_$(1)
+	$(PYTHON) dv/tb/lead_table.py doc/lead_table.rst $(OUT)/gate_$(1)/lead.txt
+	$(call sim,gate_$(1),$(GATE_OUT)/gate_top.f,tb_top,-nospecify $(BUILD_PARAMS) +test=$(1) +lead=$(OUT)/gate_$(1)/lead.txt)
+	@tail -n 1 $(OUT)/gate_$(1)/sim.log
+
+endef
 
 gate:
 	@mkdir -p $(GATE_OUT)
 	$(SYNTHESIS) --top cvt_top $(addprefix --lib ,$(PNR_LIBS)) $(dont_use_flags) \
 		--threads $(JOBS) --sdc syn/cvt.sdc --reset rst --same-polarity $(BUILD_PARAMS) \
-		-o $(GATE_OUT)/cvt_top.v -f rtl/cvt.f > $(GATE_OUT)/synth.log 2>&1 || { tail -n 30 $(GATE_OUT)/synth.log; exit 1; }
+		$(if $(GATE_KEEP),--keep-ports $(addprefix --keep ,$(GATE_KEEP))) -o $(GATE_OUT)/cvt_top.v -f rtl/cvt.f > $(GATE_OUT)/synth.log 2>&1 || { tail -n 30 $(GATE_OUT)/synth.log; exit 1; }
 	@sed -n 's/^Note: \[FLOW-04[06]\] //p' $(GATE_OUT)/synth.log
 	printf '%s\n' +incdir+rtl/include +incdir+dv/tb dv/gate/tb_gate_reset.sv $(GATE_OUT)/cvt_top.v $(GATE_CELLS) > $(GATE_OUT)/gate.f
 	$(call sim,gate_reset,$(GATE_OUT)/gate.f,tb_gate_reset,-nospecify)
 	@tail -n 1 $(OUT)/gate_reset/sim.log
 	sed 's/^module cvt_top(/module cvt_top_netlist(/' $(GATE_OUT)/cvt_top.v > $(GATE_OUT)/cvt_top_netlist.v
 	@test "$$(grep -c '^module cvt_top_netlist(' $(GATE_OUT)/cvt_top_netlist.v)" = 1 || { echo "no cvt_top module in the netlist"; exit 1; }
-	printf '%s\n' +define+GATE_NUM_PORTS=$(NUM_PORTS) +define+GATE_NUM_LANES=$(NUM_LANES) +incdir+rtl/include +incdir+dv/tb \
-		dv/tb/cvt_tb_pkg.sv dv/tb/tb_top.sv dv/gate/cvt_top_shell.sv $(GATE_OUT)/cvt_top_netlist.v $(GATE_CELLS) > $(GATE_OUT)/gate_top.f
-	@mkdir -p $(OUT)/gate_$(GATE_TEST)
-	$(PYTHON) dv/tb/lead_table.py doc/lead_table.rst $(OUT)/gate_$(GATE_TEST)/lead.txt
-	$(call sim,gate_$(GATE_TEST),$(GATE_OUT)/gate_top.f,tb_top,-nospecify $(BUILD_PARAMS) +test=$(GATE_TEST) +lead=$(OUT)/gate_$(GATE_TEST)/lead.txt)
-	@tail -n 1 $(OUT)/gate_$(GATE_TEST)/sim.log
+	printf '%s\n' +define+GATE_NUM_PORTS=$(NUM_PORTS) +define+GATE_NUM_LANES=$(NUM_LANES) -f dv/gate/gate_tb.f \
+		$(GATE_OUT)/cvt_top_netlist.v $(GATE_CELLS) > $(GATE_OUT)/gate_top.f
+	$(foreach test,$(GATE_TESTS),$(call gate_test,$(test)))
