@@ -114,7 +114,7 @@ def list_tests(build, regress_set):
 
 def plan_test(name, build, seed, out, simulator):
     """Runs the test's recipe dry, with sim printing its arguments instead of simulating."""
-    marker = f"sim={MARK}|$(1)|$(2)|$(3)|$(4)|"
+    marker = f"sim={MARK}|$(1)|$(2)|$(3)|$(4)|$(OUT)|"
     result = subprocess.run(make_command(f"run-{name}", build, seed, out, marker, dry=True),
                             cwd=ROOT, capture_output=True, text=True)
     if result.returncode != 0:
@@ -124,9 +124,15 @@ def plan_test(name, build, seed, out, simulator):
         if MARK + "|" not in line:
             continue
         fields = line.split(MARK + "|", 1)[1].split("|")
-        if len(fields) < 5:
+        if len(fields) < 6:
             raise PlanError(f"run-{name}: cannot read the simulation line {line!r}")
-        sim_name, filelist, top, options = (field.strip() for field in fields[:4])
+        sim_name, filelist, top, options, sim_out = (field.strip() for field in fields[:5])
+        # A simulation that a script starts in a folder of its own (the parts of a
+        # measurement run) is named by its path below the test's output folder
+        if sim_out != out:
+            if not sim_out.startswith(out + "/"):
+                raise PlanError(f"run-{name}: simulation {sim_name} writes outside {out}: {sim_out}")
+            sim_name = f"{sim_out[len(out) + 1:]}/{sim_name}"
         params, plusargs = split_options(options)
         sims.append({"name": sim_name, "filelist": filelist, "top": top, "params": params,
                      "plusargs": plusargs, "model": model_name(filelist, top, params)})

@@ -78,11 +78,17 @@ def plan(args):
 
 def run_part(args, index, plusargs):
     directory = pathlib.Path(args.out) / f"part{index:03d}"
-    directory.mkdir(parents=True, exist_ok=True)
     environment = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
     command = [os.environ.get("MAKE", "make"), "--no-print-directory", "sim-part", f"BUILD={args.build}",
                f"SEED={args.seed * 1000 + index}", f"OUT={directory}", f"SIM_TEST=sim_{args.test}",
                "SIM_PART_ARGS=" + " ".join(plusargs)]
+    if "SIM_MACRO" in os.environ:
+        command.append("sim=" + os.environ["SIM_MACRO"])
+    if args.dry_run:
+        result = subprocess.run(command + ["-n"], capture_output=True, text=True, env=environment)
+        print(result.stdout + result.stderr, end="", flush=True)
+        return index, result.returncode, directory / f"sim_{args.test}"
+    directory.mkdir(parents=True, exist_ok=True)
     with open(directory / "make.log", "w") as log:
         code = subprocess.call(command, stdout=log, stderr=subprocess.STDOUT, env=environment)
     return index, code, directory / f"sim_{args.test}"
@@ -249,6 +255,8 @@ def main():
                         "that does not decode after the first good one, or too few timestamps")
     parser.add_argument("--rx-late", default="", help="enable the receive half this many samples after the "
                         "first frame reaches the converter, rather than before the first launch")
+    parser.add_argument("--dry-run", action="store_true", help="print the commands of the first "
+                        "simulations, as make -n does, and run none of them")
     args = parser.parse_args()
     if args.test == "fer" and args.ebn0 and ":" not in args.ebn0 and "," in args.ebn0:
         sys.exit("sim_run: give the FER points as start:step:stop or as one value")
@@ -266,6 +274,8 @@ def main():
                     failed.append(index)
 
     run(list(enumerate(parts)))
+    if args.dry_run:
+        sys.exit(1 if failed else 0)
 
     # FER points that lost frames to acquisition get more links, once, up to the frames asked for
     if args.test == "fer":
