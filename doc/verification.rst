@@ -1228,7 +1228,10 @@ project's simulator counts none. ``make coverage`` runs the tests of ``make
 test`` on both builds, through each test's own recipe, but for the tests listed
 in ``dv/cov/left_out.txt`` (see Tests left out below). ``make release-regress``
 runs every test, those included, into ``build/release``. Only the simulation
-step of a recipe is replaced. The testbench is built once in Verilator for each file list,
+step of a recipe is replaced. A recipe that starts its simulations from
+``dv/tb/sim_run.py`` (``tb_range_short``) hands the replaced step on to every
+part, and lists the parts under ``make -n``, so they are planned and counted
+like any other simulation. The testbench is built once in Verilator for each file list,
 top and parameter set, with ``--timing --assert --coverage-line
 --coverage-user``, and run with the test's plusargs and
 ``+verilator+seed+$(SEED)``. Stimulus generators and the Python checks of a
@@ -1404,8 +1407,12 @@ meets the rule is kept. Every curve is printed in full.
 Each test left out gets the points and bins that it adds beyond the kept
 tests, with its cost in seconds. Known issues of either list are never taken,
 because their points would not count, and neither is a test whose recipe runs
-no simulation that the coverage run can see. These are the model's self-tests
-and ``tb_range_short``, which starts its simulations from ``dv/tb/sim_run.py``.
+no simulation that the coverage run can see. These are the model's self-tests.
+``tb_range_short`` is left out because the runs of the committed ranking could
+not see its simulations. They count now, and alone in the small build it passes
+under coverage with its 3 simulations in 50 s, reaching 90.6% of lines and
+90.3% of branches (``make coverage COV_BUILDS=small COV_TESTS=tb_range_short
+JOBS=1``). It has not been ranked since.
 A test that the run did not measure keeps its earlier line, or stays in the
 coverage run if it had none. A test that failed there does the same, but a
 left-out one gets its failure as the reason. More than one run can be given
@@ -1666,10 +1673,18 @@ Mutant row 30, a wrong sign of the cosine in one quadrant of the coarse
 unit's sine table, survived ``cfc_loop`` once the coarse word was held after
 acquisition, because that test now measures one held word. It runs against
 ``tim_lock`` instead, which chains the coarse unit into the timing loop and
-kills it. Rows 5 and 31 left the table because their lines are gone, rows 32
-and 33 were drawn to replace them (``python3 dv/mutants/draw.py --count 2
---control 2 --seed 17``), and row 32 (a saturation at 2047 taken at 2047) is
-waived as equivalent in ``dv/mutants/waivers.tsv``.
+kills it. Rows 5 and 31 left the table because their lines are gone, and rows
+32 and 33 were drawn to replace them (``python3 dv/mutants/draw.py --count 2
+--control 2 --seed 17``). Row 32 moved the DAC saturation of ``cvt_mod`` from
+above 2047 to 2047 itself. That gives the same code for every input, so no test
+can kill it. We took it out of the table with its waiver and drew row 34 from
+the same file in its place (``python3 dv/mutants/draw.py --count 1 --control 1
+--seed 19 --within rtl/tx/cvt_mod.v``, drawn while row 32 still held its line).
+Row 34 lets ``s_frame_ready`` rise whenever the modulator is out of reset, and
+``mod_launch`` kills it with 69 of its 195 checks failed. ``make mutants
+JOBS=1`` then killed 28 of the 29 active rows, and row 26 survived as the one
+waived equivalent (155 s wall, 169 s processor time). Row 33 belongs to
+``txq_random``, which is not yet among the active tests.
 
 Release regression
 ~~~~~~~~~~~~~~~~~~
@@ -1805,10 +1820,22 @@ The gate-level check (``make gate BUILD=small``) synthesizes the whole small
 build and simulates the netlist with every register unknown at the start and no
 cell delays. ``tb_gate_reset`` holds reset for 8 cycles with idle inputs and
 checks that the handshake outputs and ``irq`` are known in the last reset
-cycle and for 200 cycles after it. ``tb_top`` then runs ``tb_smoke`` on the same
-netlist. The netlist keeps no inner names, so that run has no LLR dump and no
-bound checkers. Both testbenches take their reset sequence from
-``dv/tb/tb_reset.svh``.
+cycle and for 200 cycles after it. ``tb_top`` then runs ``tb_smoke`` and
+``tb_launch_one_ahead`` on the same netlist, with both checkers of Bus checkers
+bound. Both testbenches take their reset sequence from ``dv/tb/tb_reset.svh``.
+
+The netlist is flat except for the encoder, which synthesis keeps as a module
+with its own ports (``GATE_KEEP`` in ``dv/gate/gate.mk``). The encoder checker
+binds to that module as it does to the RTL, and ``tb_launch_one_ahead`` gives it
+two jobs. The top checker binds to the shell that carries the netlist under the
+name ``cvt_top`` (``dv/gate/cvt_top_shell.sv``). The strobe and reset copies
+that it checks are kept by name in the RTL, and the shell reads them from the
+netlist by their flattened names, so a lost name stops the build rather than
+the check. The transmit enables are plain register bits with no kept name. The
+shell therefore holds them high, and the rule that a disabled port keeps
+``tready`` low (``a_tx_disabled``) is not checked at gate level. The LLR dump
+and the settling flag that the recovery tests poll are inner signals too, so
+the shell holds them idle and no test that reads them runs at gate level.
 
 Results
 ~~~~~~~
@@ -1842,9 +1869,13 @@ unit           cells  nets   setup WC hold WC setup BC hold BC equivalence
 ``cvt_demap``  2869   5763   90.3     74.4    341.4    9.8     equal
 ============== ====== ====== ======== ======= ======== ======= ===========
 
-``make gate BUILD=small`` on commit be9ec7b (the committed RTL) synthesized
-123,896 cells, and both gate-level runs passed: the reset test's 1,608 checks
-of the control outputs and the 168 checks of ``tb_smoke``.
+``make gate BUILD=small JOBS=2`` on commit 97d1e0f (the committed RTL)
+synthesized 123,530 cells with the encoder kept as a module, and every
+gate-level run passed: the reset test's 1,608 checks of the control outputs,
+the 168 checks of ``tb_smoke`` and the 69 of ``tb_launch_one_ahead``, with no
+assertion of the two checkers failed. The whole target took 77 s of wall time
+and 79 s of processor time, about 40 s of it in synthesis and 26 s in
+``tb_launch_one_ahead``.
 
 
 Known issues
@@ -2004,11 +2035,9 @@ them and were taken at ``SEED=7`` unless the row says otherwise.
    * - gate level
      - The gate-level runs take the synthesized netlist of the whole small
        build, not the routed units, and simulate no cell delays. Only
-       ``tb_smoke`` runs on it, without the LLR dump and the bound checkers.
-   * - range test in the coverage run
-     - ``tb_range_short`` starts its simulations from ``dv/tb/sim_run.py`` and
-       not from its make recipe, so the coverage run counts none of its lines
-       or branches. ``dv/cov/left_out.txt`` names it with that reason.
+       ``tb_smoke`` and ``tb_launch_one_ahead`` run on it, without the LLR
+       dump. The netlist keeps no name for the transmit enables, so the top
+       checker's ``a_tx_disabled`` is not checked there.
    * - unit bounds
      - The bias bound of ``cfc_loop`` is 0.2 % and the ramp bound of
        ``ffc_lock`` 6 degrees, both derived in the synchronization design from

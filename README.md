@@ -42,7 +42,7 @@ SystemVerilog and the reference model is Python.
 | `make release-regress` | the coverage run over every test of both builds, those of `dv/release_tests.txt` and `dv/cov/left_out.txt` included |
 | `make dec-planted-saturation BUILD=small` | a deliberate test bug on a copy of the tree, caught by the decoder state check |
 | `make pnr BUILD=small` | synthesis, layout and equivalence of the small build, unit by unit |
-| `make gate BUILD=small` | the synthesized small build from unknown state through reset, then `tb_smoke` |
+| `make gate BUILD=small` | the synthesized small build from unknown state through reset, then `tb_smoke` and `tb_launch_one_ahead` with the bus checkers bound |
 | `make synth BUILD=large` | synthesis of the whole large build at the ASAP7 slow corner |
 | `make sim TEST=range\|acq\|fer\|throughput ...` | measurement runs of the top-level testbench (`dv/tb/sim.mk`) |
 
@@ -90,7 +90,7 @@ on the RTL as committed, at `SEED=7`.
 | clock, whole large build, synthesis estimate | 600 MHz with 100 ps to spare | missed by 65 ps, 349,430 cells, the same in two runs (best figure, on earlier RTL: missed by 16 ps) | `make synth BUILD=large` |
 | clock, every unit after layout, slow and fast corners | no negative slack | met; worst setup 9.6 ps (`cvt_cfc`, slow), worst hold 8.5 ps (`cvt_cfc`, fast); every net routed, no router violation | `make pnr BUILD=small` (unit by unit) |
 | routed units proved equal to the RTL | 12 | 12, no unknown value of the RTL left free (the coarse frequency unit in five proofs) | `make pnr BUILD=small` (unit by unit) |
-| gate level, small build | known control outputs after reset, one test | 1,608 reset checks and `tb_smoke` pass (123,896 cells) | `make gate BUILD=small` |
+| gate level, small build | known control outputs after reset, one test | 1,608 reset checks, `tb_smoke` and `tb_launch_one_ahead` pass with the bus checkers (123,530 cells) | `make gate BUILD=small` |
 | line / branch coverage, test plan's cover points | 90% / 90%, every bin | 96.9% / 97.2%, every bin hit, from the 18 tests that the ranked list keeps (every test together: 98.4% / 99.1%, `make release-regress`) | `make coverage` |
 | CI on eight cores / two cores | 30 / 90 minutes | met: 20 minutes on six cores and 37 minutes on two, side by side on one machine (commit 8b013cb); no run on all eight cores of that commit | `.ci/run` |
 
