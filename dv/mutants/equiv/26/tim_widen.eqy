@@ -1,4 +1,7 @@
-# Timing loop with and without row 26; run from the repository root by prove.sh
+# Timing loop with and without row 26, run by dv/mutants/equiv/prove.sh 26
+
+# The mutant's wider concatenation is assigned to a WIDE_W-bit result, so its
+# extra sign bits are cut off again and only the sign extension remains.
 
 [gold]
 read_slang -Irtl/include rtl/common/cvt_mul12x16.v rtl/rx/cvt_tim_farrow.v rtl/rx/cvt_loop_gear.v rtl/rx/cvt_tim.v --top cvt_tim
