@@ -1675,16 +1675,32 @@ acquisition, because that test now measures one held word. It runs against
 ``tim_lock`` instead, which chains the coarse unit into the timing loop and
 kills it. Rows 5 and 31 left the table because their lines are gone, and rows
 32 and 33 were drawn to replace them (``python3 dv/mutants/draw.py --count 2
---control 2 --seed 17``). Row 32 moved the DAC saturation of ``cvt_mod`` from
-above 2047 to 2047 itself. That gives the same code for every input, so no test
-can kill it. We took it out of the table with its waiver and drew row 34 from
-the same file in its place (``python3 dv/mutants/draw.py --count 1 --control 1
---seed 19 --within rtl/tx/cvt_mod.v``, drawn while row 32 still held its line).
-Row 34 lets ``s_frame_ready`` rise whenever the modulator is out of reset, and
-``mod_launch`` kills it with 69 of its 195 checks failed. ``make mutants
-JOBS=1`` then killed 28 of the 29 active rows, and row 26 survived as the one
-waived equivalent (155 s wall, 169 s processor time). Row 33 belongs to
-``txq_random``, which is not yet among the active tests.
+--control 2 --seed 17``), which gave the 30 rows of the table as drawn. Row 32
+moves the DAC saturation of ``cvt_mod`` from above 2047 to 2047 itself. A
+rounded value of exactly 2047 then takes the saturated code ``12'h7ff``, which
+is its own code anyway, so no test can kill it. eqy proves the mutated
+modulator equal to the committed one, as it does row 26 in the timing loop.
+``dv/mutants/equiv/prove.sh <row>`` applies the row to a copy of its file and
+runs the eqy job of ``dv/mutants/equiv/<row>``. These two rows are the waivers
+of ``dv/mutants/waivers.tsv``. Row 34 was drawn later from
+the same file and added (``python3 dv/mutants/draw.py --count 1 --control 1
+--seed 19 --within rtl/tx/cvt_mod.v``), so the table holds 31 rows. Row 34
+lets ``s_frame_ready`` rise whenever the modulator is out of reset, and
+``mod_launch`` kills it with 69 of its 195 checks failed. Row 33 runs against
+``txq_random``, one of the active tests, which kills it with 3,697 of its
+12,653 checks failed at ``SEED=7``.
+
+=========================== ================================================ ===============================
+run                         result                                           time
+=========================== ================================================ ===============================
+``make mutants JOBS=2``     29 killed, 0 survived, 2 waived (26, 32)         108 s wall, 153 s processor
+``equiv/prove.sh 26``       proved                                           433 s wall, 141 s processor
+``equiv/prove.sh 32``       proved                                           893 s wall, 385 s processor
+=========================== ================================================ ===============================
+
+Every row of the table has an active test, so ``make mutants JOBS=2`` on
+commit 6c78055 ran all 31. The two proofs were run by hand on the same commit,
+because neither ``make mutants`` nor CI runs them.
 
 Release regression
 ~~~~~~~~~~~~~~~~~~

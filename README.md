@@ -37,7 +37,7 @@ SystemVerilog and the reference model is Python.
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | synthesis front end: no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the encoder arbiter and the decoder job queue |
-| `make mutants` | the 30 one-line RTL faults of `dv/mutants/mutants.tsv`, each against its test |
+| `make mutants` | the 31 one-line RTL faults of `dv/mutants/mutants.tsv` (the 30 drawn first and one added later), each against its test |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points, in Verilator over the tests that `dv/cov/left_out.txt` keeps (ranked by `dv/cov/rank.py` from a run of every test) |
 | `make release-regress` | the coverage run over every test of both builds, those of `dv/release_tests.txt` and `dv/cov/left_out.txt` included |
 | `make dec-planted-saturation BUILD=small` | a deliberate test bug on a copy of the tree, caught by the decoder state check |
