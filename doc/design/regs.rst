@@ -105,12 +105,15 @@ earlier ones.
 
 A full 32-bit add is close to a whole cycle at the slow corner, so the counter
 adds the step to the low byte only and uses the carry to choose between the
-upper 24 bits and their increment, which is formed in parallel. Saturation is
-the carry out of the top, that is, a low-byte carry while the upper bits are
-all ones. We synthesized ``cvt_regs`` for the large build at the ASAP7 slow
-corner with a third of the period given to the outside of each port. It met
-600 MHz with an event input to a counter on the latest path. Without the port
-budget, the estimate for a build for speed left about 0.95 ns of the cycle.
+upper 24 bits and their increment. The increment is kept in a register and
+formed a cycle ahead, byte by byte, from registered flags that say which upper
+bytes are all ones, so it is up to two cycles old when a carry picks it. No
+carry can come in those two cycles, because the low byte has just wrapped to
+less than the largest step and every step is below 64. Saturation is a
+low-byte carry while the registered flags say that the upper bits are all
+ones. The flags and the increment take no reset, which keeps them off the reset
+tree, and they settle within two cycles of a cleared count. The register
+testbench's counter deposit sets them with the count.
 
 Interrupts and errors
 ---------------------
