@@ -30,8 +30,8 @@ While the stream runs we keep G, the launch of the next slot, and the gap
 between G and E, the end of the last data frame (zero after a data frame, one
 slot more for every idle frame). We register each head frame and compare it
 with G in a seven-cycle pipeline (the register, a 64-bit subtraction in four
-16-bit chunks whose borrows are resolved a cycle later, a clamp of the difference to 24 bits, the two mode-change margins and
-the verdict):
+16-bit chunks whose borrows are resolved a cycle later, a clamp of the
+difference to 24 bits, the two mode-change margins and the verdict):
 
 ====================================================== ==================================================
 head frame                                             action
