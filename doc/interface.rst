@@ -438,6 +438,22 @@ lock must also reach the search threshold, not the lock threshold, because
 noise alone passes the lock threshold at the held rotation at a few percent of
 header positions. A silent slot after a stream therefore starts no frame.
 
+The port needs some time to notice that the signal has gone, so a gap inside a
+stream, such as a fade or a cut in the link, counts as a silent slot only when
+it is long enough. When no signal reaches the ADC pins from 128 symbols before
+the reference point of a header position in lock until 13 symbols after it, in
+any modulation and at any rate factor, the position is held to the search
+threshold. It then counts as a missing header and takes no sequence number and
+no RX_FRAMES count, unless the noise there reaches the search threshold, which
+happens at about one such position in 1,000. In a shorter gap the noise at a
+header position can pass the lock threshold and open a data frame for a slot in
+which nothing was sent. Such a frame is numbered, counted and decoded like any
+other, and since noise does not decode to a codeword in practice, its packet
+carries SYN_OK clear and counts as a failed frame. For example, a BPSK stream at
+F = 1 whose signal is cut from 512 samples before a header's reference point to
+52 samples after it delivers no packet for that slot, apart from that rare
+match.
+
 A lock that finds only idle headers can be false, for example on the idle
 header that a repeated payload carries at one place, and no decoder result can
 end it because an idle header starts no frame. In lock the port therefore
