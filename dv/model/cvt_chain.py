@@ -299,6 +299,28 @@ def power_of(mod):
 LINE_THRESHOLD = {4: 6144, 2: 32768}
 RETURN_BLOCKS = 6
 
+# Signal presence: the running mean of the magnitude estimate over 2^shift samples, with the thresholds
+# at which a signal is found and lost in 16-bit units, both raised by a sixteenth above F = 1
+PRESENCE = {cvt_model.BPSK: (7, 8960, 8448), cvt_model.QPSK: (6, 9216, 8704), cvt_model.OQPSK: (6, 9216, 8704)}
+
+
+def presence(x, mod, log2f=0):
+    """Whether the timing unit finds a signal at each sample of its input x (full-scale units)."""
+    shift, high, low = PRESENCE[mod]
+    if log2f:
+        high, low = high + high // 16, low + low // 16
+    level = 0.0
+    present = False
+    out = np.empty(len(x), dtype=bool)
+    for n, m in enumerate(magnitude_estimate(np.asarray(x)) * 32768):
+        level += (m - level) / 2 ** shift
+        if level > high:
+            present = True
+        elif level < low:
+            present = False
+        out[n] = present
+    return out
+
 
 class CoarseFrequency:
     """Block Luise estimator with symbol-spaced lags driving the NCO of a frequency-locked loop.
@@ -335,6 +357,7 @@ class CoarseFrequency:
         self.acquired = []
         self.acquiring_from = [0]
         self.rejected = 0
+        self.held = 0
 
     def estimate(self, z):
         """Estimate (cycles per input sample) of one block of z, lags reaching into the previous block,
@@ -349,9 +372,10 @@ class CoarseFrequency:
         line = magnitude_estimate(np.array([r * 2.0 ** 15]))[0] >= LINE_THRESHOLD[self.power]
         return np.angle(r) / (2 * np.pi) / (2 * self.power * (self.lags + 1)), line or not self.line_test
 
-    def run(self, x, restarts=()):
+    def run(self, x, restarts=(), present=None):
         """Derotated samples; at each restart index W, the block count and the lag history are cleared
-        and a new block starts, the NCO phase carrying on."""
+        and a new block starts, the NCO phase carrying on. A block that ends where present is False is
+        kept from being applied, as one that fails the line test."""
         out = np.empty(len(x), dtype=complex)
         self.phases = np.empty(len(x))
         restarts = sorted(r for r in restarts if 0 < r < len(x))
@@ -383,7 +407,9 @@ class CoarseFrequency:
             elif stop - start == self.block and not (self.freeze and applied >= ACQUISITION_BLOCKS):
                 z = y ** 2 / 2 if self.power == 2 else y ** 4
                 estimate, line = self.estimate(z)
-                if not line:
+                if present is not None and not present[min(stop + self.update_delay, len(x) - 1)]:
+                    self.held += 1
+                elif not line:
                     self.rejected += 1
                 else:
                     self.pending = self.word
@@ -417,7 +443,8 @@ class PhaseLoop:
     """Fourth-power (second-power for BPSK) PLL with a PI filter; the error of sample k acts at k + 2.
 
     For the first gear_samples input samples after reset or a restart kp is doubled and ki multiplied by
-    four. Within a hold span the integrator is held at zero. The BPSK error is a quarter of Im(y^2).
+    four. Within a hold span the integrator is held at zero, and where present is False the error is
+    zero, so the loop coasts on its integrator. The BPSK error is a quarter of Im(y^2).
     With transfer_limit an integrator that grows past the limit is moved whole into the coarse word at
     one sample. Both NCOs advance by the same total from then on, so the transfer leaves the phase
     continuous, and in floating point the output is that of a loop without transfers.
@@ -432,7 +459,7 @@ class PhaseLoop:
         self.transfer_limit = transfer_limit
         self.transfers = []
 
-    def run(self, x, restarts=(), holds=()):
+    def run(self, x, restarts=(), holds=(), present=None):
         restarts = set(restarts)
         held = np.zeros(len(x) + 1, dtype=bool)
         for start, end in holds:
@@ -450,6 +477,8 @@ class PhaseLoop:
                 error = (y * y).imag / 4
             else:
                 error = -(y ** 4).imag
+            if present is not None and not present[k]:
+                error = 0.0
             if k in restarts:
                 gear_start = k
             gear = k - gear_start < self.gear_samples
@@ -483,7 +512,8 @@ class TimingLoop:
     """Zero-crossing detector, PI filter and modulo-1 counter control of a cubic interpolator.
 
     Emits one symbol per symbol period: (i, q, time of the in-phase interpolant, time of the
-    quadrature interpolant), times[b] + mu * spacing, spacing being F converter samples.
+    quadrature interpolant), times[b] + mu * spacing, spacing being F converter samples. Where present
+    is False the detector's error is taken as zero.
     """
 
     def __init__(self, mod, kp=DEFAULT_GAINS["tim_kp"], ki=DEFAULT_GAINS["tim_ki"], spacing=1,
@@ -494,7 +524,7 @@ class TimingLoop:
         self.spacing = spacing
         self.gear_samples = gear_samples
 
-    def run(self, x, times, restarts=()):
+    def run(self, x, times, restarts=(), present=None):
         restarts = set(restarts)
         gear_start = 0
         eta = 0.5
@@ -535,6 +565,8 @@ class TimingLoop:
                     error += half.imag * (np.sign(current.imag) - np.sign(previous.imag)) / 2
                 elif self.mod == cvt_model.OQPSK:
                     error += previous.imag * (np.sign(half.imag) - np.sign(before_previous_half.imag)) / 2
+                if present is not None and not present[n]:
+                    error = 0.0
                 gear = n - gear_start < self.gear_samples
                 v = self.kp * (2 if gear else 1) * error + integral
                 integral += self.ki * (4 if gear else 1) * error
@@ -609,7 +641,7 @@ def exact_timing(x, times, first, period, mod, spacing, residual):
     return list(zip(i_values.real, q_values.imag, instants, instants + half))
 
 
-IDEAL_ELEMENTS = ("agc", "coarse", "phase", "timing", "headers", "scale")
+IDEAL_ELEMENTS = ("agc", "coarse", "phase", "timing", "headers", "scale", "presence")
 TRANSFER_LIMIT = 2.0 ** -12
 
 
@@ -658,7 +690,10 @@ def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, 
     true carrier phase, "timing" interpolates at the true symbol instants, "headers" hands every data
     frame to the decoder at its true header position with the rotation and pairing that correlate best
     with the known header, and "scale" demaps with the amplitude and noise variance of the frame's own
-    payload rails, measured with the transmitted bits known. carrier "transfer" freezes the coarse word
+    payload rails, measured with the transmitted bits known, and "presence" finds a signal at every
+    sample, so the loops never coast and headers in lock never need the search threshold. Otherwise the
+    signal presence is measured on the matched filter's output, ahead of the carrier loops, which moves
+    the magnitude estimate by no more than its own angle error. carrier "transfer" freezes the coarse word
     when acquisition ends and lets the phase loop's integrator carry the residual frequency, moving it
     into the coarse word past TRANSFER_LIMIT. With closing the stream ends with a closing idle header.
     Two slots of silence end every stream.
@@ -701,6 +736,8 @@ def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, 
     times = np.concatenate([times, times[-1] + spacing * np.arange(1, len(filtered) - len(times) + 1)])
     times = times - spacing * (cvt_model.RRC_TAPS - 1) / 2
 
+    present = np.ones(len(filtered), dtype=bool) if "presence" in ideal else presence(filtered, mod, log2f)
+
     # true carrier of every matched-filter output, in cycles and cycles per input sample
     carrier_phase = offset / rate * times + 0.5 * ramp / rate ** 2 * times ** 2 + start_phase / (2 * np.pi)
     carrier_frequency = (offset / rate + ramp / rate ** 2 * times) * spacing
@@ -714,12 +751,12 @@ def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, 
                                  freeze=transfer)
         fine = PhaseLoop(mod, gains["ffc_kp"], gains["ffc_ki"], transfer_limit=TRANSFER_LIMIT if transfer else None)
         timing = TimingLoop(mod, gains["tim_kp"], gains["tim_ki"], spacing)
-        derotated = coarse.run(filtered, kept)
+        derotated = coarse.run(filtered, kept, present)
         if "phase" in ideal:
             phase = filtered * np.exp(-2j * np.pi * carrier_phase)
             fine.frequency = np.zeros(len(phase))
         else:
-            phase = fine.run(derotated, coarse.acquired, _acquiring_spans(coarse))
+            phase = fine.run(derotated, coarse.acquired, _acquiring_spans(coarse), present)
         # carrier phase left on the symbols, in cycles
         fine.residual = carrier_phase - (carrier_phase if "phase" in ideal else coarse.phases + fine.theta)
         if "timing" in ideal:
@@ -727,7 +764,7 @@ def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, 
             return (exact_timing(phase, times, truth[0], rate / scale, mod, spacing, fine.residual),
                     coarse, fine, timing)
         timing_gears = sorted(set(kept) | set(coarse.acquire_starts))
-        return timing.run(phase, times, timing_gears), coarse, fine, timing
+        return timing.run(phase, times, timing_gears, present), coarse, fine, timing
 
     steps = list(restarts) if restart_rule != "never" else []
     symbols, coarse, fine, timing = loops(steps)
@@ -747,7 +784,8 @@ def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, 
             return [int(np.searchsorted(times, r)) for r in kept if r in steps]
 
         kept = steps
-        options = {"headers": "headers" in ideal, "true_scale": "scale" in ideal, "idle": idle}
+        options = {"headers": "headers" in ideal, "true_scale": "scale" in ideal, "idle": idle, "present": present,
+                   "times": times}
         result = _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, spacing, waits_for(kept),
                               **options)
         for _ in range(12 if "headers" not in ideal else 0):
@@ -910,11 +948,14 @@ class FrameSync:
         first, second = sign_i * ci[n], sign_q * q_value
         return int(first + second) if first >= 5 and second >= 5 else 0
 
-    def header_in_lock(self, metrics, n, nominal, rotation, shifted):
+    def header_in_lock(self, metrics, n, nominal, rotation, shifted, present=True):
         """(kind, rotation, shifted) of a header at n in lock, or None. The held rotation and pairing
-        are kept unless the best metric reaches the search threshold and beats the held one."""
+        are kept unless the best metric reaches the search threshold and beats the held one. With no
+        signal present the held rotation also needs the search threshold."""
         held_threshold = THRESHOLDS["lock" if n == nominal else "shifted"][self.column]
         search_threshold = THRESHOLDS["search"][self.column]
+        if not present:
+            held_threshold = search_threshold
         best = {kind: metrics[kind][0][n] for kind in ("data", "idle")}
         for kind, other in (("data", "idle"), ("idle", "data")):
             held = self.held(metrics, kind, n, rotation, shifted)
@@ -948,7 +989,7 @@ class FrameSync:
             rails.append(z)
         return np.array(rails)
 
-    def run(self, symbols, decode=None, restarts=()):
+    def run(self, symbols, decode=None, restarts=(), present=None):
         """Delivered data frames; decode(frame) -> bool reports the decoder's result of each frame.
 
         A data frame waits for the next header position in lock, across one missing header. It is
@@ -958,6 +999,7 @@ class FrameSync:
         good one clears it. Four in a row, or three missing headers, return to search, and four failures
         discard the frame just begun. No lock is entered within 512 symbols of the start or of a loss
         (restarts lists further symbols that start such a wait). Discarded frames are listed in discarded.
+        present, when given, tells for each symbol whether the timing unit found a signal.
         """
         metrics = self.metrics(symbols)
         state = "search"
@@ -1001,7 +1043,8 @@ class FrameSync:
             if state == "locked":
                 found = None
                 for position in (nominal - 1, nominal, nominal + 1):
-                    hit = self.header_in_lock(metrics, position, nominal, rotation, shifted)
+                    hit = self.header_in_lock(metrics, position, nominal, rotation, shifted,
+                                              present is None or bool(present[position]))
                     if hit is not None:
                         found = (position, hit)
                         break
@@ -1117,7 +1160,7 @@ def _genie_frames(symbols, mod, truth, idle):
 
 
 def _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, spacing, waits=(), headers=False,
-                 true_scale=False, idle=()):
+                 true_scale=False, idle=(), present=None, times=None):
     demapper = cvt_demap.Demapper()
     stamps = np.full(len(truth), np.nan)
     decoded = np.zeros(len(truth), dtype=bool)
@@ -1153,7 +1196,11 @@ def _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, 
         sync.losses, sync.failures, sync.discards, sync.unconfirmed = 0, 0, 0, 0
         sync.discarded, sync.lock_spans, sync.loss_symbols = [], [], []
     else:
-        delivered = sync.run(symbols, decode, waits)
+        found = None
+        if present is not None:
+            strobes = np.searchsorted(times, [s[2] for s in symbols])
+            found = present[np.clip(strobes, 0, len(present) - 1)]
+        delivered = sync.run(symbols, decode, waits, found)
 
     # fate of every transmitted frame: decoded, failed in the decoder, discarded, or never delivered
     outcome = np.full(len(truth), "missed", dtype=object)

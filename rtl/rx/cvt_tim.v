@@ -139,17 +139,20 @@ module cvt_tim (
   // Signal presence
   // The AGC holds the power ahead of the matched filter constant, so noise
   // alone leaves the filter with a magnitude estimate of about 7,400 against
-  // 9,800 to 13,300 for a signal at 3 dB and above. A running mean over 64
-  // samples with two thresholds tells them apart, and while it reads noise the
-  // loops coast on their integrators. Above F = 1 the halfband stages remove
-  // part of the noise ahead of the AGC, so noise alone reads 8 % higher and
-  // both thresholds are raised by a sixteenth.
+  // 11,000 and more for a QPSK or OQPSK signal at 3 dB. A running mean with two
+  // thresholds tells them apart, and while it reads noise the loops coast on
+  // their integrators. A BPSK symbol carries half the energy, so BPSK reads
+  // only about 9,800 at 3 dB, and its mean runs over 128 samples rather than 64
+  // with thresholds set lower. Above F = 1 the halfband stages remove part of
+  // the noise ahead of the AGC, so noise alone reads 8 % higher and every
+  // threshold is raised by a sixteenth.
   localparam PRESENCE_SHIFT = 6;
-  localparam PRESENCE_W = SAMPLE_W + PRESENCE_SHIFT + 1;
+  localparam PRESENCE_SHIFT_BPSK = 7;
+  localparam PRESENCE_W = SAMPLE_W + PRESENCE_SHIFT_BPSK + 1;
   localparam [SAMPLE_W:0] PRESENT_ON = 17'd9216;
   localparam [SAMPLE_W:0] PRESENT_OFF = 17'd8704;
-  localparam [SAMPLE_W:0] PRESENT_ON_DECIMATED = PRESENT_ON + (PRESENT_ON >> 4);
-  localparam [SAMPLE_W:0] PRESENT_OFF_DECIMATED = PRESENT_OFF + (PRESENT_OFF >> 4);
+  localparam [SAMPLE_W:0] PRESENT_ON_BPSK = 17'd8960;
+  localparam [SAMPLE_W:0] PRESENT_OFF_BPSK = 17'd8448;
 
   reg [SAMPLE_W-1:0] input_i_mag_reg;
   reg [SAMPLE_W-1:0] input_q_mag_reg;
@@ -163,10 +166,21 @@ module cvt_tim (
   // verilator lint_off UNUSEDSIGNAL
   wire [SAMPLE_W+2:0] smaller_share = {1'b0, input_smaller, 2'b00} + {3'b000, input_smaller};
   // verilator lint_on UNUSEDSIGNAL
+
+  // The register holds 128 times the mean in either mode, so the shorter mean
+  // adds each estimate twice
+  wire [PRESENCE_W-1:0] presence_decay = single_rail ? (presence_reg >> PRESENCE_SHIFT_BPSK) :
+      (presence_reg >> PRESENCE_SHIFT);
+  wire [PRESENCE_W-1:0] presence_input = single_rail ?
+      {{(PRESENCE_W - SAMPLE_W - 1) {1'b0}}, input_estimate_reg} :
+      {{(PRESENCE_W - SAMPLE_W - 2) {1'b0}}, input_estimate_reg, 1'b0};
   wire [SAMPLE_W:0] presence_level = presence_reg[PRESENCE_W-1-:SAMPLE_W+1];
+
   wire decimated = log2f != {`CVT_LOG2F_W{1'b0}};
-  wire [SAMPLE_W:0] present_on = decimated ? PRESENT_ON_DECIMATED : PRESENT_ON;
-  wire [SAMPLE_W:0] present_off = decimated ? PRESENT_OFF_DECIMATED : PRESENT_OFF;
+  wire [SAMPLE_W:0] present_on_base = single_rail ? PRESENT_ON_BPSK : PRESENT_ON;
+  wire [SAMPLE_W:0] present_off_base = single_rail ? PRESENT_OFF_BPSK : PRESENT_OFF;
+  wire [SAMPLE_W:0] present_on = present_on_base + (decimated ? (present_on_base >> 4) : {(SAMPLE_W + 1) {1'b0}});
+  wire [SAMPLE_W:0] present_off = present_off_base + (decimated ? (present_off_base >> 4) : {(SAMPLE_W + 1) {1'b0}});
 
   always @(posedge clk) begin
     if (step_reg[0]) begin
@@ -184,8 +198,7 @@ module cvt_tim (
       present_reg  <= 1'b0;
     end else begin
       if (step_reg[2]) begin
-        presence_reg <= presence_reg - (presence_reg >> PRESENCE_SHIFT) +
-            {{(PRESENCE_W - SAMPLE_W - 1) {1'b0}}, input_estimate_reg};
+        presence_reg <= presence_reg - presence_decay + presence_input;
       end
       if (step_reg[3]) begin
         if (presence_level > present_on) present_reg <= 1'b1;
@@ -535,14 +548,17 @@ module cvt_tim (
 
   // Integrator snapshots
   // The last symbols of a burst pull the detector one way as the pulses die
-  // out, and the presence measure takes about 20 symbols to see the end, so
-  // the integrator has moved by then. At the end of a signal the integrator
-  // is set back to a copy taken 32 to 64 symbols earlier.
-  localparam SNAPSHOT_W = 5;
+  // out, and the presence measure takes about 20 symbols to see the end (up
+  // to 100 for the longer BPSK mean), so the integrator has moved by then. At
+  // the end of a signal the integrator is set back to a copy taken 32 to 64
+  // symbols earlier, or 64 to 128 for BPSK.
+  localparam SNAPSHOT_W = 6;
   reg [SNAPSHOT_W-1:0] snapshot_count_reg;
   reg signed [COUNTER_W-1:0] recent_integral_reg;
   reg signed [COUNTER_W-1:0] older_integral_reg;
 
+  wire snapshot_due = (snapshot_count_reg[SNAPSHOT_W-2:0] == {(SNAPSHOT_W - 1) {1'b1}}) &&
+      (snapshot_count_reg[SNAPSHOT_W-1] || !single_rail);
   wire signal_end = step_reg[3] && present_reg && (presence_level < present_off);
 
   always @(posedge clk) begin
@@ -552,7 +568,7 @@ module cvt_tim (
       older_integral_reg  <= {COUNTER_W{1'b0}};
     end else if (loop_reg[5] && present_reg) begin
       snapshot_count_reg <= snapshot_count_reg + 1'b1;
-      if (snapshot_count_reg == {SNAPSHOT_W{1'b1}}) begin
+      if (snapshot_due) begin
         recent_integral_reg <= integral_reg;
         older_integral_reg  <= recent_integral_reg;
       end

@@ -81,6 +81,16 @@ sync = cvt_chain.FrameSync(cvt_model.QPSK)
 delivered = sync.run(stream(14, {8: range(4)}), lambda frame: True)
 check(8 in [frame_of(f) for f in delivered], "header with held metric 18 found at the nominal position")
 
+# The same header with no signal present must reach the search threshold, so it is missing and lock holds
+symbols = stream(14, {8: range(4)})
+present = np.ones(len(symbols), dtype=bool)
+present[8 * SLOT - 40:8 * SLOT + 14] = False
+sync = cvt_chain.FrameSync(cvt_model.QPSK)
+delivered = sync.run(symbols, lambda frame: True, present=present)
+indices = [frame_of(f) for f in delivered]
+check(8 not in indices and 9 in indices and sync.losses == 0,
+      f"header with held metric 18 and no signal present is missing, lock holds: delivered {indices}")
+
 # A 180 degree slip just before header 8: the frame waiting for that header is discarded, because
 # its payload could be a complemented codeword, and lock holds at the new rotation
 sync = cvt_chain.FrameSync(cvt_model.QPSK)
