@@ -167,14 +167,13 @@ module cvt_tim (
   wire [SAMPLE_W+2:0] smaller_share = {1'b0, input_smaller, 2'b00} + {3'b000, input_smaller};
   // verilator lint_on UNUSEDSIGNAL
 
-  // The register holds 128 times the mean in either mode, so the shorter mean
-  // adds each estimate twice
+  // The register holds 64 or 128 times the mean. A change of modulation reads
+  // it at the wrong scale for a while, which the restart of the loops and the
+  // wait before lock that come with the change cover.
   wire [PRESENCE_W-1:0] presence_decay = single_rail ? (presence_reg >> PRESENCE_SHIFT_BPSK) :
       (presence_reg >> PRESENCE_SHIFT);
-  wire [PRESENCE_W-1:0] presence_input = single_rail ?
-      {{(PRESENCE_W - SAMPLE_W - 1) {1'b0}}, input_estimate_reg} :
-      {{(PRESENCE_W - SAMPLE_W - 2) {1'b0}}, input_estimate_reg, 1'b0};
-  wire [SAMPLE_W:0] presence_level = presence_reg[PRESENCE_W-1-:SAMPLE_W+1];
+  wire [SAMPLE_W:0] presence_level = single_rail ? presence_reg[PRESENCE_W-1-:SAMPLE_W+1] :
+      presence_reg[PRESENCE_W-2-:SAMPLE_W+1];
 
   wire decimated = log2f != {`CVT_LOG2F_W{1'b0}};
   wire [SAMPLE_W:0] present_on_base = single_rail ? PRESENT_ON_BPSK : PRESENT_ON;
@@ -198,7 +197,7 @@ module cvt_tim (
       present_reg  <= 1'b0;
     end else begin
       if (step_reg[2]) begin
-        presence_reg <= presence_reg - presence_decay + presence_input;
+        presence_reg <= presence_reg - presence_decay + {{(PRESENCE_W - SAMPLE_W - 1) {1'b0}}, input_estimate_reg};
       end
       if (step_reg[3]) begin
         if (presence_level > present_on) present_reg <= 1'b1;

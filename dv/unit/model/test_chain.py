@@ -63,20 +63,25 @@ for step_db in (20.0, -20.0):
           f"AGC {step_db:+.0f} dB step: signal steps at {steps}")
 
 # Signal presence after the AGC and the matched filter: noise alone is seldom taken for a signal, BPSK
-# at 4 dB and QPSK at 3 dB are seldom lost, and the end of a BPSK signal at 10 dB is seen within 128
-# symbols (the short gap of the interface specification)
+# and QPSK at 3.5 dB, the lowest point of the FER runs, are lost less than 1% of the time, and the end
+# of a BPSK signal at 10 dB is seen within 128 symbols (the short gap of the interface specification)
+# Own random stream, so that the checks below see the same draws as without these
+presence_rng = np.random.default_rng(1000 + (int(sys.argv[1]) if len(sys.argv) > 1 else 7))
+
+
 def matched(mod, ebn0_db, frames, silence=0):
-    values = np.concatenate([cvt_model.frame_symbols(rng.integers(0, 2, 175, dtype=np.uint8), mod)
+    values = np.concatenate([cvt_model.frame_symbols(presence_rng.integers(0, 2, 175, dtype=np.uint8), mod)
                              for _ in range(frames)])
     wave, _ = cvt_model.shape_symbols(values, mod, 0)
     wave = np.concatenate([wave, np.zeros(silence, dtype=complex)])
-    return cvt_chain.design_matched_filter(cvt_chain.agc(cvt_chain.add_awgn(wave, ebn0_db, 0, rng) * 0.05))
+    noisy = cvt_chain.add_awgn(wave, ebn0_db, 0, presence_rng) * 0.05
+    return cvt_chain.design_matched_filter(cvt_chain.agc(noisy))
 
 
 noise_present = cvt_chain.presence(matched(cvt_model.QPSK, -60.0, 8)[2000:], cvt_model.QPSK).mean()
 check(noise_present < 0.02, f"noise alone present {100 * noise_present:.2f}% of the time")
-for mod, ebn0_db in ((cvt_model.BPSK, 4.0), (cvt_model.QPSK, 3.0)):
-    absent = 1 - cvt_chain.presence(matched(mod, ebn0_db, 8), mod)[2000:].mean()
+for mod, ebn0_db in ((cvt_model.BPSK, 3.5), (cvt_model.QPSK, 3.5)):
+    absent = 1 - cvt_chain.presence(matched(mod, ebn0_db, 40), mod)[2000:].mean()
     check(absent < 0.01, f"{({cvt_model.BPSK: 'BPSK', cvt_model.QPSK: 'QPSK'})[mod]} at "
           f"{ebn0_db} dB absent {100 * absent:.2f}% of the time")
 stream_end = 8 * 269 * 4
