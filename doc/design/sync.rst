@@ -641,48 +641,80 @@ The AGC holds the magnitude estimate ahead of the matched filter at 0.5 of
 full scale whatever the input is. Noise alone fills the whole band at the
 filter's input, and the filter keeps only its own band of it, while a signal
 passes whole. We use that to tell a signal from noise. The timing unit keeps a
-running mean over 64 input samples of the magnitude estimate
-``max(|I|, |Q|) + 0.3125 min(|I|, |Q|)`` of its input samples,
+running mean of the magnitude estimate ``max(|I|, |Q|) + 0.3125 min(|I|, |Q|)``
+of its input samples over N samples,
 
 ::
 
-  P = P - P / 64 + m              (P is 64 times the mean)
+  P = P - P / N + m               (P is N times the mean)
 
-and declares a signal present when the mean rises above 9,216 and absent when
-it falls below 8,704 (at F = 1). The study ``dv/unit/tim/presence_study.py``
-(floating point, the unit tests' model of the AGC and the filter's taps, 20,000
-symbols, seed 3) gives the mean and its spread:
+and declares a signal present when the mean rises above the upper threshold
+and absent when it falls below the lower one:
 
-============ ====== ======== ======== ======== ========
-input        Eb/N0  mean     std      min      max
-============ ====== ======== ======== ======== ========
-noise alone  --     7,456    644      5,357    10,180
-BPSK         3 dB   9,795    738      7,155    12,734
-BPSK         6 dB   10,977   720      8,394    13,743
-BPSK         10 dB  12,418   639      10,172   14,722
-QPSK         3 dB   11,012   711      8,466    13,756
-QPSK         6 dB   12,171   633      9,830    14,558
-QPSK         10 dB  13,216   509      11,300   15,207
-OQPSK        3 dB   11,031   709      8,682    13,599
-OQPSK        6 dB   12,208   628      9,887    14,621
-OQPSK        10 dB  13,290   487      11,469   15,264
-============ ====== ======== ======== ======== ========
+=========== ===== ======== ========
+modulation  N     upper    lower
+=========== ===== ======== ========
+QPSK, OQPSK 64    9,216    8,704
+BPSK        128   8,960    8,448
+=========== ===== ======== ========
 
-The thresholds sit about three standard deviations above noise alone and
-three or more below a QPSK or OQPSK signal at 3 dB. Noise alone passes the
-upper threshold 0.5 % of the time. The study models F = 1 only. At higher
-rate factors the halfband stages remove the noise above their passband ahead
-of the AGC, so noise alone reaches the matched filter with more of its power in
-band. Passing white noise through the receive halfband stages in floating
-point gave a mean of 8,070 at F = 2 and 8,057 at F = 4, 8 % above F = 1, so
-both thresholds are raised by a sixteenth (to 9,792 and 9,248) when LOG2F is
-not zero. Noise alone then passes the upper threshold 0.8 to 1 % of the time,
-and a signal reads higher too, since less noise comes with it. The top-level
-trace of ``tb_probe_silent_slots`` showed the same levels, 6,300 to 8,400 in
-silent slots and 11,600 to 13,800 with the signal at 10 dB. The mean crosses the upper
-threshold about eight symbols after a signal appears and the lower one about
-20 symbols after it stops. BPSK at 3 dB lies close to the upper threshold, and
-its loops then coast for a few percent of the time (see Known limits).
+The measure follows the power of a symbol, and a BPSK symbol carries half the
+energy of a QPSK symbol at the same Eb/N0, so BPSK at 3 dB reads about what
+QPSK reads at 0 dB. BPSK first used the QPSK rule, under which its mean at 3 dB
+sat only 1.5 standard deviations above the lower threshold. In the small
+build's FER run at 4.15 dB (``make sim BUILD=small TEST=fer MOD=BPSK EBN0=4.15
+FRAMES=1000``) the mean then dipped below that threshold about once every two
+frames, for 1.1 % of the symbols in lock. The loops coasted through every dip,
+and a data header in a dip had to reach the search threshold, which a BPSK
+header at that Eb/N0 misses about a third of the time. Eight of the run's 21
+frame errors were such headers. Twice the samples halve the variance of the
+mean, and the lower thresholds split the gap between noise and signal more
+evenly. With that the same run saw no dip in lock, and its frame errors fell
+to 12.
+
+The study ``dv/unit/tim/presence_study.py`` (floating point, the unit tests'
+model of the AGC and the filter's taps, 20,000 symbols, seed 3) gives the mean
+over each modulation's N and its spread, the share of the time that the rule
+reads the wrong way (a signal for noise alone, noise for a signal), and the
+symbols that it took to see the end of a signal in 20 trials:
+
+============ ====== ======= ======== ====== ======= ======= ======== ==========
+input        Eb/N0  samples mean     std    min     max     wrong %  end
+============ ====== ======= ======== ====== ======= ======= ======== ==========
+noise alone  --     64      7,456    645    5,357   10,180  0.83     --
+noise alone  --     128     7,456    458    5,880   9,321   0.33     --
+QPSK         3 dB   64      11,013   712    8,466   13,756  0.15     3 to 29
+QPSK         3.5 dB 64      11,218   701    8,707   13,912  0.00     7 to 31
+QPSK         4 dB   64      11,421   690    8,950   14,058  0.00     9 to 31
+QPSK         6 dB   64      12,172   634    9,830   14,558  0.00     12 to 45
+QPSK         10 dB  64      13,216   509    11,300  15,207  0.00     13 to 45
+OQPSK        3 dB   64      11,031   709    8,682   13,599  0.02     5 to 29
+OQPSK        3.5 dB 64      11,238   699    8,848   13,794  0.00     7 to 30
+OQPSK        4 dB   64      11,443   688    9,031   13,981  0.00     9 to 31
+OQPSK        6 dB   64      12,208   629    9,887   14,621  0.00     12 to 37
+OQPSK        10 dB  64      13,290   488    11,469  15,264  0.00     14 to 45
+BPSK         3 dB   128     9,795    533    7,706   11,936  1.52     0 to 61
+BPSK         3.5 dB 128     9,981    533    7,882   12,119  0.75     8 to 61
+BPSK         4 dB   128     10,174   532    8,072   12,301  0.28     10 to 62
+BPSK         6 dB   128     10,977   518    8,965   13,020  0.00     21 to 64
+BPSK         10 dB  128     12,419   456    10,723  14,103  0.00     32 to 75
+============ ====== ======= ======== ====== ======= ======= ======== ==========
+
+The study models F = 1 only. At higher rate factors the halfband stages remove
+the noise above their passband ahead of the AGC, so noise alone reaches the
+matched filter with more of its power in band. Passing white noise through the
+receive halfband stages in floating point gave a mean of 8,070 at F = 2 and
+8,057 at F = 4, 8 % above F = 1, so every threshold is raised by a sixteenth
+when LOG2F is not zero (QPSK and OQPSK to 9,792 and 9,248, BPSK to 9,520 and
+8,976). Noise alone then passes the QPSK upper threshold 0.8 to 1 % of the
+time, and a signal reads higher too, since less noise comes with it. The
+top-level trace of ``tb_probe_silent_slots`` showed the same levels, 6,300 to
+8,400 in silent slots and 11,600 to 13,800 with a QPSK signal at 10 dB. The mean
+crosses the upper threshold about eight symbols after a QPSK signal appears and
+the lower one about 20 symbols after it stops (up to 45 in the study). The
+longer BPSK mean takes up to 75 symbols in the study and about 100 at 40 dB,
+and the short gap of the interface specification ("Receive") allows 128
+symbols for every modulation.
 
 While no signal is present the timing error is taken as zero, so the counter
 runs at the rate that the integrator holds, and the slip detector's mean and
@@ -691,12 +723,15 @@ as their pulses die out, and in ``tb_probe_silent_slots`` (large build, port 2)
 this moved the integrator by 0.9e-4 of a cycle per sample in the 20 symbols
 that the measure takes to see the end, which then put the first frame after
 the silence 0.46 samples off. The unit therefore copies the integrator every
-32 symbols while a signal is present, keeps the last two copies, and at the
-end of the signal sets the integrator back to the older one, taken 32 to 64
-symbols earlier. The same signal holds the phase loop (``coast``) and the
-coarse loop's blocks (``hold``). Without the hold the loops drifted on noise
-through silent slots, and in ``tb_probe_silent_slots`` the first frame after
-two silent slots carried an arrival time up to 1.07 samples off.
+32 symbols (64 for BPSK) while a signal is present, keeps the last two copies,
+and at the end of the signal sets the integrator back to the older one, taken
+32 to 64 symbols earlier (64 to 128 for BPSK). The same signal holds the phase
+loop (``coast``) and the coarse loop's blocks (``hold``). Without the hold the
+loops drifted on noise through silent slots, and in ``tb_probe_silent_slots``
+the first frame after two silent slots carried an arrival time up to 1.07
+samples off. The chain model (``dv/model/cvt_chain.py``) measures presence in
+the same way on the matched filter's output, and while it reads noise its loops
+coast and its headers in lock need the search threshold.
 
 Settling
 ~~~~~~~~
@@ -1127,12 +1162,26 @@ Known limits
   a symbol. The slip detector takes it in one step when the slip is abrupt, but
   a phase loop that pulls in slowly after a carrier transient can drag the
   timing through a slide of its own.
-* A BPSK signal at 3 dB lies close to the upper presence threshold, and its
-  loops coast for a few percent of the time. Noise alone passes the upper
-  threshold now and then (0.5 % of the time at F = 1, up to 1 % above), and
-  the loops then follow it for a few symbols. The thresholds above F = 1 rest
-  on the floating-point check of the halfband stages alone, not on a study
-  with a signal.
+* In the study BPSK still reads noise for 1.5 % of the time at 3 dB and 0.75 %
+  at 3.5 dB, and QPSK for 0.15 % at 3 dB. The loops coast through such a dip,
+  and a header that falls in it must reach the search threshold. Noise alone
+  passes the upper threshold now and then (0.3 % of the time for BPSK and
+  0.8 % for QPSK at F = 1, up to 1 % above), and the loops then follow it for
+  a few symbols. The thresholds above F = 1 rest on the
+  floating-point check of the halfband stages alone, not on a study with a
+  signal.
+* The longer BPSK mean sees the end of a signal up to about 100 symbols late,
+  against about 20 for QPSK. In a shorter gap inside a BPSK stream a header
+  position can therefore be judged at the lock threshold on noise and open a
+  frame, which then fails its syndrome check (see the short gap in the
+  interface specification, "Receive").
+* The remaining BPSK loss at 4.15 dB is frame synchronization's. In the FER
+  run above, 6 of the 12 frame errors were data headers with three or more
+  symbol errors, which miss the lock threshold, and 5 were data headers taken
+  as idle headers one symbol early. An idle header correlates with a data
+  header one symbol off at 4 of 12 symbols, so two or three symbol errors in
+  the right places lift it to the lock threshold. One frame failed in the
+  decoder.
 * The settling level holds a timing offset of 0.1 of a symbol at 6 dB. Below
   about 4 dB the detector's slope falls and its noise grows, so the wait for
   lock grows too.
