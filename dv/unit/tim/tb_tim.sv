@@ -113,6 +113,22 @@ module tb_tim;
   // one and a half where a half-symbol swap leaves a symbol out
   integer swaps = 0;
 
+  // Input samples that read noise after the signal was first found
+  reg found = 1'b0;
+  integer counted = 0;
+  integer absent = 0;
+  integer absent_limit;
+
+  always @(posedge clk) begin
+    if (s_valid && enable) begin
+      if (present) found <= 1'b1;
+      if (found) begin
+        counted = counted + 1;
+        if (!present) absent = absent + 1;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (m_valid) begin
       symbols = symbols + 1;
@@ -157,6 +173,16 @@ module tb_tim;
     end
     stim_drain(200);
 
+    // With +absent_limit=N at most N per mille of the samples after the first
+    // find may read noise
+    if ($value$plusargs("absent_limit=%d", absent_limit)) begin
+      checks = checks + 1;
+      if (counted == 0 || absent * 1000 > absent_limit * counted) begin
+        errors = errors + 1;
+        $error("signal read as noise at %0d of %0d samples, allowed %0d per mille", absent, counted, absent_limit);
+      end
+    end
+
     // One symbol for every four samples, within a few symbols and less one for each swap
     expected = sent / 4;
     checks   = checks + 1;
@@ -164,7 +190,8 @@ module tb_tim;
       errors = errors + 1;
       $error("%0d symbols for %0d samples", symbols, sent);
     end
-    stim_report($sformatf(", %0d symbols, %0d half-symbol swaps", symbols, swaps));
+    stim_report($sformatf(", %0d symbols, %0d half-symbol swaps, noise read at %0d of %0d samples", symbols, swaps,
+                          absent, counted));
   end
 
 endmodule

@@ -59,6 +59,15 @@ run-tim_acquire:
 	$(call sim,tim_acquire_oqpsk,dv/unit/tim/tim.f,tb_tim,+mod=2)
 	$(TIM_CHECK) $(OUT)/tim_acquire_oqpsk --skip 1128 --errors 68 --bias 1 --rms 3
 
+# Signal presence through the carrier loops at 3.5 dB, the lowest point of the FER runs: once found,
+# a BPSK or QPSK signal reads as noise at no more than 1 % of the samples
+TESTS += tim_presence
+run-tim_presence:
+	$(TIM_STIM) --out $(OUT)/tim_presence_bpsk --mod bpsk --symbols 8000 --ebn0 3.5 --foff 0.005 --seed $(SEED)
+	$(call sim,tim_presence_bpsk,dv/unit/tim/tim.f,tb_tim,+mod=0 +absent_limit=10)
+	$(TIM_STIM) --out $(OUT)/tim_presence_qpsk --mod qpsk --symbols 8000 --ebn0 3.5 --foff 0.005 --seed $$(($(SEED) + 1))
+	$(call sim,tim_presence_qpsk,dv/unit/tim/tim.f,tb_tim,+mod=1 +absent_limit=10)
+
 # Receive disable in mid-traffic after 2,000 symbols; the chain locks again from its reset state
 TESTS += tim_reset
 run-tim_reset:
