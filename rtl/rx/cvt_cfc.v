@@ -39,7 +39,8 @@ module cvt_cfc #(
 
     output reg  acquire_start,
     output reg  acquired,
-    output wire acquiring
+    output wire acquiring,
+    output wire acquire_last
 );
 
   localparam SAMPLE_W = `CVT_SAMPLE_W;
@@ -51,6 +52,10 @@ module cvt_cfc #(
   // 1/(M+1) in units of 2^-14
   localparam integer RECIPROCAL_VALUE = (16384 + (LAGS + 1) / 2) / (LAGS + 1);
   localparam [11:0] RECIPROCAL = RECIPROCAL_VALUE[11:0];
+  localparam integer TWO_THIRDS_VALUE = (32768 + 3 * (LAGS + 1) / 2) / (3 * (LAGS + 1));
+  localparam [11:0] TWO_THIRDS = TWO_THIRDS_VALUE[11:0];
+  localparam integer HALF_VALUE = (16384 + (LAGS + 1)) / (2 * (LAGS + 1));
+  localparam [11:0] HALF = HALF_VALUE[11:0];
   localparam signed [PHASE_W:0] FREQUENCY_LIMIT = 33'sh0_1000_0000;
 
   wire local_rst = rst || !enable;
@@ -63,15 +68,34 @@ module cvt_cfc #(
   wire [10:0] gain_mantissa = gain[`CVT_GAIN_MANT];
   wire [4:0] gain_shift = gain[`CVT_GAIN_SHIFT];
 
-  // Acquisition applies the CFC gain to the first blocks after reset or a
-  // restart, and then the word is held. Every block update is a frequency step
-  // for the phase loop, and at low SNR the phase loop's integrator follows the
-  // residual far more quietly than block estimates can.
-  localparam ACQUIRE_BLOCKS = 4;
+  // Acquisition applies the first blocks after reset or a restart, and then
+  // the word is held. Every block update is a frequency step for the phase
+  // loop, and at low SNR the phase loop's integrator follows the residual far
+  // more quietly than block estimates can.
+  localparam ACQUIRE_BLOCKS = 3;
   localparam BLOCKS_W = 3;
   localparam [BLOCKS_W-1:0] HOLD_BLOCK = ACQUIRE_BLOCKS;
+  localparam [BLOCKS_W-1:0] LAST_ACQUIRE_BLOCK = ACQUIRE_BLOCKS - 1;
   reg [BLOCKS_W-1:0] blocks_reg;
   wire holding = blocks_reg == HOLD_BLOCK;
+
+  // Block grid
+  // While no block of an acquisition has been applied, the end of the hold
+  // starts a new block, so that the first block holds signal from its first
+  // sample. A block that a new signal fills only in part gave estimates up to
+  // 2 % of the symbol rate off at 4 dB.
+  reg hold_reg;
+  wire align = hold_reg && !hold && (blocks_reg == {BLOCKS_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (local_rst) begin
+      hold_reg <= 1'b1;
+    end else begin
+      hold_reg <= hold;
+    end
+  end
+
+  wire grid_rst = block_rst || align;
 
   // NCO
   reg [PHASE_W-1:0] phase_reg;
@@ -131,7 +155,7 @@ module cvt_cfc #(
       .LAGS(LAGS)
   ) u_corr (
       .clk        (clk),
-      .rst        (block_rst),
+      .rst        (grid_rst),
       .s_valid    (z_valid),
       .s_i        (z_i),
       .s_q        (z_q),
@@ -146,7 +170,7 @@ module cvt_cfc #(
 
   cvt_cfc_atan u_atan (
       .clk  (clk),
-      .rst  (block_rst),
+      .rst  (grid_rst),
       .start(block_valid),
       .x    (block_i),
       .y    (block_q),
@@ -174,7 +198,7 @@ module cvt_cfc #(
   wire [ACC_W-1:0] line_threshold = fourth ? LINE_FOURTH : LINE_SECOND;
 
   always @(posedge clk) begin
-    if (block_rst) begin
+    if (grid_rst) begin
       gate_reg <= {GATE_STEPS{1'b0}};
     end else begin
       gate_reg <= {gate_reg[GATE_STEPS-2:0], block_valid};
@@ -201,7 +225,7 @@ module cvt_cfc #(
 
   // The angle takes at least 16 cycles, so the sum is ready before it
   always @(posedge clk) begin
-    if (block_rst) begin
+    if (grid_rst) begin
       line_reg <= 1'b0;
     end else if (angle_valid) begin
       line_reg <= line_sum_reg >= {2'd0, line_threshold};
@@ -218,7 +242,7 @@ module cvt_cfc #(
   reg signed [PHASE_W:0] step_reg;
 
   always @(posedge clk) begin
-    if (block_rst) begin
+    if (grid_rst) begin
       update_reg <= {UPDATE_STEPS{1'b0}};
     end else begin
       update_reg <= {update_reg[UPDATE_STEPS-2:0], angle_valid};
@@ -232,11 +256,27 @@ module cvt_cfc #(
   wire signed [ANGLE_W-1:0] angle_signed = angle;
   wire signed [ANGLE_W-1:0] angle_limit = fourth ? LIMIT_FOURTH[ANGLE_W-1:0] : LIMIT_SECOND[ANGLE_W-1:0];
 
+  // Acquisition gear: the k-th block is applied with 2 / (k + 1) times the
+  // gain, so that the default gain of 0.5 leaves the running mean of the
+  // blocks. The factor goes into R, and the first block's doubling into a
+  // left shift, because the default gain has no right shift to take it from.
+  reg [11:0] reciprocal;
+
+  always @(*) begin
+    case (blocks_reg)
+      3'd2: reciprocal = TWO_THIRDS;
+      3'd3: reciprocal = HALF;
+      default: reciprocal = RECIPROCAL;
+    endcase
+  end
+
+  wire first_block = blocks_reg == {BLOCKS_W{1'b0}};
+
   // Operands from registers: the angle times R first, then the scaled
   // product times the gain. The multiplier sees them at update steps 0 and 3,
   // and the products of other cycles are not used.
   always @(posedge clk) begin
-    mul_a_reg <= update_reg[2] ? {1'b0, gain_mantissa} : RECIPROCAL;
+    mul_a_reg <= update_reg[2] ? {1'b0, gain_mantissa} : reciprocal;
     if (angle_valid) begin
       mul_b_reg <= angle_signed;
     end else if (update_reg[2]) begin
@@ -259,7 +299,7 @@ module cvt_cfc #(
 
   always @(posedge clk) begin
     if (update_reg[5]) begin
-      step_reg <= product_wide >>> gain_shift;
+      step_reg <= (product_wide <<< first_block) >>> gain_shift;
     end
   end
 
@@ -273,7 +313,7 @@ module cvt_cfc #(
   wire outside = over_reg || under_reg;
   wire same_sign = (run_reg != {RUN_W{1'b0}}) && (under_reg == run_negative_reg);
   wire reacquire = same_sign && (run_reg == RUN_LAST);
-  wire apply = update_reg[6] && line_reg && !hold && !block_rst;
+  wire apply = update_reg[6] && line_reg && !hold && !grid_rst;
 
   always @(posedge clk) begin
     if (angle_valid) begin
@@ -312,8 +352,6 @@ module cvt_cfc #(
 
   // The last block applied in acquisition starts the phase loop's gear, and
   // the phase loop's integrator is held at zero until then.
-  localparam [BLOCKS_W-1:0] LAST_ACQUIRE_BLOCK = ACQUIRE_BLOCKS - 1;
-
   always @(posedge clk) begin
     if (block_rst) begin
       acquired <= 1'b0;
@@ -333,6 +371,7 @@ module cvt_cfc #(
   end
 
   assign acquiring = !holding;
+  assign acquire_last = blocks_reg == LAST_ACQUIRE_BLOCK;
 
   // Transfer from the phase loop's integrator. The word takes it at a sample,
   // from which the NCO runs on the new word one sample later, and the flag

@@ -37,7 +37,10 @@ module tb_cfc;
 
       .acquire_start(acquire_start),
       .acquired     (acquired),
-      .acquiring    (acquiring)
+      .acquiring    (acquiring),
+      // verilator lint_off PINCONNECTEMPTY
+      .acquire_last ()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   `include "tb_tag_order.svh"

@@ -49,7 +49,10 @@ module tb_ffc_transfer;
       .acquire_start(),
       // verilator lint_on PINCONNECTEMPTY
       .acquired     (acquired),
-      .acquiring    (acquiring)
+      .acquiring    (acquiring),
+      // verilator lint_off PINCONNECTEMPTY
+      .acquire_last ()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   cvt_ffc u_ffc (
