@@ -29,6 +29,7 @@ module tb_tim;
   wire acquire_start;
   wire acquired;
   wire acquiring;
+  wire acquire_last;
   wire present;
   wire settled;
   wire cfc_transfer;
@@ -57,7 +58,8 @@ module tb_tim;
 
       .acquire_start(acquire_start),
       .acquired     (acquired),
-      .acquiring    (acquiring)
+      .acquiring    (acquiring),
+      .acquire_last (acquire_last)
   );
 
   cvt_ffc u_ffc (
@@ -88,6 +90,7 @@ module tb_tim;
       .enable   (enable),
       .restart  (acquire_start && !bypass),
       .acquiring(acquiring),
+      .acquire_last(acquire_last),
       .cfg      (cfg),
       .s_valid  (bypass ? s_valid : ffc_valid),
       .s_i      (bypass ? s_i : ffc_i),
