@@ -2,10 +2,10 @@
 
 // Settling wait and restart of an unlocked port. Lock is declared only once
 // the loops have reported settled since the last reset, restart of the loops,
-// loss of lock or first acquisition block of the coarse loop. A port that has
-// not locked three slots after a fixed wait of 512 symbols (320 after the
-// first acquisition block) asks for a restart of its loops, as a loss of lock
-// would, also when its loops never settled.
+// loss of lock or first acquisition block of the coarse loop, and a fixed wait
+// of 512 symbols (320 after the first acquisition block) has ended. A port
+// that has not locked three slots after that asks for a restart of its loops,
+// as a loss of lock would, also when its loops never settled.
 
 module cvt_fsync_settle (
     input wire clk,
@@ -26,7 +26,7 @@ module cvt_fsync_settle (
 
   localparam SETTLE_W = 9;
   localparam [SETTLE_W-1:0] SETTLE_LAST = {SETTLE_W{1'b1}};
-  localparam [SETTLE_W-1:0] SETTLE_ACQUIRE = 9'd192;
+  localparam [SETTLE_W-1:0] SETTLE_ACQUIRE = 9'd320;
   localparam UNLOCKED_W = 10;
   localparam [UNLOCKED_W-1:0] UNLOCKED_QPSK = 10'd422;
   localparam [UNLOCKED_W-1:0] UNLOCKED_BPSK = 10'd806;
@@ -93,7 +93,7 @@ module cvt_fsync_settle (
     end
   end
 
-  assign settled         = settled_reg;
+  assign settled         = settled_reg && waited_reg;
   assign restart_request = restart_request_reg;
 
 endmodule
