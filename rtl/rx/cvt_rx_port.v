@@ -60,6 +60,22 @@ module cvt_rx_port (
     end
   end
 
+  // Mode taken out of lock
+  // A new MOD or LOG2F taken at once restarts the loops and the wait, as an
+  // enable does. The restart follows the take by a cycle, so that every unit
+  // restarts under the new mode.
+  wire mode_change = (cfg[`CVT_CFG_MOD] != active_cfg_reg[`CVT_CFG_MOD]) ||
+      (cfg[`CVT_CFG_LOG2F] != active_cfg_reg[`CVT_CFG_LOG2F]);
+  reg mode_restart_reg;
+
+  always @(posedge clk) begin
+    if (rst || !enable) begin
+      mode_restart_reg <= 1'b0;
+    end else begin
+      mode_restart_reg <= take_cfg && (lock_state != `CVT_LOCK_LOCKED) && mode_change;
+    end
+  end
+
   // Front end
   wire                     fe_valid;
   wire [`CVT_SAMPLE_W-1:0] fe_i;
@@ -73,7 +89,7 @@ module cvt_rx_port (
   wire                     lock_lost;
   wire                     frame_discard;
   wire                     unlocked_restart;
-  wire                     restart = signal_step || lock_lost || unlocked_restart;
+  wire                     restart = signal_step || lock_lost || unlocked_restart || mode_restart_reg;
 
   cvt_rxfe u_rxfe (
       .clk        (clk),
@@ -99,6 +115,7 @@ module cvt_rx_port (
   wire                     acquire_start;
   wire                     acquired;
   wire                     acquiring;
+  wire                     acquire_last;
   wire                     cfc_transfer;
   wire                     transfer_request;
   wire [ `CVT_PHASE_W-1:0] transfer_amount;
@@ -134,7 +151,8 @@ module cvt_rx_port (
 
       .acquire_start(acquire_start),
       .acquired     (acquired),
-      .acquiring    (acquiring)
+      .acquiring    (acquiring),
+      .acquire_last (acquire_last)
   );
 
   // Fine frequency and phase
@@ -180,6 +198,7 @@ module cvt_rx_port (
       .enable   (enable),
       .restart  (timing_restart),
       .acquiring(acquiring),
+      .acquire_last(acquire_last),
       .cfg      (active_cfg_reg),
       .s_valid  (ffc_valid),
       .s_i      (ffc_i),
