@@ -303,9 +303,10 @@ RETURN_BLOCKS = 6
 class CoarseFrequency:
     """Block Luise estimator with symbol-spaced lags driving the NCO of a frequency-locked loop.
 
-    Only blocks whose sum holds a carrier line (line test) are applied. A number g applies g of each
-    block estimate for the first four applied blocks and g / 4 afterwards, with the estimate limited to
-    +-limit of the symbol rate. A list gives the gain of each applied block instead, its last entry
+    Only blocks whose sum holds a carrier line (line test) are applied. A number g applies 2 g / (k + 1)
+    of the k-th block estimate of the four acquisition blocks, their running mean for the default
+    g = 0.5, and g / 4 afterwards, with the estimate limited to +-limit of the symbol rate. The hardware
+    also starts a new block when a signal appears during acquisition, which the model leaves out. A list gives the gain of each applied block instead, its last entry
     holding from then on. Six limited estimates of one sign in a row return the loop to acquisition.
     acquire_starts lists the samples at which the first block of an acquisition took effect, acquired
     those at which the fourth did, and acquiring_spans the spans in between (acquiring high).
@@ -320,7 +321,7 @@ class CoarseFrequency:
         self.freeze = freeze
         self.lags = lags
         if np.ndim(gain) == 0:
-            gain = [gain] * ACQUISITION_BLOCKS + [gain / 4]
+            gain = [2 * gain / (k + 1) for k in range(ACQUISITION_BLOCKS)] + [gain / 4]
         self.gain = list(gain)
         self.limit = limit / SAMPLES_PER_SYMBOL
         self.block = block
