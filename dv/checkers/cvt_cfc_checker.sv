@@ -15,6 +15,7 @@ module cvt_cfc_checker (
     input logic        apply,
     input logic        acquire_start,
     input logic        acquired,
+    input logic        acquire_last,
     input logic [ 2:0] blocks_reg,
     input logic [ 2:0] hold_block,
     input logic        take_transfer,
@@ -81,9 +82,12 @@ module cvt_cfc_checker (
   else $error("cvt_cfc: gear restart without a first acquisition block");
 
   assert property (@(posedge clk) disable iff (!active) acquired |-> $past(
-      apply && (blocks_reg == 3'd3)
+      apply && (blocks_reg == hold_block - 3'd1)
   ))
   else $error("cvt_cfc: gear restart without a last acquisition block");
+
+  assert property (@(posedge clk) disable iff (!active) acquire_last == (blocks_reg == hold_block - 3'd1))
+  else $error("cvt_cfc: last acquisition block flag without the last block");
 
   assert property (@(posedge clk) disable iff (!active) (blocks_reg <= hold_block))
   else $error("cvt_cfc: block count past the held state");
@@ -113,6 +117,7 @@ bind cvt_cfc cvt_cfc_checker u_cvt_cfc_checker (
     .apply        (apply),
     .acquire_start(acquire_start),
     .acquired     (acquired),
+    .acquire_last (acquire_last),
     .blocks_reg   (blocks_reg),
     .hold_block   (HOLD_BLOCK),
     .take_transfer(take_transfer),
