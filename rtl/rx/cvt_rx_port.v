@@ -89,7 +89,9 @@ module cvt_rx_port (
   wire                     lock_lost;
   wire                     frame_discard;
   wire                     unlocked_restart;
-  wire                     restart = signal_step || lock_lost || unlocked_restart || mode_restart_reg;
+  wire                     new_signal_restart;
+  wire                     restart = signal_step || lock_lost || unlocked_restart || mode_restart_reg ||
+      new_signal_restart;
 
   cvt_rxfe u_rxfe (
       .clk        (clk),
@@ -214,6 +216,39 @@ module cvt_rx_port (
       .present  (signal_present),
       .settled  (timing_settled)
   );
+
+  // New signal out of lock
+  // A signal that appears after at least 16 symbols without one, while the
+  // port is out of lock and its coarse loop holds a word, restarts the loops.
+  // The word belongs to the signal that went, and a new one at the same power
+  // gives no signal step. Presence is counted in the timing unit's symbols.
+  localparam ABSENT_W = 4;
+  reg [ABSENT_W-1:0] absent_count_reg;
+  reg absent_long_reg;
+  reg present_reg;
+  reg new_signal_reg;
+
+  always @(posedge clk) begin
+    if (rst || !enable) begin
+      absent_count_reg <= {ABSENT_W{1'b0}};
+      absent_long_reg  <= 1'b0;
+      present_reg      <= 1'b0;
+      new_signal_reg   <= 1'b0;
+    end else begin
+      present_reg    <= signal_present;
+      new_signal_reg <= signal_present && !present_reg && absent_long_reg && !acquiring &&
+          (lock_state != `CVT_LOCK_LOCKED);
+      if (signal_present) begin
+        absent_count_reg <= {ABSENT_W{1'b0}};
+        if (!present_reg) absent_long_reg <= 1'b0;
+      end else if (tim_valid && !absent_long_reg) begin
+        absent_count_reg <= absent_count_reg + 1'b1;
+        if (absent_count_reg == {ABSENT_W{1'b1}}) absent_long_reg <= 1'b1;
+      end
+    end
+  end
+
+  assign new_signal_restart = new_signal_reg;
 
   // Frame synchronization
   wire                        sym_valid;
