@@ -110,18 +110,28 @@ W follows a frequency-locked loop
 
 ::
 
-  W <- W + g_cfc nu_hat           (at the end of each block)
+  W <- W + g_k nu_hat             (at the end of the k-th block, k = 0, 1, 2)
+  g_k = 2 g_cfc / (k + 1)
   theta(n+1) = theta(n) + W        (at every input sample)
 
-W saturates at +-2^28 (1/16 cycle per sample). The CFC gain ``g_cfc`` is the
-fraction of each block's estimate that is applied during acquisition, the first
-four applied blocks after reset, a restart or a return to acquisition. With
-g = 1 a single block removes the whole measured offset, and with g < 1 the loop
-averages over about ``(2 - g) / g`` blocks. In hardware ``W`` grows by
-``((m (A*1489 >>> 11)) <<< (P==2)) >>> s``, where 1489/2^14 stands for
-1/(M+1) = 1/11 (0.03 % low).
+W saturates at +-2^28 (1/16 cycle per sample). Acquisition takes the first
+three applied blocks after reset, a restart or a return to acquisition. With
+the default CFC gain ``g_cfc`` = 0.5 the blocks are applied with 1, 1/2 and
+1/3, so W ends at the mean of the three estimates and keeps nothing of the
+word it started from. A larger or smaller code scales the whole gear. In
+hardware ``W`` grows by ``((m (A*R_k >>> 11)) <<< (P==2) <<< (k==0)) >>> s``,
+where R_k is 1489, 1489 and 993 in units of 2^-14 for 1/(M+1) = 1/11
+(0.03 % low) and two thirds of it, and the first block's factor of two is a
+left shift because the default code has no right shift to give up.
 
-After the fourth block the word is held. From then on it moves only by
+While no block of an acquisition has been applied, the end of the ``hold``
+(a signal appearing at the matched filter, see Signal presence) starts a new
+block. The first block then holds signal from its first sample. A first block
+that the signal fills only in part is far noisier. In a trace of
+``tb_fer_short`` at 4.15 dB one such block read 2.1 % of the symbol rate with
+no offset on the channel.
+
+After the third block the word is held. From then on it moves only by
 transfers from the phase loop (see Hand-over from the phase loop), and the
 block estimates only watch for an offset that runs away (see Leaving and
 restarting acquisition). Every block update is a frequency step for the phase
@@ -163,7 +173,7 @@ Carrier line test
 ~~~~~~~~~~~~~~~~~
 
 A block is applied only if its correlation holds a carrier line. Noise alone
-gives a block sum R of random angle, and at full gain four such blocks can
+gives a block sum R of random angle, and at full gain a few such blocks can
 leave W anywhere within +-2 % of the symbol rate, far outside what the phase
 loop can pull in. The AGC holds the input power constant, so the size of R
 tells a signal from noise without a power sum. We test
@@ -209,7 +219,7 @@ estimates see only what the phase loop has not yet handed over, which stays
 below 0.05 % of the symbol rate while the phase loop tracks, so a run of
 limited estimates means that the offset has moved away faster than the phase
 loop follows, without a loss of lock (which would restart acquisition
-anyway). It takes eight blocks to notice and four to acquire. The count of
+anyway). It takes eight blocks to notice and three to acquire. The count of
 eight keeps the rule quiet on a steady signal. With the open-loop spread of
 the ``cfc_offset`` test (OQPSK, 0.25 %) an estimate is limited with a
 probability of about 0.16 per sign at 6 dB, and eight in a row come about
@@ -233,6 +243,15 @@ cvt_cfc    W and the block count are cleared, the block in progress and any
 W is cleared because a restart means a new signal, whose offset need not be
 near the old one, and acquisition from zero covers +-2.27 % as after reset.
 
+Out of lock, ``cvt_rx_port`` also restarts the loops on three more events: a
+restart request of the frame synchronizer (three slots without lock after its
+wait), a new MOD or LOG2F taken at once, and a signal that appears after at
+least 16 symbols without one while the coarse word is held. The last covers a
+new signal at the same power as one that went before the port locked, which
+gives no signal step. In ``tb_rec_unlocked_far`` the held word of a signal at
++2 % otherwise met a new one at -1 %, and the port locked on it with a
+residual of 3 % and lost the lock again four failed frames later.
+
 The ``hold`` input of ``cvt_cfc`` keeps a block from being applied, as a block
 that fails the line test is kept. ``cvt_rx_port`` drives it while the timing
 unit finds no signal at the matched filter (see Signal presence below). The
@@ -240,9 +259,11 @@ line test alone already rejects nearly every block of noise, so the hold only
 matters for the rare block that passes it in a silent slot.
 
 Two outputs of ``cvt_cfc`` tell the phase loop about acquisition.
-``acquiring`` is high while the coarse loop acquires (fewer than four blocks
+``acquiring`` is high while the coarse loop acquires (fewer than three blocks
 applied since reset, a restart or a return to acquisition), and
-``acquired`` pulses for one cycle when the fourth block has been applied.
+``acquired`` pulses for one cycle when the third block has been applied.
+``acquire_last`` is high during the last of them, while the third block is
+collected, and lets the timing loop's settling measure start (see Settling).
 ``cvt_rx_port`` routes ``acquiring`` to the ``hold`` input of ``cvt_ffc``,
 which holds the phase loop's integrator at zero, and ``acquired`` to the
 ``restart`` input of ``cvt_ffc``, whose acquisition gear (4,096 input
@@ -429,17 +450,33 @@ offset         channel gain      good frame within eight frames
 The rows with a gain of 1 were run before the timing loop's gear was tied to
 ``acquire_start``, and the others after.
 
-The settling rule (see Settling) moves the lock behind the end of the coarse
-loop's acquisition. With it, ``make sim BUILD=large TEST=acq FOFF=0.01
-SEEDS=200 JOBS=1`` decodes the first good frame within eight frames in 198 of
-200 trials (99.0 %), at frame 5 in 140 trials, 6 in 51, 7 in 7 and 11 and 12
-in one each. At ``FOFF=-0.01`` it does so in 198 of 200 (99.0 %), at frame 5
-in 152, 6 in 38, 7 in 7 and 8 in 1, and two trials find no good frame in 12.
-With the fixed wait the same run on an earlier revision had its first good
-frame at frame 3 or 4 in 128 of 200 trials, and the last measurement with the
-fixed wait gave 194 of 200 at both offsets. The lock comes about two frames
-later, which short tests that send few frames feel (see the verification
-plan's known issues).
+The settling rule (see Settling) moved the lock behind the end of the coarse
+loop's acquisition. With four blocks at half gain and the 64 settled symbols
+counted after them, ``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200
+JOBS=1`` decoded the first good frame within eight frames in 198 of 200
+trials (99.0 %), at frame 5 in 140 trials, 6 in 51, 7 in 7 and 11 and 12 in
+one each, and at ``FOFF=-0.01`` in 198 of 200, at frame 5 in 152. With the
+fixed wait alone an earlier revision had its first good frame at frame 3 or 4
+in 128 of 200 trials.
+
+Today's acquisition (three blocks as a running mean, the first block started
+at the signal's appearance, the settling count overlapping the last block)
+gives with ``make sim BUILD=large TEST=acq FOFF=<offset> SEEDS=40 JOBS=2``:
+
+============== ============================ ==================================
+offset         good frame within eight      first good frame
+============== ============================ ==================================
++1 %           40 of 40 (100 %)             frame 4 in 19, 5 in 15, 6 in 5,
+                                            7 in 1
+-1 %           40 of 40 (100 %)             frame 4 in 23, 5 in 15, 6 in 2
+============== ============================ ==================================
+
+In traces of 16 trials at +1 % and 6 dB (small build) the held word missed
+the offset by 0.20 % of the symbol rate RMS with three blocks, 0.17 % with
+four blocks as a running mean and 0.15 % with four blocks at half gain and a
+first block that the signal filled only in part. Over 16 trials these
+differences lie within the spread of the measure. Four blocks would put the
+lock about a frame later.
 
 Latency
 ~~~~~~~
@@ -630,9 +667,10 @@ the old signal then held the first stamp of the new one 0.46 samples off. The
 proportional path still follows the timing during the hold, and a clock error
 of 200 ppm leaves it only 0.03 to 0.06 samples off without the integrator.
 An earlier revision held the integrator for a fixed 2,048 input samples from
-the coarse loop's first block. The coarse loop ends its acquisition 1,536
-samples after that block, so the fixed hold kept the integrator at zero for
-another block and delayed the settling described below by as much.
+the coarse loop's first block. The coarse loop, then of four blocks, ended its
+acquisition 1,536 samples after that block, so the fixed hold kept the
+integrator at zero for another block and delayed the settling described below
+by as much.
 
 Signal presence
 ~~~~~~~~~~~~~~~
@@ -710,11 +748,14 @@ pull-in. The unit keeps a running mean of the detector's error at every strobe,
   E = E - E / 32 + e               (E is 32 times the mean)
 
 and counts the symbols in a row at which ``|E| / 32`` lies below a settling
-level. ``settled`` is set at the 64th such symbol and cleared by any symbol
-above the level, by ``acquiring``, by the absence of a signal and by a
-restart. Near lock the mean error is ``Kd`` times the timing offset in symbols,
-so the level follows from the bound on the arrival time of a frame, 0.1 of a
-symbol. With ``Kd`` = 0.62 for QPSK and OQPSK at 6 dB the level is
+level. The count runs from the coarse loop's last acquisition block on
+(``acquire_last``) and is cleared by any symbol above the level, by the
+earlier blocks of an acquisition, by the absence of a signal and by a
+restart. ``settled`` is set at the 64th such symbol, but not before
+``acquiring`` has fallen, so a loop that has been quiet through the last block
+reports settled one symbol after it. Near lock the mean error is ``Kd`` times
+the timing offset in symbols, so the level follows from the bound on the
+arrival time of a frame, 0.1 of a symbol. With ``Kd`` = 0.62 for QPSK and OQPSK at 6 dB the level is
 0.062, which is 1,024 in the units of e (Q2.14), and with 0.38 for BPSK it is
 640. At 8 dB the same levels stand for 0.084 of a symbol. In the trace of the
 acquisition test at 6 dB the error has a standard deviation of 2,300 per
@@ -727,13 +768,19 @@ hundred symbols or more, as in the trace of the first frame of
 The count of 64 symbols keeps a single quiet stretch of a loop still moving
 from passing. A mean that is near zero because the strobes sit half a symbol
 off is unstable for QPSK and BPSK, and for OQPSK the slip detector moves the
-strobes at once. Most of the wait is the coarse loop's acquisition. Its four
-blocks take 2,048 samples (about 3.6 slots) from the first block with a
-carrier line, and the timing loop is usually settled 64 symbols after they
-end, so the first header after that verifies the lock. The fixed wait that
-this rule replaces let the lock come up to one block before the coarse loop
-had acquired, so the first good frame now comes about two frames later (see
-Acquisition study), still well within the acquisition target.
+strobes at once.
+
+The frame synchronizer also keeps the fixed wait of 512 symbols after a
+reset, a receive enable, a restart or a loss, and of 192 symbols after the
+coarse loop's first applied block, and it locks only when both have passed.
+Most of the time is the coarse loop's acquisition. Its three blocks take
+1,536 samples (about 2.7 slots) from the signal's appearance, so after a
+restart with a signal present the 512 symbols end later and set the lock.
+The count of 64 quiet symbols overlaps the last block, because its step is a
+third of that block's estimate and rarely disturbs a timing loop that has been
+quiet through it. An earlier revision counted the 64 symbols only after four
+blocks at half gain and locked about two frames later than the fixed wait
+alone, which short tests that send few frames felt.
 
 Half-symbol slips
 ~~~~~~~~~~~~~~~~~
@@ -910,9 +957,9 @@ Default gains
 ============= ======= =============== =========================================
 register      code    gain            meaning
 ============= ======= =============== =========================================
-CFC           0x0200  0.5             fraction of each block estimate applied
-                                      in the first four blocks, a quarter of
-                                      the limited estimate in the next eight
+CFC           0x0200  0.5             sets the acquisition gear, which applies
+                                      1, 1/2 and 1/3 of the three block
+                                      estimates
 FFC kp        0x32A6  1.034e-2        cycles per unit phase error
 FFC ki        0x7A43  1.726e-5        cycles per sample per unit phase error
 TIM kp        0x3C9B  8.995e-3        eta cycles per sample per unit error
@@ -1000,9 +1047,10 @@ per sample in the fourth-power phase, which is 0.106 % of the symbol rate on
 the carrier. The loop test therefore allows a bias of 0.1 %. Today's tracking
 gear is half as wide (lock-in 0.053 %), and its acquisition gear, which starts
 when the coarse word is held, has 0.21 %. The word is now held from the
-fifth applied block, so over blocks 7 to 40 the test sees a single held word,
+fourth applied block, so over blocks 7 to 40 the test sees a single held word,
 whose error the phase loop's integrator carries in the chain. With the CFC
-gain of 0.5 that error is about 0.58 times the spread of one block estimate,
+gain of 0.5 that error is the mean of three estimates, about 0.58 times the
+spread of one block estimate,
 0.15 % for QPSK at 6 dB. What the chain needs is a held word inside the
 lock-in range of the phase loop's first acquisition gear. That gear runs four
 times as wide as tracking (kp times 4, ki times 16), so its natural frequency
@@ -1101,14 +1149,14 @@ Known limits
   ``ffc_lock`` ramp. A link whose Doppler rate comes near that ramp needs the
   wider gains of the first default (FFC 0x6A43_2AA6), which cost about 0.15 dB
   at the code's working point.
-* The word held after acquisition carries the error of four block estimates
+* The word held after acquisition is the mean of three block estimates
   (about 0.58 times the spread of one, 0.3 % of the symbol rate for OQPSK at
   4 dB). The phase loop's acquisition gear pulls it in, and at 4 dB this often
   takes a few slips, so the first frames after the first good frame of a link
   fail more often than later ones.
 * The estimator has rare wild blocks at 6 dB (one in about 100 for QPSK and one
-  in 40 for OQPSK more than 1 % off). During the four acquisition blocks such a
-  block is applied at half its size and can cost a frame.
+  in 40 for OQPSK more than 1 % off). During the three acquisition blocks such a
+  block keeps a third of its error in the held word and can cost a frame.
 * A new signal at the same power with an offset more than 0.25 % away from the
   old one, taken without a restart, needs eight tracking blocks to send the
   loop back to acquisition, about seven frames. An offset more than 2.27 % away from
