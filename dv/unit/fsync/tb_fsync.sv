@@ -48,13 +48,22 @@ module tb_fsync;
   wire                         ev_discard;
   wire                         restart_request;
 
-  // Loops modelled as settled 512 symbols after reset, a restart or a loss of lock
+  // Loops modelled as settled 512 symbols after reset, a restart or a loss of
+  // lock, or earlier with +settle_at, when the fixed wait must still hold the lock
+  int         settle_at = 512;
   logic [9:0] settle_symbols = '0;
-  wire        loops_settled = settle_symbols == 10'd512;
+  wire        loops_settled = settle_symbols >= 10'(settle_at);
+  int         wait_symbols = 0;
+  logic [1:0] last_lock_state = '0;
 
   always @(posedge clk) begin
     if (rst || !enable || restart_request || ev_loss) settle_symbols <= '0;
-    else if (s_valid && !loops_settled) settle_symbols <= settle_symbols + 1'b1;
+    else if (s_valid && settle_symbols != 10'd512) settle_symbols <= settle_symbols + 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (rst || !enable || restart_request || ev_loss) wait_symbols <= 0;
+    else if (s_valid) wait_symbols <= wait_symbols + 1;
   end
 
   cvt_fsync u_dut (
@@ -557,6 +566,9 @@ module tb_fsync;
         current = -1;
       end
       if (lock_state == `CVT_LOCK_LOCKED && first_lock_cycle < 0) first_lock_cycle = cycle;
+      if (lock_state == `CVT_LOCK_LOCKED && last_lock_state != `CVT_LOCK_LOCKED)
+        check(wait_symbols >= 512, $sformatf("lock %0d symbols after a reset, restart or loss", wait_symbols));
+      last_lock_state = lock_state;
       if (frame_start) begin
         int m = rx_tx[driven];
         int f = tx_frame[m];
@@ -686,6 +698,7 @@ module tb_fsync;
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("mod=%d", mod)) mod = 1;
+    void'($value$plusargs("settle_at=%d", settle_at));
     if (!$value$plusargs("rotation=%d", rotation)) rotation = 0;
     if (!$value$plusargs("beacon=%d", beacon)) beacon = 1'b0;
     if (!$value$plusargs("beacon_idle=%d", beacon_idle)) beacon_idle = 1'b0;

@@ -9,7 +9,7 @@ FSYNC_TESTS := fsync_qpsk_r0 fsync_qpsk_r1 fsync_qpsk_r2 fsync_qpsk_r3 \
 	fsync_slip_miss_qpsk fsync_slip_miss_bpsk fsync_slip_miss2_oqpsk fsync_slip_miss3_qpsk \
 	fsync_split_qpsk fsync_split_oqpsk fsync_split_bpsk fsync_beacon_idle_qpsk \
 	fsync_beacon_idle_oqpsk fsync_beacon_idle_bpsk fsync_idle_run_qpsk fsync_idle_run_qpsk_noisy \
-	fsync_idle_run_bpsk
+	fsync_idle_run_bpsk fsync_early_settle_qpsk
 
 TESTS += $(FSYNC_TESTS)
 
@@ -24,6 +24,8 @@ FSYNC_OPTIONS_fsync_oqpsk_r3 := +mod=2 +rotation=3
 FSYNC_OPTIONS_fsync_bpsk_r0 := +mod=0 +rotation=0
 FSYNC_OPTIONS_fsync_bpsk_r2 := +mod=0 +rotation=2
 FSYNC_OPTIONS_fsync_qpsk_noisy := +mod=1 +rotation=1 +noise=2
+# Loops settled after 64 symbols: the lock still waits for the 512-symbol wait
+FSYNC_OPTIONS_fsync_early_settle_qpsk := +mod=1 +rotation=1 +settle_at=64
 FSYNC_OPTIONS_fsync_oqpsk_noisy := +mod=2 +rotation=3 +noise=2
 FSYNC_OPTIONS_fsync_bpsk_noisy := +mod=0 +rotation=2 +noise=3
 FSYNC_OPTIONS_fsync_beacon_qpsk := +mod=1 +rotation=0 +beacon=1
