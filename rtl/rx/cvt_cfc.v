@@ -54,8 +54,6 @@ module cvt_cfc #(
   localparam [11:0] RECIPROCAL = RECIPROCAL_VALUE[11:0];
   localparam integer TWO_THIRDS_VALUE = (32768 + 3 * (LAGS + 1) / 2) / (3 * (LAGS + 1));
   localparam [11:0] TWO_THIRDS = TWO_THIRDS_VALUE[11:0];
-  localparam integer HALF_VALUE = (16384 + (LAGS + 1)) / (2 * (LAGS + 1));
-  localparam [11:0] HALF = HALF_VALUE[11:0];
   localparam signed [PHASE_W:0] FREQUENCY_LIMIT = 33'sh0_1000_0000;
 
   wire local_rst = rst || !enable;
@@ -82,8 +80,8 @@ module cvt_cfc #(
   // Block grid
   // While no block of an acquisition has been applied, the end of the hold
   // starts a new block, so that the first block holds signal from its first
-  // sample. A block that a new signal fills only in part gave estimates up to
-  // 2 % of the symbol rate off at 4 dB.
+  // sample. A block that a new signal filled only in part read 2 % of the
+  // symbol rate off at 4 dB in a top-level trace.
   reg hold_reg;
   wire align = hold_reg && !hold && (blocks_reg == {BLOCKS_W{1'b0}});
 
@@ -265,7 +263,6 @@ module cvt_cfc #(
   always @(*) begin
     case (blocks_reg)
       3'd2: reciprocal = TWO_THIRDS;
-      3'd3: reciprocal = HALF;
       default: reciprocal = RECIPROCAL;
     endcase
   end

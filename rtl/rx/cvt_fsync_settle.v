@@ -3,7 +3,7 @@
 // Settling wait and restart of an unlocked port. Lock is declared only once
 // the loops have reported settled since the last reset, restart of the loops,
 // loss of lock or first acquisition block of the coarse loop, and a fixed wait
-// of 512 symbols (320 after the first acquisition block) has ended. A port
+// of 512 symbols (192 after the first acquisition block) has ended. A port
 // that has not locked three slots after that asks for a restart of its loops,
 // as a loss of lock would, also when its loops never settled.
 
@@ -45,9 +45,9 @@ module cvt_fsync_settle (
     end
   end
 
-  // Wait ahead of the restart count
-  // The coarse loop's first block restarts the timing loop's gear, so the
-  // wait is shortened to 320 symbols from it.
+  // Fixed wait, ahead of the lock and the restart count
+  // The coarse loop's first block restarts the timing loop's gear, and the
+  // wait then ends no earlier than 192 symbols after it.
   reg [SETTLE_W-1:0] wait_count_reg;
   reg waited_reg;
 
