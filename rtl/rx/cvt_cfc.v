@@ -80,8 +80,7 @@ module cvt_cfc #(
   // Block grid
   // While no block of an acquisition has been applied, the end of the hold
   // starts a new block, so that the first block holds signal from its first
-  // sample. A block that a new signal filled only in part read 2 % of the
-  // symbol rate off at 4 dB in a top-level trace.
+  // sample rather than from part of it.
   reg hold_reg;
   wire align = hold_reg && !hold && (blocks_reg == {BLOCKS_W{1'b0}});
 
