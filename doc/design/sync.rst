@@ -126,10 +126,12 @@ left shift because the default code has no right shift to give up.
 
 While no block of an acquisition has been applied, the end of the ``hold``
 (a signal appearing at the matched filter, see Signal presence) starts a new
-block. The first block then holds signal from its first sample. A first block
-that the signal fills only in part is far noisier. In a trace of
-``tb_fer_short`` at 4.15 dB one such block read 2.1 % of the symbol rate with
-no offset on the channel.
+block. The first block then holds signal from its first sample, where a block
+that the signal fills only in part carries fewer of its samples. This does
+not make the first block safe, though. In traces of ``tb_fer_short`` at
+4.15 dB, with no offset on the channel, the first block read 2.1 % of the
+symbol rate when the signal filled it in part and 2.3 % when it was started
+at the signal, and we have not found the cause (see Known limits).
 
 After the third block the word is held. From then on it moves only by
 transfers from the phase loop (see Hand-over from the phase loop), and the
@@ -461,15 +463,16 @@ in 128 of 200 trials.
 
 Today's acquisition (three blocks as a running mean, the first block started
 at the signal's appearance, the settling count overlapping the last block)
-gives with ``make sim BUILD=large TEST=acq FOFF=<offset> SEEDS=40 JOBS=2``:
+gives with ``make sim BUILD=large TEST=acq FOFF=<offset> SEEDS=200 JOBS=2``:
 
-============== ============================ ==================================
-offset         good frame within eight      first good frame
-============== ============================ ==================================
-+1 %           40 of 40 (100 %)             frame 4 in 19, 5 in 15, 6 in 5,
-                                            7 in 1
--1 %           40 of 40 (100 %)             frame 4 in 23, 5 in 15, 6 in 2
-============== ============================ ==================================
+======= ================= ====================================================
+offset  within eight      first good frame
+======= ================= ====================================================
++1 %    198 of 200 (99 %) frame 4 in 101 trials, 5 in 77, 6 in 17, 7 in 3,
+                          11 in 1, none in 12 frames in 1
+-1 %    198 of 200 (99 %) frame 4 in 105 trials, 5 in 72, 6 in 20, 7 in 1,
+                          11 in 2
+======= ================= ====================================================
 
 In traces of 16 trials at +1 % and 6 dB (small build) the held word missed
 the offset by 0.20 % of the symbol rate RMS with three blocks, 0.17 % with
@@ -1156,7 +1159,10 @@ Known limits
   fail more often than later ones.
 * The estimator has rare wild blocks at 6 dB (one in about 100 for QPSK and one
   in 40 for OQPSK more than 1 % off). During the three acquisition blocks such a
-  block keeps a third of its error in the held word and can cost a frame.
+  block keeps a third of its error in the held word and can cost a frame. The
+  first block after a signal appears has read far off more often than that
+  (2.3 % with no offset in ``tb_fer_short``, and 18 % low on average in 16
+  acquisition trials at +1 %), which the running mean weighs as any other.
 * A new signal at the same power with an offset more than 0.25 % away from the
   old one, taken without a restart, needs eight tracking blocks to send the
   loop back to acquisition, about seven frames. An offset more than 2.27 % away from
