@@ -458,17 +458,18 @@ signal to its first good packet, from any state. The worst cases are these,
 counted in slots of the clean signal:
 
 * Locked on a position where the new signal has no header: three missing
-  headers (slots 1 to 3), the coarse loop's four acquisition blocks and 64
-  settled symbols after the loss (2,304 samples, 4.1 slots for QPSK and OQPSK
-  and 2.1 for BPSK, when every block holds a carrier line), lock at the first
-  header after that, verified from a candidate found before it (slot 8), the
-  close of that frame at the next header (slot 9) and its decoding in the
-  same slot.
+  headers (slots 1 to 3), the fixed wait of 512 symbols after the loss, into
+  which the coarse loop's three acquisition blocks and the 64 settled symbols
+  that overlap the last of them fit (2,048 samples, 3.6 slots for QPSK and
+  OQPSK and 1.9 for BPSK, when every block holds a carrier line), lock at the
+  first header after that, verified from a candidate found before it
+  (slot 7), the close of that frame at the next header (slot 8) and its
+  decoding in the same slot.
 * Locked on a repeated false header: four failed frames, each closed at the
   next false header (slots 2 to 5), the last result in slot 5 or 6 behind the
-  decoder's lag, the settling wait (to slot 10 or 11), lock on the true
-  header, which was found during the wait while the false one was barred, and
-  the close and decoding of its frame one slot later (slot 11 or 12).
+  decoder's lag, the settling wait of 3.6 slots (to slot 9 or 10), lock on the
+  true header, which was found during the wait while the false one was barred,
+  and the close and decoding of its frame one slot later (slot 10 or 11).
 
 * Out of lock with the coarse loop on an earlier signal: a port whose wait
   has ended and whose loops hold the frequency of a signal that has gone (for
@@ -480,10 +481,17 @@ counted in slots of the clean signal:
   loops' ``restart`` with the signal step and the loss, which clears the coarse
   frequency word and starts a new wait. In the worst case the clean signal
   starts just as the count begins: the restart (slot 3), the coarse loop's
-  four acquisition blocks and 64 settled symbols (to about slot 8 when the
-  first block comes 390 symbols after the restart), lock at the next header
-  verified after that (slot 9), and the close and decoding of its frame one
-  slot later (slot 10). The unit tests
+  three acquisition blocks with the settling count in the last of them (to
+  about slot 7 when the first block comes 390 symbols after the restart),
+  lock at the next header verified after that (slot 8), and the close and
+  decoding of its frame one slot later (slot 9). The unit tests
+  ``fsync_dark_restart_qpsk`` and ``fsync_dark_restart_oqpsk`` feed 14 frames
+  that turn too fast for any header to pass and check the two restarts and the
+  lock after them. Where the new signal follows a gap of 16 symbols or more,
+  ``cvt_rx_port`` restarts the loops as it appears, without the three slots.
+  In ``tb_rec_unlocked_far`` (signal A at +2 % cut, signal B at -1 % 40
+  symbols later) the first good packet of B then leaves 5.16 slots after its
+  first slot in the small build.
 * Locked on a repeated false idle header, with the true header ``x`` symbols
   after it: the true header is the rival in the first four slots after the
   lock (the trip at slot 3 and ``x`` symbols), the 512-symbol wait, lock on the
@@ -494,10 +502,7 @@ counted in slots of the clean signal:
   the first slot after the lock. BPSK waits only 1.9 slots and locks two slots
   after the trip, at most 6.9 slots in all. A true header missed at the rival
   threshold restarts the count and adds up to four slots, which happens in
-  4e-6 of slots for QPSK and 1.4e-3 for BPSK at 10 dB. The unit tests
-  ``fsync_dark_restart_qpsk`` and ``fsync_dark_restart_oqpsk`` feed 14 frames
-  that turn too fast for any header to pass and check the two restarts and the
-  lock after them.
+  4e-6 of slots for QPSK and 1.4e-3 for BPSK at 10 dB.
 
 The second case is the longest, and we have measured it on the large build
 with the other three ports keeping the decoder busy. Counted from the first
@@ -506,12 +511,12 @@ after the true header, the first good packet leaves at
 
 ::
 
-    9.18 slots + (4 x + D1 + W + D2) / 564
+    8.72 slots + (4 x + D1 + W + D2) / 564
 
 where the fixed part is the four false frames (4 slots), the settling wait
-(the coarse loop's four acquisition blocks and 64 settled symbols, which took
-2,308 samples or 4.09 slots after the return to search in both late-true
-runs) and the close of the first true frame (one slot and 13 symbols). D1 is
+(the 512-symbol wait after the loss, which holds the coarse loop's three
+acquisition blocks and the 64 settled symbols, 2,048 samples or 3.63 slots)
+and the close of the first true frame (one slot and 13 symbols). D1 is
 the decoder's lag on the fourth false frame, W the time from the end of the
 wait to the next true header, and D2 the lag on the first true frame, all in
 samples. A job of 16
@@ -519,11 +524,13 @@ iterations takes 1,684 cycles (about 112 samples) on the large build (see the
 decoder's design description), so D1 is at most four such jobs and D2 at most
 three and a short one. With every term at its maximum at once (x = 87, the
 last place the pattern fits in the information bits, and W a whole slot) the
-sum would be 12.3 slots, above the bound. The terms cannot all be at their
-maximum together, though, because the other ports' jobs come once a
+sum is 11.84 slots, within the bound. In practice the terms do not reach
+their maximum together either, because the other ports' jobs come once a
 slot at one phase: when port 0's false frames wait behind them, its true
 frames, which close 4x samples earlier in the slot, do not, and the end of
-the wait is then tied to the other ports' phase.
+the wait is then tied to the other ports' phase. With the earlier settling
+wait of 4.09 slots the same sum was 12.3 slots, and the bound rested on that
+argument alone.
 
 ================================ ====== ====== =========
 run (large build, seed 7)        x      W      recovery
@@ -532,15 +539,24 @@ run (large build, seed 7)        x      W      recovery
 ``tb_rec_barker_late_true``      42     0.96   11.16
 ================================ ====== ====== =========
 
-W and the recovery are in slots, against the bound of 12. The late-true test
-reads the lock from STATUS and the end of the wait from the frame synchronizer,
-and the table gives the later of its two runs. ``make run-tb_rec_idle_payload``
-(seed 7), the same stream with the idle header in the payload, recovers in
-9.16 slots in both builds with one loss of lock, the trip of the rival grid.
-In the busy test with the earlier 512-symbol wait we also took the unit's
-internal timing from its signals in a separate run of the same seed: D1 was
-0.36 slot and D2 0.56 slot. Counting from the start of the slot in which the
-false lock is made, instead of the first slot after it, adds one slot.
+W and the recovery are in slots, against the bound of 12. The runs of the
+table were made with the earlier settling wait of 4.09 slots. The late-true
+test reads the lock from STATUS and the end of the wait from the frame
+synchronizer, and the table gives the later of its two runs. In the busy test
+with the earlier 512-symbol wait we also took the unit's internal timing from
+its signals in a separate run of the same seed: D1 was 0.36 slot and D2 0.56
+slot. Counting from the start of the slot in which the false lock is made,
+instead of the first slot after it, adds one slot.
+
+These tests time the receive enable so that the settling wait ends just
+after a true header (``RECOVERY_SETTLE_SAMPLES``, 2,304 samples, the earlier
+wait). The lock now comes 2,048 samples after the enable, so at ``SEED=7``
+``tb_rec_barker_payload_busy``, ``tb_rec_barker_payload`` and
+``tb_rec_idle_payload`` lock on the true header at once (first good packet
+1.16 to 1.69 slots after the first slot, no loss of lock) and no longer
+exercise the false lock, and ``tb_rec_barker_late_true`` fails its own check
+that the case was set up. The cases above have therefore not been measured
+on this design.
 
 The hold of the rotation and pairing costs at most one frame after a slip,
 because a clean header at another rotation scores 26 against a held metric
