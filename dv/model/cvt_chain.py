@@ -283,7 +283,7 @@ DEFAULT_GAINS = {"cfc": gain_code(0x0200), "ffc_kp": gain_code(0x2AA6), "ffc_ki"
 
 # Coarse estimator lags and loop gears
 LAGS = 10
-ACQUISITION_BLOCKS = 4
+ACQUISITION_BLOCKS = 3
 TRACKING_LIMIT = 0.0025
 GEAR_SAMPLES = 4096
 
@@ -304,12 +304,12 @@ class CoarseFrequency:
     """Block Luise estimator with symbol-spaced lags driving the NCO of a frequency-locked loop.
 
     Only blocks whose sum holds a carrier line (line test) are applied. A number g applies 2 g / (k + 1)
-    of the k-th block estimate of the four acquisition blocks, their running mean for the default
+    of the k-th block estimate of the three acquisition blocks, their running mean for the default
     g = 0.5, and g / 4 afterwards, with the estimate limited to +-limit of the symbol rate. The hardware
-    also starts a new block when a signal appears during acquisition, which the model leaves out. A list gives the gain of each applied block instead, its last entry
-    holding from then on. Six limited estimates of one sign in a row return the loop to acquisition.
+    also starts a new block when a signal appears during acquisition, which the model leaves out. A
+    list gives the gain of each applied block instead, its last entry holding from then on. Six limited estimates of one sign in a row return the loop to acquisition.
     acquire_starts lists the samples at which the first block of an acquisition took effect, acquired
-    those at which the fourth did, and acquiring_spans the spans in between (acquiring high).
+    those at which the third did, and acquiring_spans the spans in between (acquiring high).
     With freeze the word stays where acquisition left it until the next restart. exact replaces the
     word by a given frequency per input sample, the loop's own bookkeeping running on.
     """
