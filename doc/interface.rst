@@ -418,19 +418,23 @@ LOSS), and the frame in progress, or the frame still waiting for its close, is
 discarded. After the four failures or a rival position, the header position of
 the lock is not accepted again for the next four slots. A loss of lock restarts the
 port's frequency, phase and timing loops as a signal step does. A port does not
-lock before its loops have settled, so that the first frame in lock carries a
-settled arrival time. The loops have settled when the coarse frequency loop has
-applied its four acquisition blocks and the timing loop's mean error has then
-stayed below the settling level of the design description for 64 symbols in a
-row with a signal present, all since the last reset, receive enable, signal
-step, loss of lock or restart of the loops. The header that verifies the lock
-must come after that, and a header found before it still counts as the first
-header. A port that has not locked within three slots (423 symbols, 807 for
-BPSK) of a fixed wait, or of the moment its loops settle if that is later,
-restarts its loops as on a loss of lock and waits again. The fixed wait ends
-512 symbols after a reset, a receive enable, a signal step or a loss of lock,
-or 320 symbols after the coarse loop's first acquisition block. This restart
-is not a loss of lock and is not counted in RX_LOSS. While the matched filter
+lock before its loops have settled and a fixed wait has passed, so that the
+first frame in lock carries a settled arrival time. The loops have settled when
+the coarse frequency loop has applied its three acquisition blocks and the
+timing loop's mean error has stayed below the settling level of the design
+description for 64 symbols in a row with a signal present, counted from the
+start of the last block, all since the last reset, receive enable, signal step,
+loss of lock or restart of the loops. The fixed wait ends 512 symbols after a
+reset, a receive enable, a signal step, a restart or a loss of lock, and no
+earlier than 192 symbols after the coarse loop's first acquisition block. The
+header that verifies the lock must come after both, and a header found before
+them still counts as the first header. A port that has not locked within three
+slots (423 symbols, 807 for BPSK) of the fixed wait, or of the moment its loops
+settle if that is later, restarts its loops as on a loss of lock and waits
+again. Out of lock, the loops also restart when a signal appears after at
+least 16 symbols without one while the coarse loop holds its word, and when a
+commit that changes MOD or LOG2F is taken at once. None of these restarts is a
+loss of lock or counted in RX_LOSS. While the matched filter
 sees noise alone, as in a silent slot, the loops hold their frequencies and
 the timing loop its rate, so a port that stays locked across missing headers
 meets the next header where it left the last one. In that time a header in

@@ -192,10 +192,11 @@ settled (input ``loops_settled``) since the last reset (``rst`` or a cleared
 reports settled only after the coarse loop has ended its acquisition and its
 own mean error has stayed small for 64 symbols (see the synchronization
 design, Settling). A header that verifies earlier stays a candidate for the
-next slot. The rule replaces a fixed wait of 512 symbols (320 after the first
-acquisition block), which the top-level tests showed too short when the coarse
-loop acquires late and too long when it acquires early. The fixed wait is kept
-only to start the count of the unlocked restart below.
+next slot. The lock also waits for the fixed wait of 512 symbols after a reset, an
+enable, a restart or a loss (and at least 192 symbols after the first
+acquisition block), which keeps a lock off the first symbols after a receive
+enable or a commit. The fixed wait also starts the count of the unlocked
+restart below.
 
 A loss of lock restarts the loops. ``cvt_rx_port`` ORs the unit's loss of
 lock into the ``restart`` pulse of ``cvt_cfc`` that the AGC's signal step also
@@ -966,7 +967,7 @@ fsync_dark_restart_*     QPSK and OQPSK whose first 14 frames take a random
 Limitations
 -----------
 
-* The unlocked restart counts from the fixed wait of 512 symbols (320 after
+* The unlocked restart counts from the fixed wait of 512 symbols (192 after
   the coarse loop's first block), or from the moment the loops settle if that
   is later. A port whose loops never settle, for example at an Eb/N0 far below
   the specification's, therefore still restarts three slots after the wait.
