@@ -993,15 +993,12 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
      - 349,430 cells (95,697 registers), the clock estimated missed by 65 ps in
        both, on a path inside the modulator's launch control (see the known
        issues)
-   * - the named first-frame tests (``tb_zero_payload``, ``tb_probe_evm``,
-       ``tb_probe_silent_slots``, ``tb_rec_freq_far``,
-       ``tb_rec_freq_transient``, ``tb_range_short``,
-       ``tb_acquisition_plus``, and ``tb_rec_freq_far_busy`` in the large
-       build) over seeds 1 to 8, on the settled-loop change before the held
-       coarse word was merged
-     - see the seed sweep below. The sweep was not repeated on the committed
-       RTL, where these tests pass at ``SEED=7`` but for ``tb_rec_freq_far``
-       in the large build, which misses the recovery bound by 91 samples
+   * - ``python3 dv/regress.py --build <build> --seed <n> --jobs 2 --out build/seed<n>_<build> <tests>``
+       with the first-frame and ``tb_rec`` tests, seeds 1 to 8, main fd01669
+       (the committed RTL)
+     - see the seed sweep below. Four runs deliver a frame with SYN_OK and an
+       arrival time off by more than 0.1 of a symbol (data corruption, see the
+       known issues)
    * - ``python3 dv/regress.py --build large --seed 7 --jobs 2`` with the three ``_busy`` tests, main 41fe3ce
      - ``tb_rec_barker_payload_busy`` and ``tb_rec_missing_headers_busy``
        pass (89 and 63 s), recovery in at most 9.69 and 4.69 slots.
@@ -1037,9 +1034,8 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
      - pairing passes 16 of 16 runs (0 of 16 before the slip detector),
        transient 13 of 16 (7 of 16 before); see the known issues. These runs
        were made one step before the committed version, whose carrier wait
-       clears the timing integrator where this one froze it. The committed
-       version passes both tests in both builds at ``SEED=7``, and the sweep
-       has not been repeated on it.
+       clears the timing integrator where this one froze it. The seed sweep
+       below repeats both tests on the committed version.
    * - ``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200 JOBS=3``, main 41fe3ce
      - 194 of 200 trials (97.0%, 95% interval 93.6 to 98.6%) decode within
        eight frames, target 95%: met
@@ -1154,71 +1150,469 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
 Seed sweep of the first-frame and recovery tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The tests named in the lock-wait change ran once at each seed with ``make
-run-<test> BUILD=<build> SEED=<n>`` on the committed RTL, two simulations at a
-time. A run passes when its simulation and its dump check pass. The other
-``tb_rec`` tests ran at ``SEED=7`` only, and the seeds marked "not run" were
-left for want of time.
+We ran the first-frame tests and the ``tb_rec`` tests at seeds 1 to 8 on main
+fd01669, whose RTL is that of be9ec7b (the committed RTL). Every build and
+seed is one regression of two simulations at a time, run in this order:
+
+.. code-block:: bash
+
+   FIRST="tb_zero_payload tb_probe_evm tb_probe_silent_slots tb_rec_freq_far tb_rec_freq_transient
+          tb_range_short tb_acquisition_plus tb_acquisition_minus"
+   RECOVERY="tb_rec_rotation tb_rec_oqpsk_pairing tb_rec_slip180 tb_rec_slip_missing_header tb_rec_step20
+             tb_rec_unlocked_far tb_rec_midstream_loss tb_rec_failure_count tb_rec_missing_headers
+             tb_rec_slip_two_missing"
+   run() { python3 dv/regress.py --build $1 --seed $2 --jobs 2 --out build/seed$2_$1 ${@:3}; }
+   for S in 1 2 3 4 5 6 7 8; do run small $S $FIRST; done
+   for S in 1 2 3 4 5 6 7 8; do run large $S $FIRST tb_rec_freq_far_busy; done
+   for S in 1 2 3 4 5 6 7 8; do run small $S $RECOVERY; done
+   for S in 1 2 3 4 5 6 7 8; do
+     run large $S $RECOVERY tb_rec_missing_headers_busy tb_rec_barker_late_true
+   done
+
+A cell reads pass when the test's recipe passed, simulation and dump check
+both. The regression reports a test named in ``dv/known_issues.txt`` as known
+whatever its build, so every cell was read from the test's own log
+(``build/seed<n>_<build>/<test>/sim.log``). Cells marked "not run" were left
+for want of time. Other work loaded the machine throughout (load average 17 to
+36 on eight cores), and the first-frame part took 58 to 88 s of wall time a
+seed in the small build and 161 to 359 s in the large.
+
+A failing cell names the checks that failed:
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 10 60
+   :widths: 30 70
+
+   * - cell
+     - failing check
+   * - UNCONF on a failed frame
+     - The testbench expects no packet with UNCONF, because no header is taken
+       off the air. After the carrier step the port missed two headers in a
+       row and handed the frame on unconfirmed, as the specification requires.
+       Every such packet in the sweep has SYN_OK clear.
+   * - arrival with SYN_OK
+     - A packet with SYN_OK set and TSET clear is stamped more than 0.1 of a
+       symbol (0.4 samples at F = 1) from the plant's arrival at 10 dB. This
+       is data corruption (see the known issues).
+   * - recovery in slots
+     - The first good packet after the disturbance came out after the end of
+       the 12th slot.
+   * - first good frame after n
+     - The first good frame came later than the test allows (4 frames, or 17
+       in ``tb_rec_unlocked_far``).
+   * - RX_LOSS against DEC_SYNFAIL
+     - A loss of lock was counted without four failed frames before it.
+   * - 18 of 20 trials
+     - Fewer than 95% of the acquisition trials decoded within eight frames.
+
+The acquisition tests run at 6 dB, below the 8 dB of the arrival rule, and
+only note a first frame in lock that is stamped off. Over their 32 runs, 18
+such frames were 0.41 to 2.02 samples off.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 6 9 9 9 9 9 9 9 9
 
    * - test
      - build
-     - runs passed of seeds 1 to 8
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
    * - ``tb_zero_payload``
      - small
-     - 8 of 8
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
    * - ``tb_zero_payload``
      - large
-     - 6 of 6; not run at seeds 5, 6
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - first good frame after 5
+     - pass
+     - pass
    * - ``tb_probe_evm``
      - small
-     - 8 of 8
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - first good frame after 5
+     - pass
+     - pass
    * - ``tb_probe_evm``
      - large
-     - 8 of 8
+     - pass
+     - first good frame after 5
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
    * - ``tb_probe_silent_slots``
      - small
-     - 8 of 8
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
    * - ``tb_probe_silent_slots``
      - large
-     - 4 of 6; fails at seed 2 (two losses of lock, a payload out of order); seed 4 (port 2 loses its lock and five frames in the silent slots); not run at seeds 5, 6
+     - pass
+     - pass
+     - pass
+     - pass
+     - arrival +0.40 samples with SYN_OK
+     - pass
+     - pass
+     - pass
    * - ``tb_rec_freq_far``
      - small
-     - 8 of 8
+     - pass
+     - pass
+     - UNCONF on a failed frame
+     - pass
+     - UNCONF on a failed frame
+     - pass
+     - pass
+     - pass
    * - ``tb_rec_freq_far``
      - large
-     - 4 of 7; fails at seed 1 (recovery in 12.16 slots, bound 12); seed 5 (recovery in 12.16 slots); seed 8 (recovery in 12.16 slots); not run at seeds 6
+     - pass
+     - pass
+     - UNCONF on a failed frame
+     - UNCONF on a failed frame
+     - pass
+     - recovery 12.16 slots
+     - recovery 12.16 slots
+     - pass
    * - ``tb_rec_freq_far_busy``
      - large
-     - 5 of 7; fails at seed 4 (recovery in 12.69 slots); seed 5 (recovery in 12.70 slots); not run at seeds 6
+     - recovery 14.70 slots; UNCONF on a failed frame
+     - pass
+     - pass
+     - pass
+     - recovery 12.69 slots; UNCONF on a failed frame
+     - recovery 13.70 slots; UNCONF on a failed frame
+     - pass
+     - pass
    * - ``tb_rec_freq_transient``
      - small
-     - 5 of 8; fails at seed 1 (15 packets, 16 required); seed 3 (+0.50 samples); seed 6 (+1.49 samples)
+     - UNCONF on a failed frame
+     - UNCONF on a failed frame
+     - pass
+     - pass
+     - UNCONF on a failed frame
+     - arrival -0.88 samples with SYN_OK
+     - pass
+     - pass
    * - ``tb_rec_freq_transient``
      - large
-     - 5 of 8; fails at seed 4 (+0.50 samples); seed 5 (-0.75 samples); seed 6 (+1.00 samples)
+     - pass
+     - UNCONF on a failed frame
+     - UNCONF on a failed frame
+     - arrival -0.48 samples with SYN_OK
+     - UNCONF on a failed frame
+     - UNCONF on a failed frame; arrival -1.30 samples with SYN_OK
+     - pass
+     - pass
    * - ``tb_range_short``
      - small
-     - 6 of 8; fails at seed 5 (a frame after the first good one fails its syndrome); seed 6 (a frame missing)
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
    * - ``tb_range_short``
      - large
-     - 6 of 6; not run at seeds 5, 6
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
    * - ``tb_acquisition_plus``
      - small
-     - 8 of 8
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
    * - ``tb_acquisition_plus``
      - large
-     - 6 of 6; not run at seeds 5, 6
-
-The RTL of main 41fe3ce was run at every failing seed above but seed 5 of
-``tb_rec_freq_far_busy``. It fails at all of them too, except
-``tb_rec_freq_transient`` at seeds 1 and 3 of the small build and seed 5 of
-the large build, which it passes (see the known issues). At seeds 2 and 4 of
-``tb_probe_silent_slots`` it also stamps frames 0.45 to 0.74 samples off,
-where the committed RTL stamps no frame off.
+     - pass
+     - pass
+     - 18 of 20 trials
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``tb_acquisition_minus``
+     - small
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``tb_acquisition_minus``
+     - large
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - 18 of 20 trials
+     - pass
+     - pass
+   * - ``tb_rec_rotation``
+     - small
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``tb_rec_rotation``
+     - large
+     - pass
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+   * - ``tb_rec_oqpsk_pairing``
+     - small
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``tb_rec_oqpsk_pairing``
+     - large
+     - pass
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+   * - ``tb_rec_slip180``
+     - small
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``tb_rec_slip180``
+     - large
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+   * - ``tb_rec_slip_missing_header``
+     - small
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``tb_rec_slip_missing_header``
+     - large
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+   * - ``tb_rec_step20``
+     - small
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``tb_rec_step20``
+     - large
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+   * - ``tb_rec_unlocked_far``
+     - small
+     - recovery 14.16 slots; first good frame after 18
+     - pass
+     - pass
+     - recovery 13.16 slots; RX_LOSS 3 against DEC_SYNFAIL 2
+     - recovery 15.16 slots; first good frame after 19; RX_LOSS 3 against DEC_SYNFAIL 2
+     - recovery 16.16 slots; first good frame after 20; RX_LOSS 3 against DEC_SYNFAIL 2
+     - recovery 14.16 slots; first good frame after 18; RX_LOSS 4 against DEC_SYNFAIL 1
+     - pass
+   * - ``tb_rec_unlocked_far``
+     - large
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+   * - ``tb_rec_midstream_loss``
+     - small
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``tb_rec_midstream_loss``
+     - large
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+   * - ``tb_rec_failure_count``
+     - small
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``tb_rec_failure_count``
+     - large
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+   * - ``tb_rec_missing_headers``
+     - small
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``tb_rec_missing_headers``
+     - large
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+   * - ``tb_rec_missing_headers_busy``
+     - large
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+   * - ``tb_rec_slip_two_missing``
+     - small
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``tb_rec_slip_two_missing``
+     - large
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+   * - ``tb_rec_barker_late_true``
+     - large
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
+     - not run
 
 Coverage
 ~~~~~~~~
@@ -1350,7 +1744,7 @@ s even when cut to F = 1 to 4. The coverage run therefore passes
 and 4 under coverage. The loopbacks still launch every modulation at every F,
 so the launch cover point keeps all its bins.
 
-.. code-block:: sh
+.. code-block:: bash
 
    make coverage                      # both builds, seed 7
    make coverage COV_BUILDS=small     # one build
@@ -1370,7 +1764,7 @@ is ranked again.
 The list is ranked from the data of a finished run of every test under
 coverage, which ``make release-regress`` gives:
 
-.. code-block:: sh
+.. code-block:: bash
 
    make release-regress SEED=7
    python3 dv/cov/rank.py --run build/release           # prints the curve
@@ -1873,13 +2267,16 @@ them and were taken at ``SEED=7`` unless the row says otherwise.
        half a symbol, as in ``tb_rec_freq_transient`` at other seeds. It was
        not traced.
    * - ``tb_rec_freq_transient`` at other seeds
-     - Data corruption at seeds other than 7. On RTL before the held coarse
-       word was merged the test passed 10 of 16 runs over seeds 1 to 8 of both
-       builds, and the failures stamped the first good frame after the
-       frequency transient 0.50 to 1.49 samples off (bound 0.4), because the
-       OQPSK timing loop slides half a symbol instead of swapping. A frame
-       stamped during the slide decodes and is delivered as good. The sweep
-       was not repeated on the committed RTL.
+     - Data corruption at seeds other than 7. On the committed RTL the test
+       fails at seeds 1, 2, 5 and 6 of the small build and at seeds 2 to 6 of
+       the large (see the seed sweep). At seed 6 of the small build and seeds
+       4 and 6 of the large, one of the first two good frames after the
+       excursion to -5% is delivered with SYN_OK and an arrival time 0.88,
+       0.48 and 1.30 samples early, where 0.4 is allowed. On earlier RTL such stamps came
+       from the OQPSK timing loop sliding half a symbol instead of swapping.
+       This was not traced on the committed RTL. The other failures are
+       packets with UNCONF and SYN_OK clear after the excursion, which the
+       test does not expect.
    * - later lock after the settling wait
      - The lock now waits until the coarse loop has acquired and the timing
        loop has settled for 64 symbols, which keeps unsettled arrival times off
@@ -1968,13 +2365,13 @@ them and were taken at ``SEED=7`` unless the row says otherwise.
        and in the simulator, but a later test could meet a timing difference
        there. A comment line that begins with the word Verilator is read as a
        directive and stops the build.
-   * - ``tb_probe_silent_slots`` and ``tb_range_short`` at other seeds
-     - On RTL before the held coarse word was merged, ``tb_probe_silent_slots``
-       failed in the large build at seeds 2 and 4 (losses of lock, and at
-       seed 2 a payload reported out of order by the scoreboard, which was
-       not looked into and may be wrong data delivered as good), and
-       ``tb_range_short`` failed in the small build at seeds 5 and 6. The
-       sweep was not repeated on the committed RTL.
+   * - ``tb_probe_silent_slots`` at other seeds
+     - Data corruption by a small margin. On the committed RTL the test fails
+       only at seed 5 of the large build, where packet 4 of port 2 is
+       delivered with SYN_OK and an arrival time 0.403 samples late (QPSK
+       F = 1 at 10 dB, 0.4 allowed). ``tb_range_short`` passes at every seed
+       of both builds, and no frame of these runs was noted off by more than
+       0.1 of a symbol (see the seed sweep).
    * - BPSK frame error rate
      - At 4.15 dB the small build's BPSK frame error rate is 0.021 against the
        model's 0.003 (``make sim BUILD=small TEST=fer MOD=BPSK EBN0=4.15
