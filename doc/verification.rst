@@ -996,9 +996,9 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
    * - ``python3 dv/regress.py --build <build> --seed <n> --jobs 2 --out build/seed<n>_<build> <tests>``
        with the first-frame and ``tb_rec`` tests, seeds 1 to 8, main fd01669
        (the committed RTL)
-     - see the seed sweep below. Four runs deliver a frame with SYN_OK and an
-       arrival time off by more than 0.1 of a symbol (data corruption, see the
-       known issues)
+     - 278 of 312 runs pass (see the seed sweep below). Four runs deliver a
+       frame with SYN_OK and an arrival time off by more than 0.1 of a symbol
+       (data corruption, see the known issues)
    * - ``python3 dv/regress.py --build large --seed 7 --jobs 2`` with the three ``_busy`` tests, main 41fe3ce
      - ``tb_rec_barker_payload_busy`` and ``tb_rec_missing_headers_busy``
        pass (89 and 63 s), recovery in at most 9.69 and 4.69 slots.
@@ -1172,10 +1172,11 @@ seed is one regression of two simulations at a time, run in this order:
 A cell reads pass when the test's recipe passed, simulation and dump check
 both. The regression reports a test named in ``dv/known_issues.txt`` as known
 whatever its build, so every cell was read from the test's own log
-(``build/seed<n>_<build>/<test>/sim.log``). Cells marked "not run" were left
-for want of time. Other work loaded the machine throughout (load average 17 to
-36 on eight cores), and the first-frame part took 58 to 88 s of wall time a
-seed in the small build and 161 to 359 s in the large.
+(``build/seed<n>_<build>/<test>/sim.log``). Of the 312 runs, 278 pass.
+Other work loaded the machine throughout (load average 17 to 36 on eight
+cores). A seed of the first-frame tests took 58 to 88 s of wall time in the
+small build and 161 to 359 s in the large, and a seed of the recovery tests
+124 to 161 s and 188 to 401 s.
 
 A failing cell names the checks that failed:
 
@@ -1187,9 +1188,10 @@ A failing cell names the checks that failed:
      - failing check
    * - UNCONF on a failed frame
      - The testbench expects no packet with UNCONF, because no header is taken
-       off the air. After the carrier step the port missed two headers in a
-       row and handed the frame on unconfirmed, as the specification requires.
-       Every such packet in the sweep has SYN_OK clear.
+       off the air. After the disturbance (a carrier or power step, or the
+       change of signal) the port handed a frame on unconfirmed, which the
+       specification prescribes at the second missing header in a row. Every
+       such packet in the sweep has SYN_OK clear.
    * - arrival with SYN_OK
      - A packet with SYN_OK set and TSET clear is stamped more than 0.1 of a
        symbol (0.4 samples at F = 1) from the plant's arrival at 10 dB. This
@@ -1406,13 +1408,13 @@ such frames were 0.41 to 2.02 samples off.
    * - ``tb_rec_rotation``
      - large
      - pass
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
    * - ``tb_rec_oqpsk_pairing``
      - small
      - pass
@@ -1426,13 +1428,13 @@ such frames were 0.41 to 2.02 samples off.
    * - ``tb_rec_oqpsk_pairing``
      - large
      - pass
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
    * - ``tb_rec_slip180``
      - small
      - pass
@@ -1445,14 +1447,14 @@ such frames were 0.41 to 2.02 samples off.
      - pass
    * - ``tb_rec_slip180``
      - large
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
    * - ``tb_rec_slip_missing_header``
      - small
      - pass
@@ -1465,14 +1467,14 @@ such frames were 0.41 to 2.02 samples off.
      - pass
    * - ``tb_rec_slip_missing_header``
      - large
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
    * - ``tb_rec_step20``
      - small
      - pass
@@ -1485,14 +1487,14 @@ such frames were 0.41 to 2.02 samples off.
      - pass
    * - ``tb_rec_step20``
      - large
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - pass
+     - pass
+     - pass
+     - UNCONF on a failed frame
+     - pass
+     - pass
+     - pass
+     - pass
    * - ``tb_rec_unlocked_far``
      - small
      - recovery 14.16 slots; first good frame after 18
@@ -1505,14 +1507,14 @@ such frames were 0.41 to 2.02 samples off.
      - pass
    * - ``tb_rec_unlocked_far``
      - large
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - recovery 13.16 slots
+     - recovery 13.16 slots
+     - pass
+     - recovery 13.16 slots
+     - pass
+     - pass
+     - pass
+     - recovery 14.16 slots; first good frame after 18; RX_LOSS 1 against DEC_SYNFAIL 2; UNCONF on a failed frame
    * - ``tb_rec_midstream_loss``
      - small
      - pass
@@ -1525,14 +1527,14 @@ such frames were 0.41 to 2.02 samples off.
      - pass
    * - ``tb_rec_midstream_loss``
      - large
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
    * - ``tb_rec_failure_count``
      - small
      - pass
@@ -1545,14 +1547,14 @@ such frames were 0.41 to 2.02 samples off.
      - pass
    * - ``tb_rec_failure_count``
      - large
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
    * - ``tb_rec_missing_headers``
      - small
      - pass
@@ -1565,24 +1567,24 @@ such frames were 0.41 to 2.02 samples off.
      - pass
    * - ``tb_rec_missing_headers``
      - large
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
    * - ``tb_rec_missing_headers_busy``
      - large
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
    * - ``tb_rec_slip_two_missing``
      - small
      - pass
@@ -1595,24 +1597,24 @@ such frames were 0.41 to 2.02 samples off.
      - pass
    * - ``tb_rec_slip_two_missing``
      - large
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
    * - ``tb_rec_barker_late_true``
      - large
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
-     - not run
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
 
 Coverage
 ~~~~~~~~
