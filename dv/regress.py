@@ -18,16 +18,20 @@ TEST_TIMEOUT_S = 1200
 UNTIMED_S = 60.0
 
 
-def known_issues():
-    """Test names listed as known issues, with their reasons."""
+def known_issues(build):
+    """Tests listed as known issues of this build, with their reasons.
+
+    A line names the test alone for both builds, or small:NAME or large:NAME for one."""
     issues = {}
     if KNOWN_ISSUES.exists():
         for line in KNOWN_ISSUES.read_text().splitlines():
             line = line.strip()
             if not line or line.startswith("#"):
                 continue
-            name, _, reason = line.partition(" ")
-            issues[name] = reason.strip()
+            key, _, reason = line.partition(" ")
+            where, _, name = key.rpartition(":")
+            if where in ("", build):
+                issues[name] = reason.strip()
     return issues
 
 
@@ -108,7 +112,7 @@ def main():
 
     start = time.monotonic()
     names = args.tests or list_tests(args.build, args.set)
-    issues = known_issues()
+    issues = known_issues(args.build)
     times = test_times(args.build, args.out)
     # Slowest first, so that no long test starts while the others run out
     names.sort(key=lambda name: -times.get(name, UNTIMED_S))

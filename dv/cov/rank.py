@@ -108,7 +108,7 @@ def candidates(tests, issues):
         result = test["result"]
         if not test["sims"]:
             reason = "its recipe runs no simulation that the coverage run can see"
-        elif test["name"] in issues:
+        elif any(name in issues for name in names):
             reason = "a known issue, so its points would not count"
         elif result is None or result["label"] != "PASS":
             reason = None

@@ -323,13 +323,16 @@ def save_times(durations):
 # Tests
 
 def known_issues():
+    """Known issues by build and test; a line names the test alone, or small:NAME or large:NAME."""
     issues = {}
     for path in KNOWN_ISSUES:
         for line in path.read_text().splitlines():
             line = line.strip()
             if line and not line.startswith("#"):
-                name, _, reason = line.partition(" ")
-                issues[name] = reason.strip()
+                key, _, reason = line.partition(" ")
+                where, _, name = key.rpartition(":")
+                for build in ((where,) if where else ("small", "large")):
+                    issues[(build, name)] = reason.strip()
     return issues
 
 
@@ -746,9 +749,10 @@ def main():
 
     def tested(test):
         run_test(test, args, models_dir)
-        if test["status"] in ("run", "check") and test["name"] in issues:
+        key = (test["build"], test["name"])
+        if test["status"] in ("run", "check") and key in issues:
             test["status"] = "known"
-            test["reason"] = f"{issues[test['name']]} ({test['reason']})"
+            test["reason"] = f"{issues[key]} ({test['reason']})"
         print(f"  {test['status']:5s} {test['build']:5s} {test['name']:28s} "
               f"{test['seconds']:7.1f} s  {test['reason']}", flush=True)
         for copy in tests:

@@ -101,7 +101,8 @@ def main():
         rows = list(csv.DictReader(handle, delimiter="\t"))
     active = set(listed(ACTIVE))
     waivers = listed(WAIVERS)
-    known = listed(KNOWN_ISSUES)
+    # A known issue of either build keeps its mutant rows from counting
+    known = {key.rpartition(":")[2]: reason for key, reason in listed(KNOWN_ISSUES).items()}
     if len(waivers) > 2:
         sys.exit("at most two mutants may be waived")
     chosen = [row for row in rows if args.all or row["test"] in active]
