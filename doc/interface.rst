@@ -516,9 +516,14 @@ modulation  Eb/N0 (dB)    header missed in lock   frame unconfirmed
 =========== ============= ======================= =========================
 QPSK, OQPSK 4             7.7e-5                  5.9e-9
 QPSK, OQPSK 8             3.2e-11                 1.0e-21
-BPSK        4             7.3e-3                  5.4e-5
-BPSK        8             1.3e-6                  1.6e-12
+BPSK        4             1.0e-3                  1.1e-6
+BPSK        8             9.5e-8                  8.9e-15
 =========== ============= ======================= =========================
+
+The BPSK figures hold for a header of the same kind (data or idle) as the
+header before it, as within a stream of data frames. A header of the other
+kind, such as the closing header after a data frame, is missed with 7.1e-3 at
+4 dB and 1.3e-6 at 8 dB.
 
 A discard keeps the lock and the loops. A frame is handed to the decoder at
 the header found, nominally 13 symbols after its last payload symbol, one slot
