@@ -353,16 +353,24 @@ module cvt_fsync (
   // symbol off its slot is held to the lock threshold, not the perfect-header
   // search threshold, since the Barker sidelobes keep its neighbours far below.
   wire [METRIC_W-1:0] threshold_shifted = bpsk ? THRESHOLD_LOCK_BPSK : THRESHOLD_SEARCH;
-  // With no signal at the matched filter a header in lock must reach the search
-  // threshold, because noise alone passes the lock threshold at a few percent
-  // of header positions.
-  wire [METRIC_W-1:0] threshold_present = at_nominal ? threshold_lock : threshold_shifted;
-  wire [METRIC_W-1:0] threshold_held = signal_present ? threshold_present : threshold_search;
+  // A BPSK header of the last header's kind passes at 14 at the nominal
+  // position. The other kind keeps 18 there and needs the search threshold
+  // one symbol off, because an idle header a symbol away from a data header
+  // (or the reverse) already agrees in 4 of 12 symbols. With no signal at the
+  // matched filter both kinds need the search threshold, because noise alone
+  // passes the lock threshold at a few percent of header positions.
+  reg last_data_reg;
+  wire [METRIC_W-1:0] threshold_own = at_nominal ? THRESHOLD_LOCK : threshold_shifted;
+  wire [METRIC_W-1:0] threshold_other = at_nominal ? threshold_lock : threshold_search;
+  wire [METRIC_W-1:0] data_threshold = !signal_present ? threshold_search :
+      last_data_reg ? threshold_own : threshold_other;
+  wire [METRIC_W-1:0] idle_threshold = !signal_present ? threshold_search :
+      last_data_reg ? threshold_other : threshold_own;
   wire in_window = at_nominal || at_early || at_late;
   wire data_new = data_strong && (data_metric_reg > data_held_reg);
   wire idle_new = idle_strong && (idle_metric_reg > idle_held_reg);
-  wire data_kept = detect_ready && data_over_idle && (data_held_reg >= threshold_held);
-  wire idle_kept = detect_ready && idle_over_data && (idle_held_reg >= threshold_held);
+  wire data_kept = detect_ready && data_over_idle && (data_held_reg >= data_threshold);
+  wire idle_kept = detect_ready && idle_over_data && (idle_held_reg >= idle_threshold);
   wire lock_data = in_window && (data_kept || data_new);
   wire lock_idle = in_window && (idle_kept || idle_new);
   wire payload = (state_reg == LOCKED) && in_data_reg && (pos_next <= payload_length);
@@ -421,6 +429,11 @@ module cvt_fsync (
   end
 
   wire header = header_data || header_idle;
+
+  always @(posedge clk) begin
+    if (!run) last_data_reg <= 1'b0;
+    else if (decide && header) last_data_reg <= header_data;
+  end
   // Every return to search is a loss of lock, including the one after four
   // failing frames, because the frame it abandons already has a sequence number.
   wire lost = (state_reg == LOCKED) && (state_next == SEARCH);
