@@ -866,7 +866,7 @@ def frames_to_first_good(result):
 
 # Frame synchronization as in the receive back end (hard-decision correlators)
 
-THRESHOLDS = {"search": (20, 26), "verify": (20, 18), "lock": (14, 18), "shifted": (20, 18)}
+THRESHOLDS = {"search": (20, 26), "verify": (20, 18), "lock": (14, 18), "lock_own": (14, 14), "shifted": (20, 18)}
 SETTLE_SYMBOLS = 512
 
 
@@ -948,17 +948,24 @@ class FrameSync:
         first, second = sign_i * ci[n], sign_q * q_value
         return int(first + second) if first >= 5 and second >= 5 else 0
 
-    def header_in_lock(self, metrics, n, nominal, rotation, shifted, present=True):
-        """(kind, rotation, shifted) of a header at n in lock, or None. The held rotation and pairing
-        are kept unless the best metric reaches the search threshold and beats the held one. With no
-        signal present the held rotation also needs the search threshold."""
-        held_threshold = THRESHOLDS["lock" if n == nominal else "shifted"][self.column]
-        search_threshold = THRESHOLDS["search"][self.column]
+    def held_threshold(self, kind, last_kind, at_nominal, present):
+        """Threshold of the held metric in lock. The kind of the last header takes lock_own at the nominal
+        position and shifted beside it, the other kind lock and search. With no signal present both kinds
+        need the search threshold."""
         if not present:
-            held_threshold = search_threshold
+            return THRESHOLDS["search"][self.column]
+        if kind == last_kind:
+            return THRESHOLDS["lock_own" if at_nominal else "shifted"][self.column]
+        return THRESHOLDS["lock" if at_nominal else "search"][self.column]
+
+    def header_in_lock(self, metrics, n, nominal, rotation, shifted, present=True, last_kind="data"):
+        """(kind, rotation, shifted) of a header at n in lock, or None. The held rotation and pairing
+        are kept unless the best metric reaches the search threshold and beats the held one."""
+        search_threshold = THRESHOLDS["search"][self.column]
         best = {kind: metrics[kind][0][n] for kind in ("data", "idle")}
         for kind, other in (("data", "idle"), ("idle", "data")):
             held = self.held(metrics, kind, n, rotation, shifted)
+            held_threshold = self.held_threshold(kind, last_kind, n == nominal, present)
             if held >= held_threshold and held > best[other]:
                 return kind, rotation, shifted
             if best[kind] >= search_threshold and best[kind] > held and best[kind] > best[other]:
@@ -1009,6 +1016,7 @@ class FrameSync:
         missing = 0
         failures = 0
         rotation, shifted = 0, False
+        last_kind = "data"
         settle_from = [0] + sorted(restarts)
         delivered = []
         self.losses = 0
@@ -1044,7 +1052,7 @@ class FrameSync:
                 found = None
                 for position in (nominal - 1, nominal, nominal + 1):
                     hit = self.header_in_lock(metrics, position, nominal, rotation, shifted,
-                                              present is None or bool(present[position]))
+                                              present is None or bool(present[position]), last_kind)
                     if hit is not None:
                         found = (position, hit)
                         break
@@ -1082,7 +1090,7 @@ class FrameSync:
                         barred = {position % self.slot: 4}
                         n = position + 1
                         continue
-                rotation, shifted = new_rotation, new_shifted
+                rotation, shifted, last_kind = new_rotation, new_shifted, kind
                 if kind == "data":
                     waiting = self._frame(symbols, position, rotation, shifted)
                 nominal = position + self.slot
@@ -1100,6 +1108,7 @@ class FrameSync:
                 candidates.append(n)
             elif verified:
                 kind, rotation, shifted = self.header(metrics, n, "verify")
+                last_kind = kind
                 state, missing, failures = "locked", 0, 0
                 self.lock_spans.append((n, None))
                 if kind == "data":

@@ -108,4 +108,31 @@ check(sync.discards == 4 and sync.losses == 1 and (sync.loss_symbols[0] - 13) //
       f"four discards in a row return to search at header 11: discards {sync.discards}, losses {sync.losses} "
       f"at {sync.loss_symbols}")
 
+# BPSK in a data stream. Errors at header symbols 0 and 2, with +1 just before the header, lift the
+# idle header one symbol early to 18, which must not be taken ahead of the data header at 18 in its
+# slot. Three errors at symbols 1, 3 and 4 leave the data header at 14, the lock threshold of a header
+# of the last header's kind.
+BPSK_SLOT = cvt_model.frame_length_symbols(cvt_model.BPSK)
+
+
+def bpsk_stream(frames, flips):
+    symbols = []
+    for f in range(frames):
+        payload = rng.integers(0, 2, cvt_model.INFO_BITS, dtype=np.uint8)
+        values = np.array(cvt_model.frame_symbols(payload, cvt_model.BPSK), dtype=complex).real * 0.5
+        if f + 1 in flips:
+            values[-1] = 0.5
+        for k in flips.get(f, ()):
+            values[k] = -values[k]
+        symbols.extend((v, 0.0, 0.0, 0.0) for v in values)
+    return symbols
+
+
+for flips in ((0, 2), (1, 3, 4)):
+    sync = cvt_chain.FrameSync(cvt_model.BPSK)
+    delivered = sync.run(bpsk_stream(14, {8: flips}), lambda frame: True)
+    starts = [frame["n"] - 12 for frame in delivered]
+    check(8 * BPSK_SLOT in starts and all(start % BPSK_SLOT == 0 for start in starts) and sync.losses == 0,
+          f"BPSK header with errors at {flips} taken in its slot: frame starts {starts}")
+
 selftest.finish()
