@@ -163,6 +163,8 @@ module tb_fsync;
   int idle_slots;
   bit weak_header;
   int weak_frame;
+  int header_flips;
+  int flip_frame;
   int num_frames;
   int dark_slots;
   int amplitude;
@@ -262,6 +264,8 @@ module tb_fsync;
           if (k <= 3) ideal_i = -ideal_i;
           if (k == 0) ideal_q = -ideal_q;
         end
+        // Symbol errors in one BPSK header, bit k of header_flips for symbol k
+        if (number == flip_frame && header_flips[k]) ideal_i = -ideal_i;
       end else if (weak_header && number == weak_frame && k == 13) begin
         ideal_i = -1;
         ideal_q = $urandom_range(1) ? 1 : -1;
@@ -273,6 +277,9 @@ module tb_fsync;
         // The repeated beacon carries the Barker code, or the idle header, in its payload
         ideal_i = header_symbol(k - 43, beacon_idle);
         ideal_q = (mod == 0) ? 0 : ideal_i;
+      end else if (number == flip_frame - 1 && k == slot - 1) begin
+        ideal_i = 1;
+        ideal_q = (mod == 0) ? 0 : 1;
       end else if (beacon) begin
         ideal_i = ((k * 7) % 5 < 2) ? 1 : -1;
         ideal_q = (mod == 0) ? 0 : (((k * 3) % 7 < 4) ? 1 : -1);
@@ -338,7 +345,8 @@ module tb_fsync;
         idle = 1'b1;
       else if (f == skip_frame || f == stuff_frame || f == slip_frame || f == set_frame ||
                f == wrap_frame || f == miss_frame - 1 || f == miss_frame + 2 || f == loss_frame - 1 ||
-               f == disable_frame || f == weak_frame || (spin_from >= 0 && f >= spin_from) ||
+               f == disable_frame || f == weak_frame || f == flip_frame || f == flip_frame - 1 ||
+               (spin_from >= 0 && f >= spin_from) ||
                (split_at >= 0 && f == slip_frame + 1))
         idle = 1'b0;
       else if (idle_run > 0) begin
@@ -697,6 +705,7 @@ module tb_fsync;
     if (!$value$plusargs("fail_delay=%d", fail_delay)) fail_delay = 2000;
     if (!$value$plusargs("fail_runs=%d", fail_runs)) fail_runs = 0;
     if (!$value$plusargs("weak_header=%d", weak_header)) weak_header = 1'b0;
+    if (!$value$plusargs("header_flips=%d", header_flips)) header_flips = 0;
     if (!$value$plusargs("dark_slots=%d", dark_slots)) dark_slots = 0;
     if (!$value$plusargs("slip_pos=%d", slip_pos)) slip_pos = 70;
     if (!$value$plusargs("slip_misses=%d", slip_misses)) slip_misses = 0;
@@ -723,6 +732,7 @@ module tb_fsync;
     wrap_frame = 4;
     disable_frame = beacon ? -1 : 42;
     weak_frame = weak_header ? 19 : -1;
+    flip_frame = (header_flips != 0) ? 19 : -1;
     if (!$value$plusargs("spin_from=%d", spin_from)) spin_from = -1;
     // The beacon's return to search after four failing frames is its one loss.
     // The slipped frame is discarded at the next header found after one
@@ -809,6 +819,8 @@ module tb_fsync;
     if (set_frame >= 0) check(tset_checked == 1, "time-set frame not seen");
     if (weak_header)
       check(frame_received[weak_frame] == 1, "frame with the weak_header header not received");
+    if (header_flips != 0)
+      check(frame_received[flip_frame] == 1, "frame with header_flips not received");
     if (beacon_idle) begin
       // A false idle header starts no frame, so only the rival grid of true
       // headers can end its lock: four of them, the 512-symbol wait and the

@@ -9,7 +9,7 @@ FSYNC_TESTS := fsync_qpsk_r0 fsync_qpsk_r1 fsync_qpsk_r2 fsync_qpsk_r3 \
 	fsync_slip_miss_qpsk fsync_slip_miss_bpsk fsync_slip_miss2_oqpsk fsync_slip_miss3_qpsk \
 	fsync_split_qpsk fsync_split_oqpsk fsync_split_bpsk fsync_beacon_idle_qpsk \
 	fsync_beacon_idle_oqpsk fsync_beacon_idle_bpsk fsync_idle_run_qpsk fsync_idle_run_qpsk_noisy \
-	fsync_idle_run_bpsk
+	fsync_idle_run_bpsk fsync_bpsk_early_idle fsync_bpsk_three_errors
 
 TESTS += $(FSYNC_TESTS)
 
@@ -91,6 +91,13 @@ FSYNC_OPTIONS_fsync_slip_miss3_qpsk := +mod=1 +rotation=3 +slip_pos=14 +slip_mis
 FSYNC_OPTIONS_fsync_split_qpsk := +mod=1 +rotation=2 +split_at=6
 FSYNC_OPTIONS_fsync_split_oqpsk := +mod=2 +rotation=1 +split_at=4 +split_idle=1
 FSYNC_OPTIONS_fsync_split_bpsk := +mod=0 +rotation=0 +split_at=3
+
+# A BPSK data header after a data frame, with errors at symbols 0 and 2 and
+# the symbol before it at +1. The idle header one symbol early then scores 18,
+# and the data header at its slot must still be taken. The second test puts
+# three errors at symbols 1, 3 and 4, which leave the data header at 14.
+FSYNC_OPTIONS_fsync_bpsk_early_idle := +mod=0 +rotation=2 +header_flips=5
+FSYNC_OPTIONS_fsync_bpsk_three_errors := +mod=0 +rotation=0 +header_flips=26
 
 $(addprefix run-,$(FSYNC_TESTS)): run-%:
 	$(call sim,$*,dv/unit/fsync/fsync.f,tb_fsync,$(FSYNC_OPTIONS_$*))
