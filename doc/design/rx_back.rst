@@ -77,17 +77,27 @@ threshold and is strictly above the other kind's metric. The idle header
 correlates at most 5 of 13 with the Barker code, so a clean header never looks
 like the other kind.
 
-=========== ======== ======== ===============================================
-threshold   QPSK,    BPSK     used for
-            OQPSK
-=========== ======== ======== ===============================================
-search      20       26       every symbol in search, a change of rotation
-                              or pairing in lock, and the held metric in lock
-                              while no signal is present
-verify      20       18       the header one slot after a search hit
-lock        14       18       the held metric at the nominal position in lock
-shifted     20       18       the held metric one symbol early or late in lock
-=========== ======== ======== ===============================================
+============== ======== ======== ============================================
+threshold      QPSK,    BPSK     used for
+               OQPSK
+============== ======== ======== ============================================
+search         20       26       every symbol in search, a change of rotation
+                                 or pairing in lock, the held metric in lock
+                                 while no signal is present, and the held
+                                 metric of the other kind one symbol early or
+                                 late in lock
+verify         20       18       the header one slot after a search hit
+lock           14       14       the held metric of the last header's kind
+                                 at the nominal position in lock
+lock, other    14       18       the held metric of the other kind at the
+kind                             nominal position in lock
+shifted        20       18       the held metric of the last header's kind
+                                 one symbol early or late in lock
+============== ======== ======== ============================================
+
+The last header's kind is the kind of the last header taken, in verify or in
+lock. For QPSK and OQPSK the split by kind changes nothing, since their other
+kind already needs 20 beside the nominal position and 14 at it.
 
 BPSK correlates a single rail. Random payload matches 12 of 13 symbols (up to
 inversion) with a probability of 0.34 % at each position, which is about once
@@ -98,9 +108,40 @@ header only competes with the neighbours of a true header, which the Barker
 sidelobes keep at 1 of 13, so BPSK can take it at the lock threshold. The
 two-rail modulations keep 20 there because the symbol before a shifted OQPSK
 header already scores 13 on one rail. On random data
-the BPSK lock threshold (11 of 13 symbols) passes 2.2 % of the time and the
+a BPSK metric of 18 (11 of 13 symbols) passes 2.2 % of the time and the
 QPSK lock threshold 1.6 %, while the QPSK search threshold passes 0.018 %
 (0.025 false hits a slot).
+
+The other header kind is a different matter for BPSK. Over the 12 symbols
+that overlap, an idle header one symbol early correlates at 4 with a data
+header (8 symbols agree), and a data header with an idle one in the same way.
+With a payload symbol of the right sign the early position scores 10, and two
+symbol errors in the right places lift it to 18. At the lock threshold of 18
+it was then taken ahead of the true header in its slot, which lost the frame
+and moved the grid. The other kind therefore needs the search threshold one
+symbol off the slot, and the kind of the last header, which is what a stream
+nearly always sends next, is taken at 14 (three symbol errors) at the nominal
+position. The other kind keeps 18 at the nominal position, because one
+symbol error lifts a header one symbol late to 14 there as the other kind.
+The study ``dv/unit/fsync/threshold_study.py`` counts every error pattern of
+the 13 header symbols and the symbol on either side, with ideal
+synchronization and each decision wrong with ``p = Q(sqrt(2 R Eb/N0))``:
+
+=============================== ====== ================== ==================
+case (BPSK)                     Eb/N0  lost, 18 throughout lost, kind rule
+=============================== ====== ================== ==================
+data header after a data header 4 dB   9.5e-3             1.1e-3
+data header after a data header 8 dB   9.4e-6             9.5e-8
+closing idle after a data frame 4 dB   7.3e-3             7.3e-3
+data header after an idle one   4 dB   9.5e-3             9.5e-3
+data header one symbol late     4 dB   1.1e-2             9.5e-3
+data header one symbol early    4 dB   7.3e-3             7.3e-3
+=============================== ====== ================== ==================
+
+A header is lost when it is missed or taken at the wrong position or as the
+wrong kind. With a signal present and noise alone at a header position, as in
+a short gap, one of the three positions passes at the held rotation in 7.8 %
+of slots under the kind rule, against 6.7 % with 18 throughout.
 
 In a silent slot the header positions in lock see noise alone, and at the lock
 threshold a slot would hold a header of one kind or the other about 3 % of the
@@ -320,13 +361,15 @@ The rate of unconfirmed frames in a running stream follows from the lock
 threshold. With ideal synchronization each rail decision is wrong with
 probability ``p = Q(sqrt(2 R Eb/N0))`` (``R = 175/256``), and the held metric
 at the nominal position passes 14 when each rail has at most 4 of 13 errors
-and both together at most 6 (for BPSK, at most 2 errors on the one rail). A
-header is then missed with probability 7.7e-5 for QPSK and OQPSK at 4 dB and
-3.2e-11 at 8 dB, and 7.3e-3 and 1.3e-6 for BPSK. Two misses in a row, and so
-an unconfirmed frame, come at the square of these, 5.9e-9 and 1.0e-21 per
-frame for the two-rail modulations and 5.4e-5 and 1.6e-12 for BPSK. The early
-and late positions, which need a metric of 20, and the split check can only
-lower these figures, while a phase or timing error of the loops at 4 dB raises
+and both together at most 6. A header is then missed with probability 7.7e-5
+for QPSK and OQPSK at 4 dB and 3.2e-11 at 8 dB. A BPSK header of the last
+header's kind passes with at most 3 errors, unless they leave the other kind
+as high, and the threshold study above gives 1.0e-3 at 4 dB and 9.5e-8 at
+8 dB over all three positions. Two misses in a row, and so an unconfirmed
+frame, come at the square of these, 5.9e-9 and 1.0e-21 per frame for the
+two-rail modulations and 1.1e-6 and 8.9e-15 for BPSK. The early and late
+positions, which need a metric of 20, and the split check can only lower the
+two-rail figures, while a phase or timing error of the loops at 4 dB raises
 the symbol error rate above ``p``. The figures are computed, not measured.
 
 A return to search after four failures discards a waiting frame with the loss,

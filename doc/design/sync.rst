@@ -1175,18 +1175,17 @@ Known limits
   position can therefore be judged at the lock threshold on noise and open a
   frame, which then fails its syndrome check (see the short gap in the
   interface specification, "Receive").
-* BPSK reaches FER 1e-2 at 4.33 dB in the small build, against 3.86 dB for the
-  model with ideal synchronization, a gap of 0.47 dB (``make sim BUILD=small
+* BPSK reaches FER 1e-2 at 3.93 dB in the small build, against 3.86 dB for the
+  model with ideal synchronization, a gap of 0.07 dB (``make sim BUILD=small
   TEST=fer MOD=BPSK EBN0=4.0:0.25:4.5 FRAMES=2000`` with ``EBN0=3.5:0.25:3.75
-  FRAMES=1000``, merged with ``dv/tb/fer_table.py``). Most of the remaining
-  loss is frame synchronization's, and it is lost before the decoder (22 of 33
-  frame errors at 4.0 dB, 18 of 23 at 4.25 dB and 14 of 15 at 4.5 dB). In the
-  FER run at 4.15 dB above, 6 of the 12 frame errors were data headers with
-  three or more symbol errors, which miss the lock threshold, and 5 were data
-  headers taken as idle headers one symbol early. An idle header correlates
-  with a data header one symbol off at 4 of 12 symbols, so two or three symbol
-  errors in the right places lift it to the lock threshold. One frame failed
-  in the decoder.
+  FRAMES=2000``, merged with ``dv/tb/fer_table.py``). Before the header
+  thresholds in lock were split by kind (see the receive back end, Header
+  correlators) the crossing was 4.33 dB, and in the FER run at 4.15 dB above
+  6 of the 12 frame errors were data headers with three symbol errors, below
+  the lock threshold, and 5 were data headers taken as idle headers one symbol
+  early. By the packet counts of the new run, 3 of the 14 frame errors at
+  4.0 dB and 3 of the 7 at 4.25 dB left no packet, and the others arrived
+  with SYN_OK clear.
 * The settling level holds a timing offset of 0.1 of a symbol at 6 dB. Below
   about 4 dB the detector's slope falls and its noise grows, so the wait for
   lock grows too.
