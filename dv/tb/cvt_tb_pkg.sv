@@ -65,6 +65,26 @@ package cvt_tb_pkg;
 
   localparam real PI = 3.14159265358979323846;
 
+  // Arrival time of a decoded packet with SYN_OK against the plant. The interface
+  // specification bounds it per frame from ARRIVAL_BOUND_EBN0 on, for packets with
+  // none of the STAMP_EXEMPT status bits set (today TSET alone).
+  localparam real ARRIVAL_BOUND = 0.1;
+  localparam real ARRIVAL_BOUND_EBN0 = 8.0;
+  localparam bit [31:0] STAMP_EXEMPT = 32'h0000_0400;
+
+  // Below that Eb/N0 no bound is given, and we only refuse a stamp that points at
+  // another symbol
+  localparam real WRONG_SYMBOL = 0.5;
+
+  // Bound in symbols for a frame received at the given Eb/N0 (dB per information bit)
+  function automatic real arrival_bound(real ebn0_db);
+    return (ebn0_db >= ARRIVAL_BOUND_EBN0) ? ARRIVAL_BOUND : WRONG_SYMBOL;
+  endfunction
+
+  function automatic bit stamp_exempt(bit [31:0] status);
+    return (status & STAMP_EXEMPT) != 0;
+  endfunction
+
   function automatic bit [11:0] port_reg(int port, bit [7:0] offset);
     return 12'((port + 1) * 'h100) + 12'(offset);
   endfunction
@@ -758,7 +778,7 @@ package cvt_tb_pkg;
     int unconf_complements = 0;
     int unconf_good = 0;
     int lost = 0;
-    real stamp_bound = 0.1;
+    real stamp_bound = ARRIVAL_BOUND;
     string notes[$];
     real stamp_errors[$];
     int iterations_total = 0;
@@ -822,7 +842,7 @@ package cvt_tb_pkg;
         tset_seen++;
         if (tset_seen > allowed_tset) error($sformatf("port %0d: TSET set with no time set", port));
       end
-      if (words[0][15:12] != 0) error($sformatf("port %0d: nonzero reserved status bits", port));
+      if ((words[0][15:12] & ~STAMP_EXEMPT[15:12]) != 0) error($sformatf("port %0d: nonzero reserved status bits", port));
       if (words[0][11]) begin
         unconf_seen++;
         if (unconf_seen > allowed_unconf)
@@ -888,7 +908,7 @@ package cvt_tb_pkg;
       end
 
       // Timestamp against the plant
-      if (words[0][10]) begin
+      if (stamp_exempt(words[0])) begin
         for (int j = 0; j <= position; j++) begin
           expected.pop_front();
           expected_arrival.pop_front();
@@ -903,7 +923,7 @@ package cvt_tb_pkg;
         error($sformatf("port %0d seq %0d: %0d iterations after the commit, expected %0d", port, seq_number,
                         iterations, change_iterations));
       checks++;
-      if (magnitude(error_samples) > 0.1 * real'(4 << log2f) && stamp_bound > 0.1)
+      if (magnitude(error_samples) > ARRIVAL_BOUND * real'(4 << log2f) && stamp_bound > ARRIVAL_BOUND)
         notes.push_back($sformatf("port %0d seq %0d: arrival %.4f, plant %.4f (error %.3f samples)", port,
                                   seq_number, stamp, expected_arrival[position], error_samples));
       if (magnitude(error_samples) > stamp_bound * real'(4 << log2f))
