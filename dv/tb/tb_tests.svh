@@ -71,6 +71,8 @@ task automatic run_test(string name);
     "tb_acquisition_plus": `TB_TEST_FORK(test_acquisition_short(0.01))
     "tb_acquisition_minus": `TB_TEST_FORK(test_acquisition_short(-0.01))
     "tb_fer_short": `TB_TEST_FORK(test_fer_short())
+    "tb_bpsk_gaps": `TB_TEST_FORK(test_bpsk_gaps())
+    "tb_first_frames": `TB_TEST_FORK(test_first_frames())
     "sim_range": `TB_TEST_FORK(sim_range())
     "sim_acq": `TB_TEST_FORK(sim_acq())
     "sim_fer": `TB_TEST_FORK(sim_fer())

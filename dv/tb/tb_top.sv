@@ -1031,6 +1031,7 @@ module tb_top #(
   `include "tb_tests_probe.svh"
   `include "tb_tests_rules.svh"
   `include "tb_tests_stream_end.svh"
+  `include "tb_tests_delivery.svh"
 
   // Test selection
   initial begin

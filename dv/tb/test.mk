@@ -285,3 +285,15 @@ run-tb_stream_end_slip:
 
 $(addprefix run-,$(TB_STREAM_END)): run-%:
 	$(call tb_run,$*,)
+
+# Data on good frames: noise in the short gaps of BPSK streams, and the first frames of
+# every modulation after a reset or a receive enable
+TB_DELIVERY := tb_bpsk_gaps tb_first_frames
+TESTS_small += $(TB_DELIVERY)
+TESTS_large += $(TB_DELIVERY)
+
+.PHONY: $(addprefix run-,$(TB_DELIVERY))
+
+$(addprefix run-,$(TB_DELIVERY)): run-%:
+	$(call tb_run,$*,)
+	$(call tb_check,$*,40)
