@@ -318,7 +318,7 @@ task automatic test_bpsk_gaps();
           for (int p = 0; p < NUM_PORTS; p++) begin
             real arrival = rules_arrival[p][rules_frames[p].size()-1];
             if (real'(set_at) > arrival - 3.0 && real'(set_at) < arrival + 3.0) usable = 1'b0;
-            if (real'(set_at) > arrival + 62.0 && real'(set_at) < arrival + 82.0) usable = 1'b0;
+            if (real'(set_at) > arrival + 16.0 * 4.0 - 2.0 && real'(set_at) < arrival + 20.0 * 4.0 + 2.0) usable = 1'b0;
           end
         end while (!usable);
         wait_index(set_at - 1);
