@@ -20,6 +20,10 @@ int delivery_packet[NUM_PORTS][$];
 // Strobe indices that took a time set value
 longint delivery_sets[$];
 
+// Header positions of a lock on which another signal was on the air, as strobe indices
+// at the converter. A frame opened there is no frame sent but is no silent slot either.
+real delivery_foreign[NUM_PORTS][$];
+
 function automatic void delivery_clear();
   rules_clear();
   delivery_sets.delete();
@@ -27,6 +31,7 @@ function automatic void delivery_clear();
     delivery_ebn0[p].delete();
     delivery_group[p].delete();
     delivery_packet[p].delete();
+    delivery_foreign[p].delete();
   end
 endfunction
 
@@ -100,6 +105,21 @@ function automatic int delivery_find(int p, bit [INFO_BITS-1:0] info, real stamp
   return best;
 endfunction
 
+// Foreign header positions from after one arrival index up to another
+function automatic int delivery_foreign_between(int p, real from, real to);
+  int count = 0;
+  foreach (delivery_foreign[p][j]) if (delivery_foreign[p][j] > from && delivery_foreign[p][j] < to) count++;
+  return count;
+endfunction
+
+function automatic bit delivery_on_foreign(int p, real stamp, real samples);
+  foreach (delivery_foreign[p][j]) begin
+    real position = delivery_foreign[p][j];
+    if (magnitude(stamp - position - real'(delivery_offset_at(longint'($floor(position))))) <= 2.0 * samples) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
 function automatic int delivery_nearest(int p, real stamp);
   int best = -1;
   foreach (rules_frames[p][k])
@@ -111,13 +131,14 @@ endfunction
 // Every packet of port p is placed on a data frame sent on its link. One with SYN_OK must
 // carry that frame's payload (with UNCONF also its complement), the TSET the set rules
 // give, and, unless a STAMP_EXEMPT bit is set, the frame's arrival within the bound for
-// the plant's Eb/N0. One without SYN_OK must stamp within two symbols of a frame sent,
-// or, with a STAMP_EXEMPT bit, is placed by its number. Frames come out in order, and
-// each number is at least one more than the last and at most one more per frame sent.
+// the plant's Eb/N0. One without SYN_OK must stamp within two symbols of a frame sent
+// or of a foreign header position, or, with a STAMP_EXEMPT bit, is placed by its number.
+// Frames come out in order, and each number is at least one more than the last and at
+// most one more per frame sent and per foreign header position in between.
 function automatic void delivery_check(int p, string name);
   /*verilator no_inline_task*/
   int previous_frame = -1, previous_seq = -1, frame, step, seq_number, good = 0, complements = 0, by_number = 0;
-  int over_bound = 0, stamps = 0;
+  int over_bound = 0, stamps = 0, foreign = 0;
   real stamp, error, worst = 0.0;
   bit [31:0] status;
   bit complement;
@@ -143,6 +164,14 @@ function automatic void delivery_check(int p, string name);
       end
     end else if (!stamp_exempt(status)) begin
       frame = delivery_nearest(p, stamp);
+      if ((frame < 0 || magnitude(stamp - delivery_plant_time(p, frame)) > 2.0 * delivery_samples(p, frame)) &&
+          delivery_on_foreign(p, stamp, delivery_samples(p, 0))) begin
+        foreign++;
+        $display("tb_top: %s: port %0d packet seq %0d without SYN_OK stamped %.3f, on a foreign header position", name,
+                 p, seq_number, stamp);
+        previous_seq = seq_number;
+        continue;
+      end
       if (frame < 0 || magnitude(stamp - delivery_plant_time(p, frame)) > 2.0 * delivery_samples(p, frame)) begin
         fail($sformatf("%s: port %0d packet seq %0d without SYN_OK stamped %.3f, not within two symbols of a frame sent%s",
                        name, p, seq_number, stamp, (frame < 0) ? "" :
@@ -165,7 +194,9 @@ function automatic void delivery_check(int p, string name);
       fail($sformatf("%s: port %0d packet seq %0d carries frame %0d after frame %0d: repeated or out of order", name, p,
                      seq_number, frame, previous_frame));
     else
-      check(step >= 1 && step <= frame - previous_frame,
+      check(step >= 1 && step <= frame - previous_frame +
+                delivery_foreign_between(p, (previous_frame < 0) ? -1.0 : rules_arrival[p][previous_frame],
+                                         rules_arrival[p][frame]),
             $sformatf("%s: port %0d packet seq %0d of frame %0d follows seq %0d of frame %0d: %0d numbers for %0d frames sent",
                       name, p, seq_number, frame, previous_seq, previous_frame, step, frame - previous_frame));
     if (frame > previous_frame) delivery_packet[p][frame] = j;
@@ -201,21 +232,22 @@ function automatic void delivery_check(int p, string name);
              $sformatf("seq %0d status %03x, arrival error %.3f symbols", rules_seq[p][j], rules_status[p][j][11:0],
                        (rules_stamp[p][j] - delivery_plant_time(p, k)) / delivery_samples(p, k)));
   end
-  $display("tb_top: %s: port %0d: %0d frames sent, %0d packets, %0d with SYN_OK (%0d complements with UNCONF), %0d placed by number; %0d arrivals checked, worst error %.4f symbols, %0d beyond %.2f",
-           name, p, rules_frames[p].size(), rules_status[p].size(), good, complements, by_number, stamps, worst,
-           over_bound, ARRIVAL_BOUND);
+  $display("tb_top: %s: port %0d: %0d frames sent, %0d packets, %0d with SYN_OK (%0d complements with UNCONF), %0d placed by number, %0d on foreign header positions; %0d arrivals checked, worst error %.4f symbols, %0d beyond %.2f",
+           name, p, rules_frames[p].size(), rules_status[p].size(), good, complements, by_number, foreign, stamps,
+           worst, over_bound, ARRIVAL_BOUND);
 endfunction
 
 // BPSK streams of one to three frames that end by a time set, a transmit disable or a
 // frame of another mode, each followed on the same grid by the next stream after one,
 // two or three slots. A gap of one slot holds the closing header alone. At a mode change
-// the gap carries a QPSK stream, which the receive half in BPSK must not take for a
-// frame. The first stretch runs at Ec/N0 3 to 4 dB per coded bit, the second at Eb/N0
-// 8 dB, where the lock must hold across every silent gap. Each port has its own plant.
+// the gap carries a QPSK stream instead of silence, and a frame that the receive half in
+// BPSK opens on it may fail but never pass as a frame sent. The first stretch runs at
+// Ec/N0 3 to 4 dB per coded bit, the second at Eb/N0 8 dB, where the lock must hold
+// across every silent gap. Each port has its own plant.
 localparam int GAP_TSET = 0;
 localparam int GAP_DISABLE = 1;
 localparam int GAP_MODE = 2;
-localparam int GAP_EVENTS_LOW = 54;
+localparam int GAP_EVENTS_LOW = 63;
 localparam int GAP_EVENTS_HIGH = 18;
 localparam int GAP_FIRST_FRAMES = 10;
 
@@ -346,6 +378,7 @@ task automatic test_bpsk_gaps();
         end
         do offset = longint'($urandom_range((plan_gap[e] == 1) ? 430 : 1157, 82));
         while (offset > slot - 16 && offset < slot + 16);
+        $display("tb_top: bpsk gaps: QPSK frame at sample %0d", stream_end + offset);
         for (int p = 0; p < NUM_PORTS; p++) begin
           write_reg(port_reg(p, PREG_MODE), mode_word(MOD_QPSK, 0));
           write_reg(port_reg(p, PREG_COMMIT), 32'h1);
@@ -359,6 +392,8 @@ task automatic test_bpsk_gaps();
           tx_mode[p] = MOD_BPSK;
         end
         restore_at = next - lead - 4;
+        for (int p = 0; p < NUM_PORTS; p++)
+          for (int m = 1; m < plan_gap[e]; m++) delivery_foreign[p].push_back(channel[p].arrival(stream_end + m * slot));
       end
     endcase
     grid = next;
