@@ -536,25 +536,54 @@ module cvt_tim (
   // Integrator snapshots
   // The last symbols of a burst pull the detector one way as the pulses die
   // out, and the presence measure takes about 20 symbols to see the end, so
-  // the integrator has moved by then. At the end of a signal the integrator
-  // is set back to a copy taken 32 to 64 symbols earlier.
+  // the integrator has moved by then. A copy taken every 32 symbols enters a
+  // running mean over eight copies one period later, and at the end of a
+  // signal the integrator is set to that mean. A single copy carries the
+  // integrator's own wander, which at BPSK moves the strobes by over 0.1
+  // symbol in three silent slots.
   localparam SNAPSHOT_W = 5;
+  localparam RATE_SHIFT = 3;
   reg [SNAPSHOT_W-1:0] snapshot_count_reg;
   reg signed [COUNTER_W-1:0] recent_integral_reg;
-  reg signed [COUNTER_W-1:0] older_integral_reg;
+  reg signed [COUNTER_W+RATE_SHIFT-1:0] rate_sum_reg;
 
   wire signal_end = step_reg[3] && present_reg && (presence_level < present_off);
+
+  // Integrator hold after a silence
+  // A burst that comes back with the strobes off winds the integrator up as
+  // it pulls them in, and the BPSK loop rings for longer than a short stream
+  // lasts, so the next gap drifts the other way. Once a signal has ended, the
+  // integrator keeps its value for the first 511 symbols of each new signal,
+  // and the proportional path alone takes up the phase.
+  localparam RUN_W = 9;
+  reg [RUN_W-1:0] run_count_reg;
+  reg after_silence_reg;
+  wire run_long = run_count_reg == {RUN_W{1'b1}};
+
+  always @(posedge clk) begin
+    if (local_rst || restart) begin
+      after_silence_reg <= 1'b0;
+    end else if (signal_end) begin
+      after_silence_reg <= 1'b1;
+    end
+    if (local_rst || !present_reg) begin
+      run_count_reg <= {RUN_W{1'b0}};
+    end else if (loop_reg[5] && !run_long) begin
+      run_count_reg <= run_count_reg + 1'b1;
+    end
+  end
 
   always @(posedge clk) begin
     if (local_rst) begin
       snapshot_count_reg  <= {SNAPSHOT_W{1'b0}};
       recent_integral_reg <= {COUNTER_W{1'b0}};
-      older_integral_reg  <= {COUNTER_W{1'b0}};
+      rate_sum_reg        <= {(COUNTER_W + RATE_SHIFT) {1'b0}};
     end else if (loop_reg[5] && present_reg) begin
       snapshot_count_reg <= snapshot_count_reg + 1'b1;
       if (snapshot_count_reg == {SNAPSHOT_W{1'b1}}) begin
         recent_integral_reg <= integral_reg;
-        older_integral_reg  <= recent_integral_reg;
+        rate_sum_reg <= rate_sum_reg - (rate_sum_reg >>> RATE_SHIFT) +
+            $signed({{RATE_SHIFT{recent_integral_reg[COUNTER_W-1]}}, recent_integral_reg});
       end
     end
   end
@@ -574,8 +603,8 @@ module cvt_tim (
       if (swap || (offset && acquiring)) begin
         integral_reg <= {COUNTER_W{1'b0}};
       end else if (signal_end) begin
-        integral_reg <= older_integral_reg;
-      end else if (loop_reg[5]) begin
+        integral_reg <= rate_sum_reg[COUNTER_W+RATE_SHIFT-1:RATE_SHIFT];
+      end else if (loop_reg[5] && (run_long || !after_silence_reg)) begin
         integral_reg <= limit(integral_sum);
       end
     end
