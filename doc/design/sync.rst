@@ -691,12 +691,26 @@ as their pulses die out, and in ``tb_probe_silent_slots`` (large build, port 2)
 this moved the integrator by 0.9e-4 of a cycle per sample in the 20 symbols
 that the measure takes to see the end, which then put the first frame after
 the silence 0.46 samples off. The unit therefore copies the integrator every
-32 symbols while a signal is present, keeps the last two copies, and at the
-end of the signal sets the integrator back to the older one, taken 32 to 64
-symbols earlier. The same signal holds the phase loop (``coast``) and the
+32 symbols while a signal is present. Each copy enters a running mean over
+eight copies 32 symbols after it was taken (``R = R - R / 8 + copy``), so a
+copy taken in the tail has not reached the mean when the signal ends, and
+the integrator is then set to the mean. We first restored a single copy, but the BPSK integrator
+wanders by up to 1e-4 of a cycle per sample at 8 dB, and held through three
+silent slots such a copy put the first frame after them up to 0.14 symbol off
+in ``tb_bpsk_gaps``. The same signal holds the phase loop (``coast``) and the
 coarse loop's blocks (``hold``). Without the hold the loops drifted on noise
 through silent slots, and in ``tb_probe_silent_slots`` the first frame after
 two silent slots carried an arrival time up to 1.07 samples off.
+
+After a signal has ended, the integrator is also held for the first 511
+symbols of every later signal, and the proportional path alone pulls the
+strobes in. A stream that comes back with its strobes off winds the
+integrator up as the loop pulls them in, and the BPSK loop rings for about
+three slots, longer than a short stream lasts. The wound-up rate was then
+carried into the next gap, and the strobes drifted the other way. In
+``tb_bpsk_gaps`` (small build, SEED=3) this lost a stream of three frames after
+a three-slot gap and stamped first frames up to 0.33 symbol off. A restart
+of the loops ends the hold, so acquisition is unchanged.
 
 Settling
 ~~~~~~~~
