@@ -268,6 +268,7 @@ module cvt_top #(
   wire [                 NUM_PORTS-1:0] llr_start;
   wire [    NUM_PORTS*`CVT_STAMP_W-1:0] llr_stamp;
   wire [                 NUM_PORTS-1:0] llr_tset;
+  wire [                 NUM_PORTS-1:0] llr_drift;
   wire [      NUM_PORTS*`CVT_MOD_W-1:0] llr_mod;
   wire [     NUM_PORTS*`CVT_ITER_W-1:0] llr_max_iter;
   wire [                 NUM_PORTS-1:0] llr_et;
@@ -370,6 +371,7 @@ module cvt_top #(
           .llr_start     (llr_start[port]),
           .llr_stamp     (llr_stamp[port*`CVT_STAMP_W+:`CVT_STAMP_W]),
           .llr_tset      (llr_tset[port]),
+          .llr_drift     (llr_drift[port]),
           .llr_mod       (llr_mod[port*`CVT_MOD_W+:`CVT_MOD_W]),
           .llr_max_iter  (llr_max_iter[port*`CVT_ITER_W+:`CVT_ITER_W]),
           .llr_et        (llr_et[port]),
@@ -399,6 +401,7 @@ module cvt_top #(
       .llr_start    (llr_start),
       .llr_stamp    (llr_stamp),
       .llr_tset     (llr_tset),
+      .llr_drift    (llr_drift),
       .llr_mod      (llr_mod),
       .llr_max_iter (llr_max_iter),
       .llr_et       (llr_et),

@@ -16,6 +16,7 @@ module cvt_dec #(
     input wire [                 NUM_PORTS-1:0] llr_start,
     input wire [    NUM_PORTS*`CVT_STAMP_W-1:0] llr_stamp,
     input wire [                 NUM_PORTS-1:0] llr_tset,
+    input wire [                 NUM_PORTS-1:0] llr_drift,
     input wire [      NUM_PORTS*`CVT_MOD_W-1:0] llr_mod,
     input wire [     NUM_PORTS*`CVT_ITER_W-1:0] llr_max_iter,
     input wire [                 NUM_PORTS-1:0] llr_et,
@@ -59,6 +60,7 @@ module cvt_dec #(
   wire [`CVT_STAMP_W-1:0] take_stamp;
   wire take_tset;
   wire take_unconf;
+  wire take_drift;
   wire [`CVT_MOD_W-1:0] take_mod;
   wire [`CVT_ITER_W-1:0] take_max_iter;
   wire take_et;
@@ -80,6 +82,7 @@ module cvt_dec #(
       .llr_start    (llr_start),
       .llr_stamp    (llr_stamp),
       .llr_tset     (llr_tset),
+      .llr_drift    (llr_drift),
       .llr_mod      (llr_mod),
       .llr_max_iter (llr_max_iter),
       .llr_et       (llr_et),
@@ -99,6 +102,7 @@ module cvt_dec #(
       .take_stamp   (take_stamp),
       .take_tset    (take_tset),
       .take_unconf  (take_unconf),
+      .take_drift   (take_drift),
       .take_mod     (take_mod),
       .take_max_iter(take_max_iter),
       .take_et      (take_et),
@@ -151,6 +155,7 @@ module cvt_dec #(
   wire [`CVT_STAMP_W-1:0] fin_stamp;
   wire fin_tset;
   wire fin_unconf;
+  wire fin_drift;
   wire [`CVT_MOD_W-1:0] fin_mod;
   wire [`CVT_ITER_W-1:0] fin_iter;
   wire fin_syn_ok;
@@ -170,6 +175,7 @@ module cvt_dec #(
       .take_stamp   (take_stamp),
       .take_tset    (take_tset),
       .take_unconf  (take_unconf),
+      .take_drift   (take_drift),
       .take_mod     (take_mod),
       .take_max_iter(take_max_iter),
       .take_et      (take_et),
@@ -185,6 +191,7 @@ module cvt_dec #(
       .fin_stamp    (fin_stamp),
       .fin_tset     (fin_tset),
       .fin_unconf   (fin_unconf),
+      .fin_drift    (fin_drift),
       .fin_mod      (fin_mod),
       .fin_iter     (fin_iter),
       .fin_syn_ok   (fin_syn_ok),
@@ -205,6 +212,7 @@ module cvt_dec #(
       .fin_stamp    (fin_stamp),
       .fin_tset     (fin_tset),
       .fin_unconf   (fin_unconf),
+      .fin_drift    (fin_drift),
       .fin_mod      (fin_mod),
       .fin_iter     (fin_iter),
       .fin_syn_ok   (fin_syn_ok),

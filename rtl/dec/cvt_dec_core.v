@@ -19,6 +19,7 @@ module cvt_dec_core #(
     input wire [`CVT_STAMP_W-1:0] take_stamp,
     input wire                    take_tset,
     input wire                    take_unconf,
+    input wire                    take_drift,
     input wire [  `CVT_MOD_W-1:0] take_mod,
     input wire [ `CVT_ITER_W-1:0] take_max_iter,
     input wire                    take_et,
@@ -36,6 +37,7 @@ module cvt_dec_core #(
     output wire [  `CVT_STAMP_W-1:0] fin_stamp,
     output wire                      fin_tset,
     output wire                      fin_unconf,
+    output wire                      fin_drift,
     output wire [    `CVT_MOD_W-1:0] fin_mod,
     output wire [   `CVT_ITER_W-1:0] fin_iter,
     output wire                      fin_syn_ok,
@@ -87,6 +89,7 @@ module cvt_dec_core #(
   reg [`CVT_STAMP_W-1:0] stamp_reg;
   reg tset_reg;
   reg unconf_reg;
+  reg drift_reg;
   reg [`CVT_MOD_W-1:0] mod_reg;
   reg [`CVT_ITER_W-1:0] max_iter_reg;
   reg et_reg;
@@ -185,6 +188,7 @@ module cvt_dec_core #(
       stamp_reg <= take_stamp;
       tset_reg <= take_tset;
       unconf_reg <= take_unconf;
+      drift_reg <= take_drift;
       mod_reg <= take_mod;
       max_iter_reg <= take_max_iter;
       et_reg <= take_et;
@@ -309,6 +313,7 @@ module cvt_dec_core #(
   assign fin_stamp = stamp_reg;
   assign fin_tset = tset_reg;
   assign fin_unconf = unconf_reg;
+  assign fin_drift = drift_reg;
   assign fin_mod = mod_reg;
   assign fin_iter = iter_reg;
   assign fin_syn_ok = syn_ok_reg;

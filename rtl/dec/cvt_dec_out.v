@@ -16,6 +16,7 @@ module cvt_dec_out #(
     input wire [  `CVT_STAMP_W-1:0] fin_stamp,
     input wire                      fin_tset,
     input wire                      fin_unconf,
+    input wire                      fin_drift,
     input wire [    `CVT_MOD_W-1:0] fin_mod,
     input wire [   `CVT_ITER_W-1:0] fin_iter,
     input wire                      fin_syn_ok,
@@ -71,7 +72,8 @@ module cvt_dec_out #(
   assign status[`CVT_ST_SYN_OK] = fin_syn_ok;
   assign status[`CVT_ST_TSET] = fin_tset;
   assign status[`CVT_ST_UNCONF] = fin_unconf;
-  assign status[15:12] = 4'd0;
+  assign status[`CVT_ST_TDRIFT] = fin_drift;
+  assign status[15:13] = 3'd0;
   assign status[`CVT_ST_SEQ] = fin_seq;
 
   wire accept = fin_valid && room && !writing_reg;

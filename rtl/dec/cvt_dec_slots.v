@@ -16,6 +16,7 @@ module cvt_dec_slots #(
     input wire [                 NUM_PORTS-1:0] llr_start,
     input wire [    NUM_PORTS*`CVT_STAMP_W-1:0] llr_stamp,
     input wire [                 NUM_PORTS-1:0] llr_tset,
+    input wire [                 NUM_PORTS-1:0] llr_drift,
     input wire [      NUM_PORTS*`CVT_MOD_W-1:0] llr_mod,
     input wire [     NUM_PORTS*`CVT_ITER_W-1:0] llr_max_iter,
     input wire [                 NUM_PORTS-1:0] llr_et,
@@ -37,6 +38,7 @@ module cvt_dec_slots #(
 
     output wire [`CVT_STAMP_W-1:0] take_stamp,
     output wire                    take_tset,
+    output wire                    take_drift,
     output wire                    take_unconf,
     output wire [  `CVT_MOD_W-1:0] take_mod,
     output wire [ `CVT_ITER_W-1:0] take_max_iter,
@@ -82,6 +84,7 @@ module cvt_dec_slots #(
   // Per-port metadata, flattened for the take multiplexer
   wire [NUM_PORTS*SLOTS*`CVT_STAMP_W-1:0] meta_stamp;
   wire [             NUM_PORTS*SLOTS-1:0] meta_tset;
+  wire [             NUM_PORTS*SLOTS-1:0] meta_drift;
   wire [             NUM_PORTS*SLOTS-1:0] meta_unconf;
   wire [  NUM_PORTS*SLOTS*`CVT_MOD_W-1:0] meta_mod;
   wire [ NUM_PORTS*SLOTS*`CVT_ITER_W-1:0] meta_max_iter;
@@ -108,6 +111,7 @@ module cvt_dec_slots #(
 
       reg [`CVT_STAMP_W-1:0] stamp_reg[0:SLOTS-1];
       reg tset_reg[0:SLOTS-1];
+      reg drift_reg[0:SLOTS-1];
       reg unconf_reg[0:SLOTS-1];
       reg [`CVT_MOD_W-1:0] mod_reg[0:SLOTS-1];
       reg [`CVT_ITER_W-1:0] max_iter_reg[0:SLOTS-1];
@@ -181,6 +185,7 @@ module cvt_dec_slots #(
         if (grant) begin
           stamp_reg[grant_slot] <= llr_stamp[p*`CVT_STAMP_W+:`CVT_STAMP_W];
           tset_reg[grant_slot] <= llr_tset[p];
+          drift_reg[grant_slot] <= llr_drift[p];
           mod_reg[grant_slot] <= llr_mod[p*`CVT_MOD_W+:`CVT_MOD_W];
           max_iter_reg[grant_slot] <= llr_max_iter[p*`CVT_ITER_W+:`CVT_ITER_W];
           et_reg[grant_slot] <= llr_et[p];
@@ -222,6 +227,7 @@ module cvt_dec_slots #(
         localparam integer I = p * SLOTS + m;
         assign meta_stamp[I*`CVT_STAMP_W+:`CVT_STAMP_W] = stamp_reg[m];
         assign meta_tset[I] = tset_reg[m];
+        assign meta_drift[I] = drift_reg[m];
         assign meta_unconf[I] = unconf_reg[m];
         assign meta_mod[I*`CVT_MOD_W+:`CVT_MOD_W] = mod_reg[m];
         assign meta_max_iter[I*`CVT_ITER_W+:`CVT_ITER_W] = max_iter_reg[m];
@@ -238,6 +244,7 @@ module cvt_dec_slots #(
   wire [`CVT_PORT_W:0] take_index = {take_port, take_slot};
   reg [`CVT_STAMP_W-1:0] take_stamp_mux;
   reg take_tset_mux;
+  reg take_drift_mux;
   reg take_unconf_mux;
   reg [`CVT_MOD_W-1:0] take_mod_mux;
   reg [`CVT_ITER_W-1:0] take_max_iter_mux;
@@ -250,6 +257,7 @@ module cvt_dec_slots #(
   always @(*) begin
     take_stamp_mux = meta_stamp[0+:`CVT_STAMP_W];
     take_tset_mux = meta_tset[0];
+    take_drift_mux = meta_drift[0];
     take_unconf_mux = meta_unconf[0];
     take_mod_mux = meta_mod[0+:`CVT_MOD_W];
     take_max_iter_mux = meta_max_iter[0+:`CVT_ITER_W];
@@ -261,6 +269,7 @@ module cvt_dec_slots #(
       if (take_index == i[`CVT_PORT_W:0]) begin
         take_stamp_mux = meta_stamp[i*`CVT_STAMP_W+:`CVT_STAMP_W];
         take_tset_mux = meta_tset[i];
+        take_drift_mux = meta_drift[i];
         take_unconf_mux = meta_unconf[i];
         take_mod_mux = meta_mod[i*`CVT_MOD_W+:`CVT_MOD_W];
         take_max_iter_mux = meta_max_iter[i*`CVT_ITER_W+:`CVT_ITER_W];
@@ -274,6 +283,7 @@ module cvt_dec_slots #(
 
   assign take_stamp = take_stamp_mux;
   assign take_tset = take_tset_mux;
+  assign take_drift = take_drift_mux;
   assign take_unconf = take_unconf_mux;
   assign take_mod = take_mod_mux;
   assign take_max_iter = take_max_iter_mux;

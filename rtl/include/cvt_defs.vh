@@ -61,6 +61,7 @@
 `define CVT_ST_SYN_OK 9
 `define CVT_ST_TSET 10
 `define CVT_ST_UNCONF 11
+`define CVT_ST_TDRIFT 12
 `define CVT_ST_SEQ 31:16
 
 // Committed per-port configuration bundle

@@ -29,6 +29,7 @@ module cvt_fsync (
     input wire                   acquire_start,
     input wire                   loops_settled,
     input wire                   signal_present,
+    input wire                   timing_steady,
 
     input wire                     s_valid,
     input wire [`CVT_SAMPLE_W-1:0] s_i,
@@ -46,6 +47,7 @@ module cvt_fsync (
     output wire                    frame_start,
     output wire [`CVT_STAMP_W-1:0] frame_stamp,
     output wire                    frame_tset,
+    output wire                    frame_drift,
     output wire                    frame_end,
     output wire                    frame_unconf,
     output wire [  `CVT_EVM_W-1:0] frame_evm_err,
@@ -682,7 +684,26 @@ module cvt_fsync (
       .trip           (fail_trip)
   );
 
-  // Arrival time
+  // Arrival time and its drift flag
+  // A frame's arrival time is flagged when the timing loop could be off at its
+  // header: the loop's mean error has left the settling level while a signal
+  // was present and has not settled again since, or the OQPSK slip detector
+  // has not looked well timed over the header. Settling lost to a silence
+  // alone does not flag, because the loops coast through it on held rates.
+  reg settled_before_reg;
+  reg excursion_reg;
+
+  always @(posedge clk) begin
+    if (!run) begin
+      settled_before_reg <= 1'b0;
+      excursion_reg      <= 1'b0;
+    end else begin
+      settled_before_reg <= loops_settled;
+      if (loops_settled) excursion_reg <= 1'b0;
+      else if (settled_before_reg && signal_present) excursion_reg <= 1'b1;
+    end
+  end
+
   cvt_fsync_stamp u_stamp (
       .clk           (clk),
       .rst           (!run),
@@ -695,9 +716,11 @@ module cvt_fsync (
       .in_data       (in_data_reg),
       .header_tag    (header_tag),
       .header_frac   (header_frac),
+      .drift         (excursion_reg || !timing_steady),
       .frame_start   (frame_start),
       .frame_stamp   (frame_stamp),
-      .frame_tset    (frame_tset)
+      .frame_tset    (frame_tset),
+      .frame_drift   (frame_drift)
   );
 
   assign sym_valid       = sym_valid_reg;

@@ -4,7 +4,8 @@
 // interpolant is extended to the time base's 64 bits with the count taken one
 // step earlier, borrowing from the high half when the low half has wrapped
 // since the tag. The stamp is flagged when a time set fell between the tag and
-// the extension, because the tag was then taken on the old count.
+// the extension, because the tag was then taken on the old count. The drift
+// flag is taken with the time base, one step after the header's decision.
 
 module cvt_fsync_stamp (
     input wire clk,
@@ -19,10 +20,12 @@ module cvt_fsync_stamp (
     input wire                   in_data,
     input wire [ `CVT_TAG_W-1:0] header_tag,
     input wire [`CVT_FRAC_W-1:0] header_frac,
+    input wire                   drift,
 
     output wire                    frame_start,
     output wire [`CVT_STAMP_W-1:0] frame_stamp,
-    output wire                    frame_tset
+    output wire                    frame_tset,
+    output wire                    frame_drift
 );
 
   localparam TAG_W = `CVT_TAG_W;
@@ -43,6 +46,8 @@ module cvt_fsync_stamp (
   reg frame_start_reg;
   reg [`CVT_STAMP_W-1:0] frame_stamp_reg;
   reg frame_tset_reg;
+  reg drift_snap_reg;
+  reg frame_drift_reg;
 
   wire [HALF_W-1:0] now_low = now_reg[HALF_W-1:0];
 
@@ -71,6 +76,8 @@ module cvt_fsync_stamp (
       frame_start_reg <= 1'b0;
       frame_stamp_reg <= {`CVT_STAMP_W{1'b0}};
       frame_tset_reg  <= 1'b0;
+      drift_snap_reg  <= 1'b0;
+      frame_drift_reg <= 1'b0;
     end else begin
       frame_start_reg <= 1'b0;
       // The time base is taken a step ahead of the tag, so that the long route
@@ -78,6 +85,7 @@ module cvt_fsync_stamp (
       if (step_read && pending) begin
         now_reg        <= time_now;
         since_snap_reg <= time_set_event ? {SINCE_W{1'b0}} : since_set_reg;
+        drift_snap_reg <= drift;
       end
       if (step_extend && pending) begin
         stamp_low_reg  <= header_tag;
@@ -93,6 +101,7 @@ module cvt_fsync_stamp (
         };
         // A tag older than the last time set was taken on the old count
         frame_tset_reg <= age_reg > {{(TAG_W - SINCE_W) {1'b0}}, since_snap_reg};
+        frame_drift_reg <= drift_snap_reg;
       end
     end
   end
@@ -100,5 +109,6 @@ module cvt_fsync_stamp (
   assign frame_start = frame_start_reg;
   assign frame_stamp = frame_stamp_reg;
   assign frame_tset  = frame_tset_reg;
+  assign frame_drift = frame_drift_reg;
 
 endmodule

@@ -23,6 +23,7 @@ module cvt_rx_port (
     output wire                        llr_start,
     output wire [    `CVT_STAMP_W-1:0] llr_stamp,
     output wire                        llr_tset,
+    output wire                        llr_drift,
     output wire [      `CVT_MOD_W-1:0] llr_mod,
     output wire [     `CVT_ITER_W-1:0] llr_max_iter,
     output wire                        llr_et,
@@ -173,6 +174,7 @@ module cvt_rx_port (
   wire [  `CVT_FRAC_W-1:0] tim_frac_i;
   wire [   `CVT_TAG_W-1:0] tim_tag_q;
   wire [  `CVT_FRAC_W-1:0] tim_frac_q;
+  wire                     timing_steady;
 
   cvt_tim u_tim (
       .clk      (clk),
@@ -193,7 +195,8 @@ module cvt_rx_port (
       .m_tag_q  (tim_tag_q),
       .m_frac_q (tim_frac_q),
       .present  (signal_present),
-      .settled  (timing_settled)
+      .settled  (timing_settled),
+      .steady   (timing_steady)
   );
 
   // Frame synchronization
@@ -204,6 +207,7 @@ module cvt_rx_port (
   wire                        frame_start;
   wire [    `CVT_STAMP_W-1:0] frame_stamp;
   wire                        frame_tset;
+  wire                        frame_drift;
   wire                        frame_end;
   wire                        frame_unconf;
   wire [      `CVT_EVM_W-1:0] frame_evm_err;
@@ -224,6 +228,7 @@ module cvt_rx_port (
       .acquire_start  (acquire_start),
       .loops_settled  (timing_settled),
       .signal_present (signal_present),
+      .timing_steady  (timing_steady),
       .s_valid        (tim_valid),
       .s_i            (tim_i),
       .s_q            (tim_q),
@@ -238,6 +243,7 @@ module cvt_rx_port (
       .frame_start    (frame_start),
       .frame_stamp    (frame_stamp),
       .frame_tset     (frame_tset),
+      .frame_drift    (frame_drift),
       .frame_end      (frame_end),
       .frame_unconf   (frame_unconf),
       .frame_evm_err  (frame_evm_err),
@@ -259,6 +265,10 @@ module cvt_rx_port (
   // close, a slot or more later, so it passes the demapper as it is and is
   // still valid at llr_done a few cycles after frame_end.
   assign llr_unconf = frame_unconf;
+
+  // The drift flag is held from a frame's start to the next, so it also passes
+  // the demapper as it is and is still valid when the decoder takes the frame.
+  assign llr_drift = frame_drift;
 
   // Soft demapping
   cvt_demap u_demap (

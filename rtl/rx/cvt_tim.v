@@ -33,7 +33,8 @@ module cvt_tim (
     output wire [  `CVT_FRAC_W-1:0] m_frac_q,
 
     output wire present,
-    output wire settled
+    output wire settled,
+    output wire steady
 );
 
   localparam SAMPLE_W = `CVT_SAMPLE_W;
@@ -339,6 +340,8 @@ module cvt_tim (
   localparam signed [LEVEL_W-1:0] SWAP_LEVEL = 24'sh00_8000;
   localparam signed [LEVEL_W-1:0] ALIGNED_LEVEL = -24'sh00_C000;
   localparam ARMED_W = 9;
+  localparam signed [LEVEL_W-1:0] STEADY_LEVEL = -24'sh00_4000;
+  localparam STEADY_W = 4;
 
   wire symbol_event = interpolant_valid && midpoint_reg;
   reg [DETECT_STEPS-1:0] detect_reg;
@@ -355,6 +358,23 @@ module cvt_tim (
   reg [ARMED_W-1:0] armed_count_reg;
   wire armed = armed_count_reg != {ARMED_W{1'b0}};
   wire swap = detect_reg[3] && offset && present_reg && armed && (level_reg > SWAP_LEVEL);
+
+  // Steadiness for the arrival time
+  // A frame's time is only trusted when L / 16 stayed below -1,024 and no swap
+  // was made over the last 16 symbols, which cover its header. A mean nearer
+  // zero means mixed rails, a carrier part way through a quarter turn or a
+  // timing a quarter of a symbol off, and the header's rotation may then pick
+  // the rail whose time is half a symbol away from the loop's lock point.
+  reg [STEADY_W-1:0] unsteady_count_reg;
+
+  always @(posedge clk) begin
+    if (local_rst) begin
+      unsteady_count_reg <= {STEADY_W{1'b1}};
+    end else if (detect_reg[3] && present_reg) begin
+      if (swap || level_reg > STEADY_LEVEL) unsteady_count_reg <= {STEADY_W{1'b1}};
+      else if (unsteady_count_reg != {STEADY_W{1'b0}}) unsteady_count_reg <= unsteady_count_reg - 1'b1;
+    end
+  end
 
   always @(posedge clk) begin
     if (local_rst) begin
@@ -590,6 +610,7 @@ module cvt_tim (
   assign m_frac_q = out_frac_q_reg;
   assign present  = present_reg;
   assign settled  = settled_reg;
+  assign steady   = !offset || (unsteady_count_reg == {STEADY_W{1'b0}});
 
   // Midpoint value times (d(k) - d(k-1)) / 2, d being the sign decision
   function [SAMPLE_W-1:0] crossing;
