@@ -38,6 +38,7 @@ module tb_dec #(
   logic                                  start_p       [NUM_PORTS];
   logic [              `CVT_STAMP_W-1:0] stamp_p       [NUM_PORTS];
   logic                                  tset_p        [NUM_PORTS];
+  logic                                  drift_p       [NUM_PORTS];
   logic [                `CVT_MOD_W-1:0] mod_p         [NUM_PORTS];
   logic [               `CVT_ITER_W-1:0] iter_p        [NUM_PORTS];
   logic                                  et_p          [NUM_PORTS];
@@ -55,6 +56,7 @@ module tb_dec #(
   logic [                 NUM_PORTS-1:0] llr_start;
   logic [    NUM_PORTS*`CVT_STAMP_W-1:0] llr_stamp;
   logic [                 NUM_PORTS-1:0] llr_tset;
+  logic [                 NUM_PORTS-1:0] llr_drift;
   logic [      NUM_PORTS*`CVT_MOD_W-1:0] llr_mod;
   logic [     NUM_PORTS*`CVT_ITER_W-1:0] llr_max_iter;
   logic [                 NUM_PORTS-1:0] llr_et;
@@ -85,6 +87,7 @@ module tb_dec #(
       assign llr_start[gp] = start_p[gp];
       assign llr_stamp[gp*`CVT_STAMP_W+:`CVT_STAMP_W] = stamp_p[gp];
       assign llr_tset[gp] = tset_p[gp];
+      assign llr_drift[gp] = drift_p[gp];
       assign llr_mod[gp*`CVT_MOD_W+:`CVT_MOD_W] = mod_p[gp];
       assign llr_max_iter[gp*`CVT_ITER_W+:`CVT_ITER_W] = iter_p[gp];
       assign llr_et[gp] = et_p[gp];
@@ -109,6 +112,7 @@ module tb_dec #(
       .llr_start    (llr_start),
       .llr_stamp    (llr_stamp),
       .llr_tset     (llr_tset),
+      .llr_drift    (llr_drift),
       .llr_mod      (llr_mod),
       .llr_max_iter (llr_max_iter),
       .llr_et       (llr_et),
@@ -150,6 +154,9 @@ module tb_dec #(
   int frame_max_iter[MAX_FRAMES];
   bit frame_et[MAX_FRAMES];
   bit frame_tset[MAX_FRAMES];
+  bit frame_drift[MAX_FRAMES];
+  // The drift flags come from their own seed, so the other draws stay as they were
+  int drift_seed = 11;
   bit frame_unconf[MAX_FRAMES];
   int frame_mod[MAX_FRAMES];
   logic [`CVT_STAMP_W-1:0] frame_stamp[MAX_FRAMES];
@@ -263,6 +270,7 @@ module tb_dec #(
     frame_max_iter[id] = max_iter;
     frame_et[id] = et;
     frame_tset[id] = $urandom_range(1);
+    frame_drift[id] = 1'($random(drift_seed));
     frame_unconf[id] = $urandom_range(1);
     frame_mod[id] = $urandom_range(2);
     frame_stamp[id] = {$urandom, $urandom, $urandom};
@@ -345,6 +353,7 @@ module tb_dec #(
         value_p[gp] = '0;
         stamp_p[gp] = '0;
         tset_p[gp] = 1'b0;
+        drift_p[gp] = 1'b0;
         mod_p[gp] = '0;
         iter_p[gp] = '0;
         et_p[gp] = 1'b0;
@@ -391,6 +400,7 @@ module tb_dec #(
           start_p[gp] <= 1'b1;
           stamp_p[gp] <= frame_stamp[id];
           tset_p[gp] <= frame_tset[id];
+          drift_p[gp] <= frame_drift[id];
           mod_p[gp] <= frame_mod[id][1:0];
           iter_p[gp] <= frame_max_iter[id][4:0];
           et_p[gp] <= frame_et[id];
@@ -527,7 +537,8 @@ module tb_dec #(
     check(words[0][3:2] == frame_mod[id][1:0], $sformatf("frame %0d: MOD", id));
     check(words[0][10] == frame_tset[id], $sformatf("frame %0d: TSET", id));
     check(words[0][11] == frame_unconf[id], $sformatf("frame %0d: UNCONF", id));
-    check(words[0][15:12] == 4'd0, $sformatf("frame %0d: reserved status bits", id));
+    check(words[0][12] == frame_drift[id], $sformatf("frame %0d: TDRIFT", id));
+    check(words[0][15:13] == 3'd0, $sformatf("frame %0d: reserved status bits", id));
     check(int'(words[0][31:16]) == frame_seq[id], $sformatf(
           "frame %0d: sequence %0d, expected %0d", id, words[0][31:16], frame_seq[id]));
     check(words[1][31:16] == 16'd0, $sformatf("frame %0d: fraction word", id));

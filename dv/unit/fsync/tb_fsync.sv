@@ -36,6 +36,7 @@ module tb_fsync;
   wire                         frame_start;
   wire  [    `CVT_STAMP_W-1:0] frame_stamp;
   wire                         frame_tset;
+  wire                         frame_drift;
   wire                         frame_end;
   wire                         frame_unconf;
   wire  [      `CVT_EVM_W-1:0] frame_evm_err;
@@ -48,13 +49,18 @@ module tb_fsync;
   wire                         ev_discard;
   wire                         restart_request;
 
-  // Loops modelled as settled 512 symbols after reset, a restart or a loss of lock
+  // Loops modelled as settled 512 symbols after reset, a restart or a loss of lock.
+  // The timing loop can be made to leave its settling level (excursion) and its
+  // slip detector to look unsteady around chosen headers.
   logic [9:0] settle_symbols = '0;
-  wire        loops_settled = settle_symbols == 10'd512;
+  logic       excursion = 1'b0;
+  logic       timing_steady = 1'b1;
+  wire        settle_done = settle_symbols == 10'd512;
+  wire        loops_settled = settle_done && !excursion;
 
   always @(posedge clk) begin
     if (rst || !enable || restart_request || ev_loss) settle_symbols <= '0;
-    else if (s_valid && !loops_settled) settle_symbols <= settle_symbols + 1'b1;
+    else if (s_valid && !settle_done) settle_symbols <= settle_symbols + 1'b1;
   end
 
   cvt_fsync u_dut (
@@ -71,6 +77,7 @@ module tb_fsync;
       .acquire_start  (1'b0),
       .loops_settled  (loops_settled),
       .signal_present (1'b1),
+      .timing_steady  (timing_steady),
       .s_valid        (s_valid),
       .s_i            (s_i),
       .s_q            (s_q),
@@ -85,6 +92,7 @@ module tb_fsync;
       .frame_start    (frame_start),
       .frame_stamp    (frame_stamp),
       .frame_tset     (frame_tset),
+      .frame_drift    (frame_drift),
       .frame_end      (frame_end),
       .frame_unconf   (frame_unconf),
       .frame_evm_err  (frame_evm_err),
@@ -339,6 +347,7 @@ module tb_fsync;
       else if (f == skip_frame || f == stuff_frame || f == slip_frame || f == set_frame ||
                f == wrap_frame || f == miss_frame - 1 || f == miss_frame + 2 || f == loss_frame - 1 ||
                f == disable_frame || f == weak_frame || (spin_from >= 0 && f >= spin_from) ||
+               f == steady_gap || f == excursion_at ||
                (split_at >= 0 && f == slip_frame + 1))
         idle = 1'b0;
       else if (idle_run > 0) begin
@@ -471,6 +480,7 @@ module tb_fsync;
       longint time_q;
       rx_symbol(k, value_i, value_q, time_i, time_q);
       @(negedge clk);
+      drift_marks(k);
       // Receive disable in mid-frame; the next symbol meets the first cycle
       // after the reset ends.
       if (k == disable_at) begin
@@ -493,6 +503,21 @@ module tb_fsync;
       s_valid = 1'b0;
       repeat (SYMBOL_CYCLES - 2) @(negedge clk);
     end
+  endtask
+
+  // Drift flag: the slip detector looks unsteady over the header of frame
+  // steady_gap, and the timing loop leaves its settling level from 30 symbols
+  // before the header of frame excursion_at to the end of that header.
+  int steady_gap;
+  int excursion_at;
+  int drift_checked = 0;
+
+  task automatic drift_marks(input int k);
+    int m = rx_tx[k];
+    int f = tx_frame[m];
+    bit in_header = tx_pos[m] <= 12;
+    timing_steady = !(f == steady_gap && in_header);
+    excursion = (f == excursion_at && in_header) || (f == excursion_at - 1 && tx_pos[m] >= slot - 30);
   endtask
 
   // Monitor
@@ -580,6 +605,9 @@ module tb_fsync;
           true_received++;
           if (first_true_cycle < 0) first_true_cycle = cycle;
           if (tripped) true_after_trip++;
+          check(frame_drift == (f == steady_gap || f == excursion_at), $sformatf(
+                "frame %0d drift flag %0b", f, frame_drift));
+          if (f == steady_gap || f == excursion_at) drift_checked++;
           if (!near) begin
             check(frame_tset == straddles, $sformatf(
                   "frame %0d tset %0b, expected %0b", f, frame_tset, straddles));
@@ -702,6 +730,8 @@ module tb_fsync;
     if (!$value$plusargs("slip_misses=%d", slip_misses)) slip_misses = 0;
     if (!$value$plusargs("split_at=%d", split_at)) split_at = -1;
     if (!$value$plusargs("split_idle=%d", split_idle)) split_idle = 1'b0;
+    if (!$value$plusargs("steady_gap=%d", steady_gap)) steady_gap = -1;
+    if (!$value$plusargs("excursion_at=%d", excursion_at)) excursion_at = -1;
     if (mod == 0) rotation = rotation & 2;
     slot = (mod == 0) ? 269 : 141;
     payload_symbols = (mod == 0) ? 256 : 128;
@@ -807,6 +837,8 @@ module tb_fsync;
     check(boundaries >= num_frames - dark_slots - 6 * expected_losses - 6, $sformatf(
           "only %0d frame boundaries", boundaries));
     if (set_frame >= 0) check(tset_checked == 1, "time-set frame not seen");
+    check(drift_checked == (steady_gap >= 0) + (excursion_at >= 0), $sformatf(
+          "%0d flagged frames seen", drift_checked));
     if (weak_header)
       check(frame_received[weak_frame] == 1, "frame with the weak_header header not received");
     if (beacon_idle) begin

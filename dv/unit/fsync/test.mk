@@ -9,7 +9,7 @@ FSYNC_TESTS := fsync_qpsk_r0 fsync_qpsk_r1 fsync_qpsk_r2 fsync_qpsk_r3 \
 	fsync_slip_miss_qpsk fsync_slip_miss_bpsk fsync_slip_miss2_oqpsk fsync_slip_miss3_qpsk \
 	fsync_split_qpsk fsync_split_oqpsk fsync_split_bpsk fsync_beacon_idle_qpsk \
 	fsync_beacon_idle_oqpsk fsync_beacon_idle_bpsk fsync_idle_run_qpsk fsync_idle_run_qpsk_noisy \
-	fsync_idle_run_bpsk
+	fsync_idle_run_bpsk fsync_drift_qpsk fsync_drift_oqpsk
 
 TESTS += $(FSYNC_TESTS)
 
@@ -91,6 +91,11 @@ FSYNC_OPTIONS_fsync_slip_miss3_qpsk := +mod=1 +rotation=3 +slip_pos=14 +slip_mis
 FSYNC_OPTIONS_fsync_split_qpsk := +mod=1 +rotation=2 +split_at=6
 FSYNC_OPTIONS_fsync_split_oqpsk := +mod=2 +rotation=1 +split_at=4 +split_idle=1
 FSYNC_OPTIONS_fsync_split_bpsk := +mod=0 +rotation=0 +split_at=3
+
+# The drift flag on the frame whose header the slip detector finds unsteady,
+# and on the frame whose header falls while the timing loop is off its level
+FSYNC_OPTIONS_fsync_drift_qpsk := +mod=1 +rotation=0 +steady_gap=13 +excursion_at=24
+FSYNC_OPTIONS_fsync_drift_oqpsk := +mod=2 +rotation=3 +steady_gap=13 +excursion_at=24
 
 $(addprefix run-,$(FSYNC_TESTS)): run-%:
 	$(call sim,$*,dv/unit/fsync/fsync.f,tb_fsync,$(FSYNC_OPTIONS_$*))
