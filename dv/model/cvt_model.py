@@ -166,10 +166,11 @@ def parse_tx_packet(words):
     return words[0] | (words[1] << 32), words_payload(list(words[2:8]))
 
 
-def rx_packet(port, mod, iterations, syn_ok, tset, sequence, stamp, evm_error, evm_reference, payload):
+def rx_packet(port, mod, iterations, syn_ok, tset, sequence, stamp, evm_error, evm_reference, payload,
+              unconf=False, drift=False):
     """The twelve words of a decoded packet; stamp is in samples with 16 fraction bits."""
     status = (port & 3) | ((mod & 3) << 2) | ((iterations & 31) << 4) | (int(syn_ok) << 9)
-    status |= (int(tset) << 10) | ((sequence & 0xFFFF) << 16)
+    status |= (int(tset) << 10) | (int(unconf) << 11) | (int(drift) << 12) | ((sequence & 0xFFFF) << 16)
     words = [status, stamp & 0xFFFF, (stamp >> 16) & 0xFFFFFFFF, (stamp >> 48) & 0xFFFFFFFF,
              evm_error & 0xFFFFFFFF, evm_reference & 0xFFFFFFFF]
     return words + payload_words(payload)
@@ -187,7 +188,9 @@ def parse_rx_packet(words):
         "iterations": (status >> 4) & 31,
         "syn_ok": bool((status >> 9) & 1),
         "tset": bool((status >> 10) & 1),
-        "reserved": (status >> 11) & 0x1F,
+        "unconf": bool((status >> 11) & 1),
+        "drift": bool((status >> 12) & 1),
+        "reserved": (status >> 13) & 0x7,
         "sequence": (status >> 16) & 0xFFFF,
         "stamp": words[1] | (words[2] << 16) | (words[3] << 48),
         "evm_error": words[4],

@@ -761,6 +761,9 @@ package cvt_tb_pkg;
     real stamp_bound = 0.1;
     string notes[$];
     real stamp_errors[$];
+    // Packets with TDRIFT set and their arrival errors in samples, which no bound applies to
+    int drift_seen = 0;
+    string drift_notes[$];
     int iterations_total = 0;
     string messages[$];
     bit check_failed_stamps = 1;
@@ -822,7 +825,7 @@ package cvt_tb_pkg;
         tset_seen++;
         if (tset_seen > allowed_tset) error($sformatf("port %0d: TSET set with no time set", port));
       end
-      if (words[0][15:12] != 0) error($sformatf("port %0d: nonzero reserved status bits", port));
+      if (words[0][15:13] != 0) error($sformatf("port %0d: nonzero reserved status bits", port));
       if (words[0][11]) begin
         unconf_seen++;
         if (unconf_seen > allowed_unconf)
@@ -896,13 +899,26 @@ package cvt_tb_pkg;
         return;
       end
       error_samples = stamp - expected_arrival[position];
-      stamp_errors.push_back(error_samples / real'(4 << log2f));
+      if (words[0][12]) begin
+        drift_seen++;
+        drift_notes.push_back($sformatf("port %0d seq %0d: TDRIFT, arrival %.4f, plant %.4f (error %.3f samples)", port,
+                                        seq_number, stamp, expected_arrival[position], error_samples));
+      end else begin
+        stamp_errors.push_back(error_samples / real'(4 << log2f));
+      end
 
       // Decoder settings follow the frame's header across a commit
       if (change_time >= 0.0 && stamp > change_time && iterations != change_iterations)
         error($sformatf("port %0d seq %0d: %0d iterations after the commit, expected %0d", port, seq_number,
                         iterations, change_iterations));
       checks++;
+      if (words[0][12]) begin
+        for (int j = 0; j <= position; j++) begin
+          expected.pop_front();
+          expected_arrival.pop_front();
+        end
+        return;
+      end
       if (magnitude(error_samples) > 0.1 * real'(4 << log2f) && stamp_bound > 0.1)
         notes.push_back($sformatf("port %0d seq %0d: arrival %.4f, plant %.4f (error %.3f samples)", port,
                                   seq_number, stamp, expected_arrival[position], error_samples));

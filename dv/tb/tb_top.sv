@@ -790,6 +790,7 @@ module tb_top #(
   // Fold a scoreboard's results into the totals before it is replaced or the run ends
   function automatic void retire_scoreboard(int p);
     foreach (scoreboard[p].notes[j]) $display("tb_top: timestamp outlier, %s", scoreboard[p].notes[j]);
+    foreach (scoreboard[p].drift_notes[j]) $display("tb_top: arrival time flagged, %s", scoreboard[p].drift_notes[j]);
     foreach (scoreboard[p].messages[j]) if (j < 20) $error("tb_top: %s", scoreboard[p].messages[j]);
     errors += scoreboard[p].errors;
     checks += scoreboard[p].checks;

@@ -105,6 +105,10 @@ check(rx[0] == 2 | (1 << 2) | (16 << 4) | (1 << 9) | (0xBEEF << 16), "status wor
 check(fields["stamp"] == (5 << 16) | 0x1234 and fields["iterations"] == 16 and fields["sequence"] == 0xBEEF,
       "decoded packet round trip")
 check(np.array_equal(fields["payload"], payloads[31]), "decoded payload round trip")
+flagged = cvt_model.rx_packet(2, 1, 16, True, False, 0xBEEF, 0, 77, 99, payloads[31], unconf=True, drift=True)
+fields = cvt_model.parse_rx_packet(flagged)
+check(flagged[0] == rx[0] | (1 << 11) | (1 << 12), "UNCONF and TDRIFT bits")
+check(fields["unconf"] and fields["drift"] and fields["reserved"] == 0, "UNCONF and TDRIFT round trip")
 
 # Waveform reference point on a lone impulse
 for log2f in range(5):
