@@ -592,7 +592,7 @@ Each decoded data frame leaves as one packet of 12 words on ``m_axis_rx``, with
 ====== ==========================================================================================
 word   content
 ====== ==========================================================================================
-0      status: bits 1:0 port, 3:2 MOD, 8:4 iterations, 9 SYN_OK, 10 TSET, 11 UNCONF, 31:16 sequence number
+0      status: bits 1:0 port, 3:2 MOD, 8:4 iterations, 9 SYN_OK, 10 TSET, 11 UNCONF, 12 TDRIFT, 31:16 sequence number
 1      arrival time fraction, bits 15:0 (bits 31:16 zero)
 2      arrival time, bits 31:0
 3      arrival time, bits 63:32
@@ -604,10 +604,23 @@ word   content
 SYN_OK is set when the decoded word has zero syndrome over the 80 rows.
 UNCONF is set when the frame was handed to the decoder at the second missing
 header in a row, so that no header confirmed its rotation (see "Receive").
-At Eb/N0 of 8 dB or more, every packet with SYN_OK set and TSET clear carries
-an arrival time within 0.1 of a symbol (0.4F samples) of the time at which its
-frame's reference point reached the ADC pins, the first frame in lock and the
-first after silent slots included. The iterations field is the number of
+TDRIFT is set when the port's timing loop could be away from its lock point at
+the frame's header, and the arrival time of such a packet must not be used.
+The port sets it when, at the decision on the frame's header, either of these
+holds:
+
+* The timing loop's mean error has risen above the settling level of the design
+  description while a signal was present, and has not since stayed below it for
+  64 symbols in a row. A settling count lost to the absence of a signal alone
+  does not set TDRIFT.
+* For OQPSK, the slip detector's mean (L / 16 in the design description) was
+  above -1,024, or a half-symbol swap was made, at any of the last 16 symbols.
+
+A packet with TDRIFT set is otherwise complete, and its payload is as good as
+its SYN_OK says. At Eb/N0 of 8 dB or more, every packet with SYN_OK set and
+TSET and TDRIFT clear carries an arrival time within 0.1 of a symbol (0.4F
+samples) of the time at which its frame's reference point reached the ADC pins,
+the first frame in lock and the first after silent slots included. The iterations field is the number of
 decoder iterations run (0 when the channel decisions already have a zero
 syndrome and early termination is enabled). The EVM sums are the sum over
 every symbol of the frame of the squared distance from the ideal point and the
