@@ -339,6 +339,7 @@ module cvt_tim (
   localparam DETECT_STEPS = 4;
   localparam signed [LEVEL_W-1:0] SWAP_LEVEL = 24'sh00_8000;
   localparam signed [LEVEL_W-1:0] ALIGNED_LEVEL = -24'sh00_C000;
+  localparam signed [LEVEL_W-1:0] OFF_LEVEL = 24'sh00_C000;
   localparam ARMED_W = 9;
   localparam signed [LEVEL_W-1:0] STEADY_LEVEL = -24'sh00_4000;
   localparam STEADY_W = 4;
@@ -357,7 +358,8 @@ module cvt_tim (
 
   reg [ARMED_W-1:0] armed_count_reg;
   wire armed = armed_count_reg != {ARMED_W{1'b0}};
-  wire swap = detect_reg[3] && offset && present_reg && armed && (level_reg > SWAP_LEVEL);
+  wire swap = detect_reg[3] && offset && present_reg &&
+      ((armed && level_reg > SWAP_LEVEL) || level_reg > OFF_LEVEL);
 
   // Steadiness for the arrival time
   // A frame's time is only trusted when L / 16 stayed below -1,024 and no swap
@@ -595,7 +597,7 @@ module cvt_tim (
         integral_reg <= {COUNTER_W{1'b0}};
       end else if (signal_end) begin
         integral_reg <= older_integral_reg;
-      end else if (loop_reg[5]) begin
+      end else if (loop_reg[5] && steady) begin
         integral_reg <= limit(integral_sum);
       end
     end
