@@ -188,6 +188,14 @@ def report_range(directories, args):
     for port in sorted(set(data[:, 1])):
         count, bias, rms = statistics(data[data[:, 1] == port][:, 3])
         print(f"{'all':>8} {int(port):5d} {'':6} {count:7d} {bias:9.5f} {rms:8.5f} {verdict(bias, rms)}")
+    flagged = {}
+    for line in lines(directories, "range: trial"):
+        match = re.search(r"port (\d+), (-?[\d.]+) ppm: .*TDRIFT (\d+)", line)
+        if match:
+            key = (float(match.group(2)), int(match.group(1)))
+            flagged[key] = flagged.get(key, 0) + int(match.group(3))
+    print(f"range: {sum(flagged.values())} arrival times flagged TDRIFT and left out"
+          + "".join(f", {count} at {ppm:.1f} ppm port {port}" for (ppm, port), count in sorted(flagged.items()) if count))
     count, bias, rms = statistics(data[:, 3])
     print(f"range: overall {count} timestamps, bias {bias:.5f}, RMS {rms:.5f} symbols: {verdict(bias, rms)}"
           + ("" if met else ", and missed at one or more ports or ppm values above"))

@@ -838,9 +838,9 @@ task automatic sim_range();
       if (strict) check_port_counters(p, 1'b1);
       foreach (scoreboard[p].stamp_errors[j])
         if (fd != 0) $fwrite(fd, "%.1f %0d %0d %.7f\n", sim_ppm, p, trial, scoreboard[p].stamp_errors[j]);
-      $display("range: trial %0d port %0d, %.1f ppm: %0d timestamps, bias %.5f, RMS %.5f symbols, clipped %0d", trial,
-               p, sim_ppm, scoreboard[p].stamp_errors.size(), scoreboard[p].stamp_bias(), scoreboard[p].stamp_rms(),
-               channel[p].clipped - clipped_before[p]);
+      $display("range: trial %0d port %0d, %.1f ppm: %0d timestamps, bias %.5f, RMS %.5f symbols, clipped %0d, TDRIFT %0d",
+               trial, p, sim_ppm, scoreboard[p].stamp_errors.size(), scoreboard[p].stamp_bias(),
+               scoreboard[p].stamp_rms(), channel[p].clipped - clipped_before[p], scoreboard[p].drift_seen);
       check(scoreboard[p].stamp_errors.size() > 0, $sformatf("range: trial %0d port %0d measured no timestamp", trial, p));
       enable_port(p, 1'b0, 1'b0);
     end
