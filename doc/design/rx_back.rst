@@ -571,6 +571,17 @@ The rule is exact for a set that moves the time base forward. A backward set
 can go unflagged when its step lies between the time from the tag's sample to
 the set and the tag's age (at most a few hundred samples).
 
+``frame_drift`` (TDRIFT) is taken one step after the header's decision and
+held to the next ``frame_start``. It is set when the timing unit's
+``steady`` is low, or when ``loops_settled`` has fallen while
+``signal_present`` was high and has not come back since. We keep that second
+condition in a register of its own, because ``loops_settled`` also falls in a
+silence and then takes 64 symbols to return. A frame after silent slots keeps
+its arrival time, since the loops coast on held rates and the header meets
+them where the last one left them. ``cvt_rx_port`` passes the flag to the
+decoder as ``llr_drift`` without going through the demapper, as it does
+``llr_unconf``, and the decoder's slot stores it with TSET at ``llr_start``.
+
 EVM and frame end
 ~~~~~~~~~~~~~~~~~
 
@@ -795,6 +806,8 @@ acquire_start      1     input: the coarse loop's first acquisition block,
                          wait for settled loops again
 loops_settled      1     input, a level: the timing unit reports its loops
                          settled
+timing_steady      1     input, a level: the OQPSK slip detector has looked
+                         well timed over the last 16 symbols
 restart_request    1     three slots past the wait without lock, restart the
                          loops
 sym_valid          1     one payload symbol of a data frame in lock
@@ -805,6 +818,8 @@ frame_start        1     data header in lock, 57 cycles or more before its
 frame_stamp        80    arrival time, count in 79:16 and fraction in 15:0
 frame_tset         1     a time set fell between the header's tag and its
                          extension
+frame_drift        1     the timing loop was unsettled or unsteady at the
+                         header, held to the next ``frame_start``
 frame_end          1     the waiting frame is closed, the cycle after the
                          next header found in lock
 frame_evm_err/ref  32    EVM sums of the frame, valid with ``frame_end``

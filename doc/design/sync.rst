@@ -634,6 +634,17 @@ the coarse loop's first block. The coarse loop ends its acquisition 1,536
 samples after that block, so the fixed hold kept the integrator at zero for
 another block and delayed the settling described below by as much.
 
+The same bias comes back after a carrier transient in lock, where the coarse
+loop does not acquire again and only the phase loop pulls the carrier back. For
+OQPSK the integrator is therefore also held, at its value, while the slip
+detector reads the rails as mixed (``steady`` low, see Half-symbol slips). In
+``tb_rec_freq_transient`` the integrator had wound up to 1e-3 of a cycle per
+sample in the 600 samples after the carrier came back, and the overshoot that
+followed stamped a frame 0.48 samples off (large build, seed 4). With the hold
+every frame of that test stayed within 0.4 samples at seeds 1 to 8 of both
+builds, the flagged ones below included. The proportional path keeps pulling during the hold,
+so a loop that starts a quarter of a symbol off still comes in.
+
 Signal presence
 ~~~~~~~~~~~~~~~
 
@@ -774,14 +785,33 @@ mean and the arming count are therefore held while no signal is present (see
 Signal presence), and a swap is armed only for 511 symbols after L / 16 was
 last below -3,072, which a well-timed signal reaches at 6 dB and above. A swap
 disarms it, so a signal whose timing has not come back after a swap cannot
-swap again at once. The window is long because after a carrier transient the
+swap again at once. A disarmed detector still swaps when L / 16 rises above
+3,072, as far above zero as the arming level lies below it, because the
+timing is then plainly half a symbol off. The window is long because after a carrier transient the
 phase loop may settle 90 degrees away only a few hundred symbols after the
 mean last looked well timed. With 63 symbols, ``tb_rec_freq_transient`` failed
 at two of eight seeds of the small build, where the loop slid instead. We also
 tried an arming level of -2,560. It let the small build at seed 6 swap a
 second time and stamp the first frame after the transient in bound, but in
 the large build at seed 7 the detector then swapped back and forth five times
-while the phase loop pulled in, and the port lost its lock.
+while the phase loop pulled in, and the port lost its lock. Swaps made while
+the carrier was 4 % away in that test had used up the arming, and at seed 6 of
+the large build L / 16 then stayed above 3,400 for 40 symbols without a swap
+while the loop slid, which stamped the first frame 1.3 samples off. The swap
+at 3,072 cuts that slide short.
+
+The detector also tells the frame synchronizer whether a frame's arrival time
+can be trusted. ``steady`` is low for 16 symbols after any symbol at which L /
+16 was above -1,024 or a swap was made, and it stays high for BPSK and QPSK.
+A mean that close to zero means mixed rails, either a timing a quarter of a
+symbol off or a carrier part way through a quarter turn. The header's rotation
+may then select the rail whose time lies half a symbol from the loop's lock
+point. In the range run at +200 ppm (port 3, trial 10) a phase excursion just
+after the lock did that, and the frame decoded with a time 2.2 samples off
+while the loop's mean error stayed small. The frame synchronizer flags such a
+frame with TDRIFT (see the specification, Decoded packet). On time, L / 16
+reaches -1,024 at about 3.3 standard deviations at 8 dB and 2.5 at 6 dB, so a
+few well-timed frames are flagged too.
 
 The floating-point study ``dv/unit/tim/slip_study.py`` (cubic interpolation of
 the unit tests' stimulus, 20,000 symbols, no carrier offset, seed 3) gives the
@@ -1126,7 +1156,8 @@ Known limits
 * With OQPSK a 90 degree slip of the phase loop also costs the timing loop half
   a symbol. The slip detector takes it in one step when the slip is abrupt, but
   a phase loop that pulls in slowly after a carrier transient can drag the
-  timing through a slide of its own.
+  timing through a slide of its own. Frames stamped during the slide carry
+  TDRIFT.
 * A BPSK signal at 3 dB lies close to the upper presence threshold, and its
   loops coast for a few percent of the time. Noise alone passes the upper
   threshold now and then (0.5 % of the time at F = 1, up to 1 % above), and
