@@ -912,17 +912,10 @@ package cvt_tb_pkg;
         error($sformatf("port %0d seq %0d: %0d iterations after the commit, expected %0d", port, seq_number,
                         iterations, change_iterations));
       checks++;
-      if (words[0][12]) begin
-        for (int j = 0; j <= position; j++) begin
-          expected.pop_front();
-          expected_arrival.pop_front();
-        end
-        return;
-      end
-      if (magnitude(error_samples) > 0.1 * real'(4 << log2f) && stamp_bound > 0.1)
+      if (!words[0][12] && magnitude(error_samples) > 0.1 * real'(4 << log2f) && stamp_bound > 0.1)
         notes.push_back($sformatf("port %0d seq %0d: arrival %.4f, plant %.4f (error %.3f samples)", port,
                                   seq_number, stamp, expected_arrival[position], error_samples));
-      if (magnitude(error_samples) > stamp_bound * real'(4 << log2f))
+      if (!words[0][12] && magnitude(error_samples) > stamp_bound * real'(4 << log2f))
         error($sformatf("port %0d seq %0d: arrival %.4f, plant %.4f (error %.3f samples)", port, seq_number,
                         stamp, expected_arrival[position], error_samples));
       for (int j = 0; j <= position; j++) begin
