@@ -159,7 +159,9 @@ a loss of lock, or before a header that turned the rotation) keeps its number.
 Tests that disturb the link allow a stated number of lost frames, which carry no
 sequence number.
 The arrival timestamp must lie within 0.1 of a symbol (``0.4F`` samples) of the
-plant's true arrival, except on a packet with TSET. UNCONF must be clear,
+plant's true arrival, except on a packet with TSET or TDRIFT. The log lists
+every packet with TDRIFT and its arrival error, which no bound applies to, and
+the range run counts them per port. UNCONF must be clear,
 except on as many packets as the test expects frames to be followed by two
 missing headers or by the end of their stream. Only
 ``tb_rec_slip_two_missing`` lets such a packet carry the complement of a frame
@@ -1861,25 +1863,30 @@ them and were taken at ``SEED=7`` unless the row says otherwise.
 
    * - issue
      - reason
-   * - arrival time outlier in the range run
-     - Data corruption. In ``make sim BUILD=large TEST=range EBN0=8
-       PPM=-200,-180,0,200 SEEDS=20`` one frame of port 3 at +200 ppm (trial
-       10, sequence number 1) was delivered with SYN_OK and an arrival time
-       2.2 samples from the plant's, where the specification allows 0.1 of a
-       symbol (0.4 samples at F = 1). That trial's RMS error of 0.139 symbols
-       makes the port's figure at +200 ppm 0.035 symbols, above the target of
-       0.03, while every other port and ppm value meets it. The frame is one
-       of the first after the lock, which points to the timing loop sliding
-       half a symbol, as in ``tb_rec_freq_transient`` at other seeds. It was
-       not traced.
+   * - arrival time of a frame taken during a phase excursion
+     - In ``make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200
+       SEEDS=20`` one frame of port 3 at +200 ppm (trial 10, sequence number
+       1) decodes with an arrival time 2.2 samples from the plant's. The
+       phase loop swung towards a quarter turn just after the lock and came
+       back, and the header's rotation took the rail half a symbol from the
+       timing loop's lock point while the timing loop itself stayed put. The
+       frame now carries TDRIFT, so it is no longer data corruption, but its
+       time is lost. The same run flags 36 of 5,110 frames, most of them among
+       the first six after a lock and well timed. With the flagged frames left
+       out every port and ppm value meets the targets (worst RMS 0.0172
+       symbols) and no frame is off by more than 0.37 samples.
    * - ``tb_rec_freq_transient`` at other seeds
-     - Data corruption at seeds other than 7. On RTL before the held coarse
-       word was merged the test passed 10 of 16 runs over seeds 1 to 8 of both
-       builds, and the failures stamped the first good frame after the
-       frequency transient 0.50 to 1.49 samples off (bound 0.4), because the
-       OQPSK timing loop slides half a symbol instead of swapping. A frame
-       stamped during the slide decodes and is delivered as good. The sweep
-       was not repeated on the committed RTL.
+     - Over seeds 1 to 8 of both builds the test fails 6 of 16 runs (small
+       build seeds 1 and 2, large build seeds 2, 3, 5 and 6), each only on
+       UNCONF set on the frame that the transient hits. Its two following
+       headers fall in the two slots at -5 %, so it is handed on at the second
+       missing header, with SYN_OK clear, as the receive rules require, and
+       the test allows no UNCONF. Every packet with SYN_OK set and TDRIFT
+       clear is stamped within 0.4 samples, and the frames stamped while the
+       timing loop pulls back in after the transient carry TDRIFT (one or two
+       per run at two seeds of each build, at most 0.31 samples off). Before the integrator
+       hold and the swap of a disarmed slip detector, three runs stamped such
+       a frame 0.48 to 1.30 samples off.
    * - later lock after the settling wait
      - The lock now waits until the coarse loop has acquired and the timing
        loop has settled for 64 symbols, which keeps unsettled arrival times off
