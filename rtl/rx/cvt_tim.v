@@ -341,7 +341,7 @@ module cvt_tim (
   localparam signed [LEVEL_W-1:0] ALIGNED_LEVEL = -24'sh00_C000;
   localparam signed [LEVEL_W-1:0] OFF_LEVEL = 24'sh00_C000;
   localparam ARMED_W = 9;
-  localparam signed [LEVEL_W-1:0] STEADY_LEVEL = -24'sh00_4000;
+  localparam signed [LEVEL_W-1:0] STEADY_LEVEL = 24'sh00_0000;
   localparam STEADY_W = 4;
 
   wire symbol_event = interpolant_valid && midpoint_reg;
@@ -361,12 +361,12 @@ module cvt_tim (
   wire swap = detect_reg[3] && offset && present_reg &&
       ((armed && level_reg > SWAP_LEVEL) || level_reg > OFF_LEVEL);
 
-  // Steadiness for the arrival time
-  // A frame's time is only trusted when L / 16 stayed below -1,024 and no swap
-  // was made over the last 16 symbols, which cover its header. A mean nearer
-  // zero means mixed rails, a carrier part way through a quarter turn or a
-  // timing a quarter of a symbol off, and the header's rotation may then pick
-  // the rail whose time is half a symbol away from the loop's lock point.
+  // Steadiness
+  // The loop is steady when L stayed negative and no swap was made over the
+  // last 16 symbols, which cover a header. A mean above zero means mixed rails,
+  // a carrier part way through a quarter turn or a timing a quarter of a symbol
+  // off, so the integrator holds and a frame's time is not trusted. Well timed,
+  // L / 16 lies 2.6 standard deviations below zero even at 3.5 dB.
   reg [STEADY_W-1:0] unsteady_count_reg;
 
   always @(posedge clk) begin
