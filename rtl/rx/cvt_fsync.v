@@ -687,20 +687,29 @@ module cvt_fsync (
   // Arrival time and its drift flag
   // A frame's arrival time is flagged when the timing loop could be off at its
   // header: the loop's mean error has left the settling level while a signal
-  // was present and has not settled again since, or the OQPSK slip detector
-  // has not looked well timed over the header. Settling lost to a silence
-  // alone does not flag, because the loops coast through it on held rates.
+  // was present and has not settled again since, the OQPSK slip detector has
+  // not looked steady over the header, or an OQPSK header in lock turns the
+  // rotation by a quarter. Such a turn without a swap of the timing takes the
+  // rail half a symbol from the loop's lock point, as a phase loop part way
+  // through a slip can make it. Settling lost to a silence alone does not flag,
+  // because the loops coast through it on held rates.
   reg settled_before_reg;
   reg excursion_reg;
+  reg quarter_turn_reg;
 
   always @(posedge clk) begin
     if (!run) begin
       settled_before_reg <= 1'b0;
       excursion_reg      <= 1'b0;
+      quarter_turn_reg   <= 1'b0;
     end else begin
       settled_before_reg <= loops_settled;
       if (loops_settled) excursion_reg <= 1'b0;
       else if (settled_before_reg && signal_present) excursion_reg <= 1'b1;
+      if (decide) begin
+        quarter_turn_reg <= (mod == `CVT_MOD_OQPSK) && (state_reg == LOCKED) &&
+            (chosen_rotation[0] != rotation_reg[0]);
+      end
     end
   end
 
@@ -716,7 +725,7 @@ module cvt_fsync (
       .in_data       (in_data_reg),
       .header_tag    (header_tag),
       .header_frac   (header_frac),
-      .drift         (excursion_reg || !timing_steady),
+      .drift         (excursion_reg || !timing_steady || quarter_turn_reg),
       .frame_start   (frame_start),
       .frame_stamp   (frame_stamp),
       .frame_tset    (frame_tset),
