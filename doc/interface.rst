@@ -613,8 +613,10 @@ holds:
   description while a signal was present, and has not since stayed below it for
   64 symbols in a row. A settling count lost to the absence of a signal alone
   does not set TDRIFT.
-* For OQPSK, the slip detector's mean (L / 16 in the design description) was
-  above -1,024, or a half-symbol swap was made, at any of the last 16 symbols.
+* For OQPSK, the slip detector's mean (L in the design description) was above
+  zero, or a half-symbol swap was made, at any of the last 16 symbols.
+* For OQPSK, the header is found in lock at a rotation a quarter turn from that
+  of the header before it.
 
 A packet with TDRIFT set is otherwise complete, and its payload is as good as
 its SYN_OK says. At Eb/N0 of 8 dB or more, every packet with SYN_OK set and

@@ -573,8 +573,9 @@ the set and the tag's age (at most a few hundred samples).
 
 ``frame_drift`` (TDRIFT) is taken one step after the header's decision and
 held to the next ``frame_start``. It is set when the timing unit's
-``steady`` is low, or when ``loops_settled`` has fallen while
-``signal_present`` was high and has not come back since. We keep that second
+``steady`` is low, when an OQPSK header in lock turns the rotation by a quarter
+from the header before it, or when ``loops_settled`` has fallen while
+``signal_present`` was high and has not come back since. We keep that last
 condition in a register of its own, because ``loops_settled`` also falls in a
 silence and then takes 64 symbols to return. A frame after silent slots keeps
 its arrival time, since the loops coast on held rates and the header meets
@@ -806,8 +807,8 @@ acquire_start      1     input: the coarse loop's first acquisition block,
                          wait for settled loops again
 loops_settled      1     input, a level: the timing unit reports its loops
                          settled
-timing_steady      1     input, a level: the OQPSK slip detector has looked
-                         well timed over the last 16 symbols
+timing_steady      1     input, a level: the OQPSK slip detector has read
+                         steady rails over the last 16 symbols
 restart_request    1     three slots past the wait without lock, restart the
                          loops
 sym_valid          1     one payload symbol of a data frame in lock

@@ -801,17 +801,27 @@ while the loop slid, which stamped the first frame 1.3 samples off. The swap
 at 3,072 cuts that slide short.
 
 The detector also tells the frame synchronizer whether a frame's arrival time
-can be trusted. ``steady`` is low for 16 symbols after any symbol at which L /
-16 was above -1,024 or a swap was made, and it stays high for BPSK and QPSK.
-A mean that close to zero means mixed rails, either a timing a quarter of a
-symbol off or a carrier part way through a quarter turn. The header's rotation
-may then select the rail whose time lies half a symbol from the loop's lock
-point. In the range run at +200 ppm (port 3, trial 10) a phase excursion just
-after the lock did that, and the frame decoded with a time 2.2 samples off
-while the loop's mean error stayed small. The frame synchronizer flags such a
-frame with TDRIFT (see the specification, Decoded packet). On time, L / 16
-reaches -1,024 at about 3.3 standard deviations at 8 dB and 2.5 at 6 dB, so a
-few well-timed frames are flagged too.
+can be trusted. ``steady`` is low for 16 symbols after any symbol at which L
+was above zero or a swap was made, and it stays high for BPSK and QPSK. A
+positive mean means mixed rails, either a timing more than a quarter of a
+symbol off or a carrier part way through a quarter turn, and the frame
+synchronizer then flags the frame with TDRIFT (see the specification, Decoded
+packet). Well timed, L / 16 lies 2.6 standard deviations below zero at 3.5 dB
+and more at higher Eb/N0. We first set the level at -1,024, and
+``tb_fer_short`` at 4.15 dB then flagged 40 % of its frames, because the phase
+loop's jitter mixes the rails at that Eb/N0 and held the mean near -1,500 in
+the trace of the large build.
+
+A phase excursion that stops short of a slip can also mislead the stamp. In the
+range run at +200 ppm (port 3, trial 10) the phase loop swung towards a quarter
+turn just after the lock and came back. The header of the second frame was
+taken at a rotation a quarter turn from the first, which selected the rail half
+a symbol from the loop's lock point, and the frame decoded with a time 2.2
+samples off while the loop's mean error stayed small and L / 16 rose only to
+-460. The frame synchronizer therefore also flags an OQPSK frame whose header
+turns the rotation by a quarter in lock. After a true 90 degree slip the swap
+comes first and the flag is not needed, but the slip is rare and we accept the
+lost time.
 
 The floating-point study ``dv/unit/tim/slip_study.py`` (cubic interpolation of
 the unit tests' stimulus, 20,000 symbols, no carrier offset, seed 3) gives the
