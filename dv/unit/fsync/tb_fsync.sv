@@ -347,7 +347,7 @@ module tb_fsync;
       else if (f == skip_frame || f == stuff_frame || f == slip_frame || f == set_frame ||
                f == wrap_frame || f == miss_frame - 1 || f == miss_frame + 2 || f == loss_frame - 1 ||
                f == disable_frame || f == weak_frame || (spin_from >= 0 && f >= spin_from) ||
-               f == steady_gap || f == excursion_at ||
+               f == steady_gap || f == excursion_at || f == quarter_at ||
                (split_at >= 0 && f == slip_frame + 1))
         idle = 1'b0;
       else if (idle_run > 0) begin
@@ -381,6 +381,7 @@ module tb_fsync;
         if (loss_frame >= 0 && f == loss_frame + 3 && tx_pos[m] == 0)
           r = (mod == 0) ? r : (r + 1) % 4;
         if (f == disable_frame && tx_pos[m] == 50) disable_at = rx_tx.size();
+        if (f == quarter_at && tx_pos[m] == 0) r = (r + 1) % 4;
         rx_tx.push_back(m);
         // A dark frame takes a random quarter turn at every symbol, so its
         // headers score no better than random payload. A steady spin of a
@@ -506,10 +507,13 @@ module tb_fsync;
   endtask
 
   // Drift flag: the slip detector looks unsteady over the header of frame
-  // steady_gap, and the timing loop leaves its settling level from 30 symbols
-  // before the header of frame excursion_at to the end of that header.
+  // steady_gap, the timing loop leaves its settling level from 30 symbols
+  // before the header of frame excursion_at to the end of that header, and the
+  // carrier turns a quarter at the header of frame quarter_at, which flags
+  // only OQPSK.
   int steady_gap;
   int excursion_at;
+  int quarter_at;
   int drift_checked = 0;
 
   task automatic drift_marks(input int k);
@@ -605,9 +609,9 @@ module tb_fsync;
           true_received++;
           if (first_true_cycle < 0) first_true_cycle = cycle;
           if (tripped) true_after_trip++;
-          check(frame_drift == (f == steady_gap || f == excursion_at), $sformatf(
-                "frame %0d drift flag %0b", f, frame_drift));
-          if (f == steady_gap || f == excursion_at) drift_checked++;
+          check(frame_drift == (f == steady_gap || f == excursion_at || (f == quarter_at && mod == 2)),
+                $sformatf("frame %0d drift flag %0b", f, frame_drift));
+          if (f == steady_gap || f == excursion_at || f == quarter_at) drift_checked++;
           if (!near) begin
             check(frame_tset == straddles, $sformatf(
                   "frame %0d tset %0b, expected %0b", f, frame_tset, straddles));
@@ -732,6 +736,7 @@ module tb_fsync;
     if (!$value$plusargs("split_idle=%d", split_idle)) split_idle = 1'b0;
     if (!$value$plusargs("steady_gap=%d", steady_gap)) steady_gap = -1;
     if (!$value$plusargs("excursion_at=%d", excursion_at)) excursion_at = -1;
+    if (!$value$plusargs("quarter_at=%d", quarter_at)) quarter_at = -1;
     if (mod == 0) rotation = rotation & 2;
     slot = (mod == 0) ? 269 : 141;
     payload_symbols = (mod == 0) ? 256 : 128;
@@ -837,7 +842,7 @@ module tb_fsync;
     check(boundaries >= num_frames - dark_slots - 6 * expected_losses - 6, $sformatf(
           "only %0d frame boundaries", boundaries));
     if (set_frame >= 0) check(tset_checked == 1, "time-set frame not seen");
-    check(drift_checked == (steady_gap >= 0) + (excursion_at >= 0), $sformatf(
+    check(drift_checked == (steady_gap >= 0) + (excursion_at >= 0) + (quarter_at >= 0), $sformatf(
           "%0d flagged frames seen", drift_checked));
     if (weak_header)
       check(frame_received[weak_frame] == 1, "frame with the weak_header header not received");

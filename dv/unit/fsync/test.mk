@@ -93,9 +93,10 @@ FSYNC_OPTIONS_fsync_split_oqpsk := +mod=2 +rotation=1 +split_at=4 +split_idle=1
 FSYNC_OPTIONS_fsync_split_bpsk := +mod=0 +rotation=0 +split_at=3
 
 # The drift flag on the frame whose header the slip detector finds unsteady,
-# and on the frame whose header falls while the timing loop is off its level
-FSYNC_OPTIONS_fsync_drift_qpsk := +mod=1 +rotation=0 +steady_gap=13 +excursion_at=24
-FSYNC_OPTIONS_fsync_drift_oqpsk := +mod=2 +rotation=3 +steady_gap=13 +excursion_at=24
+# on the frame whose header falls while the timing loop is off its level, and
+# for OQPSK only on the frame whose header turns the rotation by a quarter
+FSYNC_OPTIONS_fsync_drift_qpsk := +mod=1 +rotation=0 +steady_gap=13 +excursion_at=24 +quarter_at=19
+FSYNC_OPTIONS_fsync_drift_oqpsk := +mod=2 +rotation=3 +steady_gap=13 +excursion_at=24 +quarter_at=19
 
 $(addprefix run-,$(FSYNC_TESTS)): run-%:
 	$(call sim,$*,dv/unit/fsync/fsync.f,tb_fsync,$(FSYNC_OPTIONS_$*))
