@@ -1870,11 +1870,12 @@ them and were taken at ``SEED=7`` unless the row says otherwise.
        phase loop swung towards a quarter turn just after the lock and came
        back, and the header's rotation took the rail half a symbol from the
        timing loop's lock point while the timing loop itself stayed put. The
-       frame now carries TDRIFT, so it is no longer data corruption, but its
-       time is lost. The same run flags 36 of 5,110 frames, most of them among
-       the first six after a lock and well timed. With the flagged frames left
-       out every port and ppm value meets the targets (worst RMS 0.0172
-       symbols) and no frame is off by more than 0.37 samples.
+       frame now carries TDRIFT, because its header turns the rotation by a
+       quarter, so it is no longer data corruption, but its time is lost. The
+       same run flags two more frames, both within 0.07 samples, of 5,110.
+       With the flagged frames left out every port and ppm value meets the
+       targets (worst RMS 0.0172 symbols) and no frame is off by more than
+       0.38 samples.
    * - ``tb_rec_freq_transient`` at other seeds
      - Over seeds 1 to 8 of both builds the test fails 6 of 16 runs (small
        build seeds 1 and 2, large build seeds 2, 3, 5 and 6), each only on
@@ -1883,10 +1884,10 @@ them and were taken at ``SEED=7`` unless the row says otherwise.
        missing header, with SYN_OK clear, as the receive rules require, and
        the test allows no UNCONF. Every packet with SYN_OK set and TDRIFT
        clear is stamped within 0.4 samples, and the frames stamped while the
-       timing loop pulls back in after the transient carry TDRIFT (one or two
-       per run at two seeds of each build, at most 0.31 samples off). Before the integrator
-       hold and the swap of a disarmed slip detector, three runs stamped such
-       a frame 0.48 to 1.30 samples off.
+       timing loop pulls back in after the transient carry TDRIFT (one in 12
+       of the 16 runs and two in one, at most 0.33 samples off). Before the
+       integrator hold and the swap of a disarmed slip detector, three runs
+       stamped such a frame 0.48 to 1.30 samples off.
    * - later lock after the settling wait
      - The lock now waits until the coarse loop has acquired and the timing
        loop has settled for 64 symbols, which keeps unsettled arrival times off
