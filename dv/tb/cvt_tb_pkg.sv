@@ -67,10 +67,10 @@ package cvt_tb_pkg;
 
   // Arrival time of a decoded packet with SYN_OK against the plant. The interface
   // specification bounds it per frame from ARRIVAL_BOUND_EBN0 on, for packets with
-  // none of the STAMP_EXEMPT status bits set (today TSET alone).
+  // none of the STAMP_EXEMPT status bits set (TSET and TDRIFT).
   localparam real ARRIVAL_BOUND = 0.1;
   localparam real ARRIVAL_BOUND_EBN0 = 8.0;
-  localparam bit [31:0] STAMP_EXEMPT = 32'h0000_0400;
+  localparam bit [31:0] STAMP_EXEMPT = 32'h0000_1400;
 
   // Below that Eb/N0 no bound is given, and we only refuse a stamp that points at
   // another symbol
@@ -781,6 +781,9 @@ package cvt_tb_pkg;
     real stamp_bound = ARRIVAL_BOUND;
     string notes[$];
     real stamp_errors[$];
+    // Packets with TDRIFT set and their arrival errors in samples, which no bound applies to
+    int drift_seen = 0;
+    string drift_notes[$];
     int iterations_total = 0;
     string messages[$];
     bit check_failed_stamps = 1;
@@ -916,17 +919,23 @@ package cvt_tb_pkg;
         return;
       end
       error_samples = stamp - expected_arrival[position];
-      stamp_errors.push_back(error_samples / real'(4 << log2f));
+      if (words[0][12]) begin
+        drift_seen++;
+        drift_notes.push_back($sformatf("port %0d seq %0d: TDRIFT, arrival %.4f, plant %.4f (error %.3f samples)", port,
+                                        seq_number, stamp, expected_arrival[position], error_samples));
+      end else begin
+        stamp_errors.push_back(error_samples / real'(4 << log2f));
+      end
 
       // Decoder settings follow the frame's header across a commit
       if (change_time >= 0.0 && stamp > change_time && iterations != change_iterations)
         error($sformatf("port %0d seq %0d: %0d iterations after the commit, expected %0d", port, seq_number,
                         iterations, change_iterations));
       checks++;
-      if (magnitude(error_samples) > ARRIVAL_BOUND * real'(4 << log2f) && stamp_bound > ARRIVAL_BOUND)
+      if (!words[0][12] && magnitude(error_samples) > ARRIVAL_BOUND * real'(4 << log2f) && stamp_bound > ARRIVAL_BOUND)
         notes.push_back($sformatf("port %0d seq %0d: arrival %.4f, plant %.4f (error %.3f samples)", port,
                                   seq_number, stamp, expected_arrival[position], error_samples));
-      if (magnitude(error_samples) > stamp_bound * real'(4 << log2f))
+      if (!words[0][12] && magnitude(error_samples) > stamp_bound * real'(4 << log2f))
         error($sformatf("port %0d seq %0d: arrival %.4f, plant %.4f (error %.3f samples)", port, seq_number,
                         stamp, expected_arrival[position], error_samples));
       for (int j = 0; j <= position; j++) begin

@@ -34,7 +34,8 @@ module cvt_tim (
     output wire [  `CVT_FRAC_W-1:0] m_frac_q,
 
     output wire present,
-    output wire settled
+    output wire settled,
+    output wire steady
 );
 
   localparam SAMPLE_W = `CVT_SAMPLE_W;
@@ -351,7 +352,10 @@ module cvt_tim (
   localparam DETECT_STEPS = 4;
   localparam signed [LEVEL_W-1:0] SWAP_LEVEL = 24'sh00_8000;
   localparam signed [LEVEL_W-1:0] ALIGNED_LEVEL = -24'sh00_C000;
+  localparam signed [LEVEL_W-1:0] OFF_LEVEL = 24'sh00_C000;
   localparam ARMED_W = 9;
+  localparam signed [LEVEL_W-1:0] STEADY_LEVEL = 24'sh00_0000;
+  localparam STEADY_W = 4;
 
   wire symbol_event = interpolant_valid && midpoint_reg;
   reg [DETECT_STEPS-1:0] detect_reg;
@@ -367,7 +371,25 @@ module cvt_tim (
 
   reg [ARMED_W-1:0] armed_count_reg;
   wire armed = armed_count_reg != {ARMED_W{1'b0}};
-  wire swap = detect_reg[3] && offset && present_reg && armed && (level_reg > SWAP_LEVEL);
+  wire swap = detect_reg[3] && offset && present_reg &&
+      ((armed && level_reg > SWAP_LEVEL) || level_reg > OFF_LEVEL);
+
+  // Steadiness
+  // The loop is steady when L stayed negative and no swap was made over the
+  // last 16 symbols, which cover a header. A mean above zero means mixed rails,
+  // a carrier part way through a quarter turn or a timing a quarter of a symbol
+  // off, so the integrator holds and a frame's time is not trusted. Well timed,
+  // L / 16 lies 2.6 standard deviations below zero even at 3.5 dB.
+  reg [STEADY_W-1:0] unsteady_count_reg;
+
+  always @(posedge clk) begin
+    if (local_rst) begin
+      unsteady_count_reg <= {STEADY_W{1'b1}};
+    end else if (detect_reg[3] && present_reg) begin
+      if (swap || level_reg > STEADY_LEVEL) unsteady_count_reg <= {STEADY_W{1'b1}};
+      else if (unsteady_count_reg != {STEADY_W{1'b0}}) unsteady_count_reg <= unsteady_count_reg - 1'b1;
+    end
+  end
 
   always @(posedge clk) begin
     if (local_rst) begin
@@ -620,7 +642,7 @@ module cvt_tim (
         integral_reg <= {COUNTER_W{1'b0}};
       end else if (signal_end) begin
         integral_reg <= rate_sum_reg[COUNTER_W+RATE_SHIFT-1:RATE_SHIFT];
-      end else if (loop_reg[5] && (run_long || !after_silence_reg)) begin
+      end else if (loop_reg[5] && steady && (run_long || !after_silence_reg)) begin
         integral_reg <= limit(integral_sum);
       end
     end
@@ -635,6 +657,7 @@ module cvt_tim (
   assign m_frac_q = out_frac_q_reg;
   assign present  = present_reg;
   assign settled  = settled_reg;
+  assign steady   = !offset || (unsteady_count_reg == {STEADY_W{1'b0}});
 
   // Midpoint value times (d(k) - d(k-1)) / 2, d being the sign decision
   function [SAMPLE_W-1:0] crossing;

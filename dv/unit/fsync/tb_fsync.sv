@@ -36,6 +36,7 @@ module tb_fsync;
   wire                         frame_start;
   wire  [    `CVT_STAMP_W-1:0] frame_stamp;
   wire                         frame_tset;
+  wire                         frame_drift;
   wire                         frame_end;
   wire                         frame_unconf;
   wire  [      `CVT_EVM_W-1:0] frame_evm_err;
@@ -49,10 +50,14 @@ module tb_fsync;
   wire                         restart_request;
 
   // Loops modelled as settled 512 symbols after reset, a restart or a loss of
-  // lock, or earlier with +settle_at, when the fixed wait must still hold the lock
+  // lock, or earlier with +settle_at, when the fixed wait must still hold the lock.
+  // The timing loop can be made to leave its settling level (excursion) and its
+  // slip detector to look unsteady around chosen headers.
   int         settle_at = 512;
   logic [9:0] settle_symbols = '0;
-  wire        loops_settled = settle_symbols >= 10'(settle_at);
+  logic       excursion = 1'b0;
+  logic       timing_steady = 1'b1;
+  wire        loops_settled = settle_symbols >= 10'(settle_at) && !excursion;
   int         wait_symbols = 0;
   logic [1:0] last_lock_state = '0;
 
@@ -80,6 +85,7 @@ module tb_fsync;
       .acquire_start  (1'b0),
       .loops_settled  (loops_settled),
       .signal_present (1'b1),
+      .timing_steady  (timing_steady),
       .s_valid        (s_valid),
       .s_i            (s_i),
       .s_q            (s_q),
@@ -94,6 +100,7 @@ module tb_fsync;
       .frame_start    (frame_start),
       .frame_stamp    (frame_stamp),
       .frame_tset     (frame_tset),
+      .frame_drift    (frame_drift),
       .frame_end      (frame_end),
       .frame_unconf   (frame_unconf),
       .frame_evm_err  (frame_evm_err),
@@ -356,6 +363,7 @@ module tb_fsync;
                f == wrap_frame || f == miss_frame - 1 || f == miss_frame + 2 || f == loss_frame - 1 ||
                f == disable_frame || f == weak_frame || f == flip_frame || f == flip_frame - 1 ||
                (spin_from >= 0 && f >= spin_from) ||
+               f == steady_gap || f == excursion_at || f == quarter_at ||
                (split_at >= 0 && f == slip_frame + 1))
         idle = 1'b0;
       else if (idle_run > 0) begin
@@ -389,6 +397,7 @@ module tb_fsync;
         if (loss_frame >= 0 && f == loss_frame + 3 && tx_pos[m] == 0)
           r = (mod == 0) ? r : (r + 1) % 4;
         if (f == disable_frame && tx_pos[m] == 50) disable_at = rx_tx.size();
+        if (f == quarter_at && tx_pos[m] == 0) r = (r + 1) % 4;
         rx_tx.push_back(m);
         // A dark frame takes a random quarter turn at every symbol, so its
         // headers score no better than random payload. A steady spin of a
@@ -488,6 +497,7 @@ module tb_fsync;
       longint time_q;
       rx_symbol(k, value_i, value_q, time_i, time_q);
       @(negedge clk);
+      drift_marks(k);
       // Receive disable in mid-frame; the next symbol meets the first cycle
       // after the reset ends.
       if (k == disable_at) begin
@@ -510,6 +520,24 @@ module tb_fsync;
       s_valid = 1'b0;
       repeat (SYMBOL_CYCLES - 2) @(negedge clk);
     end
+  endtask
+
+  // Drift flag: the slip detector looks unsteady over the header of frame
+  // steady_gap, the timing loop leaves its settling level from 30 symbols
+  // before the header of frame excursion_at to the end of that header, and the
+  // carrier turns a quarter at the header of frame quarter_at, which flags
+  // only OQPSK.
+  int steady_gap;
+  int excursion_at;
+  int quarter_at;
+  int drift_checked = 0;
+
+  task automatic drift_marks(input int k);
+    int m = rx_tx[k];
+    int f = tx_frame[m];
+    bit in_header = tx_pos[m] <= 12;
+    timing_steady = !(f == steady_gap && in_header);
+    excursion = (f == excursion_at && in_header) || (f == excursion_at - 1 && tx_pos[m] >= slot - 30);
   endtask
 
   // Monitor
@@ -600,6 +628,9 @@ module tb_fsync;
           true_received++;
           if (first_true_cycle < 0) first_true_cycle = cycle;
           if (tripped) true_after_trip++;
+          check(frame_drift == (f == steady_gap || f == excursion_at || (f == quarter_at && mod == 2)),
+                $sformatf("frame %0d drift flag %0b", f, frame_drift));
+          if (f == steady_gap || f == excursion_at || f == quarter_at) drift_checked++;
           if (!near) begin
             check(frame_tset == straddles, $sformatf(
                   "frame %0d tset %0b, expected %0b", f, frame_tset, straddles));
@@ -724,6 +755,9 @@ module tb_fsync;
     if (!$value$plusargs("slip_misses=%d", slip_misses)) slip_misses = 0;
     if (!$value$plusargs("split_at=%d", split_at)) split_at = -1;
     if (!$value$plusargs("split_idle=%d", split_idle)) split_idle = 1'b0;
+    if (!$value$plusargs("steady_gap=%d", steady_gap)) steady_gap = -1;
+    if (!$value$plusargs("excursion_at=%d", excursion_at)) excursion_at = -1;
+    if (!$value$plusargs("quarter_at=%d", quarter_at)) quarter_at = -1;
     if (mod == 0) rotation = rotation & 2;
     slot = (mod == 0) ? 269 : 141;
     payload_symbols = (mod == 0) ? 256 : 128;
@@ -830,6 +864,8 @@ module tb_fsync;
     check(boundaries >= num_frames - dark_slots - 6 * expected_losses - 6, $sformatf(
           "only %0d frame boundaries", boundaries));
     if (set_frame >= 0) check(tset_checked == 1, "time-set frame not seen");
+    check(drift_checked == (steady_gap >= 0) + (excursion_at >= 0) + (quarter_at >= 0), $sformatf(
+          "%0d flagged frames seen", drift_checked));
     if (weak_header)
       check(frame_received[weak_frame] == 1, "frame with the weak_header header not received");
     if (header_flips != 0)

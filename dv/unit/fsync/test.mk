@@ -9,7 +9,8 @@ FSYNC_TESTS := fsync_qpsk_r0 fsync_qpsk_r1 fsync_qpsk_r2 fsync_qpsk_r3 \
 	fsync_slip_miss_qpsk fsync_slip_miss_bpsk fsync_slip_miss2_oqpsk fsync_slip_miss3_qpsk \
 	fsync_split_qpsk fsync_split_oqpsk fsync_split_bpsk fsync_beacon_idle_qpsk \
 	fsync_beacon_idle_oqpsk fsync_beacon_idle_bpsk fsync_idle_run_qpsk fsync_idle_run_qpsk_noisy \
-	fsync_idle_run_bpsk fsync_early_settle_qpsk fsync_bpsk_early_idle fsync_bpsk_three_errors
+	fsync_idle_run_bpsk fsync_early_settle_qpsk fsync_bpsk_early_idle fsync_bpsk_three_errors \
+	fsync_drift_qpsk fsync_drift_oqpsk
 
 TESTS += $(FSYNC_TESTS)
 
@@ -100,6 +101,12 @@ FSYNC_OPTIONS_fsync_split_bpsk := +mod=0 +rotation=0 +split_at=3
 # three errors at symbols 1, 3 and 4, which leave the data header at 14.
 FSYNC_OPTIONS_fsync_bpsk_early_idle := +mod=0 +rotation=2 +header_flips=5
 FSYNC_OPTIONS_fsync_bpsk_three_errors := +mod=0 +rotation=0 +header_flips=26
+
+# The drift flag on the frame whose header the slip detector finds unsteady,
+# on the frame whose header falls while the timing loop is off its level, and
+# for OQPSK only on the frame whose header turns the rotation by a quarter
+FSYNC_OPTIONS_fsync_drift_qpsk := +mod=1 +rotation=0 +steady_gap=13 +excursion_at=24 +quarter_at=19
+FSYNC_OPTIONS_fsync_drift_oqpsk := +mod=2 +rotation=3 +steady_gap=13 +excursion_at=24 +quarter_at=19
 
 $(addprefix run-,$(FSYNC_TESTS)): run-%:
 	$(call sim,$*,dv/unit/fsync/fsync.f,tb_fsync,$(FSYNC_OPTIONS_$*))
