@@ -1,5 +1,7 @@
 """Floating-point model of the channel and the receive loops."""
 
+import math
+
 import numpy as np
 
 import cvt_decoder
@@ -494,7 +496,10 @@ class TimingLoop:
         self.spacing = spacing
         self.gear_samples = gear_samples
 
-    def run(self, x, times, restarts=()):
+    def run(self, x, times, restarts=(), present=None, acquiring=None):
+        """Symbols of x. With present (a flag per sample of x) the loop also follows the timing unit's
+        presence rules and settling measure, and settled lists the flag at every symbol. acquiring holds
+        the OQPSK integrator at zero."""
         restarts = set(restarts)
         gear_start = 0
         eta = 0.5
@@ -504,9 +509,23 @@ class TimingLoop:
         interpolants = []
         symbols = []
         self.errors = []
+        self.settled = []
+        level = SETTLE_LEVEL[self.mod] / 16384
+        mean_error = 0.0
+        quiet = 0
+        copies = [0.0, 0.0]
+        present_symbols = 0
+        was_present = False
         for n in range(3, len(x)):
             if n in restarts:
                 gear_start = n
+                quiet = 0
+            if present is not None:
+                if was_present and not present[n]:
+                    integral = copies[0]
+                was_present = bool(present[n])
+            if acquiring is not None and acquiring[n] and self.mod == cvt_model.OQPSK:
+                integral = 0.0
             w = 0.5 + v
             before = eta
             eta -= w
@@ -525,6 +544,7 @@ class TimingLoop:
                     symbols.append((strobe.real, mid.imag, strobe_time, mid_time))
                 else:
                     symbols.append((strobe.real, strobe.imag, strobe_time, strobe_time))
+                self.settled.append(quiet >= SETTLE_COUNT)
             if strobe_next and len(interpolants) >= 4:
                 current = value
                 half = interpolants[-2][0]
@@ -535,12 +555,221 @@ class TimingLoop:
                     error += half.imag * (np.sign(current.imag) - np.sign(previous.imag)) / 2
                 elif self.mod == cvt_model.OQPSK:
                     error += previous.imag * (np.sign(half.imag) - np.sign(before_previous_half.imag)) / 2
+                if present is not None:
+                    if not was_present:
+                        error = 0.0
+                    mean_error += error - mean_error / 32
+                    calm = abs(mean_error) / 32 < level and was_present
+                    calm = calm and not (acquiring is not None and acquiring[n])
+                    quiet = quiet + 1 if calm else 0
+                    if was_present:
+                        present_symbols += 1
+                        if present_symbols % INTEGRATOR_COPY_SYMBOLS == 0:
+                            copies = [copies[1], integral]
                 gear = n - gear_start < self.gear_samples
                 v = self.kp * (2 if gear else 1) * error + integral
-                integral += self.ki * (4 if gear else 1) * error
+                if not (acquiring is not None and acquiring[n] and self.mod == cvt_model.OQPSK):
+                    integral += self.ki * (4 if gear else 1) * error
                 self.errors.append(error)
             strobe_next = not strobe_next
         return symbols
+
+
+# Receive loops of the held coarse word, sample by sample
+
+HELD_GAINS = {"ffc_kp": gain_code(0x32A6), "ffc_ki": gain_code(0x7A43)}
+HELD_RETURN_BLOCKS = 8
+HELD_LINE_THRESHOLD = {4: 6144, 2: 65536}
+HANDOVER_LIMIT = 2.0 ** -13
+PHASE_WIDE_SAMPLES = 1024
+
+# Presence thresholds on the mean magnitude estimate in codes, (absent below, present above), at F = 1 and above
+PRESENCE_THRESHOLDS = {0: (8704, 9216), 1: (9248, 9792)}
+
+# Settling level of the timing detector's mean error (Q2.14 codes), and its counts in symbols
+SETTLE_LEVEL = {cvt_model.BPSK: 640, cvt_model.QPSK: 1024, cvt_model.OQPSK: 1024}
+SETTLE_COUNT = 64
+INTEGRATOR_COPY_SYMBOLS = 32
+
+
+class CarrierLoops:
+    """The coarse NCO with its block estimator and the phase loop, run together sample by sample, with the
+    timing unit's presence measure on the phase loop's output.
+
+    Four applied blocks acquire at the CFC gain and the word is then held. Later blocks only count
+    estimates limited at +-limit, and eight of one sign in a row return to acquisition. Once the word is
+    held, an integrator of the phase loop above HANDOVER_LIMIT is moved whole into the word. The phase
+    loop holds its integrator at zero while the coarse loop acquires, runs four times as wide for 1,024
+    samples and twice as wide up to 4,096 after reset and after every end of acquisition, and takes its
+    error as zero while no signal is present. A block that ends while no signal is present is not
+    applied. exact_frequency replaces the word, exact_phase the derotation of both NCOs, and present the
+    measured presence by a given flag per sample (each bookkeeping running on).
+    """
+
+    def __init__(self, mod, gains, lags=LAGS, log2f=0, limit=TRACKING_LIMIT, update_delay=3, exact_frequency=None,
+                 exact_phase=None, present=None):
+        self.mod = mod
+        self.power = power_of(mod)
+        self.gains = gains
+        self.lags = lags
+        self.log2f = log2f
+        self.limit = limit / SAMPLES_PER_SYMBOL
+        self.update_delay = update_delay
+        self.exact_frequency = exact_frequency
+        self.exact_phase = exact_phase
+        self.given_present = present
+        self.history = np.zeros(SAMPLES_PER_SYMBOL * (lags + 1), dtype=complex)
+
+    def _estimate(self, z):
+        extended = np.concatenate([self.history, z])
+        start = len(self.history)
+        total = np.zeros(len(z), dtype=complex)
+        for m in range(1, self.lags + 1):
+            total += extended[start - SAMPLES_PER_SYMBOL * m:len(extended) - SAMPLES_PER_SYMBOL * m]
+        r = np.sum(z * np.conj(total))
+        self.history = extended[-len(self.history):]
+        line = magnitude_estimate(np.array([r * 2.0 ** 15]))[0] >= HELD_LINE_THRESHOLD[self.power]
+        return np.angle(r) / (2 * np.pi) / (2 * self.power * (self.lags + 1)), line
+
+    def run(self, x, restarts=()):
+        count = len(x)
+        restarts = set(int(r) for r in restarts if 0 < r < count)
+        low, high = PRESENCE_THRESHOLDS[min(self.log2f, 1)]
+        kp, ki, cfc_gain = self.gains["ffc_kp"], self.gains["ffc_ki"], self.gains["cfc"]
+        bpsk = self.mod == cvt_model.BPSK
+        two_pi = 2 * np.pi
+        samples = np.asarray(x).tolist()
+        exact_phase = None if self.exact_phase is None else np.asarray(self.exact_phase).tolist()
+        exact_frequency = None if self.exact_frequency is None else np.asarray(self.exact_frequency).tolist()
+
+        out = np.empty(count, dtype=complex)
+        self.phases = np.empty(count)
+        self.present = np.empty(count, dtype=bool)
+        self.presence_mean = np.empty(count)
+        self.acquiring = np.empty(count, dtype=bool)
+        self.frequency = np.empty(count)
+        self.words = []
+        self.acquire_starts = []
+        self.acquired = []
+        self.returns = []
+        self.transfers = []
+        self.rejected = 0
+        self.held_blocks = 0
+
+        # coarse unit
+        word = 0.0
+        pending = None
+        coarse_phase = 0.0
+        applied = 0
+        run_sign, run_length = 0, 0
+        block = []
+        # phase loop
+        theta_next, theta_after = 0.0, 0.0
+        integral = 0.0
+        gear_start = 0
+        # presence
+        total = 0.0
+        present = False
+
+        for n in range(count):
+            if n in restarts:
+                word = 0.0
+                pending = None
+                applied = 0
+                run_sign, run_length = 0, 0
+                block = []
+                self.history[:] = 0
+            if pending is not None and n >= pending[0]:
+                word = pending[1]
+                pending = None
+            acquiring = applied < ACQUISITION_BLOCKS
+            if self.given_present is not None:
+                present = bool(self.given_present[n])
+            self.present[n] = present
+            self.acquiring[n] = acquiring
+
+            # derotation by both NCOs
+            step = word if exact_frequency is None else exact_frequency[n]
+            coarse = samples[n] * complex(math.cos(two_pi * coarse_phase), -math.sin(two_pi * coarse_phase))
+            block.append(coarse)
+            theta = theta_next
+            if self.exact_phase is None:
+                total_phase = coarse_phase + theta
+                y = coarse * complex(math.cos(two_pi * theta), -math.sin(two_pi * theta))
+            else:
+                total_phase = exact_phase[n]
+                y = samples[n] * complex(math.cos(two_pi * total_phase), -math.sin(two_pi * total_phase))
+            out[n] = y
+            self.phases[n] = total_phase
+
+            # presence measure of the timing unit
+            a, b = abs(y.real), abs(y.imag)
+            total += (max(a, b) + 0.3125 * min(a, b)) * 32768 - total / 64
+            self.presence_mean[n] = total / 64
+            if self.given_present is None:
+                if total / 64 > high:
+                    present = True
+                elif total / 64 < low:
+                    present = False
+
+            # phase loop: coast while no signal, integrator held while the coarse loop acquires
+            if not self.present[n]:
+                error = 0.0
+            elif bpsk:
+                error = (y * y).imag / 4
+            else:
+                y2 = y * y
+                error = -(y2 * y2).imag
+            if n - gear_start < PHASE_WIDE_SAMPLES:
+                p_gain, i_gain = kp * 4, ki * 16
+            elif n - gear_start < GEAR_SAMPLES:
+                p_gain, i_gain = kp * 2, ki * 4
+            else:
+                p_gain, i_gain = kp, ki
+            if acquiring:
+                integral = 0.0
+            elif abs(integral) > HANDOVER_LIMIT and self.exact_frequency is None and abs(word + integral) <= 1 / 16:
+                self.transfers.append((n, integral))
+                if pending is not None:
+                    pending = (pending[0], pending[1] + integral)
+                word += integral
+                integral = 0.0
+            v = p_gain * error + integral
+            if not acquiring:
+                integral += i_gain * error
+            theta_next, theta_after = theta_after, theta_after + v
+            coarse_phase += step
+            self.frequency[n] = word + integral
+
+            # end of a coarse block
+            if len(block) == LUISE_BLOCK:
+                y1 = np.array(block)
+                block = []
+                estimate, line = self._estimate(y1 ** 2 / 2 if self.power == 2 else y1 ** 4)
+                if not line or not present:
+                    self.rejected += 1
+                    continue
+                if applied < ACQUISITION_BLOCKS:
+                    if applied == 0:
+                        self.acquire_starts.append(n + 1 + self.update_delay)
+                    new_word = float(np.clip(word + cfc_gain * estimate, -1 / 16, 1 / 16))
+                    pending = (n + 1 + self.update_delay, new_word)
+                    self.words.append(new_word)
+                    applied += 1
+                    if applied == ACQUISITION_BLOCKS:
+                        self.acquired.append(n + 1 + self.update_delay)
+                        gear_start = n + 1 + self.update_delay
+                    continue
+                self.held_blocks += 1
+                sign = int(np.sign(estimate)) if abs(estimate) > self.limit else 0
+                run_length = run_length + 1 if sign and sign == run_sign else int(sign != 0)
+                run_sign = sign
+                if run_length >= HELD_RETURN_BLOCKS:
+                    applied = 0
+                    run_sign, run_length = 0, 0
+                    self.returns.append(n + 1 + self.update_delay)
+        self.word = word
+        return out
 
 
 # Link through the channel and the loops
@@ -609,7 +838,7 @@ def exact_timing(x, times, first, period, mod, spacing, residual):
     return list(zip(i_values.real, q_values.imag, instants, instants + half))
 
 
-IDEAL_ELEMENTS = ("agc", "coarse", "phase", "timing", "headers", "scale")
+IDEAL_ELEMENTS = ("agc", "coarse", "phase", "timing", "headers", "scale", "presence")
 TRANSFER_LIMIT = 2.0 ** -12
 
 
@@ -633,7 +862,7 @@ def header_correlation(symbols, start, mod, rotation, pairing):
 def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, phase=None, lags=LAGS,
          gains=None, noise=True, decode_k=None, frontend="design", level=0.25, sync="aided", idle=(), log2f=0,
          restart_rule="every", adc_bits=None, step_detector="average", settle_on_step=False, ideal=(),
-         carrier="documented", closing=True):
+         carrier="documented", closing=True, loops="tracking"):
     """Random frames through the channel and the floating-point loops.
 
     offset is in cycles per symbol and ramp in cycles per symbol squared, delay in converter samples.
@@ -662,11 +891,20 @@ def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, 
     when acquisition ends and lets the phase loop's integrator carry the residual frequency, moving it
     into the coarse word past TRANSFER_LIMIT. With closing the stream ends with a closing idle header.
     Two slots of silence end every stream.
+
+    loops "tracking" is the earlier revision of the loops, whose coarse word goes on tracking at a quarter
+    of the gain, with the phase loop at 1 % of the symbol rate and a fixed wait of 512 symbols before
+    lock. loops "held" follows the loops as specified: CarrierLoops, the timing unit's presence rules
+    and settling measure, and frame synchronization's lock on settled loops, its unlocked restart and
+    its search threshold for held headers while no signal is present. With it, ideal "presence" replaces
+    the presence measure by the truth, a signal present from the first symbol sent to the last, and
+    "timing" reports the loops settled whenever the coarse loop has acquired and a signal is present.
     """
     unknown = set(ideal) - set(IDEAL_ELEMENTS)
     if unknown:
         raise ValueError(f"unknown ideal elements {sorted(unknown)}")
-    gains = dict(DEFAULT_GAINS, **(gains or {}))
+    held = loops == "held"
+    gains = dict(DEFAULT_GAINS, **(HELD_GAINS if held else {}), **(gains or {}))
     payloads = rng.integers(0, 2, (frames, cvt_model.INFO_BITS), dtype=np.uint8)
     tx, references = transmit_stream(payloads, mod, idle, log2f, closing, 2)
     scale = 1 + ppm * 1e-6
@@ -705,7 +943,38 @@ def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, 
     carrier_phase = offset / rate * times + 0.5 * ramp / rate ** 2 * times ** 2 + start_phase / (2 * np.pi)
     carrier_frequency = (offset / rate + ramp / rate ** 2 * times) * spacing
 
+    # transmitter on from the first symbol's peak to the last one's, half a symbol either side
+    sent_symbols = frames * cvt_model.frame_length_symbols(mod) + (13 if closing else 0)
+    half_symbol = rate / scale / 2
+    true_present = (times >= truth[0] - half_symbol) & (times <= truth[0] + (sent_symbols - 1) * rate / scale
+                                                        + half_symbol)
+
+    def strobe_index(symbols):
+        return np.clip(np.round((np.array([s[2] for s in symbols]) - times[0]) / spacing).astype(np.int64), 0,
+                       len(filtered) - 1)
+
+    def held_loops(kept):
+        carrier_loops = CarrierLoops(mod, gains, lags, log2f,
+                                     exact_frequency=carrier_frequency if "coarse" in ideal else None,
+                                     exact_phase=carrier_phase if "phase" in ideal else None,
+                                     present=true_present if "presence" in ideal else None)
+        derotated = carrier_loops.run(filtered, kept)
+        carrier_loops.residual = carrier_phase - carrier_loops.phases
+        timing = TimingLoop(mod, gains["tim_kp"], gains["tim_ki"], spacing)
+        if "timing" in ideal:
+            timing.errors = []
+            symbols = exact_timing(derotated, times, truth[0], rate / scale, mod, spacing, carrier_loops.residual)
+            index = strobe_index(symbols)
+            timing.settled = list(carrier_loops.present[index] & ~carrier_loops.acquiring[index])
+        else:
+            gears = sorted(set(kept) | set(carrier_loops.acquire_starts))
+            symbols = timing.run(derotated, times, gears, present=carrier_loops.present,
+                                 acquiring=carrier_loops.acquiring)
+        return symbols, carrier_loops, carrier_loops, timing
+
     def loops(kept):
+        if held:
+            return held_loops(kept)
         # Restarts reach the coarse unit. The phase loop holds its integrator while the coarse loop
         # acquires and starts its gear when it has acquired, and the timing loop's gear starts at
         # every restart and every first applied block of an acquisition (acquire_start)
@@ -746,25 +1015,46 @@ def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, 
             times = np.array([sample_of(n) for n in range(len(symbols))])
             return [int(np.searchsorted(times, r)) for r in kept if r in steps]
 
+        def sync_inputs(kept):
+            # presence, settling and wait events of the held loops at every symbol
+            if not held:
+                return {}
+            index = strobe_index(symbols)
+            sample_times = np.array([sample_of(n) for n in range(len(symbols))])
+            return {"present": coarse.present[index], "settled": timing.settled,
+                    "acquire_starts": [int(np.searchsorted(sample_times, a)) for a in coarse.acquire_starts],
+                    "loop_restarts": [int(np.searchsorted(sample_times, r)) for r in kept]}
+
         kept = steps
+        converged = "headers" in ideal
         options = {"headers": "headers" in ideal, "true_scale": "scale" in ideal, "idle": idle}
         result = _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, spacing, waits_for(kept),
-                              **options)
+                              **options, **sync_inputs(kept))
         for _ in range(12 if "headers" not in ideal else 0):
             spans = [(sample_of(a), sample_of(b) if b is not None else np.inf) for a, b in result["lock_spans"]]
             allowed = steps if restart_rule != "search" else [
                 r for r in steps if not any(a <= r < b for a, b in spans)]
-            wanted = sorted(set(allowed) | {int(round(sample_of(n))) for n in result["loss_symbols"]})
+            requested = result["loss_symbols"] + result["restart_requests"]
+            wanted = sorted(set(allowed) | {int(round(sample_of(n))) for n in requested})
             if wanted == kept:
+                converged = True
                 break
             kept = wanted
             symbols, coarse, fine, timing = loops(kept)
             result = _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, spacing,
-                                  waits_for(kept), **options)
+                                  waits_for(kept), **options, **sync_inputs(kept))
         result["restarts"] = kept
         result["steps"] = list(restarts)
         strobes = np.round((np.array([s[2] for s in symbols]) - times[0]) / spacing).astype(np.int64)
         result["carrier_residual"] = fine.residual[np.clip(strobes, 0, len(filtered) - 1)]
+        if held:
+            result["present"] = coarse.present[np.clip(strobes, 0, len(filtered) - 1)]
+            result["true_present"] = true_present[np.clip(strobes, 0, len(filtered) - 1)]
+            result["presence_mean"] = coarse.presence_mean
+            result["acquire_starts"], result["acquired"] = coarse.acquire_starts, coarse.acquired
+            result["returns"], result["transfers"] = coarse.returns, coarse.transfers
+            result["settled"] = np.array(timing.settled)
+        result["converged"] = converged
         return result
 
     strobe_times = np.array([s[2] for s in symbols])
@@ -830,6 +1120,7 @@ def frames_to_first_good(result):
 
 THRESHOLDS = {"search": (20, 26), "verify": (20, 18), "lock": (14, 18), "shifted": (20, 18)}
 SETTLE_SYMBOLS = 512
+ACQUIRE_WAIT_SYMBOLS = 320
 
 
 def _rail_correlation(signs, reference):
@@ -910,10 +1201,13 @@ class FrameSync:
         first, second = sign_i * ci[n], sign_q * q_value
         return int(first + second) if first >= 5 and second >= 5 else 0
 
-    def header_in_lock(self, metrics, n, nominal, rotation, shifted):
+    def header_in_lock(self, metrics, n, nominal, rotation, shifted, present=True):
         """(kind, rotation, shifted) of a header at n in lock, or None. The held rotation and pairing
-        are kept unless the best metric reaches the search threshold and beats the held one."""
+        are kept unless the best metric reaches the search threshold and beats the held one. While no
+        signal is present the held metric needs the search threshold too."""
         held_threshold = THRESHOLDS["lock" if n == nominal else "shifted"][self.column]
+        if not present:
+            held_threshold = THRESHOLDS["search"][self.column]
         search_threshold = THRESHOLDS["search"][self.column]
         best = {kind: metrics[kind][0][n] for kind in ("data", "idle")}
         for kind, other in (("data", "idle"), ("idle", "data")):
@@ -948,7 +1242,7 @@ class FrameSync:
             rails.append(z)
         return np.array(rails)
 
-    def run(self, symbols, decode=None, restarts=()):
+    def run(self, symbols, decode=None, restarts=(), present=None, settled=None, acquire_starts=()):
         """Delivered data frames; decode(frame) -> bool reports the decoder's result of each frame.
 
         A data frame waits for the next header position in lock, across one missing header. It is
@@ -958,6 +1252,12 @@ class FrameSync:
         good one clears it. Four in a row, or three missing headers, return to search, and four failures
         discard the frame just begun. No lock is entered within 512 symbols of the start or of a loss
         (restarts lists further symbols that start such a wait). Discarded frames are listed in discarded.
+
+        With settled (the timing unit's flag at every symbol) the lock waits instead for a settled symbol
+        since the start, the last loss, restart (restarts) or first acquisition block (acquire_starts).
+        Three slots without lock after the end of that wait and of the fixed wait (512 symbols, 320 after a
+        first acquisition block) request a restart of the loops, listed in restart_requests. With present
+        (a flag at every symbol) a held metric in lock needs the search threshold while no signal is present.
         """
         metrics = self.metrics(symbols)
         state = "search"
@@ -976,14 +1276,38 @@ class FrameSync:
         self.unconfirmed = 0
         self.lock_spans = []
         self.loss_symbols = []
+        self.restart_requests = []
         n = 13
         last = len(symbols) - self.slot - 2
+
+        # wait events: symbol -> length of the fixed wait it starts
+        own_waits = []
+        events = {0: SETTLE_SYMBOLS}
+        events.update({int(r): SETTLE_SYMBOLS for r in restarts})
+        events.update({int(a): ACQUIRE_WAIT_SYMBOLS for a in acquire_starts})
+        event_symbols = sorted(events)
+        if settled is not None:
+            settled = np.asarray(settled, dtype=bool)
+            settled_count = np.concatenate([[0], np.cumsum(settled)])
+            following = np.full(len(settled) + 1, len(settled))
+            for index in range(len(settled) - 1, -1, -1):
+                following[index] = index if settled[index] else following[index + 1]
+
+        def wait_start(at, recent=True):
+            """Last wait event at or before a symbol, with its fixed wait; without recent the loop restarts
+            of the last two symbols are left out."""
+            found = event_symbols[int(np.searchsorted(event_symbols, at if recent else at - 2, side="right")) - 1]
+            dynamic = max([s for s in own_waits if s <= at], default=-1)
+            if dynamic >= found:
+                return dynamic, SETTLE_SYMBOLS
+            return found, events[found]
 
         def lose(at):
             self.losses += 1
             self.lock_spans[-1] = (self.lock_spans[-1][0], at)
             self.loss_symbols.append(at)
             settle_from.append(at)
+            own_waits.append(at)
 
         def close(frame, counted):
             """Decode a waiting frame; returns True when the failure rule returns to search."""
@@ -1001,7 +1325,8 @@ class FrameSync:
             if state == "locked":
                 found = None
                 for position in (nominal - 1, nominal, nominal + 1):
-                    hit = self.header_in_lock(metrics, position, nominal, rotation, shifted)
+                    flag = True if present is None else bool(present[position])
+                    hit = self.header_in_lock(metrics, position, nominal, rotation, shifted, flag)
                     if hit is not None:
                         found = (position, hit)
                         break
@@ -1052,7 +1377,20 @@ class FrameSync:
             verified = matured and self.header(metrics, n, "verify") is not None
 
             # No lock within 512 symbols of the start or a loss, the verified header waits for the next slot
-            settling = any(start <= n < start + SETTLE_SYMBOLS - 1 for start in settle_from)
+            if settled is None:
+                settling = any(start <= n < start + SETTLE_SYMBOLS - 1 for start in settle_from)
+            else:
+                since, _ = wait_start(n)
+                settling = settled_count[n + 1] == settled_count[since]
+                # Unlocked restart three slots after the fixed wait, or after the loops settle if that
+                # comes later. Loops that never settle still restart from the fixed wait. The count
+                # ignores the last two symbols' events, which may be this request fed back to the loops.
+                since, fixed = wait_start(n, recent=False)
+                first = int(following[since])
+                counting_from = first if since + fixed < first <= n else since + fixed
+                if n >= counting_from + 3 * self.slot:
+                    self.restart_requests.append(n)
+                    own_waits.append(n)
             if verified and settling:
                 candidates.append(n)
             elif verified:
@@ -1109,7 +1447,7 @@ def _genie_frames(symbols, mod, truth, idle):
             continue
         _, first, rotation, pairing = max(
             (header_correlation(symbols, first, mod, rotation, pairing), first, rotation, pairing)
-            for first in (near - 1, near, near + 1) for rotation in range(4)
+            for first in (near - 1, near, near + 1) for rotation in ((0, 2) if mod == cvt_model.BPSK else range(4))
             for pairing in ((False, True) if mod == cvt_model.OQPSK else (False,)))
         # the payload read of frame synchronization turns the other way
         frames.append(sync._frame(symbols, first + 12, (-rotation) % 4, pairing))
@@ -1117,7 +1455,7 @@ def _genie_frames(symbols, mod, truth, idle):
 
 
 def _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, spacing, waits=(), headers=False,
-                 true_scale=False, idle=()):
+                 true_scale=False, idle=(), present=None, settled=None, acquire_starts=(), loop_restarts=()):
     demapper = cvt_demap.Demapper()
     stamps = np.full(len(truth), np.nan)
     decoded = np.zeros(len(truth), dtype=bool)
@@ -1151,9 +1489,10 @@ def _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, 
         for frame in delivered:
             decode(frame)
         sync.losses, sync.failures, sync.discards, sync.unconfirmed = 0, 0, 0, 0
-        sync.discarded, sync.lock_spans, sync.loss_symbols = [], [], []
+        sync.discarded, sync.lock_spans, sync.loss_symbols, sync.restart_requests = [], [], [], []
     else:
-        delivered = sync.run(symbols, decode, waits)
+        delivered = sync.run(symbols, decode, sorted(set(waits) | set(loop_restarts)), present, settled,
+                             acquire_starts)
 
     # fate of every transmitted frame: decoded, failed in the decoder, discarded, or never delivered
     outcome = np.full(len(truth), "missed", dtype=object)
@@ -1167,7 +1506,7 @@ def _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, 
     outcome[decoded] = "good"
     return {"truth": truth, "stamps": stamps, "rotations": np.array([f["rotation"] for f in delivered]),
             "losses": sync.losses, "synfail": sync.failures, "lock_spans": sync.lock_spans,
-            "loss_symbols": sync.loss_symbols, "discards": sync.discards, "unconfirmed": sync.unconfirmed,
+            "loss_symbols": sync.loss_symbols, "restart_requests": sync.restart_requests, "discards": sync.discards, "unconfirmed": sync.unconfirmed,
             "outcome": outcome, "scale_ratios": np.array(scale_ratios),
             "symbols": symbols, "decoded": decoded, "delivered": delivered, "cfc_words": np.array(coarse.words),
             "ffc_frequency": fine.frequency, "tim_errors": timing.errors}
