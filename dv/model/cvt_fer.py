@@ -75,11 +75,12 @@ def quantize_llr(llr, step=LLR_STEP):
 
 
 def fer_point(ebn0_db, frames, max_iter, k, rng, batch=500, decoders=("fixed", "minsum", "bp"),
-              quantizer=quantize_llr, source="exact"):
+              quantizer=quantize_llr, source="exact", mod=cvt_model.QPSK):
     """Frame errors per decoder at one Eb/N0; a frame is in error when any payload bit differs.
 
     With source "exact" the fixed-point decoder gets the exact LLRs quantized in steps of 0.5 and the
     floating-point decoders the exact LLRs. With source "demap" every decoder gets the demapper's codes.
+    Each coded bit rides on one rail, so BPSK and QPSK give the same exact LLRs in distribution.
     """
     demapper = None
     errors = {name: 0 for name in decoders}
@@ -89,10 +90,10 @@ def fer_point(ebn0_db, frames, max_iter, k, rng, batch=500, decoders=("fixed", "
         count = min(batch, frames - done)
         payloads = rng.integers(0, 2, (count, cvt_model.INFO_BITS), dtype=np.uint8)
         if source == "demap":
-            codes, demapper = demapped_llr(payloads, ebn0_db, rng, state=demapper)
+            codes, demapper = demapped_llr(payloads, ebn0_db, rng, mod, state=demapper)
             llr = codes / 2.0
         else:
-            llr = channel_llr(payloads, ebn0_db, rng)
+            llr = channel_llr(payloads, ebn0_db, rng, mod)
             codes = quantizer(llr)
         for name in decoders:
             if name == "fixed":

@@ -19,17 +19,19 @@ def main():
     parser.add_argument("--max-iter", type=int, default=16)
     parser.add_argument("--k", type=int, required=True, help="staleness constant of the build")
     parser.add_argument("--source", choices=("exact", "demap"), default="exact")
+    parser.add_argument("--mod", choices=("BPSK", "QPSK"), default="QPSK")
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
     names = ("fixed", "minsum", "bp")
     curves = {name: [] for name in names}
-    print(f"ideal synchronization, QPSK, {args.frames} frames a point, MAX_ITER {args.max_iter}, ET on, "
+    print(f"ideal synchronization, {args.mod}, {args.frames} frames a point, MAX_ITER {args.max_iter}, ET on, "
           f"K {args.k}, LLRs {args.source}")
     print(f"{'Eb/N0':>6} " + " ".join(f"{name + ' FER':>26} {'iter':>5}" for name in names))
     for ebn0 in cvt_fer.parse_range(args.ebn0):
-        result = cvt_fer.fer_point(ebn0, args.frames, args.max_iter, args.k, rng, source=args.source)
+        result = cvt_fer.fer_point(ebn0, args.frames, args.max_iter, args.k, rng, source=args.source,
+                                   mod=0 if args.mod == "BPSK" else 1)
         cells = []
         for name in names:
             low, high = cvt_fer.fer_bound(result[name]["errors"], args.frames)
