@@ -1160,7 +1160,11 @@ later, carries 100 frames and ends with a closing idle header. As in the FER
 run, frames are counted from the first good frame of each link, and a frame
 that is never decoded with its own payload is an error. A point has 21 links,
 so 2,100 frames are sent and about 1,900 to 2,060 are counted. Every case
-uses the same seeds, so the cases see the same noise. The ideals are:
+uses the same seeds, so the cases see the same noise. These OQPSK runs were
+made on an earlier revision of the loops, in which the coarse word went on
+tracking at a quarter of its gain behind a phase loop at 1 % of the symbol
+rate, and frame synchronization waited a fixed 512 symbols before it locked.
+The script repeats them with ``--loops tracking``. The ideals are:
 
 ================ ==============================================================
 element          ideal
@@ -1277,3 +1281,69 @@ and its "scale" column gives the ratio of the demapper's scale to the true
 one). The seeds depend only on the point and
 the link, so any row can be rerun alone. The runs behind the table took about
 3 to 14 minutes a row with two processes.
+
+BPSK and QPSK
+~~~~~~~~~~~~~
+
+For BPSK and QPSK the chain model runs the loops as this document specifies
+them (``--loops held``, the script's default). The coarse word is held after
+four acquisition blocks and takes the phase loop's hand-overs, and the phase
+loop runs at 0.5 % of the symbol rate with its graded gear. The presence
+measure of the timing unit makes the phase loop coast, holds the coarse
+blocks and sets the timing integrator back when it reads absent. Frame
+synchronization locks on settled loops only, restarts an unlocked port after
+three slots, and holds a header in lock to the search threshold while the
+measure reads absent. The OQPSK slip detector is not modelled. One more
+ideal, "presence", replaces the measure by the truth, so that a signal is
+present from the first symbol sent to the last.
+
+With ideal synchronization BPSK reaches FER 1e-2 at 3.84 dB (``python3
+dv/sim/fer_model.py --mod BPSK --k 2 --ebn0 3.5:0.25:4.25 --frames 4000``,
+the same for min-sum and the fixed-point decoder). Each coded bit rides on a
+rail of its own, so QPSK has the same FER there. With the specified loops the
+BPSK chain reaches 1e-2 at 4.49 dB, 0.65 dB later, and its FER is 0.0061 at
+4.75 dB and 0.0042 at 5 dB. The cells give the FER, then the frames lost
+before the decoder and the frames that the decoder failed, over about 2,140
+counted frames (22 links of 100 frames). The last rows give the share of the
+sent symbols, from each link's first good frame on, at which the presence
+measure read absent.
+
+==================== ===================== =====================
+case                 BPSK 4.0 dB           BPSK 4.5 dB
+==================== ===================== =====================
+specified loops      0.0225 (37 / 11)      0.0098 (20 / 1)
+presence             0.0155 (21 / 12)      0.0075 (15 / 1)
+carrier phase        0.0215 (35 / 11)      0.0088 (18 / 1)
+coarse word          0.0234 (37 / 13)      0.0098 (20 / 1)
+symbol timing        0.0225 (39 / 9)       0.0084 (16 / 2)
+header positions     0.0051 (0 / 11)       0.0005 (0 / 1)
+demapper scale       0.0239 (37 / 14)      0.0098 (20 / 1)
+AGC                  0.0342 (62 / 11)      0.0140 (30 / 0)
+all but presence     0.0041 (0 / 9)        0 (0 / 0)
+absent, specified    0.0155                0.0057
+absent, AGC ideal    0.0410                0.0205
+==================== ===================== =====================
+
+BPSK loses its frames ahead of the decoder, and every one of them is a header
+missed in lock. No cell lost the lock or discarded a frame, and with ideal
+header positions the FER falls to about that of ideal synchronization. A
+missing header starts no frame, so each miss costs the frame behind it. Two
+causes share the misses. While the presence measure reads absent, a header
+must be perfect, which a BPSK header at 4 dB is only two times in three, and
+the measure reads absent for 1.6 % of the sent symbols at 4 dB. The presence
+ideal removes 16 of the 37 misses at 4 dB and 5 of 20 at 4.5 dB, and moves
+the crossing to about 4.3 dB. The rest come from the lock threshold itself.
+A header with three or more wrong symbols of 13 fails it, which with
+independent decisions at the raw error rate of ideal synchronization happens
+to 0.73 % of headers at 4 dB and 0.36 % at 4.5 dB (16 and 8 frames of these
+runs, computed). The runs with the presence ideal lost 21 and 15, with a
+phase error of 3.5 degrees RMS and no slips, and we have not traced the
+excess. These misses put a floor of about 1 % under the BPSK FER at 4 dB
+that the decoder never sees, so BPSK cannot come within 0.3 dB of ideal
+synchronization while a header in lock needs 18. None of the loop ideals
+moves the FER by more than the spread between runs. Holding the AGC gain at
+its mean makes the presence measure read absent more often and loses more.
+
+The figures were produced by ``python3 dv/sim/loss_budget.py --mod <mod>
+--cases <cases> --ebn0 <points> --links 22 --jobs 2 --seed 1``. A BPSK row of
+nine cases took about 16 minutes at one point with two processes.
