@@ -127,6 +127,22 @@ for closing in (True, False):
           f"closing header {closing}: last frame delivered {len(last)} times, unconfirmed "
           f"{[f['unconfirmed'] for f in last]}, {result['unconfirmed']} unconfirmed in all")
 
+# Held loops at 20 dB: one acquisition, every frame from the lock decoded, the presence measure on for
+# every sent symbol once it has risen and off in the silence after the stream
+for mod, name in ((cvt_model.BPSK, "BPSK"), (cvt_model.QPSK, "QPSK")):
+    result = cvt_chain.link(10, mod, 20.0, rng, delay=1200.0, phase=0.7, decode_k=2, sync="search", loops="held")
+    good = [f["frame"] for f in result["delivered"] if f["good"]]
+    first = good[0] if good else 10
+    sent = np.flatnonzero(result["true_present"])
+    check(len(result["acquired"]) == 1 and not result["returns"] and result["losses"] == 0
+          and good == list(range(first, 10)) and first <= 6,
+          f"{name} held loops: acquisitions {len(result['acquired'])}, returns {len(result['returns'])}, "
+          f"losses {result['losses']}, good frames {good}")
+    # noise alone passes the upper threshold about 0.5 % of the time
+    silence = result["present"][sent[-1] + 40:].mean()
+    check(result["present"][sent[0] + 20:sent[-1] + 1].all() and silence < 0.05 and result["converged"],
+          f"{name} presence: on from symbol {sent[0] + 20} to {sent[-1]}, on for {silence:.3f} of the silence")
+
 # Frame close on clean QPSK symbol streams: a waiting frame crosses one missing header
 SLOT = cvt_model.frame_length_symbols(cvt_model.QPSK)
 
