@@ -316,8 +316,9 @@ class CoarseFrequency:
     """
 
     def __init__(self, mod, lags=LAGS, gain=DEFAULT_GAINS["cfc"], block=LUISE_BLOCK, update_delay=3,
-                 limit=TRACKING_LIMIT, line_test=True, exact=None, freeze=False):
+                 limit=TRACKING_LIMIT, line_test=True, exact=None, freeze=False, thresholds=LINE_THRESHOLD):
         self.power = power_of(mod)
+        self.thresholds = thresholds
         self.exact = exact
         self.freeze = freeze
         self.lags = lags
@@ -348,7 +349,7 @@ class CoarseFrequency:
             total += extended[start - SAMPLES_PER_SYMBOL * m:len(extended) - SAMPLES_PER_SYMBOL * m]
         r = np.sum(z * np.conj(total))
         self.history = extended[-len(self.history):]
-        line = magnitude_estimate(np.array([r * 2.0 ** 15]))[0] >= LINE_THRESHOLD[self.power]
+        line = magnitude_estimate(np.array([r * 2.0 ** 15]))[0] >= self.thresholds[self.power]
         return np.angle(r) / (2 * np.pi) / (2 * self.power * (self.lags + 1)), line or not self.line_test
 
     def run(self, x, restarts=()):
@@ -618,18 +619,7 @@ class CarrierLoops:
         self.exact_frequency = exact_frequency
         self.exact_phase = exact_phase
         self.given_present = present
-        self.history = np.zeros(SAMPLES_PER_SYMBOL * (lags + 1), dtype=complex)
-
-    def _estimate(self, z):
-        extended = np.concatenate([self.history, z])
-        start = len(self.history)
-        total = np.zeros(len(z), dtype=complex)
-        for m in range(1, self.lags + 1):
-            total += extended[start - SAMPLES_PER_SYMBOL * m:len(extended) - SAMPLES_PER_SYMBOL * m]
-        r = np.sum(z * np.conj(total))
-        self.history = extended[-len(self.history):]
-        line = magnitude_estimate(np.array([r * 2.0 ** 15]))[0] >= HELD_LINE_THRESHOLD[self.power]
-        return np.angle(r) / (2 * np.pi) / (2 * self.power * (self.lags + 1)), line
+        self.estimator = CoarseFrequency(mod, lags, thresholds=HELD_LINE_THRESHOLD)
 
     def run(self, x, restarts=()):
         count = len(x)
@@ -678,7 +668,7 @@ class CarrierLoops:
                 applied = 0
                 run_sign, run_length = 0, 0
                 block = []
-                self.history[:] = 0
+                self.estimator.history[:] = 0
             if pending is not None and n >= pending[0]:
                 word = pending[1]
                 pending = None
@@ -745,7 +735,7 @@ class CarrierLoops:
             if len(block) == LUISE_BLOCK:
                 y1 = np.array(block)
                 block = []
-                estimate, line = self._estimate(y1 ** 2 / 2 if self.power == 2 else y1 ** 4)
+                estimate, line = self.estimator.estimate(y1 ** 2 / 2 if self.power == 2 else y1 ** 4)
                 if not line or not present:
                     self.rejected += 1
                     continue

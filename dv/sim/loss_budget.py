@@ -79,6 +79,13 @@ def one_link(job):
         counts.update(sent_symbols=int(sent.sum()), absent_symbols=int((sent & ~result["present"]).sum()))
     else:
         counts.update(sent_symbols=0, absent_symbols=0)
+    # First held word and, for the held loops, the carrier frequency of both loops at the end, in percent of
+    # the symbol rate. The earlier loops report the phase loop's frequency alone.
+    rate = 100 * cvt_chain.SAMPLES_PER_SYMBOL
+    words = result["cfc_words"]
+    counts.update(held_word=float(words[cvt_chain.ACQUISITION_BLOCKS - 1] * rate)
+                  if len(words) >= cvt_chain.ACQUISITION_BLOCKS else np.nan,
+                  final_frequency=float(result["ffc_frequency"][-1] * rate))
     counts.update(unconverged=int(not result["converged"]),
                   requests=len(result["restart_requests"]) if "restart_requests" in result else 0)
     return counts
@@ -128,6 +135,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--side", action="store_true", help="AGC ripple and demapper code range only")
+    parser.add_argument("--per-link", action="store_true", help="also print each link's counts")
     args = parser.parse_args()
     if args.side:
         side_checks()
@@ -159,7 +167,14 @@ def main():
                     jobs = [(case, ebn0, args.frames, args.mod, args.k, args.loops, args.seed * 1000 + i * 100 + j)
                             for j in range(args.links)]
                     links = list(pool.map(one_link, jobs))
-                    total = {key: sum(r[key] for r in links) for key in links[0] if key != "scale"}
+                    if args.per_link:
+                        for j, r in enumerate(links):
+                            print(f"{case:>16} {ebn0:6.2f} link {j:2d}: good {r['good']}, failed {r['failed']}, "
+                                  f"discarded {r['discarded']}, missed {r['missed']}, losses {r['losses']}, "
+                                  f"slips {r['slips']}, phase {np.sqrt(r['phase_square'] / r['phase_symbols']):.1f}, "
+                                  f"held word {r['held_word']:+.3f} %, final frequency {r['final_frequency']:+.3f} %")
+                    keys = [key for key in links[0] if key not in ("scale", "held_word", "final_frequency")]
+                    total = {key: sum(r[key] for r in links) for key in keys}
                     phase = np.sqrt(total["phase_square"] / total["phase_symbols"])
                     slips = total["slips"]
                     frames = total["good"] + total["failed"] + total["discarded"] + total["missed"]
