@@ -1338,11 +1338,53 @@ independent decisions at the raw error rate of ideal synchronization happens
 to 0.73 % of headers at 4 dB and 0.36 % at 4.5 dB (16 and 8 frames of these
 runs, computed). The runs with the presence ideal lost 21 and 15, with a
 phase error of 3.5 degrees RMS and no slips, and we have not traced the
-excess. These misses put a floor of about 1 % under the BPSK FER at 4 dB
-that the decoder never sees, so BPSK cannot come within 0.3 dB of ideal
-synchronization while a header in lock needs 18. None of the loop ideals
+excess. These misses add about 1 % to the BPSK FER at 4 dB that the decoder
+never sees. Even at the rate computed for ideal decisions, 0.61 % at 4.14 dB
+(0.3 dB after the crossing of ideal synchronization), they take most of the
+1e-2 there, so BPSK can meet the 0.3 dB of the specification only if the
+presence measure stays on through a weak stream and the loops add almost no
+symbol errors to the headers. None of the loop ideals
 moves the FER by more than the spread between runs. Holding the AGC gain at
 its mean makes the presence measure read absent more often and loses more.
+
+QPSK behaves as OQPSK did on the earlier loops. With ideal synchronization it
+reaches 1e-2 at 3.85 dB (3.83 dB with the fixed-point decoder, ``python3
+dv/sim/fer_model.py --mod QPSK --k 2 --ebn0 3.5:0.25:4.25 --frames 4000``).
+At 4 dB the chain loses nothing before the decoder, the presence measure
+never read absent inside a stream, and the exact carrier phase alone brings
+the FER close to that of ideal synchronization (0.005 there):
+
+==================== ====================================
+case at QPSK 4.0 dB  FER (before / decoder), phase RMS
+==================== ====================================
+specified loops      0.0147 (0 / 30), 5.0 degrees
+presence             0.0152 (0 / 31), 5.0 degrees
+carrier phase        0.0062 (0 / 13)
+coarse word          0.0163 (0 / 34), 4.9 degrees
+symbol timing        0.0151 (0 / 31), 5.0 degrees
+header positions     0.1224 (4 / 253), 9.8 degrees
+demapper scale       0.0157 (0 / 32), 5.0 degrees
+AGC                  0.0137 (0 / 28), 4.8 degrees
+all but presence     0.0046 (0 / 10)
+==================== ====================================
+
+The specified loops lost the lock three times in the 22 links and slipped
+once. The header-position ideal loses far more, because it also takes away
+the restart that a loss of lock gives the loops. In two of its links the
+coarse word was held 0.29 % and 0.42 % of the symbol rate off, outside the
+lock-in range of the phase loop's gear (0.21 %). The phase loop then slipped
+a quarter turn in every slot to the end of the link, with both loops still
+0.17 % and 0.13 % off after 100 frames. The block estimates, which see a
+residual below their limit of 0.25 %, never sent the word back to
+acquisition. With frame synchronization the same two links lost the lock
+once each, acquired again and decoded nearly every later frame. Only the loss of lock recovers such a
+link, which needs headers that fail or go missing, so we count it as a
+weakness of the held word at 4 dB (``--per-link`` prints each link's
+counts, its held word and its final frequency).
+
+At 4.15 dB, where the FER run of the small build measured BPSK 0.021 and
+QPSK 0.0040 on about 1,000 frames each, the chain model gives 0.0150 (26 /
+6) and 0.0082 (0 / 17).
 
 The figures were produced by ``python3 dv/sim/loss_budget.py --mod <mod>
 --cases <cases> --ebn0 <points> --links 22 --jobs 2 --seed 1``. A BPSK row of
