@@ -1377,10 +1377,11 @@ a quarter turn in every slot to the end of the link, with both loops still
 0.17 % and 0.13 % off after 100 frames. The block estimates, which see a
 residual below their limit of 0.25 %, never sent the word back to
 acquisition. With frame synchronization the same two links lost the lock
-once each, acquired again and decoded nearly every later frame. Only the loss of lock recovers such a
-link, which needs headers that fail or go missing, so we count it as a
-weakness of the held word at 4 dB (``--per-link`` prints each link's
-counts, its held word and its final frequency).
+once each, acquired again and decoded nearly every later frame. Only the
+loss of lock recovers such a link, which needs headers that fail or go
+missing, so we count it as a weakness of the held word at 4 dB
+(``--per-link`` prints each link's counts, its held word and its final
+frequency).
 
 At 4.15 dB, where the FER run of the small build measured BPSK 0.021 and
 QPSK 0.0040 on about 1,000 frames each, the chain model gives 0.0150 (26 /
