@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Rerun the trials of an acquisition run through the floating-point model and compare them frame by frame."""
+"""Rerun the trials of an acquisition run through the floating-point model and compare them frame by frame.
+The model runs its earlier loops (loops "tracking"), on which the verification plan's comparison was made."""
 
 import argparse
 import concurrent.futures
@@ -74,7 +75,7 @@ def model_trial(job):
     result = cvt_chain.link(SLOTS, mod, float(trial["ebn0"]), rng, delay=delay, offset=float(trial["foff"]),
                             phase=np.deg2rad(float(trial["phase"])), decode_k=k, sync="search",
                             idle=tuple(range(DATA_FRAMES, SLOTS)), restart_rule=rule,
-                            step_detector=detector, settle_on_step=settle)
+                            step_detector=detector, settle_on_step=settle, loops="tracking")
     slot = cvt_model.slot_samples(mod, 0)
     level = cvt_demap.A_NOM[mod] / 32768
     frames = []

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Frames to the first good frame through the floating-point loops, per trial, at a frequency offset."""
+"""Frames to the first good frame through the floating-point loops, per trial, at a frequency offset.
+The model runs its earlier loops (loops "tracking")."""
 
 import argparse
 import pathlib
@@ -46,7 +47,8 @@ def main():
     for trial in range(args.trials):
         offset = args.foff if trial % 2 == 0 else -args.foff
         result = cvt_chain.link(args.frames, MODES[args.mod], args.ebn0, rng, delay=rng.uniform(earliest, latest),
-                                offset=offset, lags=args.lags, gains=gains, decode_k=args.k, sync=args.sync)
+                                offset=offset, lags=args.lags, gains=gains, decode_k=args.k, sync=args.sync,
+                                loops="tracking")
         if args.sync == "search":
             needed.append(cvt_chain.first_good_delivered(result))
         else:

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Timestamp bias of the floating-point loops across the input level at the converter, with the AGC loop
-against a settled AGC."""
+against a settled AGC. The model runs its earlier loops (loops "tracking"), on which the verification plan's
+figures were measured."""
 
 import argparse
 import concurrent.futures
@@ -22,7 +23,8 @@ def level_run(job):
     errors = []
     for _ in range(args.runs):
         result = cvt_chain.link(args.frames, MODES[args.mod], args.ebn0, rng, delay=rng.uniform(20, 200),
-                                ppm=args.ppm, frontend=frontend, level=10 ** (level_db / 20), adc_bits=args.adc_bits)
+                                ppm=args.ppm, frontend=frontend, level=10 ** (level_db / 20), adc_bits=args.adc_bits,
+                                loops="tracking")
         error = (result["stamps"] - result["truth"])[args.skip:] / cvt_chain.SAMPLES_PER_SYMBOL
         errors.extend(error[~np.isnan(error)])
     return np.array(errors)

@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 """Frame error rate of the floating-point receive chain with its own loops and frame synchronization,
-counted as the FER run counts it: from the first good frame of each link, a frame not delivered being an error."""
+counted as the FER run counts it: from the first good frame of each link, a frame not delivered being an error.
+The model runs its earlier loops (loops "tracking"), on which the verification plan's figures were measured.
+dv/sim/loss_budget.py runs the specified loops."""
 
 import argparse
 import concurrent.futures
@@ -21,7 +23,7 @@ def one_link(job):
     ebn0, frames, mod, k, rule, seed = job
     rng = np.random.default_rng(seed)
     result = cvt_chain.link(frames, MODES[mod], ebn0, rng, delay=rng.uniform(1148, 1328), decode_k=k, sync="search",
-                            restart_rule=rule)
+                            restart_rule=rule, loops="tracking")
     first = cvt_chain.first_good_delivered(result)
     if first < 0:
         return frames, frames, result["losses"]

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Timestamp bias and RMS error of the floating-point loops, for comparison with the range run."""
+"""Timestamp bias and RMS error of the floating-point loops, for comparison with the range run.
+The model runs its earlier loops (loops "tracking")."""
 
 import argparse
 import pathlib
@@ -36,7 +37,7 @@ def main():
     for run in range(args.runs):
         delay = args.delay if args.delay >= 0 else rng.uniform(20, 200)
         result = cvt_chain.link(args.frames, MODES[args.mod], args.ebn0, rng, delay=delay, ppm=args.ppm,
-                                offset=args.foff, gains=gains)
+                                offset=args.foff, gains=gains, loops="tracking")
         error = (result["stamps"] - result["truth"])[args.skip:] / cvt_chain.SAMPLES_PER_SYMBOL
         missing += int(np.isnan(error).sum())
         errors.extend(error[~np.isnan(error)])
