@@ -108,4 +108,38 @@ check(sync.discards == 4 and sync.losses == 1 and (sync.loss_symbols[0] - 13) //
       f"four discards in a row return to search at header 11: discards {sync.discards}, losses {sync.losses} "
       f"at {sync.loss_symbols}")
 
+# Held loops: the fixed wait ends 512 symbols after the start and no earlier than 192 symbols after the
+# first acquisition block, and the lock also waits for settled loops
+symbols = stream(14)
+everywhere = np.ones(len(symbols), dtype=bool)
+for acquire_starts, settled_from, earliest in (((), 0, 511), ((450,), 0, 641), ((), 700, 700)):
+    settled = np.arange(len(symbols)) >= settled_from
+    sync = cvt_chain.FrameSync(cvt_model.QPSK)
+    sync.run(symbols, lambda frame: True, present=everywhere, settled=settled, acquire_starts=acquire_starts)
+    first = sync.lock_spans[0][0] if sync.lock_spans else -1
+    check(earliest <= first < earliest + SLOT and not sync.restart_requests,
+          f"first block at {acquire_starts}, settled from {settled_from}: lock at {first}, "
+          f"not before {earliest}")
+
+# Out of lock, a signal after 16 symbols without one restarts the loops while the coarse word is held,
+# and the fixed wait starts again
+for silent, holding, restarted in ((100, True, True), (15, True, False), (100, False, False)):
+    present = np.ones(len(symbols), dtype=bool)
+    present[300 - silent:300] = False
+    sync = cvt_chain.FrameSync(cvt_model.QPSK)
+    sync.run(symbols, lambda frame: True, present=present, settled=everywhere,
+             holding=np.full(len(symbols), holding))
+    first = sync.lock_spans[0][0] if sync.lock_spans else -1
+    check(sync.restart_requests == ([300] if restarted else []) and first >= (811 if restarted else 511),
+          f"{silent} symbols without a signal, word held {holding}: restarts {sync.restart_requests}, "
+          f"lock at {first}")
+
+# In lock the same gap restarts nothing
+present = np.ones(len(symbols), dtype=bool)
+present[1100:1200] = False
+sync = cvt_chain.FrameSync(cvt_model.QPSK)
+sync.run(symbols, lambda frame: True, present=present, settled=everywhere, holding=everywhere)
+check(not sync.restart_requests and sync.losses == 0 and len(sync.lock_spans) == 1,
+      f"a gap in lock: restarts {sync.restart_requests}, losses {sync.losses}")
+
 selftest.finish()
