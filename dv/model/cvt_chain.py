@@ -638,12 +638,12 @@ class CarrierLoops:
     Three applied blocks acquire as their running mean at the default CFC gain, and the word is then
     held. While no block of an acquisition has been applied, a signal that appears starts a new block.
     Later blocks only count estimates limited at +-limit, and eight of one sign in a row return to
-    acquisition. Once the word is held, an integrator of the phase loop above HANDOVER_LIMIT is moved whole into the word. The phase
-    loop holds its integrator at zero while the coarse loop acquires, runs four times as wide for 1,024
-    samples and twice as wide up to 4,096 after reset and after every end of acquisition, and takes its
-    error as zero while no signal is present. A block that ends while no signal is present is not
-    applied. exact_frequency replaces the word, exact_phase the derotation of both NCOs, and present the
-    measured presence by a given flag per sample (each bookkeeping running on).
+    acquisition. Once the word is held, an integrator of the phase loop above HANDOVER_LIMIT is moved
+    whole into the word. The phase loop holds its integrator at zero while the coarse loop acquires, runs
+    four times as wide for 1,024 samples and twice as wide up to 4,096 after reset and after every end of
+    acquisition, and takes its error as zero while no signal is present. A block that ends while no signal
+    is present is not applied. exact_frequency replaces the word, exact_phase the derotation of both
+    NCOs, and present the measured presence by a given flag per sample (each bookkeeping running on).
     """
 
     def __init__(self, mod, gains, lags=LAGS, log2f=0, limit=TRACKING_LIMIT, update_delay=3, exact_frequency=None,
