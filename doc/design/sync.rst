@@ -1395,32 +1395,39 @@ BPSK and QPSK
 
 For BPSK and QPSK the chain model runs the loops as this document specifies
 them (``--loops held``, the script's default). The coarse word is held after
-four acquisition blocks and takes the phase loop's hand-overs, and the phase
-loop runs at 0.5 % of the symbol rate with its graded gear. The presence
-measure of the timing unit makes the phase loop coast, holds the coarse
-blocks and sets the timing integrator back when it reads absent. Frame
-synchronization locks on settled loops only, restarts an unlocked port after
-three slots, and holds a header in lock to the search threshold while the
-measure reads absent. The OQPSK slip detector is not modelled. One more
-ideal, "presence", replaces the measure by the truth, so that a signal is
-present from the first symbol sent to the last.
+three acquisition blocks, applied as their running mean, and takes the phase
+loop's hand-overs, and the phase loop runs at 0.5 % of the symbol rate with
+its graded gear. The presence measure of the timing unit, with the rule of
+each modulation, makes the phase loop coast, holds the coarse blocks and sets
+the timing integrator back when it reads absent. Frame synchronization locks
+on settled loops after the fixed wait, restarts an unlocked port after three
+slots and on a new signal while the word is held, and holds a header in lock
+to the search threshold while the measure reads absent. The OQPSK slip
+detector is not modelled. One more ideal, "presence", replaces the measure by
+the truth, so that a signal is present from the first symbol sent to the last.
 
 With ideal synchronization BPSK reaches FER 1e-2 at 3.84 dB (``python3
 dv/sim/fer_model.py --mod BPSK --k 2 --ebn0 3.5:0.25:4.25 --frames 4000``,
 the same for min-sum and the fixed-point decoder). Each coded bit rides on a
-rail of its own, so QPSK has the same FER there. With the specified loops the
-BPSK chain reaches 1e-2 at 4.49 dB, 0.65 dB later, and its FER is 0.0061 at
-4.75 dB and 0.0042 at 5 dB. The cells give the FER, then the frames lost
-before the decoder and the frames that the decoder failed, over about 2,140
-counted frames (22 links of 100 frames). The last rows give the share of the
-sent symbols, from each link's first good frame on, at which the presence
-measure read absent.
+rail of its own, so QPSK has the same FER there. The cells give the FER, then
+the frames lost before the decoder and the frames that the decoder failed,
+over about 2,140 counted frames (22 links of 100 frames). The last rows give
+the share of the sent symbols, from each link's first good frame on, at which
+the presence measure read absent.
+
+The first row, the presence ideal and the share read absent by the specified
+loops were run on the model as described above (``python3
+dv/sim/loss_budget.py --mod BPSK --cases documented,presence --ebn0 4.0,4.5
+--links 22 --jobs 2 --seed 1``, 5.1 minutes with two processes). The other
+rows come from an earlier revision of the model, with four acquisition blocks
+at the CFC gain and the QPSK presence rule for BPSK, and have not been run
+again.
 
 ==================== ===================== =====================
 case                 BPSK 4.0 dB           BPSK 4.5 dB
 ==================== ===================== =====================
-specified loops      0.0225 (37 / 11)      0.0098 (20 / 1)
-presence             0.0155 (21 / 12)      0.0075 (15 / 1)
+specified loops      0.0155 (21 / 12)      0.0070 (14 / 1)
+presence             0.0150 (21 / 11)      0.0074 (15 / 1)
 carrier phase        0.0215 (35 / 11)      0.0088 (18 / 1)
 coarse word          0.0234 (37 / 13)      0.0098 (20 / 1)
 symbol timing        0.0225 (39 / 9)       0.0084 (16 / 2)
@@ -1428,39 +1435,42 @@ header positions     0.0051 (0 / 11)       0.0005 (0 / 1)
 demapper scale       0.0239 (37 / 14)      0.0098 (20 / 1)
 AGC                  0.0342 (62 / 11)      0.0140 (30 / 0)
 all but presence     0.0041 (0 / 9)        0 (0 / 0)
-absent, specified    0.0155                0.0057
+absent, specified    0.0000                0.0000
 absent, AGC ideal    0.0410                0.0205
 ==================== ===================== =====================
 
 BPSK loses its frames ahead of the decoder, and every one of them is a header
 missed in lock. No cell lost the lock or discarded a frame, and with ideal
 header positions the FER falls to about that of ideal synchronization. A
-missing header starts no frame, so each miss costs the frame behind it. Two
-causes share the misses. While the presence measure reads absent, a header
-must be perfect, which a BPSK header at 4 dB is only two times in three, and
-the measure reads absent for 1.6 % of the sent symbols at 4 dB. The presence
-ideal removes 16 of the 37 misses at 4 dB and 5 of 20 at 4.5 dB, and moves
-the crossing to about 4.3 dB. The rest come from the lock threshold itself.
-A header with three or more wrong symbols of 13 fails it, which with
-independent decisions at the raw error rate of ideal synchronization happens
-to 0.73 % of headers at 4 dB and 0.36 % at 4.5 dB (16 and 8 frames of these
-runs, computed). The runs with the presence ideal lost 21 and 15, with a
-phase error of 3.5 degrees RMS and no slips, and we have not traced the
-excess. These misses add about 1 % to the BPSK FER at 4 dB that the decoder
-never sees. Even at the rate computed for ideal decisions, 0.61 % at 4.14 dB
-(0.3 dB after the crossing of ideal synchronization), they take most of the
-1e-2 there, so BPSK can meet the 0.3 dB of the specification only if the
-presence measure stays on through a weak stream and the loops add almost no
-symbol errors to the headers. None of the loop ideals
-moves the FER by more than the spread between runs. Holding the AGC gain at
-its mean makes the presence measure read absent more often and loses more.
+missing header starts no frame, so each miss costs the frame behind it. With
+the BPSK presence rule the measure never read absent inside a stream at these
+points, and the presence ideal no longer changes the FER. In the earlier
+revision, under the QPSK rule, it read absent for 1.6 % of the sent symbols
+at 4 dB, where a header must be perfect, and the specified loops lost 37
+frames there against 21 now. The chain now reaches 1e-2 between the two
+points, at about 4.3 dB by log-linear interpolation, where the earlier
+revision reached it at 4.49 dB. The misses that remain come from the lock
+threshold itself. A header with three or more wrong symbols of 13 fails it, which with independent decisions at the raw error
+rate of ideal synchronization happens to 0.73 % of headers at 4 dB and 0.36 %
+at 4.5 dB (16 and 8 frames of these runs, computed). The runs lost 21 and 14,
+with a phase error of 3.5 degrees RMS and no slips, and we have not traced
+the excess. These misses add about 1 % to the BPSK FER at 4 dB that the
+decoder never sees. Even at the rate computed for ideal decisions, 0.61 % at
+4.14 dB (0.3 dB after the crossing of ideal synchronization), they take most
+of the 1e-2 there, so BPSK can meet the 0.3 dB of the specification only if
+the loops add almost no symbol errors to the headers. In the earlier revision
+none of the loop ideals moved the FER by more than the spread between runs,
+and holding the AGC gain at its mean made the presence measure read absent
+more often and lost more.
 
 QPSK behaves as OQPSK did on the earlier loops. With ideal synchronization it
 reaches 1e-2 at 3.85 dB (3.83 dB with the fixed-point decoder, ``python3
 dv/sim/fer_model.py --mod QPSK --k 2 --ebn0 3.5:0.25:4.25 --frames 4000``).
-At 4 dB the chain loses nothing before the decoder, the presence measure
-never read absent inside a stream, and the exact carrier phase alone brings
-the FER close to that of ideal synchronization (0.005 there):
+The QPSK runs below come from the earlier revision of the model with four
+acquisition blocks and have not been run again. At 4 dB the chain loses
+nothing before the decoder, the presence measure never read absent inside a
+stream, and the exact carrier phase alone brings the FER close to that of
+ideal synchronization (0.005 there):
 
 ==================== ====================================
 case at QPSK 4.0 dB  FER (before / decoder), phase RMS
@@ -1492,8 +1502,8 @@ missing, so we count it as a weakness of the held word at 4 dB
 frequency).
 
 At 4.15 dB, where the FER run of the small build measured BPSK 0.021 and
-QPSK 0.0040 on about 1,000 frames each, the chain model gives 0.0150 (26 /
-6) and 0.0082 (0 / 17).
+QPSK 0.0040 on about 1,000 frames each, the earlier revision of the chain
+model gives 0.0150 (26 / 6) and 0.0082 (0 / 17).
 
 The figures were produced by ``python3 dv/sim/loss_budget.py --mod <mod>
 --cases <cases> --ebn0 <points> --links 22 --jobs 2 --seed 1``. A BPSK row of
