@@ -1,5 +1,7 @@
 """Floating-point model of the channel and the receive loops."""
 
+import math
+
 import numpy as np
 
 import cvt_decoder
@@ -304,22 +306,31 @@ RETURN_BLOCKS = 6
 PRESENCE = {cvt_model.BPSK: (7, 8960, 8448), cvt_model.QPSK: (6, 9216, 8704), cvt_model.OQPSK: (6, 9216, 8704)}
 
 
+class PresenceMeasure:
+    """The timing unit's signal presence, one input sample (full-scale units) at a time."""
+
+    def __init__(self, mod, log2f=0):
+        shift, self.high, self.low = PRESENCE[mod]
+        if log2f:
+            self.high, self.low = self.high + self.high // 16, self.low + self.low // 16
+        self.length = 2 ** shift
+        self.mean = 0.0
+        self.present = False
+
+    def update(self, sample):
+        a, b = abs(sample.real), abs(sample.imag)
+        self.mean += ((max(a, b) + 0.3125 * min(a, b)) * 32768 - self.mean) / self.length
+        if self.mean > self.high:
+            self.present = True
+        elif self.mean < self.low:
+            self.present = False
+        return self.present
+
+
 def presence(x, mod, log2f=0):
-    """Whether the timing unit finds a signal at each sample of its input x (full-scale units)."""
-    shift, high, low = PRESENCE[mod]
-    if log2f:
-        high, low = high + high // 16, low + low // 16
-    level = 0.0
-    present = False
-    out = np.empty(len(x), dtype=bool)
-    for n, m in enumerate(magnitude_estimate(np.asarray(x)) * 32768):
-        level += (m - level) / 2 ** shift
-        if level > high:
-            present = True
-        elif level < low:
-            present = False
-        out[n] = present
-    return out
+    """Whether the timing unit finds a signal at each sample of its input x."""
+    measure = PresenceMeasure(mod, log2f)
+    return np.array([measure.update(value) for value in np.asarray(x, dtype=complex).tolist()], dtype=bool)
 
 
 class CoarseFrequency:
@@ -327,9 +338,10 @@ class CoarseFrequency:
 
     Only blocks whose sum holds a carrier line (line test) are applied. A number g applies 2 g / (k + 1)
     of the k-th block estimate of the three acquisition blocks, their running mean for the default
-    g = 0.5, and g / 4 afterwards, with the estimate limited to +-limit of the symbol rate. The hardware
-    also starts a new block when a signal appears during acquisition, which the model leaves out. A
-    list gives the gain of each applied block instead, its last entry holding from then on. Six limited estimates of one sign in a row return the loop to acquisition.
+    g = 0.5, and g / 4 afterwards, with the estimate limited to +-limit of the symbol rate. A list gives
+    the gain of each applied block instead, its last entry holding from then on. Six limited estimates of
+    one sign in a row return the loop to acquisition. This is the coarse loop of the earlier loops, and
+    CarrierLoops uses its estimator only.
     acquire_starts lists the samples at which the first block of an acquisition took effect, acquired
     those at which the third did, and acquiring_spans the spans in between (acquiring high).
     With freeze the word stays where acquisition left it until the next restart. exact replaces the
@@ -337,8 +349,9 @@ class CoarseFrequency:
     """
 
     def __init__(self, mod, lags=LAGS, gain=DEFAULT_GAINS["cfc"], block=LUISE_BLOCK, update_delay=3,
-                 limit=TRACKING_LIMIT, line_test=True, exact=None, freeze=False):
+                 limit=TRACKING_LIMIT, line_test=True, exact=None, freeze=False, thresholds=LINE_THRESHOLD):
         self.power = power_of(mod)
+        self.thresholds = thresholds
         self.exact = exact
         self.freeze = freeze
         self.lags = lags
@@ -358,7 +371,6 @@ class CoarseFrequency:
         self.acquired = []
         self.acquiring_from = [0]
         self.rejected = 0
-        self.held = 0
 
     def estimate(self, z):
         """Estimate (cycles per input sample) of one block of z, lags reaching into the previous block,
@@ -370,13 +382,16 @@ class CoarseFrequency:
             total += extended[start - SAMPLES_PER_SYMBOL * m:len(extended) - SAMPLES_PER_SYMBOL * m]
         r = np.sum(z * np.conj(total))
         self.history = extended[-len(self.history):]
-        line = magnitude_estimate(np.array([r * 2.0 ** 15]))[0] >= LINE_THRESHOLD[self.power]
+        line = magnitude_estimate(np.array([r * 2.0 ** 15]))[0] >= self.thresholds[self.power]
         return np.angle(r) / (2 * np.pi) / (2 * self.power * (self.lags + 1)), line or not self.line_test
 
-    def run(self, x, restarts=(), present=None):
+    def carry(self, z):
+        """Lag history after samples z that start no block."""
+        self.history = np.concatenate([self.history, z])[-len(self.history):]
+
+    def run(self, x, restarts=()):
         """Derotated samples; at each restart index W, the block count and the lag history are cleared
-        and a new block starts, the NCO phase carrying on. A block that ends where present is False is
-        kept from being applied, as one that fails the line test."""
+        and a new block starts, the NCO phase carrying on."""
         out = np.empty(len(x), dtype=complex)
         self.phases = np.empty(len(x))
         restarts = sorted(r for r in restarts if 0 < r < len(x))
@@ -408,9 +423,7 @@ class CoarseFrequency:
             elif stop - start == self.block and not (self.freeze and applied >= ACQUISITION_BLOCKS):
                 z = y ** 2 / 2 if self.power == 2 else y ** 4
                 estimate, line = self.estimate(z)
-                if present is not None and not present[min(stop + self.update_delay, len(x) - 1)]:
-                    self.held += 1
-                elif not line:
+                if not line:
                     self.rejected += 1
                 else:
                     self.pending = self.word
@@ -444,8 +457,7 @@ class PhaseLoop:
     """Fourth-power (second-power for BPSK) PLL with a PI filter; the error of sample k acts at k + 2.
 
     For the first gear_samples input samples after reset or a restart kp is doubled and ki multiplied by
-    four. Within a hold span the integrator is held at zero, and where present is False the error is
-    zero, so the loop coasts on its integrator. The BPSK error is a quarter of Im(y^2).
+    four. Within a hold span the integrator is held at zero. The BPSK error is a quarter of Im(y^2).
     With transfer_limit an integrator that grows past the limit is moved whole into the coarse word at
     one sample. Both NCOs advance by the same total from then on, so the transfer leaves the phase
     continuous, and in floating point the output is that of a loop without transfers.
@@ -460,7 +472,7 @@ class PhaseLoop:
         self.transfer_limit = transfer_limit
         self.transfers = []
 
-    def run(self, x, restarts=(), holds=(), present=None):
+    def run(self, x, restarts=(), holds=()):
         restarts = set(restarts)
         held = np.zeros(len(x) + 1, dtype=bool)
         for start, end in holds:
@@ -478,8 +490,6 @@ class PhaseLoop:
                 error = (y * y).imag / 4
             else:
                 error = -(y ** 4).imag
-            if present is not None and not present[k]:
-                error = 0.0
             if k in restarts:
                 gear_start = k
             gear = k - gear_start < self.gear_samples
@@ -525,7 +535,11 @@ class TimingLoop:
         self.spacing = spacing
         self.gear_samples = gear_samples
 
-    def run(self, x, times, restarts=(), present=None):
+    def run(self, x, times, restarts=(), present=None, acquiring=None, acquire_last=None):
+        """Symbols of x. With present (a flag per sample of x) the loop also follows the timing unit's
+        presence rules and settling measure, and settled lists the flag at every symbol. acquiring holds
+        the OQPSK integrator at zero and keeps settled low, and the settling count runs while acquiring is
+        low or acquire_last (the coarse loop's last acquisition block) is high."""
         restarts = set(restarts)
         gear_start = 0
         eta = 0.5
@@ -535,9 +549,25 @@ class TimingLoop:
         interpolants = []
         symbols = []
         self.errors = []
+        self.settled = []
+        level = SETTLE_LEVEL[self.mod] / 16384
+        mean_error = 0.0
+        quiet = 0
+        copies = [0.0, 0.0]
+        copy_symbols = INTEGRATOR_COPY_SYMBOLS[self.mod]
+        present_symbols = 0
+        was_present = False
         for n in range(3, len(x)):
             if n in restarts:
                 gear_start = n
+                quiet = 0
+            if present is not None:
+                if was_present and not present[n]:
+                    integral = copies[0]
+                was_present = bool(present[n])
+            acquiring_now = acquiring is not None and bool(acquiring[n])
+            if acquiring_now and self.mod == cvt_model.OQPSK:
+                integral = 0.0
             w = 0.5 + v
             before = eta
             eta -= w
@@ -556,6 +586,7 @@ class TimingLoop:
                     symbols.append((strobe.real, mid.imag, strobe_time, mid_time))
                 else:
                     symbols.append((strobe.real, strobe.imag, strobe_time, strobe_time))
+                self.settled.append(quiet >= SETTLE_COUNT and not acquiring_now)
             if strobe_next and len(interpolants) >= 4:
                 current = value
                 half = interpolants[-2][0]
@@ -566,14 +597,212 @@ class TimingLoop:
                     error += half.imag * (np.sign(current.imag) - np.sign(previous.imag)) / 2
                 elif self.mod == cvt_model.OQPSK:
                     error += previous.imag * (np.sign(half.imag) - np.sign(before_previous_half.imag)) / 2
-                if present is not None and not present[n]:
-                    error = 0.0
+                if present is not None:
+                    if not was_present:
+                        error = 0.0
+                    mean_error += error - mean_error / 32
+                    calm = abs(mean_error) / 32 < level and was_present
+                    calm = calm and not (acquiring_now and not (acquire_last is not None and acquire_last[n]))
+                    quiet = quiet + 1 if calm else 0
+                    if was_present:
+                        present_symbols += 1
+                        if present_symbols % copy_symbols == 0:
+                            copies = [copies[1], integral]
                 gear = n - gear_start < self.gear_samples
                 v = self.kp * (2 if gear else 1) * error + integral
-                integral += self.ki * (4 if gear else 1) * error
+                if not (acquiring_now and self.mod == cvt_model.OQPSK):
+                    integral += self.ki * (4 if gear else 1) * error
                 self.errors.append(error)
             strobe_next = not strobe_next
         return symbols
+
+
+# Receive loops of the held coarse word, sample by sample
+
+HELD_GAINS = {"ffc_kp": gain_code(0x32A6), "ffc_ki": gain_code(0x7A43)}
+HELD_RETURN_BLOCKS = 8
+HELD_LINE_THRESHOLD = {4: 6144, 2: 65536}
+HANDOVER_LIMIT = 2.0 ** -13
+PHASE_WIDE_SAMPLES = 1024
+
+# Settling level of the timing detector's mean error (Q2.14 codes), and its counts in symbols
+SETTLE_LEVEL = {cvt_model.BPSK: 640, cvt_model.QPSK: 1024, cvt_model.OQPSK: 1024}
+SETTLE_COUNT = 64
+INTEGRATOR_COPY_SYMBOLS = {cvt_model.BPSK: 64, cvt_model.QPSK: 32, cvt_model.OQPSK: 32}
+
+
+class CarrierLoops:
+    """The coarse NCO with its block estimator and the phase loop, run together sample by sample, with the
+    timing unit's presence measure on the phase loop's output.
+
+    Three applied blocks acquire as their running mean at the default CFC gain, and the word is then
+    held. While no block of an acquisition has been applied, a signal that appears starts a new block.
+    Later blocks only count estimates limited at +-limit, and eight of one sign in a row return to
+    acquisition. Once the word is held, an integrator of the phase loop above HANDOVER_LIMIT is moved
+    whole into the word. The phase loop holds its integrator at zero while the coarse loop acquires, runs
+    four times as wide for 1,024 samples and twice as wide up to 4,096 after reset and after every end of
+    acquisition, and takes its error as zero while no signal is present. A block that ends while no signal
+    is present is not applied. exact_frequency replaces the word, exact_phase the derotation of both
+    NCOs, and present the measured presence by a given flag per sample (each bookkeeping running on).
+    """
+
+    def __init__(self, mod, gains, lags=LAGS, log2f=0, limit=TRACKING_LIMIT, update_delay=3, exact_frequency=None,
+                 exact_phase=None, present=None):
+        self.mod = mod
+        self.power = power_of(mod)
+        self.gains = gains
+        self.lags = lags
+        self.log2f = log2f
+        self.limit = limit / SAMPLES_PER_SYMBOL
+        self.update_delay = update_delay
+        self.exact_frequency = exact_frequency
+        self.exact_phase = exact_phase
+        self.given_present = present
+        self.estimator = CoarseFrequency(mod, lags, thresholds=HELD_LINE_THRESHOLD)
+
+    def run(self, x, restarts=()):
+        count = len(x)
+        restarts = set(int(r) for r in restarts if 0 < r < count)
+        kp, ki, cfc_gain = self.gains["ffc_kp"], self.gains["ffc_ki"], self.gains["cfc"]
+        bpsk = self.mod == cvt_model.BPSK
+        two_pi = 2 * np.pi
+        samples = np.asarray(x).tolist()
+        exact_phase = None if self.exact_phase is None else np.asarray(self.exact_phase).tolist()
+        exact_frequency = None if self.exact_frequency is None else np.asarray(self.exact_frequency).tolist()
+
+        out = np.empty(count, dtype=complex)
+        self.phases = np.empty(count)
+        self.present = np.empty(count, dtype=bool)
+        self.presence_mean = np.empty(count)
+        self.acquiring = np.empty(count, dtype=bool)
+        self.acquire_last = np.empty(count, dtype=bool)
+        self.frequency = np.empty(count)
+        self.words = []
+        self.acquire_starts = []
+        self.acquired = []
+        self.returns = []
+        self.transfers = []
+        self.rejected = 0
+        self.held_blocks = 0
+
+        # coarse unit
+        word = 0.0
+        pending = None
+        coarse_phase = 0.0
+        applied = 0
+        run_sign, run_length = 0, 0
+        block = []
+        # phase loop
+        theta_next, theta_after = 0.0, 0.0
+        integral = 0.0
+        gear_start = 0
+        # presence
+        measure = PresenceMeasure(self.mod, self.log2f)
+        present = was_present = False
+
+        for n in range(count):
+            if n in restarts:
+                word = 0.0
+                pending = None
+                applied = 0
+                run_sign, run_length = 0, 0
+                block = []
+                self.estimator.history[:] = 0
+            if pending is not None and n >= pending[0]:
+                word = pending[1]
+                pending = None
+            acquiring = applied < ACQUISITION_BLOCKS
+            if self.given_present is not None:
+                present = bool(self.given_present[n])
+            self.present[n] = present
+            self.acquiring[n] = acquiring
+            self.acquire_last[n] = applied == ACQUISITION_BLOCKS - 1
+
+            # derotation by both NCOs
+            step = word if exact_frequency is None else exact_frequency[n]
+            coarse = samples[n] * complex(math.cos(two_pi * coarse_phase), -math.sin(two_pi * coarse_phase))
+            if present and not was_present and applied == 0 and block:
+                self.estimator.carry(self._power(np.array(block)))
+                block = []
+            was_present = present
+            block.append(coarse)
+            theta = theta_next
+            if self.exact_phase is None:
+                total_phase = coarse_phase + theta
+                y = coarse * complex(math.cos(two_pi * theta), -math.sin(two_pi * theta))
+            else:
+                total_phase = exact_phase[n]
+                y = samples[n] * complex(math.cos(two_pi * total_phase), -math.sin(two_pi * total_phase))
+            out[n] = y
+            self.phases[n] = total_phase
+
+            # presence measure of the timing unit
+            measured = measure.update(y)
+            self.presence_mean[n] = measure.mean
+            if self.given_present is None:
+                present = measured
+
+            # phase loop: coast while no signal, integrator held while the coarse loop acquires
+            if not self.present[n]:
+                error = 0.0
+            elif bpsk:
+                error = (y * y).imag / 4
+            else:
+                y2 = y * y
+                error = -(y2 * y2).imag
+            if n - gear_start < PHASE_WIDE_SAMPLES:
+                p_gain, i_gain = kp * 4, ki * 16
+            elif n - gear_start < GEAR_SAMPLES:
+                p_gain, i_gain = kp * 2, ki * 4
+            else:
+                p_gain, i_gain = kp, ki
+            if acquiring:
+                integral = 0.0
+            elif abs(integral) > HANDOVER_LIMIT and self.exact_frequency is None and abs(word + integral) <= 1 / 16:
+                self.transfers.append((n, integral))
+                if pending is not None:
+                    pending = (pending[0], pending[1] + integral)
+                word += integral
+                integral = 0.0
+            v = p_gain * error + integral
+            if not acquiring:
+                integral += i_gain * error
+            theta_next, theta_after = theta_after, theta_after + v
+            coarse_phase += step
+            self.frequency[n] = word + integral
+
+            # end of a coarse block
+            if len(block) == LUISE_BLOCK:
+                y1 = np.array(block)
+                block = []
+                estimate, line = self.estimator.estimate(self._power(y1))
+                if not line or not present:
+                    self.rejected += 1
+                    continue
+                if applied < ACQUISITION_BLOCKS:
+                    if applied == 0:
+                        self.acquire_starts.append(n + 1 + self.update_delay)
+                    new_word = float(np.clip(word + 2 * cfc_gain / (applied + 1) * estimate, -1 / 16, 1 / 16))
+                    pending = (n + 1 + self.update_delay, new_word)
+                    self.words.append(new_word)
+                    applied += 1
+                    if applied == ACQUISITION_BLOCKS:
+                        self.acquired.append(n + 1 + self.update_delay)
+                        gear_start = n + 1 + self.update_delay
+                    continue
+                self.held_blocks += 1
+                sign = int(np.sign(estimate)) if abs(estimate) > self.limit else 0
+                run_length = run_length + 1 if sign and sign == run_sign else int(sign != 0)
+                run_sign = sign
+                if run_length >= HELD_RETURN_BLOCKS:
+                    applied = 0
+                    run_sign, run_length = 0, 0
+                    self.returns.append(n + 1 + self.update_delay)
+        self.word = word
+        return out
+
+    def _power(self, y):
+        return y ** 2 / 2 if self.power == 2 else y ** 4
 
 
 # Link through the channel and the loops
@@ -666,7 +895,7 @@ def header_correlation(symbols, start, mod, rotation, pairing):
 def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, phase=None, lags=LAGS,
          gains=None, noise=True, decode_k=None, frontend="design", level=0.25, sync="aided", idle=(), log2f=0,
          restart_rule="every", adc_bits=None, step_detector="average", settle_on_step=False, ideal=(),
-         carrier="documented", closing=True):
+         carrier="documented", closing=True, loops="held"):
     """Random frames through the channel and the floating-point loops.
 
     offset is in cycles per symbol and ramp in cycles per symbol squared, delay in converter samples.
@@ -691,18 +920,26 @@ def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, 
     true carrier phase, "timing" interpolates at the true symbol instants, "headers" hands every data
     frame to the decoder at its true header position with the rotation and pairing that correlate best
     with the known header, and "scale" demaps with the amplitude and noise variance of the frame's own
-    payload rails, measured with the transmitted bits known, and "presence" finds a signal at every
-    sample, so the loops never coast and headers in lock never need the search threshold. Otherwise the
-    signal presence is measured on the matched filter's output, ahead of the carrier loops, which moves
-    the magnitude estimate by no more than its own angle error. carrier "transfer" freezes the coarse word
+    payload rails, measured with the transmitted bits known. carrier "transfer" freezes the coarse word
     when acquisition ends and lets the phase loop's integrator carry the residual frequency, moving it
     into the coarse word past TRANSFER_LIMIT. With closing the stream ends with a closing idle header.
     Two slots of silence end every stream.
+
+    loops "held" follows the loops as specified: CarrierLoops, the timing unit's presence rules and
+    settling measure, and frame synchronization's lock on settled loops after its fixed wait, its
+    unlocked restarts and its search threshold for held headers while no signal is present. With it,
+    ideal "presence" replaces the presence measure by the truth, a signal present from the first symbol
+    sent to the last, and "timing" reports the loops settled whenever the coarse loop has acquired and a
+    signal is present. loops "tracking" is the earlier revision, whose coarse word goes on tracking at a
+    quarter of the gain behind a phase loop at 1 % of the symbol rate, with no presence measure and a
+    fixed wait of 512 symbols before lock. It takes carrier "transfer" and ideal "presence" has no effect
+    on it.
     """
     unknown = set(ideal) - set(IDEAL_ELEMENTS)
     if unknown:
         raise ValueError(f"unknown ideal elements {sorted(unknown)}")
-    gains = dict(DEFAULT_GAINS, **(gains or {}))
+    held = loops == "held"
+    gains = dict(DEFAULT_GAINS, **(HELD_GAINS if held else {}), **(gains or {}))
     payloads = rng.integers(0, 2, (frames, cvt_model.INFO_BITS), dtype=np.uint8)
     tx, references = transmit_stream(payloads, mod, idle, log2f, closing, 2)
     scale = 1 + ppm * 1e-6
@@ -737,13 +974,42 @@ def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, 
     times = np.concatenate([times, times[-1] + spacing * np.arange(1, len(filtered) - len(times) + 1)])
     times = times - spacing * (cvt_model.RRC_TAPS - 1) / 2
 
-    present = np.ones(len(filtered), dtype=bool) if "presence" in ideal else presence(filtered, mod, log2f)
-
     # true carrier of every matched-filter output, in cycles and cycles per input sample
     carrier_phase = offset / rate * times + 0.5 * ramp / rate ** 2 * times ** 2 + start_phase / (2 * np.pi)
     carrier_frequency = (offset / rate + ramp / rate ** 2 * times) * spacing
 
+    # transmitter on from the first symbol's peak to the last one's, half a symbol either side
+    sent_symbols = frames * cvt_model.frame_length_symbols(mod) + (13 if closing else 0)
+    half_symbol = rate / scale / 2
+    true_present = (times >= truth[0] - half_symbol) & (times <= truth[0] + (sent_symbols - 1) * rate / scale
+                                                        + half_symbol)
+
+    def strobe_index(symbols):
+        return np.clip(np.round((np.array([s[2] for s in symbols]) - times[0]) / spacing).astype(np.int64), 0,
+                       len(filtered) - 1)
+
+    def held_loops(kept):
+        carrier_loops = CarrierLoops(mod, gains, lags, log2f,
+                                     exact_frequency=carrier_frequency if "coarse" in ideal else None,
+                                     exact_phase=carrier_phase if "phase" in ideal else None,
+                                     present=true_present if "presence" in ideal else None)
+        derotated = carrier_loops.run(filtered, kept)
+        carrier_loops.residual = carrier_phase - carrier_loops.phases
+        timing = TimingLoop(mod, gains["tim_kp"], gains["tim_ki"], spacing)
+        if "timing" in ideal:
+            timing.errors = []
+            symbols = exact_timing(derotated, times, truth[0], rate / scale, mod, spacing, carrier_loops.residual)
+            index = strobe_index(symbols)
+            timing.settled = list(carrier_loops.present[index] & ~carrier_loops.acquiring[index])
+        else:
+            gears = sorted(set(kept) | set(carrier_loops.acquire_starts))
+            symbols = timing.run(derotated, times, gears, present=carrier_loops.present,
+                                 acquiring=carrier_loops.acquiring, acquire_last=carrier_loops.acquire_last)
+        return symbols, carrier_loops, carrier_loops, timing
+
     def loops(kept):
+        if held:
+            return held_loops(kept)
         # Restarts reach the coarse unit. The phase loop holds its integrator while the coarse loop
         # acquires and starts its gear when it has acquired, and the timing loop's gear starts at
         # every restart and every first applied block of an acquisition (acquire_start)
@@ -752,12 +1018,12 @@ def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, 
                                  freeze=transfer)
         fine = PhaseLoop(mod, gains["ffc_kp"], gains["ffc_ki"], transfer_limit=TRANSFER_LIMIT if transfer else None)
         timing = TimingLoop(mod, gains["tim_kp"], gains["tim_ki"], spacing)
-        derotated = coarse.run(filtered, kept, present)
+        derotated = coarse.run(filtered, kept)
         if "phase" in ideal:
             phase = filtered * np.exp(-2j * np.pi * carrier_phase)
             fine.frequency = np.zeros(len(phase))
         else:
-            phase = fine.run(derotated, coarse.acquired, _acquiring_spans(coarse), present)
+            phase = fine.run(derotated, coarse.acquired, _acquiring_spans(coarse))
         # carrier phase left on the symbols, in cycles
         fine.residual = carrier_phase - (carrier_phase if "phase" in ideal else coarse.phases + fine.theta)
         if "timing" in ideal:
@@ -765,7 +1031,7 @@ def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, 
             return (exact_timing(phase, times, truth[0], rate / scale, mod, spacing, fine.residual),
                     coarse, fine, timing)
         timing_gears = sorted(set(kept) | set(coarse.acquire_starts))
-        return timing.run(phase, times, timing_gears, present), coarse, fine, timing
+        return timing.run(phase, times, timing_gears), coarse, fine, timing
 
     steps = list(restarts) if restart_rule != "never" else []
     symbols, coarse, fine, timing = loops(steps)
@@ -784,26 +1050,47 @@ def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, 
             times = np.array([sample_of(n) for n in range(len(symbols))])
             return [int(np.searchsorted(times, r)) for r in kept if r in steps]
 
+        def sync_inputs(kept):
+            # presence, settling and wait events of the held loops at every symbol
+            if not held:
+                return {}
+            index = strobe_index(symbols)
+            sample_times = np.array([sample_of(n) for n in range(len(symbols))])
+            return {"present": coarse.present[index], "settled": timing.settled,
+                    "holding": ~coarse.acquiring[index],
+                    "acquire_starts": [int(np.searchsorted(sample_times, a)) for a in coarse.acquire_starts],
+                    "loop_restarts": [int(np.searchsorted(sample_times, r)) for r in kept]}
+
         kept = steps
-        options = {"headers": "headers" in ideal, "true_scale": "scale" in ideal, "idle": idle, "present": present,
-                   "times": times}
+        converged = "headers" in ideal
+        options = {"headers": "headers" in ideal, "true_scale": "scale" in ideal, "idle": idle}
         result = _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, spacing, waits_for(kept),
-                              **options)
+                              **options, **sync_inputs(kept))
         for _ in range(12 if "headers" not in ideal else 0):
             spans = [(sample_of(a), sample_of(b) if b is not None else np.inf) for a, b in result["lock_spans"]]
             allowed = steps if restart_rule != "search" else [
                 r for r in steps if not any(a <= r < b for a, b in spans)]
-            wanted = sorted(set(allowed) | {int(round(sample_of(n))) for n in result["loss_symbols"]})
+            requested = result["loss_symbols"] + result["restart_requests"]
+            wanted = sorted(set(allowed) | {int(round(sample_of(n))) for n in requested})
             if wanted == kept:
+                converged = True
                 break
             kept = wanted
             symbols, coarse, fine, timing = loops(kept)
             result = _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, spacing,
-                                  waits_for(kept), **options)
+                                  waits_for(kept), **options, **sync_inputs(kept))
         result["restarts"] = kept
         result["steps"] = list(restarts)
         strobes = np.round((np.array([s[2] for s in symbols]) - times[0]) / spacing).astype(np.int64)
         result["carrier_residual"] = fine.residual[np.clip(strobes, 0, len(filtered) - 1)]
+        if held:
+            result["present"] = coarse.present[np.clip(strobes, 0, len(filtered) - 1)]
+            result["true_present"] = true_present[np.clip(strobes, 0, len(filtered) - 1)]
+            result["presence_mean"] = coarse.presence_mean
+            result["acquire_starts"], result["acquired"] = coarse.acquire_starts, coarse.acquired
+            result["returns"], result["transfers"] = coarse.returns, coarse.transfers
+            result["settled"] = np.array(timing.settled)
+        result["converged"] = converged
         return result
 
     strobe_times = np.array([s[2] for s in symbols])
@@ -869,6 +1156,7 @@ def frames_to_first_good(result):
 
 THRESHOLDS = {"search": (20, 26), "verify": (20, 18), "lock": (14, 18), "lock_own": (14, 14), "shifted": (20, 18)}
 SETTLE_SYMBOLS = 512
+ACQUIRE_WAIT_SYMBOLS = 192
 
 
 def _rail_correlation(signs, reference):
@@ -997,7 +1285,7 @@ class FrameSync:
             rails.append(z)
         return np.array(rails)
 
-    def run(self, symbols, decode=None, restarts=(), present=None):
+    def run(self, symbols, decode=None, restarts=(), present=None, settled=None, acquire_starts=(), holding=None):
         """Delivered data frames; decode(frame) -> bool reports the decoder's result of each frame.
 
         A data frame waits for the next header position in lock, across one missing header. It is
@@ -1007,7 +1295,14 @@ class FrameSync:
         good one clears it. Four in a row, or three missing headers, return to search, and four failures
         discard the frame just begun. No lock is entered within 512 symbols of the start or of a loss
         (restarts lists further symbols that start such a wait). Discarded frames are listed in discarded.
-        present, when given, tells for each symbol whether the timing unit found a signal.
+
+        With settled (the timing unit's flag at every symbol) the lock also waits for a settled symbol since
+        the start, the last loss or restart (restarts) and the first block of the last acquisition
+        (acquire_starts), and the fixed wait ends no earlier than 192 symbols after that block. Three slots
+        without lock after the fixed wait, or after the loops settle if that is later, request a restart of
+        the loops, listed in restart_requests. With present (a flag at every symbol) a held metric in lock
+        needs the search threshold while no signal is present, and with holding (the coarse word held at
+        every symbol) a signal that appears out of lock after 16 symbols without one requests a restart.
         """
         metrics = self.metrics(symbols)
         state = "search"
@@ -1027,14 +1322,44 @@ class FrameSync:
         self.unconfirmed = 0
         self.lock_spans = []
         self.loss_symbols = []
+        self.restart_requests = []
         n = 13
         last = len(symbols) - self.slot - 2
+
+        # restarts of the loops and of the fixed wait, those found here included
+        own_waits = []
+        event_symbols = sorted({0} | {int(r) for r in restarts})
+        acquire_symbols = sorted(int(a) for a in acquire_starts)
+        if settled is not None:
+            settled = np.asarray(settled, dtype=bool)
+            settled_count = np.concatenate([[0], np.cumsum(settled)])
+            following = np.full(len(settled) + 1, len(settled))
+            for index in range(len(settled) - 1, -1, -1):
+                following[index] = index if settled[index] else following[index + 1]
+
+        def wait_start(at, recent=True):
+            """Symbol from which the loops must settle and the end of the fixed wait, for a symbol; without
+            recent the restarts and acquisitions of the last two symbols are left out."""
+            before = at if recent else at - 2
+            restart = event_symbols[int(np.searchsorted(event_symbols, before, side="right")) - 1]
+            restart = max([restart] + [s for s in own_waits if s <= at])
+            acquisition = acquire_symbols[:int(np.searchsorted(acquire_symbols, before, side="right"))]
+            if acquisition and acquisition[-1] >= restart:
+                since = acquisition[-1]
+                return since, max(restart + SETTLE_SYMBOLS, since + ACQUIRE_WAIT_SYMBOLS) - 1
+            return restart, restart + SETTLE_SYMBOLS - 1
+
+        if holding is not None:
+            absent_run = np.zeros(len(symbols) + 1, dtype=np.int64)
+            for index in range(len(symbols)):
+                absent_run[index + 1] = 0 if present[index] else absent_run[index] + 1
 
         def lose(at):
             self.losses += 1
             self.lock_spans[-1] = (self.lock_spans[-1][0], at)
             self.loss_symbols.append(at)
             settle_from.append(at)
+            own_waits.append(at)
 
         def close(frame, counted):
             """Decode a waiting frame; returns True when the failure rule returns to search."""
@@ -1104,7 +1429,22 @@ class FrameSync:
             verified = matured and self.header(metrics, n, "verify") is not None
 
             # No lock within 512 symbols of the start or a loss, the verified header waits for the next slot
-            settling = any(start <= n < start + SETTLE_SYMBOLS - 1 for start in settle_from)
+            if settled is None:
+                settling = any(start <= n < start + SETTLE_SYMBOLS - 1 for start in settle_from)
+            else:
+                since, fixed_end = wait_start(n)
+                settling = settled_count[n + 1] == settled_count[since] or n < fixed_end
+                # Unlocked restart three slots after the fixed wait, or after the loops settle if that
+                # comes later. Loops that never settle still restart from the fixed wait. The count
+                # ignores the last two symbols' events, which may be this request fed back to the loops.
+                since, fixed_end = wait_start(n, recent=False)
+                first = int(following[since])
+                counting_from = first if fixed_end < first <= n else fixed_end
+                new_signal = (holding is not None and n > 0 and present[n] and absent_run[n] >= 16
+                              and holding[n])
+                if n >= counting_from + 3 * self.slot or new_signal:
+                    self.restart_requests.append(n)
+                    own_waits.append(n)
             if verified and settling:
                 candidates.append(n)
             elif verified:
@@ -1162,7 +1502,7 @@ def _genie_frames(symbols, mod, truth, idle):
             continue
         _, first, rotation, pairing = max(
             (header_correlation(symbols, first, mod, rotation, pairing), first, rotation, pairing)
-            for first in (near - 1, near, near + 1) for rotation in range(4)
+            for first in (near - 1, near, near + 1) for rotation in ((0, 2) if mod == cvt_model.BPSK else range(4))
             for pairing in ((False, True) if mod == cvt_model.OQPSK else (False,)))
         # the payload read of frame synchronization turns the other way
         frames.append(sync._frame(symbols, first + 12, (-rotation) % 4, pairing))
@@ -1170,7 +1510,8 @@ def _genie_frames(symbols, mod, truth, idle):
 
 
 def _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, spacing, waits=(), headers=False,
-                 true_scale=False, idle=(), present=None, times=None):
+                 true_scale=False, idle=(), present=None, settled=None, acquire_starts=(), loop_restarts=(),
+                 holding=None):
     demapper = cvt_demap.Demapper()
     stamps = np.full(len(truth), np.nan)
     decoded = np.zeros(len(truth), dtype=bool)
@@ -1204,13 +1545,10 @@ def _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, 
         for frame in delivered:
             decode(frame)
         sync.losses, sync.failures, sync.discards, sync.unconfirmed = 0, 0, 0, 0
-        sync.discarded, sync.lock_spans, sync.loss_symbols = [], [], []
+        sync.discarded, sync.lock_spans, sync.loss_symbols, sync.restart_requests = [], [], [], []
     else:
-        found = None
-        if present is not None:
-            strobes = np.searchsorted(times, [s[2] for s in symbols])
-            found = present[np.clip(strobes, 0, len(present) - 1)]
-        delivered = sync.run(symbols, decode, waits, found)
+        delivered = sync.run(symbols, decode, sorted(set(waits) | set(loop_restarts)), present, settled,
+                             acquire_starts, holding)
 
     # fate of every transmitted frame: decoded, failed in the decoder, discarded, or never delivered
     outcome = np.full(len(truth), "missed", dtype=object)
@@ -1224,7 +1562,8 @@ def _link_search(symbols, mod, payloads, truth, decode_k, coarse, fine, timing, 
     outcome[decoded] = "good"
     return {"truth": truth, "stamps": stamps, "rotations": np.array([f["rotation"] for f in delivered]),
             "losses": sync.losses, "synfail": sync.failures, "lock_spans": sync.lock_spans,
-            "loss_symbols": sync.loss_symbols, "discards": sync.discards, "unconfirmed": sync.unconfirmed,
+            "loss_symbols": sync.loss_symbols, "restart_requests": sync.restart_requests, "discards": sync.discards,
+            "unconfirmed": sync.unconfirmed,
             "outcome": outcome, "scale_ratios": np.array(scale_ratios),
             "symbols": symbols, "decoded": decoded, "delivered": delivered, "cfc_words": np.array(coarse.words),
             "ffc_frequency": fine.frequency, "tim_errors": timing.errors}

@@ -90,11 +90,14 @@ lost_after = np.argmax(~present[stream_end:]) / 4
 check(present[stream_end - 1] and not present[stream_end + 128 * 4], f"BPSK at 10 dB lost {lost_after:.0f} symbols "
       "after its end")
 
-# Coarse loop pulls in +-1% at 6 dB
+# Coarse loop pulls in +-1% at 6 dB, and with the phase loop's hand-overs the carrier frequency of both
+# loops ends within the hand-over limit (about 0.05 % of the symbol rate)
 for offset in (0.01, -0.01):
     result = cvt_chain.link(8, cvt_model.QPSK, 6.0, rng, offset=offset)
-    settled = 4 * np.mean(result["cfc_words"][-4:])
-    check(abs(settled - offset) < 0.003, f"coarse loop settles at {settled:+.4f} for {offset:+.2f}")
+    held = 4 * result["cfc_words"][-1]
+    final = 4 * result["ffc_frequency"][-1]
+    check(abs(held - offset) < 0.003 and abs(final - offset) < 0.0005,
+          f"coarse loop holds {held:+.4f} for {offset:+.2f}, both loops end at {final:+.5f}")
 
 # Noise-free timestamps after the acquisition gears, through a settled gain and through the AGC loop.
 # The AGC loop alone moves the stamps by about -0.0035 symbol.
@@ -154,6 +157,22 @@ for closing in (True, False):
           and result["unconfirmed"] == (not closing),
           f"closing header {closing}: last frame delivered {len(last)} times, unconfirmed "
           f"{[f['unconfirmed'] for f in last]}, {result['unconfirmed']} unconfirmed in all")
+
+# Held loops at 20 dB: one acquisition, every frame from the lock decoded, the presence measure on for
+# every sent symbol once it has risen and off in the silence after the stream
+for mod, name in ((cvt_model.BPSK, "BPSK"), (cvt_model.QPSK, "QPSK")):
+    result = cvt_chain.link(10, mod, 20.0, rng, delay=1200.0, phase=0.7, decode_k=2, sync="search", loops="held")
+    good = [f["frame"] for f in result["delivered"] if f["good"]]
+    first = good[0] if good else 10
+    sent = np.flatnonzero(result["true_present"])
+    check(len(result["acquired"]) == 1 and not result["returns"] and result["losses"] == 0
+          and good == list(range(first, 10)) and first <= 6,
+          f"{name} held loops: acquisitions {len(result['acquired'])}, returns {len(result['returns'])}, "
+          f"losses {result['losses']}, good frames {good}")
+    # noise alone passes the upper threshold about 0.5 % of the time
+    silence = result["present"][sent[-1] + 40:].mean()
+    check(result["present"][sent[0] + 20:sent[-1] + 1].all() and silence < 0.05 and result["converged"],
+          f"{name} presence: on from symbol {sent[0] + 20} to {sent[-1]}, on for {silence:.3f} of the silence")
 
 # Frame close on clean QPSK symbol streams: a waiting frame crosses one missing header
 SLOT = cvt_model.frame_length_symbols(cvt_model.QPSK)
