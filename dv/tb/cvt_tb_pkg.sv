@@ -773,6 +773,9 @@ package cvt_tb_pkg;
     int tset_seen = 0;
     // UNCONF packets a test expects, and whether one may carry the complement of a frame sent
     int allowed_unconf = 0;
+    // UNCONF on a failed frame whose next two headers a carrier step hid, as the receive rules give
+    int allowed_unconf_failed = 0;
+    int unconf_failed_seen = 0;
     bit unconf_complement_ok = 0;
     int unconf_seen = 0;
     int unconf_complements = 0;
@@ -846,7 +849,9 @@ package cvt_tb_pkg;
         if (tset_seen > allowed_tset) error($sformatf("port %0d: TSET set with no time set", port));
       end
       if ((words[0][15:12] & ~STAMP_EXEMPT[15:12]) != 0) error($sformatf("port %0d: nonzero reserved status bits", port));
-      if (words[0][11]) begin
+      if (words[0][11] && !words[0][9] && unconf_failed_seen < allowed_unconf_failed) begin
+        unconf_failed_seen++;
+      end else if (words[0][11]) begin
         unconf_seen++;
         if (unconf_seen > allowed_unconf)
           error($sformatf("port %0d: UNCONF set on packet seq %0d with no missing header expected", port,
