@@ -3,9 +3,9 @@
 // Recovery bound of the interface specification, in frame slots
 localparam int RECOVERY_SLOTS = 12;
 
-// Nominal settling wait of QPSK at F = 1 after a restart of the loops: the coarse
-// loop's four acquisition blocks and 64 settled symbols
-localparam longint RECOVERY_SETTLE_SAMPLES = 2304;
+// Fixed lock wait of the interface specification after a reset, receive enable or
+// loss of lock
+localparam int LOCK_WAIT_SYMBOLS = 512;
 
 cvt_tb_frame recovery_frames[$];
 int recovery_first_clean[$];
@@ -14,7 +14,6 @@ string recovery_names[$];
 bit recovery_busy = 1'b0;
 longint recovery_lead = 0;
 real recovery_slots = 0.0;
-bit recovery_poll = 1'b0;
 longint recovery_false_lock = -1;
 longint recovery_search = -1;
 longint recovery_true_lock = -1;
@@ -71,6 +70,11 @@ task automatic test_rec_busy(string name);
     default: fail($sformatf("no recovery test %s", name));
   endcase
 endtask
+
+// Samples from a receive enable or loss of lock to the end of the lock wait
+function automatic longint lock_wait_samples(int modulation, int log2f);
+  return longint'(LOCK_WAIT_SYMBOLS) * slot_length(modulation, log2f) / frame_symbols(modulation);
+endfunction
 
 // Strobe index at which the reference point of frame n of the stream reaches the ADC
 function automatic real recovery_arrival(int n);
@@ -201,21 +205,36 @@ task automatic test_rec_barker_payload();
   scoreboard[0].require_syn_ok = 1'b0;
   scoreboard[0].check_failed_stamps = 1'b0;
 
-  // The settling wait after the enable ends about 30 symbols after the true header
-  // of frame 3, so the false header of frame 3 comes first
-  enable_at = recovery_at(3, 30 * 4) - RECOVERY_SETTLE_SAMPLES;
+  // The lock wait after the enable ends about 30 symbols after the true header of
+  // frame 3, so the false header of frame 3 comes first
+  enable_at = recovery_at(3, 30 * 4) - lock_wait_samples(MOD_QPSK, 0);
   wait_samples(enable_at - strobe_index);
   write_reg(port_reg(0, PREG_CTRL), 32'h3);
   first_lockable = 4;
   $display("tb_top: receive half enabled at sample %0d, false header at payload symbol %0d", strobe_index,
            false_symbol - 13);
-  if (recovery_poll) recovery_poll_lock(20 * slot);
+  recovery_poll_lock(20 * slot);
   recovery_segment("repeated payload with a false header in it", first_lockable, total - 1);
   scoreboard[0].allowed_losses += first_lockable;
   recovery_finish(total);
   read_counter(0, PREG_RX_LOSS, loss);
   read_counter(0, PREG_DEC_SYNFAIL, synfail);
   $display("tb_top: %0d losses of lock and %0d failed packets on the way", loss, synfail);
+
+  // The case itself: a lock on the false header, a loss of it, and a lock on the
+  // true header after that. The two locks are told apart by their phase in the
+  // slot, which must differ by the false header's offset, within two symbols.
+  check(loss >= 1, "no loss of lock, so the port never locked on the false header");
+  if (recovery_false_lock < 0 || recovery_search < 0 || recovery_true_lock < 0) begin
+    fail($sformatf("lock %0d, search %0d, lock %0d: no false lock, return to search and true lock seen",
+                   recovery_false_lock, recovery_search, recovery_true_lock));
+  end else begin
+    longint apart = ((recovery_false_lock - recovery_true_lock) % slot + slot) % slot;
+    $display("tb_top: false lock at %0d, search at %0d, true lock at %0d, locks %0d samples apart in the slot",
+             recovery_false_lock, recovery_search, recovery_true_lock, apart);
+    check(apart >= 4 * (false_symbol - 2) && apart <= 4 * (false_symbol + 2),
+          $sformatf("the two locks lie %0d samples apart in the slot, the false header %0d", apart, 4 * false_symbol));
+  end
 endtask
 
 // Port 0's lock state from its STATUS register, read back to back from the receive
@@ -244,25 +263,26 @@ task automatic recovery_poll_lock(longint limit_samples);
   end
 endtask
 
-// The false-header case of the recovery bound with the true header late: the return to
-// search after the four failures comes so late that the settling wait ends just after
-// a true header, and the port locks only at the next one, almost a slot later. The
-// three other ports keep the decoder busy. The false header sits at payload symbol 29,
-// and the other ports are launched just behind port 0, so that their frames close
-// shortly before port 0's false frames and each of these waits behind three jobs.
-// The lock is read from STATUS, so a change of the decoding time or of the settling
-// wait that moves the end of the wait off the true header fails the test.
+// The false-header case of the recovery bound with the true header late: the fourth
+// failed frame is decoded so that the lock wait after the loss ends just after a true
+// header, and the port locks only at the next one, almost a slot later. The three
+// other ports keep the decoder busy. Their frames are launched 150 to 170 samples
+// ahead of port 0's, so their jobs come just before port 0's true frames close and
+// delay them. Port 0's false frames, with the false header at payload symbol 19,
+// close after those jobs and decode at once. A false frame kept waiting would move
+// the end of the wait past the true header, so these leads put the decoder lag on
+// the true frames. The lock is read from STATUS, so a change of the decoding time or
+// of the lock wait that moves the end of the wait off the true header fails the test.
 task automatic test_rec_barker_late_true();
   /*verilator no_inline_task*/
   longint slot = slot_length(MOD_QPSK, 0);
-  longint leads[] = '{-150, -120};
+  longint leads[] = '{150, 170};
   real late, latest = 0.0, slowest = 0.0;
   if (NUM_PORTS < 2) begin
     fail("the late true header needs the large build");
     return;
   end
   recovery_busy = 1'b1;
-  recovery_poll = 1'b1;
   foreach (leads[n]) begin
     recovery_lead = leads[n];
     test_rec_barker_payload();

@@ -217,7 +217,7 @@ TESTS_large += tb_rec_barker_late_true
 
 run-tb_rec_barker_late_true:
 	@mkdir -p $(OUT)/tb_rec_barker_late_true
-	$(PYTHON) dv/tb/barker_payload.py --symbol 29 $(OUT)/tb_rec_barker_late_true/barker_payload.txt
+	$(PYTHON) dv/tb/barker_payload.py --symbol 19 $(OUT)/tb_rec_barker_late_true/barker_payload.txt
 	$(call tb_run,tb_rec_barker_late_true,+barker_payload=$(OUT)/tb_rec_barker_late_true/barker_payload.txt)
 	$(call tb_check,tb_rec_barker_late_true,16)
 
