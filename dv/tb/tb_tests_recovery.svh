@@ -230,8 +230,10 @@ task automatic test_rec_barker_payload();
                    recovery_false_lock, recovery_search, recovery_true_lock));
   end else begin
     longint apart = ((recovery_false_lock - recovery_true_lock) % slot + slot) % slot;
-    $display("tb_top: false lock at %0d, search at %0d, true lock at %0d, locks %0d samples apart in the slot",
-             recovery_false_lock, recovery_search, recovery_true_lock, apart);
+    $display("tb_top: false lock at %0d, search at %0d, wait over at %0d, true lock at %0d, %.2f slots after the wait",
+             recovery_false_lock, recovery_search, recovery_settled, recovery_true_lock,
+             real'(recovery_true_lock - recovery_settled) / real'(slot));
+    $display("tb_top: the two locks lie %0d samples apart in the slot", apart);
     check(apart >= 4 * (false_symbol - 2) && apart <= 4 * (false_symbol + 2),
           $sformatf("the two locks lie %0d samples apart in the slot, the false header %0d", apart, 4 * false_symbol));
   end
@@ -266,7 +268,7 @@ endtask
 // The false-header case of the recovery bound with the true header late: the fourth
 // failed frame is decoded so that the lock wait after the loss ends just after a true
 // header, and the port locks only at the next one, almost a slot later. The three
-// other ports keep the decoder busy. Their frames are launched 150 to 170 samples
+// other ports keep the decoder busy. Their frames are launched 162 to 206 samples
 // ahead of port 0's, so their jobs come just before port 0's true frames close and
 // delay them. Port 0's false frames, with the false header at payload symbol 19,
 // close after those jobs and decode at once. A false frame kept waiting would move
