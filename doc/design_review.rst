@@ -164,12 +164,12 @@ the design descriptions alone, by a reviewer who had no part in them.
        signal starts, against a bound of 12.
      - No fault. The estimate took both decoder lags at 0.8 slot, but a job
        of 16 iterations takes 0.2 slot, so the lags are at most 0.8 and 0.62
-       slot, and they cannot both be at their maximum. With the fixed
-       512-symbol wait every term at its maximum gave 10.8 slots. The
-       settling wait that replaced it takes about 0.46 slot longer, so that
-       sum is now 12.3 slots, and the bound holds because the terms cannot
-       all reach their maximum together. The case measures 11.16 slots with
-       the true header 0.96 slot after the wait (receive back end
+       slot, and they cannot both be at their maximum. With the coarse
+       loop's three acquisition blocks inside the 512-symbol lock wait,
+       every term at its maximum gives 11.84 slots. The case measures 9.40
+       slots with the true header 0.94 slot after the wait in
+       tb_rec_barker_late_true, and 9.69 slots in
+       tb_rec_barker_payload_busy (large build, seed 7, receive back end
        description, Recovery).
      - tb_rec_barker_late_true (large build, three other ports busy),
        tb_rec_barker_payload_busy, tb_rec_barker_payload

@@ -535,28 +535,33 @@ argument alone.
 ================================ ====== ====== =========
 run (large build, seed 7)        x      W      recovery
 ================================ ====== ====== =========
-``tb_rec_barker_payload_busy``   53     0.17   10.69
-``tb_rec_barker_late_true``      42     0.96   11.16
+``tb_rec_barker_payload_busy``   53     0.63   9.69
+``tb_rec_barker_late_true``      32     0.94   9.40
 ================================ ====== ====== =========
 
-W and the recovery are in slots, against the bound of 12. The runs of the
-table were made with the earlier settling wait of 4.09 slots. The late-true
-test reads the lock from STATUS and the end of the wait from the frame
-synchronizer, and the table gives the later of its two runs. In the busy test
-with the earlier 512-symbol wait we also took the unit's internal timing from
-its signals in a separate run of the same seed: D1 was 0.36 slot and D2 0.56
-slot. Counting from the start of the slot in which the false lock is made,
-instead of the first slot after it, adds one slot.
+W and the recovery are in slots, against the bound of 12. Both tests read
+the lock from STATUS and the end of the wait from the frame synchronizer.
+The late-true test launches the other ports' frames 150 and, in a second
+run, 170 samples further ahead of port 0 than the busy test does, and the
+table gives the second run. The first puts the true header 0.90 slot after
+the wait and recovers in 9.43 slots. At seeds 1 to 4 the recovery figures
+and the late-true test's W are the same within 0.01 slot. With port 0 alone, ``tb_rec_barker_payload`` recovers in
+9.16 slots and ``tb_rec_idle_payload`` (the false idle header of the last
+case above, x = 53) in 8.16 slots, on both builds and at seeds 1 to 4 and 7.
+In the busy test with the earlier 512-symbol wait we also took the unit's
+internal timing from its signals in a separate run of the same seed: D1 was
+0.36 slot and D2 0.56 slot. This was not repeated on the three-block
+acquisition. Counting from the start of the slot in which the false lock is
+made, instead of the first slot after it, adds one slot.
 
-These tests time the receive enable so that the settling wait ends just
-after a true header (``RECOVERY_SETTLE_SAMPLES``, 2,304 samples, the earlier
-wait). The lock now comes 2,048 samples after the enable, so at ``SEED=7``
-``tb_rec_barker_payload_busy``, ``tb_rec_barker_payload`` and
-``tb_rec_idle_payload`` lock on the true header at once (first good packet
-1.16 to 1.69 slots after the first slot, no loss of lock) and no longer
-exercise the false lock, and ``tb_rec_barker_late_true`` fails its own check
-that the case was set up. The cases above have therefore not been measured
-on this design.
+These tests enable the receive half 512 symbols (the specification's lock
+wait) before a point 30 symbols after the true header of a frame, so the
+wait ends between that header and the false one, and the false header is the
+first the port can lock to. Each test checks that its case took place: a
+loss of lock in RX_LOSS, and on STATUS a lock, a return to search and a
+second lock, whose phases in the slot must differ by the false header's
+offset (4x samples, within two symbols). The late-true test also requires
+one of its runs to lock at least 0.85 slot after the end of the wait.
 
 The hold of the rotation and pairing costs at most one frame after a slip,
 because a clean header at another rotation scores 26 against a held metric
