@@ -849,11 +849,10 @@ package cvt_tb_pkg;
         if (tset_seen > allowed_tset) error($sformatf("port %0d: TSET set with no time set", port));
       end
       if ((words[0][15:12] & ~STAMP_EXEMPT[15:12]) != 0) error($sformatf("port %0d: nonzero reserved status bits", port));
-      if (words[0][11] && !words[0][9] && unconf_failed_seen < allowed_unconf_failed) begin
-        unconf_failed_seen++;
-      end else if (words[0][11]) begin
+      if (words[0][11]) begin
         unconf_seen++;
-        if (unconf_seen > allowed_unconf)
+        if (!words[0][9] && unconf_failed_seen < allowed_unconf_failed) unconf_failed_seen++;
+        else if (unconf_seen - unconf_failed_seen > allowed_unconf)
           error($sformatf("port %0d: UNCONF set on packet seq %0d with no missing header expected", port,
                           int'(words[0][31:16])));
       end
