@@ -185,7 +185,6 @@ module cvt_dec_slots #(
         if (grant) begin
           stamp_reg[grant_slot] <= llr_stamp[p*`CVT_STAMP_W+:`CVT_STAMP_W];
           tset_reg[grant_slot] <= llr_tset[p];
-          drift_reg[grant_slot] <= llr_drift[p];
           mod_reg[grant_slot] <= llr_mod[p*`CVT_MOD_W+:`CVT_MOD_W];
           max_iter_reg[grant_slot] <= llr_max_iter[p*`CVT_ITER_W+:`CVT_ITER_W];
           et_reg[grant_slot] <= llr_et[p];
@@ -193,6 +192,7 @@ module cvt_dec_slots #(
         end
         if (finish) begin
           unconf_reg[filling_slot]  <= llr_unconf[p];
+          drift_reg[filling_slot]   <= llr_drift[p];
           evm_err_reg[filling_slot] <= llr_evm_err[p*`CVT_EVM_W+:`CVT_EVM_W];
           evm_ref_reg[filling_slot] <= llr_evm_ref[p*`CVT_EVM_W+:`CVT_EVM_W];
         end

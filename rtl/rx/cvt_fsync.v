@@ -705,20 +705,38 @@ module cvt_fsync (
   // rotation by a quarter. Such a turn without a swap of the timing takes the
   // rail half a symbol from the loop's lock point, as a phase loop part way
   // through a slip can make it. Settling lost to a silence alone does not flag,
-  // because the loops coast through it on held rates.
+  // because the loops coast through it on held rates. It must come back 64
+  // symbols after the signal does, though, and we flag it when it has not by
+  // RETURN_SYMBOLS. A loop that returns with its strobes off pulls them in
+  // with the settling count already cleared, so this is the only trace of it.
+  localparam [6:0] RETURN_SYMBOLS = 7'd72;
+
   reg settled_before_reg;
+  reg silence_lost_reg;
+  reg [6:0] present_symbols_reg;
   reg excursion_reg;
   reg quarter_turn_reg;
+  wire header_drift;
+  wire loop_drift = excursion_reg || !timing_steady;
 
   always @(posedge clk) begin
     if (!run) begin
-      settled_before_reg <= 1'b0;
-      excursion_reg      <= 1'b0;
-      quarter_turn_reg   <= 1'b0;
+      settled_before_reg  <= 1'b0;
+      silence_lost_reg    <= 1'b0;
+      present_symbols_reg <= 7'd0;
+      excursion_reg       <= 1'b0;
+      quarter_turn_reg    <= 1'b0;
     end else begin
       settled_before_reg <= loops_settled;
+      if (!signal_present) present_symbols_reg <= 7'd0;
+      else if (decide && present_symbols_reg != RETURN_SYMBOLS)
+        present_symbols_reg <= present_symbols_reg + 1'b1;
+      if (loops_settled) silence_lost_reg <= 1'b0;
+      else if (settled_before_reg && !signal_present) silence_lost_reg <= 1'b1;
       if (loops_settled) excursion_reg <= 1'b0;
-      else if (settled_before_reg && signal_present) excursion_reg <= 1'b1;
+      else if (signal_present && (settled_before_reg ||
+                                  (silence_lost_reg && present_symbols_reg == RETURN_SYMBOLS)))
+        excursion_reg <= 1'b1;
       if (decide) begin
         quarter_turn_reg <= (mod == `CVT_MOD_OQPSK) && (state_reg == LOCKED) &&
             (chosen_rotation[0] != rotation_reg[0]);
@@ -738,12 +756,31 @@ module cvt_fsync (
       .in_data       (in_data_reg),
       .header_tag    (header_tag),
       .header_frac   (header_frac),
-      .drift         (excursion_reg || !timing_steady || quarter_turn_reg),
+      .drift         (loop_drift || quarter_turn_reg),
       .frame_start   (frame_start),
       .frame_stamp   (frame_stamp),
       .frame_tset    (frame_tset),
-      .frame_drift   (frame_drift)
+      .frame_drift   (header_drift)
   );
+
+  // Drift over the whole frame
+  // The loop's mean error can take longer than a header to rise, as when a
+  // lock meets strobes that another mode moved in a gap, so we also flag a
+  // frame whose loop drifts at any symbol up to its closing header. The flag
+  // is held from that close to the next, like the unconfirmed flag.
+  reg drift_seen_reg;
+  reg end_drift_reg;
+
+  always @(posedge clk) begin
+    if (!run) begin
+      drift_seen_reg <= 1'b0;
+      end_drift_reg  <= 1'b0;
+    end else if (decide) begin
+      if (data_in_lock) drift_seen_reg <= 1'b0;
+      else if ((in_data_reg || end_wait_reg) && loop_drift) drift_seen_reg <= 1'b1;
+      if (end_resolve) end_drift_reg <= header_drift || drift_seen_reg || loop_drift;
+    end
+  end
 
   assign sym_valid       = sym_valid_reg;
   assign sym_i           = sym_i_reg;
@@ -753,6 +790,7 @@ module cvt_fsync (
   assign frame_evm_err   = end_evm_err_reg;
   assign frame_evm_ref   = end_evm_ref_reg;
   assign frame_unconf    = end_unconf_reg;
+  assign frame_drift     = end_drift_reg;
   assign frame_abort     = abort_reg;
   assign frame_boundary  = boundary_reg;
   assign lock_state      = state_reg;

@@ -320,8 +320,7 @@ module cvt_rx_port (
   // still valid at llr_done a few cycles after frame_end.
   assign llr_unconf = frame_unconf;
 
-  // The drift flag is held from a frame's start to the next, so it also passes
-  // the demapper as it is and is still valid when the decoder takes the frame.
+  // The drift flag is held in the same way as the unconfirmed flag.
   assign llr_drift = frame_drift;
 
   // Soft demapping
