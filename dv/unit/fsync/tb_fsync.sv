@@ -363,7 +363,7 @@ module tb_fsync;
                f == wrap_frame || f == miss_frame - 1 || f == miss_frame + 2 || f == loss_frame - 1 ||
                f == disable_frame || f == weak_frame || f == flip_frame || f == flip_frame - 1 ||
                (spin_from >= 0 && f >= spin_from) ||
-               f == steady_gap || f == excursion_at || f == quarter_at ||
+               f == steady_gap || f == excursion_at || f == quarter_at || f == payload_drift_at ||
                (split_at >= 0 && f == slip_frame + 1))
         idle = 1'b0;
       else if (idle_run > 0) begin
@@ -524,20 +524,29 @@ module tb_fsync;
 
   // Drift flag: the slip detector looks unsteady over the header of frame
   // steady_gap, the timing loop leaves its settling level from 30 symbols
-  // before the header of frame excursion_at to the end of that header, and the
-  // carrier turns a quarter at the header of frame quarter_at, which flags
-  // only OQPSK.
+  // before the header of frame excursion_at to the end of that header and over
+  // payload symbols 60 to 99 of frame payload_drift_at, and the carrier turns a
+  // quarter at the header of frame quarter_at, which flags only OQPSK. A frame
+  // is flagged at its close, so a drift over a header also flags the frame
+  // that header closes.
   int steady_gap;
   int excursion_at;
   int quarter_at;
+  int payload_drift_at;
   int drift_checked = 0;
+
+  function automatic bit drift_expected(input int f);
+    return f == steady_gap - 1 || f == steady_gap || f == excursion_at - 1 || f == excursion_at ||
+        f == payload_drift_at || (f == quarter_at && mod == 2);
+  endfunction
 
   task automatic drift_marks(input int k);
     int m = rx_tx[k];
     int f = tx_frame[m];
     bit in_header = tx_pos[m] <= 12;
     timing_steady = !(f == steady_gap && in_header);
-    excursion = (f == excursion_at && in_header) || (f == excursion_at - 1 && tx_pos[m] >= slot - 30);
+    excursion = (f == excursion_at && in_header) || (f == excursion_at - 1 && tx_pos[m] >= slot - 30) ||
+        (f == payload_drift_at && tx_pos[m] >= 73 && tx_pos[m] < 113);
   endtask
 
   // Monitor
@@ -628,9 +637,6 @@ module tb_fsync;
           true_received++;
           if (first_true_cycle < 0) first_true_cycle = cycle;
           if (tripped) true_after_trip++;
-          check(frame_drift == (f == steady_gap || f == excursion_at || (f == quarter_at && mod == 2)),
-                $sformatf("frame %0d drift flag %0b", f, frame_drift));
-          if (f == steady_gap || f == excursion_at || f == quarter_at) drift_checked++;
           if (!near) begin
             check(frame_tset == straddles, $sformatf(
                   "frame %0d tset %0b, expected %0b", f, frame_tset, straddles));
@@ -683,6 +689,11 @@ module tb_fsync;
           // Only the second missing header in a row leaves a frame unconfirmed.
           // The noisy runs may lose a header of their own.
           if (frame_unconf) unconf_closes++;
+          check(frame_drift == drift_expected(current), $sformatf(
+                "frame %0d closed with the drift flag %0b", current, frame_drift));
+          if (current == steady_gap || current == excursion_at || current == quarter_at ||
+              current == payload_drift_at)
+            drift_checked++;
           if (unconf_expected(current) || noise >= 6)
             check(frame_unconf == unconf_expected(current), $sformatf(
                   "frame %0d closed with the unconfirmed flag %0b", current, frame_unconf));
@@ -758,6 +769,7 @@ module tb_fsync;
     if (!$value$plusargs("steady_gap=%d", steady_gap)) steady_gap = -1;
     if (!$value$plusargs("excursion_at=%d", excursion_at)) excursion_at = -1;
     if (!$value$plusargs("quarter_at=%d", quarter_at)) quarter_at = -1;
+    if (!$value$plusargs("payload_drift_at=%d", payload_drift_at)) payload_drift_at = -1;
     if (mod == 0) rotation = rotation & 2;
     slot = (mod == 0) ? 269 : 141;
     payload_symbols = (mod == 0) ? 256 : 128;
@@ -864,7 +876,8 @@ module tb_fsync;
     check(boundaries >= num_frames - dark_slots - 6 * expected_losses - 6, $sformatf(
           "only %0d frame boundaries", boundaries));
     if (set_frame >= 0) check(tset_checked == 1, "time-set frame not seen");
-    check(drift_checked == (steady_gap >= 0) + (excursion_at >= 0) + (quarter_at >= 0), $sformatf(
+    check(drift_checked == (steady_gap >= 0) + (excursion_at >= 0) + (quarter_at >= 0) +
+          (payload_drift_at >= 0), $sformatf(
           "%0d flagged frames seen", drift_checked));
     if (weak_header)
       check(frame_received[weak_frame] == 1, "frame with the weak_header header not received");

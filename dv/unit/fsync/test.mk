@@ -102,11 +102,12 @@ FSYNC_OPTIONS_fsync_split_bpsk := +mod=0 +rotation=0 +split_at=3
 FSYNC_OPTIONS_fsync_bpsk_early_idle := +mod=0 +rotation=2 +header_flips=5
 FSYNC_OPTIONS_fsync_bpsk_three_errors := +mod=0 +rotation=0 +header_flips=26
 
-# The drift flag on the frame whose header the slip detector finds unsteady,
-# on the frame whose header falls while the timing loop is off its level, and
-# for OQPSK only on the frame whose header turns the rotation by a quarter
-FSYNC_OPTIONS_fsync_drift_qpsk := +mod=1 +rotation=0 +steady_gap=13 +excursion_at=24 +quarter_at=19
-FSYNC_OPTIONS_fsync_drift_oqpsk := +mod=2 +rotation=3 +steady_gap=13 +excursion_at=24 +quarter_at=19
+# The drift flag on the frames around a header that the slip detector finds
+# unsteady or that falls while the timing loop is off its level, on a frame
+# whose loop leaves its level inside the payload, and for OQPSK only on the
+# frame whose header turns the rotation by a quarter
+FSYNC_OPTIONS_fsync_drift_qpsk := +mod=1 +rotation=0 +steady_gap=13 +excursion_at=24 +quarter_at=19 +payload_drift_at=28
+FSYNC_OPTIONS_fsync_drift_oqpsk := +mod=2 +rotation=3 +steady_gap=13 +excursion_at=24 +quarter_at=19 +payload_drift_at=28
 
 $(addprefix run-,$(FSYNC_TESTS)): run-%:
 	$(call sim,$*,dv/unit/fsync/fsync.f,tb_fsync,$(FSYNC_OPTIONS_$*))
