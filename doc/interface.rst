@@ -631,17 +631,23 @@ UNCONF is set when the frame was handed to the decoder at the second missing
 header in a row, so that no header confirmed its rotation (see "Receive").
 TDRIFT is set when the port's timing loop could be away from its lock point at
 the frame's header, and the arrival time of such a packet must not be used.
-The port sets it when, at the decision on the frame's header, either of these
-holds:
+The loop can be pulled back after the header, so the port looks at every
+symbol from the frame's header up to the header or missing header that closes
+the frame. It sets TDRIFT when, at any of these symbols, either of the first
+two conditions holds, or when the third holds at the frame's header:
 
 * The timing loop's mean error has risen above the settling level of the design
   description while a signal was present, and has not since stayed below it for
   64 symbols in a row. A settling count lost to the absence of a signal alone
-  does not set TDRIFT.
+  does not set TDRIFT, but it counts as risen when the count has not come back
+  72 symbols after the signal did.
 * For OQPSK, the slip detector's mean (L in the design description) was above
   zero, or a half-symbol swap was made, at any of the last 16 symbols.
 * For OQPSK, the header is found in lock at a rotation a quarter turn from that
   of the header before it.
+
+A drift at a header therefore flags both the frame that the header closes and
+the frame that it opens.
 
 A packet with TDRIFT set is otherwise complete, and its payload is as good as
 its SYN_OK says. At Eb/N0 of 8 dB or more, every packet with SYN_OK set and
