@@ -212,8 +212,8 @@ LLR slots
 
 Each port has two slots in one ``cvt_ram_1r1w`` of 512 x 7 bits, the slot
 index being the top address bit. Each slot has its metadata in registers:
-arrival time, TSET, TDRIFT, MOD, MAX_ITER, ET and sequence number from the header, and
-the two EVM sums and the unconfirmed flag from the frame end.
+arrival time, TSET, MOD, MAX_ITER, ET and sequence number from the header, and
+the two EVM sums, the unconfirmed flag and TDRIFT from the frame end.
 
 ========== ======================================================================
 state      meaning

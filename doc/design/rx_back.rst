@@ -631,17 +631,28 @@ The rule is exact for a set that moves the time base forward. A backward set
 can go unflagged when its step lies between the time from the tag's sample to
 the set and the tag's age (at most a few hundred samples).
 
-``frame_drift`` (TDRIFT) is taken one step after the header's decision and
-held to the next ``frame_start``. It is set when the timing unit's
-``steady`` is low, when an OQPSK header in lock turns the rotation by a quarter
-from the header before it, or when ``loops_settled`` has fallen while
-``signal_present`` was high and has not come back since. We keep that last
-condition in a register of its own, because ``loops_settled`` also falls in a
-silence and then takes 64 symbols to return. A frame after silent slots keeps
-its arrival time, since the loops coast on held rates and the header meets
-them where the last one left them. ``cvt_rx_port`` passes the flag to the
-decoder as ``llr_drift`` without going through the demapper, as it does
-``llr_unconf``, and the decoder's slot stores it with TSET at ``llr_start``.
+The drift of the loop is taken one step after the header's decision. It is
+set when the timing unit's ``steady`` is low, when an OQPSK header in lock
+turns the rotation by a quarter from the header before it, or when
+``loops_settled`` has fallen while ``signal_present`` was high and has not come
+back since. We keep that last condition in a register of its own, because
+``loops_settled`` also falls in a silence and then takes 64 symbols to return.
+A frame after silent slots keeps its arrival time, since the loops coast on
+held rates and the header meets them where the last one left them. When the
+count has not returned 72 symbols after ``signal_present`` rose, though, the
+loop has pulled its strobes in with the count cleared, and that counts as a
+fall while the signal was present.
+
+The loop can also be pulled back after the header, as when a BPSK lock meets
+strobes that a frame of another mode moved in a gap (``tb_bpsk_gaps``, small
+build, SEED=7). The mean error then rises only after the header has been
+decided. The synchronizer therefore keeps the loop's conditions (all but the
+quarter turn) at every symbol of an open frame, and ``frame_drift`` (TDRIFT)
+is set at the close from the header's value and everything seen up to the
+closing header. It is held from that close to the next, like ``frame_unconf``.
+``cvt_rx_port`` passes the flag to the decoder as ``llr_drift`` without going
+through the demapper, and the decoder's slot stores it with UNCONF at
+``llr_done``.
 
 EVM and frame end
 ~~~~~~~~~~~~~~~~~
@@ -879,8 +890,8 @@ frame_start        1     data header in lock, 57 cycles or more before its
 frame_stamp        80    arrival time, count in 79:16 and fraction in 15:0
 frame_tset         1     a time set fell between the header's tag and its
                          extension
-frame_drift        1     the timing loop was unsettled or unsteady at the
-                         header, held to the next ``frame_start``
+frame_drift        1     the timing loop was unsettled or unsteady from the
+                         header to the close, valid with ``frame_end``
 frame_end          1     the waiting frame is closed, the cycle after the
                          next header found in lock
 frame_evm_err/ref  32    EVM sums of the frame, valid with ``frame_end``

@@ -829,6 +829,17 @@ loop. A loop that is still pulling in shows a mean of 1,200 to 2,000 for a
 hundred symbols or more, as in the trace of the first frame of
 ``tb_zero_payload`` that was stamped 1.36 samples off before this rule.
 
+A frame's arrival time is flagged with TDRIFT when the mean error leaves the
+level at any symbol from the frame's header up to the header that closes it
+(see the specification, Decoded packet). A flag decided at the header alone
+missed frames in ``tb_bpsk_gaps``. In a gap the link partner can send a QPSK
+frame off the BPSK sample grid, which the loop follows, and the next BPSK
+header then meets strobes up to 0.33 symbol off. The loop rings for a few
+slots as it pulls them back, and the 32-symbol mean rises only after the
+13 header symbols. The signal also returns after a silence with the count
+already cleared, so we count it as an excursion when ``settled`` has not come
+back 72 symbols after the signal did.
+
 The count of 64 symbols keeps a single quiet stretch of a loop still moving
 from passing. A mean that is near zero because the strobes sit half a symbol
 off is unstable for QPSK and BPSK, and for OQPSK the slip detector moves the
