@@ -132,13 +132,14 @@ endfunction
 // carry that frame's payload (with UNCONF also its complement), the TSET the set rules
 // give, and, unless a STAMP_EXEMPT bit is set, the frame's arrival within the bound for
 // the plant's Eb/N0. One without SYN_OK must stamp within two symbols of a frame sent
-// or of a foreign header position, or, with a STAMP_EXEMPT bit, is placed by its number.
+// or of a foreign header position, or come before the port's first good packet (a false
+// lock), or, with a STAMP_EXEMPT bit, is placed by its number.
 // Frames come out in order, and each number is at least one more than the last and at
 // most one more per frame sent and per foreign header position in between.
 function automatic void delivery_check(int p, string name);
   /*verilator no_inline_task*/
   int previous_frame = -1, previous_seq = -1, frame, step, seq_number, good = 0, complements = 0, by_number = 0;
-  int over_bound = 0, stamps = 0, foreign = 0;
+  int over_bound = 0, stamps = 0, foreign = 0, false_start = 0;
   real stamp, error, worst = 0.0;
   bit [31:0] status;
   bit complement;
@@ -169,6 +170,16 @@ function automatic void delivery_check(int p, string name);
         foreign++;
         $display("tb_top: %s: port %0d packet seq %0d without SYN_OK stamped %.3f, on a foreign header position", name,
                  p, seq_number, stamp);
+        previous_seq = seq_number;
+        continue;
+      end
+      // Before its first good packet a port may hold a false lock, which the
+      // receive rules allow as a starting state
+      if ((frame < 0 || magnitude(stamp - delivery_plant_time(p, frame)) > 2.0 * delivery_samples(p, frame)) &&
+          good == 0) begin
+        false_start++;
+        $display("tb_top: %s: port %0d packet seq %0d without SYN_OK stamped %.3f, before the first good packet and off the frames sent",
+                 name, p, seq_number, stamp);
         previous_seq = seq_number;
         continue;
       end
@@ -232,8 +243,8 @@ function automatic void delivery_check(int p, string name);
              $sformatf("seq %0d status %03x, arrival error %.3f symbols", rules_seq[p][j], rules_status[p][j][11:0],
                        (rules_stamp[p][j] - delivery_plant_time(p, k)) / delivery_samples(p, k)));
   end
-  $display("tb_top: %s: port %0d: %0d frames sent, %0d packets, %0d with SYN_OK (%0d complements with UNCONF), %0d placed by number, %0d on foreign header positions; %0d arrivals checked, worst error %.4f symbols, %0d beyond %.2f",
-           name, p, rules_frames[p].size(), rules_status[p].size(), good, complements, by_number, foreign, stamps,
+  $display("tb_top: %s: port %0d: %0d frames sent, %0d packets, %0d with SYN_OK (%0d complements with UNCONF), %0d placed by number, %0d on foreign header positions, %0d before the first good packet off the frames sent; %0d arrivals checked, worst error %.4f symbols, %0d beyond %.2f",
+           name, p, rules_frames[p].size(), rules_status[p].size(), good, complements, by_number, foreign, false_start, stamps,
            worst, over_bound, ARRIVAL_BOUND);
 endfunction
 
