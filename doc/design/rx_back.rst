@@ -1062,7 +1062,8 @@ Limitations
   symbol early or late at the lock threshold, which starts a false frame
   (seen in ``tb_fsync`` with ``+split_at``, so ``fsync_split_bpsk`` splits at
   symbol 3).
-* The recovery bound is argued above and not yet measured at the top level.
+* The recovery tests measure the worked cases at one channel delay, which
+  every port and seed share, so seeds do not vary them.
 * Noise at a header position in lock passes the held metric's lock threshold
   of 14 with about 1.6 % per header kind, so a silent slot in lock starts a
   false data frame in about 3 % of cases. In ``tb_rules_silent_slots`` (small

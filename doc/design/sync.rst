@@ -270,8 +270,8 @@ collected, and lets the timing loop's settling measure start (see Settling).
 which holds the phase loop's integrator at zero, and ``acquired`` to the
 ``restart`` input of ``cvt_ffc``, whose acquisition gear (4,096 input
 samples, see below) then starts again with its NCO and detector kept.
-``acquiring`` also goes to ``cvt_tim``, which holds its OQPSK integrator and
-its settling count while it is high. A
+``acquiring`` also goes to ``cvt_tim``, which holds its OQPSK integrator
+while it is high and keeps ``settled`` low (see Settling). A
 third output, ``acquire_start``, pulses when the first block of an
 acquisition has been applied, which is the first sign of a signal after
 reset or a restart. ``cvt_rx_port`` starts the timing loop's gear with it and
@@ -786,8 +786,8 @@ same signal holds the phase loop (``coast``) and the coarse loop's blocks
 (``hold``). Without the hold the loops drifted on noise through silent slots,
 and in ``tb_probe_silent_slots`` the first frame after two silent slots
 carried an arrival time up to 1.07 samples off. The chain model
-(``dv/model/cvt_chain.py``) measures presence in the same way on the matched
-filter's output, and while it reads noise its loops coast and its headers in
+(``dv/model/cvt_chain.py``) measures presence in the same way on the timing
+unit's input, and while it reads noise its loops coast and its headers in
 lock need the search threshold.
 
 After a signal has ended, the integrator is also held for the first 511
