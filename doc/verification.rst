@@ -326,8 +326,10 @@ tb_rec_barker_payload         QPSK stream whose first 20 frames repeat one paylo
                               symbol 40 (payload from the model's encoder and
                               whitening); the receive half is enabled so that the
                               false header is the first it may lock to after the
-                              settling wait (2,304 samples nominal); counted from the
-                              first slot after that wait
+                              512-symbol lock wait; counted from the first slot
+                              after that wait; the test checks that the false lock,
+                              a loss of lock and a second lock at another position
+                              happened
 tb_rec_rotation               90 degree carrier jumps after lock, in a payload, just  recovery bound: wrong rotation
                               after a header and inside a header, 16 frames apart
 tb_rec_oqpsk_pairing          OQPSK with the plant delay jumping by half a symbol at  recovery bound: wrong OQPSK
@@ -375,9 +377,9 @@ tb_rec_barker_payload_busy    large build; tb_rec_barker_payload with ports 1 to
                               carrying clean streams at 16 iterations without early   decoder busy with three
                               termination, see Recovery tests                         other ports
 tb_rec_freq_far_busy          the same for tb_rec_freq_far                            the same
-tb_rec_barker_late_true       large build; the false header at payload symbol 29 and  recovery bound, false header
-                              ports 1 to 3 launched 150 and, in a second run, 120     with the true header just
-                              samples behind port 0, so that the wait after the four  after the wait
+tb_rec_barker_late_true       large build; the false header at payload symbol 19 and  recovery bound, false header
+                              ports 1 to 3 launched 150 and, in a second run, 170     with the true header just
+                              samples ahead of port 0, so that the wait after the four after the wait
                               failures ends just after a true header; STATUS is read
                               back to back, the end of the wait is taken from the
                               frame synchronizer, and one run must lock 0.85 slot or
