@@ -379,8 +379,9 @@ tb_rec_barker_payload_busy    large build; tb_rec_barker_payload with ports 1 to
 tb_rec_freq_far_busy          the same for tb_rec_freq_far                            the same
 tb_rec_barker_late_true       large build; the false header at payload symbol 19 and  recovery bound, false header
                               ports 1 to 3 launched 150 and, in a second run, 170     with the true header just
-                              samples ahead of port 0, so that the wait after the four after the wait
-                              failures ends just after a true header; STATUS is read
+                              samples ahead of port 0, so that the wait after the     after the wait
+                              four failures ends just after a true header; STATUS is
+                              read
                               back to back, the end of the wait is taken from the
                               frame synchronizer, and one run must lock 0.85 slot or
                               more after it
