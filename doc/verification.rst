@@ -381,10 +381,9 @@ tb_rec_barker_late_true       large build; the false header at payload symbol 19
                               ports 1 to 3 launched 150 and, in a second run, 170     with the true header just
                               samples ahead of port 0, so that the wait after the     after the wait
                               four failures ends just after a true header; STATUS is
-                              read
-                              back to back, the end of the wait is taken from the
-                              frame synchronizer, and one run must lock 0.85 slot or
-                              more after it
+                              read back to back, the end of the wait is taken from
+                              the frame synchronizer, and one run must lock 0.85
+                              slot or more after it
 tb_acquisition_plus           small and large build, 20 acquisition trials at +1%,    requirements: acquisition
                               see Short target runs                                   (short form)
 tb_acquisition_minus          the same at -1%                                         requirements: acquisition
