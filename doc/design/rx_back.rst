@@ -127,16 +127,16 @@ The study ``dv/unit/fsync/threshold_study.py`` counts every error pattern of
 the 13 header symbols and the symbol on either side, with ideal
 synchronization and each decision wrong with ``p = Q(sqrt(2 R Eb/N0))``:
 
-=============================== ====== ================== ==================
+=============================== ====== =================== ==================
 case (BPSK)                     Eb/N0  lost, 18 throughout lost, kind rule
-=============================== ====== ================== ==================
-data header after a data header 4 dB   9.5e-3             1.1e-3
-data header after a data header 8 dB   9.4e-6             9.5e-8
-closing idle after a data frame 4 dB   7.3e-3             7.3e-3
-data header after an idle one   4 dB   9.5e-3             9.5e-3
-data header one symbol late     4 dB   1.1e-2             9.5e-3
-data header one symbol early    4 dB   7.3e-3             7.3e-3
-=============================== ====== ================== ==================
+=============================== ====== =================== ==================
+data header after a data header 4 dB   9.5e-3              1.1e-3
+data header after a data header 8 dB   9.4e-6              9.5e-8
+closing idle after a data frame 4 dB   7.3e-3              7.3e-3
+data header after an idle one   4 dB   9.5e-3              9.5e-3
+data header one symbol late     4 dB   1.1e-2              9.5e-3
+data header one symbol early    4 dB   7.3e-3              7.3e-3
+=============================== ====== =================== ==================
 
 A header is lost when it is missed or taken at the wrong position or as the
 wrong kind. With a signal present and noise alone at a header position, as in
