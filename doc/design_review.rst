@@ -402,3 +402,91 @@ read and nothing was simulated.
        filter tail, and the half is held in reset only from
        ``E + FLUSH + 1``.
      - tb_stream_end_slip (new)
+
+Findings of the tests
+---------------------
+
+These cases were not found by a review. The top-level tests, the seed sweep
+and the traces of the measurement runs found them after the fourth review, and
+each row gives the change and the tests that cover it now.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 8 40 40 24
+
+   * - case
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - 1
+     - high
+     - In the range run at 8 dB one OQPSK frame just after the lock was
+       delivered with SYN_OK and an arrival time 2.2 samples off. The phase
+       loop swung towards a quarter turn and back, the header was taken at a
+       rotation a quarter turn away, and the stamp came from the rail half a
+       symbol away. After a carrier transient the slip detector was left
+       disarmed, the timing loop slid instead of swapping, and first frames
+       were stamped up to 1.3 samples off.
+     - Status bit TDRIFT marks a frame whose timing loop the hardware saw
+       off its settling level, whose OQPSK slip detector was unsteady, or
+       whose OQPSK header turned the rotation by a quarter, and the arrival
+       bound holds for packets without it. The OQPSK integrator holds while
+       the rails look mixed, and a disarmed detector swaps at a mean clearly
+       half a symbol off.
+     - fsync_drift_qpsk, fsync_drift_oqpsk, tb_rec_freq_transient,
+       ``make sim TEST=range``
+   * - 2
+     - high
+     - BPSK frames after a silent gap at 8 dB were delivered with SYN_OK and
+       arrival times 0.13 to 0.49 symbol off. A burst of another mode in the
+       gap moved the strobes, and the BPSK loop rang for several slots while
+       it pulled them back. The drift flag was decided at the header, before
+       the loop's 32-symbol mean could show the error.
+     - The drift flag covers every symbol from a frame's header to the header
+       that closes it, and a frame whose settling was lost to a silence and
+       has not come back 72 symbols after the signal returns is flagged. The
+       timing integrator is restored at the end of a signal to a mean of
+       eight copies and held for 511 symbols of each signal after a silence.
+     - tb_bpsk_gaps (new), tb_first_frames (new), fsync_drift_qpsk
+   * - 3
+     - medium
+     - BPSK lost several times the model's frames at 4.15 dB. The presence
+       measure dipped below its absent threshold inside frames about once in
+       two frames, which held headers to the search threshold. Data headers
+       with three symbol errors fell below the lock threshold of 18, and idle
+       headers one symbol early took the grid.
+     - BPSK's presence mean runs over 128 samples with lower thresholds. In
+       lock a BPSK header of the last header's kind passes at 14 at its
+       nominal position, and a header of the other kind needs 18 there and
+       the search threshold one symbol off.
+     - tim_presence (new), fsync_bpsk_early_idle (new),
+       fsync_bpsk_three_errors (new), ``make sim TEST=fer MOD=BPSK``
+   * - 4
+     - medium
+     - The lock after four acquisition blocks and 64 settled symbols came two
+       frames later than before, so short tests lost frames and recovery
+       tests missed their bounds. A commit that a searching port took at once
+       did not restart its loops.
+     - Three acquisition blocks as a running mean, the settling count from the
+       last block, the fixed wait kept as a second condition, and restarts out
+       of lock on a new signal and on a mode commit.
+     - fsync_early_settle_qpsk (new), tb_rules_commit_wait,
+       tb_loopback_qpsk_f16, tb_probe_rx_disable, tb_rec_unlocked_far,
+       ``make sim TEST=acq``
+   * - 5
+     - medium
+     - With the earlier lock the false-header recovery tests no longer set
+       up a false lock and passed without testing their case.
+     - The receive enable is timed from the 512-symbol lock wait, and each
+       test checks that the false lock, a loss of lock and a second lock at
+       another position happened.
+     - tb_rec_barker_payload, tb_rec_idle_payload,
+       tb_rec_barker_payload_busy, tb_rec_barker_late_true
+   * - 6
+     - low
+     - The regression matched a known issue by test name alone, so a test
+       listed for one build also passed as known in the other.
+     - A known issue may name its build, and is then taken as known in that
+       build only.
+     - ``make test`` (dv/regress.py), ``make coverage``
