@@ -46,7 +46,15 @@ module cvt_ffc (
   localparam STEPS = 4;
 
   wire local_rst = rst || !enable;
-  wire fourth = cfg[`CVT_CFG_MOD] != `CVT_MOD_BPSK;
+  // The mode changes only at a commit, which restarts the loops a cycle after
+  // it is taken, so a registered copy keeps the configuration register off the
+  // path into the multiplier.
+  reg fourth;
+
+  always @(posedge clk) begin
+    fourth <= cfg[`CVT_CFG_MOD] != `CVT_MOD_BPSK;
+  end
+
   wire [15:0] kp = cfg[`CVT_CFG_FFC_KP];
   wire [15:0] ki = cfg[`CVT_CFG_FFC_KI];
 
