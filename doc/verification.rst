@@ -2257,32 +2257,35 @@ the shell holds them idle and no test that reads them runs at gate level.
 Results
 ~~~~~~~
 
-Every unit was laid out on the RTL as committed, each with ``make
-unit-<unit> BUILD=small NUM_CORES=2``: ``cvt_fsync``, ``cvt_mod``,
-``cvt_dec``, ``cvt_regs`` and ``cvt_tbase`` on commit be9ec7b, whose RTL is
-the committed RTL, ``cvt_txq``, ``cvt_rxfe``, ``cvt_cfc`` and ``cvt_tim`` on
-commit 2693f6e and ``cvt_ffc`` on d593ff3 (their RTL is unchanged since),
-``cvt_demap`` on dc5318b and ``cvt_enc`` in the last full run of ``make pnr
-BUILD=small`` (its RTL is unchanged since). Every net is routed with no router
+Every unit whose RTL changed with the receive, clock and drift-flag changes
+was laid out again with ``make unit-<unit> BUILD=small NUM_CORES=1 JOBS=1``
+(three or two units side by side): ``cvt_tim``, ``cvt_fsync``, ``cvt_ffc`` and
+``cvt_dec`` on commit 5be70be, and ``cvt_regs``, ``cvt_mod``, ``cvt_rxfe``
+and ``cvt_cfc`` on commit 2986b8e, whose RTL of those four units is the
+committed RTL. ``cvt_tbase``, ``cvt_txq``, ``cvt_enc`` and ``cvt_demap`` did
+not change, and their rows are those of their last layouts (``cvt_tbase`` on
+be9ec7b, ``cvt_txq`` on 2693f6e, ``cvt_demap`` on dc5318b, ``cvt_enc`` in the
+last full run of ``make pnr BUILD=small``). Every net is routed with no router
 violation and no port delay left untimed, setup and hold are met at both
 corners, and every unit is proved equal to its RTL, with an unknown value of
-the RTL matched whatever it is. Slacks are in picoseconds after extraction, WC being the slow corner and
-BC the fast one, and cells are counted after synthesis.
+the RTL matched whatever it is. Slacks are in picoseconds after extraction, WC
+being the slow corner and BC the fast one, and cells are counted after
+synthesis.
 
 ============== ====== ====== ======== ======= ======== ======= ===========
 unit           cells  nets   setup WC hold WC setup BC hold BC equivalence
 ============== ====== ====== ======== ======= ======== ======= ===========
-``cvt_dec``    43723  69946  121.2    76.6    329.4    9.0     equal
-``cvt_regs``   3787   7364   42.5     78.2    309.2    10.4    equal
+``cvt_dec``    43667  69080  72.2     74.6    305.9    8.4     equal
+``cvt_regs``   4288   8487   95.0     77.4    330.5    8.8     equal
 ``cvt_tbase``  1521   3514   137.2    79.3    619.5    10.2    equal
 ``cvt_txq``    4874   9861   73.2     75.4    319.8    9.3     equal
 ``cvt_enc``    2835   5141   152.0    80.0    341.8    9.3     equal
-``cvt_mod``    9665   18249  26.2     70.1    278.2    9.0     equal
-``cvt_rxfe``   17605  28571  89.7     70.0    312.5    8.9     equal
-``cvt_cfc``    13300  20528  9.6      74.9    567.8    8.5     equal
-``cvt_ffc``    4580   6978   44.6     78.5    578.0    9.7     equal
-``cvt_tim``    7311   11777  52.7     71.5    595.4    9.1     equal
-``cvt_fsync``  13787  22919  37.9     76.9    586.6    9.3     equal
+``cvt_mod``    9911   17837  53.4     74.5    300.1    7.2     equal
+``cvt_rxfe``   17667  28548  35.1     67.8    389.3    9.0     equal
+``cvt_cfc``    13387  20344  22.5     70.2    574.5    7.4     equal
+``cvt_ffc``    4575   6836   22.8     76.7    565.2    10.2    equal
+``cvt_tim``    7657   12068  33.0     77.4    313.4    9.1     equal
+``cvt_fsync``  13748  23173  53.3     71.1    584.8    10.0    equal
 ``cvt_demap``  2869   5763   90.3     74.4    341.4    9.8     equal
 ============== ====== ====== ======== ======= ======== ======= ===========
 
