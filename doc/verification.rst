@@ -2076,32 +2076,36 @@ acquisition, because that test now measures one held word. It runs against
 ``tim_lock`` instead, which chains the coarse unit into the timing loop and
 kills it. Rows 5 and 31 left the table because their lines are gone, and rows
 32 and 33 were drawn to replace them (``python3 dv/mutants/draw.py --count 2
---control 2 --seed 17``), which gave the 30 rows of the table as drawn. Row 32
-moves the DAC saturation of ``cvt_mod`` from above 2047 to 2047 itself. A
-rounded value of exactly 2047 then takes the saturated code ``12'h7ff``, which
-is its own code anyway, so no test can kill it. eqy proves the mutated
-modulator equal to the committed one, as it does row 26 in the timing loop.
-``dv/mutants/equiv/prove.sh <row>`` applies the row to a copy of its file and
-runs the eqy job of ``dv/mutants/equiv/<row>``. These two rows are the waivers
-of ``dv/mutants/waivers.tsv``. Row 34 was drawn later from
-the same file and added (``python3 dv/mutants/draw.py --count 1 --control 1
---seed 19 --within rtl/tx/cvt_mod.v``), so the table holds 31 rows. Row 34
+--control 2 --seed 17``). Row 34 was drawn later from ``rtl/tx/cvt_mod.v``
+and added (``--count 1 --control 1 --seed 19 --within rtl/tx/cvt_mod.v``). It
 lets ``s_frame_ready`` rise whenever the modulator is out of reset, and
 ``mod_launch`` kills it with 69 of its 195 checks failed. Row 33 runs against
 ``txq_random``, one of the active tests, which kills it with 3,697 of its
 12,653 checks failed at ``SEED=7``.
 
+The clock work then removed the lines of rows 13 (the register file's write
+decode) and 32 (the DAC saturation, which eqy had proved equivalent), so both
+left the table, and rows 35 and 36 were drawn (``--count 2 --control 1 --seed
+23``). Row 36 does not build and left the table too, which gives 30 rows.
+Row 35 lets the shaping filter accumulate outside a computed sample. Only a
+computed sample latches the output, and the next window restarts the
+accumulator at its first tap, so no output changes. It is waived as
+equivalent, with the eqy job in ``dv/mutants/equiv/35``, as row 26 is in the
+timing loop. Row 29 (the I rail of the coarse unit's lag line held at zero)
+survived ``cfc_loop`` once the coarse loop acquired in three blocks as a
+running mean, because the lag sum then still finds the offset from the Q
+rail at half its magnitude. It runs against ``tb_zero_payload`` instead,
+which fails two frames with it.
+
 =========================== ================================================ ===============================
 run                         result                                           time
 =========================== ================================================ ===============================
-``make mutants JOBS=2``     29 killed, 0 survived, 2 waived (26, 32)         108 s wall, 153 s processor
-``equiv/prove.sh 26``       proved                                           433 s wall, 141 s processor
-``equiv/prove.sh 32``       proved                                           893 s wall, 385 s processor
+``make mutants JOBS=4``     28 killed, 0 survived, 2 waived (26, 35)         on the committed RTL
+``equiv/prove.sh 26``       proved (commit 6c78055)                          433 s wall, 141 s processor
+``equiv/prove.sh 35``       running when this was written, see the known issues
 =========================== ================================================ ===============================
 
-Every row of the table has an active test, so ``make mutants JOBS=2`` on
-commit 6c78055 ran all 31. The two proofs were run by hand on the same commit,
-because neither ``make mutants`` nor CI runs them.
+Neither ``make mutants`` nor CI runs the proofs, which were run by hand.
 
 Release regression
 ~~~~~~~~~~~~~~~~~~

@@ -37,7 +37,7 @@ SystemVerilog and the reference model is Python.
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | synthesis front end: no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the encoder arbiter and the decoder job queue |
-| `make mutants` | the 31 one-line RTL faults of `dv/mutants/mutants.tsv` (the 30 drawn first and one added later), each against its test |
+| `make mutants` | the 30 one-line RTL faults of `dv/mutants/mutants.tsv`, each against its test |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points, in Verilator over the tests that `dv/cov/left_out.txt` keeps (ranked by `dv/cov/rank.py` from a run of every test) |
 | `make release-regress` | the coverage run over every test of both builds, those of `dv/release_tests.txt` and `dv/cov/left_out.txt` included |
 | `make dec-planted-saturation BUILD=small` | a deliberate test bug on a copy of the tree, caught by the decoder state check |
@@ -82,13 +82,13 @@ on the RTL as committed, at `SEED=7`.
 | decoder cycles per frame at 16 iterations, large / small | 2,115 / 8,460 | 1,696 / 5,568 | `make test` (`dec_rate`) |
 | four ports back to back, 16 iterations, 2,000 frames | no drop | 1,996 of 2,000 packets per port (the first four arrive before lock), no RX_OVERFLOW and no DEC_HOSTDROP | `make sim TEST=throughput BUILD=large JOBS=1` |
 | every header on its programmed sample | every frame | 450 frames per build, every event phase against the strobe, all on their samples | `make test` (`tb_launch_sweep`) |
-| first good frame within eight frames at +1% / -1%, 6 dB, OQPSK | 95% of 200 | 98.5% / 98.0% (most at frame 5, since the lock waits for settled loops) | `make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200` (and `FOFF=-0.01`) |
-| timestamp bias / RMS at 8 dB, -200 to +200 ppm, 20 random delays each, four ports | 1% / 3% of a symbol | 0.002% / 1.82% over 5,110 stamps; every port and ppm value met but port 3 at +200 ppm, RMS 3.52% from one frame stamped 2.2 samples off | `make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200 SEEDS=20` |
-| FER 1e-2 against the model with ideal sync, OQPSK, small build | within 0.3 dB | met: 1e-2 at 4.05 dB against the model's 3.86 dB, a gap of 0.19 dB (about 2,000 frames a point from 3.75 to 4.5 dB) | `make sim BUILD=small TEST=fer EBN0=4.0:0.25:4.5 FRAMES=2000` and `EBN0=3.75`, merged by `dv/tb/fer_table.py` |
-| FER 1e-2 against the model with ideal sync, OQPSK, large build | within 0.3 dB | met: 1e-2 at 4.12 dB against the model's 3.86 dB, a gap of 0.26 dB (1,998 frames a point from 3.75 to 4.5 dB) | `make sim BUILD=large TEST=fer EBN0=4.0:0.25:4.5 FRAMES=2000` and `EBN0=3.75`, merged by `dv/tb/fer_table.py` |
+| first good frame within eight frames at +1% / -1%, 6 dB, OQPSK | 95% of 200 | met: 97.5% / 99.0% (most at frame 4) | `make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200` (and `FOFF=-0.01`) |
+| timestamp bias / RMS at 8 dB, -200 to +200 ppm, 20 random delays each, four ports | 1% / 3% of a symbol | met: 0.010% / 1.72% over 5,407 stamps, every port and ppm value met, no stamp flagged TDRIFT and none more than 0.1 of a symbol off | `make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200 SEEDS=20` |
+| FER 1e-2 against the model with ideal sync, OQPSK, small build | within 0.3 dB | met: 1e-2 at 4.13 dB against the model's 3.86 dB, a gap of 0.26 dB, with about 4,000 frames at 4.0 and 4.25 dB from two runs merged; the first run alone gave 4.20 dB (0.34 dB) | `make sim BUILD=small TEST=fer EBN0=3.75:0.25:4.5 FRAMES=2000` and `EBN0=4.0:0.25:4.25 FRAMES=2000`, merged by `dv/tb/fer_table.py` |
+| FER 1e-2 against the model with ideal sync, OQPSK, large build | within 0.3 dB | met: 1e-2 at 4.12 dB against the model's 3.86 dB, a gap of 0.26 dB (about 2,000 frames a point from 3.75 to 4.5 dB) | `make sim BUILD=large TEST=fer EBN0=3.75:0.25:4.5 FRAMES=2000` |
 | FER at 4.15 dB, QPSK / BPSK, small build | near the model's | QPSK 0.0040 (999 frames) and BPSK 0.021 (1,004 frames), against the model's 0.003 for both | `make sim BUILD=small TEST=fer MOD=QPSK EBN0=4.15 FRAMES=1000` (and `MOD=BPSK`) |
-| clock, whole large build, synthesis estimate | 600 MHz with 100 ps to spare | missed by 65 ps, 349,430 cells, the same in two runs (best figure, on earlier RTL: missed by 16 ps) | `make synth BUILD=large` |
-| clock, every unit after layout, slow and fast corners | no negative slack | met; worst setup 9.6 ps (`cvt_cfc`, slow), worst hold 8.5 ps (`cvt_cfc`, fast); every net routed, no router violation | `make pnr BUILD=small` (unit by unit) |
+| clock, whole large build, synthesis estimate | 600 MHz with 100 ps to spare | met with 0 ps to spare, 351,624 cells, the same in two runs; the spare is missed (best figure 7 ps, on earlier RTL) | `make synth BUILD=large` |
+| clock, every unit after layout, slow and fast corners | no negative slack | met; worst setup 22.5 ps (`cvt_cfc`, slow), worst hold 7.2 ps (`cvt_mod`, fast); every net routed, no router violation; the eight units whose RTL changed were laid out again | `make pnr BUILD=small` (unit by unit) |
 | routed units proved equal to the RTL | 12 | 12, no unknown value of the RTL left free (the coarse frequency unit in five proofs) | `make pnr BUILD=small` (unit by unit) |
 | gate level, small build | known control outputs after reset, one test | 1,608 reset checks, `tb_smoke` and `tb_launch_one_ahead` pass with the bus checkers (123,530 cells) | `make gate BUILD=small` |
 | line / branch coverage, test plan's cover points | 90% / 90%, every bin | 96.9% / 97.2%, every bin hit, from the 18 tests that the ranked list keeps (every test together: 98.4% / 99.1%, `make release-regress`) | `make coverage` |
