@@ -949,55 +949,78 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
 
    * - run
      - result
-   * - ``make test BUILD=small SEED=7``, committed RTL, in ``.ci/run`` on a
-       clean clone
-     - every registered test passed except the known issues below
-   * - ``make test BUILD=large SEED=7``, committed RTL, in ``.ci/run``
-     - TEST_LARGE
-   * - ``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200 JOBS=3``, commit
-       94d420d (the committed RTL)
-     - 197 of 200 trials (98.5%, 95% interval 95.7 to 99.5%) decode within
-       eight frames, target 95%: met
-   * - ``make sim BUILD=large TEST=acq FOFF=-0.01 SEEDS=200 JOBS=4``, commit
-       1a9760a (the committed RTL)
-     - 196 of 200 trials (98.0%, 95% interval 95.0 to 99.2%): met. Two trials
-       delivered a packet with UNCONF among their first frames
+   * - ``make test BUILD=small SEED=7 JOBS=3``, commit 5be70be (the
+       committed RTL)
+     - 194 passed, and ``tb_bpsk_gaps``, ``tb_loopback_bpsk_f1``,
+       ``tb_fer_short``, ``tb_rec_freq_far``, ``tb_tset_rx`` and
+       ``cfc_offset`` failed, as listed in the known issues
+   * - ``make test BUILD=large SEED=7 JOBS=2``, commit 5be70be
+     - 37 passed, and ``tb_bpsk_gaps`` and ``tb_probe_hostdrop_ports``
+       failed, as listed; ``tb_rec_barker_late_true`` and
+       ``tb_rec_freq_far_busy`` failed on that commit's testbench and pass
+       with the recovery tests' new placement and the carrier-step UNCONF rule
+   * - ``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200 JOBS=2``, commit
+       5be70be
+     - 195 of 200 trials (97.5%, 95% interval 94.3 to 98.9%) decode within
+       eight frames, target 95%: met. The first good frame came at frame 4 in
+       115 trials and at frame 5 in 63
+   * - ``make sim BUILD=large TEST=acq FOFF=-0.01 SEEDS=200 JOBS=2``, commit
+       5be70be
+     - 198 of 200 trials (99.0%, 95% interval 96.4 to 99.7%): met, frame 4 in
+       103 trials and frame 5 in 74
    * - ``make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200 SEEDS=20
-       JOBS=3``, commit 94d420d
-     - 5,110 timestamps: bias 0.00002 and RMS 0.0182 of a symbol overall, and
-       every port and ppm value within 1% and 3% but port 3 at +200 ppm (RMS
-       0.0352), whose trial 10 delivered sequence number 1 with an arrival time
-       2.2 samples off (see the known issues)
-   * - ``make sim BUILD=small TEST=fer EBN0=4.0:0.25:4.5 FRAMES=2000 JOBS=4``
-       and ``EBN0=3.75``, commit 1a9760a, merged with ``dv/tb/fer_table.py
-       FILE --k 2``
-     - FER 0.0359, 0.0126, 0.0040 and 0.0020 at 3.75, 4.0, 4.25 and 4.5 dB
-       over 1,980 to 2,000 frames a point. The receiver reaches 1e-2 at
-       4.05 dB and the model with ideal synchronization at 3.86 dB, a gap of
-       0.19 dB against 0.3 dB: met
-   * - ``make sim BUILD=large TEST=fer EBN0=4.0:0.25:4.5 FRAMES=2000 JOBS=4``
-       and ``EBN0=3.75``, commit 1a9760a, merged with ``dv/tb/fer_table.py
-       FILE --k 6``
-     - FER 0.0355, 0.0140, 0.0070 and 0.0015 at 3.75, 4.0, 4.25 and 4.5 dB
-       over 1,998 frames a point. The receiver reaches 1e-2 at 4.12 dB and the
-       model with ideal synchronization at 3.86 dB, a gap of 0.26 dB against
-       0.3 dB: met
-   * - ``make sim BUILD=small TEST=fer MOD=QPSK EBN0=4.15 FRAMES=1000`` and
-       ``MOD=BPSK``, commit 1a9760a
-     - QPSK: 4 errors in 999 frames (FER 0.0040, 95% interval 0.0016 to
-       0.010) against the model's 0.003. BPSK: 21 errors in 1,004 frames (FER
-       0.021, 95% interval 0.014 to 0.032) against the model's 0.003, worse
-       than the 0.012 of main 42a54d5 (see the known issues)
-   * - ``make sim TEST=throughput BUILD=large JOBS=1``, commit 1a9760a
-     - 1,996 packets per port of 2,000 frames at 16 iterations (the first four
-       frames of each port arrive before lock), no RX_OVERFLOW and no
+       JOBS=2``, commit 5be70be
+     - 5,407 timestamps: bias 0.00010 and RMS 0.0172 of a symbol overall, and
+       every port and ppm value within 1% and 3% (worst RMS 0.0183). No stamp
+       carried TDRIFT and none was noted more than 0.1 of a symbol off
+   * - ``make sim BUILD=small TEST=fer EBN0=3.75:0.25:4.5 FRAMES=2000 JOBS=2``,
+       commit 5be70be
+     - FER 0.0391, 0.0156, 0.0090 and 0.0005 at 3.75, 4.0, 4.25 and 4.5 dB
+       over 1,987 to 2,001 frames a point. The receiver reaches 1e-2 at 4.20 dB
+       and the model with ideal synchronization at 3.86 dB, a gap of 0.34 dB:
+       missed in this run alone
+   * - ``make sim BUILD=small TEST=fer EBN0=4.0:0.25:4.25 FRAMES=2000 JOBS=3``,
+       commit 5be70be, and the run above merged with ``dv/tb/fer_table.py FILE
+       --k 2``
+     - This run alone gives 0.0120 and 0.0055 (1e-2 at 4.06 dB). Merged, the
+       two points either side of the crossing hold 3,988 and 3,999 frames, FER
+       0.0138 and 0.0073, and the receiver reaches 1e-2 at 4.13 dB, a gap of
+       0.26 dB: met. The two runs differ by more than their frame counts
+       suggest, so the figure carries about 0.1 dB of spread
+   * - ``make sim BUILD=large TEST=fer EBN0=3.75:0.25:4.5 FRAMES=2000 JOBS=2``,
+       commit 5be70be
+     - The receiver reaches 1e-2 at 4.12 dB against 3.86 dB, a gap of 0.26 dB:
+       met
+   * - ``make sim BUILD=small TEST=fer MOD=QPSK EBN0=3.75:0.25:4.25
+       FRAMES=2000 JOBS=2``, commit 5be70be
+     - FER 0.0315, 0.0170 and 0.0065 at 3.75, 4.0 and 4.25 dB over about 2,000
+       frames a point: 1e-2 at 4.14 dB against the model's 3.86 dB, a gap of
+       0.27 dB
+   * - ``make sim BUILD=small TEST=fer MOD=BPSK EBN0=3.75:0.25:4.25
+       FRAMES=2000 JOBS=2``, commit 5be70be
+     - FER 0.0244, 0.0100 and 0.0055 at 3.75, 4.0 and 4.25 dB over about
+       2,000 frames a point: 1e-2 at 4.00 dB against the model's 3.86 dB, a
+       gap of 0.13 dB
+   * - ``make sim BUILD=large TEST=fer MOD=QPSK`` and ``MOD=BPSK``, the same
+       points, commit 5be70be
+     - LARGE_BQ
+   * - ``make sim TEST=throughput BUILD=large JOBS=1``, commit 5be70be
+     - 1,997 packets per port of 2,000 frames at 16 iterations (the first
+       three frames of each port arrive before lock), no RX_OVERFLOW and no
        DEC_HOSTDROP: met
-   * - ``make synth BUILD=large JOBS=4``, the committed RTL, two runs
-     - 350,101 cells (97,217 registers, area 51,262.7), the clock estimated met
-       with 7 ps to spare in both, with the same netlist. The latest path runs
-       from the ``rst`` pin to ``m_axis_rx_tvalid``. A run took 93 to 108 s of
-       wall time and 82 to 95 s of processor time with four threads on a busy
-       machine. The spare of 100 ps is not met (see the known issues)
+   * - ``make synth BUILD=large JOBS=4``, commit 5be70be, two runs
+     - 351,624 cells (97,407 registers, area 51,451.3), the clock estimated met
+       with 0 ps to spare in both. The latest path runs from the ``rst`` pin
+       to ``s_axis_tx_tready[0]``. The spare of 100 ps is not met (see the
+       known issues). The run before the phase loop's registered mode flag
+       (commit 7b26774) missed by 35 ps on a path from the port's
+       configuration register into the phase loop's multiplier
+   * - ``make gate BUILD=small JOBS=2``, commit 5be70be
+     - 125,156 cells; the reset test's 1,608 checks, ``tb_smoke`` (168 checks)
+       and ``tb_launch_one_ahead`` (69) pass with both checkers bound
+   * - ``python3 dv/regress.py --build large --seed 7 --jobs 1
+       tb_launch_sweep``, commit 5be70be
+     - passed, every header on its programmed sample
    * - ``python3 dv/regress.py --build <build> --seed <n> --jobs 2 --out build/seed<n>_<build> <tests>``
        with the first-frame and ``tb_rec`` tests, seeds 1 to 8, main fd01669 (the RTL
        before the lock, presence and drift-flag changes)
@@ -2102,7 +2125,7 @@ run                         result                                           tim
 =========================== ================================================ ===============================
 ``make mutants JOBS=4``     28 killed, 0 survived, 2 waived (26, 35)         on the committed RTL
 ``equiv/prove.sh 26``       proved (commit 6c78055)                          433 s wall, 141 s processor
-``equiv/prove.sh 35``       running when this was written, see the known issues
+``equiv/prove.sh 35``       not finished when this was written
 =========================== ================================================ ===============================
 
 Neither ``make mutants`` nor CI runs the proofs, which were run by hand.
@@ -2316,84 +2339,77 @@ them and were taken at ``SEED=7`` unless the row says otherwise.
 
    * - issue
      - reason
-   * - arrival time of a frame taken during a phase excursion
-     - In ``make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200
-       SEEDS=20`` one frame of port 3 at +200 ppm (trial 10, sequence number
-       1) decodes with an arrival time 2.2 samples from the plant's. The
-       phase loop swung towards a quarter turn just after the lock and came
-       back, and the header's rotation took the rail half a symbol from the
-       timing loop's lock point while the timing loop itself stayed put. The
-       frame now carries TDRIFT, because its header turns the rotation by a
-       quarter, so it is no longer data corruption, but its time is lost. The
-       same run flags two more frames, both within 0.07 samples, of 5,110.
-       With the flagged frames left out every port and ppm value meets the
-       targets (worst RMS 0.0172 symbols) and no frame is off by more than
-       0.38 samples.
-   * - ``tb_rec_freq_transient`` at other seeds
-     - Over seeds 1 to 8 of both builds the test fails 6 of 16 runs (small
-       build seeds 1 and 2, large build seeds 2, 3, 5 and 6), each only on
-       UNCONF set on the frame that the transient hits. Its two following
-       headers fall in the two slots at -5 %, so it is handed on at the second
-       missing header, with SYN_OK clear, as the receive rules require, and
-       the test allows no UNCONF. Every packet with SYN_OK set and TDRIFT
-       clear is stamped within 0.4 samples, and the frames stamped while the
-       timing loop pulls back in after the transient carry TDRIFT (one in 12
-       of the 16 runs and two in one, at most 0.33 samples off). Before the
-       integrator hold and the swap of a disarmed slip detector, three runs
-       stamped such a frame 0.48 to 1.30 samples off.
-   * - later lock after the settling wait
-     - The lock now waits until the coarse loop has acquired and the timing
-       loop has settled for 64 symbols, which keeps unsettled arrival times off
-       the first frames (``tb_zero_payload``, ``tb_probe_evm``,
-       ``tb_probe_silent_slots``, ``tb_rec_freq_far_busy`` and
-       ``tb_range_short`` pass again). It comes about two frames later than
-       the fixed wait did, and short tests written for the earlier lock now
-       fail: ``tb_loopback_qpsk_f16`` and ``tb_loopback_oqpsk_f16`` (two
-       packets where three are wanted), ``tb_tset_rx`` (four where six are
-       wanted), ``tb_probe_rx_disable`` and ``tb_probe_rx_disable_missing``
-       (13 and 14 where 16 are wanted), ``tb_rec_slip_last_frame`` (first good
-       frame after five frames, limit four) and ``tb_loopback_oqpsk_f1``
-       (arrival bias 0.0107 symbols over the eight frames left after the lock,
-       target 0.01). Their bounds stay. Starting the settling count during the
-       coarse loop's last block did not move the lock past a header. Shorter
-       acquisition blocks, or an OQPSK timing integrator that runs during
-       acquisition, would be the next step, and either needs the 200-trial
-       acquisition run again.
-   * - recovery bound
-     - ``tb_rec_unlocked_far`` (small build) delivers the first good packet of
-       the second signal at sample 12,056, after the end of the 12th slot at
-       10,836.6, and ``tb_rec_freq_far`` (large build) misses the bound by 91
-       samples after its step from +1 % to -1 %. With the settling wait the
-       fixed part of the worked recovery case rises from 7.72 to 9.18 slots,
-       and the bound holds only because the decoder lags cannot all peak at
-       once (see the receive back end's design description). In
-       ``tb_rec_unlocked_far`` the port locks while the phase loop still pulls
-       in the held coarse word's residual, which the timing loop's settling
-       measure does not see.
+   * - BPSK frames lost after a short gap
+     - ``tb_bpsk_gaps`` fails in both builds at ``SEED=7``: BPSK frames at
+       8 dB that follow a short silent gap entered in lock are not delivered
+       (frame 143 after a time set and one silent slot in the small build,
+       frames 165 and 166 of port 2 after a transmit disable and three silent
+       slots in the large). No packet with SYN_OK and TSET and TDRIFT clear
+       carries a wrong payload or an arrival time beyond the bound at seeds 1
+       to 4 and 7 of the small build and 7 of the large. Before the drift
+       flag covered the whole frame, the first BPSK frames after a gap that
+       held a burst of another mode were delivered with arrival times up to
+       0.49 symbol off. The lost frames were not traced. A header decided
+       before the presence measure rises needs the search threshold, and the
+       128-sample BPSK mean rises later than the 64-sample one.
+   * - short gaps inside a BPSK stream
+     - The presence rule of the specification holds a header position in lock
+       to the search threshold only when no signal reached the pins from 128
+       symbols before it. In a shorter gap noise can open a frame, which is
+       numbered, decoded and delivered with SYN_OK clear. Noise passes the
+       search threshold at about 1e-3 of silent positions, so a silent slot
+       after a stream starts a frame that rarely, not never.
+   * - ``tb_fer_short`` and the spread of the FER figures
+     - The small build at 4.15 dB gives 3 frame errors in 299 frames after
+       the first good one (FER 0.01003, limit 0.01). The large build passes.
+       The OQPSK FER of the small build at 4.0 and 4.25 dB differed between
+       two runs of 2,000 frames a point by more than their counts suggest
+       (1e-2 at 4.20 dB and at 4.06 dB), so the merged gap of 0.26 dB carries
+       about 0.1 dB of spread.
+   * - ``tb_loopback_bpsk_f1``
+     - In the small build at ``SEED=7`` the arrival bias over the 10 frames
+       after the lock is -0.0108 symbols against 0.01 (RMS 0.0215). Over 10
+       frames the mean of an error with that RMS spreads by 0.007 symbols.
+       The range run measures the target over 5,407 stamps and meets it.
+   * - recovery bound after a carrier step
+     - ``tb_rec_freq_far`` (small build, ``SEED=7``) delivers the first good
+       packet after the step from +1 % to -1 % at sample 22,757, 655 samples
+       after the end of the 12th slot. The lock is lost only by four failed
+       frames, and the position of that lock is then barred for four slots.
+       The large build runs this test in the release set, and missed by 91
+       samples on earlier RTL.
+   * - ``tb_probe_hostdrop_ports``
+     - In the large build at ``SEED=7`` port 1 gives its first good frame after
+       6 frames, where 4 are allowed. It was not traced.
+   * - ``tb_tset_rx``
+     - In the small build the test wants one packet with UNCONF, the last frame
+       before the time set, and none comes: the frame is closed by its closing
+       header and stamped with TSET. The design before the shorter
+       acquisition gave the same result. Whether the test's expectation still
+       follows the closing-header rules was not settled.
+   * - drift flag
+     - TDRIFT also flags a correctly timed frame after a real quarter-turn
+       slip and swap (three of 5,110 stamps in a range run on earlier RTL,
+       none in the run of the results), and a drift at a header flags both the
+       frame it closes and the frame it opens, so those stamps are lost to a
+       ranging host. The rule that flags a frame whose settling was lost to a
+       silence and has not come back 72 symbols after the signal returns has
+       no unit test, because the frame synchronizer's testbench holds the
+       presence input high.
+   * - seeds of the first-frame and recovery tests
+     - The sweep over seeds 1 to 8 (below) ran on the RTL before the lock,
+       presence and drift-flag changes and was not repeated on the committed
+       RTL. On that RTL ``tb_rec_freq_transient`` delivered first frames after
+       the transient 0.48 to 1.30 samples off at three seeds, and on the drift
+       flag's own branch the same sweep passed 10 of 16 runs with every
+       failure an UNCONF on the failed frame that the transient hits, which
+       the test now allows as the receive rules give.
    * - unconfirmed frames after the lock
-     - In the measurement runs, frames handed on unconfirmed appear among the
-       first four frames after the lock at 4 to 6 dB (two of 200 acquisition
-       trials at -1 %, two of 27 frame error rate links), far above the rate
-       that the specification derives from the header's miss probability with
-       ideal synchronization. The phase loop is then still pulling in the held
-       coarse word's residual, so two headers in a row are missed. The frames
-       carry UNCONF, so none is delivered as confirmed. The measurement runs
-       count such a frame as a frame error.
-   * - ``tb_rules_commit_wait``
-     - A commit from QPSK F = 2 to F = 1 that a searching port takes at once
-       does not restart its loops and the 512-symbol wait, as the
-       specification now requires: the port locked 1,137 samples (284
-       symbols) after the commit in the small build and 1,124 in the large.
-   * - ``tb_fer_short``
-     - The frame error rate target is met on both builds (gaps of 0.19 and
-       0.26 dB, see the results), but the short fixed-seed run at 4.15 dB still
-       fails: the small build gives 4 frame errors in 289 frames (limit 1e-2),
-       and both builds find their first good frame after 13 to 15 frames
-       (limit eight) with a packet with UNCONF among the first frames in the
-       small build. The cause of the late first good frame and of the losses
-       just after the lock was not traced. The loss budget of the chain model
-       puts nearly all of the remaining loss in the phase loop's jitter and
-       slips.
+     - On earlier RTL frames handed on unconfirmed appeared among the first
+       four frames after the lock at 4 to 6 dB, far above the rate that the
+       specification derives from the header's miss probability. They carry
+       UNCONF, so none is delivered as confirmed. The measurement runs count
+       such a frame as a frame error. The rate was not measured again.
    * - ``cfc_offset``
      - The open-loop QPSK block estimate at 6 dB spreads 0.23 to 0.26 % of the
        symbol rate, above the bound of 0.2 %. The floating-point estimator on
@@ -2402,38 +2418,37 @@ them and were taken at ``SEED=7`` unless the row says otherwise.
        stays.
    * - whole-design timing margin
      - ``make synth BUILD=large`` on the committed RTL estimates the clock met
-       with 7 ps to spare (350,101 cells, the same in two runs), short of the
-       100 ps asked for. The latest path is the reset gating of
-       ``m_axis_rx_tvalid``, which the reset rules of the specification
+       with 0 ps to spare (351,624 cells, the same in two runs), short of the
+       100 ps asked for. The best figure, 7 ps, came on the RTL before the
+       receive changes were merged. The latest path is the reset gating of
+       ``s_axis_tx_tready``, which the reset rules of the specification
        require to follow the ``rst`` pin within the cycle. With a third of the
        period given to the outside at each port, that feedthrough keeps about
        200 ps inside the block for the reset tree and its gate, and the
-       gatings of every ``tready``, ``bvalid`` and ``rvalid`` are close behind.
-       A timing exception for these paths, or a smaller input budget on
-       ``rst``, would change the constraints and is not made.
+       gatings of every ``tready``, ``tvalid``, ``bvalid`` and ``rvalid`` are
+       close behind. A timing exception for these paths, or a smaller input
+       budget on ``rst``, would change the constraints and is not made.
 
        Synthesis builds every path that fits just fast enough, so the estimate
-       still moves by more than 100 ps with changes far from its latest
-       path. While the launch control, the event counters, the shaping window,
-       the DAC clip, the receive gain's rounding and step limit, the
-       decimator's tags and the register file's write decode were cut into
-       shorter stages, the runs gave misses of 33 to 128 ps, and the latest
-       path moved between the reset feedthroughs and the multiplier operands
-       of ``cvt_ffc`` and of the power detector in ``cvt_cfc``. The last RTL
-       change tried, the launch distance's chunk borrows registered ahead of
-       the select, gave a miss of 89 ps on the multiplier of ``cvt_ffc`` and
-       was taken back. With ``PATHS=30000`` the path report ranks the launch
-       distance's chunk select first on the transmit side (each borrow drives
-       16 selects, which that report times without repair), ahead of the
-       DAC's select by the stream's F and the receive gain's multiplier
-       operands. The unit layouts of ``make pnr`` were not run on this RTL.
+       moves by tens of ps with changes far from its latest path. The launch
+       control, the event counters, the shaping window, the DAC clip, the
+       receive gain's rounding and step limit, the decimator's tags, the
+       register file's write decode and the phase loop's mode flag were cut
+       into shorter stages. Along the way the runs gave misses of 33 to 128 ps,
+       with the latest path moving between the reset feedthroughs and the
+       multiplier operands of ``cvt_ffc`` and of the power detector in
+       ``cvt_cfc``. Each unit meets both corners after its own layout.
    * - coverage run on one port
      - The coverage run of CI keeps 18 tests of the small build (see Tests left
        out), so no test under coverage in CI runs more than one port. The
        three points that only the large build has (the last stage of the
        decoder's row tree at sixteen lanes, ``cvt_dec_rows.v`` line 298) are
-       reached only by ``make release-regress``. The simulator's regression
-       still runs the large build's CI list.
+       reached only by ``make release-regress``. The tests added with the
+       receive changes (``tb_bpsk_gaps``, ``tb_first_frames``,
+       ``tim_presence`` and five ``fsync`` unit tests) are named in
+       ``dv/cov/left_out.txt`` as not yet ranked, so CI's coverage run counts
+       none of their lines. ``make release-regress`` was not run on the
+       committed RTL.
    * - tasks not inlined in Verilator
      - The top-level testbench's tasks carry Verilator's no-inline pragma and
        its IMPURE warning is waived. Verilator's scheduler does not look into
@@ -2442,26 +2457,6 @@ them and were taken at ``SEED=7`` unless the row says otherwise.
        and in the simulator, but a later test could meet a timing difference
        there. A comment line that begins with the word Verilator is read as a
        directive and stops the build.
-   * - ``tb_probe_silent_slots`` at other seeds
-     - Data corruption by a small margin. On the committed RTL the test fails
-       only at seed 5 of the large build, where packet 4 of port 2 is
-       delivered with SYN_OK and an arrival time 0.403 samples late (QPSK
-       F = 1 at 10 dB, 0.4 allowed). ``tb_range_short`` passes at every seed
-       of both builds, and no frame of these runs was noted off by more than
-       0.1 of a symbol (see the seed sweep).
-   * - BPSK frame error rate
-     - At 4.15 dB the small build's BPSK frame error rate is 0.021 against the
-       model's 0.003 (``make sim BUILD=small TEST=fer MOD=BPSK EBN0=4.15
-       FRAMES=1000``), worse than the 0.012 measured before the held coarse
-       word, the halved phase-loop bandwidth and the presence hold. The target
-       is set for OQPSK, which meets it, and the BPSK loss was not traced.
-   * - presence measure and weak BPSK
-     - While no signal is present a header in lock must reach the search
-       threshold. BPSK near 3 dB sits about 1.5 standard deviations above the
-       absent threshold, so its headers are then held to the stricter
-       threshold some of the time. The cost in headers was not measured. The
-       presence measure falls about 20 symbols after a signal stops, so noise
-       in a short gap inside a stream can still start a BPSK frame.
    * - inverted payload passes
      - A payload derotated by a wrong 180 degrees is the complement of a
        codeword and has zero syndrome. A frame handed on at the second missing
