@@ -1296,10 +1296,12 @@ Known limits
   position can therefore be judged at the lock threshold on noise and open a
   frame, which then fails its syndrome check (see the short gap in the
   interface specification, "Receive").
-* BPSK reaches FER 1e-2 at 3.93 dB in the small build, against 3.86 dB for the
-  model with ideal synchronization, a gap of 0.07 dB (``make sim BUILD=small
-  TEST=fer MOD=BPSK EBN0=4.0:0.25:4.5 FRAMES=2000`` with ``EBN0=3.5:0.25:3.75
-  FRAMES=2000``, merged with ``dv/tb/fer_table.py``). Before the header
+* BPSK reaches FER 1e-2 at 4.00 dB in the small build on the committed RTL,
+  against 3.86 dB for the model with ideal synchronization, a gap of 0.13 dB
+  (``make sim BUILD=small TEST=fer MOD=BPSK EBN0=3.75:0.25:4.25
+  FRAMES=2000``). The run that first measured the header rule, before the
+  drift flag and the integrator's hold after a silence were merged, gave
+  3.93 dB (``EBN0=3.5:0.25:4.5``). Before the header
   thresholds in lock were split by kind (see the receive back end, Header
   correlators) the crossing was 4.33 dB, and in the FER run at 4.15 dB above
   6 of the 12 frame errors were data headers with three symbol errors, below
