@@ -1003,7 +1003,8 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
        gap of 0.13 dB
    * - ``make sim BUILD=large TEST=fer MOD=QPSK`` and ``MOD=BPSK``, the same
        points, commit 5be70be
-     - LARGE_BQ
+     - QPSK reaches 1e-2 at 4.15 dB (a gap of 0.28 dB) and BPSK at 3.95 dB (a
+       gap of 0.08 dB) against the model's 3.86 dB
    * - ``make sim TEST=throughput BUILD=large JOBS=1``, commit 5be70be
      - 1,997 packets per port of 2,000 frames at 16 iterations (the first
        three frames of each port arrive before lock), no RX_OVERFLOW and no

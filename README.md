@@ -90,7 +90,7 @@ below were measured on commit 5be70be, whose RTL is the RTL as committed, at
 | timestamp bias / RMS at 8 dB, -200 to +200 ppm, 20 random delays each, four ports | 1% / 3% of a symbol | met: 0.010% / 1.72% over 5,407 stamps, every port and ppm value met, no stamp flagged TDRIFT and none more than 0.1 of a symbol off | `make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200 SEEDS=20` |
 | FER 1e-2 against the model with ideal sync, OQPSK, small build | within 0.3 dB | met: 1e-2 at 4.13 dB against the model's 3.86 dB, a gap of 0.26 dB, with about 4,000 frames at 4.0 and 4.25 dB from two runs merged; the first run alone gave 4.20 dB (0.34 dB) | `make sim BUILD=small TEST=fer EBN0=3.75:0.25:4.5 FRAMES=2000` and `EBN0=4.0:0.25:4.25 FRAMES=2000`, merged by `dv/tb/fer_table.py` |
 | FER 1e-2 against the model with ideal sync, OQPSK, large build | within 0.3 dB | met: 1e-2 at 4.12 dB against the model's 3.86 dB, a gap of 0.26 dB (about 2,000 frames a point from 3.75 to 4.5 dB) | `make sim BUILD=large TEST=fer EBN0=3.75:0.25:4.5 FRAMES=2000` |
-| FER 1e-2 against the model with ideal sync, QPSK and BPSK | within 0.3 dB | small build: QPSK 4.14 dB (gap 0.27 dB) and BPSK 4.00 dB (gap 0.13 dB); large build: QPSK 4.15 dB (gap 0.28 dB) and BPSK LARGE_BPSK; the model reaches 1e-2 at 3.86 dB (about 2,000 frames a point at 3.75, 4.0 and 4.25 dB) | `make sim BUILD=small TEST=fer MOD=QPSK EBN0=3.75:0.25:4.25 FRAMES=2000` (and `MOD=BPSK`, and `BUILD=large`) |
+| FER 1e-2 against the model with ideal sync, QPSK and BPSK | within 0.3 dB | small build: QPSK 4.14 dB (gap 0.27 dB) and BPSK 4.00 dB (gap 0.13 dB); large build: QPSK 4.15 dB (gap 0.28 dB) and BPSK 3.95 dB (gap 0.08 dB); the model reaches 1e-2 at 3.86 dB (about 2,000 frames a point at 3.75, 4.0 and 4.25 dB) | `make sim BUILD=small TEST=fer MOD=QPSK EBN0=3.75:0.25:4.25 FRAMES=2000` (and `MOD=BPSK`, and `BUILD=large`) |
 | clock, whole large build, synthesis estimate | 600 MHz with 100 ps to spare | met with 0 ps to spare, 351,624 cells, the same in two runs; the spare is missed (best figure 7 ps, on earlier RTL) | `make synth BUILD=large` |
 | clock, every unit after layout, slow and fast corners | no negative slack | met; worst setup 22.5 ps (`cvt_cfc`, slow), worst hold 7.2 ps (`cvt_mod`, fast); every net routed, no router violation; the eight units whose RTL changed were laid out again | `make pnr BUILD=small` (unit by unit) |
 | routed units proved equal to the RTL | 12 | 12, no unknown value of the RTL left free (the coarse frequency unit in five proofs); the eight changed units proved again | `make pnr BUILD=small` (unit by unit) |
