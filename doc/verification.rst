@@ -2439,6 +2439,31 @@ them and were taken at ``SEED=7`` unless the row says otherwise.
        with the latest path moving between the reset feedthroughs and the
        multiplier operands of ``cvt_ffc`` and of the power detector in
        ``cvt_cfc``. Each unit meets both corners after its own layout.
+
+       The path report of the whole large build (``PATHS=30000``, commit
+       c1b9079, the RTL of the clock work before the receive changes) timed
+       10,066 endpoints with longer wires and no repair, so its slacks rank
+       paths and do not measure them. The worst endpoint of each unit was:
+
+       ================= ======= ===================================================
+       unit              ps      worst path, start to end
+       ================= ======= ===================================================
+       ``u_ffc``         -566.7  ``loop_reg[1]`` to ``proportional_reg[14]``
+       ``u_cfc``         -441.3  ``u_power.step_reg[3]`` to its multiplier
+       ``u_mod.u_ctrl``  -382.9  ``borrow_plain_reg[0]`` to ``diff_reg[49]``
+       ``u_tim``         -256.5  ``u_farrow_i.mul_b_reg[8]`` to its multiplier
+       ``u_mod``         -247.9  ``u_ctrl.stream_log2f[0]`` to ``dac_i_reg[9]``
+       ``u_fsync``       -245.7  ``phase_reg[0]`` to ``sym_i_reg[7]``
+       ``u_rxfe``        -244.2  ``u_agc.operand_a_reg[1]`` to its multiplier
+       ``u_demap``       -196.2  ``amp_reg[1]`` to ``amp_reg[23]``
+       ``u_mod.u_shape`` -187.8  ``phase_reg[1]`` to ``term_i_reg[14]``
+       ``u_dec.u_core``  -185.3  ``u_rows.s3_mag_reg[32]`` to ``s4_node_reg[27]``
+       ``u_txq``         -168.8  ``rst`` to ``check_low_reg[4]``
+       ``u_regs``        -135.0  ``s_axil_araddr[11]`` to ``pps_hi_reg[0]``
+       ================= ======= ===================================================
+
+       The list of the twenty worst endpoints of each unit was not taken again
+       on the committed RTL.
    * - coverage run on one port
      - The coverage run of CI keeps 18 tests of the small build (see Tests left
        out), so no test under coverage in CI runs more than one port. The
