@@ -2113,9 +2113,9 @@ left the table, and rows 35 and 36 were drawn (``--count 2 --control 1 --seed
 23``). Row 36 does not build and left the table too, which gives 30 rows.
 Row 35 lets the shaping filter accumulate outside a computed sample. Only a
 computed sample latches the output, and the next window restarts the
-accumulator at its first tap, so no output changes. It is waived as
-equivalent, with the eqy job in ``dv/mutants/equiv/35``, as row 26 is in the
-timing loop. Row 29 (the I rail of the coarse unit's lag line held at zero)
+accumulator at its first tap, so no output changes. eqy proves the mutated
+modulator equal to the committed one (``dv/mutants/equiv/35``), as it does
+row 26 in the timing loop, and both rows are the waivers. Row 29 (the I rail of the coarse unit's lag line held at zero)
 survived ``cfc_loop`` once the coarse loop acquired in three blocks as a
 running mean, because the lag sum then still finds the offset from the Q
 rail at half its magnitude. It runs against ``tb_zero_payload`` instead,
@@ -2126,7 +2126,7 @@ run                         result                                           tim
 =========================== ================================================ ===============================
 ``make mutants JOBS=4``     28 killed, 0 survived, 2 waived (26, 35)         on the committed RTL
 ``equiv/prove.sh 26``       proved (commit 6c78055)                          433 s wall, 141 s processor
-``equiv/prove.sh 35``       not finished when this was written
+``equiv/prove.sh 35``       proved (commit 1e53311)                          about 580 s wall on a busy machine
 =========================== ================================================ ===============================
 
 Neither ``make mutants`` nor CI runs the proofs, which were run by hand.
