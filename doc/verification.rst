@@ -2115,8 +2115,8 @@ Row 35 lets the shaping filter accumulate outside a computed sample. Only a
 computed sample latches the output, and the next window restarts the
 accumulator at its first tap, so no output changes. eqy proves the mutated
 modulator equal to the committed one (``dv/mutants/equiv/35``), as it does
-row 26 in the timing loop, and both rows are the waivers. Row 29 (the I rail of the coarse unit's lag line held at zero)
-survived ``cfc_loop`` once the coarse loop acquired in three blocks as a
+row 26 in the timing loop, and both rows are the waivers. Row 29 (the I
+rail of the coarse unit's lag line held at zero) survived ``cfc_loop`` once the coarse loop acquired in three blocks as a
 running mean, because the lag sum then still finds the offset from the Q
 rail at half its magnitude. It runs against ``tb_zero_payload`` instead,
 which fails two frames with it.
