@@ -150,6 +150,7 @@
 #define CVT_RX_ST_SYN_OK        0x00000200u
 #define CVT_RX_ST_TSET          0x00000400u
 #define CVT_RX_ST_UNCONF        0x00000800u
+#define CVT_RX_ST_TDRIFT        0x00001000u
 #define CVT_RX_ST_SEQ(w)        (((w) >> 16) & 0xFFFFu)
 
 /* Register access through a mapped base */
