@@ -2090,6 +2090,15 @@ regression now holds most of the time, and its longest tests
 (``tb_launch_sweep`` at 76 s and ``tb_rules_tset_point`` at 50 s with two
 jobs) set the least wall time of its step on many cores.
 
+``.ci/run`` on a clean clone of commit 1e53311, with the receive changes,
+the new tests and the test lists of this revision, passed in 1,033 s on eight
+cores with 5,949 s of processor time: test-small 376 s (2,650 s of processor
+time), test-large 315 s (2,136 s), mutants 73 s and coverage 190 s (877 s).
+The machine was busy with measurement runs during the first steps. Its
+coverage run reached 1,146 of 1,179 lines (97.2%) and 1,763 of 1,814 branches
+(97.2%) and hit all 55 bins. No run on two cores was made of this revision.
+By its processor time it should take about 50 minutes there.
+
 The coverage run of both measured runs reached 1,111 of 1,146 lines (96.9%)
 and 1,701 of 1,750 branches (97.2%) and hit all 55 bins of the test plan's
 cover points, the figures that its ranking predicted.

@@ -95,8 +95,8 @@ below were measured on commit 5be70be, whose RTL is the RTL as committed, at
 | clock, every unit after layout, slow and fast corners | no negative slack | met; worst setup 22.5 ps (`cvt_cfc`, slow), worst hold 7.2 ps (`cvt_mod`, fast); every net routed, no router violation; the eight units whose RTL changed were laid out again | `make pnr BUILD=small` (unit by unit) |
 | routed units proved equal to the RTL | 12 | 12, no unknown value of the RTL left free (the coarse frequency unit in five proofs); the eight changed units proved again | `make pnr BUILD=small` (unit by unit) |
 | gate level, small build | known control outputs after reset, one test | 1,608 reset checks, `tb_smoke` and `tb_launch_one_ahead` pass with the bus checkers (125,156 cells) | `make gate BUILD=small` |
-| line / branch coverage, test plan's cover points | 90% / 90%, every bin | 96.9% / 97.2%, every bin hit, from the 18 tests that the ranked list keeps (every test together: 98.4% / 99.1%, `make release-regress`) | `make coverage` |
-| CI on eight cores / two cores | 30 / 90 minutes | met: 20 minutes on six cores and 37 minutes on two, side by side on one machine (commit 8b013cb); no run on all eight cores of that commit | `.ci/run` |
+| line / branch coverage, test plan's cover points | 90% / 90%, every bin | 97.2% / 97.2%, every bin hit, from the 18 tests that the ranked list keeps (commit 1e53311, in `.ci/run`); `make release-regress` was not run on this RTL | `make coverage` |
+| CI on eight cores / two cores | 30 / 90 minutes | eight cores: 1,033 s (17 minutes) on commit 1e53311, with about 5,950 s of processor time, on a machine busy with other runs at its start; two cores: 37 minutes on commit 8b013cb, not measured again | `.ci/run` |
 
 ## Release
 
