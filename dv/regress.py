@@ -10,6 +10,8 @@ import subprocess
 import sys
 import time
 
+import test_sets
+
 ROOT = pathlib.Path(__file__).resolve().parents[1]
 KNOWN_ISSUES = ROOT / "dv" / "known_issues.txt"
 TEST_TIMES = ROOT / "dv" / "test_times.txt"
@@ -19,20 +21,9 @@ UNTIMED_S = 60.0
 
 
 def known_issues(build):
-    """Tests listed as known issues of this build, with their reasons.
-
-    A line names the test alone for both builds, or small:NAME or large:NAME for one."""
-    issues = {}
-    if KNOWN_ISSUES.exists():
-        for line in KNOWN_ISSUES.read_text().splitlines():
-            line = line.strip()
-            if not line or line.startswith("#"):
-                continue
-            key, _, reason = line.partition(" ")
-            where, _, name = key.rpartition(":")
-            if where in ("", build):
-                issues[name] = reason.strip()
-    return issues
+    """Tests listed as known issues of this build, with their reasons."""
+    listed = test_sets.read_known_issues([KNOWN_ISSUES] if KNOWN_ISSUES.exists() else [])
+    return {name: reason for (where, name), reason in listed.items() if where == build}
 
 
 def test_times(build, out):

@@ -25,6 +25,21 @@ def read_release_tests():
     return moved
 
 
+def read_known_issues(paths):
+    """Reasons of the listed known issues by (build, test). A line names the test alone for both
+    builds, or small:NAME or large:NAME for one, and then its reason."""
+    issues = {}
+    for path in paths:
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                key, _, reason = line.partition(" ")
+                where, _, name = key.rpartition(":")
+                for build in ((where,) if where else BUILDS):
+                    issues[(build, name)] = reason.strip()
+    return issues
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", required=True, choices=BUILDS)

@@ -15,6 +15,9 @@ import sys
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+import test_sets  # noqa: E402
+
 SCRIPT = pathlib.Path(__file__).resolve()
 EXCLUSIONS = ROOT / "dv" / "cov" / "exclusions.txt"
 COVER_POINTS = ROOT / "dv" / "cov" / "cover_points.txt"
@@ -323,17 +326,8 @@ def save_times(durations):
 # Tests
 
 def known_issues():
-    """Known issues by build and test; a line names the test alone, or small:NAME or large:NAME."""
-    issues = {}
-    for path in KNOWN_ISSUES:
-        for line in path.read_text().splitlines():
-            line = line.strip()
-            if line and not line.startswith("#"):
-                key, _, reason = line.partition(" ")
-                where, _, name = key.rpartition(":")
-                for build in ((where,) if where else ("small", "large")):
-                    issues[(build, name)] = reason.strip()
-    return issues
+    """Known issues by build and test."""
+    return test_sets.read_known_issues(KNOWN_ISSUES)
 
 
 def run_test(test, args, models_dir):

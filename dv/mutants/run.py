@@ -12,6 +12,9 @@ import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+import test_sets  # noqa: E402
+
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 ACTIVE = ROOT / "dv" / "mutants" / "active_tests.txt"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
@@ -102,7 +105,8 @@ def main():
     active = set(listed(ACTIVE))
     waivers = listed(WAIVERS)
     # A known issue of either build keeps its mutant rows from counting
-    known = {key.rpartition(":")[2]: reason for key, reason in listed(KNOWN_ISSUES).items()}
+    known = {name: reason for (_, name), reason in
+             test_sets.read_known_issues([KNOWN_ISSUES] if KNOWN_ISSUES.exists() else []).items()}
     if len(waivers) > 2:
         sys.exit("at most two mutants may be waived")
     chosen = [row for row in rows if args.all or row["test"] in active]
