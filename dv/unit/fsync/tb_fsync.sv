@@ -57,7 +57,9 @@ module tb_fsync;
   logic [9:0] settle_symbols = '0;
   logic       excursion = 1'b0;
   logic       timing_steady = 1'b1;
-  wire        loops_settled = settle_symbols >= 10'(settle_at) && !excursion;
+  logic       silence_unsettled = 1'b0;
+  logic       signal_present = 1'b1;
+  wire        loops_settled = settle_symbols >= 10'(settle_at) && !excursion && !silence_unsettled;
   int         wait_symbols = 0;
   logic [1:0] last_lock_state = '0;
 
@@ -84,7 +86,7 @@ module tb_fsync;
       .loops_restart  (restart_request),
       .acquire_start  (1'b0),
       .loops_settled  (loops_settled),
-      .signal_present (1'b1),
+      .signal_present (signal_present),
       .timing_steady  (timing_steady),
       .s_valid        (s_valid),
       .s_i            (s_i),
@@ -184,6 +186,16 @@ module tb_fsync;
   int num_frames;
   int dark_slots;
   int amplitude;
+
+  // A silence inside the payload of frame silence_frame: the settling is lost
+  // a few symbols into it and comes back settle_back symbols after the
+  // signal's first symbol, which is symbol 0 of the return
+  int silence_frame;
+  int silence_pos;
+  int silence_symbols;
+  int settle_back;
+  int silence_start = -1;
+  int silence_return = -1;
   int sigma;
   int noise;
   int slot;
@@ -303,6 +315,10 @@ module tb_fsync;
         ideal_i = $urandom_range(1) ? 1 : -1;
         ideal_q = (mod == 0) ? 0 : ($urandom_range(1) ? 1 : -1);
       end
+      if (number == silence_frame && k >= silence_pos && k < silence_pos + silence_symbols) begin
+        ideal_i = 0;
+        ideal_q = 0;
+      end
       tx_i.push_back(clip(ideal_i * amplitude + gaussian(sigma)));
       tx_q.push_back(clip(ideal_q * amplitude + gaussian(sigma)));
       tx_frame.push_back(number);
@@ -364,6 +380,7 @@ module tb_fsync;
                f == disable_frame || f == weak_frame || f == flip_frame || f == flip_frame - 1 ||
                (spin_from >= 0 && f >= spin_from) ||
                f == steady_gap || f == excursion_at || f == quarter_at || f == payload_drift_at ||
+               f == silence_frame ||
                (split_at >= 0 && f == slip_frame + 1))
         idle = 1'b0;
       else if (idle_run > 0) begin
@@ -398,6 +415,9 @@ module tb_fsync;
           r = (mod == 0) ? r : (r + 1) % 4;
         if (f == disable_frame && tx_pos[m] == 50) disable_at = rx_tx.size();
         if (f == quarter_at && tx_pos[m] == 0) r = (r + 1) % 4;
+        if (f == silence_frame && tx_pos[m] == silence_pos) silence_start = rx_tx.size();
+        if (f == silence_frame && tx_pos[m] == silence_pos + silence_symbols)
+          silence_return = rx_tx.size();
         rx_tx.push_back(m);
         // A dark frame takes a random quarter turn at every symbol, so its
         // headers score no better than random payload. A steady spin of a
@@ -537,7 +557,8 @@ module tb_fsync;
 
   function automatic bit drift_expected(input int f);
     return f == steady_gap - 1 || f == steady_gap || f == excursion_at - 1 || f == excursion_at ||
-        f == payload_drift_at || (f == quarter_at && mod == 2);
+        f == payload_drift_at || (f == quarter_at && mod == 2) ||
+        (f == silence_frame && settle_back > 72);
   endfunction
 
   task automatic drift_marks(input int k);
@@ -547,6 +568,11 @@ module tb_fsync;
     timing_steady = !(f == steady_gap && in_header);
     excursion = (f == excursion_at && in_header) || (f == excursion_at - 1 && tx_pos[m] >= slot - 30) ||
         (f == payload_drift_at && tx_pos[m] >= 73 && tx_pos[m] < 113);
+
+    // Silence
+    signal_present = !(silence_start >= 0 && k >= silence_start && k < silence_return);
+    silence_unsettled = silence_start >= 0 && k >= silence_start + 8 &&
+        k < silence_return + settle_back;
   endtask
 
   // Monitor
@@ -692,7 +718,7 @@ module tb_fsync;
           check(frame_drift == drift_expected(current), $sformatf(
                 "frame %0d closed with the drift flag %0b", current, frame_drift));
           if (current == steady_gap || current == excursion_at || current == quarter_at ||
-              current == payload_drift_at)
+              current == payload_drift_at || current == silence_frame)
             drift_checked++;
           if (unconf_expected(current) || noise >= 6)
             check(frame_unconf == unconf_expected(current), $sformatf(
@@ -770,6 +796,10 @@ module tb_fsync;
     if (!$value$plusargs("excursion_at=%d", excursion_at)) excursion_at = -1;
     if (!$value$plusargs("quarter_at=%d", quarter_at)) quarter_at = -1;
     if (!$value$plusargs("payload_drift_at=%d", payload_drift_at)) payload_drift_at = -1;
+    if (!$value$plusargs("silence_frame=%d", silence_frame)) silence_frame = -1;
+    if (!$value$plusargs("silence_pos=%d", silence_pos)) silence_pos = 20;
+    if (!$value$plusargs("silence_symbols=%d", silence_symbols)) silence_symbols = 30;
+    if (!$value$plusargs("settle_back=%d", settle_back)) settle_back = 0;
     if (mod == 0) rotation = rotation & 2;
     slot = (mod == 0) ? 269 : 141;
     payload_symbols = (mod == 0) ? 256 : 128;
@@ -804,6 +834,8 @@ module tb_fsync;
     // The beacon stream starts so that the settling time after reset ends
     // between a true header and the beacon, which then locks first.
     first_tx = !beacon ? 60 : (mod == 0) ? 56 : 82;
+    if (silence_frame >= 0 && (silence_pos < 13 || silence_pos + silence_symbols + settle_back >= slot))
+      $fatal(1, "tb_fsync: the silence and the settling after it must fall inside one payload");
     build();
 
     // The low word of the time base wraps between the capture and the
@@ -876,8 +908,9 @@ module tb_fsync;
     check(boundaries >= num_frames - dark_slots - 6 * expected_losses - 6, $sformatf(
           "only %0d frame boundaries", boundaries));
     if (set_frame >= 0) check(tset_checked == 1, "time-set frame not seen");
+    if (silence_frame >= 0) check(silence_start >= 0 && silence_return > silence_start, "no silence in the stream");
     check(drift_checked == (steady_gap >= 0) + (excursion_at >= 0) + (quarter_at >= 0) +
-          (payload_drift_at >= 0), $sformatf(
+          (payload_drift_at >= 0) + (silence_frame >= 0), $sformatf(
           "%0d flagged frames seen", drift_checked));
     if (weak_header)
       check(frame_received[weak_frame] == 1, "frame with the weak_header header not received");

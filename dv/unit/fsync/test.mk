@@ -10,7 +10,7 @@ FSYNC_TESTS := fsync_qpsk_r0 fsync_qpsk_r1 fsync_qpsk_r2 fsync_qpsk_r3 \
 	fsync_split_qpsk fsync_split_oqpsk fsync_split_bpsk fsync_beacon_idle_qpsk \
 	fsync_beacon_idle_oqpsk fsync_beacon_idle_bpsk fsync_idle_run_qpsk fsync_idle_run_qpsk_noisy \
 	fsync_idle_run_bpsk fsync_early_settle_qpsk fsync_bpsk_early_idle fsync_bpsk_three_errors \
-	fsync_drift_qpsk fsync_drift_oqpsk
+	fsync_drift_qpsk fsync_drift_oqpsk fsync_silence_71 fsync_silence_72 fsync_silence_73
 
 TESTS += $(FSYNC_TESTS)
 
@@ -108,6 +108,14 @@ FSYNC_OPTIONS_fsync_bpsk_three_errors := +mod=0 +rotation=0 +header_flips=26
 # frame whose header turns the rotation by a quarter
 FSYNC_OPTIONS_fsync_drift_qpsk := +mod=1 +rotation=0 +steady_gap=13 +excursion_at=24 +quarter_at=19 +payload_drift_at=28
 FSYNC_OPTIONS_fsync_drift_oqpsk := +mod=2 +rotation=3 +steady_gap=13 +excursion_at=24 +quarter_at=19 +payload_drift_at=28
+
+# A silence of 30 symbols in the payload of frame 13, with the settling lost
+# 8 symbols into it and back 71, 72 or 73 symbols after the signal returns.
+# Only the return at 73 symbols flags the frame.
+SILENCE := +mod=1 +rotation=1 +silence_frame=13 +silence_pos=20 +silence_symbols=30
+FSYNC_OPTIONS_fsync_silence_71 := $(SILENCE) +settle_back=71
+FSYNC_OPTIONS_fsync_silence_72 := $(SILENCE) +settle_back=72
+FSYNC_OPTIONS_fsync_silence_73 := $(SILENCE) +settle_back=73
 
 $(addprefix run-,$(FSYNC_TESTS)): run-%:
 	$(call sim,$*,dv/unit/fsync/fsync.f,tb_fsync,$(FSYNC_OPTIONS_$*))
