@@ -186,6 +186,15 @@ module tb_fsync;
   int num_frames;
   int dark_slots;
   int amplitude;
+  int sigma;
+  int noise;
+  int slot;
+  int payload_symbols;
+  longint symbol_time;
+  longint set_at;
+  longint set_delta;
+  longint T0;
+  int first_tx;
 
   // A silence inside the payload of frame silence_frame: the settling is lost
   // a few symbols into it and comes back settle_back symbols after the
@@ -196,15 +205,6 @@ module tb_fsync;
   int settle_back;
   int silence_start = -1;
   int silence_return = -1;
-  int sigma;
-  int noise;
-  int slot;
-  int payload_symbols;
-  longint symbol_time;
-  longint set_at;
-  longint set_delta;
-  longint T0;
-  int first_tx;
 
   // Header codes, first symbol first
   localparam bit [12:0] BARKER = `CVT_BARKER;
