@@ -85,6 +85,7 @@ module tb_rxfe;
   int agc_in_count = 0;
   real agc_in_magnitude[MAX_OUT];
   real agc_out_magnitude[MAX_OUT];
+  real agc_gain[MAX_OUT];
   int step_index_seen[$];
   longint last_valid_cycle = -1;
   longint cycle = 0;
@@ -119,6 +120,7 @@ module tb_rxfe;
       a = $signed(u_dut.u_agc.s_i);
       b = $signed(u_dut.u_agc.s_q);
       agc_in_magnitude[agc_in_count] = $sqrt(a * a + b * b);
+      agc_gain[agc_in_count] = real'(u_dut.u_agc.mantissa_reg) * (2.0 ** u_dut.u_agc.exponent_reg);
       agc_in_count++;
     end
     if (signal_step) begin
@@ -530,6 +532,89 @@ module tb_rxfe;
         label, level, spread_low, spread_high, recovered, largest);
   endtask
 
+  // AGC step limit: a loop gain high enough that a 20 dB step asks for more
+  // than half the gain in one update. The gain taken by each sample is read
+  // from the loop's state. It must never move by more than half of itself
+  // from one sample to the next, and must move by exactly half, down after a
+  // step up or up after a step down, within 20 samples of the step. Upward
+  // moves need mu above 1, where the dips of the QPSK envelope reach the
+  // limit as well. The gain
+  // must then settle at the gain before the step over the step factor.
+  task automatic scenario_agc_limit(input int log2f, input logic [15:0] gain, input real step_factor);
+    int factor;
+    longint first;
+    longint step_sample;
+    int step_index;
+    int step_in_index;
+    int settled;
+    int limited_before;
+    int limited_after;
+    int beyond;
+    real lowest;
+    real highest;
+    real level;
+    real gain_before;
+    real target;
+    string label;
+    factor = 1 << log2f;
+    label  = $sformatf("agc limit LOG2F=%0d gain code %h step x%0.1f", log2f, gain, step_factor);
+    start(log2f, gain);
+    first = now_sample() + 40 * factor;
+    step_sample = first + 1200 * 4 * factor;
+    make_qpsk(log2f, first, 2400, (step_factor > 1.0) ? 110.0 : 1100.0, step_sample, step_factor);
+    while (now_sample() < step_sample) @(posedge clk);
+    step_index = agc_count;
+    step_in_index = agc_in_count;
+    while (agc_count < step_index + 1600) @(posedge clk);
+
+    // Gain ratios from one sample to the next
+    limited_before = 0;
+    limited_after = 0;
+    beyond = 0;
+    lowest = 1.0;
+    highest = 1.0;
+    for (int k = step_in_index - 1000; k < step_in_index + 1600; k++) begin
+      real ratio;
+      bit limited;
+      ratio = agc_gain[k] / agc_gain[k-1];
+      if (ratio < lowest) lowest = ratio;
+      if (ratio > highest) highest = ratio;
+      if ((ratio < 0.499) || (ratio > 1.501)) beyond++;
+      limited = (step_factor > 1.0) ? (ratio < 0.501) : (ratio > 1.499);
+      if (limited && (k < step_in_index)) limited_before++;
+      if (limited && (k >= step_in_index) && (k < step_in_index + 20)) limited_after++;
+    end
+    check(beyond == 0, $sformatf("%s: %0d gain updates beyond half the gain, ratios %0.4f to %0.4f",
+                                 label, beyond, lowest, highest));
+    check(limited_after >= 1, $sformatf("%s: %0d gain updates at the step limit after the step",
+                                        label, limited_after));
+
+    // Settled once every later 128-sample mean of the gain is within 1 dB of the target
+    gain_before = 0.0;
+    for (int k = step_in_index - 400; k < step_in_index; k++) gain_before += agc_gain[k] / 400.0;
+    target = gain_before / step_factor;
+    settled = -1;
+    for (int k = step_in_index; k + 128 <= step_in_index + 1600; k++) begin
+      real average;
+      average = 0.0;
+      for (int j = 0; j < 128; j++) average += agc_gain[k+j] / 128.0;
+      if ((average > 0.891 * target) && (average < 1.122 * target)) begin
+        if (settled < 0) settled = k - step_in_index;
+      end else begin
+        settled = -1;
+      end
+    end
+    check((settled >= 0) && (settled <= 200), $sformatf(
+          "%s: gain settled after %0d samples, bound 200", label, settled));
+    level = 0.0;
+    for (int k = step_index + 1000; k < step_index + 1600; k++) level += agc_level[k] / 600.0;
+    check((level > 0.891 * 8192.0) && (level < 1.122 * 8192.0), $sformatf(
+          "%s: level %0.0f after the step, expected 8192 within 1 dB", label, level));
+    $display(
+        "  %s: %0d updates at the limit in the 1000 samples before the step and %0d in the 20 after, ratios %0.4f to %0.4f, gain settled within 1 dB after %0d samples, level %0.0f",
+        label, limited_before, limited_after, lowest, highest, settled, level);
+  endtask
+
   initial begin
     #(2 * WATCHDOG_CYCLES);
     $fatal(1, "watchdog: simulation ran past %0d cycles", WATCHDOG_CYCLES);
@@ -570,6 +655,11 @@ module tb_rxfe;
       scenario_agc(0, 0.1);
       scenario_agc(2, 10.0);
       scenario_agc(2, 0.1);
+    end else if (scenario == "agc_limit") begin
+      scenario_agc_limit(0, 16'h0200, 10.0);
+      scenario_agc_limit(2, 16'h0200, 10.0);
+      scenario_agc_limit(0, 16'h0500, 0.1);
+      scenario_agc_limit(2, 16'h0500, 0.1);
     end else begin
       $fatal(1, "unknown scenario %s", scenario);
     end
