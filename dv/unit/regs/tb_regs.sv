@@ -539,11 +539,11 @@ module tb_regs;
   endtask
 
   // Read a register now and return its data (the model checks it as well)
-  task automatic read_value(bit [11:0] address, output bit [31:0] value);
+  task automatic read_value(bit [11:0] address, output bit [31:0] value, input int delay = 0);
     int count;
     wait_idle();
     count = reads_done;
-    read(address);
+    read(address, delay);
     while (reads_done == count) @(posedge clk);
     value = rdata;
     #2;
@@ -818,6 +818,100 @@ module tb_regs;
           ));
   endtask
 
+  // One event on counter index of port p, the largest step for TX_REFUSED
+  function automatic int counter_step(int index);
+    return (index == TX_REFUSED) ? 16 : 1;
+  endfunction
+
+  task automatic drive_counter_event(int p, int index);
+    case (index)
+      TX_SENT: ev_tx_sent[p] = 1;
+      TX_MALFORMED: ev_tx_malformed[p] = 1;
+      TX_REFUSED: begin
+        ev_tx_refused_count[4*p+:4] = 4'hF;
+        ev_tx_refused_launch[p] = 1;
+      end
+      RX_FRAMES: ev_rx_frame[p] = 1;
+      RX_LOSS: ev_rx_loss[p] = 1;
+      RX_OVERFLOW: ev_rx_overflow[p] = 1;
+      DEC_FRAMES: ev_dec_frame[p] = 1;
+      DEC_SYNFAIL: ev_dec_synfail[p] = 1;
+      DEC_HOSTDROP: ev_dec_hostdrop[p] = 1;
+      default: ev_rx_unconfirmed[p] = 1;
+    endcase
+  endtask
+
+  // Counter carries into every upper byte and over the top at the first,
+  // second and third edge after a deposit, each followed by a second step
+  task automatic counter_carries();
+    longint boundaries[5] = '{64'h0_0000_0100, 64'h0_0001_0000, 64'h0_0100_0000, 64'h0_FFFF_FF00,
+                              64'h1_0000_0000};
+    bit [31:0] value;
+    bit [31:0] expected;
+    event_percent = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int c = 0; c < NUM_COUNTERS; c++) begin
+        foreach (boundaries[b]) begin
+          for (int k = 1; k <= 3; k++) begin
+            int step = counter_step(c);
+            wait_idle();
+            @(posedge clk);
+            #2;
+            deposit_counter(p, c, 32'(boundaries[b] - step));
+            for (int e = 1; e <= k + 1; e++) begin
+              @(negedge clk);
+              #2;
+              if (e >= k) drive_counter_event(p, c);
+            end
+            @(posedge clk);
+            #2;
+            expected = (boundaries[b] + step > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : 32'(boundaries[b] + step);
+            read_value(port_address(p, 8'(COUNTER_BASE + 4 * c)), value);
+            check(value == expected, $sformatf(
+                  "port %0d counter %0d carried at edge %0d after a deposit of %h: %h, expected %h",
+                  p, c, k, 32'(boundaries[b] - step), value, expected));
+          end
+        end
+      end
+    end
+  endtask
+
+  // TIME_LO and TIME_HI around a carry of the low half at the first, second
+  // or third edge after the time base is written, with TIME_LO read at the
+  // first to fourth edge. The time base steps once a cycle, so the pair must
+  // give the written time plus the edges up to the TIME_LO read.
+  bit [63:0] time_lo_read_time;
+
+  always @(posedge clk) begin
+    if (!rst && arvalid && arready && {araddr[11:2], 2'b00} == TIME_LO) time_lo_read_time = time_now;
+  end
+
+  task automatic time_carries();
+    bit [31:0] low;
+    bit [31:0] high;
+    bit [63:0] written;
+    bit [63:0] expected;
+    rready_percent = 100;
+    bready_percent = 100;
+    for (int j = 0; j < 3; j++) begin
+      for (int d = 0; d < 4; d++) begin
+        wait_idle();
+        @(posedge clk);
+        #2;
+        written = {32'(64 + 4 * j + d), 32'hFFFF_FFFF - 32'(j)};
+        time_now = written;
+        read_value(TIME_LO, low, d);
+        read_value(TIME_HI, high);
+        expected = written + 64'(1 + d);
+        check(time_lo_read_time == expected, $sformatf(
+              "TIME_LO read at time %h, aimed at %h", time_lo_read_time, expected));
+        check({high, low} == expected, $sformatf(
+              "TIME %h_%h with the carry at edge %0d after the write and the read at edge %0d, expected %h",
+              high, low, j + 1, d + 1, expected));
+      end
+    end
+  endtask
+
   // Time set: TSET_HI requests, the value holds until the next request
   task automatic time_set();
     write(12'h018, 32'h89AB_CDEF);
@@ -981,6 +1075,9 @@ module tb_regs;
       random_traffic(500, 0);
       check(hit_read_write > 0, "no read met a write of the same register");
       reset_mid_transfer();
+    end else if (test == "carry") begin
+      counter_carries();
+      time_carries();
     end else begin
       $fatal(1, "tb_regs: unknown test %s", test);
     end
