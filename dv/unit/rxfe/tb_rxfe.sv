@@ -438,6 +438,23 @@ module tb_rxfe;
           "%s: %0.1f left after six time constants", label, mean_late));
   endtask
 
+  // Offset from start after which every 128-sample mean of values up to
+  // start + span lies within 1 dB of target, or -1
+  function automatic int settle_offset(const ref real values[MAX_OUT], input int start,
+                                       input int span, input real target);
+    int offset = -1;
+    for (int k = start; k + 128 <= start + span; k++) begin
+      real average = 0.0;
+      for (int j = 0; j < 128; j++) average += values[k+j] / 128.0;
+      if ((average > 0.891 * target) && (average < 1.122 * target)) begin
+        if (offset < 0) offset = k - start;
+      end else begin
+        offset = -1;
+      end
+    end
+    return offset;
+  endfunction
+
   // AGC: regulated level, then a 20 dB step up and one down
   task automatic scenario_agc(input int log2f, input real step_factor);
     int factor;
@@ -477,17 +494,7 @@ module tb_rxfe;
       if (average < spread_low) spread_low = average;
       if (average > spread_high) spread_high = average;
     end
-    recovered = -1;
-    for (int k = step_index; k + 128 <= step_index + 1600; k++) begin
-      real average;
-      average = 0.0;
-      for (int j = 0; j < 128; j++) average += agc_level[k+j] / 128.0;
-      if ((average > 0.891 * 8192.0) && (average < 1.122 * 8192.0)) begin
-        if (recovered < 0) recovered = k - step_index;
-      end else begin
-        recovered = -1;
-      end
-    end
+    recovered = settle_offset(agc_level, step_index, 1600, 8192.0);
     check((recovered >= 0) && (recovered <= 200), $sformatf(
           "%s: recovered after %0d samples, bound 200", label, recovered));
 
@@ -593,17 +600,7 @@ module tb_rxfe;
     gain_before = 0.0;
     for (int k = step_in_index - 400; k < step_in_index; k++) gain_before += agc_gain[k] / 400.0;
     target = gain_before / step_factor;
-    settled = -1;
-    for (int k = step_in_index; k + 128 <= step_in_index + 1600; k++) begin
-      real average;
-      average = 0.0;
-      for (int j = 0; j < 128; j++) average += agc_gain[k+j] / 128.0;
-      if ((average > 0.891 * target) && (average < 1.122 * target)) begin
-        if (settled < 0) settled = k - step_in_index;
-      end else begin
-        settled = -1;
-      end
-    end
+    settled = settle_offset(agc_gain, step_in_index, 1600, target);
     check((settled >= 0) && (settled <= 200), $sformatf(
           "%s: gain settled after %0d samples, bound 200", label, settled));
     level = 0.0;
