@@ -2402,10 +2402,7 @@ them and were taken at ``SEED=7`` unless the row says otherwise.
        slip and swap (three of 5,110 stamps in a range run on earlier RTL,
        none in the run of the results), and a drift at a header flags both the
        frame it closes and the frame it opens, so those stamps are lost to a
-       ranging host. The rule that flags a frame whose settling was lost to a
-       silence and has not come back 72 symbols after the signal returns has
-       no unit test, because the frame synchronizer's testbench holds the
-       presence input high.
+       ranging host.
    * - seeds of the first-frame and recovery tests
      - The sweep over seeds 1 to 8 (below) ran on the RTL before the lock,
        presence and drift-flag changes and was not repeated on the committed

@@ -237,7 +237,7 @@ of the samples, each just after a sample large enough to move the gain
 across. The glitches skewed every pulse and moved the timestamps by about
 -0.5 % of a symbol at 8 dB. The loop therefore acts with a delay of two samples. Linearised
 around the reference, it stays stable for mu below about 2, and the tests
-run it at the default mu only.
+run it at the default mu except for the step-limit test.
 
 The loop gain mu comes from the AGC gain code (mantissa m, shift s) as
 ``mu = m · 2^-(10+s)``. The reset code 0x2666 gives mu = 0.09998. Code 0 holds
@@ -439,6 +439,11 @@ rxfe_agc        regulated level within 5% of 8,192, 20 dB steps up and down at F
                 down or in the 1,000 samples before a step, and no change of the gain from one
                 sample to the next beyond the step limit (x1.6 up, x2.1 down, samples of at
                 least 400 and unsaturated)
+rxfe_agc_limit  a 20 dB step up at mu = 0.5 and one down at mu = 1.25, at F = 1 and 4, with the
+                gain read from the loop at every sample: no change beyond half the gain, at
+                least one change of exactly half within 20 samples of the step, and the gain's
+                128-sample mean within 1 dB of its level before the step over the step factor
+                after at most 200 samples
 rxfe_reset      block reset in mid-traffic, then rxfe_response at F = 1 and 8 from the release
 rxfe_loop       modulator into the front end at every F: signs at every symbol instant, the
                 matched filter peaking there, symbol level within 15% of the table above

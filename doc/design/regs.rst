@@ -197,7 +197,9 @@ Each wrapper and the register file have a bound checker in ``dv/checkers``.
 The register file checker holds the AXI4-Lite rules on all five channels:
 valid held until ready with a stable payload, no B before both AW and W, no R
 before its AR, at most one access in flight per direction, and nothing
-accepted or offered in reset.
+accepted or offered in reset. A second checker, bound to every event counter,
+asserts that each step is below 64 and that no carry below the top comes within
+two cycles of the one before.
 
 =============== ===================================================================================
 test            content
@@ -211,6 +213,11 @@ regs_random     reset values, a sweep of the whole address space (reads, all-one
 regs_races      W1C and counter reads aimed at same-cycle events, multi-word commit, invalid
                 commits, time set, TIME_LO and TIME_HI across a 2^32 boundary, saturation, reset
                 with AW accepted and W pending followed by an access in the first cycle after it
+regs_carry      every counter deposited one step below a carry into each upper byte and over the
+                top, with its step at the first, second or third edge after the deposit and again
+                at the next; TIME_LO and TIME_HI read while the low half carries one to three
+                cycles after the time is written, with TIME_LO accepted at the first to fourth
+                edge
 =============== ===================================================================================
 
 The register tests run on both builds. Their expected values come from a model

@@ -1037,6 +1037,11 @@ fsync_dark_restart_*     QPSK and OQPSK whose first 14 frames take a random
                          unit must ask for exactly two restarts (512 + 423
                          symbols apart, fed back as ``loops_restart``) and then
                          lock; every other test must ask for none
+fsync_silence_71 .. 73   QPSK with a silence of 30 symbols (noise alone, presence
+                         low) in the payload of frame 13, settling lost 8 symbols
+                         into it and back 71, 72 or 73 symbols after the first
+                         symbol of the return; only the return at 73 flags the
+                         frame with TDRIFT
 ======================== ==========================================================
 
 Limitations
