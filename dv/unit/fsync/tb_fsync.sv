@@ -834,7 +834,8 @@ module tb_fsync;
     // The beacon stream starts so that the settling time after reset ends
     // between a true header and the beacon, which then locks first.
     first_tx = !beacon ? 60 : (mod == 0) ? 56 : 82;
-    if (silence_frame >= 0 && (silence_pos < 13 || silence_pos + silence_symbols + settle_back >= slot))
+    if (silence_frame >= 0 &&
+        (silence_pos < 13 || silence_pos + silence_symbols + settle_back >= slot))
       $fatal(1, "tb_fsync: the silence and the settling after it must fall inside one payload");
     build();
 
@@ -908,7 +909,8 @@ module tb_fsync;
     check(boundaries >= num_frames - dark_slots - 6 * expected_losses - 6, $sformatf(
           "only %0d frame boundaries", boundaries));
     if (set_frame >= 0) check(tset_checked == 1, "time-set frame not seen");
-    if (silence_frame >= 0) check(silence_start >= 0 && silence_return > silence_start, "no silence in the stream");
+    if (silence_frame >= 0)
+      check(silence_start >= 0 && silence_return > silence_start, "no silence in the stream");
     check(drift_checked == (steady_gap >= 0) + (excursion_at >= 0) + (quarter_at >= 0) +
           (payload_drift_at >= 0) + (silence_frame >= 0), $sformatf(
           "%0d flagged frames seen", drift_checked));

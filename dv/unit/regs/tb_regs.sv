@@ -865,7 +865,8 @@ module tb_regs;
             end
             @(posedge clk);
             #2;
-            expected = (boundaries[b] + step > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : 32'(boundaries[b] + step);
+            expected = (boundaries[b] + step > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF :
+                32'(boundaries[b] + step);
             read_value(port_address(p, 8'(COUNTER_BASE + 4 * c)), value);
             check(value == expected, $sformatf(
                   "port %0d counter %0d carried at edge %0d after a deposit of %h: %h, expected %h",
@@ -883,7 +884,8 @@ module tb_regs;
   bit [63:0] time_lo_read_time;
 
   always @(posedge clk) begin
-    if (!rst && arvalid && arready && {araddr[11:2], 2'b00} == TIME_LO) time_lo_read_time = time_now;
+    if (!rst && arvalid && arready && {araddr[11:2], 2'b00} == TIME_LO)
+      time_lo_read_time = time_now;
   end
 
   task automatic time_carries();
@@ -906,7 +908,7 @@ module tb_regs;
         check(time_lo_read_time == expected, $sformatf(
               "TIME_LO read at time %h, aimed at %h", time_lo_read_time, expected));
         check({high, low} == expected, $sformatf(
-              "TIME %h_%h with the carry at edge %0d after the write and the read at edge %0d, expected %h",
+              "TIME %h_%h, carry at edge %0d after the write, read at edge %0d, expected %h",
               high, low, j + 1, d + 1, expected));
       end
     end

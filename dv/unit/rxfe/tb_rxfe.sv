@@ -547,7 +547,8 @@ module tb_rxfe;
   // moves need mu above 1, where the dips of the QPSK envelope reach the
   // limit as well. The gain
   // must then settle at the gain before the step over the step factor.
-  task automatic scenario_agc_limit(input int log2f, input logic [15:0] gain, input real step_factor);
+  task automatic scenario_agc_limit(input int log2f, input logic [15:0] gain,
+                                    input real step_factor);
     int factor;
     longint first;
     longint step_sample;
@@ -608,7 +609,7 @@ module tb_rxfe;
     check((level > 0.891 * 8192.0) && (level < 1.122 * 8192.0), $sformatf(
           "%s: level %0.0f after the step, expected 8192 within 1 dB", label, level));
     $display(
-        "  %s: %0d updates at the limit in the 1000 samples before the step and %0d in the 20 after, ratios %0.4f to %0.4f, gain settled within 1 dB after %0d samples, level %0.0f",
+        "  %s: %0d updates at the limit in 1000 samples before the step, %0d in 20 after, ratios %0.4f to %0.4f, gain settled after %0d samples, level %0.0f",
         label, limited_before, limited_after, lowest, highest, settled, level);
   endtask
 
