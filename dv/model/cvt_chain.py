@@ -1291,9 +1291,10 @@ class FrameSync:
         A data frame waits for the next header position in lock, across one missing header. It is
         discarded when the header found turns the rotation by 180 degrees at the same pairing, and decoded
         at any other header found, at a split header, or unconfirmed (its "unconfirmed" set) at the second
-        missing header in a row. A failed or discarded frame in lock adds one to the failure count and a
-        good one clears it. Four in a row, or three missing headers, return to search, and four failures
-        discard the frame just begun. No lock is entered within 512 symbols of the start or of a loss
+        missing header in a row. A failed or discarded frame in lock adds one to the failure count, as does
+        a missing header with a signal present, and a good frame clears it. Four in a row, or three missing
+        headers, return to search, and four failures discard the frame just begun. Their header position is
+        barred for four slots unless a frame of that lock decoded good. No lock is entered within 512 symbols of the start or of a loss
         (restarts lists further symbols that start such a wait). Discarded frames are listed in discarded.
 
         With settled (the timing unit's flag at every symbol) the lock also waits for a settled symbol since
@@ -1311,6 +1312,7 @@ class FrameSync:
         nominal = None
         missing = 0
         failures = 0
+        decoded = False
         rotation, shifted = 0, False
         last_kind = "data"
         settle_from = [0] + sorted(restarts)
@@ -1363,13 +1365,14 @@ class FrameSync:
 
         def close(frame, counted):
             """Decode a waiting frame; returns True when the failure rule returns to search."""
-            nonlocal failures
+            nonlocal failures, decoded
             delivered.append(frame)
             ok = decode(frame) if decode else True
             self.failures += not ok
             if not counted:
                 return False
             failures = 0 if ok else failures + 1
+            decoded |= ok
             return failures >= 4
 
         waiting = None
@@ -1384,7 +1387,9 @@ class FrameSync:
                         break
                 if found is None:
                     missing += 1
-                    lost = missing == 3
+                    if present is None or present[nominal + 1]:
+                        failures += 1
+                    lost = missing == 3 or failures >= 4
                     if waiting is not None and (missing == 2 or self.split(symbols, nominal, rotation, shifted)):
                         frame, waiting = waiting, None
                         frame["unconfirmed"] = missing == 2
@@ -1393,7 +1398,7 @@ class FrameSync:
                     if lost:
                         lose(nominal + 1)
                         state, candidates = "search", []
-                        if missing < 3:
+                        if missing < 3 and not decoded:
                             barred = {nominal % self.slot: 4}
                         n = nominal + 1
                         continue
@@ -1413,7 +1418,8 @@ class FrameSync:
                     if failures >= 4:
                         lose(position + 1)
                         state, candidates = "search", []
-                        barred = {position % self.slot: 4}
+                        if not decoded:
+                            barred = {position % self.slot: 4}
                         n = position + 1
                         continue
                 rotation, shifted, last_kind = new_rotation, new_shifted, kind
@@ -1450,7 +1456,7 @@ class FrameSync:
             elif verified:
                 kind, rotation, shifted = self.header(metrics, n, "verify")
                 last_kind = kind
-                state, missing, failures = "locked", 0, 0
+                state, missing, failures, decoded = "locked", 0, 0, False
                 self.lock_spans.append((n, None))
                 if kind == "data":
                     waiting = self._frame(symbols, n, rotation, shifted)

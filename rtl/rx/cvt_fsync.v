@@ -323,6 +323,7 @@ module cvt_fsync (
   wire [POS_W-1:0] phase_next = (phase_reg + 1'b1 == slot_length) ? {POS_W{1'b0}} : phase_reg + 1'b1;
   wire excluded = (exclude_slots_reg != 3'd0) && (phase_next == exclude_phase_reg);
   wire fail_trip;
+  wire lock_decoded;
 
   // Header search windows
   wire at_nominal = (pos_next == slot_length);
@@ -643,9 +644,11 @@ module cvt_fsync (
           in_data_reg <= 1'b0;
           abort_reg   <= in_data_reg;
           ev_loss_reg <= lost;
-          if (trip) begin
+          if (rival_trip || (fail_trip && !lock_decoded)) begin
             // The header position that failed or was outrun stays barred for a
-            // few slots so the search can find the true header first.
+            // few slots so the search can find the true header first. A lock
+            // that decoded a good frame was on the true header, so its position
+            // stays open and the search takes it again after the wait.
             exclude_phase_reg <= header_phase_reg;
             exclude_slots_reg <= EXCLUDE_SLOTS;
           end
@@ -694,7 +697,9 @@ module cvt_fsync (
       .lock_entry     (lock_entry),
       .trip_clear     (decide && (state_reg == LOCKED) && trip),
       .discard_counted(end_resolve && end_turned),
-      .trip           (fail_trip)
+      .miss_counted   (decide && (state_reg == LOCKED) && at_late && !header && !trip && signal_present),
+      .trip           (fail_trip),
+      .decoded        (lock_decoded)
   );
 
   // Arrival time and its drift flag

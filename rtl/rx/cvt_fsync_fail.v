@@ -2,9 +2,9 @@
 
 // Failure count of a lock. Decoder results of the port's frames come in frame
 // order, and those of frames queued before the lock began are skipped by
-// counting the frames still outstanding at its start. A failed result or a
-// frame discarded after a half turn adds one, a good result clears the count,
-// and four in a row end the lock.
+// counting the frames still outstanding at its start. A failed result, a
+// frame discarded after a half turn or a missing header with a signal present
+// adds one, a good result clears the count, and four in a row end the lock.
 
 module cvt_fsync_fail (
     input wire clk,
@@ -18,8 +18,10 @@ module cvt_fsync_fail (
     input wire lock_entry,
     input wire trip_clear,
     input wire discard_counted,
+    input wire miss_counted,
 
-    output wire trip
+    output wire trip,
+    output wire decoded
 );
 
   localparam PENDING_W = 3;
@@ -54,10 +56,14 @@ module cvt_fsync_fail (
   // Failures in a row
   // A frame discarded after a half turn counts as failed when it is
   // discarded, because it is never decoded. A carrier that keeps turning would
-  // otherwise have every frame discarded and the lock would never end.
+  // otherwise have every frame discarded and the lock would never end. A
+  // missing header counts too, because a carrier step that the phase loop
+  // cannot follow leaves every other header missing and would double the time
+  // to the fourth failure.
   reg  [COUNT_W-1:0] count_reg;
   wire               result_failed = result_counted && !result_ok;
-  wire [COUNT_W-1:0] count_sum = count_reg + {2'd0, result_failed} + {2'd0, discard_counted};
+  wire               lost_counted = discard_counted || miss_counted;
+  wire [COUNT_W-1:0] count_sum = count_reg + {2'd0, result_failed} + {2'd0, lost_counted};
 
   always @(posedge clk) begin
     if (!run) begin
@@ -65,12 +71,21 @@ module cvt_fsync_fail (
     end else if (lock_entry || trip_clear) begin
       count_reg <= {COUNT_W{1'b0}};
     end else if (result_counted && result_ok) begin
-      count_reg <= {2'd0, discard_counted};
-    end else if (result_failed || discard_counted) begin
+      count_reg <= {2'd0, lost_counted};
+    end else if (result_failed || lost_counted) begin
       count_reg <= (count_sum > FAIL_LIMIT) ? FAIL_LIMIT : count_sum;
     end
   end
 
+  // Good result in this lock, which shows that its header position is true
+  reg decoded_reg;
+
+  always @(posedge clk) begin
+    if (!run || lock_entry) decoded_reg <= 1'b0;
+    else if (result_counted && result_ok) decoded_reg <= 1'b1;
+  end
+
   assign trip = (count_reg >= FAIL_LIMIT);
+  assign decoded = decoded_reg;
 
 endmodule
