@@ -411,12 +411,14 @@ either kind exactly one slot later, and then stays locked while each header is
 found in its slot. Each header resolves the carrier's phase and OQPSK rail
 ambiguity again. In lock the resolution of the last header is kept unless the
 new header shows another one clearly, by the thresholds of the design
-description. Three missing headers in a row, four decoded frames in a row
-that fail their syndrome check, or a rival header position (below) return the
-port to search. Each return counts as a loss of lock (RX_LOSS, IRQ_STATUS bit
-LOSS), and the frame in progress, or the frame still waiting for its close, is
-discarded. After the four failures or a rival position, the header position of
-the lock is not accepted again for the next four slots. A loss of lock restarts the
+description. Three missing headers in a row, four failures in a row (by the
+failure rule below), or a rival header position (below) return the port to
+search. Each return counts as a loss of lock (RX_LOSS, IRQ_STATUS bit LOSS),
+and the frame in progress, or the frame still waiting for its close, is
+discarded. After a rival position, or after four failures in a lock that
+decoded no frame with SYN_OK, the header position of the lock is not accepted
+again for the next four slots. A lock that decoded a good frame was on the
+true header, so its position stays open after its failures. A loss of lock restarts the
 port's frequency, phase and timing loops as a signal step does. A port does not
 lock before its loops have settled and a fixed wait has passed, so that the
 first frame in lock carries a settled arrival time. The loops have settled when
@@ -557,6 +559,12 @@ the order of the frames' headers), also when the packet is then dropped for
 want of output room. A frame with SYN_OK clears the count, and a failed frame
 adds one. A frame discarded after a 180 degree turn adds one at the header that
 discards it, which can come before the results still due for earlier frames.
+A missing header adds one at its position while a signal is present, because
+its frame is lost. A position with no signal at the ADC pins from 128 symbols
+before its reference point until 13 symbols after it adds nothing, and one in a
+shorter gap may add one. For example, after a carrier step that the phase loop
+cannot follow, some headers in lock are still found and others are missing, and
+each adds one.
 The fourth failure returns the port to search at the next symbol. When it is
 a discard, the header that decided it has already started its own data frame
 in lock (counted in RX_FRAMES, with a sequence number), and that frame is then
