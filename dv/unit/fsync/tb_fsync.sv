@@ -780,14 +780,14 @@ module tb_fsync;
 
     skip_frame = beacon ? -10 : 10;
     stuff_frame = beacon ? -10 : 16;
-    // A discarded frame counts as failed, so the runs of failures go without
-    // the slip
+    // A discarded frame and a missing header count as failed, so the runs of
+    // failures go without the slip and the missing headers
     slip_frame = (beacon || fail_runs != 0) ? -1 : 21;
     // Three misses after the slip end the lock, and the time set would fall
     // in the wait that follows
     set_frame = (beacon || slip_misses == 3) ? -1 : 26;
     loss_frame = beacon ? -1 : 32;
-    miss_frame = beacon ? -1 : 6;
+    miss_frame = (beacon || fail_runs != 0) ? -1 : 6;
     wrap_frame = 4;
     disable_frame = beacon ? -1 : 42;
     weak_frame = weak_header ? 19 : -1;
@@ -796,10 +796,13 @@ module tb_fsync;
     // The beacon's return to search after four failing frames is its one loss.
     // The slipped frame is discarded at the next header found after one
     // missing header, and closed unconfirmed at the second. The frame open at
-    // the fourth failure of the spin is aborted with its loss.
+    // the fourth failure of the spin is aborted with its loss. The spin's lock
+    // decoded good frames before it, so its position is not barred, and the
+    // lock taken there again after the wait discards one more frame before
+    // the stream ends.
     expected_losses = 1 + ((spin_from >= 0) ? 1 : 0) + ((slip_misses == 3) ? 1 : 0);
     expected_discards = ((slip_frame >= 0 && slip_misses < 2 && split_at < 0) ? 1 : 0) +
-        ((spin_from >= 0) ? 4 : 0);
+        ((spin_from >= 0) ? 5 : 0);
     expected_aborts = expected_discards + ((spin_from >= 0) ? 1 : 0);
     // The beacon stream starts so that the settling time after reset ends
     // between a true header and the beacon, which then locks first.
