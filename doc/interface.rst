@@ -559,12 +559,12 @@ the order of the frames' headers), also when the packet is then dropped for
 want of output room. A frame with SYN_OK clears the count, and a failed frame
 adds one. A frame discarded after a 180 degree turn adds one at the header that
 discards it, which can come before the results still due for earlier frames.
-A missing header adds one at its position while a signal is present, because
-its frame is lost. A position with no signal at the ADC pins from 128 symbols
-before its reference point until 13 symbols after it adds nothing, and one in a
-shorter gap may add one. For example, after a carrier step that the phase loop
-cannot follow, some headers in lock are still found and others are missing, and
-each adds one.
+A missing header adds one at its position while a signal is present, since the
+slot that it begins is lost. A position with no signal at the ADC pins from 128
+symbols before its reference point until 13 symbols after it adds nothing, and
+one in a shorter gap may add one. For example, after a carrier step that the
+phase loop cannot follow, the headers in lock are found in some slots and
+missing in others, and the frames fail, so every slot adds one.
 The fourth failure returns the port to search at the next symbol. When it is
 a discard, the header that decided it has already started its own data frame
 in lock (counted in RX_FRAMES, with a sequence number), and that frame is then
