@@ -771,6 +771,7 @@ package cvt_tb_pkg;
     real change_time = -1.0;
     int change_iterations = -1;
     int tset_seen = 0;
+    int tset_ids[$];
     // UNCONF packets a test expects, and whether one may carry the complement of a frame sent
     int allowed_unconf = 0;
     // UNCONF on a failed frame whose next two headers a carrier step hid, as the receive rules give
@@ -915,6 +916,7 @@ package cvt_tb_pkg;
       end
 
       // Timestamp against the plant
+      if (syn_ok && words[0][10]) tset_ids.push_back(expected[position].id);
       if (stamp_exempt(words[0])) begin
         for (int j = 0; j <= position; j++) begin
           expected.pop_front();

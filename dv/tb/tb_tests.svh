@@ -1184,24 +1184,28 @@ task automatic test_static_phase();
 endtask
 
 // Time set between a header's arrival and its detection: the packet carries TSET,
-// the stream ends, and a new stream in the new time base decodes normally
+// the stream ends with a closing header that confirms it, and a new stream in the
+// new time base decodes normally
 task automatic test_tset_rx();
   /*verilator no_inline_task*/
   longint slot, last_launch;
+  int last_id;
   watchdog_cycles = 4_000_000;
   reset_dut();
   slot = slot_length(MOD_QPSK, 0);
   loopback(0, MOD_QPSK, 0, 6, 10.0);
   last_launch = tx_queue[0][$].launch;
+  last_id = tx_queue[0][$].id;
   wait_samples(index_of_time(last_launch) + longint'(channel[0].delay) + 2 - strobe_index);
   set_time(tb_time + 1_000_000);
   scoreboard[0].allowed_tset = 1;
   scoreboard[0].allowed_losses = 1;
-  // The time set ends the stream, so its last frame is handed on unconfirmed
-  scoreboard[0].allowed_unconf = 1;
   wait_samples(3 * slot);
   check(scoreboard[0].tset_seen == 1, $sformatf("%0d packets with TSET, expected 1", scoreboard[0].tset_seen));
-  check(scoreboard[0].unconf_seen == 1, $sformatf("%0d packets with UNCONF, expected 1", scoreboard[0].unconf_seen));
+  check(scoreboard[0].tset_ids.size() == 1 && scoreboard[0].tset_ids[0] == last_id,
+        $sformatf("TSET not on the packet of the last frame before the time set (frame %0d)", last_id));
+  // The stream's closing header confirms its last frame, so no packet may carry UNCONF
+  check(scoreboard[0].unconf_seen == 0, $sformatf("%0d packets with UNCONF, expected none", scoreboard[0].unconf_seen));
   scoreboard[0].started = 1'b0;
   queue_stream(0, 6, launch_ahead(0, 2));
   wait_packets(10 * slot);
