@@ -794,6 +794,13 @@ package cvt_tb_pkg;
     longint packet_index = 0;
     int good_ids[$];
     longint good_index[$];
+    // Frames taken by failed packets since the last good one, with each failed packet's
+    // stamp. A failed packet is placed by its sequence gap alone, so a frame opened on an
+    // empty slot takes the next frame sent until a good packet shows otherwise.
+    cvt_tb_frame failed_frames[$];
+    real failed_arrival[$];
+    real failed_stamp[$];
+    bit failed_stamp_usable[$];
 
     function new(int port);
       this.port = port;
@@ -817,6 +824,30 @@ package cvt_tb_pkg;
             (best < 0 || magnitude(stamp - expected_arrival[j]) < magnitude(stamp - expected_arrival[best])))
           best = j;
       return best;
+    endfunction
+
+    // A good packet whose frame a failed packet took returns the frame to the head of the
+    // queue, but only when that failed packet was stamped half a slot or more before
+    // the frame's arrival. It was then opened on a slot with nothing sent. A failed packet
+    // near the frame's own arrival was that frame, so a good copy after it stays a repeat.
+    function int take_back(bit [INFO_BITS-1:0] info, int seq_number);
+      foreach (failed_frames[j])
+        if (failed_frames[j].info == info && failed_stamp_usable[j] &&
+            failed_arrival[j] - failed_stamp[j] >= 0.5 * real'(slot_length(failed_frames[j].modulation,
+                                                                            failed_frames[j].log2f))) begin
+          $display("tb_top: port %0d seq %0d: frame %0d taken back from the failed packet stamped %.4f", port,
+                   seq_number, failed_frames[j].id, failed_stamp[j]);
+          expected.push_front(failed_frames[j]);
+          expected_arrival.push_front(failed_arrival[j]);
+          for (int k = 0; k <= j; k++) begin
+            failed_frames.pop_front();
+            failed_arrival.pop_front();
+            failed_stamp.pop_front();
+            failed_stamp_usable.pop_front();
+          end
+          return 0;
+        end
+      return -1;
     endfunction
 
     function void packet(bit [31:0] words[RX_WORDS], int tid);
@@ -872,6 +903,7 @@ package cvt_tb_pkg;
           position = find(~info, stamp);
           if (position >= 0) unconf_complements++;
         end
+        if (position < 0) position = take_back(info, seq_number);
         if (position >= 0 && words[0][11]) unconf_good++;
         if (position < 0) begin
           error($sformatf("port %0d: SYN_OK packet seq %0d carries no payload sent on the link%s", port, seq_number,
@@ -905,6 +937,17 @@ package cvt_tb_pkg;
       end
       last_sequence = seq_number;
       if (position < 0 || position >= expected.size()) return;
+      if (syn_ok) begin
+        failed_frames.delete();
+        failed_arrival.delete();
+        failed_stamp.delete();
+        failed_stamp_usable.delete();
+      end else begin
+        failed_frames.push_back(expected[position]);
+        failed_arrival.push_back(expected_arrival[position]);
+        failed_stamp.push_back(stamp);
+        failed_stamp_usable.push_back(!stamp_exempt(words[0]));
+      end
 
       // A frame disturbed on purpose may fail with its header found off the plant's arrival
       if (!syn_ok && !check_failed_stamps) begin

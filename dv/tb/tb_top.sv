@@ -1192,14 +1192,16 @@ module tb_top #(
   endfunction
 
   // The scoreboard must take a counted gap and refuse a repeat and a reordering
-  function automatic bit [31:0] packet_word(cvt_tb_frame frame, int seq_number, int index);
+  function automatic bit [31:0] packet_word(cvt_tb_frame frame, int seq_number, int index, bit syn_ok = 1'b1,
+                                            longint stamp = -1);
     bit [191:0] padded = '0;
     padded[INFO_BITS-1:0] = frame.info;
+    if (stamp < 0) stamp = frame.launch + 40;
     case (index)
-      0: return (32'(seq_number) << 16) | (32'h1 << 9) | (32'h1 << 4) | (32'(MOD_QPSK) << 2);
+      0: return (32'(seq_number) << 16) | (32'(syn_ok) << 9) | (32'h1 << 4) | (32'(MOD_QPSK) << 2);
       1: return 32'h0;
-      2: return frame.launch[31:0] + 32'd40;
-      3: return frame.launch[63:32];
+      2: return stamp[31:0];
+      3: return stamp[63:32];
       4: return 32'd100;
       5: return 32'd1000;
       default: return padded[(index-6)*32+:32];
@@ -1213,6 +1215,7 @@ module tb_top #(
     int order[6] = '{0, 1, 3, 3, 2, 4};
     int sequence_numbers[6] = '{7, 8, 10, 11, 11, 12};
     int errors_after[6] = '{0, 0, 0, 1, 2, 2};
+    string random_state;
     foreach (frames[j]) begin
       frames[j] = new();
       frames[j].randomize_info();
@@ -1225,6 +1228,35 @@ module tb_top #(
       check(board.errors == errors_after[n], $sformatf("scoreboard self-check, packet %0d: %0d errors, expected %0d",
                                                        n, board.errors, errors_after[n]));
     end
+
+    // A failed packet opened on an empty slot, before frame 1 of two slots later, must
+    // leave frame 1 to the good packet that follows. A failed packet at frame 1's own
+    // arrival takes frame 1, so a good copy after it is a repeat. Every new object draws
+    // a seed from this thread, so we put its random state back afterwards to leave each
+    // test's stimulus as it was.
+    random_state = process::self().get_randstate();
+    for (int stamped_on_frame = 0; stamped_on_frame < 2; stamped_on_frame++) begin
+      board = new(0);
+      board.require_syn_ok = 1'b0;
+      board.check_failed_stamps = 1'b0;
+      foreach (frames[j]) frames[j].launch = 1000 + 2 * 564 * j;
+      for (int j = 0; j < 3; j++) board.expect_frame(frames[j], real'(frames[j].launch + 40));
+      for (int w = 0; w < RX_WORDS; w++) words[w] = packet_word(frames[0], 20, w);
+      board.packet(words, 0);
+      for (int w = 0; w < RX_WORDS; w++)
+        words[w] = packet_word(frames[1], 21, w, 1'b0, frames[1].launch + 40 - (stamped_on_frame ? 0 : 564));
+      words[6] = ~words[6];
+      board.packet(words, 0);
+      for (int w = 0; w < RX_WORDS; w++) words[w] = packet_word(frames[1], 22, w);
+      board.packet(words, 0);
+      for (int w = 0; w < RX_WORDS; w++) words[w] = packet_word(frames[2], 23, w);
+      board.packet(words, 0);
+      check(board.errors == stamped_on_frame,
+            $sformatf("scoreboard self-check, failed packet %s: %0d errors, expected %0d",
+                      stamped_on_frame ? "on the frame's arrival" : "on an empty slot", board.errors,
+                      stamped_on_frame));
+    end
+    process::self().set_randstate(random_state);
   endfunction
 
   // The reference encoder must give zero syndrome under all 255 rows
