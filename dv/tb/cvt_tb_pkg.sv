@@ -801,6 +801,7 @@ package cvt_tb_pkg;
     real failed_arrival[$];
     real failed_stamp[$];
     bit failed_stamp_usable[$];
+    string taken_back_notes[$];
 
     function new(int port);
       this.port = port;
@@ -826,6 +827,17 @@ package cvt_tb_pkg;
       return best;
     endfunction
 
+    // A failed packet whose stamp the test trusts is placed on the frame that arrived within
+    // half a slot of it. A frame whose own header was missed is lost without a sequence gap,
+    // so the gap alone would place the failed frame after it on the lost one.
+    function int arrived_with(real stamp, int gap);
+      foreach (expected[j])
+        if (magnitude(stamp - expected_arrival[j]) < 0.5 * real'(slot_length(expected[j].modulation,
+                                                                            expected[j].log2f)))
+          return j;
+      return gap;
+    endfunction
+
     // A good packet whose frame a failed packet took returns the frame to the head of the
     // queue, but only when that failed packet was stamped half a slot or more before
     // the frame's arrival. It was then opened on a slot with nothing sent. A failed packet
@@ -835,8 +847,8 @@ package cvt_tb_pkg;
         if (failed_frames[j].info == info && failed_stamp_usable[j] &&
             failed_arrival[j] - failed_stamp[j] >= 0.5 * real'(slot_length(failed_frames[j].modulation,
                                                                             failed_frames[j].log2f))) begin
-          $display("tb_top: port %0d seq %0d: frame %0d taken back from the failed packet stamped %.4f", port,
-                   seq_number, failed_frames[j].id, failed_stamp[j]);
+          taken_back_notes.push_back($sformatf("port %0d seq %0d: frame %0d, failed packet stamped %.4f", port,
+                                               seq_number, failed_frames[j].id, failed_stamp[j]));
           expected.push_front(failed_frames[j]);
           expected_arrival.push_front(failed_arrival[j]);
           for (int k = 0; k <= j; k++) begin
@@ -918,6 +930,7 @@ package cvt_tb_pkg;
           return;
         end
         position = gap;
+        if (check_failed_stamps && !stamp_exempt(words[0])) position = arrived_with(stamp, gap);
       end
       if (syn_ok) begin
         good_ids.push_back(expected[position].id);

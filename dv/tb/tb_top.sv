@@ -791,6 +791,8 @@ module tb_top #(
   function automatic void retire_scoreboard(int p);
     foreach (scoreboard[p].notes[j]) $display("tb_top: timestamp outlier, %s", scoreboard[p].notes[j]);
     foreach (scoreboard[p].drift_notes[j]) $display("tb_top: arrival time flagged, %s", scoreboard[p].drift_notes[j]);
+    foreach (scoreboard[p].taken_back_notes[j])
+      $display("tb_top: frame taken back from a failed packet on an empty slot, %s", scoreboard[p].taken_back_notes[j]);
     foreach (scoreboard[p].messages[j]) if (j < 20) $error("tb_top: %s", scoreboard[p].messages[j]);
     errors += scoreboard[p].errors;
     checks += scoreboard[p].checks;
@@ -1256,6 +1258,22 @@ module tb_top #(
                       stamped_on_frame ? "on the frame's arrival" : "on an empty slot", board.errors,
                       stamped_on_frame));
     end
+
+    // With trusted stamps, a failed packet after a frame lost without a sequence gap is
+    // placed on its own frame, so its stamp passes and the lost frame counts once
+    random_state = process::self().get_randstate();
+    board = new(0);
+    board.require_syn_ok = 1'b0;
+    board.allowed_losses = 1;
+    for (int j = 0; j < 3; j++) board.expect_frame(frames[j], real'(frames[j].launch + 40));
+    for (int w = 0; w < RX_WORDS; w++) words[w] = packet_word(frames[0], 30, w);
+    board.packet(words, 0);
+    for (int w = 0; w < RX_WORDS; w++) words[w] = packet_word(frames[2], 31, w, 1'b0);
+    words[6] = ~words[6];
+    board.packet(words, 0);
+    check(board.errors == 0 && board.lost == 1 && board.expected.size() == 0,
+          $sformatf("scoreboard self-check, failed packet after a frame lost without a gap: %0d errors, %0d lost",
+                    board.errors, board.lost));
     process::self().set_randstate(random_state);
   endfunction
 
