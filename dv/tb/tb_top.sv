@@ -1258,6 +1258,7 @@ module tb_top #(
                       stamped_on_frame ? "on the frame's arrival" : "on an empty slot", board.errors,
                       stamped_on_frame));
     end
+    process::self().set_randstate(random_state);
 
     // With trusted stamps, a failed packet after a frame lost without a sequence gap is
     // placed on its own frame, so its stamp passes and the lost frame counts once
