@@ -128,12 +128,27 @@ function automatic int delivery_nearest(int p, real stamp);
   return best;
 endfunction
 
+// A failed packet with TDRIFT and TSET clear has its stamp in one time base, and a header
+// found off the lock point is still far nearer its own position than half a slot. It goes
+// to the frame sent within half a slot of the stamp (returned), or to a foreign header
+// position (-2), and otherwise by its number (-1). By number alone, a frame opened on a
+// foreign position would take the next frame sent.
+function automatic int delivery_drift_place(int p, real stamp);
+  int frame = delivery_nearest(p, stamp);
+  real half;
+  if (frame < 0) return -1;
+  half = 0.5 * real'(slot_length(rules_frames[p][frame].modulation, rules_frames[p][frame].log2f));
+  if (magnitude(stamp - delivery_plant_time(p, frame)) < half) return frame;
+  if (delivery_on_foreign(p, stamp, half / 2.0)) return -2;
+  return -1;
+endfunction
+
 // Every packet of port p is placed on a data frame sent on its link. One with SYN_OK must
 // carry that frame's payload (with UNCONF also its complement), the TSET the set rules
 // give, and, unless a STAMP_EXEMPT bit is set, the frame's arrival within the bound for
 // the plant's Eb/N0. One without SYN_OK must stamp within two symbols of a frame sent
 // or of a foreign header position, or come before the port's first good packet (a false
-// lock), or, with a STAMP_EXEMPT bit, is placed by its number.
+// lock), or, with TSET or with a TDRIFT stamp that places it nowhere, is placed by its number.
 // Frames come out in order, and each number is at least one more than the last and at
 // most one more per frame sent and per foreign header position in between.
 function automatic void delivery_check(int p, string name);
@@ -190,8 +205,18 @@ function automatic void delivery_check(int p, string name);
         continue;
       end
     end else begin
-      frame = (previous_seq < 0) ? seq_number : previous_frame + ((seq_number - previous_seq) & 16'hFFFF);
-      by_number++;
+      frame = status[10] ? -1 : delivery_drift_place(p, stamp);
+      if (frame == -2) begin
+        foreign++;
+        $display("tb_top: %s: port %0d packet seq %0d without SYN_OK and with TDRIFT stamped %.3f, on a foreign header position",
+                 name, p, seq_number, stamp);
+        previous_seq = seq_number;
+        continue;
+      end
+      if (frame < 0) begin
+        frame = (previous_seq < 0) ? seq_number : previous_frame + ((seq_number - previous_seq) & 16'hFFFF);
+        by_number++;
+      end
       if (frame >= rules_frames[p].size()) begin
         fail($sformatf("%s: port %0d packet seq %0d without SYN_OK and with its stamp exempt lies past the frames sent",
                        name, p, seq_number));
