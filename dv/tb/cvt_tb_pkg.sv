@@ -771,6 +771,7 @@ package cvt_tb_pkg;
     real change_time = -1.0;
     int change_iterations = -1;
     int tset_seen = 0;
+    int tset_ids[$];
     // UNCONF packets a test expects, and whether one may carry the complement of a frame sent
     int allowed_unconf = 0;
     // UNCONF on a failed frame whose next two headers a carrier step hid, as the receive rules give
@@ -793,6 +794,14 @@ package cvt_tb_pkg;
     longint packet_index = 0;
     int good_ids[$];
     longint good_index[$];
+    // Frames taken by failed packets since the last good one, with each failed packet's
+    // stamp. A failed packet is placed by its sequence gap alone, so a frame opened on an
+    // empty slot takes the next frame sent until a good packet shows otherwise.
+    cvt_tb_frame failed_frames[$];
+    real failed_arrival[$];
+    real failed_stamp[$];
+    bit failed_stamp_usable[$];
+    string taken_back_notes[$];
 
     function new(int port);
       this.port = port;
@@ -816,6 +825,41 @@ package cvt_tb_pkg;
             (best < 0 || magnitude(stamp - expected_arrival[j]) < magnitude(stamp - expected_arrival[best])))
           best = j;
       return best;
+    endfunction
+
+    // A failed packet whose stamp the test trusts is placed on the frame that arrived within
+    // half a slot of it. A frame whose own header was missed is lost without a sequence gap,
+    // so the gap alone would place the failed frame after it on the lost one.
+    function int arrived_with(real stamp, int gap);
+      foreach (expected[j])
+        if (magnitude(stamp - expected_arrival[j]) < 0.5 * real'(slot_length(expected[j].modulation,
+                                                                            expected[j].log2f)))
+          return j;
+      return gap;
+    endfunction
+
+    // A good packet whose frame a failed packet took returns the frame to the head of the
+    // queue, but only when that failed packet was stamped half a slot or more before
+    // the frame's arrival. It was then opened on a slot with nothing sent. A failed packet
+    // near the frame's own arrival was that frame, so a good copy after it stays a repeat.
+    function int take_back(bit [INFO_BITS-1:0] info, int seq_number);
+      foreach (failed_frames[j])
+        if (failed_frames[j].info == info && failed_stamp_usable[j] &&
+            failed_arrival[j] - failed_stamp[j] >= 0.5 * real'(slot_length(failed_frames[j].modulation,
+                                                                            failed_frames[j].log2f))) begin
+          taken_back_notes.push_back($sformatf("port %0d seq %0d: frame %0d, failed packet stamped %.4f", port,
+                                               seq_number, failed_frames[j].id, failed_stamp[j]));
+          expected.push_front(failed_frames[j]);
+          expected_arrival.push_front(failed_arrival[j]);
+          for (int k = 0; k <= j; k++) begin
+            failed_frames.pop_front();
+            failed_arrival.pop_front();
+            failed_stamp.pop_front();
+            failed_stamp_usable.pop_front();
+          end
+          return 0;
+        end
+      return -1;
     endfunction
 
     function void packet(bit [31:0] words[RX_WORDS], int tid);
@@ -871,6 +915,7 @@ package cvt_tb_pkg;
           position = find(~info, stamp);
           if (position >= 0) unconf_complements++;
         end
+        if (position < 0) position = take_back(info, seq_number);
         if (position >= 0 && words[0][11]) unconf_good++;
         if (position < 0) begin
           error($sformatf("port %0d: SYN_OK packet seq %0d carries no payload sent on the link%s", port, seq_number,
@@ -885,6 +930,7 @@ package cvt_tb_pkg;
           return;
         end
         position = gap;
+        if (check_failed_stamps && !stamp_exempt(words[0])) position = arrived_with(stamp, gap);
       end
       if (syn_ok) begin
         good_ids.push_back(expected[position].id);
@@ -904,6 +950,17 @@ package cvt_tb_pkg;
       end
       last_sequence = seq_number;
       if (position < 0 || position >= expected.size()) return;
+      if (syn_ok) begin
+        failed_frames.delete();
+        failed_arrival.delete();
+        failed_stamp.delete();
+        failed_stamp_usable.delete();
+      end else begin
+        failed_frames.push_back(expected[position]);
+        failed_arrival.push_back(expected_arrival[position]);
+        failed_stamp.push_back(stamp);
+        failed_stamp_usable.push_back(!stamp_exempt(words[0]));
+      end
 
       // A frame disturbed on purpose may fail with its header found off the plant's arrival
       if (!syn_ok && !check_failed_stamps) begin
@@ -915,6 +972,7 @@ package cvt_tb_pkg;
       end
 
       // Timestamp against the plant
+      if (syn_ok && words[0][10]) tset_ids.push_back(expected[position].id);
       if (stamp_exempt(words[0])) begin
         for (int j = 0; j <= position; j++) begin
           expected.pop_front();
