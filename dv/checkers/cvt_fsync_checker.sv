@@ -30,7 +30,7 @@ module cvt_fsync_checker (
     input logic                        at_late,
     input logic                        header,
     input logic                        trip,
-    input logic                        split_found,
+    input logic                        level_ok,
     input logic                        rival_trip
 );
 
@@ -137,21 +137,31 @@ module cvt_fsync_checker (
   assert property (@(posedge clk) disable iff (!run) !(ev_loss && ev_discard))
   else $error("cvt_fsync: loss and discard in one cycle");
 
-  // Unconfirmed close: only at the second missing header in a row, not split
+  // Unconfirmed close: at a header position in lock that gives no header
+  // with signal, and only after an earlier one or when a data frame starts
   logic [1:0] misses_reg;
   logic       close_unconf_reg;
-  wire        missing = decide && locked && at_late && !header && !trip;
+  logic       close_early_reg;
+  wire        position = decide && locked && (header || (at_late && !trip));
+  wire        missed = position && !(header && level_ok);
 
   always @(posedge clk) begin
     if (!run) begin
       misses_reg       <= 2'd0;
       close_unconf_reg <= 1'b0;
-    end else if (decide) begin
-      close_unconf_reg <= missing && misses_reg == 2'd1 && !split_found;
-      if (!locked || header) misses_reg <= 2'd0;
-      else if (missing && misses_reg != 2'd3) misses_reg <= misses_reg + 1'b1;
+      close_early_reg  <= 1'b0;
+    end else begin
+      if (decide) begin
+        close_unconf_reg <= missed;
+        close_early_reg  <= missed && misses_reg == 2'd0;
+      end
+      if (frame_end || frame_abort || ev_frame) misses_reg <= 2'd0;
+      else if (missed && misses_reg != 2'd3) misses_reg <= misses_reg + 1'b1;
     end
   end
+
+  assert property (@(posedge clk) disable iff (!run) frame_end && frame_unconf && close_early_reg |-> ev_frame)
+  else $error("cvt_fsync: frame closed unconfirmed at its first missing header");
 
   assert property (@(posedge clk) disable iff (!run) frame_end |-> frame_unconf == close_unconf_reg)
   else
@@ -215,6 +225,6 @@ bind cvt_fsync cvt_fsync_checker u_cvt_fsync_checker (
     .at_late       (at_late),
     .header        (header),
     .trip          (trip),
-    .split_found   (split_found),
+    .level_ok      (level_ok),
     .rival_trip    (rival_trip)
 );

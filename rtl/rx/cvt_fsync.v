@@ -5,9 +5,9 @@
 // step of the search, verify and lock state machine. Every header found sets
 // the rotation and OQPSK rail pairing used to derotate the payload that
 // follows, and a data header in lock stamps the frame and opens it to the
-// demapper. A data frame is closed at the next header found in lock, and it
-// is discarded when that header shows a half turn, because a carrier slip may
-// have inverted its payload. The decoder's result for every frame ends a lock
+// demapper. A data frame is closed at the next header found in lock whose
+// symbols carry signal, and it is discarded when that header shows a half
+// turn, because a carrier slip may have inverted its payload. The decoder's result for every frame ends a lock
 // whose frames keep failing, and a rival header grid ends a lock that finds
 // only idle headers.
 
@@ -467,6 +467,21 @@ module cvt_fsync (
       .found        (split_found)
   );
 
+  // Signal level of the header window against the waiting frame's payload
+  wire level_ok;
+
+  cvt_fsync_level u_level (
+      .clk       (clk),
+      .rst       (!run),
+      .bpsk      (bpsk),
+      .advance   (step_reg[ST_SIGN]),
+      .in_i      (in_i_reg),
+      .in_q      (in_q_reg),
+      .frame_open(decide && data_in_lock),
+      .payload   (decide && payload && !trip),
+      .pass      (level_ok)
+  );
+
   // Loop settling and restart of an unlocked port
   cvt_fsync_settle u_settle (
       .clk            (clk),
@@ -511,24 +526,53 @@ module cvt_fsync (
 
   // Frame close
   // A frame waits from its last payload symbol for the next header found in
-  // lock, across one missing header, which leaves the held rotation as it
-  // was. A header that turns the held rotation by 180 degrees at the same
-  // pairing discards it, and any other header closes it, as does a missing
-  // header split by a half turn, whose first symbols still show the held
-  // rotation. At the second missing header in a row the frame is closed
-  // unconfirmed, so that the last frame of a stream is still delivered. The
-  // return to search after failures discards it. Only the half turn is
-  // discarded, because it alone can leave a codeword, and a carrier that
-  // still drifts during acquisition moves the rotation a quarter turn at a
-  // time. The frame's EVM sums are kept for the close, because a data header
-  // in the same step starts the next frame's sums.
+  // lock whose window carries signal, across one header position that does
+  // not give one. A header that turns the held rotation by 180 degrees at the
+  // same pairing discards it, and any other header closes it. A header on
+  // noise can pass the lock threshold just after a cut, while the presence
+  // measure still reads a signal, so a header below the signal level counts
+  // as missing for the waiting frame. It still keeps the lock and may start
+  // the next frame, and then the waiting frame is closed unconfirmed at once,
+  // because the LLR store holds only the frame in progress and one waiting.
+  // A split header with signal, whose first symbols still show the held
+  // rotation, lets the half turn at the next position close the frame too.
+  // At the second position without a header the frame is closed unconfirmed,
+  // so that the last frame of a stream is still delivered. The return to
+  // search after failures discards it. Only the half turn is discarded,
+  // because it alone can leave a codeword, and a carrier that still drifts
+  // during acquisition moves the rotation a quarter turn at a time. The
+  // frame's EVM sums are kept for the close, because a data header in the
+  // same step starts the next frame's sums.
+  reg wait_missed_reg;
+  reg split_seen_reg;
+  reg split_level_reg;
+
   wire half_turn = !held_choice && (chosen_rotation == (held_rotation ^ 2'd2)) &&
       (chosen_shifted == held_shifted);
-  wire miss_close = at_late && !header && !trip && (split_found || miss_count_reg != 2'd0);
+  wire confirmed = header && level_ok;
+  wire position_missed = (at_late && !header && !trip) || (header && !level_ok);
+  wire miss_close = position_missed && (wait_missed_reg || data_in_lock);
   wire end_resolve = decide && end_wait_reg && (state_reg == LOCKED) &&
-      (trip || header || miss_close);
-  wire end_discard = header ? half_turn : !miss_close;
-  wire end_turned = header && half_turn;
+      (trip || confirmed || miss_close);
+  wire end_turned = confirmed && half_turn && !split_seen_reg;
+  wire end_discard = trip || end_turned;
+
+  always @(posedge clk) begin
+    if (!run) begin
+      wait_missed_reg <= 1'b0;
+      split_seen_reg  <= 1'b0;
+      split_level_reg <= 1'b0;
+    end else if (decide) begin
+      if (state_reg == LOCKED && at_nominal) split_level_reg <= level_ok;
+      if (last_payload) begin
+        wait_missed_reg <= 1'b0;
+        split_seen_reg  <= 1'b0;
+      end else if (end_wait_reg && state_reg == LOCKED && position_missed && !end_resolve) begin
+        wait_missed_reg <= 1'b1;
+        split_seen_reg  <= !header && split_found && split_level_reg;
+      end
+    end
+  end
 
   wire [ERR_W-1:0] pair_error_q = shifted_reg ? error_q_last : error_q;
   wire [WINDOW_W-1:0] header_window_q = chosen_shifted ? window_q_last : window_q;
@@ -669,7 +713,7 @@ module cvt_fsync (
           end_wait_reg    <= 1'b0;
           end_evm_err_reg <= evm_err_reg;
           end_evm_ref_reg <= evm_ref_reg;
-          end_unconf_reg  <= miss_close && !split_found;
+          end_unconf_reg  <= !trip && !confirmed;
           if (end_discard) abort_reg <= 1'b1;
           else frame_end_reg <= 1'b1;
           ev_discard_reg <= end_turned;

@@ -5,6 +5,7 @@ rtl/rx/cvt_fsync_corr.v
 rtl/rx/cvt_fsync_evm.v
 rtl/rx/cvt_fsync_fail.v
 rtl/rx/cvt_fsync_settle.v
+rtl/rx/cvt_fsync_level.v
 rtl/rx/cvt_fsync_split.v
 rtl/rx/cvt_fsync_stamp.v
 rtl/rx/cvt_fsync.v
