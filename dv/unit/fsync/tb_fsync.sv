@@ -181,6 +181,10 @@ module tb_fsync;
   int weak_frame;
   int header_flips;
   int flip_frame;
+  int slip_frame;
+  bit noise_header;
+  bit noise_idle;
+  int noise_split;
   int num_frames;
   int dark_slots;
   int amplitude;
@@ -254,6 +258,7 @@ module tb_fsync;
 
   task automatic add_frame(input int number, input bit idle, input bit bad_header);
     int head = tx_i.size();
+    bit noise_frame = (noise_header || noise_split >= 0) && number == slip_frame + 1;
     frame_idle[number] = idle;
     frame_bad_header[number] = bad_header;
     frame_slipped[number] = 1'b0;
@@ -264,12 +269,13 @@ module tb_fsync;
     for (int k = 0; k < slot; k++) begin
       int ideal_i;
       int ideal_q;
+      int level;
       if (k < 13) begin
         ideal_i = header_symbol(k, idle);
         ideal_q = (mod == 0) ? 0 : ideal_i;
         // A lost header: each pattern correlates 1 with either code and at
         // most 5 over its overlap at any other lag
-        if (bad_header) begin
+        if (bad_header && !noise_frame) begin
           ideal_i = LOST_I[12-k] ? 1 : -1;
           ideal_q = (mod == 0) ? 0 : (LOST_Q[12-k] ? 1 : -1);
         end
@@ -282,6 +288,18 @@ module tb_fsync;
         end
         // Symbol errors in one BPSK header, bit k of header_flips for symbol k
         if (number == flip_frame && header_flips[k]) ideal_i = -ideal_i;
+        // Noise at a header position after the slipped frame, at half the
+        // signal's level. Its symbols agree with the header at the rotation
+        // before the slip, at the lock threshold (three I and two Q errors for
+        // QPSK, two errors for BPSK), or up to the split point for a split.
+        if (noise_frame && noise_header) begin
+          ideal_i = (k == 0 || k == 4 || (k == 8 && mod != 0)) ? ideal_i : -ideal_i;
+          ideal_q = (k == 2 || k == 6) ? ideal_q : -ideal_q;
+        end
+        if (noise_frame && noise_split >= 0 && k < noise_split) begin
+          ideal_i = -ideal_i;
+          ideal_q = -ideal_q;
+        end
       end else if (weak_header && number == weak_frame && k == 13) begin
         ideal_i = -1;
         ideal_q = $urandom_range(1) ? 1 : -1;
@@ -303,8 +321,9 @@ module tb_fsync;
         ideal_i = $urandom_range(1) ? 1 : -1;
         ideal_q = (mod == 0) ? 0 : ($urandom_range(1) ? 1 : -1);
       end
-      tx_i.push_back(clip(ideal_i * amplitude + gaussian(sigma)));
-      tx_q.push_back(clip(ideal_q * amplitude + gaussian(sigma)));
+      level = (noise_frame && k < 13) ? amplitude / 2 : amplitude;
+      tx_i.push_back(clip(ideal_i * level + gaussian(sigma)));
+      tx_q.push_back(clip(ideal_q * level + gaussian(sigma)));
       tx_frame.push_back(number);
       tx_pos.push_back(k);
     end
@@ -325,14 +344,15 @@ module tb_fsync;
     return sum;
   endfunction
 
+  // A data header on noise that starts a frame closes the waiting frame at once
   function automatic bit unconf_expected(int f);
-    return frame_bad_header.exists(f + 2) && frame_bad_header[f+1] && frame_bad_header[f+2];
+    return (frame_bad_header.exists(f + 2) && frame_bad_header[f+1] && frame_bad_header[f+2]) ||
+        (noise_header && !noise_idle && f == slip_frame);
   endfunction
 
   // Stream construction
   int skip_frame;
   int stuff_frame;
-  int slip_frame;
   int slip_pos;
   int slip_misses;
   int split_at;
@@ -357,14 +377,15 @@ module tb_fsync;
       bit bad;
       if (beacon) idle = 1'b0;
       else if (f >= idle_from && f < idle_from + idle_slots) idle = 1'b1;
-      else if (f == skip_frame - 1 || f == stuff_frame - 1 || (split_idle && f == slip_frame + 1))
+      else if (f == skip_frame - 1 || f == stuff_frame - 1 ||
+               ((split_idle || noise_idle) && f == slip_frame + 1))
         idle = 1'b1;
       else if (f == skip_frame || f == stuff_frame || f == slip_frame || f == set_frame ||
                f == wrap_frame || f == miss_frame - 1 || f == miss_frame + 2 || f == loss_frame - 1 ||
                f == disable_frame || f == weak_frame || f == flip_frame || f == flip_frame - 1 ||
                (spin_from >= 0 && f >= spin_from) ||
                f == steady_gap || f == excursion_at || f == quarter_at || f == payload_drift_at ||
-               (split_at >= 0 && f == slip_frame + 1))
+               ((split_at >= 0 || noise_header || noise_split >= 0) && f == slip_frame + 1))
         idle = 1'b0;
       else if (idle_run > 0) begin
         idle = 1'b1;
@@ -413,6 +434,8 @@ module tb_fsync;
       end
     end
     if (slip_frame >= 0 && split_at < 0) frame_slipped[slip_frame] = 1'b1;
+    // A frame started at a data header on noise takes the rotation before the slip
+    if (noise_header && !noise_idle) frame_slipped[slip_frame+1] = 1'b1;
     for (int f = 0; f < num_frames; f++)
       if (spin_from >= 0 && f >= spin_from) frame_slipped[f] = 1'b1;
 
@@ -429,7 +452,7 @@ module tb_fsync;
       // A loss restarts the loops, and the lock waits for them as after a reset
       if (loss_frame >= 0 && f >= loss_frame && f < loss_frame + 3 + after_reset) must = 1'b0;
       if (slip_misses == 3 && f > slip_frame && f <= slip_frame + 3 + after_reset) must = 1'b0;
-      if (split_at >= 0 && f == slip_frame + 1) must = 1'b0;
+      if ((split_at >= 0 || noise_split >= 0) && f == slip_frame + 1) must = 1'b0;
       if (disable_frame >= 0 && f >= disable_frame && f <= disable_frame + after_reset) must = 1'b0;
       if (beacon) must = 1'b0;
       if (spin_from >= 0 && f >= spin_from) must = 1'b0;
@@ -600,8 +623,7 @@ module tb_fsync;
       if (ev_discard) begin
         discards++;
         check(frame_abort && lock_state == `CVT_LOCK_LOCKED, "ev_discard without an abort in lock");
-        check(current >= 0 && (current == slip_frame || (spin_from >= 0 && current >= spin_from)),
-              $sformatf("frame %0d discarded", current));
+        check(current >= 0 && frame_slipped[current], $sformatf("frame %0d discarded", current));
       end
       if (ev_loss || ev_discard) loss_events++;
       if (frame_abort) begin
@@ -682,9 +704,14 @@ module tb_fsync;
         check(current >= 0, "frame_end outside a frame");
         if (current >= 0 && !current_false) begin
           frame_closed[current]++;
-          // Two missing headers after the slip close it unconfirmed
-          check(!frame_slipped[current] || slip_misses >= 2, $sformatf(
-                "slipped frame %0d closed", current));
+          // A slipped frame may only be closed unconfirmed
+          check(!frame_slipped[current] || frame_unconf, $sformatf(
+                "slipped frame %0d closed confirmed", current));
+          // A split header with signal leaves the frame before it to the next header
+          if (split_at >= 0 && current == slip_frame)
+            check(tx_frame[rx_tx[driven]] == slip_frame + 2 && tx_pos[rx_tx[driven]] == 12, $sformatf(
+                  "frame %0d closed at symbol %0d of frame %0d, expected the header of frame %0d",
+                  current, tx_pos[rx_tx[driven]], tx_frame[rx_tx[driven]], slip_frame + 2));
 
           // Only the second missing header in a row leaves a frame unconfirmed.
           // The noisy runs may lose a header of their own.
@@ -766,6 +793,9 @@ module tb_fsync;
     if (!$value$plusargs("slip_misses=%d", slip_misses)) slip_misses = 0;
     if (!$value$plusargs("split_at=%d", split_at)) split_at = -1;
     if (!$value$plusargs("split_idle=%d", split_idle)) split_idle = 1'b0;
+    if (!$value$plusargs("noise_header=%d", noise_header)) noise_header = 1'b0;
+    if (!$value$plusargs("noise_idle=%d", noise_idle)) noise_idle = 1'b0;
+    if (!$value$plusargs("noise_split=%d", noise_split)) noise_split = -1;
     if (!$value$plusargs("steady_gap=%d", steady_gap)) steady_gap = -1;
     if (!$value$plusargs("excursion_at=%d", excursion_at)) excursion_at = -1;
     if (!$value$plusargs("quarter_at=%d", quarter_at)) quarter_at = -1;
@@ -937,7 +967,12 @@ module tb_fsync;
               "slipped frame %0d before two missing headers received %0d, closed %0d, aborted %0d times",
               slip_frame, frame_received[slip_frame], frame_closed[slip_frame],
               frame_aborted[slip_frame]));
-      if (slip_frame >= 0 && split_at < 0 && slip_misses < 2)
+      if (noise_header && !noise_idle)
+        check(frame_received[slip_frame] == 1 && frame_closed[slip_frame] == 1 &&
+              frame_received[slip_frame+1] == 1 && frame_aborted[slip_frame+1] == 1, $sformatf(
+              "frames %0d and %0d around a data header on noise: closed %0d and aborted %0d times",
+              slip_frame, slip_frame + 1, frame_closed[slip_frame], frame_aborted[slip_frame+1]));
+      else if (slip_frame >= 0 && split_at < 0 && slip_misses < 2)
         check(frame_received[slip_frame] == 1 && frame_closed[slip_frame] == 0 &&
               frame_aborted[slip_frame] == 1, $sformatf(
               "slipped frame %0d received %0d, closed %0d, aborted %0d times", slip_frame,

@@ -10,7 +10,8 @@ FSYNC_TESTS := fsync_qpsk_r0 fsync_qpsk_r1 fsync_qpsk_r2 fsync_qpsk_r3 \
 	fsync_split_qpsk fsync_split_oqpsk fsync_split_bpsk fsync_beacon_idle_qpsk \
 	fsync_beacon_idle_oqpsk fsync_beacon_idle_bpsk fsync_idle_run_qpsk fsync_idle_run_qpsk_noisy \
 	fsync_idle_run_bpsk fsync_early_settle_qpsk fsync_bpsk_early_idle fsync_bpsk_three_errors \
-	fsync_drift_qpsk fsync_drift_oqpsk
+	fsync_drift_qpsk fsync_drift_oqpsk fsync_noise_lock_qpsk fsync_noise_lock_bpsk \
+	fsync_noise_split_qpsk fsync_noise_split_bpsk
 
 TESTS += $(FSYNC_TESTS)
 
@@ -88,12 +89,28 @@ FSYNC_OPTIONS_fsync_slip_miss_bpsk := +mod=0 +rotation=2 +slip_pos=14 +slip_miss
 FSYNC_OPTIONS_fsync_slip_miss2_oqpsk := +mod=2 +rotation=1 +slip_pos=14 +slip_misses=2
 FSYNC_OPTIONS_fsync_slip_miss3_qpsk := +mod=1 +rotation=3 +slip_pos=14 +slip_misses=3
 
-# A half turn inside the header after frame 21, which is then missing: its
-# first symbols confirm frame 21, which must be closed. The OQPSK split header
-# is an idle one at the shifted pairing.
+# A half turn inside the header after frame 21, which is then missing. Its
+# first symbols show that frame 21 kept its rotation, so the half turn at the
+# next header closes frame 21 there, confirmed. The OQPSK split header is an
+# idle one at the shifted pairing.
 FSYNC_OPTIONS_fsync_split_qpsk := +mod=1 +rotation=2 +split_at=6
 FSYNC_OPTIONS_fsync_split_oqpsk := +mod=2 +rotation=1 +split_at=4 +split_idle=1
 FSYNC_OPTIONS_fsync_split_bpsk := +mod=0 +rotation=0 +split_at=3
+
+# The header after frame 21, slipped just after its own header, is noise at
+# half the signal's level that passes the lock threshold at the rotation
+# before the slip, as in a short gap whose presence measure still reads a
+# signal. It counts as missing for frame 21. The QPSK one is a data header,
+# which starts a frame and so closes frame 21 unconfirmed at once. Frame 21
+# behind the BPSK idle one waits and is discarded at the next header.
+FSYNC_OPTIONS_fsync_noise_lock_qpsk := +mod=1 +rotation=1 +slip_pos=14 +noise_header=1
+FSYNC_OPTIONS_fsync_noise_lock_bpsk := +mod=0 +rotation=2 +slip_pos=14 +noise_header=1 +noise_idle=1
+
+# A split header on noise after the slipped frame 21 shows no turn. The
+# next header shows the half turn and discards frame 21 (QPSK), or is
+# missing in a cut and leaves it unconfirmed (BPSK).
+FSYNC_OPTIONS_fsync_noise_split_qpsk := +mod=1 +rotation=0 +slip_pos=14 +noise_split=6
+FSYNC_OPTIONS_fsync_noise_split_bpsk := +mod=0 +rotation=0 +slip_pos=14 +noise_split=4 +slip_misses=2
 
 # A BPSK data header after a data frame, with errors at symbols 0 and 2 and
 # the symbol before it at +1. The idle header one symbol early then scores 18,
