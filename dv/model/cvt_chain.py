@@ -1155,6 +1155,7 @@ def frames_to_first_good(result):
 # Frame synchronization as in the receive back end (hard-decision correlators)
 
 THRESHOLDS = {"search": (20, 26), "verify": (20, 18), "lock": (14, 18), "lock_own": (14, 14), "shifted": (20, 18)}
+LEVEL_RATIO = 11 / 16
 SETTLE_SYMBOLS = 512
 ACQUIRE_WAIT_SYMBOLS = 192
 
@@ -1276,6 +1277,11 @@ class FrameSync:
                     return True
         return False
 
+    def level(self, symbols, n):
+        """Mean rail magnitude of the 13 symbols ending at n, the I rail alone for BPSK."""
+        window = symbols[n - 12:n + 1]
+        return float(np.mean([abs(s[0]) + (0.0 if self.mod == cvt_model.BPSK else abs(s[1])) for s in window]))
+
     def payload(self, symbols, n, rotation, shifted):
         count = self.slot - 13
         rails = []
@@ -1288,10 +1294,12 @@ class FrameSync:
     def run(self, symbols, decode=None, restarts=(), present=None, settled=None, acquire_starts=(), holding=None):
         """Delivered data frames; decode(frame) -> bool reports the decoder's result of each frame.
 
-        A data frame waits for the next header position in lock, across one missing header. It is
-        discarded when the header found turns the rotation by 180 degrees at the same pairing, and decoded
-        at any other header found, at a split header, or unconfirmed (its "unconfirmed" set) at the second
-        missing header in a row. A failed or discarded frame in lock adds one to the failure count and a
+        A data frame waits for the next header position in lock that gives a header with signal (a mean
+        rail magnitude over its window of at least LEVEL_RATIO times the frame's payload), across one
+        position without one. It is discarded when that header turns the rotation by 180 degrees at the
+        same pairing, unless the position before held a split header with signal, and decoded at any other
+        such header. It is decoded unconfirmed (its "unconfirmed" set) at the second position without one,
+        or at the first when a data header there starts the next frame. A failed or discarded frame in lock adds one to the failure count and a
         good one clears it. Four in a row, or three missing headers, return to search, and four failures
         discard the frame just begun. No lock is entered within 512 symbols of the start or of a loss
         (restarts lists further symbols that start such a wait). Discarded frames are listed in discarded.
@@ -1373,6 +1381,11 @@ class FrameSync:
             return failures >= 4
 
         waiting = None
+        waiting_missed = split_seen = False
+
+        def pass_level(position):
+            return waiting is not None and self.level(symbols, position) >= LEVEL_RATIO * waiting["level"]
+
         while n <= last:
             if state == "locked":
                 found = None
@@ -1385,11 +1398,14 @@ class FrameSync:
                 if found is None:
                     missing += 1
                     lost = missing == 3
-                    if waiting is not None and (missing == 2 or self.split(symbols, nominal, rotation, shifted)):
+                    if waiting is not None and waiting_missed:
                         frame, waiting = waiting, None
-                        frame["unconfirmed"] = missing == 2
-                        self.unconfirmed += missing == 2
+                        frame["unconfirmed"] = True
+                        self.unconfirmed += 1
                         lost |= close(frame, True)
+                    elif waiting is not None:
+                        waiting_missed = True
+                        split_seen = self.split(symbols, nominal, rotation, shifted) and pass_level(nominal)
                     if lost:
                         lose(nominal + 1)
                         state, candidates = "search", []
@@ -1402,23 +1418,32 @@ class FrameSync:
                     continue
                 missing = 0
                 position, (kind, new_rotation, new_shifted) = found
-                if waiting is not None:
+                if waiting is not None and not pass_level(position):
+                    if waiting_missed or kind == "data":
+                        frame, waiting = waiting, None
+                        frame["unconfirmed"] = True
+                        self.unconfirmed += 1
+                        close(frame, True)
+                    else:
+                        waiting_missed, split_seen = True, False
+                elif waiting is not None:
                     frame, waiting = waiting, None
-                    if new_shifted == shifted and new_rotation == (rotation + 2) % 4:
+                    if new_shifted == shifted and new_rotation == (rotation + 2) % 4 and not split_seen:
                         self.discards += 1
                         self.discarded.append(frame)
                         failures += 1
                     else:
                         close(frame, True)
-                    if failures >= 4:
-                        lose(position + 1)
-                        state, candidates = "search", []
-                        barred = {position % self.slot: 4}
-                        n = position + 1
-                        continue
+                if failures >= 4:
+                    lose(position + 1)
+                    state, candidates = "search", []
+                    barred = {position % self.slot: 4}
+                    n = position + 1
+                    continue
                 rotation, shifted, last_kind = new_rotation, new_shifted, kind
                 if kind == "data":
                     waiting = self._frame(symbols, position, rotation, shifted)
+                    waiting_missed = split_seen = False
                 nominal = position + self.slot
                 n = nominal
                 continue
@@ -1454,6 +1479,7 @@ class FrameSync:
                 self.lock_spans.append((n, None))
                 if kind == "data":
                     waiting = self._frame(symbols, n, rotation, shifted)
+                    waiting_missed = split_seen = False
                 nominal = n + self.slot
                 n = nominal
                 continue
@@ -1469,8 +1495,10 @@ class FrameSync:
     def _frame(self, symbols, n, rotation, shifted):
         first = n - 12
         stamp = symbols[first - 1][3] if shifted else symbols[first][2]
+        rails = self.payload(symbols, n, rotation, shifted)
+        level = np.mean(np.abs(rails.real)) + (0.0 if self.mod == cvt_model.BPSK else np.mean(np.abs(rails.imag)))
         return {"n": n, "rotation": rotation, "shifted": shifted, "stamp": stamp, "unconfirmed": False,
-                "rails": self.payload(symbols, n, rotation, shifted)}
+                "rails": rails, "level": float(level)}
 
 
 def _true_scale_codes(rails, payload, mod):

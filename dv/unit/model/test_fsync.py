@@ -100,6 +100,56 @@ check(7 not in rotations and rotations.get(8) == 2 and rotations.get(6) == 0 and
       and sync.losses == 0, f"frame 7 discarded at the half turn, 8 on at 180 degrees: {rotations}, "
       f"discards {sync.discards}, losses {sync.losses}")
 
+# Headers after frame 7 whose carrier turns by 180 degrees just after its header (turned) or inside the
+# next header (not turned). rewrite(header) gives the header of frame 8 as received.
+def slip_stream(frames, turned, rewrite):
+    symbols = []
+    for f in range(frames):
+        values = cvt_model.frame_symbols(rng.integers(0, 2, cvt_model.INFO_BITS, dtype=np.uint8), cvt_model.QPSK)
+        values = np.array(values, dtype=complex) * 0.34
+        if f > 7:
+            values = -values
+        if f == 7 and turned:
+            values[13:] = -values[13:]
+        if f == 8:
+            values[:13] = rewrite(-values[:13])
+        symbols.extend((z.real, z.imag, 0.0, 0.0) for z in values)
+    return symbols
+
+
+def held_at_lock_threshold(header):
+    header = header.copy()
+    header[:4] = header[:4].conjugate()
+    return header
+
+
+def split_after(k, scale):
+    return lambda header: np.concatenate([header[:k], -header[k:]]) * scale
+
+
+# A data header on noise at the held rotation and the lock threshold counts as missing for the slipped
+# frame 7. It starts frame 8, so frame 7 is decoded unconfirmed at once, and frame 8 is discarded at the
+# half turn of header 9.
+sync = cvt_chain.FrameSync(cvt_model.QPSK)
+delivered = sync.run(slip_stream(14, True, lambda header: 0.5 * held_at_lock_threshold(header)), lambda frame: True)
+confirmed = {frame_of(f): not f["unconfirmed"] for f in delivered}
+check(confirmed.get(7) is False and 8 not in confirmed and [frame_of(f) for f in sync.discarded] == [8],
+      f"header on noise: frame 7 unconfirmed, 8 discarded: confirmed {confirmed}, "
+      f"discarded {[frame_of(f) for f in sync.discarded]}")
+
+# A split header with signal shows that frame 7 kept its rotation, so the half turn at header 9 closes it
+sync = cvt_chain.FrameSync(cvt_model.QPSK)
+delivered = sync.run(slip_stream(14, False, split_after(5, 1.0)), lambda frame: True)
+confirmed = {frame_of(f): not f["unconfirmed"] for f in delivered}
+check(confirmed.get(7) is True and 8 not in confirmed and sync.discards == 0 and confirmed.get(9) is True,
+      f"split header: frame 7 confirmed at the half turn after it: {confirmed}, discards {sync.discards}")
+
+# The same split on noise after the slipped frame 7 shows nothing, and header 9 discards frame 7
+sync = cvt_chain.FrameSync(cvt_model.QPSK)
+delivered = sync.run(slip_stream(14, True, split_after(5, 0.5)), lambda frame: True)
+check(7 not in [frame_of(f) for f in delivered] and [frame_of(f) for f in sync.discarded] == [7],
+      f"split on noise: frame 7 discarded, discarded {[frame_of(f) for f in sync.discarded]}")
+
 # Discards count as failures: the signal turning by half a turn at each of headers 8 to 11 discards
 # frames 7 to 10, and the fourth discard in a row returns to search
 sync = cvt_chain.FrameSync(cvt_model.QPSK)
