@@ -1155,7 +1155,7 @@ def frames_to_first_good(result):
 # Frame synchronization as in the receive back end (hard-decision correlators)
 
 THRESHOLDS = {"search": (20, 26), "verify": (20, 18), "lock": (14, 18), "lock_own": (14, 14), "shifted": (20, 18)}
-LEVEL_RATIO = 11 / 16
+LEVEL_RATIO = {cvt_model.BPSK: 9 / 16, cvt_model.QPSK: 11 / 16, cvt_model.OQPSK: 11 / 16}
 SETTLE_SYMBOLS = 512
 ACQUIRE_WAIT_SYMBOLS = 192
 
@@ -1295,7 +1295,7 @@ class FrameSync:
         """Delivered data frames; decode(frame) -> bool reports the decoder's result of each frame.
 
         A data frame waits for the next header position in lock that gives a header with signal (a mean
-        rail magnitude over its window of at least LEVEL_RATIO times the frame's payload), across one
+        rail magnitude over its window of at least LEVEL_RATIO of the frame's payload mean), across one
         position without one. It is discarded when that header turns the rotation by 180 degrees at the
         same pairing, unless the position before held a split header with signal, and decoded at any other
         such header. It is decoded unconfirmed (its "unconfirmed" set) at the second position without one,
@@ -1384,7 +1384,7 @@ class FrameSync:
         waiting_missed = split_seen = False
 
         def pass_level(position):
-            return waiting is not None and self.level(symbols, position) >= LEVEL_RATIO * waiting["level"]
+            return waiting is not None and self.level(symbols, position) >= LEVEL_RATIO[self.mod] * waiting["level"]
 
         while n <= last:
             if state == "locked":

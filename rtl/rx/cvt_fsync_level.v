@@ -3,9 +3,9 @@
 // Signal level of a header window against the payload of the last data
 // frame. We sum the rail magnitudes over the last 13 symbols and over the
 // frame's payload, the I rail alone for BPSK, and pass a header whose mean
-// magnitude reaches RATIO_16THS / 16 of the payload's. Noise read at a header
-// position just after a cut or fade stays well below that, even once the AGC
-// has raised its gain.
+// magnitude reaches a fixed ratio of the payload's, 11/16 (9/16 for BPSK).
+// Noise read at a header position just after a cut or fade mostly stays
+// below that, even once the AGC has raised its gain.
 
 module cvt_fsync_level (
     input wire clk,
@@ -26,11 +26,15 @@ module cvt_fsync_level (
   localparam SYMBOL_W = MAG_W + 1;
   localparam WINDOW_W = SYMBOL_W + 4;
   localparam PAYLOAD_W = SYMBOL_W + 7;
+  // The BPSK window has 13 values, not 26, and its mean spreads further on
+  // signal, so its ratio sits lower to keep good headers passing.
   localparam RATIO_16THS = 11;
-  // Header mean at least RATIO x payload mean, with the payload sum over 128
+  localparam RATIO_16THS_BPSK = 9;
+  // Header mean at least ratio x payload mean, with the payload sum over 128
   // symbols (256 for BPSK) and the window over 13: window x 128 x 16 against
-  // payload x 13 x RATIO_16THS, a factor of two more on the left for BPSK
+  // payload x 13 x ratio in 16ths, a factor of two more on the left for BPSK
   localparam [7:0] PAYLOAD_FACTOR = 13 * RATIO_16THS;
+  localparam [7:0] PAYLOAD_FACTOR_BPSK = 13 * RATIO_16THS_BPSK;
   localparam COMPARE_W = WINDOW_W + 12;
 
   // Ones' complement magnitude, one code low on negative values
@@ -57,6 +61,7 @@ module cvt_fsync_level (
   end
 
   // Payload of the frame and the level it asks of a header
+  wire [7:0] payload_factor = bpsk ? PAYLOAD_FACTOR_BPSK : PAYLOAD_FACTOR;
   reg [PAYLOAD_W-1:0] payload_reg;
   reg [COMPARE_W-1:0] floor_reg;
 
@@ -67,7 +72,7 @@ module cvt_fsync_level (
     end else begin
       if (frame_open) payload_reg <= {PAYLOAD_W{1'b0}};
       else if (payload) payload_reg <= payload_reg + {7'd0, symbol_reg};
-      floor_reg <= payload_reg * PAYLOAD_FACTOR;
+      floor_reg <= payload_reg * payload_factor;
     end
   end
 

@@ -269,7 +269,6 @@ module tb_fsync;
     for (int k = 0; k < slot; k++) begin
       int ideal_i;
       int ideal_q;
-      int level;
       if (k < 13) begin
         ideal_i = header_symbol(k, idle);
         ideal_q = (mod == 0) ? 0 : ideal_i;
@@ -288,8 +287,8 @@ module tb_fsync;
         end
         // Symbol errors in one BPSK header, bit k of header_flips for symbol k
         if (number == flip_frame && header_flips[k]) ideal_i = -ideal_i;
-        // Noise at a header position after the slipped frame, at half the
-        // signal's level. Its symbols agree with the header at the rotation
+        // Noise at a header position after the slipped frame, at a third of
+        // the signal's level. Its symbols agree with the header at the rotation
         // before the slip, at the lock threshold (three I and two Q errors for
         // QPSK, two errors for BPSK), or up to the split point for a split.
         if (noise_frame && noise_header) begin
@@ -321,9 +320,14 @@ module tb_fsync;
         ideal_i = $urandom_range(1) ? 1 : -1;
         ideal_q = (mod == 0) ? 0 : ($urandom_range(1) ? 1 : -1);
       end
-      level = (noise_frame && k < 13) ? amplitude / 2 : amplitude;
-      tx_i.push_back(clip(ideal_i * level + gaussian(sigma)));
-      tx_q.push_back(clip(ideal_q * level + gaussian(sigma)));
+      // The noise header's signs are set, so its own noise is left out
+      if (noise_frame && k < 13) begin
+        tx_i.push_back(ideal_i * amplitude / 3);
+        tx_q.push_back(ideal_q * amplitude / 3);
+      end else begin
+        tx_i.push_back(clip(ideal_i * amplitude + gaussian(sigma)));
+        tx_q.push_back(clip(ideal_q * amplitude + gaussian(sigma)));
+      end
       tx_frame.push_back(number);
       tx_pos.push_back(k);
     end

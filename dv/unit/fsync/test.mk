@@ -98,7 +98,7 @@ FSYNC_OPTIONS_fsync_split_oqpsk := +mod=2 +rotation=1 +split_at=4 +split_idle=1
 FSYNC_OPTIONS_fsync_split_bpsk := +mod=0 +rotation=0 +split_at=3
 
 # The header after frame 21, slipped just after its own header, is noise at
-# half the signal's level that passes the lock threshold at the rotation
+# a third of the signal's level that passes the lock threshold at the rotation
 # before the slip, as in a short gap whose presence measure still reads a
 # signal. It counts as missing for frame 21. The QPSK one is a data header,
 # which starts a frame and so closes frame 21 unconfirmed at once. Frame 21
@@ -106,7 +106,8 @@ FSYNC_OPTIONS_fsync_split_bpsk := +mod=0 +rotation=0 +split_at=3
 FSYNC_OPTIONS_fsync_noise_lock_qpsk := +mod=1 +rotation=1 +slip_pos=14 +noise_header=1
 FSYNC_OPTIONS_fsync_noise_lock_bpsk := +mod=0 +rotation=2 +slip_pos=14 +noise_header=1 +noise_idle=1
 
-# A split header on noise after the slipped frame 21 shows no turn. The
+# A split header on noise (a third of the signal's level) after the slipped
+# frame 21 shows no turn. The
 # next header shows the half turn and discards frame 21 (QPSK), or is
 # missing in a cut and leaves it unconfirmed (BPSK).
 FSYNC_OPTIONS_fsync_noise_split_qpsk := +mod=1 +rotation=0 +slip_pos=14 +noise_split=6
