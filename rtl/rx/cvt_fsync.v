@@ -7,9 +7,9 @@
 // follows, and a data header in lock stamps the frame and opens it to the
 // demapper. A data frame is closed at the next header found in lock whose
 // symbols carry signal, and it is discarded when that header shows a half
-// turn, because a carrier slip may have inverted its payload. The decoder's result for every frame ends a lock
-// whose frames keep failing, and a rival header grid ends a lock that finds
-// only idle headers.
+// turn, because a carrier slip may have inverted its payload. The decoder's
+// result for every frame ends a lock whose frames keep failing, and a rival
+// header grid ends a lock that finds only idle headers.
 
 module cvt_fsync (
     input wire clk,
