@@ -453,7 +453,8 @@ happens at about one such position in 1,000. In a shorter gap the noise at a
 header position can pass the lock threshold and open a data frame for a slot in
 which nothing was sent. Such a frame is numbered, counted and decoded like any
 other, and since noise does not decode to a codeword in practice, its packet
-carries SYN_OK clear and counts as a failed frame. For example, a BPSK stream at
+carries SYN_OK clear and counts as a failed frame. Such a header does not
+decide the frame before it unless its symbols carry signal (below). For example, a BPSK stream at
 F = 1 whose signal is cut from 512 samples before a header's reference point to
 52 samples after it delivers no packet for that slot, apart from that rare
 match.
@@ -474,37 +475,53 @@ in four slots in a row, the port returns to search at the fourth.
 A carrier slip of 180 degrees during a frame inverts its payload, and the
 complement of a codeword is also a codeword, so the frame's syndrome cannot
 show the slip. Only a later header can, so a data frame waits from its last
-payload symbol for the next header position in lock, across one missing
-header, and is then decided:
+payload symbol for the next header position in lock that gives a header with
+signal (below), across one position that does not, and is then decided:
 
 ====================================================== =========================== ======================
 event while the frame waits                            the waiting frame           counted
 ====================================================== =========================== ======================
-header found with the carrier turned by 180 degrees    discarded                   RX_LOSS, IRQ_STATUS
-from the frame's own header, at the same OQPSK rail                                bit LOSS
-pairing
-any other data or idle header found                    handed to the decoder       (none)
-missing header that is split by a half turn (below)    handed to the decoder       (none)
-second missing header in a row, not split              handed to the decoder,      RX_UNCONFIRMED
+header with signal found with the carrier turned by    discarded                   RX_LOSS, IRQ_STATUS
+180 degrees from the frame's own header, at the same                               bit LOSS
+OQPSK rail pairing, with no split header before it
+any other data or idle header with signal found        handed to the decoder       (none)
+first position without a header with signal            keeps waiting               (none)
+data header without signal at the first position       handed to the decoder,      RX_UNCONFIRMED
+                                                       unconfirmed
+second position in a row without a header with signal  handed to the decoder,      RX_UNCONFIRMED
                                                        unconfirmed
 return to search after four failures                   discarded                   the loss of lock, one
                                                                                    count for both
 ====================================================== =========================== ======================
 
+A header has signal when the mean magnitude of its 26 rail values (its 13 I
+values for BPSK), as the frame synchronizer receives them, is at least 11/16
+(9/16 for BPSK) of the mean magnitude of the waiting frame's 256 payload rail
+values. A header without signal keeps the lock, sets the rotation and may
+start a data frame as any header found in lock does, but it does not decide
+the waiting frame. This matters after a cut or a fade that begins just after a
+frame. The presence measure then still reads a signal at the next header
+position, where noise alone passes the lock threshold at the frame's rotation
+at a few percent of positions and would confirm a frame whose payload a slip
+had inverted. A data header without signal hands the waiting frame on at once,
+because the frame that it starts takes the port's other LLR slot.
+
 A slip inside a header leaves neither rotation strong enough, so the header is
 missing, but its first symbols still show the frame's rotation. A missing
-header is split when its 13 symbols at the nominal position, read at the
-frame's rotation and pairing as a data or an idle header, agree with that
-header's symbols 0 to k - 1 and with their complement from symbol k on, for
-some k from 1 to 12, in at least 24 of the 26 rail values (all 13 values of
-the I rail, each counted twice, for BPSK). A split header confirms the frame
-before it, and it counts as a missing header otherwise.
+header with signal is split when its 13 symbols at the nominal position, read
+at the frame's rotation and pairing as a data or an idle header, agree with
+that header's symbols 0 to k - 1 and with their complement from symbol k on,
+for some k from 1 to 12, in at least 24 of the 26 rail values (all 13 values of
+the I rail, each counted twice, for BPSK). A split header counts as a missing
+header, but it shows that the carrier held the frame's rotation to the frame's
+end. At the next position, a header with signal at the half turn then hands
+the frame to the decoder instead of discarding it.
 
 The transmitter sends a header after every data frame, the last frame of a
 stream included (its closing header, see "Stream end"), so a frame meets two
 missing headers in a row only when the signal fades or is cut, or when noise
-hides two headers. A frame handed on at the second missing header is not
-confirmed: a slip of 180 degrees within its first symbols would deliver the
+hides two headers. A frame handed on unconfirmed has no header that shows its
+rotation, and a slip of 180 degrees within its first symbols would deliver the
 complement of its payload with SYN_OK. Its packet therefore has UNCONF set
 (see "Decoded packet"), and it is counted in RX_UNCONFIRMED when it becomes a
 decoder job. A host must not take the payload of a packet with UNCONF set as
@@ -512,17 +529,24 @@ checked for rotation. A slip later in the frame leaves a word that fails its
 syndrome check. Every other frame handed to the decoder has UNCONF clear.
 
 With ideal synchronization and independent symbol decisions, a header in lock
-is missed with the probability below, and the rate of unconfirmed frames
-within a stream is its square:
+is missed with the probability below. A header that is found falls short of
+the signal level at the rate in the next column, and noise read at the header
+position just after a cut reaches the signal level at the rate in the last
+column. Both rates come from the model's AGC and matched filter, with 20,000
+trials for each figure and 100,000 for the two at 4 dB that fail on signal
+(see the design description). Within a stream of data frames, whose next
+header is a data header, a frame is unconfirmed at about the sum of the second
+rate and the square of the first:
 
-=========== ============= ======================= =========================
-modulation  Eb/N0 (dB)    header missed in lock   frame unconfirmed
-=========== ============= ======================= =========================
-QPSK, OQPSK 4             7.7e-5                  5.9e-9
-QPSK, OQPSK 8             3.2e-11                 1.0e-21
-BPSK        4             1.0e-3                  1.1e-6
-BPSK        8             9.5e-8                  8.9e-15
-=========== ============= ======================= =========================
+=========== ========== ================ ================= ================ ==================
+modulation  Eb/N0 (dB) header missed    header found,     frame            noise after a cut,
+                       in lock          below the level   unconfirmed      at the level
+=========== ========== ================ ================= ================ ==================
+QPSK, OQPSK 4          7.7e-5           8.0e-5            8.0e-5           1.3e-2
+QPSK, OQPSK 8          3.2e-11          none in 20,000    below 5e-5       none in 20,000
+BPSK        4          1.0e-3           2.3e-4            2.3e-4           1.9e-1
+BPSK        8          9.5e-8           none in 20,000    below 5e-5       1.9e-3
+=========== ========== ================ ================= ================ ==================
 
 The BPSK figures hold for a header of the same kind (data or idle) as the
 header before it, as within a stream of data frames. A header of the other
@@ -530,11 +554,10 @@ kind, such as the closing header after a data frame, is missed with 7.1e-3 at
 4 dB and 1.3e-6 at 8 dB.
 
 A discard keeps the lock and the loops. A frame is handed to the decoder at
-the header found, nominally 13 symbols after its last payload symbol, one slot
-later when one header is missing, at a split header 14 symbols after its last
-payload symbol, and otherwise at the second missing header. The last frame of
-a stream goes to the decoder at its closing header, 13 symbols after its last
-payload symbol.
+the header position that decides it, nominally 13 symbols after its last
+payload symbol and one slot later when the first position gives no header with
+signal. The last frame of a stream goes to the decoder at its closing header,
+13 symbols after its last payload symbol.
 
 The closing header is an idle header found in its slot, and it decides the
 waiting frame as in the table. The idle frame that it begins has no payload on
@@ -627,8 +650,8 @@ word   content
 ====== ==========================================================================================
 
 SYN_OK is set when the decoded word has zero syndrome over the 80 rows.
-UNCONF is set when the frame was handed to the decoder at the second missing
-header in a row, so that no header confirmed its rotation (see "Receive").
+UNCONF is set when the frame was handed to the decoder unconfirmed, with no
+header with signal to confirm its rotation (see "Receive").
 TDRIFT is set when the port's timing loop could be away from its lock point at
 the frame's header, and the arrival time of such a packet must not be used.
 The loop can be pulled back after the header, so the port looks at every

@@ -34,6 +34,7 @@ module                 function
 ====================== ==================================================================
 ``cvt_fsync_corr``     hard-decision header correlators, best and held metrics
 ``cvt_fsync_split``    split-header check at a missing header (see "Closing a frame")
+``cvt_fsync_level``    signal level of a header window against the waiting frame's payload
 ``cvt_fsync_evm``      EVM error terms, the tag and error history, the 13-symbol windows
 ``cvt_fsync_stamp``    extension of the header's tag to the arrival time
 ``cvt_fsync_fail``     decoder results and the failure count of a lock
@@ -270,21 +271,48 @@ Closing a frame
 ~~~~~~~~~~~~~~~
 
 A data frame is not closed at its last payload symbol. It waits for the next
-header found in lock, across one missing header, and is then closed
-(``frame_end``) or discarded (``frame_abort``):
+header found in lock with ``level_ok`` (below), across one header position
+without one, and is then closed (``frame_end``) or discarded (``frame_abort``):
 
-================================================ ================================
-event while the frame waits                      the waiting frame
-================================================ ================================
-header at the held rotation and pairing          closed
-same pairing, rotation turned by 180 degrees     discarded, ``ev_discard``
-header at any other new rotation or pairing      closed
-missing header split by a half turn (see below)  closed
-first missing header, not split                  keeps waiting
-second missing header in a row, not split        closed, unconfirmed
-return to search after four failures             discarded, with the loss
-receive disable before the decision              abandoned (``llr_abort``)
-================================================ ================================
+================================================== ================================
+event while the frame waits                        the waiting frame
+================================================== ================================
+header at the held rotation and pairing            closed
+same pairing, rotation turned by 180 degrees       discarded, ``ev_discard``
+the same after a split header with signal          closed
+header at any other new rotation or pairing        closed
+first position missing or without ``level_ok``     keeps waiting
+data header without ``level_ok`` at the first      closed, unconfirmed
+second position in a row missing or without it     closed, unconfirmed
+return to search after four failures               discarded, with the loss
+receive disable before the decision                abandoned (``llr_abort``)
+================================================== ================================
+
+The first rows need ``level_ok``. ``cvt_fsync_level`` sums the rail
+magnitudes over the last 13 symbols in a shift register and over the payload
+of the last data frame, the I rail alone for BPSK, from the top eight bits of
+each magnitude. A header passes when its window's mean reaches a fixed ratio
+of the payload's, 11/16 (``RATIO_16THS``), or 9/16 for BPSK, whose window of 13
+values spreads further on signal. We need it for short gaps. After a cut just
+behind a frame, the timing unit's presence measure (a mean over 64 samples,
+128 for BPSK) takes tens of symbols to fall, so the header position 13 symbols
+later is still judged at the lock threshold, and noise passes that at the held
+rotation at a few percent of positions. Such a header used to confirm the
+frame. A header without ``level_ok`` keeps the grid and may start a frame, and
+only the waiting frame treats it as missing. When it does start a frame, the
+waiting frame is closed unconfirmed at once, because the new frame takes the
+other LLR slot.
+
+``dv/unit/fsync/level_study.py`` runs the model's AGC and matched filter on a
+header and on a cut, and gives the rates that the specification lists. Those
+figures come from ``--trials 20000`` with ``--modulations QPSK --seed 5`` and
+``--modulations BPSK --seed 11``, and the two 4 dB signal rates from ``--ebn0 4
+--cases signal --trials 100000`` with ``--seed 13`` (QPSK) and ``--seed 17``
+(BPSK). The AGC, with a time constant of about five symbols, raises the noise
+within the window, so noise after the cut reads about half of the payload's
+mean at 4 dB (0.52 for QPSK, 0.48 for BPSK) and 0.39 and 0.34 at 8 dB. The ratios trade the two rates. At 4 dB a ratio of 3/4 fails 1.5e-3 of
+QPSK headers, and 11/16 fails 6e-3 of BPSK headers. Each such data header
+leaves an unconfirmed frame, which the frame error run counts as an error.
 
 A receive disable holds the unit and the demapper in reset from the next cycle,
 so a frame still waiting for its decision is abandoned with its LLR slot, as a
@@ -328,11 +356,13 @@ symbols a cycle for the best split point k, scoring agreements with the data
 or idle header before k and with its complement from k on. The scan ends
 eight cycles after the nominal position's decision, before the late position's
 decision, which is at least 12 cycles later. A score of 24 of 26 (26 for BPSK,
-whose one rail counts twice) closes the waiting frame at that decision. On
-noise alone a split is reported at about 1.1e-4 of header positions for QPSK
-and OQPSK and 2.8e-3 for BPSK (both kinds, from the score's distribution on
-random signs), so a frame slipped just after its header whose next header is
-lost entirely is still delivered inverted at that rate.
+whose one rail counts twice), with ``level_ok`` at the nominal position, sets
+``split_seen_reg``. The frame then waits for the next position, where a half
+turn closes it instead of discarding it. On noise alone a split is reported at
+about 1.1e-4 of header positions for QPSK and OQPSK and 2.8e-3 for BPSK (both
+kinds, from the score's distribution on random signs). A split used to close
+the frame by itself, so after a cut a frame slipped just after its header was
+delivered inverted at that rate.
 
 At the second missing header in a row the frame is closed unconfirmed. The
 last frame of a stream that ends at the far end (a time set, a mode change or a
@@ -372,6 +402,9 @@ two-rail modulations and 1.1e-6 and 8.9e-15 for BPSK. The early and late
 positions, which need a metric of 20, and the split check can only lower the
 two-rail figures, while a phase or timing error of the loops at 4 dB raises
 the symbol error rate above ``p``. The figures are computed, not measured.
+A data header found without ``level_ok`` closes the waiting frame unconfirmed
+as well, and at 4 dB that rate, which the specification lists, is larger than
+these squares.
 
 A return to search after four failures discards a waiting frame with the loss,
 which pulses ``ev_loss`` alone, because the specification counts the waiting
@@ -385,8 +418,9 @@ checker asserts it.
 
 The wait adds 13 symbols to the latency of every frame, and one or two slots
 more when headers are missing, and holds its LLR slot in filling for as long. A missing
-header starts no data frame, so the next data frame still finds the other slot
-free, and the decoder still sees at most one frame a slot from each port. ``frame_end`` (or
+header starts no data frame, and a data header without ``level_ok`` closes the
+waiting frame before its own frame starts, so the next data frame still finds
+the other slot free, and the decoder still sees at most one frame a slot from each port. ``frame_end`` (or
 ``frame_abort``) comes the cycle after the decision, and ``frame_start`` of a
 data header at that position follows three cycles later, after the demapper
 has closed the old frame. A return to search after three misses is declared at
@@ -900,8 +934,8 @@ frame_drift        1     the timing loop was unsettled or unsteady from the
 frame_end          1     the waiting frame is closed, the cycle after the
                          next header found in lock
 frame_evm_err/ref  32    EVM sums of the frame, valid with ``frame_end``
-frame_unconf       1     the frame was closed at the second missing header,
-                         held from ``frame_end`` to the next close
+frame_unconf       1     the frame was closed unconfirmed, held from
+                         ``frame_end`` to the next close
 frame_abort        1     the open or waiting data frame is abandoned
 frame_boundary     1     last payload position of a slot in lock
 lock_state         2     search 0, verify 1, locked 2
@@ -930,8 +964,9 @@ The bound checkers (``cvt_fsync_checker``, ``cvt_demap_checker``) assert the
 frame bracket, the payload and LLR order, input spacing, the lock state of
 every output, no lock before the loops report settled, one decoder result for
 every queued frame and known control outputs. They also assert that
-``frame_unconf`` is set at exactly the closes made at the second missing header
-in a row without a split header and changes only at a close or an abort, and
+``frame_unconf`` is set at exactly the closes made at a position without a
+header with ``level_ok``, at the first such position only when a data frame
+starts there, and changes only at a close or an abort, and
 that a rival trip comes at least three slots after the last data header or
 entry into lock. The decoder's checker follows the flag from the slot at
 ``llr_done`` to the job and to bit 11 of the packet's status word.
@@ -1031,7 +1066,18 @@ fsync_slip_miss3_qpsk    the same with three missing headers; the slipped frame
 fsync_split_*            a half turn inside the header after frame 21 (QPSK at
                          symbol 6, OQPSK at 90 degrees with an idle header at
                          symbol 4, BPSK at symbol 3), which is then missing; the
-                         frame before it must be closed with its payload right
+                         frame before it must be closed at the next header,
+                         confirmed, with its payload right
+fsync_noise_lock_*       frame 21 slipped at its first payload symbol and a
+                         header at a third of the signal's level, at the lock
+                         threshold and the rotation before the slip; QPSK (a
+                         data header) must close frame 21 unconfirmed and
+                         discard the frame it starts, BPSK (an idle header)
+                         must discard frame 21 at the next header
+fsync_noise_split_*      the same frame 21 and a split header at a third of
+                         the signal's level; QPSK must discard frame 21 at the
+                         half turn after it, BPSK with the next header lost
+                         must close it unconfirmed
 fsync_dark_restart_*     QPSK and OQPSK whose first 14 frames take a random
                          quarter turn at every symbol, so no header passes; the
                          unit must ask for exactly two restarts (512 + 423
@@ -1055,9 +1101,10 @@ Limitations
 * A frame slipped by 180 degrees just after its header and followed by two or
   more missing headers, the last frame of every stream included, is delivered
   with the complement of its payload and SYN_OK (see "Closing a frame").
-* A missing header that is only noise passes the split-header check at about
-  1.1e-4 of positions (2.8e-3 for BPSK), and a frame inverted just after its
-  header is then delivered with SYN_OK.
+* A header on noise reaches the signal level at the rates that the
+  specification lists, and a frame inverted just after its header is
+  delivered with SYN_OK if such a header also passes the lock threshold at
+  the frame's rotation, or splits and is followed by a half turn.
 * A BPSK header split by a half turn at symbols 4 to 9 can be taken one
   symbol early or late at the lock threshold, which starts a false frame
   (seen in ``tb_fsync`` with ``+split_at``, so ``fsync_split_bpsk`` splits at
