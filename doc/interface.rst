@@ -542,7 +542,7 @@ rate and the square of the first:
 modulation  Eb/N0 (dB) header missed    header found,     frame            noise after a cut,
                        in lock          below the level   unconfirmed      at the level
 =========== ========== ================ ================= ================ ==================
-QPSK, OQPSK 4          7.7e-5           8.0e-5            8.0e-5           1.3e-2
+QPSK, OQPSK 4          7.7e-5           8.0e-5            8.0e-5           1.6e-2
 QPSK, OQPSK 8          3.2e-11          none in 20,000    below 5e-5       none in 20,000
 BPSK        4          1.0e-3           2.3e-4            2.3e-4           1.9e-1
 BPSK        8          9.5e-8           none in 20,000    below 5e-5       1.9e-3

@@ -310,7 +310,7 @@ figures come from ``--trials 20000`` with ``--modulations QPSK --seed 5`` and
 --cases signal --trials 100000`` with ``--seed 13`` (QPSK) and ``--seed 17``
 (BPSK). The AGC, with a time constant of about five symbols, raises the noise
 within the window, so noise after the cut reads about half of the payload's
-mean at 4 dB (0.52 for QPSK, 0.48 for BPSK) and 0.39 and 0.34 at 8 dB. The ratios trade the two rates. At 4 dB a ratio of 3/4 fails 1.5e-3 of
+mean at 4 dB (0.52 for QPSK, 0.48 for BPSK) and 0.39 and 0.34 at 8 dB. The ratios trade the two rates. At 4 dB a ratio of 3/4 fails 1.2e-3 of
 QPSK headers, and 11/16 fails 6e-3 of BPSK headers. Each such data header
 leaves an unconfirmed frame, which the frame error run counts as an error.
 
