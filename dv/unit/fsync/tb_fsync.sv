@@ -717,8 +717,8 @@ module tb_fsync;
                   "frame %0d closed at symbol %0d of frame %0d, expected the header of frame %0d",
                   current, tx_pos[rx_tx[driven]], tx_frame[rx_tx[driven]], slip_frame + 2));
 
-          // Only the second missing header in a row leaves a frame unconfirmed.
-          // The noisy runs may lose a header of their own.
+          // Only two missing headers in a row, or a data header on noise, leave
+          // a frame unconfirmed. The noisy runs may lose a header of their own.
           if (frame_unconf) unconf_closes++;
           check(frame_drift == drift_expected(current), $sformatf(
                 "frame %0d closed with the drift flag %0b", current, frame_drift));
