@@ -494,15 +494,15 @@ tb_probe_port_iterations      large build; MAX_ITER 1, 16, 7 and 2 on ports 0 to
                               without early termination, then each port commits 5, 3,
                               16 and 1 in the middle of its own frame; every packet
                               runs exactly the MAX_ITER captured with its header
-tb_probe_bpsk_failures        both builds, BPSK F = 1; payload symbols 30 to 69 of    failure count and its barred
-                              chosen frames turned by 180 degrees; three failures and header position, BPSK
-                              a good frame keep the lock, four in a row end it once
-                              (RX_LOSS 1, IRQ LOSS); the four headers after the
-                              return to search are barred, so no verify at the lock's
-                              slot phase before the fifth header after the packet
-                              that failed fourth, and no lock before the sixth
-                              (verifies at other phases come from payloads);
-                              recovery within the bound
+tb_probe_bpsk_failures        both builds, BPSK F = 1; payload symbols 30 to 69 of    failure count, and no bar
+                              chosen frames turned by 180 degrees; three failures and after a lock that decoded,
+                              a good frame keep the lock, four in a row end it once   BPSK
+                              (RX_LOSS 1, IRQ LOSS); the lock decoded good frames, so
+                              its header position is not barred: a verify at the
+                              lock's slot phase and the lock come before the fifth
+                              header after the packet that failed fourth (verifies
+                              at other phases come from payloads); recovery within
+                              the bound
 tb_probe_slip_modes           both builds; a 180 degree slip in the middle of a       180 degree slips in every
                               payload and one just after a header, in BPSK, OQPSK and modulation
                               QPSK at F = 1 (all ports at once in the large build);

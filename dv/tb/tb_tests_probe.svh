@@ -1455,10 +1455,10 @@ endtask
 // BPSK: payload symbols 30 to 69 of chosen frames turned by 180 degrees, which the
 // loops do not see. Three failures and a good frame keep the lock, four in a row end
 // it once. The return to search follows the decoder's result for the frame that failed
-// fourth, after its close at the next header, and the header position of the lock is
-// then barred for the four slots after it. In slots from the header of that frame, no
-// true header before the sixth may start a verify, and the lock comes at the seventh
-// at the earliest.
+// fourth, after its close at the next header. That lock decoded good frames, so its
+// header position is not barred: in slots from the header of that frame, a true header
+// before the sixth starts a verify once the loops and the wait allow, and the lock
+// follows within the four slots that a bar would have taken.
 task automatic probe_bpsk_failures();
   /*verilator no_inline_task*/
   int failing[$] = '{8, 9, 10, 16, 17, 18, 19};
@@ -1523,9 +1523,10 @@ task automatic probe_bpsk_failures();
   end
   $display("tb_top: slots after the header of the frame that failed fourth: its packet %.2f, verify on a true header %.2f, lock %.2f",
            fourth, verify_at, lock_at);
-  check(verify_at < 0.0 || verify_at >= first_free,
-        $sformatf("verify on a true header %.2f slots after the header of the frame that failed fourth, within the four barred slots after its packet at %.2f", verify_at, fourth));
-  check(lock_at >= first_free + 1.0, $sformatf("locked %.2f slots after the header of the frame that failed fourth, before a verify after the barred slots", lock_at));
+  check(verify_at >= 0.0 && verify_at < first_free,
+        $sformatf("verify on a true header %.2f slots after the header of the frame that failed fourth, expected before slot %.0f: a lock that decoded good frames is not barred (its packet at %.2f)", verify_at, first_free, fourth));
+  check(lock_at >= 0.0 && lock_at < first_free,
+        $sformatf("locked %.2f slots after the header of the frame that failed fourth, expected before slot %.0f", lock_at, first_free));
   recovery_finish();
   read_counter(0, PREG_RX_LOSS, loss);
   check(loss == 1, $sformatf("%0d losses of lock after four failures in a row, expected 1", loss));
