@@ -360,7 +360,8 @@ tb_rec_slip_last_frame        a 180 degree slip just after the header of the las
                               frame of a stream, which a time set ends; a new stream  frame of a stream
                               follows and must decode
 tb_rec_step20                 noise set for 10 dB at a gain of -20 dB, a 20 dB step   recovery bound, corner case:
-                              up in a payload and later down inside a header          20 dB power step
+                              up in a payload and later down inside a header, whose   20 dB power step
+                              frame may then leave with UNCONF
 tb_rec_midstream_loss         the signal gone from the ADC for 6 slots and later for  recovery bound after missing
                               20, the noise kept                                      headers
 tb_rec_failure_count          payload symbols 30 to 69 of chosen frames turned by 180 four failures in a row, a good
