@@ -1904,6 +1904,58 @@ and all 55 bins. It took 2,059 s of wall time and 4,214 s of processor time.
 Of the wall time, the testbench's build took 1,088 s and the longest test
 (``tb_loopback_bpsk_f16``) 538 s.
 
+The tests added with the receive changes (``tb_bpsk_gaps``,
+``tb_first_frames``, ``tim_presence`` and five ``fsync`` unit tests) were
+weighed on commit 47fd607 against the kept tests, without a new run of every
+test. ``make coverage SEED=7 JOBS=1`` measured the kept tests, and the new
+tests were then run one at a time in the small build (``make coverage
+COV_BUILDS=small COV_TESTS=... JOBS=1``). ``tb_bpsk_gaps`` is a known issue and
+is not taken. The table gives each of the others with its cost as ``rank.py``
+counts it and the points it adds.
+
+=========================== ===== ============= ================================
+test                        s     build s       points beyond the kept tests
+                                                (with ``fsync_early_settle_qpsk``)
+=========================== ===== ============= ================================
+``fsync_early_settle_qpsk`` 2     32 (fsync)    9
+``fsync_drift_qpsk``        2     32 (fsync)    7 (0)
+``fsync_drift_oqpsk``       2     32 (fsync)    7 (0)
+``fsync_bpsk_early_idle``   3     32 (fsync)    5 (0)
+``fsync_bpsk_three_errors`` 2     32 (fsync)    5 (0)
+``tim_presence``            8     31 (tim)      1 (1)
+``tb_first_frames``         209   none          18 (12)
+=========================== ===== ============= ================================
+
+By points per second, ``fsync_early_settle_qpsk`` comes first and is kept. It
+raises the estimate of the run from 691 s to 726 s, or 5%. The next is
+``tb_first_frames``, which would add another 30%, and so it is left out with
+the rest. Its points are the rival grid's count in the frame synchronizer
+(``cvt_fsync.v`` line 658), a run count of the coarse unit (``cvt_cfc.v`` line
+328) and entries of the demapper's reciprocal table. We ran the older
+``fsync``, ``tim``, ``cfc_loop`` and ``demap_random`` unit tests under coverage
+in the small build too (46 tests, every one passed), and they reach every
+point that the new tests add.
+No new test therefore reaches a point that nothing else does, and none was
+kept beyond the cost.
+
+Both runs of ``make coverage SEED=7 JOBS=1`` on commit 47fd607 shared the
+machine with other work (load average 20 to 29) and were timed with
+``/usr/bin/time -v``.
+
+=========================== ============ ============ ====== ====== =========
+list                        lines        branches     bins   wall   processor
+=========================== ============ ============ ====== ====== =========
+18 tests, before            1,146/1,179  1,763/1,814  55/55  719 s  674 s
+                            (97.2%)      (97.2%)
+19 tests, with              1,149/1,179  1,769/1,814  55/55  858 s  800 s
+``fsync_early_settle_qpsk`` (97.5%)      (97.5%)
+=========================== ============ ============ ====== ====== =========
+
+The second run met the figures that the ranking predicted. Most of its extra
+time is the load, because the same 18 tests took 370 s of Verilator's
+processor time against 322 s and the same three builds 351 s against 294 s.
+The kept test itself took 1.4 s and the fsync testbench's build 30 s.
+
 What counts
 ^^^^^^^^^^^
 
@@ -2044,7 +2096,7 @@ decide only the order, never a result.
 
 CI runs the whole regression of the small build in the simulator, the large
 build's tests in which its ports meet or that need its sixteen lanes (37 of
-its 160, see Release regression below), and under coverage the 18 tests of the
+its 160, see Release regression below), and under coverage the 19 tests of the
 small build that ``dv/cov/left_out.txt`` keeps (see Tests left out). The
 table gives each step's wall time and the processor time of its processes as
 ``.ci/run`` printed them, on clean clones of commit 8b013cb with an empty
@@ -2474,16 +2526,16 @@ them and were taken at ``SEED=7`` unless the row says otherwise.
        The list of the twenty worst endpoints of each unit was not taken again
        on the committed RTL.
    * - coverage run on one port
-     - The coverage run of CI keeps 18 tests of the small build (see Tests left
+     - The coverage run of CI keeps 19 tests of the small build (see Tests left
        out), so no test under coverage in CI runs more than one port. The
        three points that only the large build has (the last stage of the
        decoder's row tree at sixteen lanes, ``cvt_dec_rows.v`` line 298) are
-       reached only by ``make release-regress``. The tests added with the
-       receive changes (``tb_bpsk_gaps``, ``tb_first_frames``,
-       ``tim_presence`` and five ``fsync`` unit tests) are named in
-       ``dv/cov/left_out.txt`` as not yet ranked, so CI's coverage run counts
-       none of their lines. ``make release-regress`` was not run on the
-       committed RTL.
+       reached only by ``make release-regress``. Of the tests added with the
+       receive changes, CI's coverage run keeps only
+       ``fsync_early_settle_qpsk``. The lines that the others reach beyond it,
+       the rival grid's count among them, are reached by tests that the list
+       leaves out, so CI counts them as missed. ``make release-regress`` was
+       not run on the committed RTL.
    * - tasks not inlined in Verilator
      - The top-level testbench's tasks carry Verilator's no-inline pragma and
        its IMPURE warning is waived. Verilator's scheduler does not look into
