@@ -55,6 +55,7 @@ task automatic run_test(string name);
     "tb_rec_slip_missing_header": `TB_TEST_FORK(test_rec_slip_missing_header())
     "tb_rec_slip_last_frame": `TB_TEST_FORK(test_rec_slip_last_frame())
     "tb_rec_slip_two_missing": `TB_TEST_FORK(test_rec_slip_two_missing())
+    "tb_rec_slip_cut": `TB_TEST_FORK(test_rec_slip_cut())
     "tb_rec_step20": `TB_TEST_FORK(test_rec_step20())
     "tb_stream_end_slip": `TB_TEST_FORK(test_stream_end_slip())
     "tb_stream_end_late_mode": `TB_TEST_FORK(test_stream_end_late_mode())

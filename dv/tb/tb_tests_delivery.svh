@@ -574,3 +574,182 @@ task automatic first_frames_round(int modulation, real ebn0_db);
     end
   end
 endtask
+
+// A 180 degree slip at payload symbol 1, 2 or 10 of a frame in lock, and the link cut
+// from that frame's last payload symbol (cut point -1), from its next header (0) or from
+// 1 to 12 symbols into that header, for two slots while the transmitter keeps sending.
+// Two thirds of the trials cut at -1 or 0, where the next header position holds noise
+// alone.
+// Every modulation runs at 8 and at 4 dB, and the large build runs each port on a plant
+// of its own with its own trials.
+localparam int SLIP_CUT_TRIALS = 63;
+localparam int SLIP_CUT_WAIT_SLOTS = 40;
+
+// Outcomes of the slipped frame
+localparam int SLIP_SENT = 0;
+localparam int SLIP_COMPLEMENT = 1;
+localparam int SLIP_UNCONF = 2;
+localparam int SLIP_FAILED = 3;
+localparam int SLIP_NONE = 4;
+localparam int SLIP_OUTCOMES = 5;
+
+int slip_cut_serial = 0;
+int slip_cut_counts[3][2][SLIP_OUTCOMES];
+int slip_cut_symbols[3] = '{1, 2, 10};
+string slip_cut_outcome_names[SLIP_OUTCOMES] = '{"with SYN_OK and UNCONF clear as sent",
+                                                  "with SYN_OK and UNCONF clear as the complement",
+                                                  "with UNCONF", "with SYN_OK clear", "not at all"};
+
+// Three trials in a row share a cut point, which runs -1, 0, 1, -1, 0, 2 and so on
+function automatic int slip_cut_point(int serial);
+  int block = serial / 3;
+  if (block % 3 < 2) return block % 3 - 1;
+  return (block / 3) % 12 + 1;
+endfunction
+
+task automatic test_rec_slip_cut();
+  /*verilator no_inline_task*/
+  int modes[3] = '{MOD_BPSK, MOD_QPSK, MOD_OQPSK};
+  real levels[2] = '{8.0, 4.0};
+  int trials = SLIP_CUT_TRIALS;
+  int corrupt = 0;
+  void'($value$plusargs("trials=%d", trials));
+  foreach (slip_cut_counts[m, l, o]) slip_cut_counts[m][l][o] = 0;
+  foreach (modes[m]) foreach (levels[l]) slip_cut_round(modes[m], m, levels[l], l, trials);
+
+  foreach (modes[m]) begin
+    int total = 0;
+    for (int l = 0; l < 2; l++) for (int o = 0; o < SLIP_OUTCOMES; o++) total += slip_cut_counts[m][l][o];
+    $display("tb_top: slip and cut: %s, %0d trials:", mod_name(modes[m]), total);
+    for (int o = 0; o < SLIP_OUTCOMES; o++)
+      $display("tb_top: slip and cut: %s   slipped frame %-48s %3d at 8 dB, %3d at 4 dB", mod_name(modes[m]),
+               slip_cut_outcome_names[o], slip_cut_counts[m][0][o], slip_cut_counts[m][1][o]);
+    corrupt += slip_cut_counts[m][0][SLIP_COMPLEMENT] + slip_cut_counts[m][1][SLIP_COMPLEMENT];
+  end
+  check(corrupt == 0, $sformatf("slip and cut: %0d slipped frames delivered as the complement of their payload with SYN_OK and UNCONF clear (data corruption)",
+                                corrupt));
+endtask
+
+task automatic slip_cut_round(int modulation, int mode_row, real ebn0_db, int level_row, int trials);
+  /*verilator no_inline_task*/
+  longint slot = slot_length(modulation, 0);
+  longint first, stop;
+  longint next_launch[NUM_PORTS], free_from[NUM_PORTS], last_lock[NUM_PORTS];
+  int quota = (trials + NUM_PORTS - 1) / NUM_PORTS;
+  int done[NUM_PORTS];
+  int trial_port[$], trial_frame[$], trial_symbol[$], trial_point[$];
+  longint trial_slip[$], trial_cut[$];
+  string link_text, name;
+  bit busy;
+  bit [31:0] status;
+  name = $sformatf("slip and cut %s %.0f dB", mod_name(modulation), ebn0_db);
+  watchdog_cycles = cycle + longint'(quota) * 16 * slot * 15 + 40 * slot * 15;
+
+  // Links, each with a plant of its own
+  reset_dut();
+  fresh_models();
+  delivery_clear();
+  sim_modulation = modulation;
+  sim_phase = -1.0;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    channel[p].slips_at.delete();
+    channel[p].slips_degrees.delete();
+    channel[p].gap_at.delete();
+    channel[p].gap_length.delete();
+    sim_link(p, 0, ebn0_db, -1.0, 0.0, 0.0, link_text);
+    $display("tb_top: %s: port %0d: %s", name, p, link_text);
+    delivery_scoreboard(p, 20 * quota + 40);
+    done[p] = 0;
+    free_from[p] = 0;
+    last_lock[p] = strobe_index;
+  end
+  first = launch_ahead(0, 2);
+  for (int p = 0; p < NUM_PORTS; p++) next_launch[p] = first;
+
+  // Trials. A port takes its next trial once it is locked again after its last cut,
+  // on the first frame that reaches the converter at least a quarter slot later.
+  do begin
+    busy = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      while (next_launch[p] < tb_time + 6 * slot) begin
+        delivery_stream(p, 1, next_launch[p], 0);
+        next_launch[p] += slot;
+      end
+      if (done[p] >= quota) continue;
+      busy = 1'b1;
+      if (strobe_index < free_from[p]) continue;
+      read_reg(port_reg(p, PREG_STATUS), status);
+      if (status[1:0] != 2) begin
+        if (strobe_index - last_lock[p] > SLIP_CUT_WAIT_SLOTS * slot) begin
+          fail($sformatf("%s: port %0d not locked within %0d slots for trial %0d", name, p, SLIP_CUT_WAIT_SLOTS,
+                         done[p]));
+          done[p] = quota;
+        end
+        continue;
+      end
+      begin
+        int k = 0, symbol = slip_cut_symbols[slip_cut_serial % 3], point = slip_cut_point(slip_cut_serial);
+        longint slip, cut;
+        while (rules_arrival[p][k] < real'(strobe_index + slot / 4)) k++;
+        slip = longint'($floor(rules_arrival[p][k])) + (13 + symbol) * 4 - 1;
+        cut = longint'($floor(rules_arrival[p][k+1])) + point * 4 - 1;
+        channel[p].slips_at.push_back(slip);
+        channel[p].slips_degrees.push_back(180.0);
+        channel[p].gap_at.push_back(cut);
+        channel[p].gap_length.push_back(2 * slot);
+        trial_port.push_back(p);
+        trial_frame.push_back(k);
+        trial_symbol.push_back(symbol);
+        trial_point.push_back(point);
+        trial_slip.push_back(slip);
+        trial_cut.push_back(cut);
+        slip_cut_serial++;
+        done[p]++;
+        free_from[p] = cut + 3 * slot;
+        last_lock[p] = free_from[p];
+      end
+    end
+    if (busy) wait_samples(slot / 8);
+  end while (busy);
+
+  // Decisions of the last trials, with the streams still running
+  stop = 0;
+  for (int p = 0; p < NUM_PORTS; p++) if (free_from[p] > stop) stop = free_from[p];
+  wait_index(stop + 3 * slot);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    check_port_counters(p, 1'b0);
+    check(magnitude(channel[p].measured_power() / channel[p].nominal_power - 1.0) < 0.1,
+          $sformatf("%s: port %0d DAC power %.0f differs from the nominal %.0f by more than 10%%", name, p,
+                    channel[p].measured_power(), channel[p].nominal_power));
+    channel[p].power_sum = 0.0;
+    channel[p].power_count = 0;
+    delivery_check(p, name);
+  end
+
+  // Outcome of each slipped frame. A complement with UNCONF clear is placed by its
+  // payload, since the delivery check has refused it.
+  foreach (trial_port[t]) begin
+    int p = trial_port[t], k = trial_frame[t], j = delivery_packet[p][trial_frame[t]], outcome;
+    string seen;
+    outcome = SLIP_NONE;
+    seen = "no packet";
+    for (int n = 0; n < rules_info[p].size(); n++)
+      if (rules_ok[p][n] && !rules_unconf[p][n] && rules_info[p][n] == ~rules_frames[p][k].info) j = n;
+    if (j >= 0) begin
+      seen = $sformatf("seq %0d status %04x arrival %.3f", rules_seq[p][j], rules_status[p][j][15:0],
+                       rules_stamp[p][j]);
+      if (rules_unconf[p][j]) outcome = SLIP_UNCONF;
+      else if (!rules_ok[p][j]) outcome = SLIP_FAILED;
+      else if (rules_info[p][j] == rules_frames[p][k].info) outcome = SLIP_SENT;
+      else outcome = SLIP_COMPLEMENT;
+      if (rules_ok[p][j] && rules_info[p][j] == ~rules_frames[p][k].info) seen = {seen, ", the complement"};
+    end
+    slip_cut_counts[mode_row][level_row][outcome]++;
+    $display("tb_top: %s: port %0d frame %0d (arrival %.3f): slip at symbol %0d (strobe %0d), cut point %0d (strobe %0d): %s",
+             name, p, k, delivery_plant_time(p, k), trial_symbol[t], trial_slip[t], trial_point[t], trial_cut[t], seen);
+    if (outcome == SLIP_COMPLEMENT)
+      fail($sformatf("%s: port %0d (delay %.3f, phase %.2f) frame %0d arriving at %.3f, slipped by 180 degrees at payload symbol %0d and cut for two slots from cut point %0d, is delivered as %s with SYN_OK and UNCONF clear (data corruption)",
+                     name, p, channel[p].delay, channel[p].phase, k, delivery_plant_time(p, k), trial_symbol[t],
+                     trial_point[t], seen));
+  end
+endtask

@@ -286,14 +286,22 @@ run-tb_stream_end_slip:
 $(addprefix run-,$(TB_STREAM_END)): run-%:
 	$(call tb_run,$*,)
 
-# Data on good frames: noise in the short gaps of BPSK streams, and the first frames of
-# every modulation after a reset or a receive enable
+# Data on good frames: noise in the short gaps of BPSK streams, the first frames of
+# every modulation after a reset or a receive enable, and frames slipped by 180 degrees
+# just before a cut of the link
 TB_DELIVERY := tb_bpsk_gaps tb_first_frames
-TESTS_small += $(TB_DELIVERY)
-TESTS_large += $(TB_DELIVERY)
+TESTS_small += $(TB_DELIVERY) tb_rec_slip_cut
+TESTS_large += $(TB_DELIVERY) tb_rec_slip_cut
 
-.PHONY: $(addprefix run-,$(TB_DELIVERY))
+.PHONY: $(addprefix run-,$(TB_DELIVERY)) run-tb_rec_slip_cut
 
 $(addprefix run-,$(TB_DELIVERY)): run-%:
 	$(call tb_run,$*,)
 	$(call tb_check,$*,40)
+
+# Trials per modulation and Eb/N0, over all ports (+trials=N)
+SLIP_CUT_ARGS ?=
+
+run-tb_rec_slip_cut:
+	$(call tb_run,tb_rec_slip_cut,$(SLIP_CUT_ARGS))
+	$(call tb_check,tb_rec_slip_cut,40)
