@@ -359,6 +359,16 @@ tb_rec_slip_two_missing       a 180 degree slip just after a header with the nex
 tb_rec_slip_last_frame        a 180 degree slip just after the header of the last     inverted payload of the last
                               frame of a stream, which a time set ends; a new stream  frame of a stream
                               follows and must decode
+tb_rec_slip_cut               both builds, every port with a plant of its own; in     inverted payload confirmed
+                              lock, a 180 degree slip at payload symbol 1, 2 or 10,   by noise at a header
+                              then the link cut for two slots from the frame's last   position
+                              payload symbol, from its next header or 1 to 12
+                              symbols into it, two thirds of the trials at the
+                              first two points; 63 trials per modulation and Eb/N0
+                              (8 and 4 dB) over all ports; no packet with SYN_OK
+                              and UNCONF clear carries a complement or a payload not
+                              sent, arrival bound at 8 dB; outcomes of the slipped
+                              frames counted per modulation
 tb_rec_step20                 noise set for 10 dB at a gain of -20 dB, a 20 dB step   recovery bound, corner case:
                               up in a payload and later down inside a header          20 dB power step
 tb_rec_midstream_loss         the signal gone from the ADC for 6 slots and later for  recovery bound after missing
