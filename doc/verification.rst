@@ -365,10 +365,11 @@ tb_rec_slip_cut               both builds, every port with a plant of its own; i
                               payload symbol, from its next header or 1 to 12
                               symbols into it, two thirds of the trials at the
                               first two points; 63 trials per modulation and Eb/N0
-                              (8 and 4 dB) over all ports; no packet with SYN_OK
-                              and UNCONF clear carries a complement or a payload not
-                              sent, arrival bound at 8 dB; outcomes of the slipped
-                              frames counted per modulation
+                              (8 and 4 dB), 16 per port in the large build; no
+                              packet with SYN_OK and UNCONF clear carries a
+                              complement or a payload not sent, arrival bound at
+                              8 dB; outcomes of the slipped frames counted per
+                              modulation
 tb_rec_step20                 noise set for 10 dB at a gain of -20 dB, a 20 dB step   recovery bound, corner case:
                               up in a payload and later down inside a header          20 dB power step
 tb_rec_midstream_loss         the signal gone from the ADC for 6 slots and later for  recovery bound after missing
