@@ -549,7 +549,9 @@ tb_probe_hostdrop_ports       both builds, every port receiving QPSK or OQPSK; t
                               DEC_HOSTDROP, its HOSTDROP bit, cleared halfway in a
                               spell without stalls, is set again exactly when it
                               dropped after the clear, and no other bit of the port
-                              is set
+                              is set; the first frame decoded good, delivered or
+                              dropped for the host, within four frames (a host drop
+                              counts as good unless DEC_SYNFAIL shows a failed one)
 tb_probe_tx_cut               both builds, port 1 in the large build beside streaming transmit disable in the middle
                               ports; transmit disabled 200 samples into a QPSK, OQPSK of a frame
                               or BPSK frame with one more armed: the frame ends whole

@@ -758,6 +758,8 @@ package cvt_tb_pkg;
     int received = 0;
     int received_ok = 0;
     int skipped_before_lock = 0;
+    // Sequence gap at the first good packet delivered
+    int dropped_before_first = 0;
     int dropped = 0;
     int checks = 0;
     int errors = 0;
@@ -939,6 +941,7 @@ package cvt_tb_pkg;
       checks++;
       if (!started) begin
         skipped_before_lock = position;
+        dropped_before_first = gap;
         started = 1;
       end else begin
         if (position < gap)

@@ -411,8 +411,28 @@ function automatic int frames_for(int log2f);
   return frames;
 endfunction
 
-task automatic finish_loopback(int lock_frames, bit stamp_targets = 1'b0);
+// Frames sent before the port's first good decode, where the host may have dropped
+// packets. The gap in sequence numbers right before the first good packet delivered
+// counts as good decodes, less every host drop that DEC_SYNFAIL shows failed and
+// every frame dropped or discarded before its decode, as we cannot tell which they were.
+task automatic first_good_decode(int port, output int frames);
   /*verilator no_inline_task*/
+  int synfail, overflow, loss, failed_drops, good_drops;
+  read_counter(port, PREG_DEC_SYNFAIL, synfail);
+  read_counter(port, PREG_RX_OVERFLOW, overflow);
+  read_counter(port, PREG_RX_LOSS, loss);
+  failed_drops = synfail - (scoreboard[port].received - scoreboard[port].received_ok);
+  if (failed_drops < 0) failed_drops = 0;
+  good_drops = scoreboard[port].dropped_before_first - failed_drops - overflow - loss;
+  if (good_drops < 0) good_drops = 0;
+  frames = scoreboard[port].skipped_before_lock - good_drops;
+  $display("tb_top: port %0d: first good packet delivered after %0d frames with %0d numbers dropped before it, %0d host drops failed; first good decode after %0d frames",
+           port, scoreboard[port].skipped_before_lock, scoreboard[port].dropped_before_first, failed_drops, frames);
+endtask
+
+task automatic finish_loopback(int lock_frames, bit stamp_targets = 1'b0, bit host_drops_decoded = 1'b0);
+  /*verilator no_inline_task*/
+  int first_decode;
   for (int p = 0; p < NUM_PORTS; p++) begin
     // Arrival time targets of the requirements, once there are enough frames to judge
     if (stamp_targets && scoreboard[p].stamp_errors.size() >= 8) begin
@@ -425,9 +445,15 @@ task automatic finish_loopback(int lock_frames, bit stamp_targets = 1'b0);
           $sformatf("port %0d: %0d frames never taken by the transmit stream port", p,
                     tx_queue[p].size() + (tx_current[p] != null)));
     check_port_counters(p, 1'b1);
-    check(scoreboard[p].skipped_before_lock <= lock_frames,
-          $sformatf("port %0d: first good frame after %0d frames, allowed %0d", p,
-                    scoreboard[p].skipped_before_lock, lock_frames));
+    if (host_drops_decoded) begin
+      first_good_decode(p, first_decode);
+      check(first_decode <= lock_frames,
+            $sformatf("port %0d: first good decode after %0d frames, allowed %0d", p, first_decode, lock_frames));
+    end else begin
+      check(scoreboard[p].skipped_before_lock <= lock_frames,
+            $sformatf("port %0d: first good frame after %0d frames, allowed %0d", p,
+                      scoreboard[p].skipped_before_lock, lock_frames));
+    end
   end
 endtask
 

@@ -1854,7 +1854,8 @@ endtask
 
 // Long host stalls while every port receives: each port's sequence gaps are exactly
 // its DEC_HOSTDROP, packets stay whole and in order, and each port's HOSTDROP bit of
-// IRQ_STATUS is set exactly when that port dropped, and set again by a drop after a clear
+// IRQ_STATUS is set exactly when that port dropped, and set again by a drop after a clear.
+// The stalls begin with the stream, so the first good frame is judged by its decode.
 task automatic probe_hostdrop_ports();
   /*verilator no_inline_task*/
   int frames = 30;
@@ -1901,7 +1902,7 @@ task automatic probe_hostdrop_ports();
              hostdrop[p] - hostdrop_mid[p]);
   end
   check(hostdrop.sum() > 0, "no packet dropped under long stalls");
-  finish_loopback(4);
+  finish_loopback(4, 1'b0, 1'b1);
 endtask
 
 // Transmit disable in the middle of a frame on the DAC: the frame ends whole with its
