@@ -460,6 +460,7 @@ endtask
 task automatic test_loopback_one(string name);
   /*verilator no_inline_task*/
   int modulation, log2f, frames;
+  int stamps_needed = 0;
   string mod_text;
   mod_text = name.substr(12, name.len() - 1);
   modulation = -1;
@@ -480,10 +481,22 @@ task automatic test_loopback_one(string name);
     return;
   end
   frames = frames_for(log2f);
+
+  // BPSK at F = 1 sends 48 frames and takes its arrival bias over 40 stamps or more. Its
+  // RMS error of about 0.02 symbol spreads a 10-frame mean by 0.006, too close to the
+  // 0.01 target.
+  if (modulation == MOD_BPSK && log2f == 0) begin
+    frames = frames_or(48);
+    stamps_needed = 40;
+  end
   watchdog_cycles = longint'(frames + 6) * slot_length(modulation, log2f) * 16;
   reset_dut();
   loopback(0, modulation, log2f, frames, 10.0);
   wait_packets(longint'(frames + 4) * slot_length(modulation, log2f));
+  if (stamps_needed > 0)
+    check(scoreboard[0].stamp_errors.size() >= stamps_needed,
+          $sformatf("%0d arrival times stamped after the lock, %0d needed for the bias",
+                    scoreboard[0].stamp_errors.size(), stamps_needed));
   finish_loopback(4, 1'b1);
 endtask
 
