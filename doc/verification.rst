@@ -256,7 +256,8 @@ tb_loopback_M_fF              one port in loopback at Eb/N0 10 dB for M in BPSK,
                               after lock decodes, first good frame within four        bit-exact
                               frames, scoreboard and counters, model decoder check;
                               with eight or more timestamps, bias at most 0.01 and
-                              RMS error at most 0.03 of a symbol
+                              RMS error at most 0.03 of a symbol; BPSK at F = 1
+                              sends 48 frames and must stamp 40 or more of them
 tb_idle_gaps                  frames one to three slots apart through an amplifier    review finding 3
                               compressing at 2,500 codes; lock holds, idle frames
                               never decoded, no loss of lock
@@ -561,7 +562,9 @@ tb_probe_hostdrop_ports       both builds, every port receiving QPSK or OQPSK; t
                               DEC_HOSTDROP, its HOSTDROP bit, cleared halfway in a
                               spell without stalls, is set again exactly when it
                               dropped after the clear, and no other bit of the port
-                              is set
+                              is set; the first frame decoded good, delivered or
+                              dropped for the host, within four frames (a host drop
+                              counts as good unless DEC_SYNFAIL shows a failed one)
 tb_probe_tx_cut               both builds, port 1 in the large build beside streaming transmit disable in the middle
                               ports; transmit disabled 200 samples into a QPSK, OQPSK of a frame
                               or BPSK frame with one more armed: the frame ends whole
