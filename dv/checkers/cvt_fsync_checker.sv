@@ -30,7 +30,7 @@ module cvt_fsync_checker (
     input logic                        at_late,
     input logic                        header,
     input logic                        trip,
-    input logic                        level_ok,
+    input logic                        signal_ok,
     input logic                        rival_trip
 );
 
@@ -143,7 +143,7 @@ module cvt_fsync_checker (
   logic       close_unconf_reg;
   logic       close_early_reg;
   wire        position = decide && locked && (header || (at_late && !trip));
-  wire        missed = position && !(header && level_ok);
+  wire        missed = position && !(header && signal_ok);
 
   always @(posedge clk) begin
     if (!run) begin
@@ -225,6 +225,6 @@ bind cvt_fsync cvt_fsync_checker u_cvt_fsync_checker (
     .at_late       (at_late),
     .header        (header),
     .trip          (trip),
-    .level_ok      (level_ok),
+    .signal_ok     (signal_ok),
     .rival_trip    (rival_trip)
 );

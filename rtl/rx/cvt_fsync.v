@@ -6,7 +6,7 @@
 // the rotation and OQPSK rail pairing used to derotate the payload that
 // follows, and a data header in lock stamps the frame and opens it to the
 // demapper. A data frame is closed at the next header found in lock whose
-// symbols carry signal, and it is discarded when that header shows a half
+// symbols correlate with it, and it is discarded when that header shows a half
 // turn, because a carrier slip may have inverted its payload. The decoder's
 // result for every frame ends a lock whose frames keep failing, and a rival
 // header grid ends a lock that finds only idle headers.
@@ -477,19 +477,27 @@ module cvt_fsync (
       .found        (split_found)
   );
 
-  // Signal level of the header window against the waiting frame's payload
-  wire level_ok;
+  // Signal test of the header window against the waiting frame's payload
+  wire level_pass;
+  wire level_pass_turned;
+  wire level_split_pass;
+  reg [SAMPLE_W-1:0] out_i;
+  reg [SAMPLE_W-1:0] out_q;
 
   cvt_fsync_level u_level (
-      .clk       (clk),
-      .rst       (!run),
-      .bpsk      (bpsk),
-      .advance   (step_reg[ST_SIGN]),
-      .in_i      (in_i_reg),
-      .in_q      (in_q_reg),
-      .frame_open(decide && data_in_lock),
-      .payload   (decide && payload && !trip),
-      .pass      (level_ok)
+      .clk        (clk),
+      .rst        (!run),
+      .bpsk       (bpsk),
+      .advance    (step_reg[ST_SIGN]),
+      .in_i       (out_i),
+      .in_q       (out_q),
+      .countdown  (slot_length - pos_reg),
+      .idle       (header_idle),
+      .frame_open (decide && data_in_lock),
+      .payload    (decide && payload && !trip),
+      .pass       (level_pass),
+      .pass_turned(level_pass_turned),
+      .split_pass (level_split_pass)
   );
 
   // Loop settling and restart of an unlocked port
@@ -509,8 +517,6 @@ module cvt_fsync (
   );
 
   // Derotation into the transmitter's frame
-  reg  [SAMPLE_W-1:0] out_i;
-  reg  [SAMPLE_W-1:0] out_q;
   wire [SAMPLE_W-1:0] pair_q = shifted_reg ? q_last_reg : in_q_reg;
 
   always @(*) begin
@@ -536,16 +542,22 @@ module cvt_fsync (
 
   // Frame close
   // A frame waits from its last payload symbol for the next header found in
-  // lock whose window carries signal, across one header position that does
+  // lock that passes the signal test, across one header position that does
   // not give one. A header that turns the held rotation by 180 degrees at the
   // same pairing discards it, and any other header closes it. A header on
   // noise can pass the lock threshold just after a cut, while the presence
-  // measure still reads a signal, so a header below the signal level counts
-  // as missing for the waiting frame. It still keeps the lock and may start
-  // the next frame, and then the waiting frame is closed unconfirmed at once,
-  // because the LLR store holds only the frame in progress and one waiting.
+  // measure still reads a signal, so a header whose correlation at the held
+  // rotation falls short counts as missing for the waiting frame. It still
+  // keeps the lock and may start the next frame, and then the waiting frame
+  // is closed unconfirmed at once, because the LLR store holds only the frame
+  // in progress and one waiting. A header a quarter turn off correlates near
+  // zero and counts as missing too.
+  // The half turn discards without the signal test. A discard never delivers
+  // wrong data, and a slipped frame whose turned header fell short would
+  // otherwise wait for a header at the new rotation and be confirmed by it.
   // A split header with signal, whose first symbols still show the held
-  // rotation, lets the half turn at the next position close the frame too.
+  // rotation, lets the half turn at the next position close the frame, and
+  // then that header's correlation must reach the test with its sign turned.
   // At the second position without a header the frame is closed unconfirmed,
   // so that the last frame of a stream is still delivered. The return to
   // search after failures discards it. Only the half turn is discarded,
@@ -559,8 +571,9 @@ module cvt_fsync (
 
   wire half_turn = !held_choice && (chosen_rotation == (held_rotation ^ 2'd2)) &&
       (chosen_shifted == held_shifted);
-  wire confirmed = header && level_ok;
-  wire position_missed = (at_late && !header && !trip) || (header && !level_ok);
+  wire signal_ok = !half_turn ? level_pass : (!split_seen_reg || level_pass_turned);
+  wire confirmed = header && signal_ok;
+  wire position_missed = (at_late && !header && !trip) || (header && !signal_ok);
   wire miss_close = position_missed && (wait_missed_reg || data_in_lock);
   wire end_resolve = decide && end_wait_reg && (state_reg == LOCKED) &&
       (trip || confirmed || miss_close);
@@ -573,7 +586,7 @@ module cvt_fsync (
       split_seen_reg  <= 1'b0;
       split_level_reg <= 1'b0;
     end else if (decide) begin
-      if (state_reg == LOCKED && at_nominal) split_level_reg <= level_ok;
+      if (state_reg == LOCKED && at_nominal) split_level_reg <= level_split_pass;
       if (last_payload) begin
         wait_missed_reg <= 1'b0;
         split_seen_reg  <= 1'b0;

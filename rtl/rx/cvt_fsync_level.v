@@ -1,11 +1,11 @@
 `include "cvt_defs.vh"
 
-// Signal level of a header window against the payload of the last data
-// frame. We sum the rail magnitudes over the last 13 symbols and over the
-// frame's payload, the I rail alone for BPSK, and pass a header whose mean
-// magnitude reaches a fixed ratio of the payload's, 11/16 (9/16 for BPSK).
-// Noise read at a header position just after a cut or fade mostly stays
-// below that, even once the AGC has raised its gain.
+// Signal test of a header window against the payload of the last data frame.
+// We correlate the derotated rails of each header window, at the held
+// rotation and pairing, with the signs of both header kinds at the early,
+// nominal and late positions, and pass a header whose correlation reaches a
+// fixed share of the payload's mean rail magnitude times the window's rail
+// count. A split header is judged by its best split of the nominal window.
 
 module cvt_fsync_level (
     input wire clk,
@@ -14,70 +14,194 @@ module cvt_fsync_level (
     input wire advance,
     input wire [`CVT_SAMPLE_W-1:0] in_i,
     input wire [`CVT_SAMPLE_W-1:0] in_q,
+    input wire [8:0] countdown,
+    input wire idle,
     input wire frame_open,
     input wire payload,
-    output wire pass
+    output wire pass,
+    output wire pass_turned,
+    output wire split_pass
 );
 
   localparam SAMPLE_W = `CVT_SAMPLE_W;
   localparam HEADER_W = `CVT_HEADER_SYMBOLS;
   localparam DROP = 7;
-  localparam MAG_W = SAMPLE_W - 1 - DROP;
+  localparam VALUE_W = SAMPLE_W - DROP;
+  localparam MAG_W = VALUE_W - 1;
   localparam SYMBOL_W = MAG_W + 1;
-  localparam WINDOW_W = SYMBOL_W + 4;
   localparam PAYLOAD_W = SYMBOL_W + 7;
-  // The BPSK window has 13 values, not 26, and its mean spreads further on
-  // signal, so its ratio sits lower to keep good headers passing.
-  localparam RATIO_16THS = 11;
+  localparam SUM_W = 14;
+  localparam SPLIT_W = SUM_W + 2;
+  localparam [HEADER_W-1:0] BARKER = `CVT_BARKER;
+  localparam [HEADER_W-1:0] IDLE = `CVT_BARKER ^ 13'h0AAA;
+  localparam [3:0] FIRST = 4'd12;
+
+  // Share of the window's rail count times the payload mean, in 16ths. BPSK
+  // has 13 rail values to our 26 and spreads further on signal, so its share
+  // sits lower to keep good headers passing.
+  localparam RATIO_16THS = 10;
   localparam RATIO_16THS_BPSK = 9;
-  // Header mean at least ratio x payload mean, with the payload sum over 128
-  // symbols (256 for BPSK) and the window over 13: window x 128 x 16 against
-  // payload x 13 x ratio in 16ths, a factor of two more on the left for BPSK
+  // The payload sum covers 256 rail values in both modes, so the correlation
+  // must reach payload x 13 x ratio / 2048 (QPSK, 26 values) or / 4096 (BPSK)
   localparam [7:0] PAYLOAD_FACTOR = 13 * RATIO_16THS;
   localparam [7:0] PAYLOAD_FACTOR_BPSK = 13 * RATIO_16THS_BPSK;
-  localparam COMPARE_W = WINDOW_W + 12;
+  localparam PRODUCT_W = PAYLOAD_W + 8;
+
+  // Rail values and magnitudes, seven bits dropped
+  wire signed [VALUE_W-1:0] value_i = in_i[SAMPLE_W-1:DROP];
+  wire signed [VALUE_W-1:0] value_q = in_q[SAMPLE_W-1:DROP];
+  wire signed [SUM_W-1:0] rails = bpsk ? {{(SUM_W - VALUE_W) {value_i[VALUE_W-1]}}, value_i} :
+      {{(SUM_W - VALUE_W) {value_i[VALUE_W-1]}}, value_i} +
+      {{(SUM_W - VALUE_W) {value_q[VALUE_W-1]}}, value_q};
 
   // Ones' complement magnitude, one code low on negative values
   wire [MAG_W-1:0] magnitude_i = in_i[SAMPLE_W-1] ? ~in_i[SAMPLE_W-2:DROP] : in_i[SAMPLE_W-2:DROP];
   wire [MAG_W-1:0] magnitude_q = in_q[SAMPLE_W-1] ? ~in_q[SAMPLE_W-2:DROP] : in_q[SAMPLE_W-2:DROP];
   wire [SYMBOL_W-1:0] magnitude = {1'b0, magnitude_i} + (bpsk ? {SYMBOL_W{1'b0}} : {1'b0, magnitude_q});
 
-  // Header window
-  reg [HEADER_W*SYMBOL_W-1:0] history_reg;
-  reg [WINDOW_W-1:0] window_reg;
+  // Code symbol of each window, index 12 first: the late window ends at a
+  // countdown of 0, the nominal at 1 and the early at 2
+  wire [3:0] index_late = countdown[3:0];
+  wire [3:0] index_nominal = countdown[3:0] - 4'd1;
+  wire [3:0] index_early = countdown[3:0] - 4'd2;
+  wire near = (countdown[8:4] == 5'd0);
+  wire in_late = near && (countdown[3:0] <= 4'd12);
+  wire in_nominal = near && (countdown[3:0] >= 4'd1) && (countdown[3:0] <= 4'd13);
+  wire in_early = near && (countdown[3:0] >= 4'd2) && (countdown[3:0] <= 4'd14);
+
+  function [SUM_W-1:0] step_sum;
+    input [SUM_W-1:0] sum;
+    input [SUM_W-1:0] value;
+    input positive;
+    input first;
+    reg [SUM_W-1:0] base;
+    begin
+      base = first ? {SUM_W{1'b0}} : sum;
+      step_sum = positive ? base + value : base - value;
+    end
+  endfunction
+
+  // Window sums: data and idle at the early, nominal and late positions
+  reg signed [SUM_W-1:0] data_early_reg;
+  reg signed [SUM_W-1:0] data_nominal_reg;
+  reg signed [SUM_W-1:0] data_late_reg;
+  reg signed [SUM_W-1:0] idle_early_reg;
+  reg signed [SUM_W-1:0] idle_nominal_reg;
+  reg signed [SUM_W-1:0] idle_late_reg;
+  reg signed [SUM_W-1:0] data_prefix_reg;
+  reg signed [SUM_W-1:0] idle_prefix_reg;
+  reg [1:0] ended_reg;
   reg [SYMBOL_W-1:0] symbol_reg;
-  wire [SYMBOL_W-1:0] oldest = history_reg[HEADER_W*SYMBOL_W-1-:SYMBOL_W];
+
+  wire [SUM_W-1:0] data_nominal_next = step_sum(
+      data_nominal_reg, rails, BARKER[index_nominal], index_nominal == FIRST
+  );
+  wire [SUM_W-1:0] idle_nominal_next = step_sum(
+      idle_nominal_reg, rails, IDLE[index_nominal], index_nominal == FIRST
+  );
 
   always @(posedge clk) begin
     if (rst) begin
-      history_reg <= {(HEADER_W * SYMBOL_W) {1'b0}};
-      window_reg  <= {WINDOW_W{1'b0}};
-      symbol_reg  <= {SYMBOL_W{1'b0}};
+      data_early_reg   <= {SUM_W{1'b0}};
+      data_nominal_reg <= {SUM_W{1'b0}};
+      data_late_reg    <= {SUM_W{1'b0}};
+      idle_early_reg   <= {SUM_W{1'b0}};
+      idle_nominal_reg <= {SUM_W{1'b0}};
+      idle_late_reg    <= {SUM_W{1'b0}};
+      data_prefix_reg  <= {SUM_W{1'b0}};
+      idle_prefix_reg  <= {SUM_W{1'b0}};
+      ended_reg        <= 2'd3;
+      symbol_reg       <= {SYMBOL_W{1'b0}};
     end else if (advance) begin
-      history_reg <= {history_reg[(HEADER_W-1)*SYMBOL_W-1:0], magnitude};
-      window_reg  <= window_reg + {4'd0, magnitude} - {4'd0, oldest};
-      symbol_reg  <= magnitude;
+      if (in_early) begin
+        data_early_reg <= step_sum(data_early_reg, rails, BARKER[index_early], index_early == FIRST);
+        idle_early_reg <= step_sum(idle_early_reg, rails, IDLE[index_early], index_early == FIRST);
+      end
+      if (in_nominal) begin
+        data_nominal_reg <= data_nominal_next;
+        idle_nominal_reg <= idle_nominal_next;
+      end
+      if (in_late) begin
+        data_late_reg <= step_sum(data_late_reg, rails, BARKER[index_late], index_late == FIRST);
+        idle_late_reg <= step_sum(idle_late_reg, rails, IDLE[index_late], index_late == FIRST);
+      end
+
+      // Best prefix of the nominal window, over splits after symbols 1 to 12
+      if (in_nominal && index_nominal == FIRST) begin
+        data_prefix_reg <= data_nominal_next;
+        idle_prefix_reg <= idle_nominal_next;
+      end else if (in_nominal && index_nominal != 4'd0) begin
+        if ($signed(data_nominal_next) > data_prefix_reg) data_prefix_reg <= data_nominal_next;
+        if ($signed(idle_nominal_next) > idle_prefix_reg) idle_prefix_reg <= idle_nominal_next;
+      end
+
+      ended_reg  <= near && countdown[3:0] <= 4'd2 ? countdown[1:0] : 2'd3;
+      symbol_reg <= magnitude;
     end
   end
 
-  // Payload of the frame and the level it asks of a header
+  // Payload of the frame and the correlation it asks of a header
   wire [7:0] payload_factor = bpsk ? PAYLOAD_FACTOR_BPSK : PAYLOAD_FACTOR;
   reg [PAYLOAD_W-1:0] payload_reg;
-  reg [COMPARE_W-1:0] floor_reg;
+  reg signed [SUM_W-1:0] floor_reg;
+  wire [PRODUCT_W-1:0] product = payload_reg * payload_factor;
+  // The low bits are only carried out of by the rounding up
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PRODUCT_W-1:0] rounded = bpsk ? product + 24'd4095 : product + 24'd2047;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SUM_W-1:0] scaled = bpsk ? {2'd0, rounded[PRODUCT_W-1:12]} : {1'b0, rounded[PRODUCT_W-1:11]};
 
   always @(posedge clk) begin
     if (rst) begin
       payload_reg <= {PAYLOAD_W{1'b0}};
-      floor_reg   <= {COMPARE_W{1'b0}};
+      floor_reg   <= {SUM_W{1'b0}};
     end else begin
       if (frame_open) payload_reg <= {PAYLOAD_W{1'b0}};
       else if (payload) payload_reg <= payload_reg + {7'd0, symbol_reg};
-      floor_reg <= payload_reg * payload_factor;
+      floor_reg <= scaled;
     end
   end
 
-  wire [COMPARE_W-1:0] window_scaled = bpsk ? {window_reg, 12'd0} : {1'b0, window_reg, 11'd0};
+  // Window that ends at this symbol
+  reg signed [SUM_W-1:0] data_sum;
+  reg signed [SUM_W-1:0] idle_sum;
 
-  assign pass = window_scaled >= floor_reg;
+  always @(*) begin
+    case (ended_reg)
+      2'd0: begin
+        data_sum = data_late_reg;
+        idle_sum = idle_late_reg;
+      end
+      2'd1: begin
+        data_sum = data_nominal_reg;
+        idle_sum = idle_nominal_reg;
+      end
+      default: begin
+        data_sum = data_early_reg;
+        idle_sum = idle_early_reg;
+      end
+    endcase
+  end
+
+  wire signed [SUM_W-1:0] found_sum = idle ? idle_sum : data_sum;
+  wire signed [SUM_W-1:0] floor_turned = -floor_reg;
+
+  assign pass = found_sum >= floor_reg;
+  assign pass_turned = found_sum <= floor_turned;
+
+  // Split: symbols before the split at the held rotation, the rest turned
+  function signed [SPLIT_W-1:0] split_sum;
+    input [SUM_W-1:0] prefix;
+    input [SUM_W-1:0] total;
+    begin
+      split_sum = {prefix[SUM_W-1], prefix, 1'b0} - {{2{total[SUM_W-1]}}, total};
+    end
+  endfunction
+
+  wire signed [SPLIT_W-1:0] data_split = split_sum(data_prefix_reg, data_nominal_reg);
+  wire signed [SPLIT_W-1:0] idle_split = split_sum(idle_prefix_reg, idle_nominal_reg);
+  wire signed [SPLIT_W-1:0] split_floor = {2'd0, floor_reg};
+
+  assign split_pass = (data_split >= split_floor) || (idle_split >= split_floor);
 
 endmodule
