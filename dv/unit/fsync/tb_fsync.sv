@@ -187,6 +187,8 @@ module tb_fsync;
   bit noise_header;
   bit noise_idle;
   int noise_split;
+  int noise_level;
+  bit noise_random;
   int num_frames;
   int dark_slots;
   int amplitude;
@@ -271,6 +273,15 @@ module tb_fsync;
   task automatic add_frame(input int number, input bit idle, input bit bad_header);
     int head = tx_i.size();
     bit noise_frame = (noise_header || noise_split >= 0) && number == slip_frame + 1;
+    bit [12:0] keep_i = 13'h0111;
+    bit [12:0] keep_q = 13'h0044;
+    // Random places for the noise header's errors, as many as the fixed ones
+    if (noise_frame && noise_random) begin
+      keep_i = 13'd0;
+      keep_q = 13'd0;
+      while ($countones(keep_i) < ((mod == 0) ? 2 : 3)) keep_i[$urandom_range(12)] = 1'b1;
+      while ($countones(keep_q) < 2) keep_q[$urandom_range(12)] = 1'b1;
+    end
     frame_idle[number] = idle;
     frame_bad_header[number] = bad_header;
     frame_slipped[number] = 1'b0;
@@ -299,13 +310,14 @@ module tb_fsync;
         end
         // Symbol errors in one BPSK header, bit k of header_flips for symbol k
         if (number == flip_frame && header_flips[k]) ideal_i = -ideal_i;
-        // Noise at a header position after the slipped frame, at a third of
-        // the signal's level. Its symbols agree with the header at the rotation
-        // before the slip, at the lock threshold (three I and two Q errors for
-        // QPSK, two errors for BPSK), or up to the split point for a split.
+        // Noise at a header position after the slipped frame, by default at a
+        // third of the signal's level (noise_level in 48ths). Its symbols agree
+        // with the header at the rotation before the slip, at the lock
+        // threshold (three I and two Q errors for QPSK, two errors for BPSK),
+        // or up to the split point for a split.
         if (noise_frame && noise_header) begin
-          ideal_i = (k == 0 || k == 4 || (k == 8 && mod != 0)) ? ideal_i : -ideal_i;
-          ideal_q = (k == 2 || k == 6) ? ideal_q : -ideal_q;
+          ideal_i = (keep_i[k] && (k != 8 || mod != 0 || noise_random)) ? ideal_i : -ideal_i;
+          ideal_q = keep_q[k] ? ideal_q : -ideal_q;
         end
         if (noise_frame && noise_split >= 0 && k < noise_split) begin
           ideal_i = -ideal_i;
@@ -338,8 +350,8 @@ module tb_fsync;
       end
       // The noise header's signs are set, so its own noise is left out
       if (noise_frame && k < 13) begin
-        tx_i.push_back(ideal_i * amplitude / 3);
-        tx_q.push_back(ideal_q * amplitude / 3);
+        tx_i.push_back(ideal_i * amplitude * noise_level / 48);
+        tx_q.push_back(ideal_q * amplitude * noise_level / 48);
       end else begin
         tx_i.push_back(clip(ideal_i * amplitude + gaussian(sigma)));
         tx_q.push_back(clip(ideal_q * amplitude + gaussian(sigma)));
@@ -826,6 +838,8 @@ module tb_fsync;
     if (!$value$plusargs("noise_header=%d", noise_header)) noise_header = 1'b0;
     if (!$value$plusargs("noise_idle=%d", noise_idle)) noise_idle = 1'b0;
     if (!$value$plusargs("noise_split=%d", noise_split)) noise_split = -1;
+    if (!$value$plusargs("noise_level=%d", noise_level)) noise_level = 16;
+    if (!$value$plusargs("noise_random=%d", noise_random)) noise_random = 1'b0;
     if (!$value$plusargs("steady_gap=%d", steady_gap)) steady_gap = -1;
     if (!$value$plusargs("excursion_at=%d", excursion_at)) excursion_at = -1;
     if (!$value$plusargs("quarter_at=%d", quarter_at)) quarter_at = -1;

@@ -11,7 +11,8 @@ FSYNC_TESTS := fsync_qpsk_r0 fsync_qpsk_r1 fsync_qpsk_r2 fsync_qpsk_r3 \
 	fsync_beacon_idle_oqpsk fsync_beacon_idle_bpsk fsync_idle_run_qpsk fsync_idle_run_qpsk_noisy \
 	fsync_idle_run_bpsk fsync_early_settle_qpsk fsync_bpsk_early_idle fsync_bpsk_three_errors \
 	fsync_drift_qpsk fsync_drift_oqpsk fsync_silence_71 fsync_silence_72 fsync_silence_73 \
-	fsync_noise_lock_qpsk fsync_noise_lock_bpsk fsync_noise_split_qpsk fsync_noise_split_bpsk
+	fsync_noise_lock_qpsk fsync_noise_lock_bpsk fsync_noise_split_qpsk fsync_noise_split_bpsk \
+	fsync_noise_loud_qpsk fsync_noise_loud_bpsk fsync_noise_random_qpsk fsync_noise_random_bpsk
 
 TESTS += $(FSYNC_TESTS)
 
@@ -105,6 +106,15 @@ FSYNC_OPTIONS_fsync_split_bpsk := +mod=0 +rotation=0 +split_at=3
 # behind the BPSK idle one waits and is discarded at the next header.
 FSYNC_OPTIONS_fsync_noise_lock_qpsk := +mod=1 +rotation=1 +slip_pos=14 +noise_header=1
 FSYNC_OPTIONS_fsync_noise_lock_bpsk := +mod=0 +rotation=2 +slip_pos=14 +noise_header=1 +noise_idle=1
+
+# The same noise headers at three quarters of the signal's level, which passes
+# a test of the window's mean magnitude but not the correlation, and with the
+# errors at random places
+NOISE_LOUD := +slip_pos=14 +noise_header=1 +noise_level=36
+FSYNC_OPTIONS_fsync_noise_loud_qpsk := +mod=1 +rotation=1 $(NOISE_LOUD)
+FSYNC_OPTIONS_fsync_noise_loud_bpsk := +mod=0 +rotation=2 $(NOISE_LOUD) +noise_idle=1
+FSYNC_OPTIONS_fsync_noise_random_qpsk := +mod=1 +rotation=3 $(NOISE_LOUD) +noise_random=1
+FSYNC_OPTIONS_fsync_noise_random_bpsk := +mod=0 +rotation=0 $(NOISE_LOUD) +noise_idle=1 +noise_random=1
 
 # A split header on noise (a third of the signal's level) after the slipped
 # frame 21 shows no turn. The
