@@ -1155,7 +1155,7 @@ def frames_to_first_good(result):
 # Frame synchronization as in the receive back end (hard-decision correlators)
 
 THRESHOLDS = {"search": (20, 26), "verify": (20, 18), "lock": (14, 18), "lock_own": (14, 14), "shifted": (20, 18)}
-LEVEL_RATIO = {cvt_model.BPSK: 9 / 16, cvt_model.QPSK: 11 / 16, cvt_model.OQPSK: 11 / 16}
+MATCH_RATIO = {cvt_model.BPSK: 9 / 16, cvt_model.QPSK: 10 / 16, cvt_model.OQPSK: 10 / 16}
 SETTLE_SYMBOLS = 512
 ACQUIRE_WAIT_SYMBOLS = 192
 
@@ -1277,10 +1277,20 @@ class FrameSync:
                     return True
         return False
 
-    def level(self, symbols, n):
-        """Mean rail magnitude of the 13 symbols ending at n, the I rail alone for BPSK."""
-        window = symbols[n - 12:n + 1]
-        return float(np.mean([abs(s[0]) + (0.0 if self.mod == cvt_model.BPSK else abs(s[1])) for s in window]))
+    def match(self, symbols, n, rotation, shifted):
+        """Rails of the 13 symbols ending at n, read at the rotation and pairing, times the signs of the data
+        and the idle header: a (kind, 13) array per rail value, the I rail alone for BPSK."""
+        values = np.array([complex(symbols[m][0], symbols[m - 1][1] if shifted else symbols[m][1])
+                           for m in range(n - 12, n + 1)]) * 1j ** (-rotation)
+        rails = values.real if self.mod == cvt_model.BPSK else values.real + values.imag
+        return {kind: rails * reference for kind, reference in (("data", cvt_model.BARKER),
+                                                                 ("idle", cvt_model.IDLE_HEADER))}
+
+    def passes(self, total, frame):
+        """True when a window's correlation reaches MATCH_RATIO of its rail count times the frame's payload
+        mean rail magnitude."""
+        count = 13 if self.mod == cvt_model.BPSK else 26
+        return total >= MATCH_RATIO[self.mod] * count * frame["level"]
 
     def payload(self, symbols, n, rotation, shifted):
         count = self.slot - 13
@@ -1294,9 +1304,9 @@ class FrameSync:
     def run(self, symbols, decode=None, restarts=(), present=None, settled=None, acquire_starts=(), holding=None):
         """Delivered data frames; decode(frame) -> bool reports the decoder's result of each frame.
 
-        A data frame waits for the next header position in lock that gives a header with signal (a mean rail
-        magnitude over its window of at least LEVEL_RATIO of the frame's payload mean), across one position
-        without one. It is discarded when that header turns the rotation by 180 degrees at the same pairing,
+        A data frame waits for the next header position in lock that gives a header with signal (a correlation
+        of its window at the held rotation and pairing with the header found of at least MATCH_RATIO of the
+        rail count times the frame's payload mean rail magnitude), across one position without one. It is discarded when that header turns the rotation by 180 degrees at the same pairing,
         unless the position before held a split header with signal, and decoded at any other such header. It is
         decoded unconfirmed (its "unconfirmed" set) at the second position without one, or at the first when a
         data header there starts the next frame. A failed or discarded frame in lock adds one to the failure
@@ -1387,8 +1397,20 @@ class FrameSync:
         waiting = None
         waiting_missed = split_seen = False
 
-        def pass_level(position):
-            return waiting is not None and self.level(symbols, position) >= LEVEL_RATIO[self.mod] * waiting["level"]
+        def signal(position, kind, turned):
+            if waiting is None:
+                return False
+            total = np.sum(self.match(symbols, position, rotation, shifted)[kind])
+            return self.passes(-total if turned else total, waiting)
+
+        def split_signal(position):
+            if waiting is None:
+                return False
+            best = -np.inf
+            for products in self.match(symbols, position, rotation, shifted).values():
+                prefix = np.cumsum(products)
+                best = max(best, np.max(2 * prefix[:12] - prefix[12]))
+            return self.passes(best, waiting)
 
         while n <= last:
             if state == "locked":
@@ -1411,7 +1433,7 @@ class FrameSync:
                         lost |= close(frame, True)
                     elif waiting is not None:
                         waiting_missed = True
-                        split_seen = self.split(symbols, nominal, rotation, shifted) and pass_level(nominal)
+                        split_seen = self.split(symbols, nominal, rotation, shifted) and split_signal(nominal)
                     if lost:
                         lose(nominal + 1)
                         state, candidates = "search", []
@@ -1424,7 +1446,13 @@ class FrameSync:
                     continue
                 missing = 0
                 position, (kind, new_rotation, new_shifted) = found
-                if waiting is not None and not pass_level(position):
+                # The half turn discards without the signal test
+                half_turn = new_shifted == shifted and new_rotation == (rotation + 2) % 4
+                if half_turn:
+                    signal_ok = not split_seen or signal(position, kind, True)
+                else:
+                    signal_ok = signal(position, kind, False)
+                if waiting is not None and not signal_ok:
                     if waiting_missed or kind == "data":
                         frame, waiting = waiting, None
                         frame["unconfirmed"] = True
@@ -1434,7 +1462,7 @@ class FrameSync:
                         waiting_missed, split_seen = True, False
                 elif waiting is not None:
                     frame, waiting = waiting, None
-                    if new_shifted == shifted and new_rotation == (rotation + 2) % 4 and not split_seen:
+                    if half_turn and not split_seen:
                         self.discards += 1
                         self.discarded.append(frame)
                         failures += 1
@@ -1503,7 +1531,8 @@ class FrameSync:
         first = n - 12
         stamp = symbols[first - 1][3] if shifted else symbols[first][2]
         rails = self.payload(symbols, n, rotation, shifted)
-        level = np.mean(np.abs(rails.real)) + (0.0 if self.mod == cvt_model.BPSK else np.mean(np.abs(rails.imag)))
+        values = rails.real if self.mod == cvt_model.BPSK else np.concatenate([rails.real, rails.imag])
+        level = np.mean(np.abs(values))
         return {"n": n, "rotation": rotation, "shifted": shifted, "stamp": stamp, "unconfirmed": False,
                 "rails": rails, "level": float(level)}
 

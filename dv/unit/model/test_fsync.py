@@ -137,6 +137,15 @@ check(confirmed.get(7) is False and 8 not in confirmed and [frame_of(f) for f in
       f"header on noise: frame 7 unconfirmed, 8 discarded: confirmed {confirmed}, "
       f"discarded {[frame_of(f) for f in sync.discarded]}")
 
+# The same header at three quarters of the signal's level passes a test of its mean magnitude, but its
+# correlation with the header falls short, so frame 7 is again decoded unconfirmed
+sync = cvt_chain.FrameSync(cvt_model.QPSK)
+delivered = sync.run(slip_stream(14, True, lambda header: 0.75 * held_at_lock_threshold(header)), lambda frame: True)
+confirmed = {frame_of(f): not f["unconfirmed"] for f in delivered}
+check(confirmed.get(7) is False and 8 not in confirmed and [frame_of(f) for f in sync.discarded] == [8],
+      f"loud header on noise: frame 7 unconfirmed, 8 discarded: confirmed {confirmed}, "
+      f"discarded {[frame_of(f) for f in sync.discarded]}")
+
 # A split header with signal shows that frame 7 kept its rotation, so the half turn at header 9 closes it
 sync = cvt_chain.FrameSync(cvt_model.QPSK)
 delivered = sync.run(slip_stream(14, False, split_after(5, 1.0)), lambda frame: True)
