@@ -483,9 +483,9 @@ signal (below), across one position that does not, and is then decided:
 ====================================================== =========================== ======================
 event while the frame waits                            the waiting frame           counted
 ====================================================== =========================== ======================
-header with signal found with the carrier turned by    discarded                   RX_LOSS, IRQ_STATUS
-180 degrees from the frame's own header, at the same                               bit LOSS
-OQPSK rail pairing, with no split header before it
+header found with the carrier turned by 180 degrees    discarded                   RX_LOSS, IRQ_STATUS
+from the frame's own header, at the same OQPSK rail                                bit LOSS
+pairing, with no split header before it
 any other data or idle header with signal found        handed to the decoder       (none)
 first position without a header with signal            keeps waiting               (none)
 data header without signal at the first position       handed to the decoder,      RX_UNCONFIRMED
@@ -496,17 +496,25 @@ return to search after four failures                   discarded                
                                                                                    count for both
 ====================================================== =========================== ======================
 
-A header has signal when the mean magnitude of its 26 rail values (its 13 I
-values for BPSK), as the frame synchronizer receives them, is at least 11/16
-(9/16 for BPSK) of the mean magnitude of the waiting frame's 256 payload rail
-values. A header without signal keeps the lock, sets the rotation and may
-start a data frame as any header found in lock does, but it does not decide
-the waiting frame. This matters after a cut or a fade that begins just after a
-frame. The presence measure then still reads a signal at the next header
-position, where noise alone passes the lock threshold at the frame's rotation
-at a few percent of positions and would confirm a frame whose payload a slip
-had inverted. A data header without signal hands the waiting frame on at once,
-because the frame that it starts takes the port's other LLR slot.
+A header has signal when its correlation with the frame is strong enough. Its
+26 rail values (13 I values for BPSK), as the frame synchronizer receives them
+and derotated at the frame's rotation and pairing, are each multiplied by the
+sign of the header found (data or idle, at the position found) and summed. The
+sum must reach 10/16 (9/16 for BPSK) of the number of rail values times the
+mean magnitude of the waiting frame's 256 payload rail values. A header
+without signal keeps the lock, sets the rotation and may start a data frame as
+any header found in lock does, but it does not decide the waiting frame. This
+matters after a cut or a fade that begins just after a frame. The presence
+measure then still reads a signal at the next header positions, where noise
+alone passes the lock threshold at the frame's rotation at a few percent of
+positions and would confirm a frame whose payload a slip had inverted. A data
+header without signal hands the waiting frame on at once, because the frame
+that it starts takes the port's other LLR slot. A header found a quarter turn
+from the frame's rotation correlates near zero and so has no signal for the
+frame. That costs nothing, because only a half turn leaves a codeword, and a
+frame slipped by a quarter turn fails its syndrome check. A header at the half
+turn discards the frame without this test, because a discard never delivers
+wrong data.
 
 A slip inside a header leaves neither rotation strong enough, so the header is
 missing, but its first symbols still show the frame's rotation. A missing
@@ -516,8 +524,11 @@ that header's symbols 0 to k - 1 and with their complement from symbol k on,
 for some k from 1 to 12, in at least 24 of the 26 rail values (all 13 values of
 the I rail, each counted twice, for BPSK). A split header counts as a missing
 header, but it shows that the carrier held the frame's rotation to the frame's
-end. At the next position, a header with signal at the half turn then hands
-the frame to the decoder instead of discarding it.
+end. At the next position, a header at the half turn then hands the frame to
+the decoder instead of discarding it, when its correlation with the sign turned
+reaches the level above. A split header has signal when the same correlation,
+with the signs of the header's symbols from k on turned, reaches that level
+for some k from 1 to 12.
 
 The transmitter sends a header after every data frame, the last frame of a
 stream included (its closing header, see "Stream end"), so a frame meets two
@@ -531,23 +542,24 @@ checked for rotation. A slip later in the frame leaves a word that fails its
 syndrome check. Every other frame handed to the decoder has UNCONF clear.
 
 With ideal synchronization and independent symbol decisions, a header in lock
-is missed with the probability below. A header that is found falls short of
-the signal level at the rate in the next column, and noise read at the header
-position just after a cut reaches the signal level at the rate in the last
-column. Both rates come from the model's AGC and matched filter, with 20,000
-trials for each figure and 100,000 for the two at 4 dB that fail on signal
-(see the design description). Within a stream of data frames, whose next
-header is a data header, a frame is unconfirmed at about the sum of the second
-rate and the square of the first:
+is missed with the probability below. A header that is found fails the signal
+test at the rate in the next column. Noise read at either of the two header
+positions after a cut, while the AGC raises its gain, passes both the lock
+threshold at the frame's rotation and the signal test at the rate in the last
+column (the second position, the worse). Both rates come from the model's AGC
+and matched filter, with 30,000 trials for each QPSK figure and 12,000 for
+each BPSK figure (see the design description). Within a stream of data frames,
+whose next header is a data header, a frame is unconfirmed at about the sum of
+the second rate and the square of the first:
 
 =========== ========== ================ ================= ================ ==================
 modulation  Eb/N0 (dB) header missed    header found,     frame            noise after a cut,
-                       in lock          below the level   unconfirmed      at the level
+                       in lock          without signal    unconfirmed      with signal
 =========== ========== ================ ================= ================ ==================
-QPSK, OQPSK 4          7.7e-5           8.0e-5            8.0e-5           1.6e-2
-QPSK, OQPSK 8          3.2e-11          none in 20,000    below 5e-5       none in 20,000
-BPSK        4          1.0e-3           2.3e-4            2.3e-4           1.9e-1
-BPSK        8          9.5e-8           none in 20,000    below 5e-5       1.9e-3
+QPSK, OQPSK 4          7.7e-5           3.3e-5            3.3e-5           none in 30,000
+QPSK, OQPSK 8          3.2e-11          none in 30,000    below 1e-4       none in 30,000
+BPSK        4          1.0e-3           1.1e-3            1.1e-3           2.2e-3
+BPSK        8          9.5e-8           none in 12,000    below 3e-4       none in 12,000
 =========== ========== ================ ================= ================ ==================
 
 The BPSK figures hold for a header of the same kind (data or idle) as the

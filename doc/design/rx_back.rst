@@ -34,7 +34,7 @@ module                 function
 ====================== ==================================================================
 ``cvt_fsync_corr``     hard-decision header correlators, best and held metrics
 ``cvt_fsync_split``    split-header check at a missing header (see "Closing a frame")
-``cvt_fsync_level``    signal level of a header window against the waiting frame's payload
+``cvt_fsync_level``    signal test of a header window against the waiting frame's payload
 ``cvt_fsync_evm``      EVM error terms, the tag and error history, the 13-symbol windows
 ``cvt_fsync_stamp``    extension of the header's tag to the arrival time
 ``cvt_fsync_fail``     decoder results and the failure count of a lock
@@ -271,7 +271,7 @@ Closing a frame
 ~~~~~~~~~~~~~~~
 
 A data frame is not closed at its last payload symbol. It waits for the next
-header found in lock with ``level_ok`` (below), across one header position
+header found in lock with ``signal_ok`` (below), across one header position
 without one, and is then closed (``frame_end``) or discarded (``frame_abort``):
 
 ================================================== ================================
@@ -281,38 +281,60 @@ header at the held rotation and pairing            closed
 same pairing, rotation turned by 180 degrees       discarded, ``ev_discard``
 the same after a split header with signal          closed
 header at any other new rotation or pairing        closed
-first position missing or without ``level_ok``     keeps waiting
-data header without ``level_ok`` at the first      closed, unconfirmed
+first position missing or without ``signal_ok``    keeps waiting
+data header without ``signal_ok`` at the first     closed, unconfirmed
 second position in a row missing or without it     closed, unconfirmed
 return to search after four failures               discarded, with the loss
 receive disable before the decision                abandoned (``llr_abort``)
 ================================================== ================================
 
-The first rows need ``level_ok``. ``cvt_fsync_level`` sums the rail
-magnitudes over the last 13 symbols in a shift register and over the payload
-of the last data frame, the I rail alone for BPSK, from the top eight bits of
-each magnitude. A header passes when its window's mean reaches a fixed ratio
-of the payload's, 11/16 (``RATIO_16THS``), or 9/16 for BPSK, whose window of 13
-values spreads further on signal. We need it for short gaps. After a cut just
-behind a frame, the timing unit's presence measure (a mean over 64 samples,
-128 for BPSK) takes tens of symbols to fall, so the header position 13 symbols
-later is still judged at the lock threshold, and noise passes that at the held
-rotation at a few percent of positions. Such a header used to confirm the
-frame. A header without ``level_ok`` keeps the grid and may start a frame, and
-only the waiting frame treats it as missing. When it does start a frame, the
-waiting frame is closed unconfirmed at once, because the new frame takes the
-other LLR slot.
+``signal_ok`` asks for a correlation at the held rotation and pairing. We
+need it for short gaps. After a cut just behind a frame, the timing unit's
+presence measure (a mean over 64 samples, 128 for BPSK) takes tens of symbols
+to fall, so the header positions after it are still judged at the lock
+threshold, and noise passes that at the held rotation at a few percent of
+positions. A header without ``signal_ok`` keeps the grid and may start a
+frame, and only the waiting frame treats it as missing. When it does start a
+frame, the waiting frame is closed unconfirmed at once, because the new frame
+takes the other LLR slot.
+
+``cvt_fsync_level`` takes the derotated rails (``out_i`` and ``out_q``, the I
+rail alone for BPSK) with seven bits dropped and keeps six running sums, one
+for each header kind at the early, nominal and late position. Each sum adds
+every symbol of its window with the sign of its header symbol, which the
+countdown to the nominal position (``slot_length - pos_reg``) selects, and the
+sums are ready one cycle after the symbol, well before the decision. A header
+of the kind found passes (``pass``) when the sum of the window that ends at
+this symbol reaches a floor of 10/16 (``RATIO_16THS``, 9/16 for BPSK) of the
+rail count times the payload's mean rail magnitude. The payload sum covers
+256 rail values in both modes, so the floor is a constant multiple of it,
+rounded up and registered each cycle. A half turn discards without the test,
+because a discard never delivers wrong data, while a turned header that fell
+short would leave a slipped frame to a header at the new rotation. The turned
+test (``pass_turned``, the sum at or below minus the floor) is used only for
+the half turn after a split header, which closes the frame. The split header
+itself is judged by its best split. While the nominal sums run, we also keep
+their largest prefix over the first 1 to 12 symbols, and the best split scores
+twice that prefix minus the full sum (``split_pass``, either kind). This
+replaces a test of the window's mean magnitude, which noise raised by the AGC
+after a cut passed at 1.6e-2 (QPSK) and 0.19 (BPSK) at 4 dB. A header at a
+quarter turn correlates near zero and counts as missing, which is harmless
+because a frame slipped by a quarter turn fails its syndrome check.
 
 ``dv/unit/fsync/level_study.py`` runs the model's AGC and matched filter on a
-header and on a cut, and gives the rates that the specification lists. Those
-figures come from ``--trials 20000`` with ``--modulations QPSK --seed 5`` and
-``--modulations BPSK --seed 11``, and the two 4 dB signal rates from ``--ebn0 4
---cases signal --trials 100000`` with ``--seed 13`` (QPSK) and ``--seed 17``
-(BPSK). The AGC, with a time constant of about five symbols, raises the noise
-within the window, so noise after the cut reads about half of the payload's
-mean at 4 dB (0.52 for QPSK, 0.48 for BPSK) and 0.39 and 0.34 at 8 dB. The ratios trade the two rates. At 4 dB a ratio of 3/4 fails 1.2e-3 of
-QPSK headers, and 11/16 fails 6e-3 of BPSK headers. Each such data header
-leaves an unconfirmed frame, which the frame error run counts as an error.
+header and on a cut and gives the rates that the specification lists. Those
+figures come from ``--trials 30000 --modulations QPSK`` and ``--trials 12000
+--modulations BPSK``, both with ``--seed 5``. The AGC, with a time constant of
+about five symbols, raises the noise, so noise after the cut reads a mean
+magnitude of about half the payload's at 4 dB, and 0.59 (QPSK) and 0.51
+(BPSK) of it at the second position. Its correlation stays near zero, but
+noise that passes the lock threshold agrees with the header in most signs and
+correlates at a mean of 0.34 (QPSK) and 0.30 (BPSK) of the payload's level at
+4 dB, which sets the ratios. At 4 dB a ratio of 9/16 would fail 7e-7 of QPSK
+headers (from the statistic's spread) and pass 6.7e-5 of noise, and for BPSK
+1/2 would fail 1.7e-4 of headers and pass 5.3e-3 of noise. A BPSK data header
+with three symbol errors at full level, as ``fsync_bpsk_three_errors`` sends,
+correlates at 7/13 and fails the BPSK ratio.
 
 A receive disable holds the unit and the demapper in reset from the next cycle,
 so a frame still waiting for its decision is abandoned with its LLR slot, as a
@@ -356,7 +378,7 @@ symbols a cycle for the best split point k, scoring agreements with the data
 or idle header before k and with its complement from k on. The scan ends
 eight cycles after the nominal position's decision, before the late position's
 decision, which is at least 12 cycles later. A score of 24 of 26 (26 for BPSK,
-whose one rail counts twice), with ``level_ok`` at the nominal position, sets
+whose one rail counts twice), with ``split_pass`` at the nominal position, sets
 ``split_seen_reg``. The frame then waits for the next position, where a half
 turn closes it instead of discarding it. On noise alone a split is reported at
 about 1.1e-4 of header positions for QPSK and OQPSK and 2.8e-3 for BPSK (both
@@ -402,7 +424,7 @@ two-rail modulations and 1.1e-6 and 8.9e-15 for BPSK. The early and late
 positions, which need a metric of 20, and the split check can only lower the
 two-rail figures, while a phase or timing error of the loops at 4 dB raises
 the symbol error rate above ``p``. The figures are computed, not measured.
-A data header found without ``level_ok`` closes the waiting frame unconfirmed
+A data header found without ``signal_ok`` closes the waiting frame unconfirmed
 as well, and at 4 dB that rate, which the specification lists, is larger than
 these squares.
 
@@ -418,7 +440,7 @@ checker asserts it.
 
 The wait adds 13 symbols to the latency of every frame, and one or two slots
 more when headers are missing, and holds its LLR slot in filling for as long. A missing
-header starts no data frame, and a data header without ``level_ok`` closes the
+header starts no data frame, and a data header without ``signal_ok`` closes the
 waiting frame before its own frame starts, so the next data frame still finds
 the other slot free, and the decoder still sees at most one frame a slot from each port. ``frame_end`` (or
 ``frame_abort``) comes the cycle after the decision, and ``frame_start`` of a
@@ -965,7 +987,7 @@ frame bracket, the payload and LLR order, input spacing, the lock state of
 every output, no lock before the loops report settled, one decoder result for
 every queued frame and known control outputs. They also assert that
 ``frame_unconf`` is set at exactly the closes made at a position without a
-header with ``level_ok``, at the first such position only when a data frame
+header with ``signal_ok``, at the first such position only when a data frame
 starts there, and changes only at a close or an abort, and
 that a rival trip comes at least three slots after the last data header or
 entry into lock. The decoder's checker follows the flag from the slot at
