@@ -1306,8 +1306,10 @@ class FrameSync:
 
         A data frame waits for the next header position in lock that gives a header with signal (a correlation
         of its window at the held rotation and pairing with the header found of at least MATCH_RATIO of the
-        rail count times the frame's payload mean rail magnitude), across one position without one. It is discarded when that header turns the rotation by 180 degrees at the same pairing,
-        unless the position before held a split header with signal, and decoded at any other such header. It is
+        rail count times the frame's payload mean rail magnitude), across one position without one. A header
+        that turns the rotation by 180 degrees at the same pairing discards it without that test, unless the
+        position before held a split header with signal, and then it needs the test with the sign turned. It
+        is decoded at any other header with signal. It is
         decoded unconfirmed (its "unconfirmed" set) at the second position without one, or at the first when a
         data header there starts the next frame. A failed or discarded frame in lock adds one to the failure
         count, as does a missing header with a signal present, and a good frame clears it. Four in a row, or
