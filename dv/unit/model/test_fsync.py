@@ -129,22 +129,16 @@ def split_after(k, scale):
 
 # A data header on noise at the held rotation and the lock threshold counts as missing for the slipped
 # frame 7. It starts frame 8, so frame 7 is decoded unconfirmed at once, and frame 8 is discarded at the
-# half turn of header 9.
-sync = cvt_chain.FrameSync(cvt_model.QPSK)
-delivered = sync.run(slip_stream(14, True, lambda header: 0.5 * held_at_lock_threshold(header)), lambda frame: True)
-confirmed = {frame_of(f): not f["unconfirmed"] for f in delivered}
-check(confirmed.get(7) is False and 8 not in confirmed and [frame_of(f) for f in sync.discarded] == [8],
-      f"header on noise: frame 7 unconfirmed, 8 discarded: confirmed {confirmed}, "
-      f"discarded {[frame_of(f) for f in sync.discarded]}")
-
-# The same header at three quarters of the signal's level passes a test of its mean magnitude, but its
-# correlation with the header falls short, so frame 7 is again decoded unconfirmed
-sync = cvt_chain.FrameSync(cvt_model.QPSK)
-delivered = sync.run(slip_stream(14, True, lambda header: 0.75 * held_at_lock_threshold(header)), lambda frame: True)
-confirmed = {frame_of(f): not f["unconfirmed"] for f in delivered}
-check(confirmed.get(7) is False and 8 not in confirmed and [frame_of(f) for f in sync.discarded] == [8],
-      f"loud header on noise: frame 7 unconfirmed, 8 discarded: confirmed {confirmed}, "
-      f"discarded {[frame_of(f) for f in sync.discarded]}")
+# half turn of header 9. At three quarters of the signal's level the header passes a test of its mean
+# magnitude, but its correlation with the header still falls short.
+for scale in (0.5, 0.75):
+    sync = cvt_chain.FrameSync(cvt_model.QPSK)
+    delivered = sync.run(slip_stream(14, True, lambda header: scale * held_at_lock_threshold(header)),
+                         lambda frame: True)
+    confirmed = {frame_of(f): not f["unconfirmed"] for f in delivered}
+    check(confirmed.get(7) is False and 8 not in confirmed and [frame_of(f) for f in sync.discarded] == [8],
+          f"header on noise at {scale}: frame 7 unconfirmed, 8 discarded: confirmed {confirmed}, "
+          f"discarded {[frame_of(f) for f in sync.discarded]}")
 
 # A split header with signal shows that frame 7 kept its rotation, so the half turn at header 9 closes it
 sync = cvt_chain.FrameSync(cvt_model.QPSK)
