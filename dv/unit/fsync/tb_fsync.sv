@@ -402,6 +402,15 @@ module tb_fsync;
   int expected_discards;
   int expected_aborts;
 
+  // A data frame that loses or repeats a payload symbol ahead of the next
+  // header, which then comes one symbol early or late. Its payload and EVM
+  // sum are left unchecked, and it must still be confirmed by that header.
+  bit shift_data;
+
+  function automatic bit shifted_frame(int f);
+    return shift_data && (f == skip_frame - 1 || f == stuff_frame - 1);
+  endfunction
+
   task automatic build();
     int idle_run = 0;
     for (int f = 0; f < num_frames; f++) begin
@@ -409,6 +418,7 @@ module tb_fsync;
       bit bad;
       if (beacon) idle = 1'b0;
       else if (f >= idle_from && f < idle_from + idle_slots) idle = 1'b1;
+      else if (shifted_frame(f)) idle = 1'b0;
       else if (f == skip_frame - 1 || f == stuff_frame - 1 ||
                ((split_idle || noise_idle) && f == slip_frame + 1))
         idle = 1'b1;
@@ -724,7 +734,7 @@ module tb_fsync;
         check(current >= 0, "payload symbol outside a frame");
         check(sym_index == 8'(current_count), $sformatf(
               "sym_index %0d, expected %0d", sym_index, current_count));
-        if (current >= 0 && !current_false && !frame_slipped[current]) begin
+        if (current >= 0 && !current_false && !frame_slipped[current] && !shifted_frame(current)) begin
           int m = frame_head[current] + 13 + current_count;
           check($signed(sym_i) == tx_i[m] && $signed(sym_q) == tx_q[m], $sformatf(
                 "frame %0d symbol %0d is %0d %0d, sent %0d %0d",
@@ -770,7 +780,7 @@ module tb_fsync;
         check(current_count == payload_symbols, $sformatf(
               "frame_end after %0d symbols", current_count));
         check(frame_evm_ref == ((mod == 0) ? 32'd274406900 : 32'd137391528), "EVM reference sum");
-        if (current >= 0 && !current_false) begin
+        if (current >= 0 && !current_false && !shifted_frame(current)) begin
           check(longint'(frame_evm_err) == evm_error(current), $sformatf(
                 "frame %0d EVM error sum %0d, expected %0d",
                 current,
@@ -840,6 +850,7 @@ module tb_fsync;
     if (!$value$plusargs("noise_split=%d", noise_split)) noise_split = -1;
     if (!$value$plusargs("noise_level=%d", noise_level)) noise_level = 16;
     if (!$value$plusargs("noise_random=%d", noise_random)) noise_random = 1'b0;
+    if (!$value$plusargs("shift_data=%d", shift_data)) shift_data = 1'b0;
     if (!$value$plusargs("steady_gap=%d", steady_gap)) steady_gap = -1;
     if (!$value$plusargs("excursion_at=%d", excursion_at)) excursion_at = -1;
     if (!$value$plusargs("quarter_at=%d", quarter_at)) quarter_at = -1;
@@ -1034,6 +1045,11 @@ module tb_fsync;
               "slipped frame %0d received %0d, closed %0d, aborted %0d times", slip_frame,
               frame_received[slip_frame], frame_closed[slip_frame], frame_aborted[slip_frame]));
     end
+    for (int f = 0; f < num_frames; f++)
+      if (shifted_frame(f))
+        check(frame_received[f] == 1 && frame_closed[f] == 1 && frame_aborted[f] == 0, $sformatf(
+              "frame %0d before a shifted header received %0d, closed %0d, aborted %0d times", f,
+              frame_received[f], frame_closed[f], frame_aborted[f]));
     if (errors != 0) $fatal(1, "tb_fsync: %0d of %0d checks failed", errors, checks);
     $display("tb_fsync: PASS, %0d checks, %0d frames received, %0d boundaries, %0d closed unconfirmed",
              checks, starts, boundaries, unconf_closes);

@@ -12,7 +12,8 @@ FSYNC_TESTS := fsync_qpsk_r0 fsync_qpsk_r1 fsync_qpsk_r2 fsync_qpsk_r3 \
 	fsync_idle_run_bpsk fsync_early_settle_qpsk fsync_bpsk_early_idle fsync_bpsk_three_errors \
 	fsync_drift_qpsk fsync_drift_oqpsk fsync_silence_71 fsync_silence_72 fsync_silence_73 \
 	fsync_noise_lock_qpsk fsync_noise_lock_bpsk fsync_noise_split_qpsk fsync_noise_split_bpsk \
-	fsync_noise_loud_qpsk fsync_noise_loud_bpsk fsync_noise_random_qpsk fsync_noise_random_bpsk
+	fsync_noise_loud_qpsk fsync_noise_loud_bpsk fsync_noise_random_qpsk fsync_noise_random_bpsk \
+	fsync_shift_qpsk fsync_shift_oqpsk fsync_shift_bpsk
 
 TESTS += $(FSYNC_TESTS)
 
@@ -129,6 +130,12 @@ FSYNC_OPTIONS_fsync_noise_split_bpsk := +mod=0 +rotation=0 +slip_pos=14 +noise_s
 # three errors at symbols 1, 3 and 4, which leave the data header at 14.
 FSYNC_OPTIONS_fsync_bpsk_early_idle := +mod=0 +rotation=2 +header_flips=5
 FSYNC_OPTIONS_fsync_bpsk_three_errors := +mod=0 +rotation=0 +header_flips=26
+
+# Data frames before the header found one symbol early (frame 10) and late
+# (frame 16), each closed confirmed by that header
+FSYNC_OPTIONS_fsync_shift_qpsk := +mod=1 +rotation=1 +shift_data=1
+FSYNC_OPTIONS_fsync_shift_oqpsk := +mod=2 +rotation=3 +shift_data=1
+FSYNC_OPTIONS_fsync_shift_bpsk := +mod=0 +rotation=2 +shift_data=1
 
 # The drift flag on the frames around a header that the slip detector finds
 # unsteady or that falls while the timing loop is off its level, on a frame
