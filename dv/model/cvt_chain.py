@@ -1399,20 +1399,25 @@ class FrameSync:
         waiting = None
         waiting_missed = split_seen = False
 
+        def best_split(products):
+            prefix = np.cumsum(products)
+            return np.max(2 * prefix[:12] - prefix[12])
+
         def signal(position, kind, turned):
+            """A header at the held rotation may also pass as a split header, whose slip came after the
+            frame's end. The half turn after a split header needs its full correlation, sign turned."""
             if waiting is None:
                 return False
-            total = np.sum(self.match(symbols, position, rotation, shifted)[kind])
-            return self.passes(-total if turned else total, waiting)
+            products = self.match(symbols, position, rotation, shifted)[kind]
+            if turned:
+                return self.passes(-np.sum(products), waiting)
+            return self.passes(max(np.sum(products), best_split(products)), waiting)
 
         def split_signal(position):
             if waiting is None:
                 return False
-            best = -np.inf
-            for products in self.match(symbols, position, rotation, shifted).values():
-                prefix = np.cumsum(products)
-                best = max(best, np.max(2 * prefix[:12] - prefix[12]))
-            return self.passes(best, waiting)
+            splits = [best_split(products) for products in self.match(symbols, position, rotation, shifted).values()]
+            return self.passes(max(splits), waiting)
 
         while n <= last:
             if state == "locked":

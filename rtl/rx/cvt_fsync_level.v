@@ -5,7 +5,8 @@
 // rotation and pairing, with the signs of both header kinds at the early,
 // nominal and late positions, and pass a header whose correlation reaches a
 // fixed share of the payload's mean rail magnitude times the window's rail
-// count. A split header is judged by its best split of the nominal window.
+// count, either whole or at its best split into a part at the held rotation
+// and a part turned by half a turn.
 
 module cvt_fsync_level (
     input wire clk,
@@ -59,15 +60,10 @@ module cvt_fsync_level (
   wire [MAG_W-1:0] magnitude_q = in_q[SAMPLE_W-1] ? ~in_q[SAMPLE_W-2:DROP] : in_q[SAMPLE_W-2:DROP];
   wire [SYMBOL_W-1:0] magnitude = {1'b0, magnitude_i} + (bpsk ? {SYMBOL_W{1'b0}} : {1'b0, magnitude_q});
 
-  // Code symbol of each window, index 12 first: the late window ends at a
-  // countdown of 0, the nominal at 1 and the early at 2
-  wire [3:0] index_late = countdown[3:0];
-  wire [3:0] index_nominal = countdown[3:0] - 4'd1;
-  wire [3:0] index_early = countdown[3:0] - 4'd2;
+  // Windows ending at a countdown of 0 (late), 1 (nominal) and 2 (early),
+  // each read with the code symbol it has reached, index 12 first
+  localparam WINDOWS = 3;
   wire near = (countdown[8:4] == 5'd0);
-  wire in_late = near && (countdown[3:0] <= 4'd12);
-  wire in_nominal = near && (countdown[3:0] >= 4'd1) && (countdown[3:0] <= 4'd13);
-  wire in_early = near && (countdown[3:0] >= 4'd2) && (countdown[3:0] <= 4'd14);
 
   function [SUM_W-1:0] step_sum;
     input [SUM_W-1:0] sum;
@@ -81,60 +77,66 @@ module cvt_fsync_level (
     end
   endfunction
 
-  // Window sums: data and idle at the early, nominal and late positions
-  reg signed [SUM_W-1:0] data_early_reg;
-  reg signed [SUM_W-1:0] data_nominal_reg;
-  reg signed [SUM_W-1:0] data_late_reg;
-  reg signed [SUM_W-1:0] idle_early_reg;
-  reg signed [SUM_W-1:0] idle_nominal_reg;
-  reg signed [SUM_W-1:0] idle_late_reg;
-  reg signed [SUM_W-1:0] data_prefix_reg;
-  reg signed [SUM_W-1:0] idle_prefix_reg;
+  function [SUM_W-1:0] larger;
+    input [SUM_W-1:0] first;
+    input [SUM_W-1:0] second;
+    begin
+      larger = ($signed(second) > $signed(first)) ? second : first;
+    end
+  endfunction
+
+  // Sums of each kind and window, and their best prefix over the first 1 to
+  // 12 symbols for a split header
+  reg [WINDOWS*SUM_W-1:0] data_sum_reg;
+  reg [WINDOWS*SUM_W-1:0] idle_sum_reg;
+  reg [WINDOWS*SUM_W-1:0] data_prefix_reg;
+  reg [WINDOWS*SUM_W-1:0] idle_prefix_reg;
   reg [1:0] ended_reg;
   reg [SYMBOL_W-1:0] symbol_reg;
 
-  wire [SUM_W-1:0] data_nominal_next = step_sum(
-      data_nominal_reg, rails, BARKER[index_nominal], index_nominal == FIRST
-  );
-  wire [SUM_W-1:0] idle_nominal_next = step_sum(
-      idle_nominal_reg, rails, IDLE[index_nominal], index_nominal == FIRST
-  );
+  reg [WINDOWS*4-1:0] index;
+  reg [WINDOWS-1:0] active;
+  reg [WINDOWS*SUM_W-1:0] data_next;
+  reg [WINDOWS*SUM_W-1:0] idle_next;
+  integer w;
+
+  always @(*) begin
+    for (w = 0; w < WINDOWS; w = w + 1) begin
+      index[w*4+:4] = countdown[3:0] - w[3:0];
+      active[w] = near && countdown[3:0] >= w[3:0] && countdown[3:0] <= 4'd12 + w[3:0];
+      data_next[w*SUM_W+:SUM_W] = step_sum(
+          data_sum_reg[w*SUM_W+:SUM_W], rails, BARKER[index[w*4+:4]], index[w*4+:4] == FIRST
+      );
+      idle_next[w*SUM_W+:SUM_W] = step_sum(
+          idle_sum_reg[w*SUM_W+:SUM_W], rails, IDLE[index[w*4+:4]], index[w*4+:4] == FIRST
+      );
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
-      data_early_reg   <= {SUM_W{1'b0}};
-      data_nominal_reg <= {SUM_W{1'b0}};
-      data_late_reg    <= {SUM_W{1'b0}};
-      idle_early_reg   <= {SUM_W{1'b0}};
-      idle_nominal_reg <= {SUM_W{1'b0}};
-      idle_late_reg    <= {SUM_W{1'b0}};
-      data_prefix_reg  <= {SUM_W{1'b0}};
-      idle_prefix_reg  <= {SUM_W{1'b0}};
-      ended_reg        <= 2'd3;
-      symbol_reg       <= {SYMBOL_W{1'b0}};
+      data_sum_reg    <= {(WINDOWS * SUM_W) {1'b0}};
+      idle_sum_reg    <= {(WINDOWS * SUM_W) {1'b0}};
+      data_prefix_reg <= {(WINDOWS * SUM_W) {1'b0}};
+      idle_prefix_reg <= {(WINDOWS * SUM_W) {1'b0}};
+      ended_reg       <= 2'd3;
+      symbol_reg      <= {SYMBOL_W{1'b0}};
     end else if (advance) begin
-      if (in_early) begin
-        data_early_reg <= step_sum(data_early_reg, rails, BARKER[index_early], index_early == FIRST);
-        idle_early_reg <= step_sum(idle_early_reg, rails, IDLE[index_early], index_early == FIRST);
+      for (w = 0; w < WINDOWS; w = w + 1) begin
+        if (active[w]) begin
+          data_sum_reg[w*SUM_W+:SUM_W] <= data_next[w*SUM_W+:SUM_W];
+          idle_sum_reg[w*SUM_W+:SUM_W] <= idle_next[w*SUM_W+:SUM_W];
+          if (index[w*4+:4] == FIRST) begin
+            data_prefix_reg[w*SUM_W+:SUM_W] <= data_next[w*SUM_W+:SUM_W];
+            idle_prefix_reg[w*SUM_W+:SUM_W] <= idle_next[w*SUM_W+:SUM_W];
+          end else if (index[w*4+:4] != 4'd0) begin
+            data_prefix_reg[w*SUM_W+:SUM_W] <=
+                larger(data_prefix_reg[w*SUM_W+:SUM_W], data_next[w*SUM_W+:SUM_W]);
+            idle_prefix_reg[w*SUM_W+:SUM_W] <=
+                larger(idle_prefix_reg[w*SUM_W+:SUM_W], idle_next[w*SUM_W+:SUM_W]);
+          end
+        end
       end
-      if (in_nominal) begin
-        data_nominal_reg <= data_nominal_next;
-        idle_nominal_reg <= idle_nominal_next;
-      end
-      if (in_late) begin
-        data_late_reg <= step_sum(data_late_reg, rails, BARKER[index_late], index_late == FIRST);
-        idle_late_reg <= step_sum(idle_late_reg, rails, IDLE[index_late], index_late == FIRST);
-      end
-
-      // Best prefix of the nominal window, over splits after symbols 1 to 12
-      if (in_nominal && index_nominal == FIRST) begin
-        data_prefix_reg <= data_nominal_next;
-        idle_prefix_reg <= idle_nominal_next;
-      end else if (in_nominal && index_nominal != 4'd0) begin
-        if ($signed(data_nominal_next) > data_prefix_reg) data_prefix_reg <= data_nominal_next;
-        if ($signed(idle_nominal_next) > idle_prefix_reg) idle_prefix_reg <= idle_nominal_next;
-      end
-
       ended_reg  <= near && countdown[3:0] <= 4'd2 ? countdown[1:0] : 2'd3;
       symbol_reg <= magnitude;
     end
@@ -163,31 +165,11 @@ module cvt_fsync_level (
   end
 
   // Window that ends at this symbol
-  reg signed [SUM_W-1:0] data_sum;
-  reg signed [SUM_W-1:0] idle_sum;
-
-  always @(*) begin
-    case (ended_reg)
-      2'd0: begin
-        data_sum = data_late_reg;
-        idle_sum = idle_late_reg;
-      end
-      2'd1: begin
-        data_sum = data_nominal_reg;
-        idle_sum = idle_nominal_reg;
-      end
-      default: begin
-        data_sum = data_early_reg;
-        idle_sum = idle_early_reg;
-      end
-    endcase
-  end
-
-  wire signed [SUM_W-1:0] found_sum = idle ? idle_sum : data_sum;
-  wire signed [SUM_W-1:0] floor_turned = -floor_reg;
-
-  assign pass = found_sum >= floor_reg;
-  assign pass_turned = found_sum <= floor_turned;
+  wire [1:0] ended = (ended_reg == 2'd3) ? 2'd2 : ended_reg;
+  wire signed [SUM_W-1:0] data_sum = data_sum_reg[ended*SUM_W+:SUM_W];
+  wire signed [SUM_W-1:0] idle_sum = idle_sum_reg[ended*SUM_W+:SUM_W];
+  wire signed [SUM_W-1:0] data_prefix = data_prefix_reg[ended*SUM_W+:SUM_W];
+  wire signed [SUM_W-1:0] idle_prefix = idle_prefix_reg[ended*SUM_W+:SUM_W];
 
   // Split: symbols before the split at the held rotation, the rest turned
   function signed [SPLIT_W-1:0] split_sum;
@@ -198,10 +180,16 @@ module cvt_fsync_level (
     end
   endfunction
 
-  wire signed [SPLIT_W-1:0] data_split = split_sum(data_prefix_reg, data_nominal_reg);
-  wire signed [SPLIT_W-1:0] idle_split = split_sum(idle_prefix_reg, idle_nominal_reg);
   wire signed [SPLIT_W-1:0] split_floor = {2'd0, floor_reg};
+  wire data_split = split_sum(data_prefix, data_sum) >= split_floor;
+  wire idle_split = split_sum(idle_prefix, idle_sum) >= split_floor;
+  wire signed [SUM_W-1:0] found_sum = idle ? idle_sum : data_sum;
+  wire signed [SUM_W-1:0] floor_turned = -floor_reg;
 
-  assign split_pass = (data_split >= split_floor) || (idle_split >= split_floor);
+  // A header found at the held rotation may also pass as a split header,
+  // because a slip inside it still shows the held rotation at the frame's end
+  assign pass = found_sum >= floor_reg || (idle ? idle_split : data_split);
+  assign pass_turned = found_sum <= floor_turned;
+  assign split_pass = data_split || idle_split;
 
 endmodule
