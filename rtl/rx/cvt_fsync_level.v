@@ -181,15 +181,38 @@ module cvt_fsync_level (
   endfunction
 
   wire signed [SPLIT_W-1:0] split_floor = {2'd0, floor_reg};
+  wire signed [SUM_W-1:0] floor_turned = -floor_reg;
   wire data_split = split_sum(data_prefix, data_sum) >= split_floor;
   wire idle_split = split_sum(idle_prefix, idle_sum) >= split_floor;
-  wire signed [SUM_W-1:0] found_sum = idle ? idle_sum : data_sum;
-  wire signed [SUM_W-1:0] floor_turned = -floor_reg;
 
-  // A header found at the held rotation may also pass as a split header,
-  // because a slip inside it still shows the held rotation at the frame's end
-  assign pass = found_sum >= floor_reg || (idle ? idle_split : data_split);
-  assign pass_turned = found_sum <= floor_turned;
-  assign split_pass = data_split || idle_split;
+  // Results registered every cycle, since the sums settle one cycle after the
+  // symbol and the decision comes five cycles later. A header found at the
+  // held rotation may also pass as a split header, because a slip inside it
+  // still shows the held rotation at the frame's end.
+  reg data_pass_reg;
+  reg idle_pass_reg;
+  reg data_turned_reg;
+  reg idle_turned_reg;
+  reg split_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      data_pass_reg   <= 1'b0;
+      idle_pass_reg   <= 1'b0;
+      data_turned_reg <= 1'b0;
+      idle_turned_reg <= 1'b0;
+      split_reg       <= 1'b0;
+    end else begin
+      data_pass_reg   <= data_sum >= floor_reg || data_split;
+      idle_pass_reg   <= idle_sum >= floor_reg || idle_split;
+      data_turned_reg <= data_sum <= floor_turned;
+      idle_turned_reg <= idle_sum <= floor_turned;
+      split_reg       <= data_split || idle_split;
+    end
+  end
+
+  assign pass = idle ? idle_pass_reg : data_pass_reg;
+  assign pass_turned = idle ? idle_turned_reg : data_turned_reg;
+  assign split_pass = split_reg;
 
 endmodule
