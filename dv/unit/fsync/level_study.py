@@ -9,7 +9,9 @@ against the frame's payload mean rail magnitude: the mean rail magnitude of the 
 and the matched correlation, the rails summed with the signs of the header and divided by the
 number of rail values ("match"). Noise headers are counted at the first and second position after
 the cut, on their own (the better of the two header kinds) and together with the hard-decision
-lock threshold at the held rotation ("match+lock", 14 for either kind). For each we print the
+lock threshold at the held rotation ("match+lock", 14 for either kind), and then also with the
+best split sum, in which the signs from some symbol k (1 to 12) on are turned ("split+lock"),
+as a header found at the held rotation may pass on either. For each we print the
 share of trials counted, the mean and spread over them, and the signal fail rate or the noise pass
 rate at each ratio.
 """
@@ -96,13 +98,19 @@ def trials(mod, ebn0_db, cut, count, rng):
         kinds = (False, True) if cut else (False,)
         match = np.full(count, -np.inf)
         match_locked = np.full(count, -np.inf)
+        split_locked = np.full(count, -np.inf)
         for idle in kinds:
             pattern = (cvt_model.IDLE_HEADER if idle else cvt_model.BARKER).astype(np.float64)
             total = np.sum((window.real + window.imag) * pattern, axis=1) / (13 * rails) / payload_mean
             hard = held_metric(window, pattern, bpsk) >= LOCK_THRESHOLD
             match = np.maximum(match, total)
             match_locked = np.maximum(match_locked, np.where(hard, total, -np.inf))
-        result.append((level, match, match_locked))
+            # Best of the full correlation and every split after symbols 1 to 12
+            products = (window.real + window.imag) * pattern / (13 * rails) / payload_mean[:, None]
+            prefix = np.cumsum(products, axis=1)
+            split = np.maximum(total, np.max(2 * prefix[:, :12] - prefix[:, 12:13], axis=1))
+            split_locked = np.maximum(split_locked, np.where(hard, split, -np.inf))
+        result.append((level, match, match_locked, split_locked))
     return result
 
 
@@ -126,8 +134,8 @@ def main():
                 parts = [trials(mod, ebn0, cut, min(CHUNK, args.trials - done), rng)
                          for done in range(0, args.trials, CHUNK)]
                 for position in range(len(parts[0])):
-                    columns = [np.concatenate([part[position][k] for part in parts]) for k in range(3)]
-                    labels = ("level", "match") + (("match+lock",) if cut else ())
+                    columns = [np.concatenate([part[position][k] for part in parts]) for k in range(4)]
+                    labels = ("level", "match") + (("match+lock", "split+lock") if cut else ())
                     for label, ratio in zip(labels, columns):
                         rates = []
                         for r in ratios:
