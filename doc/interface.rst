@@ -505,33 +505,32 @@ mean magnitude of the waiting frame's 256 payload rail values. It may also
 reach that level as a split sum, in which the signs of the header's symbols
 from symbol k on are turned, for some k from 1 to 12. A slip inside a header
 found at the frame's rotation leaves the frame before it intact, and the split
-sum keeps such a header from failing the test. A header
-without signal keeps the lock, sets the rotation and may start a data frame as
-any header found in lock does, but it does not decide the waiting frame. This
-matters after a cut or a fade that begins just after a frame. The presence
-measure then still reads a signal at the next header positions, where noise
-alone passes the lock threshold at the frame's rotation at a few percent of
-positions and would confirm a frame whose payload a slip had inverted. A data
-header without signal hands the waiting frame on at once, because the frame
-that it starts takes the port's other LLR slot. A header found a quarter turn
-from the frame's rotation correlates near zero and so has no signal for the
-frame. That costs nothing, because only a half turn leaves a codeword, and a
-frame slipped by a quarter turn fails its syndrome check. A header at the half
-turn discards the frame without this test, because a discard never delivers
-wrong data.
+sum keeps such a header from failing the test. A header without signal keeps
+the lock, sets the rotation and may start a data frame as any header found in
+lock does, but it does not decide the waiting frame. This matters after a cut
+or a fade that begins just after a frame. The presence measure then still
+reads a signal at the next header positions, where noise alone passes the lock
+threshold at the frame's rotation at a few percent of positions and would
+confirm a frame whose payload a slip had inverted. A data header without
+signal hands the waiting frame on at once, because the frame that it starts
+takes the port's other LLR slot. A header found a quarter turn from the
+frame's rotation correlates near zero and so has no signal for the frame. That
+costs nothing, because only a half turn leaves a codeword, and a frame slipped
+by a quarter turn fails its syndrome check. A header at the half turn discards
+the frame without this test, because a discard never delivers wrong data.
 
 A slip inside a header leaves neither rotation strong enough, so the header is
 missing, but its first symbols still show the frame's rotation. A missing
 header with signal is split when its 13 symbols at the nominal position, read
 at the frame's rotation and pairing as a data or an idle header, agree with
 that header's symbols 0 to k - 1 and with their complement from symbol k on,
-for some k from 1 to 12, in at least 24 of the 26 rail values (all 13 values of
-the I rail, each counted twice, for BPSK). A split header counts as a missing
-header, but it shows that the carrier held the frame's rotation to the frame's
-end. At the next position, a header at the half turn then hands the frame to
-the decoder instead of discarding it, when its whole sum with the sign turned
-reaches the level above. A split header has signal when its split sum, at the
-frame's rotation, reaches that level.
+for some k from 1 to 12, in at least 24 of the 26 rail values (all 13 values
+of the I rail, each counted twice, for BPSK). A split header counts as a
+missing header, but it shows that the carrier held the frame's rotation to the
+frame's end. At the next position, a header at the half turn then hands the
+frame to the decoder instead of discarding it, when its whole sum with the
+sign turned reaches the level above. A split header has signal when its split
+sum, at the frame's rotation, reaches that level.
 
 The transmitter sends a header after every data frame, the last frame of a
 stream included (its closing header, see "Stream end"), so a frame meets two
@@ -552,9 +551,9 @@ threshold at the frame's rotation and the signal test at the rate in the last
 column (the second position, the worse). Both rates come from the model's AGC
 and matched filter, with 30,000 trials for each QPSK figure and 12,000 for
 each BPSK figure (see the design description). The signal column counts the
-whole sum alone, which the split sum can only lower. Within a stream of data frames,
-whose next header is a data header, a frame is unconfirmed at about the sum of
-the second rate and the square of the first:
+whole sum alone, which the split sum can only lower. Within a stream of data
+frames, whose next header is a data header, a frame is unconfirmed at about
+the sum of the second rate and the square of the first:
 
 =========== ========== ================ ================= ================ ==================
 modulation  Eb/N0 (dB) header missed    header found,     frame            noise after a cut,
