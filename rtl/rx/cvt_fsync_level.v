@@ -61,7 +61,8 @@ module cvt_fsync_level (
   wire [SYMBOL_W-1:0] magnitude = {1'b0, magnitude_i} + (bpsk ? {SYMBOL_W{1'b0}} : {1'b0, magnitude_q});
 
   // Windows ending at a countdown of 0 (late), 1 (nominal) and 2 (early),
-  // each read with the code symbol it has reached, index 12 first
+  // each read with the code symbol it has reached, index 12 first. Away from
+  // the header positions the early window is selected and never used.
   localparam WINDOWS = 3;
   wire near = (countdown[8:4] == 5'd0);
 
@@ -119,7 +120,7 @@ module cvt_fsync_level (
       idle_sum_reg    <= {(WINDOWS * SUM_W) {1'b0}};
       data_prefix_reg <= {(WINDOWS * SUM_W) {1'b0}};
       idle_prefix_reg <= {(WINDOWS * SUM_W) {1'b0}};
-      ended_reg       <= 2'd3;
+      ended_reg       <= 2'd2;
       symbol_reg      <= {SYMBOL_W{1'b0}};
     end else if (advance) begin
       for (w = 0; w < WINDOWS; w = w + 1) begin
@@ -137,7 +138,7 @@ module cvt_fsync_level (
           end
         end
       end
-      ended_reg  <= near && countdown[3:0] <= 4'd2 ? countdown[1:0] : 2'd3;
+      ended_reg  <= near && countdown[3:0] <= 4'd2 ? countdown[1:0] : 2'd2;
       symbol_reg <= magnitude;
     end
   end
@@ -147,7 +148,7 @@ module cvt_fsync_level (
   reg [PAYLOAD_W-1:0] payload_reg;
   reg signed [SUM_W-1:0] floor_reg;
   wire [PRODUCT_W-1:0] product = payload_reg * payload_factor;
-  // The low bits are only carried out of by the rounding up
+  // Rounded up, so the low bits only feed the carry
   /* verilator lint_off UNUSEDSIGNAL */
   wire [PRODUCT_W-1:0] rounded = bpsk ? product + 24'd4095 : product + 24'd2047;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -165,11 +166,10 @@ module cvt_fsync_level (
   end
 
   // Window that ends at this symbol
-  wire [1:0] ended = (ended_reg == 2'd3) ? 2'd2 : ended_reg;
-  wire signed [SUM_W-1:0] data_sum = data_sum_reg[ended*SUM_W+:SUM_W];
-  wire signed [SUM_W-1:0] idle_sum = idle_sum_reg[ended*SUM_W+:SUM_W];
-  wire signed [SUM_W-1:0] data_prefix = data_prefix_reg[ended*SUM_W+:SUM_W];
-  wire signed [SUM_W-1:0] idle_prefix = idle_prefix_reg[ended*SUM_W+:SUM_W];
+  wire signed [SUM_W-1:0] data_sum = data_sum_reg[ended_reg*SUM_W+:SUM_W];
+  wire signed [SUM_W-1:0] idle_sum = idle_sum_reg[ended_reg*SUM_W+:SUM_W];
+  wire signed [SUM_W-1:0] data_prefix = data_prefix_reg[ended_reg*SUM_W+:SUM_W];
+  wire signed [SUM_W-1:0] idle_prefix = idle_prefix_reg[ended_reg*SUM_W+:SUM_W];
 
   // Split: symbols before the split at the held rotation, the rest turned
   function signed [SPLIT_W-1:0] split_sum;
