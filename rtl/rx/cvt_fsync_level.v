@@ -5,8 +5,8 @@
 // rotation and pairing, with the signs of both header kinds at the early,
 // nominal and late positions, and pass a header whose correlation reaches a
 // fixed share of the payload's mean rail magnitude times the window's rail
-// count, either whole or at its best split into a part at the held rotation
-// and a part turned by half a turn.
+// count. A missing header at the nominal position is judged by its best
+// split into a part at the held rotation and a part turned by half a turn.
 
 module cvt_fsync_level (
     input wire clk,
@@ -64,6 +64,7 @@ module cvt_fsync_level (
   // each read with the code symbol it has reached, index 12 first. Away from
   // the header positions the early window is selected and never used.
   localparam WINDOWS = 3;
+  localparam NOMINAL = 1;
   wire near = (countdown[8:4] == 5'd0);
 
   function [SUM_W-1:0] step_sum;
@@ -86,12 +87,12 @@ module cvt_fsync_level (
     end
   endfunction
 
-  // Sums of each kind and window, and their best prefix over the first 1 to
-  // 12 symbols for a split header
+  // Sums of each kind and window, and the best prefix of the nominal window
+  // over its first 1 to 12 symbols for a split header
   reg [WINDOWS*SUM_W-1:0] data_sum_reg;
   reg [WINDOWS*SUM_W-1:0] idle_sum_reg;
-  reg [WINDOWS*SUM_W-1:0] data_prefix_reg;
-  reg [WINDOWS*SUM_W-1:0] idle_prefix_reg;
+  reg [SUM_W-1:0] data_prefix_reg;
+  reg [SUM_W-1:0] idle_prefix_reg;
   reg [1:0] ended_reg;
   reg [SYMBOL_W-1:0] symbol_reg;
 
@@ -118,8 +119,8 @@ module cvt_fsync_level (
     if (rst) begin
       data_sum_reg    <= {(WINDOWS * SUM_W) {1'b0}};
       idle_sum_reg    <= {(WINDOWS * SUM_W) {1'b0}};
-      data_prefix_reg <= {(WINDOWS * SUM_W) {1'b0}};
-      idle_prefix_reg <= {(WINDOWS * SUM_W) {1'b0}};
+      data_prefix_reg <= {SUM_W{1'b0}};
+      idle_prefix_reg <= {SUM_W{1'b0}};
       ended_reg       <= 2'd2;
       symbol_reg      <= {SYMBOL_W{1'b0}};
     end else if (advance) begin
@@ -127,17 +128,17 @@ module cvt_fsync_level (
         if (active[w]) begin
           data_sum_reg[w*SUM_W+:SUM_W] <= data_next[w*SUM_W+:SUM_W];
           idle_sum_reg[w*SUM_W+:SUM_W] <= idle_next[w*SUM_W+:SUM_W];
-          if (index[w*4+:4] == FIRST) begin
-            data_prefix_reg[w*SUM_W+:SUM_W] <= data_next[w*SUM_W+:SUM_W];
-            idle_prefix_reg[w*SUM_W+:SUM_W] <= idle_next[w*SUM_W+:SUM_W];
-          end else if (index[w*4+:4] != 4'd0) begin
-            data_prefix_reg[w*SUM_W+:SUM_W] <=
-                larger(data_prefix_reg[w*SUM_W+:SUM_W], data_next[w*SUM_W+:SUM_W]);
-            idle_prefix_reg[w*SUM_W+:SUM_W] <=
-                larger(idle_prefix_reg[w*SUM_W+:SUM_W], idle_next[w*SUM_W+:SUM_W]);
-          end
         end
       end
+
+      if (active[NOMINAL] && index[NOMINAL*4+:4] == FIRST) begin
+        data_prefix_reg <= data_next[NOMINAL*SUM_W+:SUM_W];
+        idle_prefix_reg <= idle_next[NOMINAL*SUM_W+:SUM_W];
+      end else if (active[NOMINAL] && index[NOMINAL*4+:4] != 4'd0) begin
+        data_prefix_reg <= larger(data_prefix_reg, data_next[NOMINAL*SUM_W+:SUM_W]);
+        idle_prefix_reg <= larger(idle_prefix_reg, idle_next[NOMINAL*SUM_W+:SUM_W]);
+      end
+
       ended_reg  <= near && countdown[3:0] <= 4'd2 ? countdown[1:0] : 2'd2;
       symbol_reg <= magnitude;
     end
@@ -168,8 +169,6 @@ module cvt_fsync_level (
   // Window that ends at this symbol
   wire signed [SUM_W-1:0] data_sum = data_sum_reg[ended_reg*SUM_W+:SUM_W];
   wire signed [SUM_W-1:0] idle_sum = idle_sum_reg[ended_reg*SUM_W+:SUM_W];
-  wire signed [SUM_W-1:0] data_prefix = data_prefix_reg[ended_reg*SUM_W+:SUM_W];
-  wire signed [SUM_W-1:0] idle_prefix = idle_prefix_reg[ended_reg*SUM_W+:SUM_W];
 
   // Split: symbols before the split at the held rotation, the rest turned
   function signed [SPLIT_W-1:0] split_sum;
@@ -182,13 +181,14 @@ module cvt_fsync_level (
 
   wire signed [SPLIT_W-1:0] split_floor = {2'd0, floor_reg};
   wire signed [SUM_W-1:0] floor_turned = -floor_reg;
-  wire data_split = split_sum(data_prefix, data_sum) >= split_floor;
-  wire idle_split = split_sum(idle_prefix, idle_sum) >= split_floor;
+  wire data_split = split_sum(data_prefix_reg, data_sum_reg[NOMINAL*SUM_W+:SUM_W]) >= split_floor;
+  wire idle_split = split_sum(idle_prefix_reg, idle_sum_reg[NOMINAL*SUM_W+:SUM_W]) >= split_floor;
 
   // Results registered every cycle, since the sums settle one cycle after the
-  // symbol and the decision comes five cycles later. A header found at the
-  // held rotation may also pass as a split header, because a slip inside it
-  // still shows the held rotation at the frame's end.
+  // symbol and the decision comes five cycles later. A header found with its
+  // last symbols turned, as after a slip inside it, passes only on its whole
+  // sum, because noise whose errors fall in the header's tail would pass a
+  // split sum as often.
   reg data_pass_reg;
   reg idle_pass_reg;
   reg data_turned_reg;
@@ -203,8 +203,8 @@ module cvt_fsync_level (
       idle_turned_reg <= 1'b0;
       split_reg       <= 1'b0;
     end else begin
-      data_pass_reg   <= data_sum >= floor_reg || data_split;
-      idle_pass_reg   <= idle_sum >= floor_reg || idle_split;
+      data_pass_reg   <= data_sum >= floor_reg;
+      idle_pass_reg   <= idle_sum >= floor_reg;
       data_turned_reg <= data_sum <= floor_turned;
       idle_turned_reg <= idle_sum <= floor_turned;
       split_reg       <= data_split || idle_split;
