@@ -1404,14 +1404,10 @@ class FrameSync:
             return np.max(2 * prefix[:12] - prefix[12])
 
         def signal(position, kind, turned):
-            """A header at the held rotation may also pass as a split header, whose slip came after the
-            frame's end. The half turn after a split header needs its full correlation, sign turned."""
             if waiting is None:
                 return False
-            products = self.match(symbols, position, rotation, shifted)[kind]
-            if turned:
-                return self.passes(-np.sum(products), waiting)
-            return self.passes(max(np.sum(products), best_split(products)), waiting)
+            total = np.sum(self.match(symbols, position, rotation, shifted)[kind])
+            return self.passes(-total if turned else total, waiting)
 
         def split_signal(position):
             if waiting is None:

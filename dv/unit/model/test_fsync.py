@@ -140,14 +140,14 @@ for scale in (0.5, 0.75):
           f"header on noise at {scale}: frame 7 unconfirmed, 8 discarded: confirmed {confirmed}, "
           f"discarded {[frame_of(f) for f in sync.discarded]}")
 
-# A slip at symbol 10 of header 8 leaves it at the lock threshold at the held rotation. Its full
-# correlation falls short, but as a split header it still confirms frame 7. Frame 8 is then slipped
-# and discarded at header 9.
+# A slip at symbol 10 of header 8 leaves it at the lock threshold at the held rotation, and its
+# correlation falls short. Frame 7 is decoded unconfirmed when header 8 starts frame 8, which is
+# slipped and discarded at header 9.
 sync = cvt_chain.FrameSync(cvt_model.QPSK)
 delivered = sync.run(slip_stream(14, False, split_after(10, 1.0)), lambda frame: True)
 confirmed = {frame_of(f): not f["unconfirmed"] for f in delivered}
-check(confirmed.get(7) is True and 8 not in confirmed and [frame_of(f) for f in sync.discarded] == [8],
-      f"slip inside header 8: frame 7 confirmed, 8 discarded: confirmed {confirmed}, "
+check(confirmed.get(7) is False and 8 not in confirmed and [frame_of(f) for f in sync.discarded] == [8],
+      f"slip inside header 8: frame 7 unconfirmed, 8 discarded: confirmed {confirmed}, "
       f"discarded {[frame_of(f) for f in sync.discarded]}")
 
 # A split header with signal shows that frame 7 kept its rotation, so the half turn at header 9 closes it
