@@ -501,23 +501,22 @@ A header has signal when its correlation with the frame is strong enough. Its
 and derotated at the frame's rotation and pairing, are each multiplied by the
 sign of the header found (data or idle, at the position found) and summed. The
 sum must reach 10/16 (9/16 for BPSK) of the number of rail values times the
-mean magnitude of the waiting frame's 256 payload rail values. It may also
-reach that level as a split sum, in which the signs of the header's symbols
-from symbol k on are turned, for some k from 1 to 12. A slip inside a header
-found at the frame's rotation leaves the frame before it intact, and the split
-sum keeps such a header from failing the test. A header without signal keeps
-the lock, sets the rotation and may start a data frame as any header found in
-lock does, but it does not decide the waiting frame. This matters after a cut
-or a fade that begins just after a frame. The presence measure then still
-reads a signal at the next header positions, where noise alone passes the lock
-threshold at the frame's rotation at a few percent of positions and would
-confirm a frame whose payload a slip had inverted. A data header without
-signal hands the waiting frame on at once, because the frame that it starts
-takes the port's other LLR slot. A header found a quarter turn from the
-frame's rotation correlates near zero and so has no signal for the frame. That
-costs nothing, because only a half turn leaves a codeword, and a frame slipped
-by a quarter turn fails its syndrome check. A header at the half turn discards
-the frame without this test, because a discard never delivers wrong data.
+mean magnitude of the waiting frame's 256 payload rail values. A slip in the
+last symbols of a header found at the frame's rotation turns them against the
+sum, so such a header can fail the test and leave the frame before it
+unconfirmed. A header without signal keeps the lock, sets the rotation and may
+start a data frame as any header found in lock does, but it does not decide
+the waiting frame. This matters after a cut or a fade that begins just after a
+frame. The presence measure then still reads a signal at the next header
+positions, where noise alone passes the lock threshold at the frame's rotation
+at a few percent of positions and would confirm a frame whose payload a slip
+had inverted. A data header without signal hands the waiting frame on at once,
+because the frame that it starts takes the port's other LLR slot. A header
+found a quarter turn from the frame's rotation correlates near zero and so has
+no signal for the frame. That costs nothing, because only a half turn leaves a
+codeword, and a frame slipped by a quarter turn fails its syndrome check. A
+header at the half turn discards the frame without this test, because a
+discard never delivers wrong data.
 
 A slip inside a header leaves neither rotation strong enough, so the header is
 missing, but its first symbols still show the frame's rotation. A missing
@@ -529,8 +528,9 @@ of the I rail, each counted twice, for BPSK). A split header counts as a
 missing header, but it shows that the carrier held the frame's rotation to the
 frame's end. At the next position, a header at the half turn then hands the
 frame to the decoder instead of discarding it, when its whole sum with the
-sign turned reaches the level above. A split header has signal when its split
-sum, at the frame's rotation, reaches that level.
+sign turned reaches the level above. A split header has signal when the same
+sum, with the signs of its symbols from k on turned, reaches that level for
+some k from 1 to 12.
 
 The transmitter sends a header after every data frame, the last frame of a
 stream included (its closing header, see "Stream end"), so a frame meets two
@@ -550,10 +550,9 @@ positions after a cut, while the AGC raises its gain, passes both the lock
 threshold at the frame's rotation and the signal test at the rate in the last
 column (the second position, the worse). Both rates come from the model's AGC
 and matched filter, with 30,000 trials for each QPSK figure and 12,000 for
-each BPSK figure (see the design description). The signal column counts the
-whole sum alone, which the split sum can only lower. Within a stream of data
-frames, whose next header is a data header, a frame is unconfirmed at about
-the sum of the second rate and the square of the first:
+each BPSK figure (see the design description). Within a stream of data frames,
+whose next header is a data header, a frame is unconfirmed at about the sum of
+the second rate and the square of the first:
 
 =========== ========== ================ ================= ================ ==================
 modulation  Eb/N0 (dB) header missed    header found,     frame            noise after a cut,
@@ -561,7 +560,7 @@ modulation  Eb/N0 (dB) header missed    header found,     frame            noise
 =========== ========== ================ ================= ================ ==================
 QPSK, OQPSK 4          7.7e-5           3.3e-5            3.3e-5           none in 30,000
 QPSK, OQPSK 8          3.2e-11          none in 30,000    below 1e-4       none in 30,000
-BPSK        4          1.0e-3           1.1e-3            1.1e-3           3.7e-3
+BPSK        4          1.0e-3           1.1e-3            1.1e-3           2.2e-3
 BPSK        8          9.5e-8           none in 12,000    below 3e-4       none in 12,000
 =========== ========== ================ ================= ================ ==================
 

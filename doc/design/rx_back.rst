@@ -314,18 +314,20 @@ test, because a discard never delivers wrong data, while a turned header that
 fell short would leave a slipped frame to a header at the new rotation. The
 turned test (``pass_turned``, the sum at or below minus the floor) is used
 only for the half turn after a split header, which closes the frame. While the
-sums run, we also keep each one's largest prefix over the first 1 to 12
+nominal sums run, we also keep their largest prefix over the first 1 to 12
 symbols, and the best split scores twice that prefix minus the full sum. A
-header found at the held rotation passes on either score, because a slip in
-its last symbols leaves the waiting frame intact (``tb_stream_end_slip`` slips
-the carrier at symbol 10 of a header). A missing header at the nominal
-position needs the split score of either kind (``split_pass``). Taking the
-split score raises the pass rate of noise after a cut by up to 1.7 times (BPSK
-at 4 dB). This replaces a test of the window's mean magnitude, which noise
-raised by the AGC after a cut passed at 1.6e-2 (QPSK) and 0.19 (BPSK) at 4 dB.
-A header at a quarter turn correlates near zero and counts as missing, which
-is harmless because a frame slipped by a quarter turn fails its syndrome
-check.
+missing header at the nominal position needs the split score of either kind
+(``split_pass``). A header found at the held rotation passes on its whole sum
+alone. A slip in its last symbols, as ``tb_stream_end_slip`` places at symbol
+10 of a header, then leaves the good frame before it unconfirmed. We accept
+that, because taking the split score there as well raised the pass rate of
+noise after a cut by 1.7 times (BPSK at 4 dB), and a noise header at the lock
+threshold whose few errors fall in its tail passes a split score as easily as
+a slipped header does. This replaces a test of the window's mean magnitude,
+which noise raised by the AGC after a cut passed at 1.6e-2 (QPSK) and 0.19
+(BPSK) at 4 dB. A header at a quarter turn correlates near zero and counts as
+missing, which is harmless because a frame slipped by a quarter turn fails its
+syndrome check.
 
 ``dv/unit/fsync/level_study.py`` runs the model's AGC and matched filter on a
 header and on a cut and gives the rates that the specification lists. Those
@@ -334,14 +336,14 @@ figures come from ``--trials 30000 --modulations QPSK`` and ``--trials 12000
 about five symbols, raises the noise, so noise after the cut reads a mean
 magnitude of about half the payload's at 4 dB, and 0.59 (QPSK) and 0.51 (BPSK)
 of it at the second position. Its correlation stays near zero, but noise that
-passes the lock threshold agrees with the header in most signs. With the split
-score it correlates at a mean of 0.36 (QPSK) and 0.34 (BPSK) of the payload's
-level at 4 dB, against 0.99 for a header, which sets the ratios. At 4 dB a
-ratio of 9/16 would fail 7e-7 of QPSK headers (from the statistic's spread)
-and pass 1.3e-4 of noise, and for BPSK 1/2 would fail 1.7e-4 of headers and
-pass 8.5e-3 of noise. A BPSK data header with three symbol errors at full
-level, as ``fsync_bpsk_three_errors`` sends, correlates at 7/13 and fails the
-BPSK ratio.
+passes the lock threshold agrees with the header in most signs. It correlates
+at a mean of 0.34 (QPSK) and 0.30 (BPSK) of the payload's level at 4 dB,
+against 0.99 for a header, which sets the ratios. At 4 dB a ratio of 9/16
+would fail 7e-7 of QPSK headers (from the statistic's spread) and pass 6.7e-5
+of noise, and for BPSK 1/2 would fail 1.7e-4 of headers and pass 5.3e-3 of
+noise. A BPSK data header with three symbol errors at full level, as
+``fsync_bpsk_three_errors`` sends, correlates at 7/13 and fails the BPSK
+ratio.
 
 A receive disable holds the unit and the demapper in reset from the next cycle,
 so a frame still waiting for its decision is abandoned with its LLR slot, as a

@@ -11,9 +11,9 @@ number of rail values ("match"). Noise headers are counted at the first and seco
 the cut, on their own (the better of the two header kinds) and together with the hard-decision
 lock threshold at the held rotation ("match+lock", 14 for either kind), and then also with the
 best split sum, in which the signs from some symbol k (1 to 12) on are turned ("split+lock"),
-as a header found at the held rotation may pass on either. For each we print the
-share of trials counted, the mean and spread over them, and the signal fail rate or the noise pass
-rate at each ratio.
+for a test that would also pass a header found at the held rotation on its split. For each we
+print the share of trials counted, the mean and spread over them, and the signal fail rate or the
+noise pass rate at each ratio.
 """
 
 import argparse
