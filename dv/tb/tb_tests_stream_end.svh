@@ -13,7 +13,8 @@ endfunction
 // which then ends by a frame of another mode, a time set or a transmit disable. The
 // closing header shows the turn, so the frame must be discarded there or fail its
 // syndrome, unless the receiver took the turn from the frame's own header. The
-// scoreboard fails any packet with SYN_OK and a complemented payload.
+// scoreboard fails any packet with SYN_OK and a complemented payload, and allows
+// UNCONF only on the frame before a header that holds the slip.
 task automatic test_stream_end_slip();
   /*verilator no_inline_task*/
   int positions[4] = '{1, 10, 64, 127};
@@ -44,6 +45,9 @@ task automatic test_stream_end_slip();
       end_index = index_of_time(stream_end);
       channel[0].slips_at.push_back(longint'(channel[0].arrival(index_of_time(last_launch))) + 4 * positions[k]);
       channel[0].slips_degrees.push_back(180.0);
+      // A slip inside the last frame's own header leaves that header below the signal
+      // test, so the frame before it may leave unconfirmed
+      if (positions[k] < 13) scoreboard[0].allowed_unconf++;
       case (c)
         0: begin
           // A QPSK frame at F = 2, far enough ahead that no idle frame fits before
