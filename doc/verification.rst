@@ -256,8 +256,8 @@ tb_loopback_M_fF              one port in loopback at Eb/N0 10 dB for M in BPSK,
                               after lock decodes, first good frame within four        bit-exact
                               frames, scoreboard and counters, model decoder check;
                               with eight or more timestamps, bias at most 0.01 and
-                              RMS error at most 0.03 of a symbol; BPSK at F = 1
-                              sends 48 frames and must stamp 40 or more of them
+                              RMS error at most 0.03 of a symbol; at F = 1 each
+                              test sends 48 frames and must stamp 40 or more
 tb_idle_gaps                  frames one to three slots apart through an amplifier    review finding 3
                               compressing at 2,500 codes; lock holds, idle frames
                               never decoded, no loss of lock

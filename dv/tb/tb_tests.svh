@@ -482,10 +482,10 @@ task automatic test_loopback_one(string name);
   end
   frames = frames_for(log2f);
 
-  // BPSK at F = 1 sends 48 frames and takes its arrival bias over 40 stamps or more. Its
-  // RMS error of about 0.02 symbol spreads a 10-frame mean by 0.006, too close to the
-  // 0.01 target.
-  if (modulation == MOD_BPSK && log2f == 0) begin
+  // At F = 1 we send 48 frames and take the arrival bias over 40 stamps or more. An RMS
+  // error of about 0.02 symbol spreads a 10-frame mean by 0.006, too close to the 0.01
+  // target.
+  if (log2f == 0) begin
     frames = frames_or(48);
     stamps_needed = 40;
   end
