@@ -430,17 +430,10 @@ task automatic first_good_decode(int port, output int frames);
            port, scoreboard[port].skipped_before_lock, scoreboard[port].dropped_before_first, failed_drops, frames);
 endtask
 
-task automatic finish_loopback(int lock_frames, bit stamp_targets = 1'b0, bit host_drops_decoded = 1'b0);
+task automatic finish_loopback(int lock_frames, bit host_drops_decoded = 1'b0);
   /*verilator no_inline_task*/
   int first_decode;
   for (int p = 0; p < NUM_PORTS; p++) begin
-    // Arrival time targets of the requirements, once there are enough frames to judge
-    if (stamp_targets && scoreboard[p].stamp_errors.size() >= 8) begin
-      check(magnitude(scoreboard[p].stamp_bias()) <= 0.01,
-            $sformatf("port %0d: arrival bias %.4f symbols, target at most 0.01", p, scoreboard[p].stamp_bias()));
-      check(scoreboard[p].stamp_rms() <= 0.03,
-            $sformatf("port %0d: arrival RMS error %.4f symbols, target at most 0.03", p, scoreboard[p].stamp_rms()));
-    end
     check(tx_queue[p].size() == 0 && tx_current[p] == null,
           $sformatf("port %0d: %0d frames never taken by the transmit stream port", p,
                     tx_queue[p].size() + (tx_current[p] != null)));
@@ -484,20 +477,32 @@ task automatic test_loopback_one(string name);
 
   // At F = 1 we send 48 frames and take the arrival bias over 40 stamps or more. An RMS
   // error of about 0.02 symbol spreads a 10-frame mean by 0.006, too close to the 0.01
-  // target.
+  // target. From F = 4 on the few frames give no useful bias or RMS, so only the
+  // scoreboard's bound on every stamp applies, and it must have seen one.
   if (log2f == 0) begin
     frames = frames_or(48);
     stamps_needed = 40;
+  end else if (log2f == 1) begin
+    stamps_needed = 8;
   end
   watchdog_cycles = longint'(frames + 6) * slot_length(modulation, log2f) * 16;
   reset_dut();
   loopback(0, modulation, log2f, frames, 10.0);
   wait_packets(longint'(frames + 4) * slot_length(modulation, log2f));
-  if (stamps_needed > 0)
+
+  // Arrival time targets of the requirements
+  if (stamps_needed > 0) begin
     check(scoreboard[0].stamp_errors.size() >= stamps_needed,
-          $sformatf("%0d arrival times stamped after the lock, %0d needed for the bias",
+          $sformatf("%0d arrival times stamped after the lock, %0d needed for the bias and RMS",
                     scoreboard[0].stamp_errors.size(), stamps_needed));
-  finish_loopback(4, 1'b1);
+    check(magnitude(scoreboard[0].stamp_bias()) <= 0.01,
+          $sformatf("arrival bias %.4f symbols, target at most 0.01", scoreboard[0].stamp_bias()));
+    check(scoreboard[0].stamp_rms() <= 0.03,
+          $sformatf("arrival RMS error %.4f symbols, target at most 0.03", scoreboard[0].stamp_rms()));
+  end else begin
+    check(scoreboard[0].stamp_errors.size() > 0, "no arrival time checked against the bound");
+  end
+  finish_loopback(4);
 endtask
 
 // Disable and re-enable each half in mid-traffic

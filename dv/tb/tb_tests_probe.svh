@@ -1902,7 +1902,7 @@ task automatic probe_hostdrop_ports();
              hostdrop[p] - hostdrop_mid[p]);
   end
   check(hostdrop.sum() > 0, "no packet dropped under long stalls");
-  finish_loopback(4, 1'b0, 1'b1);
+  finish_loopback(4, 1'b1);
 endtask
 
 // Transmit disable in the middle of a frame on the DAC: the frame ends whole with its
