@@ -787,7 +787,8 @@ package cvt_tb_pkg;
     real stamp_bound = ARRIVAL_BOUND;
     string notes[$];
     real stamp_errors[$];
-    // Packets with TDRIFT set and their arrival errors in samples, which no bound applies to
+    // Packets with TDRIFT set and their arrival errors in samples, which no bound applies to.
+    // They inform and never fail a test.
     int drift_seen = 0;
     string drift_notes[$];
     int iterations_total = 0;
@@ -974,8 +975,20 @@ package cvt_tb_pkg;
         return;
       end
 
-      // Timestamp against the plant
+      // Timestamp against the plant. A flagged one is noted and not judged, and with TSET
+      // it counts in the new time base, so we give no error for it.
       if (syn_ok && words[0][10]) tset_ids.push_back(expected[position].id);
+      error_samples = stamp - expected_arrival[position];
+      if (words[0][12]) begin
+        drift_seen++;
+        if (words[0][10])
+          drift_notes.push_back($sformatf("port %0d seq %0d: TDRIFT with TSET, arrival %.4f%s", port, seq_number,
+                                          stamp, syn_ok ? "" : ", failed"));
+        else
+          drift_notes.push_back($sformatf("port %0d seq %0d: TDRIFT, arrival %.4f, plant %.4f (error %.3f samples)%s",
+                                          port, seq_number, stamp, expected_arrival[position], error_samples,
+                                          syn_ok ? "" : ", failed"));
+      end
       if (stamp_exempt(words[0])) begin
         for (int j = 0; j <= position; j++) begin
           expected.pop_front();
@@ -983,24 +996,17 @@ package cvt_tb_pkg;
         end
         return;
       end
-      error_samples = stamp - expected_arrival[position];
-      if (words[0][12]) begin
-        drift_seen++;
-        drift_notes.push_back($sformatf("port %0d seq %0d: TDRIFT, arrival %.4f, plant %.4f (error %.3f samples)", port,
-                                        seq_number, stamp, expected_arrival[position], error_samples));
-      end else begin
-        stamp_errors.push_back(error_samples / real'(4 << log2f));
-      end
+      stamp_errors.push_back(error_samples / real'(4 << log2f));
 
       // Decoder settings follow the frame's header across a commit
       if (change_time >= 0.0 && stamp > change_time && iterations != change_iterations)
         error($sformatf("port %0d seq %0d: %0d iterations after the commit, expected %0d", port, seq_number,
                         iterations, change_iterations));
       checks++;
-      if (!words[0][12] && magnitude(error_samples) > ARRIVAL_BOUND * real'(4 << log2f) && stamp_bound > ARRIVAL_BOUND)
+      if (magnitude(error_samples) > ARRIVAL_BOUND * real'(4 << log2f) && stamp_bound > ARRIVAL_BOUND)
         notes.push_back($sformatf("port %0d seq %0d: arrival %.4f, plant %.4f (error %.3f samples)", port,
                                   seq_number, stamp, expected_arrival[position], error_samples));
-      if (!words[0][12] && magnitude(error_samples) > stamp_bound * real'(4 << log2f))
+      if (magnitude(error_samples) > stamp_bound * real'(4 << log2f))
         error($sformatf("port %0d seq %0d: arrival %.4f, plant %.4f (error %.3f samples)", port, seq_number,
                         stamp, expected_arrival[position], error_samples));
       for (int j = 0; j <= position; j++) begin
