@@ -283,7 +283,9 @@ tb_smoke_random_start         tb_smoke with every register of the design started
 tb_reset_halves_random_start  tb_reset_halves from the same random start              reset clears every register
 tb_backpressure               30% ``tready`` and stalls of 20,000 to 80,000 cycles;       host drops, order
                               drops counted in DEC_HOSTDROP against sequence gaps,
-                              order kept, at least one drop
+                              order kept, at least one drop; the stalls begin with
+                              the stream, so the first good frame within four is
+                              judged by its decode as in tb_probe_hostdrop_ports
 tb_skip_stuff_header          a sample skip and later a stuff inside a header after   corner case
                               lock; at most those two frames lost, timestamps
                               follow the moved delay

@@ -610,7 +610,9 @@ task automatic test_backpressure();
   sink_stall_left = 0;
   sink_ready_percent = 100;
   wait_packets(longint'(8) * slot_length(MOD_QPSK, 0));
-  finish_loopback(4);
+
+  // The host stalls from the start of the stream, so the first good frame is judged by its decode
+  finish_loopback(4, 1'b1);
   check(scoreboard[0].dropped > 0, "no packet was dropped under long stalls");
 endtask
 
