@@ -255,9 +255,16 @@ tb_loopback_M_fF              one port in loopback at Eb/N0 10 dB for M in BPSK,
                               QPSK, OQPSK and F in 1 to 16 (15 tests); every frame    timestamps, decoder
                               after lock decodes, first good frame within four        bit-exact
                               frames, scoreboard and counters, model decoder check;
-                              with eight or more timestamps, bias at most 0.01 and
-                              RMS error at most 0.03 of a symbol; BPSK at F = 1
-                              sends 48 frames and must stamp 40 or more of them
+                              every arrival time without TSET or TDRIFT within 0.1
+                              of a symbol. At F = 1, and for BPSK at F = 2, a test
+                              sends 48 frames and must stamp 40 or more, QPSK and
+                              OQPSK at F = 2 send 12 and must stamp 8 or more, and
+                              they judge the bias (at most 0.01 of a symbol) and
+                              RMS error (at most 0.03). At F = 4 and 8 (8 frames)
+                              and F = 16 (6 frames) a test must stamp one frame or
+                              more and does not judge bias or RMS, and no
+                              measurement run does either, as the range run works
+                              at F = 1
 tb_idle_gaps                  frames one to three slots apart through an amplifier    review finding 3
                               compressing at 2,500 codes; lock holds, idle frames
                               never decoded, no loss of lock
@@ -277,7 +284,9 @@ tb_smoke_random_start         tb_smoke with every register of the design started
 tb_reset_halves_random_start  tb_reset_halves from the same random start              reset clears every register
 tb_backpressure               30% ``tready`` and stalls of 20,000 to 80,000 cycles;       host drops, order
                               drops counted in DEC_HOSTDROP against sequence gaps,
-                              order kept, at least one drop
+                              order kept, at least one drop; the stalls begin with
+                              the stream, so the first good frame within four is
+                              judged by its decode as in tb_probe_hostdrop_ports
 tb_skip_stuff_header          a sample skip and later a stuff inside a header after   corner case
                               lock; at most those two frames lost, timestamps
                               follow the moved delay
