@@ -256,11 +256,10 @@ tb_loopback_M_fF              one port in loopback at Eb/N0 10 dB for M in BPSK,
                               after lock decodes, first good frame within four        bit-exact
                               frames, scoreboard and counters, model decoder check;
                               every arrival time without TSET or TDRIFT within 0.1
-                              of a symbol. At F = 1, and for BPSK at F = 2, a test
-                              sends 48 frames and must stamp 40 or more, QPSK and
-                              OQPSK at F = 2 send 12 and must stamp 8 or more, and
-                              they judge the bias (at most 0.01 of a symbol) and
-                              RMS error (at most 0.03). At F = 4 and 8 (8 frames)
+                              of a symbol. At F = 1 and 2 a test sends 48 frames
+                              and must stamp 40 or more, and it judges the bias
+                              (at most 0.01 of a symbol) and RMS error (at most
+                              0.03). At F = 4 and 8 (8 frames)
                               and F = 16 (6 frames) a test must stamp one frame or
                               more and does not judge bias or RMS, and no
                               measurement run does either, as the range run works

@@ -476,16 +476,13 @@ task automatic test_loopback_one(string name);
   end
   frames = frames_for(log2f);
 
-  // At F = 1 and for BPSK at F = 2 we send 48 frames and take the arrival bias over 40
-  // stamps or more. An RMS
-  // error of about 0.02 symbol spreads a 10-frame mean by 0.006, too close to the 0.01
-  // target. From F = 4 on the few frames give no useful bias or RMS, so only the
-  // scoreboard's bound on every stamp applies, and it must have seen one.
-  if (log2f == 0 || (modulation == MOD_BPSK && log2f == 1)) begin
+  // At F = 1 and 2 we send 48 frames and take the arrival bias over 40 stamps or more.
+  // An RMS error of about 0.02 symbol spreads a 10-frame mean by 0.006, too close to
+  // the 0.01 target. From F = 4 on the few frames give no useful bias or RMS, so only
+  // the scoreboard's bound on every stamp applies, and it must have seen one.
+  if (log2f <= 1) begin
     frames = frames_or(48);
     stamps_needed = 40;
-  end else if (log2f == 1) begin
-    stamps_needed = 8;
   end
   watchdog_cycles = longint'(frames + 6) * slot_length(modulation, log2f) * 16;
   reset_dut();
