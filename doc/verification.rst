@@ -790,6 +790,8 @@ runs on each build. Their limits come from the targets as follows.
        trial and the frames launched from two slots after the enable
      - At least 19 of 20 trials have their first good frame among the first
        eight frames sent. The target is 95% of 200 trials, and 95% of 20 is 19.
+       A failed packet may carry UNCONF, since noise at 6 dB can hide two
+       headers in a row; a good packet may not.
    * - ``tb_fer_short``
      - 304 frames of OQPSK F = 1 at Eb/N0 4.15 dB, random delay and phase, no
        carrier offset

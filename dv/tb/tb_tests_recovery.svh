@@ -688,6 +688,9 @@ task automatic test_acquisition_short(real foff);
     scoreboard[0].check_failed_stamps = 1'b0;
     scoreboard[0].stamp_bound = 1e9;
     scoreboard[0].allowed_losses = 10;
+    // At 6 dB noise can hide two headers in a row, and the failed frame before them
+    // then leaves unconfirmed, as the receive rules give; a good frame may not
+    scoreboard[0].allowed_unconf_failed = 10;
     eighth = channel[0].arrival(index_of_time(tx_queue[0][7].launch));
     while (!scoreboard[0].started && real'(strobe_index) < eighth + real'(3 * slot)) wait_samples(64);
     frame_number = scoreboard[0].started ? scoreboard[0].skipped_before_lock + 1 : -1;
