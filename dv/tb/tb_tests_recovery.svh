@@ -338,7 +338,9 @@ task automatic test_rec_freq_far();
   int frames = 8 + 2 * 16;
   recovery_start(MOD_OQPSK, frames, -0.01);
   recovery_segment("acquisition at -1%", 0, 7);
-  scoreboard[0].allowed_unconf_failed = 2;
+  // The frames that each step fails may leave unconfirmed, since the headers next to
+  // them correlate too little at the held rotation while the carrier turns
+  scoreboard[0].allowed_unconf_failed = 4;
   for (int step = 0; step < 2; step++) begin
     int hit = 8 + 16 * step;
     channel[0].freq_step_at.push_back(recovery_at(hit, recovery_offset(0, MOD_OQPSK)));
