@@ -490,3 +490,50 @@ each row gives the change and the tests that cover it now.
      - A known issue may name its build, and is then taken as known in that
        build only.
      - ``make test`` (dv/regress.py), ``make coverage``
+   * - 7
+     - high
+     - A frame slipped by 180 degrees in its first symbols and followed by a
+       cut in the link was confirmed by noise and delivered as the
+       complement of its payload with SYN_OK. Just after the cut the presence
+       measure still read a signal, so noise at the next header position was
+       held to the lock threshold, and a split header on noise closed the
+       frame too. ``tb_rec_slip_cut`` saw it in 4 of 63 BPSK trials.
+     - A header confirms the waiting frame only when its soft correlation
+       with the header found, at the held rotation, reaches a share of the
+       frame's payload magnitude (10/16, BPSK 9/16). A split header passes the
+       frame on to the next position, where a header at the half turn then
+       confirms it.
+     - tb_rec_slip_cut (new), fsync_noise_lock_qpsk, fsync_noise_lock_bpsk,
+       fsync_noise_split_qpsk, fsync_noise_split_bpsk, fsync_noise_loud_qpsk,
+       fsync_noise_loud_bpsk, fsync_noise_random_qpsk,
+       fsync_noise_random_bpsk, fsync_shift_qpsk, fsync_shift_oqpsk,
+       fsync_shift_bpsk (all new), fsync_split_qpsk, fsync_split_oqpsk,
+       fsync_split_bpsk
+   * - 8
+     - medium
+     - After a carrier step from +1 % to -1 % the headers in lock came and
+       went, so the four failures took twice as long, and the bar that
+       followed them blocked the true header position. The recovery took
+       13.2 slots against the bound of 12.
+     - A missing header with a signal present adds to the failure count, and
+       a lock that decoded a good frame leaves its position open after four
+       failures. A false lock decodes nothing, so it is still barred.
+     - tb_rec_freq_far, tb_rec_freq_far_busy, tb_probe_bpsk_failures,
+       tb_rec_barker_late_true, fsync_qpsk_spin, fsync_fail_runs_qpsk
+   * - 9
+     - medium
+     - The first BPSK header after a silent gap in lock came before the
+       128-sample presence measure rose again, so it was held to the search
+       threshold and missed, and after two silent positions the lock was lost
+       with it.
+     - A BPSK header window whose EVM sum is below a fixed bound counts as
+       signal while the presence measure still reads none.
+     - tb_bpsk_gaps
+   * - 10
+     - low
+     - The testbench's scoreboard placed a failed packet by its sequence
+       number alone, so a noise frame on an empty slot took the next frame
+       sent, and a good packet was then reported as carrying no payload sent.
+     - A good packet takes its frame back from such a failed packet, and a
+       failed packet with a trusted stamp is placed by its stamp.
+     - the scoreboard's self-check, tb_bpsk_gaps, tb_first_frames
