@@ -1156,6 +1156,8 @@ def frames_to_first_good(result):
 
 THRESHOLDS = {"search": (20, 26), "verify": (20, 18), "lock": (14, 18), "lock_own": (14, 14), "shifted": (20, 18)}
 MATCH_RATIO = {cvt_model.BPSK: 9 / 16, cvt_model.QPSK: 10 / 16, cvt_model.OQPSK: 10 / 16}
+AMPLITUDE_BPSK = 16170
+SIGNAL_WINDOW_BPSK = 5500000
 SETTLE_SYMBOLS = 512
 ACQUIRE_WAIT_SYMBOLS = 192
 
@@ -1237,6 +1239,17 @@ class FrameSync:
         sign_i, sign_q = {0: (1, 1), 1: (-1, 1), 2: (-1, -1), 3: (1, -1)}[rotation]
         first, second = sign_i * ci[n], sign_q * q_value
         return int(first + second) if first >= 5 and second >= 5 else 0
+
+    def signal_windows(self, symbols):
+        """True at every symbol whose 13-symbol EVM window, in the RTL's units on rails rounded to 16 bits,
+        is below SIGNAL_WINDOW_BPSK. BPSK only, every symbol False for the other modulations."""
+        if self.mod != cvt_model.BPSK:
+            return np.zeros(len(symbols), dtype=bool)
+        rails = np.round(np.array([(s[0], s[1]) for s in symbols], dtype=float).reshape(-1, 2) * 32768)
+        magnitude = np.minimum(np.abs(np.clip(rails, -32768, 32767)), 32767).astype(np.int64)
+        error = ((magnitude[:, 0] - AMPLITUDE_BPSK) >> 4) ** 2 + (magnitude[:, 1] >> 4) ** 2
+        window = np.convolve(error, np.ones(13, dtype=np.int64))[:len(error)]
+        return window < SIGNAL_WINDOW_BPSK
 
     def held_threshold(self, kind, last_kind, at_nominal, present):
         """Threshold of the held metric in lock. The kind of the last header takes lock_own at the nominal
@@ -1323,10 +1336,12 @@ class FrameSync:
         (acquire_starts), and the fixed wait ends no earlier than 192 symbols after that block. Three slots
         without lock after the fixed wait, or after the loops settle if that is later, request a restart of
         the loops, listed in restart_requests. With present (a flag at every symbol) a held metric in lock
-        needs the search threshold while no signal is present, and with holding (the coarse word held at
+        needs the search threshold while no signal is present (for BPSK, while its EVM window is also at or
+        above SIGNAL_WINDOW_BPSK), and with holding (the coarse word held at
         every symbol) a signal that appears out of lock after 16 symbols without one requests a restart.
         """
         metrics = self.metrics(symbols)
+        signal_window = self.signal_windows(symbols)
         state = "search"
         candidates = []
         barred = {}
@@ -1419,8 +1434,8 @@ class FrameSync:
             if state == "locked":
                 found = None
                 for position in (nominal - 1, nominal, nominal + 1):
-                    hit = self.header_in_lock(metrics, position, nominal, rotation, shifted,
-                                              present is None or bool(present[position]), last_kind)
+                    signal_here = present is None or bool(present[position]) or bool(signal_window[position])
+                    hit = self.header_in_lock(metrics, position, nominal, rotation, shifted, signal_here, last_kind)
                     if hit is not None:
                         found = (position, hit)
                         break
