@@ -768,6 +768,20 @@ longer BPSK mean takes up to 75 symbols in the study and about 100 at 40 dB,
 and the short gap of the interface specification ("Receive") allows 128
 symbols for every modulation.
 
+In lock a BPSK header does not wait for the measure. The BPSK mean rises a
+median 13 symbols after the signal returns at 8 dB and 29 at 3 dB, so it
+often misses the first header after silent slots, and that header would need
+the search threshold. The frame synchronizer therefore also treats a BPSK
+header position as carrying a signal when the EVM sum of the 13-symbol window
+that ends there (both rails, in the units of the frame's EVM sums) is below
+``SIGNAL_WINDOW_BPSK`` = 5,500,000. In the study
+``dv/unit/fsync/window_study.py`` (floating point, the presence study's AGC
+and filter, 100,000 symbols, seed 3) noise alone falls below that bound in
+about 0.1 % of windows, and a signal stays above it in under 0.05 % of windows
+at 8 dB, 2.4 % at 6 dB and 24 % at 4 dB. The window only sets the threshold
+of the held metric, and the loops and the failure count still follow the
+measure.
+
 While no signal is present the timing error is taken as zero, so the counter
 runs at the rate that the integrator holds, and the slip detector's mean and
 arming count are held. The last symbols of a burst pull the detector one way
