@@ -158,7 +158,10 @@ few percent of the time (see the synchronization notes, Signal presence), and
 a perfect BPSK header is still taken there. Presence falls about 20 symbols after
 a signal stops, so a short gap within a stream is not covered, and it rises
 about 8 symbols after a signal starts, which is normally before the end of the
-first header of a stream.
+first header of a stream. The longer BPSK measure often misses the first
+header after silent slots, so a BPSK header position also counts as carrying
+a signal when the EVM window of its 13 symbols is below ``SIGNAL_WINDOW_BPSK``
+(``signal_window``, see the synchronization notes, Signal presence).
 
 Rotation and rail pairing
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -221,7 +224,7 @@ locked    At the nominal position the lock threshold applies, one symbol early o
           header shifted by a sample skip or stuff is followed. When none of the
           three positions holds a header, the header is missing and the slot grid
           stays on the nominal position. Three missing headers in a row, four
-          failed frames in a row (see "Decoder results") or a rival header
+          failures in a row (see "Decoder results") or a rival header
           grid (see "Rival header grid") return to search and pulse
           ``ev_loss``.
 ========= =========================================================================
@@ -474,14 +477,28 @@ In lock, a failed result adds one to the failure count and a good result clears
 it. A frame discarded after a half turn (see "Closing a frame") also adds one,
 in the cycle of the discard, ahead of any results still due for earlier
 frames. Without that, a carrier that keeps turning by half a turn would have
-every frame discarded, and the lock would never end. Four failures in a row return the unit to search, abort a data frame in
-progress (``frame_abort``), pulse ``ev_loss``, restart the loops as any loss
-does, and bar the slot phase of the last header for the next four slots of the
-search. The bar keeps a false header (a beacon repeated slot after slot that
-carries the Barker code in its payload) from becoming a candidate again while
-the true header is verified. The count restarts on entering lock and on the
-return to search, and results that arrive while the unit is not locked are not
-counted.
+every frame discarded, and the lock would never end.
+
+A missing header adds one as well when ``signal_present`` is high at the late
+position's decision (``miss_counted``), since the slot it begins is lost. We
+count it because of carrier steps that the phase loop cannot follow. The headers in
+lock are then found in some slots and missing in others while the frames
+found fail, and with the misses left out only every other slot added to the
+count, which doubled the time to the fourth failure. A miss in a silent slot
+adds nothing, and one in a short gap, where the presence measure still reads
+a signal, may add one.
+
+Four failures in a row return the unit to search, abort a data frame in
+progress (``frame_abort``), pulse ``ev_loss`` and restart the loops as any
+loss does. When no result of that lock was good (``decoded`` of
+``cvt_fsync_fail`` low), the slot phase of the last header is also barred for
+the next four slots of the search. The bar keeps a false header (a beacon
+repeated slot after slot that carries the Barker code in its payload) from
+becoming a candidate again while the true header is verified. A lock that
+decoded a good frame was on the true header, so its phase stays open and the
+search can take it again as soon as the wait after the loss ends. The count
+restarts on entering lock and on the return to search, and results that
+arrive while the unit is not locked are not counted.
 
 Decoding lags reception by up to a few frames, so the results of frames queued
 during one lock can arrive after the next lock has begun. The unit keeps the
@@ -498,7 +515,10 @@ has already taken a sequence number in the decoder. Without the count, the gap
 in the sequence numbers would show up with RX_LOSS, RX_OVERFLOW and the
 decoder's host drops all unchanged. We bar the position for four slots only,
 because a true header that failed four times at a poor signal-to-noise ratio
-would otherwise never be found again.
+would otherwise never be found again. Even four slots were too long after a
+carrier step. Before the misses counted and while every failed lock was
+barred, ``tb_rec_freq_far`` (small build, SEED=7) gave its first good packet
+after the step from +1 % to -1 % 655 samples past the end of the 12th slot.
 
 Rival header grid
 ~~~~~~~~~~~~~~~~~
@@ -515,9 +535,10 @@ at some rotation and pairing. The first rival header seen while none is
 followed sets ``rival_phase_reg`` to its slot phase. One slot later it must be
 seen again at that phase, or it is dropped, and a data header found in lock
 drops it at once. The fourth rival header in a row is a trip, handled as the
-fourth failure is: return to search, ``ev_loss``, the loops restart, and the
-phase of the lock's last header is barred for four slots, so that the true
-header is verified during the wait while the false one is kept out.
+fourth failure is: return to search, ``ev_loss`` and the loops restart. The
+phase of the lock's last header is then barred for four slots whatever the
+lock decoded, so that the true header is verified during the wait while the
+false one is kept out.
 
 The threshold and the count come from the idle stream, which a link sends for
 as long as the host has nothing queued, and whose lock must hold. Every idle
@@ -573,12 +594,27 @@ counted in slots of the clean signal:
   OQPSK and 1.9 for BPSK, when every block holds a carrier line), lock at the
   first header after that, verified from a candidate found before it
   (slot 7), the close of that frame at the next header (slot 8) and its
-  decoding in the same slot.
+  decoding in the same slot. Each miss also adds to the failure count while
+  the new signal is present, which can only end the lock sooner, and a loss
+  by missing headers bars nothing.
 * Locked on a repeated false header: four failed frames, each closed at the
   next false header (slots 2 to 5), the last result in slot 5 or 6 behind the
   decoder's lag, the settling wait of 3.6 slots (to slot 9 or 10), lock on the
-  true header, which was found during the wait while the false one was barred,
-  and the close and decoding of its frame one slot later (slot 10 or 11).
+  true header, which was found during the wait while the false one was barred
+  (the false lock decoded nothing), and the close and decoding of its frame
+  one slot later (slot 10 or 11).
+* Locked on the true header when the carrier steps further than the phase
+  loop can follow: the frame under the step fails, and every later slot adds
+  one, by a failed frame or by a missing header, so the fourth failure can
+  come in slot 3. The lock decoded good frames before the step, so its
+  position stays open. The settling wait follows, the lock on the true header
+  verified from a candidate found in the wait (slot 7), and the close and
+  decoding of its frame one slot later (slot 8). ``tb_rec_freq_far`` steps an
+  OQPSK carrier from -1 % to +1 % of the symbol rate and back, and its first
+  good packet leaves 8.16 slots after the first slot of either step in both
+  builds at SEED=7. ``tb_rec_freq_far_busy``, with the other three ports
+  keeping the decoder busy, gives 9.69 slots after the step to +1 % and 8.69
+  after the step back (large build, SEED=7).
 
 * Out of lock with the coarse loop on an earlier signal: a port whose wait
   has ended and whose loops hold the frequency of a signal that has gone (for
@@ -645,7 +681,7 @@ argument alone.
 run (large build, seed 7)        x      W      recovery
 ================================ ====== ====== =========
 ``tb_rec_barker_payload_busy``   53     0.63   9.69
-``tb_rec_barker_late_true``      32     0.94   9.40
+``tb_rec_barker_late_true``      32     0.94   9.39
 ================================ ====== ====== =========
 
 W and the recovery are in slots, against the bound of 12. Both tests read
@@ -653,10 +689,12 @@ the lock from STATUS and the end of the wait from the frame synchronizer.
 The late-true test launches the other ports' frames 150 and, in a second
 run, 170 samples further ahead of port 0 than the busy test does, and the
 table gives the second run. The first puts the true header 0.90 slot after
-the wait and recovers in 9.43 slots. At seeds 1 to 4 the recovery figures
-and the late-true test's W are the same within 0.01 slot. With port 0 alone, ``tb_rec_barker_payload`` recovers in
-9.16 slots and ``tb_rec_idle_payload`` (the false idle header of the last
-case above, x = 53) in 8.16 slots, on both builds and at seeds 1 to 4 and 7.
+the wait and recovers in 9.43 slots. Before missing headers counted, seeds 1
+to 4 gave the same recovery figures and W within 0.01 slot, and they have not
+been run since. With port 0 alone, ``tb_rec_barker_payload`` recovers in 9.16
+slots and ``tb_rec_idle_payload`` (the false idle header of the last case
+above, x = 53) in 8.16 slots in the small build at SEED=7. Before missing
+headers counted, both builds and seeds 1 to 4 gave the same.
 In the busy test with the earlier 512-symbol wait we also took the unit's
 internal timing from its signals in a separate run of the same seed: D1 was
 0.36 slot and D2 0.56 slot. This was not repeated on the three-block
@@ -948,6 +986,9 @@ acquire_start      1     input: the coarse loop's first acquisition block,
                          wait for settled loops again
 loops_settled      1     input, a level: the timing unit reports its loops
                          settled
+signal_present     1     input, a level: the timing unit's presence measure
+                         reads a signal (held thresholds, missing headers in
+                         the failure count)
 timing_steady      1     input, a level: the OQPSK slip detector has read
                          steady rails over the last 16 symbols
 restart_request    1     three slots past the wait without lock, restart the
@@ -1072,11 +1113,15 @@ fsync_idle_run_*         30 idle frames in a row with the whitened all-zero
                          errors); the lock must hold through them
 fsync_fail_runs_*        QPSK and OQPSK streams whose true frames fail in runs of
                          three with a good frame between, reported 2.4 slots
-                         late; the lock must hold (one loss, the planned one)
+                         late, without the two missing headers, which would
+                         add to the count; the lock must hold (one loss, the
+                         planned one)
 fsync_qpsk_spin          from frame 50 the carrier turns half a turn in every
-                         frame; four discards in a row end the lock (two
-                         losses in all, five discards, seven aborts), and the
-                         fourth discard and its loss pulse one symbol apart
+                         frame; four discards in a row end the lock, and the
+                         fourth discard and its loss pulse one symbol apart;
+                         the lock had decoded, so its position is locked again
+                         after the wait and discards one more frame (two
+                         losses in all, six discards, eight demapper aborts)
 fsync_oqpsk_weak_header  OQPSK at 90 degrees with one data header carrying five
                          symbol errors, so that the held rotation and pairing
                          score 16 and the aligned pairing at 180 degrees 18; the
@@ -1105,10 +1150,31 @@ fsync_noise_lock_*       frame 21 slipped at its first payload symbol and a
                          data header) must close frame 21 unconfirmed and
                          discard the frame it starts, BPSK (an idle header)
                          must discard frame 21 at the next header
+fsync_noise_loud_*       the noise headers of ``fsync_noise_lock_*`` at three
+                         quarters of the signal's level, which pass a test of
+                         the window's mean magnitude but not the correlation
+fsync_noise_random_*     the same with the symbol errors at random places
 fsync_noise_split_*      the same frame 21 and a split header at a third of
                          the signal's level; QPSK must discard frame 21 at the
                          half turn after it, BPSK with the next header lost
                          must close it unconfirmed
+fsync_shift_*            QPSK, OQPSK and BPSK data frames before a header
+                         found one symbol early (frame 10) and one late (frame
+                         16), each closed confirmed by that header
+fsync_bpsk_early_idle    a BPSK data header with errors at symbols 0 and 2 and
+                         the symbol before it at +1, so the idle header one
+                         symbol early scores 18; the data header must be taken
+                         in its slot
+fsync_bpsk_three_errors  a BPSK data header with errors at symbols 1, 3 and 4,
+                         held metric 14, taken in its slot; it fails the signal
+                         test, so the frame before it may close unconfirmed
+fsync_drift_*            QPSK and OQPSK with TDRIFT expected on the frames
+                         around an unsteady header and a header met while the
+                         timing loop is off its level, on a frame whose loop
+                         leaves its level in the payload, and for OQPSK on the
+                         frame whose header turns the rotation by a quarter
+fsync_early_settle_qpsk  QPSK with the loops settled after 64 symbols; the lock
+                         must still wait for the 512-symbol wait
 fsync_dark_restart_*     QPSK and OQPSK whose first 14 frames take a random
                          quarter turn at every symbol, so no header passes; the
                          unit must ask for exactly two restarts (512 + 423
