@@ -377,12 +377,12 @@ module tb_fsync;
   endfunction
 
   // A data header on noise that starts a frame closes the waiting frame at once. So
-  // does a BPSK header with three symbol errors at full level, which keeps the lock
-  // but correlates at 7/13, below the signal test.
+  // does a BPSK header with three or more symbol errors at full level, which keeps
+  // the lock but correlates at 7/13 or less, below the signal test.
   function automatic bit unconf_expected(int f);
     return (frame_bad_header.exists(f + 2) && frame_bad_header[f+1] && frame_bad_header[f+2]) ||
         (noise_header && !noise_idle && f == slip_frame) ||
-        (header_flips != 0 && f == flip_frame - 1);
+        ($countones(header_flips) >= 3 && f == flip_frame - 1);
   endfunction
 
   // Stream construction
