@@ -340,7 +340,9 @@ tb_rec_barker_payload         QPSK stream whose first 20 frames repeat one paylo
                               a loss of lock and a second lock at another position
                               happened
 tb_rec_rotation               90 degree carrier jumps after lock, in a payload, just  recovery bound: wrong rotation
-                              after a header and inside a header, 16 frames apart
+                              after a header and inside a header, 16 frames apart;
+                              the frame before the first header a quarter turn off
+                              may carry UNCONF
 tb_rec_oqpsk_pairing          OQPSK with the plant delay jumping by half a symbol at  recovery bound: wrong OQPSK
                               the same three places                                   pairing
 tb_rec_freq_far               OQPSK locked at -1% of the symbol rate, then the        recovery bound: loops settled

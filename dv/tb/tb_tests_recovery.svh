@@ -312,6 +312,9 @@ task automatic test_rec_rotation();
     int hit = 6 + 16 * place;
     channel[0].slips_at.push_back(recovery_at(hit, recovery_offset(place, MOD_QPSK)));
     channel[0].slips_degrees.push_back((place == 1) ? -90.0 : 90.0);
+    // The header after the rotation lies a quarter turn from the held one, so it
+    // counts as missing for the frame before it, which may leave unconfirmed
+    scoreboard[0].allowed_unconf++;
     recovery_segment($sformatf("90 degree rotation %s", recovery_place(place)), hit + 1, hit + 15);
   end
   recovery_finish();
