@@ -347,7 +347,7 @@ tb_rec_oqpsk_pairing          OQPSK with the plant delay jumping by half a symbo
                               the same three places                                   pairing
 tb_rec_freq_far               OQPSK locked at -1% of the symbol rate, then the        recovery bound: loops settled
                               carrier steps to +1% and later back, phase continuous;  on another signal
-                              up to four failed packets may carry UNCONF
+                              a failed packet may carry UNCONF, a good one not
 tb_rec_freq_transient         OQPSK locked at -1%, the carrier at -5% for two slots   recovery bound: loops pulled
                               to pull the coarse estimate far off, then back at -1%   off by a transient
 tb_rec_unlocked_far           OQPSK signal A at +2% of the symbol rate on the air     recovery bound: unlocked
