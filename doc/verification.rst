@@ -383,8 +383,9 @@ tb_rec_slip_cut               both builds, every port with a plant of its own; i
                               8 dB; outcomes of the slipped frames counted per
                               modulation
 tb_rec_step20                 noise set for 10 dB at a gain of -20 dB, a 20 dB step   recovery bound, corner case:
-                              up in a payload and later down inside a header, whose   20 dB power step
-                              frame may then leave with UNCONF
+                              up in a payload and later down inside a header; the     20 dB power step
+                              frame before the header after each step may leave with
+                              UNCONF
 tb_rec_midstream_loss         the signal gone from the ADC for 6 slots and later for  recovery bound after missing
                               20, the noise kept                                      headers
 tb_rec_failure_count          payload symbols 30 to 69 of chosen frames turned by 180 four failures in a row, a good

@@ -483,9 +483,10 @@ task automatic test_rec_step20();
     int hit = 6 + 16 * step;
     channel[0].step_at.push_back(recovery_at(hit, recovery_offset(step == 0 ? 0 : 2, MOD_QPSK)));
     channel[0].step_db.push_back(step == 0 ? 20.0 : -20.0);
-    // A header 20 dB below its frame's payload has no signal by the receive rules, so
-    // the frame before it may be handed on unconfirmed
-    if (step == 1) scoreboard[0].allowed_unconf += 1;
+    // A header 20 dB below its frame's payload has no signal by the receive rules, and
+    // after the step up the loops may take the next header a quarter turn off, so the
+    // frame before either header may be handed on unconfirmed
+    scoreboard[0].allowed_unconf += 1;
     recovery_segment(step == 0 ? "20 dB step up in a payload" : "20 dB step down inside a header", hit + 1, hit + 15);
   end
   recovery_finish();
