@@ -978,76 +978,73 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
 
    * - run
      - result
-   * - ``make test BUILD=small SEED=7 JOBS=3``, commit 5be70be (the
-       committed RTL)
-     - 194 passed, and ``tb_bpsk_gaps``, ``tb_loopback_bpsk_f1``,
-       ``tb_fer_short``, ``tb_rec_freq_far``, ``tb_tset_rx`` and
-       ``cfc_offset`` failed, as listed in the known issues
-   * - ``make test BUILD=large SEED=7 JOBS=2``, commit 5be70be
-     - 37 passed, and ``tb_bpsk_gaps`` and ``tb_probe_hostdrop_ports``
-       failed, as listed; ``tb_rec_barker_late_true`` and
-       ``tb_rec_freq_far_busy`` failed on that commit's testbench and pass
-       with the recovery tests' new placement and the carrier-step UNCONF rule
+   * - ``make test BUILD=small SEED=7`` and ``BUILD=large``, in ``.ci/run`` on
+       the landed commit
+     - TESTROW
    * - ``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200 JOBS=2``, commit
-       5be70be
+       ce6f8a5 (the committed RTL)
      - 195 of 200 trials (97.5%, 95% interval 94.3 to 98.9%) decode within
        eight frames, target 95%: met. The first good frame came at frame 4 in
-       115 trials and at frame 5 in 63
+       115 trials and at frame 5 in 63, as on the RTL before the signal test
    * - ``make sim BUILD=large TEST=acq FOFF=-0.01 SEEDS=200 JOBS=2``, commit
-       5be70be
+       ce6f8a5
      - 198 of 200 trials (99.0%, 95% interval 96.4 to 99.7%): met, frame 4 in
-       103 trials and frame 5 in 74
+       105 trials and frame 5 in 72
    * - ``make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200 SEEDS=20
-       JOBS=2``, commit 5be70be
+       JOBS=3``, commit 1c2fbc5 (the same RTL)
      - 5,407 timestamps: bias 0.00010 and RMS 0.0172 of a symbol overall, and
-       every port and ppm value within 1% and 3% (worst RMS 0.0183). No stamp
-       carried TDRIFT and none was noted more than 0.1 of a symbol off
+       every port and ppm value within 1% and 3% (worst RMS 0.0183, port 1 at
+       0 ppm). Five further stamps carried TDRIFT and were left out, one or two
+       in four of the 80 trials. The run before this revision reported none,
+       because its scoreboard returned before counting flagged stamps
    * - ``make sim BUILD=small TEST=fer EBN0=3.75:0.25:4.5 FRAMES=2000 JOBS=2``,
-       commit 5be70be
-     - FER 0.0391, 0.0156, 0.0090 and 0.0005 at 3.75, 4.0, 4.25 and 4.5 dB
-       over 1,987 to 2,001 frames a point. The receiver reaches 1e-2 at 4.20 dB
-       and the model with ideal synchronization at 3.86 dB, a gap of 0.34 dB:
-       missed in this run alone
-   * - ``make sim BUILD=small TEST=fer EBN0=4.0:0.25:4.25 FRAMES=2000 JOBS=3``,
-       commit 5be70be, and the run above merged with ``dv/tb/fer_table.py FILE
+       commit ce6f8a5
+     - FER 0.0396, 0.0151, 0.0090 and 0.0005 at 3.75, 4.0, 4.25 and 4.5 dB
+       over 1,990 to 2,001 frames a point. The receiver reaches 1e-2 at 4.20 dB
+       and the model with ideal synchronization at 3.86 dB, a gap of 0.33 dB:
+       missed in this run alone, as on the RTL before
+   * - ``make sim BUILD=small TEST=fer EBN0=4.0:0.25:4.25 FRAMES=4000 JOBS=3``,
+       commit ce6f8a5, merged with the run above by ``dv/tb/fer_table.py FILE
        --k 2``
-     - This run alone gives 0.0120 and 0.0055 (1e-2 at 4.06 dB). Merged, the
-       two points either side of the crossing hold 3,988 and 3,999 frames, FER
-       0.0138 and 0.0073, and the receiver reaches 1e-2 at 4.13 dB, a gap of
-       0.26 dB: met. The two runs differ by more than their frame counts
-       suggest, so the figure carries about 0.1 dB of spread
+     - The simulator seeds of a run's links follow their order, so half of
+       this run's links (8 of 16 at each point) repeat the first run's, with
+       the same counts. Only its other half is merged. Merged, 4.0 dB holds
+       55 errors in 4,011 frames (0.0137) and 4.25 dB 25 in 4,006 (0.0062),
+       and the receiver reaches 1e-2 at 4.10 dB, a gap of 0.24 dB: met. This
+       run alone gives 4.10 dB too
    * - ``make sim BUILD=large TEST=fer EBN0=3.75:0.25:4.5 FRAMES=2000 JOBS=2``,
-       commit 5be70be
-     - The receiver reaches 1e-2 at 4.12 dB against 3.86 dB, a gap of 0.26 dB:
-       met
+       commit ce6f8a5
+     - FER 0.0406, 0.0220, 0.0045 and 0.0015: 1e-2 at 4.12 dB against 3.86 dB,
+       a gap of 0.26 dB: met. One link at 3.75 dB delivered a packet with
+       SYN_OK and a codeword that was not sent (see the known issues)
    * - ``make sim BUILD=small TEST=fer MOD=QPSK EBN0=3.75:0.25:4.25
-       FRAMES=2000 JOBS=2``, commit 5be70be
-     - FER 0.0315, 0.0170 and 0.0065 at 3.75, 4.0 and 4.25 dB over about 2,000
-       frames a point: 1e-2 at 4.14 dB against the model's 3.86 dB, a gap of
-       0.27 dB
+       FRAMES=2000 JOBS=2``, commit ce6f8a5
+     - FER 0.0320, 0.0170 and 0.0065: 1e-2 at 4.14 dB against the model's
+       3.86 dB, a gap of 0.27 dB
    * - ``make sim BUILD=small TEST=fer MOD=BPSK EBN0=3.75:0.25:4.25
-       FRAMES=2000 JOBS=2``, commit 5be70be
-     - FER 0.0244, 0.0100 and 0.0055 at 3.75, 4.0 and 4.25 dB over about
-       2,000 frames a point: 1e-2 at 4.00 dB against the model's 3.86 dB, a
-       gap of 0.13 dB
+       FRAMES=2000 JOBS=2``, commit ce6f8a5
+     - FER 0.0254, 0.0115 and 0.0060: 1e-2 at 4.05 dB, a gap of 0.19 dB
+       (4.00 dB before the signal test)
    * - ``make sim BUILD=large TEST=fer MOD=QPSK`` and ``MOD=BPSK``, the same
-       points, commit 5be70be
-     - QPSK reaches 1e-2 at 4.15 dB (a gap of 0.28 dB) and BPSK at 3.95 dB (a
-       gap of 0.08 dB) against the model's 3.86 dB
-   * - ``make sim TEST=throughput BUILD=large JOBS=1``, commit 5be70be
+       points, commit ce6f8a5
+     - QPSK FER 0.0405, 0.0175 and 0.0070, 1e-2 at 4.15 dB (a gap of
+       0.29 dB); BPSKROW
+   * - ``make sim TEST=throughput BUILD=large JOBS=1``, commit 1c2fbc5
      - 1,997 packets per port of 2,000 frames at 16 iterations (the first
        three frames of each port arrive before lock), no RX_OVERFLOW and no
        DEC_HOSTDROP: met
-   * - ``make synth BUILD=large JOBS=4``, commit 5be70be, two runs
-     - 351,624 cells (97,407 registers, area 51,451.3), the clock estimated met
-       with 0 ps to spare in both. The latest path runs from the ``rst`` pin
-       to ``s_axis_tx_tready[0]``. The spare of 100 ps is not met (see the
-       known issues). The run before the phase loop's registered mode flag
-       (commit 7b26774) missed by 35 ps on a path from the port's
-       configuration register into the phase loop's multiplier
-   * - ``make gate BUILD=small JOBS=2``, commit 5be70be
-     - 125,156 cells; the reset test's 1,608 checks, ``tb_smoke`` (168 checks)
-       and ``tb_launch_one_ahead`` (69) pass with both checkers bound
+   * - ``make synth BUILD=large``, commit 1c2fbc5, one run
+     - 358,386 cells (98,051 registers, area 52,117.9), the clock estimated
+       missed by 24 ps. The latest path runs from the timing unit's
+       ``error_reg`` into its multiplier, whose RTL did not change; the signal
+       test added about 6,800 cells to the build. The spare of 100 ps is not
+       met (see the known issues)
+   * - ``make unit-cvt_fsync BUILD=small NUM_CORES=1 JOBS=1``, commit 1c2fbc5
+     - 15,367 cells, every net routed, no router violation, worst setup
+       53.0 ps (slow corner), worst hold 9.2 ps (fast corner). EQFSYNC
+   * - ``make gate BUILD=small``, commit 1c2fbc5
+     - 126,375 cells; the reset test's 1,608 checks, ``tb_smoke`` (171 checks)
+       and ``tb_launch_one_ahead`` (72) pass with both checkers bound
    * - ``python3 dv/regress.py --build large --seed 7 --jobs 1
        tb_launch_sweep``, commit 5be70be
      - passed, every header on its programmed sample
@@ -2430,68 +2427,93 @@ them and were taken at ``SEED=7`` unless the row says otherwise.
 
    * - issue
      - reason
-   * - BPSK frames lost after a short gap
-     - ``tb_bpsk_gaps`` fails in both builds at ``SEED=7``: BPSK frames at
-       8 dB that follow a short silent gap entered in lock are not delivered
-       (frame 143 after a time set and one silent slot in the small build,
-       frames 165 and 166 of port 2 after a transmit disable and three silent
-       slots in the large). No packet with SYN_OK and TSET and TDRIFT clear
-       carries a wrong payload or an arrival time beyond the bound at seeds 1
-       to 4 and 7 of the small build and 7 of the large. Before the drift
-       flag covered the whole frame, the first BPSK frames after a gap that
-       held a burst of another mode were delivered with arrival times up to
-       0.49 symbol off. The lost frames were not traced. A header decided
-       before the presence measure rises needs the search threshold, and the
-       128-sample BPSK mean rises later than the 64-sample one.
+   * - confirmation by noise after a cut
+     - A frame whose first symbols slipped by half a turn carries the
+       complement of its codeword, which passes the syndrome check, so only
+       the header after it can stop it. When the link is cut right after such
+       a frame, that header position holds noise. The signal test of the
+       specification (Receive) passes noise that also passes the lock
+       threshold at the held rotation, at the header position after a cut,
+       in none of 30,000 trials for QPSK at 4 dB and at 2.2e-3 for BPSK at
+       4 dB, and in none at 8 dB (``python3 dv/unit/fsync/level_study.py``,
+       the model's AGC and matched filter). So at 4 dB a BPSK frame slipped at
+       its start and cut right after is still delivered as the complement
+       with SYN_OK about once in 450 such events. ``tb_rec_slip_cut`` passes
+       in both builds (63 BPSK, QPSK and OQPSK trials each at 8 and 4 dB in
+       the small build, 16 a port in the large); SLIPCUT300.
+   * - decoder ending on another codeword
+     - In the seed sweep ``tb_rec_failure_count`` (large build, seed 2, RTL
+       of commit 47fd607) turned payload symbols 30 to 69 of a QPSK frame by
+       half a turn at 10 dB, and the decoder ended after 13 iterations on a
+       codeword that was not sent, so the packet left with SYN_OK and a wrong
+       payload. The model's decoder ends on the same word from the same LLRs,
+       so the RTL follows it. Eighty inverted bits lie far beyond the code's
+       distance of 17, and a codeword closer than the one sent is then
+       likely, so no decoder can tell. The test's own check proves only that
+       the turn pattern is not a codeword. SYN_OK says that the word is a
+       codeword, and the frame format has no further check. A turn and a turn
+       back within one frame leave the next header at the held rotation, so
+       the frame is confirmed; a single slip is caught by the half turn at the
+       next header whatever the decoder returns.
+   * - BPSK timing after short gaps, other seeds
+     - ``tb_bpsk_gaps`` passes in both builds at ``SEED=7`` but fails in the
+       small build at ``SEED=6``. A QPSK frame in a mode-change gap arrived
+       before the presence measure saw the BPSK stream end, the timing
+       integrator followed that frame, and the restore at the signal's end
+       then carried a wrong rate through the next streams, so first frames
+       after later gaps arrived 0.21 to 0.46 of a symbol off. Each such frame
+       carried TDRIFT, and frame 143 (0.46 off) failed its syndrome and lost
+       the lock. Letting the integrator run after a silence only while the
+       loop is settled, and taking its copies only then, passed seed 6 but
+       failed seed 3 (a noise header in a silent slot) and the large build at
+       seed 7, and was not taken. Near half a symbol off the BPSK timing
+       detector's mean error is close to zero, so the settling count can
+       come back with the strobes about 0.48 symbol off (seen once in a
+       trace, on a frame that failed and was flagged). A frame that far off
+       that decodes without TDRIFT would break the arrival bound. None was
+       seen.
    * - short gaps inside a BPSK stream
      - The presence rule of the specification holds a header position in lock
        to the search threshold only when no signal reached the pins from 128
        symbols before it. In a shorter gap noise can open a frame, which is
        numbered, decoded and delivered with SYN_OK clear. Noise passes the
-       search threshold at about 1e-3 of silent positions, so a silent slot
-       after a stream starts a frame that rarely, not never.
+       search threshold at about 1e-3 of silent positions, and, through the
+       BPSK header window that stands in for the presence measure, the lock
+       threshold at about 1.4e-4 (``dv/unit/fsync/window_study.py``), so a
+       silent slot after a stream starts a frame that rarely, not never.
+   * - unconfirmed good frames under the signal test
+     - A header whose correlation falls short leaves the frame before it
+       unconfirmed though nothing slipped. The study gives 3.3e-5 of QPSK
+       headers and 1.1e-3 of BPSK headers at 4 dB, none at 8 dB. Headers that
+       carry a slip in their last symbols, sit a quarter turn off after a
+       90 degree jump, lie 20 dB below their frame after a power step, or
+       hold three symbol errors at full level (``fsync_bpsk_three_errors``)
+       do the same, and ``tb_stream_end_slip``, ``tb_rec_rotation``,
+       ``tb_rec_step20``, ``tb_rec_freq_far`` and the acquisition tests allow
+       it. The FER runs count every UNCONF packet as a frame error.
    * - ``tb_fer_short`` and the spread of the FER figures
      - The small build at 4.15 dB gives 3 frame errors in 299 frames after
-       the first good one (FER 0.01003, limit 0.01). The large build passes.
-       The OQPSK FER of the small build at 4.0 and 4.25 dB differed between
-       two runs of 2,000 frames a point by more than their counts suggest
-       (1e-2 at 4.20 dB and at 4.06 dB), so the merged gap of 0.26 dB carries
-       about 0.1 dB of spread.
-   * - ``tb_loopback_bpsk_f1``
-     - In the small build at ``SEED=7`` the arrival bias over the 10 frames
-       after the lock is -0.0108 symbols against 0.01 (RMS 0.0215). Over 10
-       frames the mean of an error with that RMS spreads by 0.007 symbols.
-       The range run measures the target over 5,407 stamps and meets it.
-   * - recovery bound after a carrier step
-     - ``tb_rec_freq_far`` (small build, ``SEED=7``) delivers the first good
-       packet after the step from +1 % to -1 % at sample 22,757, 655 samples
-       after the end of the 12th slot. The lock is lost only by four failed
-       frames, and the position of that lock is then barred for four slots.
-       The large build runs this test in the release set, and missed by 91
-       samples on earlier RTL.
-   * - ``tb_probe_hostdrop_ports``
-     - In the large build at ``SEED=7`` port 1 gives its first good frame after
-       6 frames, where 4 are allowed. It was not traced.
-   * - ``tb_tset_rx``
-     - In the small build the test wants one packet with UNCONF, the last frame
-       before the time set, and none comes: the frame is closed by its closing
-       header and stamped with TSET. The design before the shorter
-       acquisition gave the same result. Whether the test's expectation still
-       follows the closing-header rules was not settled.
+       the first good one (FER 0.01003, limit 0.01); the large build passes.
+       At seeds 1 to 8 on the RTL before the signal test the small build gave
+       18 errors in 2,374 frames (FER 0.0076) and failed the limit at seeds 1,
+       5 and 7, so 300 frames cannot show 1e-2 either way for a receiver whose
+       1e-2 point lies near 4.1 dB. The OQPSK FER runs of the small build
+       spread by about 0.1 dB between runs: the first run of the results gives
+       4.20 dB alone, the second 4.10 dB, and the two merged 4.10 dB.
+   * - loopback statistics at F = 4 to 16
+     - The loopback tests at F = 4, 8 and 16 send 8 or 6 frames and judge only
+       the bound of each stamp, not the bias or RMS error, and no measurement
+       run does either, as the range run works at F = 1. At ``SEED=7``
+       ``tb_loopback_bpsk_f16`` stamped 4 frames with a mean of -0.030 of a
+       symbol. The range run of the results before this revision claimed that
+       no stamp carried TDRIFT, which its scoreboard could not then count; the
+       run of this revision counts 5 flagged stamps of 5,412.
    * - drift flag
      - TDRIFT also flags a correctly timed frame after a real quarter-turn
-       slip and swap (three of 5,110 stamps in a range run on earlier RTL,
-       none in the run of the results), and a drift at a header flags both the
-       frame it closes and the frame it opens, so those stamps are lost to a
-       ranging host.
+       slip and swap, and a drift at a header flags both the frame it closes
+       and the frame it opens, so those stamps are lost to a ranging host.
    * - seeds of the first-frame and recovery tests
-     - The sweep over seeds 1 to 8 (below) ran on the RTL before the lock,
-       presence and drift-flag changes and was not repeated on the committed
-       RTL. On that RTL ``tb_rec_freq_transient`` delivered first frames after
-       the transient 0.48 to 1.30 samples off at three seeds, and on the drift
-       flag's own branch the same sweep passed 10 of 16 runs with every
-       failure an UNCONF on the failed frame that the transient hits, which
-       the test now allows as the receive rules give.
+     - SWEEPROW
    * - unconfirmed frames after the lock
      - On earlier RTL frames handed on unconfirmed appeared among the first
        four frames after the lock at 4 to 6 dB, far above the rate that the
@@ -2570,14 +2592,6 @@ them and were taken at ``SEED=7`` unless the row says otherwise.
        and in the simulator, but a later test could meet a timing difference
        there. A comment line that begins with the word Verilator is read as a
        directive and stops the build.
-   * - inverted payload passes
-     - A payload derotated by a wrong 180 degrees is the complement of a
-       codeword and has zero syndrome. A frame handed on at the second missing
-       header in a row carries UNCONF, so a host can tell it apart. After one
-       missing header that is only noise, the split-header check passes at
-       about 1.1e-4 of positions (2.8e-3 for BPSK) from the check's score on
-       random signs, and an inverted payload is then delivered as confirmed.
-       That rate was not measured at the top level.
    * - split BPSK header taken off its slot
      - A BPSK header split by a half turn at symbols 4 to 9 can be taken one
        symbol early or late at the lock threshold, which starts a false frame

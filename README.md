@@ -76,9 +76,12 @@ the last frame of a stream is confirmed like any other, and a frame that no
 header confirmed is delivered with UNCONF set. A frame whose arrival time the
 receiver cannot vouch for, because its timing loop was off its settling level
 or its OQPSK slip detector unsteady while the frame was received, is delivered
-with TDRIFT set, and the arrival-time bound holds for the others. The figures
-below were measured on commit 5be70be, whose RTL is the RTL as committed, at
-`SEED=7`.
+with TDRIFT set, and the arrival-time bound holds for the others. A header
+confirms the frame before it only when its soft correlation with the header
+found reaches a share of that frame's payload level, so noise after a cut in
+the link does not confirm a frame. The figures below were measured at `SEED=7`
+on commits ce6f8a5 and 1c2fbc5, whose RTL is the RTL as committed (later
+commits change tests and documents only).
 
 | quantity | target | measured | make target |
 |---|---|---|---|
@@ -87,27 +90,29 @@ below were measured on commit 5be70be, whose RTL is the RTL as committed, at
 | four ports back to back, 16 iterations, 2,000 frames | no drop | 1,997 of 2,000 packets per port (the first three arrive before lock), no RX_OVERFLOW and no DEC_HOSTDROP | `make sim TEST=throughput BUILD=large JOBS=1` |
 | every header on its programmed sample | every frame | 450 frames per build, every event phase against the strobe, all on their samples | `make test` (`tb_launch_sweep`; the large build's in the release set) |
 | first good frame within eight frames at +1% / -1%, 6 dB, OQPSK | 95% of 200 | met: 97.5% / 99.0% (most at frame 4) | `make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200` (and `FOFF=-0.01`) |
-| timestamp bias / RMS at 8 dB, -200 to +200 ppm, 20 random delays each, four ports | 1% / 3% of a symbol | met: 0.010% / 1.72% over 5,407 stamps, every port and ppm value met, no stamp flagged TDRIFT and none more than 0.1 of a symbol off | `make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200 SEEDS=20` |
-| FER 1e-2 against the model with ideal sync, OQPSK, small build | within 0.3 dB | met: 1e-2 at 4.13 dB against the model's 3.86 dB, a gap of 0.26 dB, with about 4,000 frames at 4.0 and 4.25 dB from two runs merged; the first run alone gave 4.20 dB (0.34 dB) | `make sim BUILD=small TEST=fer EBN0=3.75:0.25:4.5 FRAMES=2000` and `EBN0=4.0:0.25:4.25 FRAMES=2000`, merged by `dv/tb/fer_table.py` |
+| timestamp bias / RMS at 8 dB, -200 to +200 ppm, 20 random delays each, four ports | 1% / 3% of a symbol | met: 0.010% / 1.72% over 5,407 stamps, every port and ppm value met; 5 further stamps carried TDRIFT and were left out | `make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200 SEEDS=20` |
+| FER 1e-2 against the model with ideal sync, OQPSK, small build | within 0.3 dB | met: 1e-2 at 4.10 dB against the model's 3.86 dB, a gap of 0.24 dB, with about 4,000 frames at 4.0 and 4.25 dB from two runs merged (the half of the second run that repeats the first run's links is left out); the first run alone gave 4.20 dB (0.33 dB) | `make sim BUILD=small TEST=fer EBN0=3.75:0.25:4.5 FRAMES=2000` and `EBN0=4.0:0.25:4.25 FRAMES=4000`, merged by `dv/tb/fer_table.py` |
 | FER 1e-2 against the model with ideal sync, OQPSK, large build | within 0.3 dB | met: 1e-2 at 4.12 dB against the model's 3.86 dB, a gap of 0.26 dB (about 2,000 frames a point from 3.75 to 4.5 dB) | `make sim BUILD=large TEST=fer EBN0=3.75:0.25:4.5 FRAMES=2000` |
-| FER 1e-2 against the model with ideal sync, QPSK and BPSK | within 0.3 dB | small build: QPSK 4.14 dB (gap 0.27 dB) and BPSK 4.00 dB (gap 0.13 dB); large build: QPSK 4.15 dB (gap 0.28 dB) and BPSK 3.95 dB (gap 0.08 dB); the model reaches 1e-2 at 3.86 dB (about 2,000 frames a point at 3.75, 4.0 and 4.25 dB) | `make sim BUILD=small TEST=fer MOD=QPSK EBN0=3.75:0.25:4.25 FRAMES=2000` (and `MOD=BPSK`, and `BUILD=large`) |
-| clock, whole large build, synthesis estimate | 600 MHz with 100 ps to spare | met with 0 ps to spare, 351,624 cells, the same in two runs; the spare is missed (best figure 7 ps, on earlier RTL) | `make synth BUILD=large` |
-| clock, every unit after layout, slow and fast corners | no negative slack | met; worst setup 22.5 ps (`cvt_cfc`, slow), worst hold 7.2 ps (`cvt_mod`, fast); every net routed, no router violation; the eight units whose RTL changed were laid out again | `make pnr BUILD=small` (unit by unit) |
-| routed units proved equal to the RTL | 12 | 12, no unknown value of the RTL left free (the coarse frequency unit in five proofs); the eight changed units proved again | `make pnr BUILD=small` (unit by unit) |
-| gate level, small build | known control outputs after reset, one test | 1,608 reset checks, `tb_smoke` and `tb_launch_one_ahead` pass with the bus checkers (125,156 cells) | `make gate BUILD=small` |
-| line / branch coverage, test plan's cover points | 90% / 90%, every bin | 97.2% / 97.2%, every bin hit, from the 18 tests that the ranked list keeps (commit 1e53311, in `.ci/run`); `make release-regress` was not run on this RTL | `make coverage` |
-| CI on eight cores / two cores | 30 / 90 minutes | eight cores: 1,033 s (17 minutes) on commit 1e53311, with about 5,950 s of processor time, on a machine busy with other runs at its start; two cores: 37 minutes on commit 8b013cb, not measured again | `.ci/run` |
+| FER 1e-2 against the model with ideal sync, QPSK and BPSK | within 0.3 dB | small build: QPSK 4.14 dB (gap 0.27 dB) and BPSK 4.05 dB (gap 0.19 dB); large build: QPSK 4.15 dB (gap 0.29 dB) and BPSKBL; the model reaches 1e-2 at 3.86 dB (about 2,000 frames a point at 3.75, 4.0 and 4.25 dB) | `make sim BUILD=small TEST=fer MOD=QPSK EBN0=3.75:0.25:4.25 FRAMES=2000` (and `MOD=BPSK`, and `BUILD=large`) |
+| clock, whole large build, synthesis estimate | 600 MHz with 100 ps to spare | missed by 24 ps (358,386 cells), on a path inside the timing unit's multiplier whose RTL did not change; the run before the signal test met with 0 ps to spare (best figure 7 ps, on earlier RTL) | `make synth BUILD=large` |
+| clock, every unit after layout, slow and fast corners | no negative slack | met; worst setup 22.5 ps (`cvt_cfc`, slow), worst hold 7.2 ps (`cvt_mod`, fast); every net routed, no router violation; `cvt_fsync`, the one unit whose RTL changed, was laid out again (worst setup 53.0 ps, hold 9.2 ps) | `make pnr BUILD=small` (unit by unit) |
+| routed units proved equal to the RTL | 12 | EQROW | `make pnr BUILD=small` (unit by unit) |
+| gate level, small build | known control outputs after reset, one test | 1,608 reset checks, `tb_smoke` and `tb_launch_one_ahead` pass with the bus checkers (126,375 cells) | `make gate BUILD=small` |
+| line / branch coverage, test plan's cover points | 90% / 90%, every bin | COVROW | `make coverage` |
+| CI on eight cores / two cores | 30 / 90 minutes | CIROW | `.ci/run` |
 
 ## Release
 
-This is not release 1.0. No test of this commit delivers a frame as good with
-a wrong payload, status or arrival time, but one such path is known by
-reasoning and its rate was not measured at the top level: after one missing
-header that is only noise, a payload derotated by a wrong 180 degrees can pass
-the split-header check and be delivered as the complement of its codeword with
-SYN_OK. The whole large build meets the clock in the synthesis estimate with
-0 ps to spare where 100 ps are asked. BPSK frames after a short gap are lost
-in `tb_bpsk_gaps`, the small build's OQPSK FER figure carries about 0.1 dB of
-spread between runs, and the seed sweep of the first-frame and recovery tests
-was not repeated on this RTL. The known issues of `doc/verification.rst` list
-these and the rest.
+This is not release 1.0. Three paths to a frame delivered as good with wrong
+data remain known. A BPSK frame whose first symbols slipped by half a turn,
+with the link cut right after it, is confirmed by noise about once in 450 such
+events at 4 dB, by a study of the signal test; none was seen at 8 dB or for
+QPSK. The decoder can end on a codeword that was not sent, which the syndrome
+cannot show and the frame format has no other check for: once in the FER runs
+at 3.75 dB and once in the seed sweep on a frame with 80 bits turned, the RTL
+matching the model's decoder both times. And near half a symbol off the BPSK
+timing detector can read settled, so a first frame after a gap could carry a
+wrong arrival time without TDRIFT; this is known by reasoning and was not seen.
+The whole large build misses the clock by 24 ps in the synthesis estimate,
+where 100 ps of spare are asked. The known issues of `doc/verification.rst`
+list these and the rest.
