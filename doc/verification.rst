@@ -2574,7 +2574,7 @@ them and were taken at ``SEED=7`` unless the row says otherwise.
        The list of the twenty worst endpoints of each unit was not taken again
        on the committed RTL.
    * - coverage run on one port
-     - The coverage run of CI keeps 19 tests of the small build (see Tests left
+     - The coverage run of CI keeps 20 tests of the small build (see Tests left
        out), so no test under coverage in CI runs more than one port. The
        three points that only the large build has (the last stage of the
        decoder's row tree at sixteen lanes, ``cvt_dec_rows.v`` line 298) are

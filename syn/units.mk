@@ -14,3 +14,4 @@ PNR_PARAMS_cvt_dec = NUM_PORTS=$(NUM_PORTS) NUM_LANES=$(NUM_LANES)
 # in the synthesized netlist and is built with its default parameters, which
 # must be those of its one instance.
 PNR_PARTS_cvt_cfc = cvt_cfc_power cvt_cfc_corr cvt_cfc_atan
+PNR_PARTS_cvt_fsync = cvt_fsync_level
