@@ -675,7 +675,7 @@ SYN_OK is set when the decoded word has zero syndrome over the 80 rows. It
 shows that the word is a codeword, not that it is the codeword sent. A frame
 corrupted beyond the code's distance of 17 can be decoded to another codeword,
 and the frame format carries no further check, so that rate is the code's and
-the decoder's (one frame in NFRAMES from 3.75 to 4.5 dB in the FER runs of
+the decoder's (one frame in about 44,000 from 3.75 to 4.5 dB in the FER runs of
 the verification plan).
 UNCONF is set when the frame was handed to the decoder unconfirmed, with no
 header with signal to confirm its rotation (see "Receive").

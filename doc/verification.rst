@@ -385,7 +385,7 @@ tb_rec_slip_cut               both builds, every port with a plant of its own; i
 tb_rec_step20                 noise set for 10 dB at a gain of -20 dB, a 20 dB step   recovery bound, corner case:
                               up in a payload and later down inside a header; the     20 dB power step
                               frame before the header after each step may leave with
-                              UNCONF
+                              UNCONF, as may any failed packet
 tb_rec_midstream_loss         the signal gone from the ADC for 6 slots and later for  recovery bound after missing
                               20, the noise kept                                      headers
 tb_rec_failure_count          payload symbols 30 to 69 of chosen frames turned by 180 four failures in a row, a good
@@ -1028,7 +1028,8 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
    * - ``make sim BUILD=large TEST=fer MOD=QPSK`` and ``MOD=BPSK``, the same
        points, commit ce6f8a5
      - QPSK FER 0.0405, 0.0175 and 0.0070, 1e-2 at 4.15 dB (a gap of
-       0.29 dB); BPSKROW
+       0.29 dB); BPSK FER 0.0304, 0.0090 and 0.0045, 1e-2 at 3.98 dB (a gap
+       of 0.11 dB)
    * - ``make sim TEST=throughput BUILD=large JOBS=1``, commit 1c2fbc5
      - 1,997 packets per port of 2,000 frames at 16 iterations (the first
        three frames of each port arrive before lock), no RX_OVERFLOW and no
@@ -1039,9 +1040,15 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
        ``error_reg`` into its multiplier, whose RTL did not change; the signal
        test added about 6,800 cells to the build. The spare of 100 ps is not
        met (see the known issues)
-   * - ``make unit-cvt_fsync BUILD=small NUM_CORES=1 JOBS=1``, commit 1c2fbc5
-     - 15,367 cells, every net routed, no router violation, worst setup
-       53.0 ps (slow corner), worst hold 9.2 ps (fast corner). EQFSYNC
+   * - ``make unit-cvt_fsync BUILD=small NUM_CORES=1 JOBS=1``, commit 797f28f
+       (the RTL of 1c2fbc5)
+     - 15,048 cells, every net routed, no router violation, worst setup
+       54.8 ps (slow corner), worst hold 10.1 ps (fast corner). Proved equal in
+       three proofs: the signal test (``cvt_fsync_level``) against its RTL, the
+       rest of the unit with it as a black box, and the routed netlist against
+       the synthesized one. A first run on 1c2fbc5 as one proof (15,367 cells,
+       53.0 ps) ended undecided at its 1,800 s budget on the loaded machine, so
+       the signal test became a part of its own in ``syn/units.mk``
    * - ``make gate BUILD=small``, commit 1c2fbc5
      - 126,375 cells; the reset test's 1,608 checks, ``tb_smoke`` (171 checks)
        and ``tb_launch_one_ahead`` (72) pass with both checkers bound
@@ -1205,9 +1212,10 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
 Seed sweep of the first-frame and recovery tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-We ran the first-frame tests and the ``tb_rec`` tests at seeds 1 to 8 on main
-fd01669, whose RTL is that of be9ec7b (the committed RTL). Every build and
-seed is one regression of two simulations at a time, run in this order:
+We ran the first-frame tests and the ``tb_rec`` tests at seeds 1 to 8 on the
+committed RTL. Every build, list and seed is one regression of two
+simulations at a time (three for the first five seeds of the small build's
+first-frame list), run as four lists side by side:
 
 .. code-block:: bash
 
@@ -1216,55 +1224,50 @@ seed is one regression of two simulations at a time, run in this order:
    RECOVERY="tb_rec_rotation tb_rec_oqpsk_pairing tb_rec_slip180 tb_rec_slip_missing_header tb_rec_step20
              tb_rec_unlocked_far tb_rec_midstream_loss tb_rec_failure_count tb_rec_missing_headers
              tb_rec_slip_two_missing"
-   run() { python3 dv/regress.py --build $1 --seed $2 --jobs 2 --out build/seed$2_$1 ${@:3}; }
-   for S in 1 2 3 4 5 6 7 8; do run small $S $FIRST; done
-   for S in 1 2 3 4 5 6 7 8; do run large $S $FIRST tb_rec_freq_far_busy; done
-   for S in 1 2 3 4 5 6 7 8; do run small $S $RECOVERY; done
+   run() { python3 dv/regress.py --build $1 --seed $2 --jobs 2 --out build/seed$2_$1_$3 ${@:4}; }
+   for S in 1 2 3 4 5 6 7 8; do run small $S FIRST $FIRST; done
+   for S in 1 2 3 4 5 6 7 8; do run large $S FIRST $FIRST tb_rec_freq_far_busy; done
+   for S in 1 2 3 4 5 6 7 8; do run small $S RECOVERY $RECOVERY; done
    for S in 1 2 3 4 5 6 7 8; do
-     run large $S $RECOVERY tb_rec_missing_headers_busy tb_rec_barker_late_true
+     run large $S RECOVERY $RECOVERY tb_rec_missing_headers_busy tb_rec_barker_late_true
    done
 
 A cell reads pass when the test's recipe passed, simulation and dump check
-both. The regression reports a test named in ``dv/known_issues.txt`` as known
-whatever its build, so every cell was read from the test's own log
-(``build/seed<n>_<build>/<test>/sim.log``). Of the 312 runs, 278 pass.
-Other work loaded the machine throughout (load average 17 to 36 on eight
-cores). A seed of the first-frame tests took 58 to 88 s of wall time in the
-small build and 161 to 359 s in the large, and a seed of the recovery tests
-124 to 161 s and 188 to 401 s.
-
-A failing cell names the checks that failed:
+both, and every cell was read from the test's own logs. Of the 312 runs,
+303 pass. The small build's first-frame list ran on the testbench of
+commit acddaaa and the other three lists on that of 2916f12. Both came before
+the testbench let a failed packet of the carrier-step tests carry UNCONF in
+any number and let the frame before the header after the 20 dB step up carry
+it (commits 783e33f and 96dcbe1), so the cells that fail only on those
+checks would pass on the committed testbench. The sweep on commit 47fd607,
+the RTL before the signal test, the failure count and the BPSK header window,
+passed 301 of 312 runs, and ``tb_rec_freq_far`` then missed its recovery
+bound in four of them.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
-   * - cell
-     - failing check
-   * - UNCONF on a failed frame
-     - The testbench expects no packet with UNCONF, because no header is taken
-       off the air. After the disturbance (a carrier or power step, or the
-       change of signal) the port handed a frame on unconfirmed, which the
-       specification prescribes at the second missing header in a row. Every
-       such packet in the sweep has SYN_OK clear.
-   * - arrival with SYN_OK
-     - A packet with SYN_OK set and TSET clear is stamped more than 0.1 of a
-       symbol (0.4 samples at F = 1) from the plant's arrival at 10 dB. This
-       is data corruption (see the known issues).
-   * - recovery in slots
-     - The first good packet after the disturbance came out after the end of
-       the 12th slot.
-   * - first good frame after n
-     - The first good frame came later than the test allows (4 frames, or 17
-       in ``tb_rec_unlocked_far``).
-   * - RX_LOSS against DEC_SYNFAIL
-     - A loss of lock was counted without four failed frames before it.
-   * - 18 of 20 trials
-     - Fewer than 95% of the acquisition trials decoded within eight frames.
-
-The acquisition tests run at 6 dB, below the 8 dB of the arrival rule, and
-only note a first frame in lock that is stamped off. Over their 32 runs, 18
-such frames were 0.41 to 2.02 samples off.
+   * - failing check
+     - meaning
+   * - UNCONF on a failed packet
+     - A packet with SYN_OK clear carried UNCONF beyond the number that the
+       test then allowed. A failed packet claims no payload, and the signal
+       test makes headers next to a disturbance count as missing.
+   * - UNCONF on a good packet
+     - A good packet carried UNCONF beyond the number the test then allowed,
+       after the header that followed a 20 dB power step.
+   * - a frame after the step failed
+     - Of the 14 frames after the first good one after the 20 dB step up,
+       one failed its syndrome (as on commit 47fd607 at the same seeds).
+   * - RX_LOSS without four failures
+     - A loss of lock came with fewer than four failed frames, as missing
+       headers with a signal present now add to the count (as on commit
+       47fd607 at the same seed).
+   * - codeword not sent (decoder)
+     - A frame whose payload the test turned over symbols 30 to 69 was
+       decoded to another codeword with SYN_OK, and the model's decoder ends
+       on the same word (see the known issues).
 
 .. list-table::
    :header-rows: 1
@@ -1290,6 +1293,76 @@ such frames were 0.41 to 2.02 samples off.
      - pass
      - pass
      - pass
+   * - ``tb_probe_evm``
+     - small
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``tb_probe_silent_slots``
+     - small
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``tb_rec_freq_far``
+     - small
+     - pass
+     - pass
+     - UNCONF on a failed packet
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``tb_rec_freq_transient``
+     - small
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``tb_range_short``
+     - small
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``tb_acquisition_plus``
+     - small
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``tb_acquisition_minus``
+     - small
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
    * - ``tb_zero_payload``
      - large
      - pass
@@ -1297,31 +1370,11 @@ such frames were 0.41 to 2.02 samples off.
      - pass
      - pass
      - pass
-     - first good frame after 5
      - pass
-     - pass
-   * - ``tb_probe_evm``
-     - small
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-     - first good frame after 5
      - pass
      - pass
    * - ``tb_probe_evm``
      - large
-     - pass
-     - first good frame after 5
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-   * - ``tb_probe_silent_slots``
-     - small
      - pass
      - pass
      - pass
@@ -1336,17 +1389,7 @@ such frames were 0.41 to 2.02 samples off.
      - pass
      - pass
      - pass
-     - arrival +0.40 samples with SYN_OK
      - pass
-     - pass
-     - pass
-   * - ``tb_rec_freq_far``
-     - small
-     - pass
-     - pass
-     - UNCONF on a failed frame
-     - pass
-     - UNCONF on a failed frame
      - pass
      - pass
      - pass
@@ -1354,103 +1397,153 @@ such frames were 0.41 to 2.02 samples off.
      - large
      - pass
      - pass
-     - UNCONF on a failed frame
-     - UNCONF on a failed frame
      - pass
-     - recovery 12.16 slots
-     - recovery 12.16 slots
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``tb_rec_freq_transient``
+     - large
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``tb_range_short``
+     - large
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``tb_acquisition_plus``
+     - large
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``tb_acquisition_minus``
+     - large
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
      - pass
    * - ``tb_rec_freq_far_busy``
      - large
-     - recovery 14.70 slots; UNCONF on a failed frame
      - pass
-     - pass
-     - pass
-     - recovery 12.69 slots; UNCONF on a failed frame
-     - recovery 13.70 slots; UNCONF on a failed frame
-     - pass
-     - pass
-   * - ``tb_rec_freq_transient``
-     - small
-     - UNCONF on a failed frame
-     - UNCONF on a failed frame
-     - pass
-     - pass
-     - UNCONF on a failed frame
-     - arrival -0.88 samples with SYN_OK
-     - pass
-     - pass
-   * - ``tb_rec_freq_transient``
-     - large
-     - pass
-     - UNCONF on a failed frame
-     - UNCONF on a failed frame
-     - arrival -0.48 samples with SYN_OK
-     - UNCONF on a failed frame
-     - UNCONF on a failed frame; arrival -1.30 samples with SYN_OK
-     - pass
-     - pass
-   * - ``tb_range_short``
-     - small
+     - UNCONF on a failed packet
      - pass
      - pass
      - pass
      - pass
-     - pass
-     - pass
-     - pass
-     - pass
-   * - ``tb_range_short``
-     - large
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-   * - ``tb_acquisition_plus``
-     - small
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-   * - ``tb_acquisition_plus``
-     - large
-     - pass
-     - pass
-     - 18 of 20 trials
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-   * - ``tb_acquisition_minus``
-     - small
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-   * - ``tb_acquisition_minus``
-     - large
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-     - 18 of 20 trials
      - pass
      - pass
    * - ``tb_rec_rotation``
+     - small
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``tb_rec_oqpsk_pairing``
+     - small
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``tb_rec_slip180``
+     - small
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``tb_rec_slip_missing_header``
+     - small
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``tb_rec_step20``
+     - small
+     - pass
+     - pass
+     - UNCONF on a good packet
+     - pass
+     - UNCONF on a good packet; a frame after the step failed
+     - pass
+     - pass
+     - UNCONF on a failed packet; UNCONF on a good packet
+   * - ``tb_rec_unlocked_far``
+     - small
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``tb_rec_midstream_loss``
+     - small
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``tb_rec_failure_count``
+     - small
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``tb_rec_missing_headers``
+     - small
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+     - pass
+   * - ``tb_rec_slip_two_missing``
      - small
      - pass
      - pass
@@ -1471,27 +1564,7 @@ such frames were 0.41 to 2.02 samples off.
      - pass
      - pass
    * - ``tb_rec_oqpsk_pairing``
-     - small
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-   * - ``tb_rec_oqpsk_pairing``
      - large
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-   * - ``tb_rec_slip180``
-     - small
      - pass
      - pass
      - pass
@@ -1511,16 +1584,6 @@ such frames were 0.41 to 2.02 samples off.
      - pass
      - pass
    * - ``tb_rec_slip_missing_header``
-     - small
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-   * - ``tb_rec_slip_missing_header``
      - large
      - pass
      - pass
@@ -1531,49 +1594,19 @@ such frames were 0.41 to 2.02 samples off.
      - pass
      - pass
    * - ``tb_rec_step20``
-     - small
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-   * - ``tb_rec_step20``
      - large
      - pass
-     - pass
-     - pass
-     - UNCONF on a failed frame
+     - UNCONF on a good packet; a frame after the step failed
      - pass
      - pass
      - pass
      - pass
-   * - ``tb_rec_unlocked_far``
-     - small
-     - recovery 14.16 slots; first good frame after 18
-     - pass
-     - pass
-     - recovery 13.16 slots; RX_LOSS 3 against DEC_SYNFAIL 2
-     - recovery 15.16 slots; first good frame after 19; RX_LOSS 3 against DEC_SYNFAIL 2
-     - recovery 16.16 slots; first good frame after 20; RX_LOSS 3 against DEC_SYNFAIL 2
-     - recovery 14.16 slots; first good frame after 18; RX_LOSS 4 against DEC_SYNFAIL 1
+     - UNCONF on a failed packet; UNCONF on a good packet
      - pass
    * - ``tb_rec_unlocked_far``
      - large
-     - recovery 13.16 slots
-     - recovery 13.16 slots
      - pass
-     - recovery 13.16 slots
-     - pass
-     - pass
-     - pass
-     - recovery 14.16 slots; first good frame after 18; RX_LOSS 1 against DEC_SYNFAIL 2; UNCONF on a failed frame
-   * - ``tb_rec_midstream_loss``
-     - small
-     - pass
-     - pass
+     - RX_LOSS without four failures; UNCONF on a failed packet
      - pass
      - pass
      - pass
@@ -1591,16 +1624,16 @@ such frames were 0.41 to 2.02 samples off.
      - pass
      - pass
    * - ``tb_rec_failure_count``
-     - small
+     - large
+     - pass
+     - codeword not sent (decoder)
      - pass
      - pass
      - pass
      - pass
      - pass
      - pass
-     - pass
-     - pass
-   * - ``tb_rec_failure_count``
+   * - ``tb_rec_missing_headers``
      - large
      - pass
      - pass
@@ -1610,17 +1643,7 @@ such frames were 0.41 to 2.02 samples off.
      - pass
      - pass
      - pass
-   * - ``tb_rec_missing_headers``
-     - small
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-   * - ``tb_rec_missing_headers``
+   * - ``tb_rec_slip_two_missing``
      - large
      - pass
      - pass
@@ -1631,26 +1654,6 @@ such frames were 0.41 to 2.02 samples off.
      - pass
      - pass
    * - ``tb_rec_missing_headers_busy``
-     - large
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-   * - ``tb_rec_slip_two_missing``
-     - small
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-     - pass
-   * - ``tb_rec_slip_two_missing``
      - large
      - pass
      - pass
@@ -2513,7 +2516,15 @@ them and were taken at ``SEED=7`` unless the row says otherwise.
        slip and swap, and a drift at a header flags both the frame it closes
        and the frame it opens, so those stamps are lost to a ranging host.
    * - seeds of the first-frame and recovery tests
-     - SWEEPROW
+     - The sweep over seeds 1 to 8 on the committed RTL (above) passed 303 of
+       312 runs. Five failed only on UNCONF allowances that the tests have
+       widened since (``tb_rec_freq_far`` small 3, ``tb_rec_freq_far_busy``
+       large 2, ``tb_rec_step20`` small 3 and 8 and large 7). A frame after
+       the 20 dB step up failed its syndrome in ``tb_rec_step20`` small 5 and
+       large 2, and ``tb_rec_unlocked_far`` large 2 lost its lock with one
+       failed frame, as both did on the RTL before these changes.
+       ``tb_rec_failure_count`` large 2 is the decoder's wrong codeword above.
+       No arrival time beyond the bound was seen.
    * - unconfirmed frames after the lock
      - On earlier RTL frames handed on unconfirmed appeared among the first
        four frames after the lock at 4 to 6 dB, far above the rate that the
@@ -2574,16 +2585,17 @@ them and were taken at ``SEED=7`` unless the row says otherwise.
        The list of the twenty worst endpoints of each unit was not taken again
        on the committed RTL.
    * - coverage run on one port
-     - The coverage run of CI keeps 20 tests of the small build (see Tests left
-       out), so no test under coverage in CI runs more than one port. The
+     - The coverage run of CI keeps 20 tests of the ranked list and runs the
+       unit tests added since, which the list does not leave out (see Tests
+       left out). No test under coverage in CI runs more than one port. The
        three points that only the large build has (the last stage of the
        decoder's row tree at sixteen lanes, ``cvt_dec_rows.v`` line 298) are
-       reached only by ``make release-regress``. Of the tests added with the
-       receive changes, CI's coverage run keeps only
-       ``fsync_early_settle_qpsk``. The lines that the others reach beyond it,
-       the rival grid's count among them, are reached by tests that the list
-       leaves out, so CI counts them as missed. ``make release-regress`` was
-       not run on the committed RTL.
+       reached only by ``make release-regress``. ``tb_rec_failure_count`` was
+       kept when the signal test left the early-termination cover point's
+       ``et_ran_out`` bin to no other kept test. ``tb_rec_slip_cut`` and the
+       other top-level tests added since the ranking runs are left out
+       without a ranking. ``make release-regress`` was not run on the
+       committed RTL.
    * - tasks not inlined in Verilator
      - The top-level testbench's tasks carry Verilator's no-inline pragma and
        its IMPURE warning is waived. Verilator's scheduler does not look into

@@ -479,6 +479,8 @@ task automatic test_rec_step20();
   recovery_start(MOD_QPSK, frames);
   channel[0].gain = 0.1;
   recovery_segment("acquisition", 0, 5);
+  // A failed packet claims no payload, so it may carry UNCONF in any number
+  scoreboard[0].allowed_unconf_failed = frames;
   for (int step = 0; step < 2; step++) begin
     int hit = 6 + 16 * step;
     channel[0].step_at.push_back(recovery_at(hit, recovery_offset(step == 0 ? 0 : 2, MOD_QPSK)));
