@@ -980,7 +980,9 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
      - result
    * - ``make test BUILD=small SEED=7`` and ``BUILD=large``, in ``.ci/run`` on
        the landed commit
-     - TESTROW
+     - In ``.ci/run`` on commit 797f28f: the small build 210 passed, and
+       ``tb_fer_short`` and ``cfc_offset`` failed as listed in the known
+       issues; the large build 56 passed
    * - ``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200 JOBS=2``, commit
        ce6f8a5 (the committed RTL)
      - 195 of 200 trials (97.5%, 95% interval 94.3 to 98.9%) decode within
@@ -1236,10 +1238,11 @@ A cell reads pass when the test's recipe passed, simulation and dump check
 both, and every cell was read from the test's own logs. Of the 312 runs,
 303 pass. The small build's first-frame list ran on the testbench of
 commit acddaaa and the other three lists on that of 2916f12. Both came before
-the testbench let a failed packet of the carrier-step tests carry UNCONF in
-any number and let the frame before the header after the 20 dB step up carry
-it (commits 783e33f and 96dcbe1), so the cells that fail only on those
-checks would pass on the committed testbench. The sweep on commit 47fd607,
+the testbench let a failed packet of the carrier-step and power-step tests
+carry UNCONF in any number and let the frame before the header after the
+20 dB step up carry it (commits 783e33f, 96dcbe1 and 3cb3086). On the
+committed testbench ``tb_rec_step20`` passes at small seeds 7 and 8 and large
+seed 7, where the sweep failed it on those checks. The sweep on commit 47fd607,
 the RTL before the signal test, the failure count and the BPSK header window,
 passed 301 of 312 runs, and ``tb_rec_freq_far`` then missed its recovery
 bound in four of them.
@@ -2179,6 +2182,14 @@ The machine was busy with measurement runs during the first steps. Its
 coverage run reached 1,146 of 1,179 lines (97.2%) and 1,763 of 1,814 branches
 (97.2%) and hit all 55 bins. No run on two cores was made of this revision.
 By its processor time it should take about 50 minutes there.
+
+``.ci/run`` on a clean clone of commit 797f28f, with the signal test of the
+frame close and its tests, passed in 885 s on eight cores with about 5,360 s
+of processor time: test-small 308 s (2,347 s of processor time), test-large
+263 s (1,721 s), mutants 52 s and coverage 206 s (1,062 s). Other runs loaded
+the machine throughout. Its coverage run reached 1,168 of 1,196 lines
+(97.7%) and 1,819 of 1,858 branches (97.9%) and hit all 55 bins. By its
+processor time a run on two cores should take about 50 minutes.
 
 The coverage run of both measured runs reached 1,111 of 1,146 lines (96.9%)
 and 1,701 of 1,750 branches (97.2%) and hit all 55 bins of the test plan's

@@ -80,8 +80,9 @@ with TDRIFT set, and the arrival-time bound holds for the others. A header
 confirms the frame before it only when its soft correlation with the header
 found reaches a share of that frame's payload level, so noise after a cut in
 the link does not confirm a frame. The figures below were measured at `SEED=7`
-on commits ce6f8a5 and 1c2fbc5, whose RTL is the RTL as committed (later
-commits change tests and documents only).
+on commits ce6f8a5, 1c2fbc5 and 797f28f, whose RTL is the RTL as committed
+(the commits between and after them change tests, test lists, the layout's
+proof split and documents only).
 
 | quantity | target | measured | make target |
 |---|---|---|---|
@@ -93,13 +94,13 @@ commits change tests and documents only).
 | timestamp bias / RMS at 8 dB, -200 to +200 ppm, 20 random delays each, four ports | 1% / 3% of a symbol | met: 0.010% / 1.72% over 5,407 stamps, every port and ppm value met; 5 further stamps carried TDRIFT and were left out | `make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200 SEEDS=20` |
 | FER 1e-2 against the model with ideal sync, OQPSK, small build | within 0.3 dB | met: 1e-2 at 4.10 dB against the model's 3.86 dB, a gap of 0.24 dB, with about 4,000 frames at 4.0 and 4.25 dB from two runs merged (the half of the second run that repeats the first run's links is left out); the first run alone gave 4.20 dB (0.33 dB) | `make sim BUILD=small TEST=fer EBN0=3.75:0.25:4.5 FRAMES=2000` and `EBN0=4.0:0.25:4.25 FRAMES=4000`, merged by `dv/tb/fer_table.py` |
 | FER 1e-2 against the model with ideal sync, OQPSK, large build | within 0.3 dB | met: 1e-2 at 4.12 dB against the model's 3.86 dB, a gap of 0.26 dB (about 2,000 frames a point from 3.75 to 4.5 dB) | `make sim BUILD=large TEST=fer EBN0=3.75:0.25:4.5 FRAMES=2000` |
-| FER 1e-2 against the model with ideal sync, QPSK and BPSK | within 0.3 dB | small build: QPSK 4.14 dB (gap 0.27 dB) and BPSK 4.05 dB (gap 0.19 dB); large build: QPSK 4.15 dB (gap 0.29 dB) and BPSKBL; the model reaches 1e-2 at 3.86 dB (about 2,000 frames a point at 3.75, 4.0 and 4.25 dB) | `make sim BUILD=small TEST=fer MOD=QPSK EBN0=3.75:0.25:4.25 FRAMES=2000` (and `MOD=BPSK`, and `BUILD=large`) |
+| FER 1e-2 against the model with ideal sync, QPSK and BPSK | within 0.3 dB | small build: QPSK 4.14 dB (gap 0.27 dB) and BPSK 4.05 dB (gap 0.19 dB); large build: QPSK 4.15 dB (gap 0.29 dB) and BPSK 3.98 dB (gap 0.11 dB); the model reaches 1e-2 at 3.86 dB (about 2,000 frames a point at 3.75, 4.0 and 4.25 dB) | `make sim BUILD=small TEST=fer MOD=QPSK EBN0=3.75:0.25:4.25 FRAMES=2000` (and `MOD=BPSK`, and `BUILD=large`) |
 | clock, whole large build, synthesis estimate | 600 MHz with 100 ps to spare | missed by 24 ps (358,386 cells), on a path inside the timing unit's multiplier whose RTL did not change; the run before the signal test met with 0 ps to spare (best figure 7 ps, on earlier RTL) | `make synth BUILD=large` |
-| clock, every unit after layout, slow and fast corners | no negative slack | met; worst setup 22.5 ps (`cvt_cfc`, slow), worst hold 7.2 ps (`cvt_mod`, fast); every net routed, no router violation; `cvt_fsync`, the one unit whose RTL changed, was laid out again (worst setup 53.0 ps, hold 9.2 ps) | `make pnr BUILD=small` (unit by unit) |
-| routed units proved equal to the RTL | 12 | EQROW | `make pnr BUILD=small` (unit by unit) |
+| clock, every unit after layout, slow and fast corners | no negative slack | met; worst setup 22.5 ps (`cvt_cfc`, slow), worst hold 7.2 ps (`cvt_mod`, fast); every net routed, no router violation; `cvt_fsync`, the one unit whose RTL changed, was laid out again (worst setup 54.8 ps, hold 10.1 ps) | `make pnr BUILD=small` (unit by unit) |
+| routed units proved equal to the RTL | 12 | 12, no unknown value of the RTL left free (the coarse frequency unit in five proofs, the frame synchronizer in three); `cvt_fsync` proved again | `make pnr BUILD=small` (unit by unit) |
 | gate level, small build | known control outputs after reset, one test | 1,608 reset checks, `tb_smoke` and `tb_launch_one_ahead` pass with the bus checkers (126,375 cells) | `make gate BUILD=small` |
-| line / branch coverage, test plan's cover points | 90% / 90%, every bin | COVROW | `make coverage` |
-| CI on eight cores / two cores | 30 / 90 minutes | CIROW | `.ci/run` |
+| line / branch coverage, test plan's cover points | 90% / 90%, every bin | 97.7% / 97.9%, every one of the 55 bins hit, from the 20 tests that the ranked list keeps and the unit tests added since (commit 797f28f, in `.ci/run`); `make release-regress` was not run on this RTL | `make coverage` |
+| CI on eight cores / two cores | 30 / 90 minutes | eight cores: 885 s (15 minutes) on commit 797f28f, with about 5,360 s of processor time, other runs loading the machine; two cores: 37 minutes on commit 8b013cb, not measured again | `.ci/run` |
 
 ## Release
 
