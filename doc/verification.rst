@@ -2454,7 +2454,10 @@ them and were taken at ``SEED=7`` unless the row says otherwise.
        its start and cut right after is still delivered as the complement
        with SYN_OK about once in 450 such events. ``tb_rec_slip_cut`` passes
        in both builds (63 BPSK, QPSK and OQPSK trials each at 8 and 4 dB in
-       the small build, 16 a port in the large); SLIPCUT300.
+       the small build, 16 a port in the large). With ``SLIP_CUT_ARGS=+trials=300``
+       in the small build (600 trials per modulation, commit 2916f12) no
+       slipped frame left with SYN_OK and UNCONF clear, against 25 of 600 BPSK
+       and 2 of 600 QPSK on the RTL before the signal test.
    * - decoder ending on another codeword
      - In the seed sweep ``tb_rec_failure_count`` (large build, seed 2, RTL
        of commit 47fd607) turned payload symbols 30 to 69 of a QPSK frame by
