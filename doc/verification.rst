@@ -2455,7 +2455,7 @@ them and were taken at ``SEED=7`` unless the row says otherwise.
        with SYN_OK about once in 450 such events. ``tb_rec_slip_cut`` passes
        in both builds (63 BPSK, QPSK and OQPSK trials each at 8 and 4 dB in
        the small build, 16 a port in the large). With ``SLIP_CUT_ARGS=+trials=300``
-       in the small build (600 trials per modulation, commit 2916f12) no
+       in the small build (600 trials per modulation, committed RTL) no
        slipped frame left with SYN_OK and UNCONF clear, against 25 of 600 BPSK
        and 2 of 600 QPSK on the RTL before the signal test.
    * - decoder ending on another codeword
