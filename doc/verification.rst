@@ -980,33 +980,33 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
      - result
    * - ``make test BUILD=small SEED=7`` and ``BUILD=large``, in ``.ci/run`` on
        the landed commit
-     - In ``.ci/run`` on commit 797f28f: the small build 210 passed, and
+     - In ``.ci/run`` on commit 5571513: the small build 210 passed, and
        ``tb_fer_short`` and ``cfc_offset`` failed as listed in the known
        issues; the large build 56 passed
    * - ``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200 JOBS=2``, commit
-       ce6f8a5 (the committed RTL)
+       2472bfd (the committed RTL)
      - 195 of 200 trials (97.5%, 95% interval 94.3 to 98.9%) decode within
        eight frames, target 95%: met. The first good frame came at frame 4 in
        115 trials and at frame 5 in 63, as on the RTL before the signal test
    * - ``make sim BUILD=large TEST=acq FOFF=-0.01 SEEDS=200 JOBS=2``, commit
-       ce6f8a5
+       2472bfd
      - 198 of 200 trials (99.0%, 95% interval 96.4 to 99.7%): met, frame 4 in
        105 trials and frame 5 in 72
    * - ``make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200 SEEDS=20
-       JOBS=3``, commit 1c2fbc5 (the same RTL)
+       JOBS=3``, commit 209f267 (the same RTL)
      - 5,407 timestamps: bias 0.00010 and RMS 0.0172 of a symbol overall, and
        every port and ppm value within 1% and 3% (worst RMS 0.0183, port 1 at
        0 ppm). Five further stamps carried TDRIFT and were left out, one or two
        in four of the 80 trials. The run before this revision reported none,
        because its scoreboard returned before counting flagged stamps
    * - ``make sim BUILD=small TEST=fer EBN0=3.75:0.25:4.5 FRAMES=2000 JOBS=2``,
-       commit ce6f8a5
+       commit 2472bfd
      - FER 0.0396, 0.0151, 0.0090 and 0.0005 at 3.75, 4.0, 4.25 and 4.5 dB
        over 1,990 to 2,001 frames a point. The receiver reaches 1e-2 at 4.20 dB
        and the model with ideal synchronization at 3.86 dB, a gap of 0.33 dB:
        missed in this run alone, as on the RTL before
    * - ``make sim BUILD=small TEST=fer EBN0=4.0:0.25:4.25 FRAMES=4000 JOBS=3``,
-       commit ce6f8a5, merged with the run above by ``dv/tb/fer_table.py FILE
+       commit 2472bfd, merged with the run above by ``dv/tb/fer_table.py FILE
        --k 2``
      - The simulator seeds of a run's links follow their order, so half of
        this run's links (8 of 16 at each point) repeat the first run's, with
@@ -1015,43 +1015,43 @@ single-delay range rows ran on RTL whose transmit side is unchanged since.
        and the receiver reaches 1e-2 at 4.10 dB, a gap of 0.24 dB: met. This
        run alone gives 4.10 dB too
    * - ``make sim BUILD=large TEST=fer EBN0=3.75:0.25:4.5 FRAMES=2000 JOBS=2``,
-       commit ce6f8a5
+       commit 2472bfd
      - FER 0.0406, 0.0220, 0.0045 and 0.0015: 1e-2 at 4.12 dB against 3.86 dB,
        a gap of 0.26 dB: met. One link at 3.75 dB delivered a packet with
        SYN_OK and a codeword that was not sent (see the known issues)
    * - ``make sim BUILD=small TEST=fer MOD=QPSK EBN0=3.75:0.25:4.25
-       FRAMES=2000 JOBS=2``, commit ce6f8a5
+       FRAMES=2000 JOBS=2``, commit 2472bfd
      - FER 0.0320, 0.0170 and 0.0065: 1e-2 at 4.14 dB against the model's
        3.86 dB, a gap of 0.27 dB
    * - ``make sim BUILD=small TEST=fer MOD=BPSK EBN0=3.75:0.25:4.25
-       FRAMES=2000 JOBS=2``, commit ce6f8a5
+       FRAMES=2000 JOBS=2``, commit 2472bfd
      - FER 0.0254, 0.0115 and 0.0060: 1e-2 at 4.05 dB, a gap of 0.19 dB
        (4.00 dB before the signal test)
    * - ``make sim BUILD=large TEST=fer MOD=QPSK`` and ``MOD=BPSK``, the same
-       points, commit ce6f8a5
+       points, commit 2472bfd
      - QPSK FER 0.0405, 0.0175 and 0.0070, 1e-2 at 4.15 dB (a gap of
        0.29 dB); BPSK FER 0.0304, 0.0090 and 0.0045, 1e-2 at 3.98 dB (a gap
        of 0.11 dB)
-   * - ``make sim TEST=throughput BUILD=large JOBS=1``, commit 1c2fbc5
+   * - ``make sim TEST=throughput BUILD=large JOBS=1``, commit 209f267
      - 1,997 packets per port of 2,000 frames at 16 iterations (the first
        three frames of each port arrive before lock), no RX_OVERFLOW and no
        DEC_HOSTDROP: met
-   * - ``make synth BUILD=large``, commit 1c2fbc5, one run
+   * - ``make synth BUILD=large``, commit 209f267, one run
      - 358,386 cells (98,051 registers, area 52,117.9), the clock estimated
        missed by 24 ps. The latest path runs from the timing unit's
        ``error_reg`` into its multiplier, whose RTL did not change; the signal
        test added about 6,800 cells to the build. The spare of 100 ps is not
        met (see the known issues)
-   * - ``make unit-cvt_fsync BUILD=small NUM_CORES=1 JOBS=1``, commit 797f28f
-       (the RTL of 1c2fbc5)
+   * - ``make unit-cvt_fsync BUILD=small NUM_CORES=1 JOBS=1``, commit 5571513
+       (the RTL of 209f267)
      - 15,048 cells, every net routed, no router violation, worst setup
        54.8 ps (slow corner), worst hold 10.1 ps (fast corner). Proved equal in
        three proofs: the signal test (``cvt_fsync_level``) against its RTL, the
        rest of the unit with it as a black box, and the routed netlist against
-       the synthesized one. A first run on 1c2fbc5 as one proof (15,367 cells,
+       the synthesized one. A first run on 209f267 as one proof (15,367 cells,
        53.0 ps) ended undecided at its 1,800 s budget on the loaded machine, so
        the signal test became a part of its own in ``syn/units.mk``
-   * - ``make gate BUILD=small``, commit 1c2fbc5
+   * - ``make gate BUILD=small``, commit 209f267
      - 126,375 cells; the reset test's 1,608 checks, ``tb_smoke`` (171 checks)
        and ``tb_launch_one_ahead`` (72) pass with both checkers bound
    * - ``python3 dv/regress.py --build large --seed 7 --jobs 1
@@ -1237,10 +1237,10 @@ first-frame list), run as four lists side by side:
 A cell reads pass when the test's recipe passed, simulation and dump check
 both, and every cell was read from the test's own logs. Of the 312 runs,
 303 pass. The small build's first-frame list ran on the testbench of
-commit acddaaa and the other three lists on that of 2916f12. Both came before
+commit feaee7c and the other three lists on that of 744d453. Both came before
 the testbench let a failed packet of the carrier-step and power-step tests
 carry UNCONF in any number and let the frame before the header after the
-20 dB step up carry it (commits 783e33f, 96dcbe1 and 3cb3086). On the
+20 dB step up carry it (commits 6914ad2, 65224c8 and 283b4e4). On the
 committed testbench ``tb_rec_step20`` passes at small seeds 7 and 8 and large
 seed 7, where the sweep failed it on those checks. The sweep on commit 47fd607,
 the RTL before the signal test, the failure count and the BPSK header window,
@@ -2183,7 +2183,7 @@ coverage run reached 1,146 of 1,179 lines (97.2%) and 1,763 of 1,814 branches
 (97.2%) and hit all 55 bins. No run on two cores was made of this revision.
 By its processor time it should take about 50 minutes there.
 
-``.ci/run`` on a clean clone of commit 797f28f, with the signal test of the
+``.ci/run`` on a clean clone of commit 5571513, with the signal test of the
 frame close and its tests, passed in 885 s on eight cores with about 5,360 s
 of processor time: test-small 308 s (2,347 s of processor time), test-large
 263 s (1,721 s), mutants 52 s and coverage 206 s (1,062 s). Other runs loaded

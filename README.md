@@ -80,7 +80,7 @@ with TDRIFT set, and the arrival-time bound holds for the others. A header
 confirms the frame before it only when its soft correlation with the header
 found reaches a share of that frame's payload level, so noise after a cut in
 the link does not confirm a frame. The figures below were measured at `SEED=7`
-on commits ce6f8a5, 1c2fbc5 and 797f28f, whose RTL is the RTL as committed
+on commits 2472bfd, 209f267 and 5571513, whose RTL is the RTL as committed
 (the commits between and after them change tests, test lists, the layout's
 proof split and documents only).
 
@@ -99,8 +99,8 @@ proof split and documents only).
 | clock, every unit after layout, slow and fast corners | no negative slack | met; worst setup 22.5 ps (`cvt_cfc`, slow), worst hold 7.2 ps (`cvt_mod`, fast); every net routed, no router violation; `cvt_fsync`, the one unit whose RTL changed, was laid out again (worst setup 54.8 ps, hold 10.1 ps) | `make pnr BUILD=small` (unit by unit) |
 | routed units proved equal to the RTL | 12 | 12, no unknown value of the RTL left free (the coarse frequency unit in five proofs, the frame synchronizer in three); `cvt_fsync` proved again | `make pnr BUILD=small` (unit by unit) |
 | gate level, small build | known control outputs after reset, one test | 1,608 reset checks, `tb_smoke` and `tb_launch_one_ahead` pass with the bus checkers (126,375 cells) | `make gate BUILD=small` |
-| line / branch coverage, test plan's cover points | 90% / 90%, every bin | 97.7% / 97.9%, every one of the 55 bins hit, from the 20 tests that the ranked list keeps and the unit tests added since (commit 797f28f, in `.ci/run`); `make release-regress` was not run on this RTL | `make coverage` |
-| CI on eight cores / two cores | 30 / 90 minutes | eight cores: 885 s (15 minutes) on commit 797f28f, with about 5,360 s of processor time, other runs loading the machine; two cores: 37 minutes on commit 8b013cb, not measured again | `.ci/run` |
+| line / branch coverage, test plan's cover points | 90% / 90%, every bin | 97.7% / 97.9%, every one of the 55 bins hit, from the 20 tests that the ranked list keeps and the unit tests added since (commit 5571513, in `.ci/run`); `make release-regress` was not run on this RTL | `make coverage` |
+| CI on eight cores / two cores | 30 / 90 minutes | eight cores: 885 s (15 minutes) on commit 5571513, with about 5,360 s of processor time, other runs loading the machine; two cores: 37 minutes on commit 8b013cb, not measured again | `.ci/run` |
 
 ## Release
 
