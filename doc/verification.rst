@@ -2472,6 +2472,15 @@ them and were taken at ``SEED=7`` unless the row says otherwise.
        back within one frame leave the next header at the held rotation, so
        the frame is confirmed; a single slip is caught by the half turn at the
        next header whatever the decoder returns.
+   * - arrival after a cut that ends at a header
+     - In a 300-trial run of ``tb_rec_slip_cut`` on the RTL between the first
+       signal measure and the committed one (the same timing logic), one QPSK
+       frame at 8 dB whose signal came back 1.5 symbols before its reference
+       point was delivered with SYN_OK, TSET and TDRIFT clear and an arrival
+       0.108 of a symbol off, beyond the bound of 0.1. The 300-trial run on
+       the committed RTL saw none. The timing loop holds its rate through the
+       cut, but the drift flag's 72-symbol rule does not cover a header that
+       comes so soon after the signal returns.
    * - BPSK timing after short gaps, other seeds
      - ``tb_bpsk_gaps`` passes in both builds at ``SEED=7`` but fails in the
        small build at ``SEED=6``. A QPSK frame in a mode-change gap arrived
