@@ -104,16 +104,18 @@ proof split and documents only).
 
 ## Release
 
-This is not release 1.0. Three paths to a frame delivered as good with wrong
+This is not release 1.0. Four paths to a frame delivered as good with wrong
 data remain known. A BPSK frame whose first symbols slipped by half a turn,
 with the link cut right after it, is confirmed by noise about once in 450 such
 events at 4 dB, by a study of the signal test; none was seen at 8 dB or for
 QPSK. The decoder can end on a codeword that was not sent, which the syndrome
 cannot show and the frame format has no other check for: once in the FER runs
 at 3.75 dB and once in the seed sweep on a frame with 80 bits turned, the RTL
-matching the model's decoder both times. And near half a symbol off the BPSK
+matching the model's decoder both times. Near half a symbol off the BPSK
 timing detector can read settled, so a first frame after a gap could carry a
 wrong arrival time without TDRIFT; this is known by reasoning and was not seen.
-The whole large build misses the clock by 24 ps in the synthesis estimate,
+A frame whose signal returns just before its header, after a cut, was once
+stamped 0.108 of a symbol off without TDRIFT on RTL with the same timing
+logic. The whole large build misses the clock by 24 ps in the synthesis estimate,
 where 100 ps of spare are asked. The known issues of `doc/verification.rst`
 list these and the rest.
