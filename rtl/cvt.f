@@ -36,6 +36,10 @@ rtl/rx/cvt_fsync_settle.v
 rtl/rx/cvt_fsync_level.v
 rtl/rx/cvt_fsync_split.v
 rtl/rx/cvt_fsync_stamp.v
+rtl/rx/cvt_fsync_search.v
+rtl/rx/cvt_fsync_derotate.v
+rtl/rx/cvt_fsync_close.v
+rtl/rx/cvt_fsync_drift.v
 rtl/rx/cvt_rx_port.v
 rtl/rx/cvt_rxfe.v
 rtl/rx/cvt_rxfe_agc.v

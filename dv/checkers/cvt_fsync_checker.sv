@@ -167,9 +167,6 @@ module cvt_fsync_checker (
   else
     $error("cvt_fsync: frame closed with UNCONF %0b, expected %0b", frame_unconf, close_unconf_reg);
 
-  assert property (@(posedge clk) disable iff (!run) $rose(frame_unconf) |-> frame_end)
-  else $error("cvt_fsync: UNCONF set without a frame close");
-
   assert property (@(posedge clk) disable iff (!run) $changed(
       frame_unconf
   ) |-> frame_end || frame_abort)
@@ -225,6 +222,6 @@ bind cvt_fsync cvt_fsync_checker u_cvt_fsync_checker (
     .at_late       (at_late),
     .header        (header),
     .trip          (trip),
-    .signal_ok     (signal_ok),
+    .signal_ok     (u_close.signal_ok),
     .rival_trip    (rival_trip)
 );

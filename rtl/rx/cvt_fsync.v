@@ -85,11 +85,9 @@ module cvt_fsync (
   localparam [METRIC_W-1:0] THRESHOLD_SEARCH_BPSK = 5'd26;
   localparam [METRIC_W-1:0] THRESHOLD_LOCK_BPSK = 5'd18;
   localparam [1:0] MISS_LIMIT = 2'd3;
-  localparam [2:0] EXCLUDE_SLOTS = 3'd4;
   localparam [METRIC_W-1:0] THRESHOLD_RIVAL = 5'd24;
   localparam [METRIC_W-1:0] THRESHOLD_RIVAL_BPSK = 5'd26;
   localparam [1:0] RIVAL_LAST = 2'd3;
-  localparam CANDIDATES = 4;
 
   // EVM reference sums
   localparam [EVM_W-1:0] EVM_REF_QPSK = 32'd137391528;
@@ -112,14 +110,6 @@ module cvt_fsync (
   localparam [`CVT_LOCK_W-1:0] LOCKED = `CVT_LOCK_LOCKED;
 
   wire run = enable && !rst;
-
-  function [SAMPLE_W-1:0] negate;
-    input [SAMPLE_W-1:0] value;
-    begin
-      if (value == {1'b1, {(SAMPLE_W - 1) {1'b0}}}) negate = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
-      else negate = ~value + 1'b1;
-    end
-  endfunction
 
   wire [`CVT_MOD_W-1:0] mod = cfg[`CVT_CFG_MOD];
   wire bpsk = (mod == `CVT_MOD_BPSK);
@@ -158,20 +148,20 @@ module cvt_fsync (
   end
 
   // Header correlators
-  wire                corr_valid;
-  wire [METRIC_W-1:0] data_metric;
-  wire [         1:0] data_rotation;
-  wire                data_shifted;
-  wire [METRIC_W-1:0] idle_metric;
-  wire [         1:0] idle_rotation;
-  wire                idle_shifted;
-  wire [METRIC_W-1:0] data_held_metric;
-  wire [METRIC_W-1:0] idle_held_metric;
+  wire                      corr_valid;
+  wire [      METRIC_W-1:0] data_metric;
+  wire [               1:0] data_rotation;
+  wire                      data_shifted;
+  wire [      METRIC_W-1:0] idle_metric;
+  wire [               1:0] idle_rotation;
+  wire                      idle_shifted;
+  wire [      METRIC_W-1:0] data_held_metric;
+  wire [      METRIC_W-1:0] idle_held_metric;
   wire [HEADER_SYMBOLS-1:0] sign_window_i;
   wire [HEADER_SYMBOLS-1:0] sign_window_q;
   wire [HEADER_SYMBOLS-1:0] sign_window_q_last;
-  reg  [         1:0] rotation_reg;
-  reg                 shifted_reg;
+  reg  [               1:0] rotation_reg;
+  reg                       shifted_reg;
 
   cvt_fsync_corr u_corr (
       .clk             (clk),
@@ -293,26 +283,11 @@ module cvt_fsync (
   reg [1:0] miss_count_reg;
   reg [POS_W-1:0] phase_reg;
   reg [POS_W-1:0] header_phase_reg;
-  reg [POS_W-1:0] exclude_phase_reg;
-  reg [2:0] exclude_slots_reg;
-  reg [CANDIDATES-1:0] candidate_valid_reg;
-  reg [CANDIDATES*POS_W-1:0] candidate_phase_reg;
   reg [EVM_W-1:0] evm_err_reg;
-  reg [SAMPLE_W-1:0] q_last_reg;
 
   // Outputs of a decision
-  reg sym_valid_reg;
-  reg [SAMPLE_W-1:0] sym_i_reg;
-  reg [SAMPLE_W-1:0] sym_q_reg;
-  reg [INDEX_W-1:0] sym_index_reg;
-  reg end_wait_reg;
-  reg frame_end_reg;
   reg [EVM_W-1:0] evm_ref_reg;
-  reg [EVM_W-1:0] end_evm_err_reg;
-  reg [EVM_W-1:0] end_evm_ref_reg;
-  reg end_unconf_reg;
   reg abort_reg;
-  reg ev_discard_reg;
   reg boundary_reg;
   reg ev_frame_reg;
   reg ev_loss_reg;
@@ -321,7 +296,6 @@ module cvt_fsync (
   wire decide = step_reg[ST_DECIDE];
   wire [POS_W-1:0] pos_next = pos_reg + 1'b1;
   wire [POS_W-1:0] phase_next = (phase_reg + 1'b1 == slot_length) ? {POS_W{1'b0}} : phase_reg + 1'b1;
-  wire excluded = (exclude_slots_reg != 3'd0) && (phase_next == exclude_phase_reg);
   wire fail_trip;
   wire lock_decoded;
 
@@ -329,23 +303,12 @@ module cvt_fsync (
   wire at_nominal = (pos_next == slot_length);
   wire at_early = (pos_next == slot_length - 1'b1);
   wire at_late = (pos_next == slot_length + 1'b1);
-  wire search_hit = (data_strong || idle_strong) && !excluded;
 
   // Candidates waiting for their second header
-  // Several search hits are verified side by side, so a false hit in the
-  // payload does not hide a true header that follows it in the same slot.
-  reg [CANDIDATES-1:0] candidate_due;
-  integer c;
-  always @(*) begin
-    for (c = 0; c < CANDIDATES; c = c + 1) begin
-      candidate_due[c] = candidate_valid_reg[c] && (candidate_phase_reg[c*POS_W+:POS_W] == phase_next);
-    end
-  end
+  wire search_hit;
+  wire verify_due;
+  wire candidates_waiting;
 
-  wire [CANDIDATES-1:0] candidate_kept = candidate_valid_reg & ~candidate_due;
-  wire [CANDIDATES-1:0] candidate_free = ~candidate_kept;
-  wire [CANDIDATES-1:0] candidate_slot = candidate_free & (~candidate_free + 1'b1);
-  wire verify_due = |candidate_due;
   wire verify_data = verify_due && (bpsk ? data_weak : data_strong);
   wire verify_idle = verify_due && (bpsk ? idle_weak : idle_strong);
 
@@ -423,7 +386,7 @@ module cvt_fsync (
         header_data = verify_data && settled;
         header_idle = verify_idle && settled;
         if (header_data || header_idle) state_next = LOCKED;
-        else if (candidate_kept != {CANDIDATES{1'b0}} || search_hit) state_next = VERIFY;
+        else if (candidates_waiting || search_hit) state_next = VERIFY;
         else state_next = SEARCH;
       end
       default: begin
@@ -450,6 +413,26 @@ module cvt_fsync (
   // failing frames, because the frame it abandons already has a sequence number.
   wire lost = (state_reg == LOCKED) && (state_next == SEARCH);
   wire data_in_lock = header_data && (state_next == LOCKED);
+
+  // Search and barred slot phase
+  cvt_fsync_search #(
+      .POS_W(POS_W)
+  ) u_search (
+      .clk               (clk),
+      .rst               (!run),
+      .decide            (decide),
+      .locked            (state_reg == LOCKED),
+      .lock_next         (state_next == LOCKED),
+      .search_next       (state_next == SEARCH),
+      .hit               (data_strong || idle_strong),
+      .header            (header_data || header_idle),
+      .bar               (lost && (rival_trip || (fail_trip && !lock_decoded))),
+      .bar_phase         (header_phase_reg),
+      .phase_next        (phase_next),
+      .search_hit        (search_hit),
+      .verify_due        (verify_due),
+      .candidates_waiting(candidates_waiting)
+  );
 
   // Rotation and pairing of the header taken
   wire held_choice = (state_reg == LOCKED) && !(header_data ? data_new : idle_new);
@@ -481,8 +464,8 @@ module cvt_fsync (
   wire level_pass;
   wire level_pass_turned;
   wire level_split_pass;
-  reg [SAMPLE_W-1:0] out_i;
-  reg [SAMPLE_W-1:0] out_q;
+  wire [SAMPLE_W-1:0] out_i;
+  wire [SAMPLE_W-1:0] out_q;
 
   cvt_fsync_level u_level (
       .clk        (clk),
@@ -517,167 +500,102 @@ module cvt_fsync (
   );
 
   // Derotation into the transmitter's frame
-  wire [SAMPLE_W-1:0] pair_q = shifted_reg ? q_last_reg : in_q_reg;
-
-  always @(*) begin
-    case (rotation_reg)
-      2'd0: begin
-        out_i = in_i_reg;
-        out_q = in_q_reg;
-      end
-      2'd1: begin
-        out_i = pair_q;
-        out_q = negate(in_i_reg);
-      end
-      2'd2: begin
-        out_i = negate(in_i_reg);
-        out_q = negate(in_q_reg);
-      end
-      default: begin
-        out_i = negate(pair_q);
-        out_q = in_i_reg;
-      end
-    endcase
-  end
+  cvt_fsync_derotate u_derotate (
+      .clk      (clk),
+      .rst      (!run),
+      .decide   (decide),
+      .payload  (payload && !trip),
+      .rotation (rotation_reg),
+      .shifted  (shifted_reg),
+      .in_i     (in_i_reg),
+      .in_q     (in_q_reg),
+      .index    (pos_reg[INDEX_W-1:0]),
+      .out_i    (out_i),
+      .out_q    (out_q),
+      .sym_valid(sym_valid),
+      .sym_i    (sym_i),
+      .sym_q    (sym_q),
+      .sym_index(sym_index)
+  );
 
   // Frame close
-  // A frame waits from its last payload symbol for the next header found in
-  // lock that passes the signal test, across one header position that does
-  // not give one. A header that turns the held rotation by 180 degrees at the
-  // same pairing discards it, and any other header closes it. A header on
-  // noise can pass the lock threshold just after a cut, while the presence
-  // measure still reads a signal, so a header whose correlation at the held
-  // rotation falls short counts as missing for the waiting frame. It still
-  // keeps the lock and may start the next frame, and then the waiting frame
-  // is closed unconfirmed at once, because the LLR store holds only the frame
-  // in progress and one waiting. A header a quarter turn off correlates near
-  // zero and counts as missing too.
-  // The half turn discards without the signal test. A discard never delivers
-  // wrong data, and a slipped frame whose turned header fell short would
-  // otherwise wait for a header at the new rotation and be confirmed by it.
-  // A split header with signal, whose first symbols still show the held
-  // rotation, lets the half turn at the next position close the frame, and
-  // then that header's correlation must reach the test with its sign turned.
-  // At the second position without a header the frame is closed unconfirmed,
-  // so that the last frame of a stream is still delivered. The return to
-  // search after failures discards it. Only the half turn is discarded,
-  // because it alone can leave a codeword, and a carrier that still drifts
-  // during acquisition moves the rotation a quarter turn at a time. The
-  // frame's EVM sums are kept for the close, because a data header in the
-  // same step starts the next frame's sums.
-  reg wait_missed_reg;
-  reg split_seen_reg;
-  reg split_level_reg;
+  wire end_wait;
+  wire end_resolve;
+  wire end_turned;
+  wire end_discard;
 
-  wire half_turn = !held_choice && (chosen_rotation == (held_rotation ^ 2'd2)) &&
-      (chosen_shifted == held_shifted);
-  wire signal_ok = !half_turn ? level_pass : (!split_seen_reg || level_pass_turned);
-  wire confirmed = header && signal_ok;
-  wire position_missed = (at_late && !header && !trip) || (header && !signal_ok);
-  wire miss_close = position_missed && (wait_missed_reg || data_in_lock);
-  wire end_resolve = decide && end_wait_reg && (state_reg == LOCKED) &&
-      (trip || confirmed || miss_close);
-  wire end_turned = confirmed && half_turn && !split_seen_reg;
-  wire end_discard = trip || end_turned;
-
-  always @(posedge clk) begin
-    if (!run) begin
-      wait_missed_reg <= 1'b0;
-      split_seen_reg  <= 1'b0;
-      split_level_reg <= 1'b0;
-    end else if (decide) begin
-      if (state_reg == LOCKED && at_nominal) split_level_reg <= level_split_pass;
-      if (last_payload) begin
-        wait_missed_reg <= 1'b0;
-        split_seen_reg  <= 1'b0;
-      end else if (end_wait_reg && state_reg == LOCKED && position_missed && !end_resolve) begin
-        wait_missed_reg <= 1'b1;
-        split_seen_reg  <= !header && split_found && split_level_reg;
-      end
-    end
-  end
+  cvt_fsync_close u_close (
+      .clk              (clk),
+      .rst              (!run),
+      .decide           (decide),
+      .locked           (state_reg == LOCKED),
+      .at_nominal       (at_nominal),
+      .at_late          (at_late),
+      .header           (header),
+      .trip             (trip),
+      .data_in_lock     (data_in_lock),
+      .last_payload     (last_payload),
+      .held_choice      (held_choice),
+      .held_rotation    (held_rotation),
+      .held_shifted     (held_shifted),
+      .chosen_rotation  (chosen_rotation),
+      .chosen_shifted   (chosen_shifted),
+      .level_pass       (level_pass),
+      .level_pass_turned(level_pass_turned),
+      .level_split_pass (level_split_pass),
+      .split_found      (split_found),
+      .evm_err          (evm_err_reg),
+      .evm_ref          (evm_ref_reg),
+      .waiting          (end_wait),
+      .resolve          (end_resolve),
+      .turned           (end_turned),
+      .discard          (end_discard),
+      .frame_end        (frame_end),
+      .frame_unconf     (frame_unconf),
+      .frame_evm_err    (frame_evm_err),
+      .frame_evm_ref    (frame_evm_ref),
+      .ev_discard       (ev_discard)
+  );
 
   wire [ERR_W-1:0] pair_error_q = shifted_reg ? error_q_last : error_q;
   wire [WINDOW_W-1:0] header_window_q = chosen_shifted ? window_q_last : window_q;
 
-  integer n;
-
   always @(posedge clk) begin
     if (!run) begin
-      state_reg           <= SEARCH;
-      pos_reg             <= {POS_W{1'b0}};
-      in_data_reg         <= 1'b0;
-      rotation_reg        <= 2'd0;
-      shifted_reg         <= 1'b0;
-      miss_count_reg      <= 2'd0;
-      phase_reg           <= {POS_W{1'b0}};
-      header_phase_reg    <= {POS_W{1'b0}};
-      exclude_phase_reg   <= {POS_W{1'b0}};
-      exclude_slots_reg   <= 3'd0;
-      candidate_valid_reg <= {CANDIDATES{1'b0}};
-      candidate_phase_reg <= {(CANDIDATES * POS_W) {1'b0}};
-      evm_err_reg         <= {EVM_W{1'b0}};
-      q_last_reg          <= {SAMPLE_W{1'b0}};
-      stamp_shifted_reg   <= 1'b0;
-      sym_valid_reg       <= 1'b0;
-      sym_i_reg           <= {SAMPLE_W{1'b0}};
-      sym_q_reg           <= {SAMPLE_W{1'b0}};
-      sym_index_reg       <= {INDEX_W{1'b0}};
-      end_wait_reg        <= 1'b0;
-      frame_end_reg       <= 1'b0;
-      end_evm_err_reg     <= {EVM_W{1'b0}};
-      end_evm_ref_reg     <= {EVM_W{1'b0}};
-      end_unconf_reg      <= 1'b0;
-      ev_discard_reg      <= 1'b0;
-      abort_reg           <= 1'b0;
-      boundary_reg        <= 1'b0;
-      ev_frame_reg        <= 1'b0;
-      ev_loss_reg         <= 1'b0;
-      stamp_pending_reg   <= 1'b0;
-      evm_ref_reg         <= {EVM_W{1'b0}};
-      rival_valid_reg     <= 1'b0;
-      rival_phase_reg     <= {POS_W{1'b0}};
-      rival_count_reg     <= 2'd0;
+      state_reg         <= SEARCH;
+      pos_reg           <= {POS_W{1'b0}};
+      in_data_reg       <= 1'b0;
+      rotation_reg      <= 2'd0;
+      shifted_reg       <= 1'b0;
+      miss_count_reg    <= 2'd0;
+      phase_reg         <= {POS_W{1'b0}};
+      header_phase_reg  <= {POS_W{1'b0}};
+      evm_err_reg       <= {EVM_W{1'b0}};
+      stamp_shifted_reg <= 1'b0;
+      abort_reg         <= 1'b0;
+      boundary_reg      <= 1'b0;
+      ev_frame_reg      <= 1'b0;
+      ev_loss_reg       <= 1'b0;
+      stamp_pending_reg <= 1'b0;
+      evm_ref_reg       <= {EVM_W{1'b0}};
+      rival_valid_reg   <= 1'b0;
+      rival_phase_reg   <= {POS_W{1'b0}};
+      rival_count_reg   <= 2'd0;
     end else begin
-      sym_valid_reg  <= 1'b0;
-      abort_reg      <= 1'b0;
-      boundary_reg   <= 1'b0;
-      ev_frame_reg   <= 1'b0;
-      ev_loss_reg    <= 1'b0;
-      frame_end_reg  <= 1'b0;
-      ev_discard_reg <= 1'b0;
+      abort_reg    <= 1'b0;
+      boundary_reg <= 1'b0;
+      ev_frame_reg <= 1'b0;
+      ev_loss_reg  <= 1'b0;
       if (step_reg[ST_STAMP_OUT]) stamp_pending_reg <= 1'b0;
 
       if (decide) begin
-        state_reg        <= state_next;
-        q_last_reg       <= in_q_reg;
-
-        // Slot phase and the barred position
-        phase_reg        <= phase_next;
-        if (excluded) exclude_slots_reg <= exclude_slots_reg - 1'b1;
-
-        if (state_reg != LOCKED) begin
-          candidate_valid_reg <= candidate_kept;
-          if (search_hit && !(header_data || header_idle)) begin
-            candidate_valid_reg <= candidate_kept | candidate_slot;
-            for (n = 0; n < CANDIDATES; n = n + 1) begin
-              if (candidate_slot[n]) candidate_phase_reg[n*POS_W+:POS_W] <= phase_next;
-            end
-          end
-        end
-        if (state_next == LOCKED || state_next == SEARCH) candidate_valid_reg <= {CANDIDATES{1'b0}};
+        state_reg <= state_next;
+        phase_reg <= phase_next;
 
         // Payload of a data frame
         if (payload && !trip) begin
-          sym_valid_reg <= 1'b1;
-          sym_i_reg     <= out_i;
-          sym_q_reg     <= out_q;
-          sym_index_reg <= pos_reg[INDEX_W-1:0];
-          evm_err_reg   <= evm_err_reg + {9'd0, error_i} + {9'd0, pair_error_q};
-          if (last_payload) begin
-            end_wait_reg <= 1'b1;
-            in_data_reg  <= 1'b0;
-          end
+          evm_err_reg <= evm_err_reg + {9'd0, error_i} + {9'd0, pair_error_q};
+          if (last_payload) in_data_reg <= 1'b0;
         end
         if (state_reg == LOCKED && state_next == LOCKED && pos_next == payload_length)
           boundary_reg <= 1'b1;
@@ -710,16 +628,7 @@ module cvt_fsync (
           in_data_reg <= 1'b0;
           abort_reg   <= in_data_reg;
           ev_loss_reg <= lost;
-          if (rival_trip || (fail_trip && !lock_decoded)) begin
-            // The header position that failed or was outrun stays barred for a
-            // few slots so the search can find the true header first. A lock
-            // that decoded a good frame was on the true header, so its position
-            // stays open and the search takes it again after the wait.
-            exclude_phase_reg <= header_phase_reg;
-            exclude_slots_reg <= EXCLUDE_SLOTS;
-          end
         end
-        if (state_next == LOCKED && state_reg != LOCKED) exclude_slots_reg <= 3'd0;
 
         // Rival grid: cleared by a data header in lock, dropped when it skips a slot
         if (state_reg != LOCKED || state_next != LOCKED || header_data) begin
@@ -734,15 +643,7 @@ module cvt_fsync (
         end
 
         // Close of the frame that waited for this header
-        if (end_resolve) begin
-          end_wait_reg    <= 1'b0;
-          end_evm_err_reg <= evm_err_reg;
-          end_evm_ref_reg <= evm_ref_reg;
-          end_unconf_reg  <= !trip && !confirmed;
-          if (end_discard) abort_reg <= 1'b1;
-          else frame_end_reg <= 1'b1;
-          ev_discard_reg <= end_turned;
-        end
+        if (end_resolve && end_discard) abort_reg <= 1'b1;
       end
     end
   end
@@ -753,67 +654,43 @@ module cvt_fsync (
   wire lock_entry = decide && (state_reg != LOCKED) && (state_next == LOCKED);
 
   cvt_fsync_fail u_fail (
-      .clk            (clk),
-      .rst            (rst),
-      .enable         (enable),
-      .result_queued  (result_queued),
-      .result_valid   (result_valid),
-      .result_ok      (result_ok),
-      .locked         (state_reg == LOCKED),
-      .lock_entry     (lock_entry),
-      .trip_clear     (decide && (state_reg == LOCKED) && trip),
+      .clk(clk),
+      .rst(rst),
+      .enable(enable),
+      .result_queued(result_queued),
+      .result_valid(result_valid),
+      .result_ok(result_ok),
+      .locked(state_reg == LOCKED),
+      .lock_entry(lock_entry),
+      .trip_clear(decide && (state_reg == LOCKED) && trip),
       .discard_counted(end_resolve && end_turned),
       .miss_counted   (decide && (state_reg == LOCKED) && at_late && !header && !trip && signal_present),
-      .trip           (fail_trip),
-      .decoded        (lock_decoded)
+      .trip(fail_trip),
+      .decoded(lock_decoded)
   );
 
   // Arrival time and its drift flag
-  // A frame's arrival time is flagged when the timing loop could be off at its
-  // header: the loop's mean error has left the settling level while a signal
-  // was present and has not settled again since, the OQPSK slip detector has
-  // not looked steady over the header, or an OQPSK header in lock turns the
-  // rotation by a quarter. Such a turn without a swap of the timing takes the
-  // rail half a symbol from the loop's lock point, as a phase loop part way
-  // through a slip can make it. Settling lost to a silence alone does not flag,
-  // because the loops coast through it on held rates. It must come back 64
-  // symbols after the signal does, though, and we flag it when it has not by
-  // RETURN_SYMBOLS. A loop that returns with its strobes off pulls them in
-  // with the settling count already cleared, so this is the only trace of it.
-  localparam [6:0] RETURN_SYMBOLS = 7'd72;
-
-  reg settled_before_reg;
-  reg silence_lost_reg;
-  reg [6:0] present_symbols_reg;
-  reg excursion_reg;
-  reg quarter_turn_reg;
   wire header_drift;
-  wire loop_drift = excursion_reg || !timing_steady;
+  wire stamp_drift;
 
-  always @(posedge clk) begin
-    if (!run) begin
-      settled_before_reg  <= 1'b0;
-      silence_lost_reg    <= 1'b0;
-      present_symbols_reg <= 7'd0;
-      excursion_reg       <= 1'b0;
-      quarter_turn_reg    <= 1'b0;
-    end else begin
-      settled_before_reg <= loops_settled;
-      if (!signal_present) present_symbols_reg <= 7'd0;
-      else if (decide && present_symbols_reg != RETURN_SYMBOLS)
-        present_symbols_reg <= present_symbols_reg + 1'b1;
-      if (loops_settled) silence_lost_reg <= 1'b0;
-      else if (settled_before_reg && !signal_present) silence_lost_reg <= 1'b1;
-      if (loops_settled) excursion_reg <= 1'b0;
-      else if (signal_present && (settled_before_reg ||
-                                  (silence_lost_reg && present_symbols_reg == RETURN_SYMBOLS)))
-        excursion_reg <= 1'b1;
-      if (decide) begin
-        quarter_turn_reg <= (mod == `CVT_MOD_OQPSK) && (state_reg == LOCKED) &&
-            (chosen_rotation[0] != rotation_reg[0]);
-      end
-    end
-  end
+  cvt_fsync_drift u_drift (
+      .clk                (clk),
+      .rst                (!run),
+      .decide             (decide),
+      .oqpsk              (mod == `CVT_MOD_OQPSK),
+      .locked             (state_reg == LOCKED),
+      .rotation_odd       (rotation_reg[0]),
+      .chosen_rotation_odd(chosen_rotation[0]),
+      .loops_settled      (loops_settled),
+      .signal_present     (signal_present),
+      .timing_steady      (timing_steady),
+      .frame_open         (data_in_lock),
+      .in_frame           (in_data_reg || end_wait),
+      .frame_close        (end_resolve),
+      .header_drift       (header_drift),
+      .stamp_drift        (stamp_drift),
+      .frame_drift        (frame_drift)
+  );
 
   cvt_fsync_stamp u_stamp (
       .clk           (clk),
@@ -827,46 +704,17 @@ module cvt_fsync (
       .in_data       (in_data_reg),
       .header_tag    (header_tag),
       .header_frac   (header_frac),
-      .drift         (loop_drift || quarter_turn_reg),
+      .drift         (stamp_drift),
       .frame_start   (frame_start),
       .frame_stamp   (frame_stamp),
       .frame_tset    (frame_tset),
       .frame_drift   (header_drift)
   );
 
-  // Drift over the whole frame
-  // The loop's mean error can take longer than a header to rise, as when a
-  // lock meets strobes that another mode moved in a gap, so we also flag a
-  // frame whose loop drifts at any symbol up to its closing header. The flag
-  // is held from that close to the next, like the unconfirmed flag.
-  reg drift_seen_reg;
-  reg end_drift_reg;
-
-  always @(posedge clk) begin
-    if (!run) begin
-      drift_seen_reg <= 1'b0;
-      end_drift_reg  <= 1'b0;
-    end else if (decide) begin
-      if (data_in_lock) drift_seen_reg <= 1'b0;
-      else if ((in_data_reg || end_wait_reg) && loop_drift) drift_seen_reg <= 1'b1;
-      if (end_resolve) end_drift_reg <= header_drift || drift_seen_reg || loop_drift;
-    end
-  end
-
-  assign sym_valid       = sym_valid_reg;
-  assign sym_i           = sym_i_reg;
-  assign sym_q           = sym_q_reg;
-  assign sym_index       = sym_index_reg;
-  assign frame_end       = frame_end_reg;
-  assign frame_evm_err   = end_evm_err_reg;
-  assign frame_evm_ref   = end_evm_ref_reg;
-  assign frame_unconf    = end_unconf_reg;
-  assign frame_drift     = end_drift_reg;
-  assign frame_abort     = abort_reg;
-  assign frame_boundary  = boundary_reg;
-  assign lock_state      = state_reg;
-  assign ev_frame        = ev_frame_reg;
-  assign ev_loss         = ev_loss_reg;
-  assign ev_discard      = ev_discard_reg;
+  assign frame_abort    = abort_reg;
+  assign frame_boundary = boundary_reg;
+  assign lock_state     = state_reg;
+  assign ev_frame       = ev_frame_reg;
+  assign ev_loss        = ev_loss_reg;
 
 endmodule

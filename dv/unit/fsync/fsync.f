@@ -8,10 +8,18 @@ rtl/rx/cvt_fsync_settle.v
 rtl/rx/cvt_fsync_level.v
 rtl/rx/cvt_fsync_split.v
 rtl/rx/cvt_fsync_stamp.v
+rtl/rx/cvt_fsync_search.v
+rtl/rx/cvt_fsync_derotate.v
+rtl/rx/cvt_fsync_close.v
+rtl/rx/cvt_fsync_drift.v
 rtl/rx/cvt_fsync.v
 rtl/rx/cvt_demap_recip.v
 rtl/rx/cvt_demap.v
 dv/checkers/cvt_ram_1r1w_checker.sv
 dv/checkers/cvt_fsync_checker.sv
+dv/checkers/cvt_fsync_search_checker.sv
+dv/checkers/cvt_fsync_derotate_checker.sv
+dv/checkers/cvt_fsync_close_checker.sv
+dv/checkers/cvt_fsync_drift_checker.sv
 dv/checkers/cvt_demap_checker.sv
 dv/unit/fsync/tb_fsync.sv
