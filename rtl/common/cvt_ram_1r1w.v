@@ -27,11 +27,29 @@ module cvt_ram_1r1w #(
   end
 
   // Read before write: a read of the address being written sees the old word
-  always @(posedge clk) begin
-    if (re) begin
-      rdata_reg <= mem_reg[raddr];
+  localparam ADDR_W = $clog2(DEPTH);
+
+  generate
+    if (DEPTH == 2 ** ADDR_W) begin : g_read
+      always @(posedge clk) begin
+        if (re) begin
+          rdata_reg <= mem_reg[raddr];
+        end
+      end
+    end else begin : g_read_short
+      // Addresses past the last word read zero, so that simulation and every
+      // synthesis agree on them
+      localparam integer LAST = DEPTH - 1;
+      localparam [ADDR_W-1:0] LAST_ADDR = LAST[ADDR_W-1:0];
+
+      always @(posedge clk) begin
+        if (re) begin
+          if (raddr <= LAST_ADDR) rdata_reg <= mem_reg[raddr];
+          else rdata_reg <= {WIDTH{1'b0}};
+        end
+      end
     end
-  end
+  endgenerate
 
   assign rdata = rdata_reg;
 
