@@ -31,7 +31,8 @@ module cvt_fsync_checker (
     input logic                        header,
     input logic                        trip,
     input logic                        signal_ok,
-    input logic                        rival_trip
+    input logic                        rival_trip,
+    input logic [                 1:0] level_ended
 );
 
   wire        run = enable && !rst;
@@ -185,6 +186,10 @@ module cvt_fsync_checker (
       locked && since_data_reg >= {slot_length, 1'b0} + {1'b0, slot_length})
   else $error("cvt_fsync: rival trip %0d symbols after a data header", since_data_reg);
 
+  // The signal test has three windows, and its padded fourth is never read
+  assert property (@(posedge clk) disable iff (!run) level_ended != 2'd3)
+  else $error("cvt_fsync: signal test reads past its last window");
+
   assert property (@(posedge clk) disable iff (!run) lock_state != 2'd3)
   else $error("cvt_fsync: invalid lock state");
 
@@ -223,5 +228,6 @@ bind cvt_fsync cvt_fsync_checker u_cvt_fsync_checker (
     .header        (header),
     .trip          (trip),
     .signal_ok     (u_close.signal_ok),
-    .rival_trip    (rival_trip)
+    .rival_trip    (rival_trip),
+    .level_ended   (u_level.ended_reg)
 );

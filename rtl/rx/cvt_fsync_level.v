@@ -35,7 +35,14 @@ module cvt_fsync_level (
   localparam SPLIT_W = SUM_W + 2;
   localparam [HEADER_W-1:0] BARKER = `CVT_BARKER;
   localparam [HEADER_W-1:0] IDLE = `CVT_BARKER ^ 13'h0AAA;
-  localparam [3:0] FIRST = 4'd12;
+  localparam INDEX_W = 4;
+  localparam [INDEX_W-1:0] FIRST = 4'd12;
+
+  // Header signs padded to the index range, which reads past symbol 12 only
+  // in windows that are not active
+  localparam CODE_W = 1 << INDEX_W;
+  localparam [CODE_W-1:0] BARKER_CODE = {{(CODE_W - HEADER_W) {1'b0}}, BARKER};
+  localparam [CODE_W-1:0] IDLE_CODE = {{(CODE_W - HEADER_W) {1'b0}}, IDLE};
 
   // Share of the window's rail count times the payload mean, in 16ths. BPSK
   // has 13 rail values to our 26 and spreads further on signal, so its share
@@ -64,6 +71,7 @@ module cvt_fsync_level (
   // each read with the code symbol it has reached, index 12 first. Away from
   // the header positions the early window is selected and never used.
   localparam WINDOWS = 3;
+  localparam ENDED_W = 2;
   localparam NOMINAL = 1;
   wire near = (countdown[8:4] == 5'd0);
 
@@ -93,7 +101,7 @@ module cvt_fsync_level (
   reg [WINDOWS*SUM_W-1:0] idle_sum_reg;
   reg [SUM_W-1:0] data_prefix_reg;
   reg [SUM_W-1:0] idle_prefix_reg;
-  reg [1:0] ended_reg;
+  reg [ENDED_W-1:0] ended_reg;
   reg [SYMBOL_W-1:0] symbol_reg;
 
   reg [WINDOWS*4-1:0] index;
@@ -107,10 +115,10 @@ module cvt_fsync_level (
       index[w*4+:4] = countdown[3:0] - w[3:0];
       active[w] = near && countdown[3:0] >= w[3:0] && countdown[3:0] <= 4'd12 + w[3:0];
       data_next[w*SUM_W+:SUM_W] = step_sum(
-          data_sum_reg[w*SUM_W+:SUM_W], rails, BARKER[index[w*4+:4]], index[w*4+:4] == FIRST
+          data_sum_reg[w*SUM_W+:SUM_W], rails, BARKER_CODE[index[w*4+:4]], index[w*4+:4] == FIRST
       );
       idle_next[w*SUM_W+:SUM_W] = step_sum(
-          idle_sum_reg[w*SUM_W+:SUM_W], rails, IDLE[index[w*4+:4]], index[w*4+:4] == FIRST
+          idle_sum_reg[w*SUM_W+:SUM_W], rails, IDLE_CODE[index[w*4+:4]], index[w*4+:4] == FIRST
       );
     end
   end
@@ -166,9 +174,13 @@ module cvt_fsync_level (
     end
   end
 
-  // Window that ends at this symbol
-  wire signed [SUM_W-1:0] data_sum = data_sum_reg[ended_reg*SUM_W+:SUM_W];
-  wire signed [SUM_W-1:0] idle_sum = idle_sum_reg[ended_reg*SUM_W+:SUM_W];
+  // Window that ends at this symbol, padded to the range of ended_reg,
+  // which never reaches the padding
+  localparam PAD_W = ((1 << ENDED_W) - WINDOWS) * SUM_W;
+  wire [(1<<ENDED_W)*SUM_W-1:0] data_sums = {{PAD_W{1'b0}}, data_sum_reg};
+  wire [(1<<ENDED_W)*SUM_W-1:0] idle_sums = {{PAD_W{1'b0}}, idle_sum_reg};
+  wire signed [SUM_W-1:0] data_sum = data_sums[ended_reg*SUM_W+:SUM_W];
+  wire signed [SUM_W-1:0] idle_sum = idle_sums[ended_reg*SUM_W+:SUM_W];
 
   // Split: symbols before the split at the held rotation, the rest turned
   function signed [SPLIT_W-1:0] split_sum;
