@@ -53,76 +53,83 @@ module cvt_cfc_power (
       .cosine(cosine)
   );
 
-  // Input capture
-  reg signed [SAMPLE_W-1:0] x_i_reg;
-  reg signed [SAMPLE_W-1:0] x_q_reg;
+  // Multiplier operands
+  reg signed  [SAMPLE_W-1:0] y_i_reg;
+  reg signed  [SAMPLE_W-1:0] y_q_reg;
+  reg signed  [SAMPLE_W-1:0] u_r_reg;
+  reg signed  [SAMPLE_W-1:0] u_i_reg;
+  reg signed  [SAMPLE_W-1:0] z_r_reg;
+  reg signed  [SAMPLE_W-1:0] z_i_reg;
+
+  wire signed [ PRODUCT_W:0] p_sum;
+  wire signed [ PRODUCT_W:0] p_difference;
+  wire signed [SAMPLE_W-1:0] y_q_next = saturate(p_difference >>> 11);
+
+  // Operand registers
+  // Every operand that is known a cycle ahead is loaded into its own register
+  // the cycle before its multiply. Only the new sample, the NCO table and u_i
+  // of the fourth-power cross term arrive too late for that, so they are the
+  // only other inputs of the selects in front of the multipliers. The steps
+  // never overlap because samples come at least STEPS cycles apart. Products
+  // of the idle cycles are not used.
+  reg signed  [  COEF_W-1:0] a_first_reg;
+  reg signed  [SAMPLE_W-1:0] b_first_reg;
+  reg signed  [  COEF_W-1:0] a_second_reg;
+  reg signed  [SAMPLE_W-1:0] b_second_reg;
 
   always @(posedge clk) begin
-    if (s_valid) begin
-      x_i_reg <= s_i;
-      x_q_reg <= s_q;
-    end
+    a_first_reg <= ({COEF_W{step_reg[2] || step_reg[3]}} & y_i_reg[SAMPLE_W-1-:COEF_W]) |
+        ({COEF_W{step_reg[6] || step_reg[7]}} & u_r_reg[SAMPLE_W-1-:COEF_W]);
+    b_first_reg <= ({SAMPLE_W{s_valid}} & s_q) |
+        ({SAMPLE_W{step_reg[2]}} & y_i_reg) |
+        ({SAMPLE_W{step_reg[3]}} & y_q_reg) |
+        ({SAMPLE_W{step_reg[7]}} & u_r_reg);
+    a_second_reg <= ({COEF_W{step_reg[2]}} & y_q_next[SAMPLE_W-1-:COEF_W]) |
+        ({COEF_W{step_reg[7]}} & u_i_reg[SAMPLE_W-1-:COEF_W]);
+    b_second_reg <= ({SAMPLE_W{s_valid}} & s_i) |
+        ({SAMPLE_W{step_reg[2]}} & y_q_next) |
+        ({SAMPLE_W{step_reg[7]}} & u_i_reg);
   end
 
-  // Multiplier operands
-  reg signed [SAMPLE_W-1:0] y_i_reg;
-  reg signed [SAMPLE_W-1:0] y_q_reg;
-  reg signed [SAMPLE_W-1:0] u_r_reg;
-  reg signed [SAMPLE_W-1:0] u_i_reg;
-  reg signed [SAMPLE_W-1:0] z_r_reg;
-  reg signed [SAMPLE_W-1:0] z_i_reg;
-
-  // Operand selects
-  // Each step has its own select register, set a cycle ahead, and the steps
-  // never overlap because samples come at least STEPS cycles apart. The
-  // operands are then a plain AND-OR of registers and the new sample, with no
-  // priority and no s_valid in front of the multipliers. Products of the idle
-  // cycles are not used.
+  // Operand selects, each from its own register set a cycle ahead
+  // The second multiplier has its own selects, which take the table and the
+  // sample in the cross steps, whose second product is not used. They then
+  // differ from those of the first multiplier, so synthesis keeps both and
+  // each drives half the load.
   reg select_sample_reg;
-  reg select_rotate_reg;
-  reg select_square_reg;
-  reg select_cross_reg;
+  reg select_table_reg;
   reg select_fourth_cross_reg;
-  reg select_fourth_square_reg;
+  reg select_held_first_reg;
+  reg select_sample_second_reg;
+  reg select_table_second_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       select_sample_reg        <= 1'b1;
-      select_rotate_reg        <= 1'b0;
-      select_square_reg        <= 1'b0;
-      select_cross_reg         <= 1'b0;
+      select_table_reg         <= 1'b1;
       select_fourth_cross_reg  <= 1'b0;
-      select_fourth_square_reg <= 1'b0;
+      select_held_first_reg    <= 1'b0;
+      select_sample_second_reg <= 1'b1;
+      select_table_second_reg  <= 1'b1;
     end else begin
       select_sample_reg <= !(s_valid || step_reg[2] || step_reg[3] || step_reg[6] || step_reg[7]);
-      select_rotate_reg <= s_valid;
-      select_square_reg <= step_reg[2];
-      select_cross_reg <= step_reg[3];
+      select_table_reg <= !(step_reg[2] || step_reg[3] || step_reg[6] || step_reg[7]);
       select_fourth_cross_reg <= step_reg[6];
-      select_fourth_square_reg <= step_reg[7];
+      select_held_first_reg <= s_valid || step_reg[2] || step_reg[3] || step_reg[7];
+      select_sample_second_reg <= !(s_valid || step_reg[2] || step_reg[7]);
+      select_table_second_reg <= !(step_reg[2] || step_reg[7]);
     end
   end
 
-  wire select_nco = select_sample_reg || select_rotate_reg;
-  wire select_y = select_square_reg || select_cross_reg;
-  wire select_u = select_fourth_cross_reg || select_fourth_square_reg;
-
-  wire signed [COEF_W-1:0] a_first = ({COEF_W{select_nco}} & cosine) |
-      ({COEF_W{select_y}} & y_i_reg[SAMPLE_W-1-:COEF_W]) |
-      ({COEF_W{select_u}} & u_r_reg[SAMPLE_W-1-:COEF_W]);
+  wire signed [COEF_W-1:0] a_first = ({COEF_W{select_table_reg}} & cosine) |
+      ({COEF_W{!select_table_reg}} & a_first_reg);
   wire signed [SAMPLE_W-1:0] b_first = ({SAMPLE_W{select_sample_reg}} & s_i) |
-      ({SAMPLE_W{select_rotate_reg}} & x_q_reg) |
-      ({SAMPLE_W{select_square_reg}} & y_i_reg) |
-      ({SAMPLE_W{select_cross_reg}} & y_q_reg) |
       ({SAMPLE_W{select_fourth_cross_reg}} & u_i_reg) |
-      ({SAMPLE_W{select_fourth_square_reg}} & u_r_reg);
-  wire signed [COEF_W-1:0] a_second = ({COEF_W{select_nco}} & sine) |
-      ({COEF_W{select_square_reg}} & y_q_reg[SAMPLE_W-1-:COEF_W]) |
-      ({COEF_W{select_fourth_square_reg}} & u_i_reg[SAMPLE_W-1-:COEF_W]);
-  wire signed [SAMPLE_W-1:0] b_second = ({SAMPLE_W{select_sample_reg}} & s_q) |
-      ({SAMPLE_W{select_rotate_reg}} & x_i_reg) |
-      ({SAMPLE_W{select_square_reg}} & y_q_reg) |
-      ({SAMPLE_W{select_fourth_square_reg}} & u_i_reg);
+      ({SAMPLE_W{select_held_first_reg}} & b_first_reg);
+  wire signed [COEF_W-1:0] a_second = ({COEF_W{select_table_second_reg}} & sine) |
+      ({COEF_W{!select_table_second_reg}} & a_second_reg);
+  wire signed [SAMPLE_W-1:0] b_second = ({SAMPLE_W{select_sample_second_reg}} & s_q) |
+      ({SAMPLE_W{!select_sample_second_reg}} & b_second_reg);
 
   wire signed [PRODUCT_W-1:0] p_first;
   wire signed [PRODUCT_W-1:0] p_second;
@@ -144,8 +151,8 @@ module cvt_cfc_power (
   );
 
   // Product sums
-  wire signed [PRODUCT_W:0] p_sum = p_first + p_second;
-  wire signed [PRODUCT_W:0] p_difference = p_first - p_second;
+  assign p_sum = p_first + p_second;
+  assign p_difference = p_first - p_second;
 
   // Derotation: steps 2 and 3
   always @(posedge clk) begin
@@ -153,7 +160,7 @@ module cvt_cfc_power (
       y_i_reg <= saturate(p_sum >>> 11);
     end
     if (step_reg[2]) begin
-      y_q_reg <= saturate(p_difference >>> 11);
+      y_q_reg <= y_q_next;
     end
   end
 
