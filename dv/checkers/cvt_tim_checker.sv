@@ -19,6 +19,7 @@ module cvt_tim_checker (
     input logic        swap_pending_reg,
     input logic [23:0] level_reg,
     input logic [15:0] error_reg,
+    input logic [15:0] mul_b_reg,
     input logic        acquiring,
     input logic        present_reg,
     input logic        settled_reg
@@ -77,6 +78,10 @@ module cvt_tim_checker (
   assert property (@(posedge clk) disable iff (!active) loop_reg[1] && !$past(present_reg) |-> error_reg == 16'd0)
   else $error("cvt_tim: loop error taken without a signal");
 
+  // The multiplier's error operand is the same error while the products are formed
+  assert property (@(posedge clk) disable iff (!active) (loop_reg[1] || loop_reg[2]) |-> mul_b_reg == error_reg)
+  else $error("cvt_tim: multiplier operand differs from the loop error");
+
   assert property (@(posedge clk) disable iff (!active) !present_reg |-> !swap)
   else $error("cvt_tim: swap without a signal");
 
@@ -108,6 +113,7 @@ bind cvt_tim cvt_tim_checker u_cvt_tim_checker (
     .swap_pending_reg (swap_pending_reg),
     .level_reg        (level_reg),
     .error_reg        (error_reg),
+    .mul_b_reg        (mul_b_reg),
     .acquiring        (acquiring),
     .present_reg      (present_reg),
     .settled_reg      (settled_reg)

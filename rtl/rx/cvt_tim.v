@@ -160,6 +160,8 @@ module cvt_tim (
   reg [SAMPLE_W-1:0] input_q_mag_reg;
   reg [SAMPLE_W:0] input_estimate_reg;
   reg [PRESENCE_W-1:0] presence_reg;
+  reg [PRESENCE_W-1:0] presence_kept_reg;
+  reg [PRESENCE_W-1:0] presence_kept_bpsk_reg;
   reg present_reg;
 
   wire [SAMPLE_W-1:0] input_larger = (input_i_mag_reg > input_q_mag_reg) ? input_i_mag_reg : input_q_mag_reg;
@@ -172,8 +174,6 @@ module cvt_tim (
   // The register holds 64 or 128 times the mean. A change of modulation reads
   // it at the wrong scale for a while, which the restart of the loops and the
   // wait before lock that come with the change cover.
-  wire [PRESENCE_W-1:0] presence_decay = single_rail ? (presence_reg >> PRESENCE_SHIFT_BPSK) :
-      (presence_reg >> PRESENCE_SHIFT);
   wire [SAMPLE_W:0] presence_level = single_rail ? presence_reg[PRESENCE_W-1-:SAMPLE_W+1] :
       presence_reg[PRESENCE_W-2-:SAMPLE_W+1];
 
@@ -193,13 +193,25 @@ module cvt_tim (
     end
   end
 
+  // Decayed means of both scales
+  // presence_reg only changes at step 3, so both are taken a step ahead and
+  // the modulation is still read at step 3 itself. This keeps the mode decode
+  // off the adder.
+  always @(posedge clk) begin
+    if (step_reg[1]) begin
+      presence_kept_reg      <= presence_reg - (presence_reg >> PRESENCE_SHIFT);
+      presence_kept_bpsk_reg <= presence_reg - (presence_reg >> PRESENCE_SHIFT_BPSK);
+    end
+  end
+
   always @(posedge clk) begin
     if (local_rst) begin
       presence_reg <= {PRESENCE_W{1'b0}};
       present_reg  <= 1'b0;
     end else begin
       if (step_reg[2]) begin
-        presence_reg <= presence_reg - presence_decay + {{(PRESENCE_W - SAMPLE_W - 1) {1'b0}}, input_estimate_reg};
+        presence_reg <= (single_rail ? presence_kept_bpsk_reg : presence_kept_reg) +
+            {{(PRESENCE_W - SAMPLE_W - 1) {1'b0}}, input_estimate_reg};
       end
       if (step_reg[3]) begin
         if (presence_level > present_on) present_reg <= 1'b1;
@@ -472,7 +484,7 @@ module cvt_tim (
   // verilator lint_on UNUSEDSIGNAL
 
   reg [LOOP_STEPS-1:0] loop_reg;
-  reg signed [SAMPLE_W-1:0] error_reg;
+  (* keep *) reg signed [SAMPLE_W-1:0] error_reg;
 
   always @(posedge clk) begin
     if (local_rst) begin
@@ -531,19 +543,26 @@ module cvt_tim (
 
   // Loop filter: v(k) = kp e(k) + I(k-1), I(k) = I(k-1) + ki e(k)
   // The gain is loaded a cycle ahead, kp for step 1 and ki for step 2, and
-  // the products of other cycles are not used.
+  // the products of other cycles are not used. The error operand is a copy of
+  // error_reg taken in the same cycle, so that the multiplier's first stage
+  // starts from a register that drives nothing else. Both copies are kept
+  // apart in synthesis, which would otherwise merge them.
   reg signed [11:0] mul_a_reg;
+  (* keep *) reg signed [SAMPLE_W-1:0] mul_b_reg;
   wire signed [PRODUCT_W-1:0] product;
 
   always @(posedge clk) begin
     mul_a_reg <= loop_reg[0] ? {1'b0, kp[`CVT_GAIN_MANT]} : {1'b0, ki[`CVT_GAIN_MANT]};
+    if (loop_reg[0]) begin
+      mul_b_reg <= present_reg ? error_sum[SAMPLE_W:1] : {SAMPLE_W{1'b0}};
+    end
   end
 
   cvt_mul12x16 u_mul (
       .clk(clk),
       .en (1'b1),
       .a  (mul_a_reg),
-      .b  (error_reg),
+      .b  (mul_b_reg),
       .p  (product)
   );
 
