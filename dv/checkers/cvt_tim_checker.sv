@@ -20,6 +20,7 @@ module cvt_tim_checker (
     input logic [23:0] level_reg,
     input logic [15:0] error_reg,
     input logic [15:0] mul_b_reg,
+    input logic        proportional_step_reg,
     input logic        acquiring,
     input logic        present_reg,
     input logic        settled_reg
@@ -82,6 +83,9 @@ module cvt_tim_checker (
   assert property (@(posedge clk) disable iff (!active) (loop_reg[1] || loop_reg[2]) |-> mul_b_reg == error_reg)
   else $error("cvt_tim: multiplier operand differs from the loop error");
 
+  assert property (@(posedge clk) disable iff (!active) proportional_step_reg == loop_reg[3])
+  else $error("cvt_tim: shift select differs from its loop step");
+
   assert property (@(posedge clk) disable iff (!active) !present_reg |-> !swap)
   else $error("cvt_tim: swap without a signal");
 
@@ -95,26 +99,27 @@ module cvt_tim_checker (
 endmodule
 
 bind cvt_tim cvt_tim_checker u_cvt_tim_checker (
-    .clk              (clk),
-    .rst              (rst),
-    .enable           (enable),
-    .s_valid          (s_valid),
-    .start            (start),
-    .interpolant_valid(interpolant_valid),
-    .m_valid          (m_valid),
-    .m_i              (m_i),
-    .m_q              (m_q),
-    .m_tag_i          (m_tag_i),
-    .m_tag_q          (m_tag_q),
-    .rate_reg         (rate_reg),
-    .loop_reg         (loop_reg),
-    .midpoint_reg     (midpoint_reg),
-    .swap             (swap),
-    .swap_pending_reg (swap_pending_reg),
-    .level_reg        (level_reg),
-    .error_reg        (error_reg),
-    .mul_b_reg        (mul_b_reg),
-    .acquiring        (acquiring),
-    .present_reg      (present_reg),
-    .settled_reg      (settled_reg)
+    .clk                  (clk),
+    .rst                  (rst),
+    .enable               (enable),
+    .s_valid              (s_valid),
+    .start                (start),
+    .interpolant_valid    (interpolant_valid),
+    .m_valid              (m_valid),
+    .m_i                  (m_i),
+    .m_q                  (m_q),
+    .m_tag_i              (m_tag_i),
+    .m_tag_q              (m_tag_q),
+    .rate_reg             (rate_reg),
+    .loop_reg             (loop_reg),
+    .midpoint_reg         (midpoint_reg),
+    .swap                 (swap),
+    .swap_pending_reg     (swap_pending_reg),
+    .level_reg            (level_reg),
+    .error_reg            (error_reg),
+    .mul_b_reg            (mul_b_reg),
+    .proportional_step_reg(proportional_step_reg),
+    .acquiring            (acquiring),
+    .present_reg          (present_reg),
+    .settled_reg          (settled_reg)
 );

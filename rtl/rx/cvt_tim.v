@@ -483,7 +483,7 @@ module cvt_tim (
   wire signed [SAMPLE_W:0] error_sum = {term_i[SAMPLE_W-1], term_i} + {term_q[SAMPLE_W-1], term_q};
   // verilator lint_on UNUSEDSIGNAL
 
-  reg [LOOP_STEPS-1:0] loop_reg;
+  (* keep *) reg [LOOP_STEPS-1:0] loop_reg;
   (* keep *) reg signed [SAMPLE_W-1:0] error_reg;
 
   always @(posedge clk) begin
@@ -569,7 +569,22 @@ module cvt_tim (
   wire signed [WIDE_W-1:0] product_wide = {
     {(WIDE_W - PRODUCT_W - GAIN_LEFT) {product[PRODUCT_W-1]}}, product, {GAIN_LEFT{1'b0}}
   };
-  wire [4:0] shift = loop_reg[3] ? kp_shift : ki_shift;
+
+  // Shift select
+  // A copy of loop_reg[3] picks the gear's shift, so that the select of the
+  // shifter does not wait on the load enable of proportional_reg. The copy and
+  // loop_reg are both kept, which stops synthesis from merging them.
+  (* keep *) reg proportional_step_reg;
+
+  always @(posedge clk) begin
+    if (local_rst) begin
+      proportional_step_reg <= 1'b0;
+    end else begin
+      proportional_step_reg <= loop_reg[2];
+    end
+  end
+
+  wire [4:0] shift = proportional_step_reg ? kp_shift : ki_shift;
   wire signed [WIDE_W-1:0] shifted = product_wide >>> shift;
 
   reg signed [COUNTER_W-1:0] proportional_reg;
