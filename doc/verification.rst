@@ -865,7 +865,10 @@ fer         the points of EBN0 (``start:step:stop`` or one value), each with FRA
             floating-point min-sum and bit-exact decoders with ideal synchronization (5,000
             frames a point or more, QPSK symbols, which have the same bit error rate per
             Eb/N0 as the other modulations), the Eb/N0 from which each FER stays below
-            1e-2, and their gap against the 0.3 dB target.
+            1e-2, and their gap against the 0.3 dB target. Each point also gives the
+            packets with SYN_OK whose payload was not sent (undetected frames, which the
+            FER counts as decoded and the scoreboard fails) and the packets that failed
+            their syndrome, both counted from reset with the acquisition frames.
 range       SEEDS trials (20 by default) per PPM value (a comma list), on every port of
             the build, FRAMES frames (20 by default) per port and trial at Eb/N0 8 dB unless
             EBN0 is given, with the timing loop gains of the synchronization design for a

@@ -783,6 +783,10 @@ package cvt_tb_pkg;
     int unconf_seen = 0;
     int unconf_complements = 0;
     int unconf_good = 0;
+    // SYN_OK packets whose payload was not sent (the decoder ended on another codeword),
+    // and packets that failed their syndrome
+    int wrong_payload = 0;
+    int syn_failed = 0;
     int lost = 0;
     real stamp_bound = ARRIVAL_BOUND;
     string notes[$];
@@ -921,12 +925,14 @@ package cvt_tb_pkg;
         if (position < 0) position = take_back(info, seq_number);
         if (position >= 0 && words[0][11]) unconf_good++;
         if (position < 0) begin
+          wrong_payload++;
           error($sformatf("port %0d: SYN_OK packet seq %0d carries no payload sent on the link%s", port, seq_number,
                           (find(~info, stamp) >= 0) ? " (it is the complement of one)" : ""));
           last_sequence = seq_number;
           return;
         end
       end else begin
+        syn_failed++;
         if (require_syn_ok) error($sformatf("port %0d: packet seq %0d failed its syndrome", port, seq_number));
         if (!started) begin
           last_sequence = seq_number;

@@ -22,32 +22,49 @@ def _model_point(job):
 
 
 def read_rows(path):
+    """(Eb/N0, errors, frames) per point, merged over the file's lines."""
+    return [row[:3] for row in read_counts(path)]
+
+
+def read_counts(path):
+    """(Eb/N0, errors, frames, undetected, syndrome failed) per point, merged over the file's
+    lines. A line of an older run has no counts of its own, and a point with one such line
+    gets None for both."""
     rows = {}
     with open(path) as source:
         for line in source:
             if not line.strip():
                 continue
-            ebn0, errors, frames = line.split()
-            key = round(float(ebn0), 4)
-            old = rows.get(key, (0, 0))
-            rows[key] = (old[0] + int(errors), old[1] + int(frames))
-    return [(ebn0, errors, frames) for ebn0, (errors, frames) in sorted(rows.items())]
+            fields = line.split()
+            if len(fields) not in (3, 5):
+                raise ValueError(f"{path}: cannot read line {line.strip()!r}")
+            key = round(float(fields[0]), 4)
+            counts = [int(value) for value in fields[1:]] + ([None, None] if len(fields) == 3 else [])
+            old = rows.get(key, [0, 0, 0, 0])
+            rows[key] = [old[0] + counts[0], old[1] + counts[1]] + [
+                None if a is None or b is None else a + b for a, b in zip(old[2:], counts[2:])]
+    return [(ebn0, *values) for ebn0, values in sorted(rows.items())]
 
 
 def report(rows, k=None, model_frames=5000, max_iter=16, jobs=1, seed=1):
-    """Print the table and the crossings; returns True when the gap target is met."""
+    """Print the table and the crossings; returns True when the gap target is met. Rows of five
+    fields add the SYN_OK packets with a payload not sent and the packets that failed their
+    syndrome."""
     if not rows:
         print("fer: no Eb/N0 point was measured")
         return False
+    counts = [tuple(row[3:5]) if len(row) >= 5 else (None, None) for row in rows]
+    rows = [tuple(row[:3]) for row in rows]
     jobs_list = [(ebn0, max(model_frames, frames), max_iter, k, seed + index)
                  for index, (ebn0, _, frames) in enumerate(rows)]
     with multiprocessing.Pool(max(1, jobs)) as pool:
         models = pool.map(_model_point, jobs_list)
 
     print(f"{'Eb/N0':>6} {'frames':>7} {'errors':>7} {'FER':>9} {'95% interval':>19} {'model frames':>12} "
-          f"{'model float':>12}" + (f" {'model fixed':>12}" if k is not None else ""))
+          f"{'model float':>12}" + (f" {'model fixed':>12}" if k is not None else "")
+          + f" {'undetected':>10} {'syn failed':>10}")
     receiver, model = [], []
-    for (ebn0, errors, frames), result, job in zip(rows, models, jobs_list):
+    for (ebn0, errors, frames), result, job, (undetected, failed) in zip(rows, models, jobs_list, counts):
         low, high = cvt_fer.fer_bound(errors, frames)
         fer = errors / max(frames, 1)
         receiver.append((ebn0, fer))
@@ -56,8 +73,13 @@ def report(rows, k=None, model_frames=5000, max_iter=16, jobs=1, seed=1):
                 f"{result['minsum']['fer']:12.4g}")
         if k is not None:
             line += f" {result['fixed']['fer']:12.4g}"
+        line += "".join(f" {'-' if value is None else value:>10}" for value in (undetected, failed))
         print(line)
 
+    known = [value for value, _ in counts if value is not None]
+    print("fer: SYN_OK packets with a payload not sent (undetected frames): "
+          + (f"{sum(known)}" if known else "not counted")
+          + ("" if len(known) == len(counts) else f", {len(counts) - len(known)} points not counted"))
     receiver_point = cvt_fer.crossing(receiver, TARGET_FER)
     model_point = cvt_fer.crossing(model, TARGET_FER)
     print("fer: receiver FER 1e-2 at " + (f"{receiver_point:.2f} dB" if receiver_point is not None
@@ -81,7 +103,7 @@ def main():
     parser.add_argument("--max-iter", type=int, default=16)
     parser.add_argument("--jobs", type=int, default=1)
     args = parser.parse_args()
-    report(read_rows(args.fer_file), int(args.k) if args.k else None, args.model_frames, args.max_iter, args.jobs)
+    report(read_counts(args.fer_file), int(args.k) if args.k else None, args.model_frames, args.max_iter, args.jobs)
 
 
 if __name__ == "__main__":

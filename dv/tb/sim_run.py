@@ -140,12 +140,12 @@ def report_fer(directories, args):
         if path.exists():
             for line in open(path):
                 if line.strip():
-                    ebn0, errors, frames = line.split()
-                    rows.append((float(ebn0), int(errors), int(frames)))
+                    ebn0, *counts = line.split()
+                    rows.append((float(ebn0), *(int(value) for value in counts)))
     merged = pathlib.Path(args.out) / "fer.txt"
     with open(merged, "w") as output:
-        output.write("".join(f"{e:.4f} {n} {f}\n" for e, n, f in rows))
-    points = fer_table.read_rows(merged)
+        output.write("".join(f"{row[0]:.4f} " + " ".join(str(value) for value in row[1:]) + "\n" for row in rows))
+    points = fer_table.read_counts(merged)
     print(f"fer: {fer_table.cvt_fer.parse_range(args.ebn0 or '3.5:0.25:5.5').__len__()} points, "
           f"{args.mod}, links of up to {FER_CHUNK} frames from reset, acquisition frames not counted")
     fer_table.report(points, int(args.k) if args.k else None, jobs=args.jobs)
@@ -292,7 +292,7 @@ def main():
         for directory in directories:
             if (directory / "fer.txt").exists():
                 for line in open(directory / "fer.txt"):
-                    ebn0, _, frames = line.split()
+                    ebn0, _, frames = line.split()[:3]
                     counted[round(float(ebn0), 4)] = counted.get(round(float(ebn0), 4), 0) + int(frames)
         extra = []
         for ebn0, frames in sorted(counted.items()):

@@ -968,11 +968,15 @@ task automatic sim_fer();
     // A packet with UNCONF counts as an error even when its payload is right
     frames_seen = sim_frames + 4 - scoreboard[0].skipped_before_lock;
     errors_seen = frames_seen - scoreboard[0].received_ok + scoreboard[0].unconf_good;
-    $display("fer: %s: %0d frame errors in %0d frames, FER %.4g, UNCONF %0d, %s, clipped %0d", link_text, errors_seen,
-             frames_seen, real'(errors_seen) / frames_seen, scoreboard[0].unconf_seen, scoreboard[0].started ?
-             $sformatf("first good frame %0d", scoreboard[0].skipped_before_lock + 1) : "no good frame",
-             channel[0].clipped - clipped_before[0]);
-    if (fd != 0) $fwrite(fd, "%.4f %0d %0d\n", ebn0, errors_seen, frames_seen);
+    $display("fer: %s: %0d frame errors in %0d frames, FER %.4g, UNCONF %0d, %s, clipped %0d, %s", link_text,
+             errors_seen, frames_seen, real'(errors_seen) / frames_seen, scoreboard[0].unconf_seen,
+             scoreboard[0].started ? $sformatf("first good frame %0d", scoreboard[0].skipped_before_lock + 1) :
+             "no good frame", channel[0].clipped - clipped_before[0],
+             $sformatf("SYN_OK with a payload not sent %0d, syndrome failed %0d", scoreboard[0].wrong_payload,
+                       scoreboard[0].syn_failed));
+    if (fd != 0)
+      $fwrite(fd, "%.4f %0d %0d %0d %0d\n", ebn0, errors_seen, frames_seen, scoreboard[0].wrong_payload,
+              scoreboard[0].syn_failed);
     enable_port(0, 1'b0, 1'b0);
   end
   if (fd != 0) $fclose(fd);
