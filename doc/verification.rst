@@ -73,51 +73,44 @@ Channel
 ~~~~~~~
 
 The channel counts strobes from the start of the run, so a time set does not
-disturb it. The DAC waveform of the linked port (the same port unless a test
-cross-wires them) passes an amplifier with Rapp compression of smoothness 2 and
-is resampled at ``n - D(n)`` by a 32-tap Blackman-windowed sinc, cut off at
-0.45 of the sample rate, with 256 phases and linear interpolation between them.
+disturb it. It takes the DAC waveform of the linked port (the same port unless
+a test cross-wires them) through an amplifier with Rapp compression of
+smoothness 2 and resamples it at ``n - D(n)`` with a 32-tap Blackman-windowed
+sinc (cut off at 0.45 of the sample rate, 256 phases, linear interpolation).
 ``D(n)`` is the delay plus the sample-clock error times the elapsed count plus
-the delay jumps inserted so far (a skip is -1, a stuff +1). The delay must be
-at least 17 samples, because the ADC sample of strobe ``n`` is computed from DAC
-samples up to ``n - 1``. The carrier then applies a forced phase, a frequency
-offset, a Doppler ramp, phase slips and phase-continuous frequency steps.
-Power steps scale the signal, and gaps remove it while the noise stays. The
-true arrival of a reference point launched at ``L`` is the solution of
-``k - D(k) = L``, moved back into the time base.
+the delay jumps so far, and must stay at least 17 samples, because the ADC
+sample of strobe ``n`` is computed from DAC samples up to ``n - 1``. Carrier
+phase, offset, Doppler ramp, slips and frequency steps follow, then power
+steps and gaps, which remove the signal and keep the noise. The true arrival of
+a reference point launched at ``L`` is the solution of ``k - D(k) = L``, moved
+back into the time base.
 
 The noise is white and complex with ``N0 = Es / (b R 10^(Eb/N0 / 10))``, where
 ``Es`` is the nominal DAC power times ``4F`` samples per symbol, ``b`` is 1 for
-BPSK and 2 otherwise and ``R = 175/256``. The header is not counted, as in the
-model. The nominal power follows from the modulator's output scale in the
-design description, and the measured power of the active DAC samples, taken
-ahead of the amplifier, must agree with it within 10% at the end of a run. The
-ADC rounds to 12 bits and clips.
+BPSK and 2 otherwise, ``R = 175/256`` and the header is not counted. The
+nominal power follows from the modulator's output scale in the design
+description, and the measured power of the active DAC samples must agree with
+it within 10%. The ADC rounds to 12 bits and clips.
 
 DAC monitor
 ~~~~~~~~~~~
 
-The monitor keeps the last 65,536 DAC samples of its port. It reads the DAC two
-edges after each strobe's edge and files the sample under that strobe's index,
-so nothing a test does between a strobe and the read can shift the history. For
-every data frame that must launch it builds the ideal waveform and correlates
-it with the DAC output at lags -6 to +6. The frame passes when the peak lies at
-lag 0, a parabolic fit puts it within half a sample, the normalized
-correlation at lag 0 is at least 0.9, and the matched filter output at each
-symbol centre has the sign of every symbol on both rails. Idle frames are
-checked the same way against the alternate header and the whitened zero
-payload.
-
-Closing headers are expected where the specification's section "Stream end"
-puts them and checked like a frame, with the last eight symbols of the frame
-before placed ahead of the header and each lag normalized by its own energy.
-After the tail the DAC must be exactly zero from sample ``E + FLUSH + 1`` for
-256 samples, or up to the next stream's start strobe. A frame of another mode
-that a test marks as reaching the head late cuts the old stream, and no closing
-header is expected then.
+The monitor keeps the last 65,536 DAC samples of its port, each read two edges
+after its strobe's edge and filed under that strobe's index, so nothing a test
+does between a strobe and the read can shift the history. It correlates every
+data frame that must launch with its ideal waveform at lags -6 to +6. The frame
+passes when the peak lies at lag 0, a parabolic fit puts it within half a
+sample, the normalized correlation at lag 0 is at least 0.9, and the matched
+filter output has the sign of every symbol on both rails. Idle frames are
+checked against the alternate header and the whitened zero payload, and
+closing headers where the specification's section "Stream end" puts them, with
+the last eight symbols of the frame before placed ahead of the header. After
+the tail the DAC must be exactly zero from sample ``E + FLUSH + 1`` for 256
+samples, or up to the next stream's start strobe. A frame of another mode that
+a test marks as reaching the head late cuts the old stream instead.
 
 A reset takes the frames that had not left the DAC whole off the monitor's
-list, and a time set or a transmit disable takes off those the specification
+list, and a time set or a transmit disable those that the specification
 refuses. Every other frame must be checked by the end of the run, and a frame
 fails when a sample it needs has left the history. The run also fails on a DAC
 output that is unknown after the first reset, that changes on an edge other
@@ -212,11 +205,12 @@ marks it (S) for the small build only or (L) for the large build only.
 
 .. csv-table::
    :header: feature, tests, checked against
-   :widths: 20, 50, 30
+   :widths: 18, 52, 30
 
    "register file and primitives", "``regs_random``, ``regs_races``, ``regs_carry``, ``common_fifo``,
    ``common_ram``, ``common_mul``", "a register-map model stepped every cycle, reference queues and arrays"
-   "time base and compare channels", "``tbase_directed``, ``tbase_directed_4`` (S)", "count, set, 1PPS, fire and late"
+   "time base and compare channels", "``tbase_directed``, ``tbase_directed_4`` (S)", "count, set, 1PPS, fire
+   and late"
    "transmit queue and encoder", "``txq_directed``, ``txq_random``, ``txq_directed_4`` (S), ``txq_random_4``
    (S), ``enc_random``, ``enc_reset``", "ingest checks and counts, arbitration, codewords"
    "modulator", "``mod_launch``, ``mod_refuse``, ``mod_off_grid``, ``mod_mode``, ``mod_timeset``,
@@ -229,70 +223,67 @@ marks it (S) for the small build only or (L) for the large build only.
    ``tim_reset``, ``tim_farrow``", "the synchronization design's bounds and fixed-point models"
    "frame synchronizer, lock and stamps", "``fsync_qpsk_r0`` .. ``r3``, ``fsync_oqpsk_r0`` .. ``r3``,
    ``fsync_bpsk_r0``, ``fsync_bpsk_r2``, ``fsync_*_noisy`` (three), ``fsync_early_settle_qpsk``,
-   ``fsync_drift_qpsk``, ``fsync_drift_oqpsk``, ``fsync_dark_restart_qpsk``,
-   ``fsync_dark_restart_oqpsk``, ``fsync_silence_71`` .. ``73``", "lock at every rotation, lock wait,
-   restarts, TDRIFT, stamps, EVM"
+   ``fsync_drift_qpsk``, ``fsync_drift_oqpsk``, ``fsync_dark_restart_qpsk``, ``fsync_dark_restart_oqpsk``,
+   ``fsync_silence_71`` .. ``73``", "lock at every rotation, lock wait, restarts, TDRIFT, stamps, EVM"
    "frame synchronizer, false locks and failures", "``fsync_beacon_qpsk``, ``fsync_beacon_oqpsk``,
    ``fsync_beacon_bpsk``, ``fsync_beacon_qpsk_quick``, ``fsync_beacon_oqpsk_quick``,
    ``fsync_beacon_qpsk_lag``, ``fsync_beacon_idle_*`` (three), ``fsync_idle_run_qpsk``,
    ``fsync_idle_run_qpsk_noisy``, ``fsync_idle_run_bpsk``, ``fsync_fail_runs_qpsk``,
-   ``fsync_fail_runs_oqpsk``, ``fsync_qpsk_spin``, ``fsync_oqpsk_weak_header``", "rival positions, the
-   bar after four failures, the failure count"
+   ``fsync_fail_runs_oqpsk``, ``fsync_qpsk_spin``, ``fsync_oqpsk_weak_header``", "rival positions, the bar
+   after four failures, the failure count"
    "frame synchronizer, frame close", "``fsync_slip_miss_qpsk``, ``fsync_slip_miss_bpsk``,
-   ``fsync_slip_miss2_oqpsk``, ``fsync_slip_miss3_qpsk``, ``fsync_split_*`` (three),
-   ``fsync_noise_lock_*``, ``fsync_noise_split_*``, ``fsync_noise_loud_*``, ``fsync_noise_random_*``
-   (QPSK and BPSK each), ``fsync_shift_*`` (three), ``fsync_bpsk_early_idle``,
-   ``fsync_bpsk_three_errors``", "discard, confirmation, the signal test, UNCONF"
+   ``fsync_slip_miss2_oqpsk``, ``fsync_slip_miss3_qpsk``, ``fsync_split_*`` (three), ``fsync_noise_lock_*``,
+   ``fsync_noise_split_*``, ``fsync_noise_loud_*``, ``fsync_noise_random_*`` (QPSK and BPSK each),
+   ``fsync_shift_*`` (three), ``fsync_bpsk_early_idle``, ``fsync_bpsk_three_errors``", "discard, confirmation,
+   the signal test, UNCONF"
    "demapper", "``demap_random``", "every LLR and the estimator state"
    "decoder", "``dec_random``, ``dec_jobq``, ``dec_slots``, ``dec_reset``, ``dec_rate``", "packets and
    internal state against the model, cycle budgets"
-   "reference model", "``model_code``, ``model_decoder``, ``model_demap``, ``model_luise``,
-   ``model_chain``, ``model_chain_targets``, ``model_fsync``, ``model_coarse``", "self-tests, the
-   decoder trace against a row-by-row reference decoder at K = 2 and 6"
+   "reference model", "``model_code``, ``model_decoder``, ``model_demap``, ``model_luise``, ``model_chain``,
+   ``model_chain_targets``, ``model_fsync``, ``model_coarse``", "self-tests, the decoder trace against a
+   row-by-row reference decoder at K = 2 and 6"
    "reset, registers and bus", "``tb_smoke`` (S), ``tb_smoke_random_start`` (S), ``tb_probe_regs``,
-   ``tb_rules_regs``, ``tb_probe_axil``, ``tb_probe_bad_commit`` (S), ``tb_strobe_error`` (S)", "reset
-   values, register map, SLVERR, byte strobes, access timing, invalid commits"
+   ``tb_rules_regs``, ``tb_probe_axil``, ``tb_probe_bad_commit`` (S), ``tb_strobe_error`` (S)", "reset values,
+   register map, SLVERR, byte strobes, access timing, invalid commits"
    "time base, 1PPS and time set", "``tb_pps`` (S), ``tb_probe_pps``, ``tb_tset_rx`` (S),
-   ``tb_probe_tset_ports``, ``tb_probe_tset_inflight``, ``tb_rules_tset_point``", "capture at every
-   strobe phase, refusals at a set, TSET, 64-bit arrival time"
+   ``tb_probe_tset_ports``, ``tb_probe_tset_inflight``, ``tb_rules_tset_point``", "capture at every strobe
+   phase, refusals at a set, TSET, 64-bit arrival time"
    "transmit packets and mode capture", "``tb_probe_tx_packets``, ``tb_disable_mid_packet``,
    ``tb_probe_ingest_pause``, ``tb_probe_commit_capture``", "malformed and cut packets counted once, mode
    taken with the first word"
    "launch on the grid", "``tb_tx_launch`` (S), ``tb_launch_one_ahead`` (S), ``tb_launch_armed`` (S),
-   ``tb_probe_grid_lead_min``, ``tb_probe_encoder_race`` (L), ``tb_probe_strobe_gaps``,
-   ``tb_launch_sweep``, ``tb_launch_sweep_random_start``", "every frame on its sample, LEAD_MIN, late and
-   off-grid frames refused"
+   ``tb_probe_grid_lead_min``, ``tb_probe_encoder_race`` (L), ``tb_probe_strobe_gaps``, ``tb_launch_sweep``,
+   ``tb_launch_sweep_random_start``", "every frame on its sample, LEAD_MIN, late and off-grid frames refused"
    "mode change and stream end", "``tb_mode_change`` (S), ``tb_mode_limit`` (S), ``tb_launch_tset_limit``,
    ``tb_stream_end_late_mode``, ``tb_stream_end_tset``, ``tb_stream_end_disable``, ``tb_probe_tx_cut``,
    ``tb_probe_tx_disable_encoder``", "the limit ``E + FLUSH(old) + LEAD(new)``, closing header, tail"
-   "end to end in every mode", "``tb_loopback_M_fF`` (S) for M in ``bpsk``, ``qpsk``, ``oqpsk`` and F in
-   1, 2, 4, 8, 16 (15 tests), ``tb_zero_payload``, ``tb_static_phase`` (S), ``tb_oqpsk_phases`` (S),
-   ``tb_idle_gaps`` (S), ``tb_large_smoke`` (L), ``tb_probe_port_rates`` (L), ``tb_probe_evm``",
-   "decoding, stamps, counters, the model check, EVM sums"
+   "end to end in every mode", "``tb_loopback_M_fF`` (S) for M in ``bpsk``, ``qpsk``, ``oqpsk`` and F in 1, 2,
+   4, 8, 16 (15 tests), ``tb_zero_payload``, ``tb_static_phase`` (S), ``tb_oqpsk_phases`` (S),
+   ``tb_idle_gaps`` (S), ``tb_large_smoke`` (L), ``tb_probe_port_rates`` (L), ``tb_probe_evm``", "decoding,
+   stamps, counters, the model check, EVM sums"
    "halves reset or disabled in traffic", "``tb_reset_halves`` (S), ``tb_reset_halves_random_start`` (S),
    ``tb_probe_reset_traffic``, ``tb_probe_rx_disable``, ``tb_probe_rx_disable_missing``,
-   ``tb_probe_disable_busy`` (L), ``tb_rules_rx_sequence``", "abandoned and delivered frames, numbering
-   across a disable"
+   ``tb_probe_disable_busy`` (L), ``tb_rules_rx_sequence``", "abandoned and delivered frames, numbering across
+   a disable"
    "receive commits", "``tb_commit_rx`` (S), ``tb_probe_commit_unlocked``, ``tb_rules_commit_wait``,
-   ``tb_probe_mode_ports`` (L), ``tb_probe_port_iterations`` (L)", "mode taken at a frame end or at
-   once, lock wait, MAX_ITER"
+   ``tb_probe_mode_ports`` (L), ``tb_probe_port_iterations`` (L)", "mode taken at a frame end or at once, lock
+   wait, MAX_ITER"
    "shared decoder, host and latency", "``tb_backpressure`` (S), ``tb_probe_hostdrop_ports``,
-   ``tb_ports_finish_stall`` (L), ``tb_throughput`` (L), ``tb_rules_decision_latency``", "host drops
-   against gaps, order, decision latency"
+   ``tb_ports_finish_stall`` (L), ``tb_throughput`` (L), ``tb_rules_decision_latency``", "host drops against
+   gaps, order, decision latency"
    "lock, missing headers and failures", "``tb_rules_missing_header``, ``tb_rules_silent_slots``,
    ``tb_probe_silent_slots``, ``tb_probe_bpsk_failures``, ``tb_probe_failure_discard``,
    ``tb_probe_slip_modes``, ``tb_bpsk_gaps``, ``tb_skip_stuff_header`` (S), ``tb_power_step`` (S),
    ``tb_slip180`` (S)", "the failure rule, silent slots, discards, RX_LOSS"
    "recovery bound", "``tb_rec_rotation``, ``tb_rec_oqpsk_pairing``, ``tb_rec_freq_far``,
    ``tb_rec_freq_transient``, ``tb_rec_slip180``, ``tb_rec_slip_missing_header``, ``tb_rec_step20``,
-   ``tb_rec_unlocked_far``, ``tb_rec_midstream_loss``, ``tb_rec_failure_count``,
-   ``tb_rec_missing_headers``, ``tb_rec_barker_payload``, ``tb_rec_idle_payload``,
-   ``tb_rec_barker_payload_busy`` (L), ``tb_rec_freq_far_busy`` (L), ``tb_rec_missing_headers_busy`` (L),
-   ``tb_rec_barker_late_true`` (L), ``tb_rules_recovery_start``", "a clean signal decoded within 12
-   slots"
+   ``tb_rec_unlocked_far``, ``tb_rec_midstream_loss``, ``tb_rec_failure_count``, ``tb_rec_missing_headers``,
+   ``tb_rec_barker_payload``, ``tb_rec_idle_payload``, ``tb_rec_barker_payload_busy`` (L),
+   ``tb_rec_freq_far_busy`` (L), ``tb_rec_missing_headers_busy`` (L), ``tb_rec_barker_late_true`` (L),
+   ``tb_rules_recovery_start``", "a clean signal decoded within 12 slots"
    "no wrong data on a good frame", "``tb_rec_slip_cut``, ``tb_rec_slip_two_missing``,
-   ``tb_rec_slip_last_frame``, ``tb_stream_end_slip``, ``tb_first_frames``", "no complement or unsent
-   payload with SYN_OK, no stamp out of bound"
+   ``tb_rec_slip_last_frame``, ``tb_stream_end_slip``, ``tb_first_frames``", "no complement or unsent payload
+   with SYN_OK, no stamp out of bound"
    "targets in short form", "``tb_acquisition_plus``, ``tb_acquisition_minus``, ``tb_fer_short``,
    ``tb_range_short``", "screens for a missed target (below)"
 
@@ -545,9 +536,9 @@ leaves the table only if it does not build or its line is gone. ``make
 mutants`` applies each row to a copy of the tree in ``build/mutants``, checks
 that the copy builds, and runs the row's test at ``SEED=7`` with a time-out of
 900 s. Only rows whose test is listed in ``dv/mutants/active_tests.txt`` run,
-and a unit's test joins that list once the unit's own tests pass. A row whose
-test is a known issue does not count. The run fails on a survivor that is not
-waived and on a row that reaches no verdict.
+and a unit's test joins that list once the unit's own tests pass. The run fails
+on a survivor that is not waived and on a row that reaches no verdict, as a
+row whose test is a known issue does.
 
 A survivor gets a new test or is proved equivalent with eqy
 (``dv/mutants/equiv/prove.sh <row>``, run by hand), and at most two are waived
@@ -556,8 +547,9 @@ equivalent. In row 26 the extra sign bits of ``widen`` are cut off by its
 ``WIDE_W``-bit result. In row 35 the shaping filter also accumulates outside a
 computed sample, but only a computed sample latches the output and the next
 window restarts the accumulator. Row 30 runs against ``tim_lock``, because
-``cfc_loop`` measures one held coarse word, and row 29, whose I rail the lag
-sum survives at half magnitude from the Q rail, against ``tb_zero_payload``.
+``cfc_loop`` measures one held coarse word. Row 29 holds the I rail of the
+coarse unit's lag line at zero, which the lag sum survives at half magnitude
+from the Q rail, so it runs against ``tb_zero_payload``.
 
 .. csv-table::
    :header: row, file under ``rtl/``, line, kind, change, test
@@ -672,9 +664,10 @@ coverage    ``make coverage SEED=7``, less ``dv/cov/left_out.txt``
 =========== ====================================================================
 
 The regression and the coverage run start the longest work first, by the times
-of the last run in the same output folder, or in a clean clone by
-``dv/test_times.txt`` and ``dv/cov/times.txt`` (``--save-times`` writes them).
-The times decide only the order of the work.
+of the last run in the same output folder. In a clean clone the regression
+takes them from ``dv/test_times.txt``, and the coverage run from
+``dv/cov/times.txt`` once one is committed or from fixed first estimates until
+then (``--save-times`` writes both). The times decide only the order of work.
 
 Release regression
 ~~~~~~~~~~~~~~~~~~
@@ -752,8 +745,8 @@ Known issues
 Tests that fail on the design are listed with their reason in
 ``dv/known_issues.txt`` (``small:`` or ``large:`` before a name for one build),
 so ``make test`` reports them as known, and tests that fail under Verilator's
-stimulus only are listed in ``dv/cov/known_issues.txt``. Both lists, the missed
-targets and the weaknesses below stand here together.
+stimulus only are listed in ``dv/cov/known_issues.txt``. The list below holds
+the tests of both, the missed targets and the known weaknesses.
 
 * ``cfc_offset``, both builds. The open-loop QPSK estimate at 6 dB spreads 0.23
   to 0.26% of the symbol rate, above the bound of 0.2%, and the floating-point
