@@ -28,12 +28,11 @@ Arithmetic
 The core is bit-exact to the following description, and so is the reference
 model's fixed-point decoder when it is given the same K.
 
-A channel LLR ``L[v]``, v = 0..254, is a 7-bit two's complement code from -63
-to 63 with one fractional bit. Index 255, the appended zero bit, is written
-into the slot but never read. The posterior ``P[v]`` is 9 bits wide and
-saturates at -255 and 255. It starts as ``P[v] = L[v]``.
-
-Each row r keeps its check-to-variable messages in compressed form:
+A channel LLR ``L[v]``, v = 0..254, is a 7-bit code from -63 to 63 with one
+fractional bit. Index 255, the appended zero bit, is written into the slot but
+never read. The posterior ``P[v]`` is 9 bits wide, saturates at -255 and 255,
+and starts as ``L[v]``. Each row r keeps its check-to-variable messages in
+compressed form:
 
 ========= ====== ================================================
 field     bits   meaning
@@ -44,35 +43,32 @@ idx       4      column index j of the smallest magnitude
 sgn       16     sign of each message, 1 for negative
 ========= ====== ================================================
 
-All fields are zero at the start of a job, so every message is 0. The message
-of column j is ``R[j] = (sgn[j] ? -1 : +1) * (j == idx ? m2s : m1s)``.
+All fields are zero at the start of a job. The message of column j is
+``R[j] = (sgn[j] ? -1 : +1) * (j == idx ? m2s : m1s)``. Row r connects the
+columns ``col_j = (c_j + r) mod 255``, j = 0..15, with ``c_j`` the column table
+of the interface specification (Coding). Processing row r takes ``R_old`` from
+the stored message and ``P_read`` from the posterior store, and then:
 
-Row r connects the columns ``col_j = (c_j + r) mod 255``, j = 0..15, where
-``c_j`` is the column table of the interface specification (section "Coding").
-Processing row r takes ``R_old`` from the stored message and ``P_read`` from
-the posterior store, and then:
-
-* ``Q_j = P_read[col_j] - R_old[j]``, exact in 10 bits;
-* ``q_j = (Q_j < 0)`` and ``a_j = min(|Q_j|, 63)``;
+* ``Q_j = P_read[col_j] - R_old[j]``, exact in 10 bits,
+* ``q_j = (Q_j < 0)`` and ``a_j = min(|Q_j|, 63)``,
 * ``min1`` is the smallest ``a_j``, ``idx`` the least j with ``a_j = min1``,
-  and ``min2`` the smallest ``a_j`` over j other than idx;
-* ``s`` is the XOR of all ``q_j``;
-* ``m1s = (3 * min1) >> 2``, ``m2s = (3 * min2) >> 2``, ``sgn[j] = s XOR q_j``;
-* the new message ``R_new[j]`` follows from these fields as above;
+  and ``min2`` the smallest ``a_j`` over the other j,
+* ``s`` is the XOR of all ``q_j``,
+* ``m1s = (3 * min1) >> 2``, ``m2s = (3 * min2) >> 2``, ``sgn[j] = s XOR q_j``,
 * the write-back is ``P[col_j] <- sat255(P_current[col_j] + R_new[j] - R_old[j])``.
 
 For example, with ``a = (5, 3, 3, 9, ...)`` and every other ``a_j`` above 9,
-min1 = 3, idx = 1, min2 = 3, so m1s = 2 and m2s = 2, and column 1 gets the
-magnitude m2s while every other column gets m1s.
+min1 = 3, idx = 1 and min2 = 3, so m1s = m2s = 2, and column 1 gets m2s while
+every other column gets m1s.
 
 Schedule and K
 ~~~~~~~~~~~~~~
 
-An iteration runs rows 0 to 79 in order. The posterior that row r reads
-contains every write-back of earlier iterations and of rows 0 to r-1-K of the
-current iteration, and none of rows r-K to r-1. Write-backs are applied in row
-order, each to the current posterior with all earlier write-backs in it, so
-an update is never lost even when two rows in flight share a column.
+An iteration runs rows 0 to 79 in order. The posterior that row r reads holds
+every write-back of earlier iterations and of rows 0 to r-1-K of the current
+one, and none of rows r-K to r-1. Write-backs are applied in row order, each to
+the current posterior, so an update is never lost even when two rows in flight
+share a column.
 
 ============ =========== ===================== ====
 build        NUM_LANES   cycles per row        K
@@ -81,13 +77,13 @@ large        16          1                     6
 small        4           4                     2
 ============ =========== ===================== ====
 
-Hard decisions are 1 where ``P < 0`` (for the channel decisions, where
-``L < 0``). The syndrome covers rows 0 to 79. Before the first iteration the
-syndrome of the channel decisions is checked, and after iteration i (counted
-from 1) that of the posterior decisions. With early termination enabled, a
-zero syndrome ends the job with 0 or i iterations. Otherwise the job runs
-MAX_ITER iterations and reports MAX_ITER. SYN_OK is 1 when the last syndrome
-checked is zero. The decoded payload is the hard decisions of ``P[0..174]``.
+Hard decisions are 1 where ``P < 0`` (``L < 0`` for the channel decisions).
+The syndrome covers rows 0 to 79. It is checked on the channel decisions before
+the first iteration and on the posterior decisions after iteration i (counted
+from 1). With early termination a zero syndrome ends the job with 0 or i
+iterations, and otherwise the job runs MAX_ITER iterations. SYN_OK is 1 when
+the last syndrome checked is zero. The payload is the hard decisions of
+``P[0..174]``.
 
 Core
 ----
@@ -98,37 +94,34 @@ Posterior store
 The rows are cyclic shifts of one another, so we rotate the store instead of
 addressing it. Position p of ``cvt_dec_post`` holds column ``(p + offset) mod
 255``. Every row rotates the store by one position, so the offset is r while
-row r is read, and the 16 lanes read the fixed positions ``c_j``. No read
-multiplexer is needed in the large build, and the small build picks one of
-four fixed positions per lane.
+row r is read, and the 16 lanes read the fixed positions ``c_j``. The large
+build needs no read multiplexer, and the small build picks one of four fixed
+positions per lane.
 
 A write-back lands K rows after the read, in the same cycle as a rotation. The
 offset is then r + K, so column ``c_j + r`` sits at position ``c_j - K`` and is
-written to position ``c_j - K - 1`` on its way through the rotation. Each lane
-therefore has one adder and saturation at one fixed position, and the adder
-takes the current register value. This is the forwarding: two rows in flight
-share at most one column, and the later write-back simply adds its delta to a
-register that already holds the earlier one. Nothing stalls and nothing is
-lost.
+written to ``c_j - K - 1`` on its way through the rotation. Each lane has one
+adder and saturation at one fixed position, and the adder takes the current
+register value. That is the forwarding. Two rows in flight share at most one
+column, and the later write-back adds its delta to a register that already
+holds the earlier one, so nothing stalls and nothing is lost.
 
 After row 79 the core runs K drain rows, which rotate the store but process
-nothing, so that the last write-backs land. The offset is then 80 + K, and a
-single jump cycle moves every register by 175 - K positions (169 in the large
-build, 173 in the small) to bring the offset back to zero. The syndrome and
-the payload are always taken at offset zero. The rotate and jump enables reach
-all 2,295 posterior flops, so the sequencer registers them one cycle ahead.
-
-Loading shares the rotation. The slot is read from index 0 to 254, one LLR per
-cycle, and each LLR enters at position 254 while the store rotates, so after
+nothing, so that the last write-backs land. A single jump cycle then moves
+every register by 175 - K positions (169 in the large build, 173 in the small)
+to bring the offset back to zero, where the syndrome and the payload are taken.
+The rotate and jump enables reach all 2,295 posterior flops, so the sequencer
+registers them a cycle ahead. Loading shares the rotation. The slot is read
+from index 0 to 254, one LLR per cycle, each entering at position 254, so after
 255 cycles ``P[v] = L[v]``. The message RAM is cleared during the first 81
-cycles of the load, one cycle behind the load counter.
+cycles of the load.
 
 Row pipeline
 ~~~~~~~~~~~~
 
 ``cvt_dec_rows`` takes NUM_LANES columns per cycle. Stage 1 is the cycle in
-which the row reads the posterior store. The message RAM (``cvt_ram_1r1w``,
-80 x 32 bits) is read one cycle earlier, once per row.
+which the row reads the posterior store, and the message RAM (``cvt_ram_1r1w``,
+80 x 32 bits) is read one cycle earlier.
 
 ======= =============================================================== ========================
 stage   large build (one row per cycle)                                 small build (four cycles)
@@ -146,26 +139,24 @@ W       write-back with the next rotation                               waits fo
                                                                         at the end of row r + 2
 ======= =============================================================== ========================
 
-A tree node carries (min1, min2, idx). Two nodes merge with two 6-bit compares
-and a select, and the node with the lower column indices wins ties, so idx is
-the least index. Two levels per stage keep each stage near one 32-bit add, the
-figure for a 600 MHz cycle at the ASAP7 slow corner. The groups of the small
-build arrive in column order, so the same merge builds the row's minima over
-four cycles.
+A tree node carries (min1, min2, idx), and two nodes merge with two 6-bit
+compares and a select, the lower column indices winning ties. Two levels per
+stage keep each stage near one 32-bit add, the budget of a 600 MHz cycle at the
+ASAP7 slow corner. The small build's groups arrive in column order, so the
+same merge builds the row's minima over four cycles. Its group multiplexer has
+a register of its own (stage 1a), because the multiplexer and the subtraction
+together were too slow.
 
-In the large build the delta is ready six cycles after the read, which is the
-next rotation, so K = 6. In the small build the group multiplexer gets a
-register of its own (stage 1a), because synthesis found the multiplexer and
-the subtraction together too slow. The row's last group is read in its fourth
-cycle and its delta is ready seven cycles later, in the middle of row r + 2.
-It waits for the rotation at the end of row r + 2, so row r + 3 is the first
-to see it and K = 2. In general K = ceil(D / G) for a delta ready D cycles
-after the row's last read and G cycles per row. A write-back is committed only
-at the end of a row, never between two groups of one row, which is why every
-group of a row sees the same posterior.
+In general K = ceil(D / G) for a delta ready D cycles after the row's last read
+and G cycles per row. In the large build the delta is ready six cycles after
+the read, at the next rotation, so K = 6. In the small build the last group is
+read in the row's fourth cycle and its delta is ready seven cycles later, in
+the middle of row r + 2. It waits for the rotation at the end of that row, so
+row r + 3 is the first to see it and K = 2. A write-back is committed only at
+the end of a row, so every group of a row sees the same posterior.
 
-Sequencer
-~~~~~~~~~
+Sequencer and budget
+~~~~~~~~~~~~~~~~~~~~
 
 ``cvt_dec_core`` runs one job at a time.
 
@@ -183,16 +174,13 @@ FINISH     result to the packet writer                                         1
 ========== =================================================================== ===============
 
 An iteration is ROWS, JUMP, CHECK and DECIDE. A job of n iterations takes
-260 + n x (3 + (80 + K) x 16 / NUM_LANES) cycles from the take to FINISH, and
-the packet writer needs 12 more. With 16 iterations that is 1,684 + 12 cycles
-in the large build and 5,556 + 12 in the small.
-
-Budgets and measured cycles
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+``260 + n (3 + (80 + K) 16 / NUM_LANES)`` cycles from the take to FINISH, and
+the packet writer needs 12 more. The core takes the next job in the cycle
+after FINISH while the writer is still busy.
 
 A port delivers a frame every 8,460 cycles, so four ports leave the large
-build 2,115 cycles per frame and one port leaves the small build 8,460. The
-budget is about 100 and 340 cycles per iteration.
+build 2,115 cycles per frame and one port leaves the small build 8,460, about
+100 and 340 cycles per iteration at 16 iterations.
 
 ========= ================= ==================== ===================== ======================
 build     cycles per        budget per           cycles per frame at   budget per frame
@@ -202,153 +190,93 @@ large     89                100                  1,696                 2,115
 small     331               340                  5,568                 8,460
 ========= ================= ==================== ===================== ======================
 
-These were measured by ``tb_dec`` in the ``dec_random`` test. The frame time
-runs from the take to the last packet word written into the output FIFO. The
-core takes the next job in the cycle after FINISH while the packet writer is
-still busy, so back-to-back jobs follow each other at this spacing less 12.
+``dec_random`` measures these from the take to the last packet word written.
 
 LLR slots
 ---------
 
-Each port has two slots in one ``cvt_ram_1r1w`` of 512 x 7 bits, the slot
-index being the top address bit. Each slot has its metadata in registers:
-arrival time, TSET, MOD, MAX_ITER, ET and sequence number from the header, and
-the two EVM sums, the unconfirmed flag and TDRIFT from the frame end.
-
-========== ======================================================================
-state      meaning
-========== ======================================================================
-free       can take a new header
-filling    LLRs are being written
-queued     complete, its job is in the queue
-decoding   the core is reading its LLRs
-========== ======================================================================
-
-The slot interface follows the receive back end's description:
+Each port has two slots in one ``cvt_ram_1r1w`` of 512 x 7 bits, the slot index
+being the top address bit. The metadata sit in registers: arrival time, TSET,
+MOD, MAX_ITER, ET and sequence number from the header, and the EVM sums,
+UNCONF and TDRIFT from the frame end. A slot is free, filling, queued (its job
+in the queue) or decoding (the core reads its LLRs).
 
 * ``llr_start`` with the receive half enabled takes the lower free slot and
   captures the header metadata. It always takes the port's next sequence
-  number, even when no slot is free. Then the frame is dropped,
-  ``ev_overflow`` pulses one cycle later, and its LLR writes and ``llr_done``
-  are ignored.
+  number. With no slot free the frame is dropped, ``ev_overflow`` pulses one
+  cycle later, and its writes and ``llr_done`` are ignored.
 * ``llr_valid`` writes ``llr_value`` at ``llr_index`` into the filling slot.
-* ``llr_done`` queues the filling slot and captures the EVM sums and
-  ``llr_unconf``. The slot pushes a job (port, slot), and ``ev_unconf`` pulses
-  one cycle later when the flag is set.
+* ``llr_done`` queues the filling slot, captures the EVM sums, ``llr_unconf``
+  and ``llr_drift``, and pushes a job (port, slot). ``ev_unconf`` pulses one
+  cycle later when UNCONF is set.
 * ``llr_abort``, a low ``rx_enable``, or a new ``llr_start`` while a slot is
-  still filling releases that slot. A new header can take the slot it has just
-  released in the same cycle. A frame whose ``llr_done`` comes in the same
-  cycle as the next ``llr_start`` is queued, not released (the testbench does
-  not produce this case).
+  still filling releases that slot, and the new header can take it in the same
+  cycle. A frame whose ``llr_done`` meets the next ``llr_start`` is queued.
 * A queued slot stays queued until the core takes its job, so a complete frame
-  is always decoded.
-* At the take the core copies the metadata into its job context. At the end of
-  the load the slot is freed, so the next frame can fill it while the previous
-  one is still being decoded, and the packet still carries the previous
-  frame's arrival time and sequence number.
+  is always decoded. The core copies the metadata at the take and frees the
+  slot at the end of the load, so the next frame can fill it during decoding.
 
-The sequence counters are cleared only by ``rst``. Frames that finish in the
-same cycle on several ports enter the queue in port order.
+The sequence counters are cleared only by ``rst``.
 
-Job queue
----------
+Job queue and output
+--------------------
 
 ``cvt_dec_jobq`` is a ring of 2 x NUM_PORTS entries of (port, slot). The pushes
-of one cycle get consecutive entries in port order, and the head is taken by
-the core. Each port has two slots, and a slot holds at most one job, so the
-queue never overflows. The bound checker and the proof assert this.
+of one cycle get consecutive entries in port order. Each port has two slots and
+a slot holds at most one job, so the queue never overflows.
 
-Output
-------
-
-When a job finishes, ``cvt_dec_out`` checks the level of its FIFO
-(``cvt_fifo``, 48 words of 35 bits, four packets). If at least 12 words are
-free, the packet is written one word per cycle in the layout of the interface
-specification (section "Decoded packet"), with ``tid`` equal to the port and
-``tlast`` on word 11. The FIFO can only drain while the packet is written, so
-it never fills under the writer. Otherwise the packet is dropped.
-
-=============== ====================================================================
-event           pulses one cycle after FINISH, on the job's port
-=============== ====================================================================
-``ev_decoded``  every finished job, written or dropped
-``ev_synfail``  the job ended with SYN_OK = 0
-``ev_hostdrop`` the packet found less than 12 free words and was dropped
-=============== ====================================================================
-
-``m_axis_tvalid`` is low while ``rst`` is high, because the FIFO gates its
-handshake outputs with reset.
+When a job finishes, ``cvt_dec_out`` checks the level of its FIFO (``cvt_fifo``,
+48 words of 35 bits, four packets). With at least 12 words free the packet is
+written one word per cycle in the layout of the interface specification
+(Decoded packet), and otherwise it is dropped. The FIFO only drains while the
+packet is written, so it never fills under the writer. One cycle after FINISH,
+on the job's port, ``ev_decoded`` pulses for every job, ``ev_synfail`` for SYN_OK
+= 0 and ``ev_hostdrop`` for a dropped packet.
 
 Verification
 ------------
 
-``tb_dec`` (dv/unit/dec) drives the decoder's ports directly. It builds
+``tb_dec`` (``dv/unit/dec``) drives the decoder's ports directly. It builds
 codewords from random payloads with the encoder's mask table, maps them to
-BPSK, adds Gaussian noise at Eb/N0 from 1 to 6 dB (per information bit, rate
-175/256) and quantizes ``round(2 x LLR)`` to -63..63. It also sends saturated
-frames (every LLR at ±63, with up to 24 positions of the wrong sign), erased
-frames (every LLR zero) and frames of random codes. MAX_ITER runs from 1 to
-16 with ET on and off. The testbench checks the packet format, the metadata
-and sequence number of every packet against its own scoreboard, and the rules
-of the schedule that hold whatever the arithmetic. It dumps every delivered
-job's LLRs, MAX_ITER, ET and packet, and a script (dv/model/check_dec.py)
-decodes each job with the model at the build's K and compares the payload, the
-iteration count and SYN_OK. It also dumps the posterior store and the message
-RAM after the load and after every iteration of every job, and the script
-compares them with the model's state at the same points.
+BPSK, adds noise at Eb/N0 from 1 to 6 dB and quantizes ``round(2 x LLR)`` to
+-63..63. It also sends saturated frames (every LLR at +-63 with up to 24 of the
+wrong sign), erased frames and frames of random codes, with MAX_ITER from 1 to
+16 and ET on and off. The testbench checks the packet format, the metadata and
+the sequence numbers against its scoreboard, which follows each frame from the
+header to a packet, a host drop, an overflow, an abandon or a reset.
+``dv/model/check_dec.py`` decodes every job with the model at the build's K and
+compares the payload, the iteration count and SYN_OK, and compares the
+posterior store and the message RAM after the load and after every iteration.
+The state comparison matters. A posterior that saturates at 254 decodes the
+same bits, because Q is clamped to 63 far below.
 
 ============== ======================================================================
 test           content
 ============== ======================================================================
-dec_random     120 (small) or 240 (large) random frames as above, host with random
-               backpressure, no frame may be dropped, budgets checked
+dec_random     120 (small) or 240 (large) random frames, random backpressure, no
+               drop allowed, budgets checked
 dec_jobq       every port finishes a frame in the same cycle, 24 rounds, while the
-               host stalls and resumes at random; drops counted, order kept
-dec_slots      aborts and receive disables at random points of a frame, 30 rounds,
-               then two frames per port that must both find a slot, then frames
-               faster than the decoder, so slots are reused while their previous
-               frame decodes and some frames overflow
-dec_reset      four resets in random traffic, each followed by a header on every
-               port in the first cycle that samples ``rst`` low
-dec_rate       every port sends a frame every 8,448 cycles, all ports in step, each
-               with MAX_ITER 16 and ET off, 12 frames a port; none may be dropped
+               host stalls and resumes at random
+dec_slots      aborts and receive disables at random points, then two frames per
+               port that must both find a slot, then frames faster than the
+               decoder, so slots are reused during decoding and some overflow
+dec_reset      four resets in traffic, each followed by a header on every port in
+               the first cycle after it
+dec_rate       every port sends a frame every 8,448 cycles in step, MAX_ITER 16
+               and ET off, 12 frames a port, none dropped
 ============== ======================================================================
 
-In every test the scoreboard follows each port's frames from the header to a
-packet, a host drop, an overflow, an abandon or a reset, and the counts must
-add up. Each test is run with ``make run-<test> BUILD=small`` and
-``BUILD=large``.
+Each test runs on both builds. The bound checkers assert the slot state
+changes, the queue's capacity and order, the write-back timing (every delta
+rides a rotation, none is overwritten, the pipeline is empty at the jump), the
+AXI4-Stream rules and whole packets, that the queued slots equal the queue
+level, and that a slot is decoding exactly while the core loads.
 
-The bound checkers assert the slot state changes, the queue's capacity and
-order, the core's write-back timing (every delta rides a rotation, none is
-overwritten, the row pipeline is empty at the jump), the AXI4-Stream rules and
-whole packets, and two invariants across units: the number of queued slots
-equals the queue level, and a slot is decoding exactly while the core loads.
-
-The job queue is proved with SymbiYosys (dv/formal/dec_jobq) at two ports and
-depth four. Each job carries a tag, its rank among all pushes, and the proof
-asserts that the head is always the oldest tag with the port that pushed it,
-that the level equals pushes minus pops and never exceeds the depth, that the
-head is valid exactly while the queue holds a job, and that a job leaves
-within four cycles in which the core is ready. The environment never pushes
-into a full queue. The PDR engine proves the properties unbounded, and a
-40-cycle bounded run is kept as a quick cross-check.
-
-The testbench also compiles and runs in Verilator, but we have not yet
-measured coverage with it. The tests start from reset, not from a random
-initial state.
-
-Synthesis of ``cvt_dec`` alone at the slow corner and 1,666 ps gave the
-following estimates, before placement. We have not placed or routed it.
-
-========= ========= ================= ==================================================
-build     cells     estimated slack   latest path
-========= ========= ================= ==================================================
-large     89,527    204 ps            load counter through the LLR RAM read multiplexer
-small     43,821    82 ps             ``llr_start`` input to the slot state
-========= ========= ================= ==================================================
-
-The output-level comparison alone cannot see every internal fault. A
-posterior that saturates one step early (254 instead of 255) decodes the same
-bits in the small build's frames, because a saturated posterior stays far
-above the clamp of 63 that Q goes through. The state comparison catches it.
+The job queue is proved with SymbiYosys (``dv/formal/dec_jobq``) at two ports
+and depth four. Each job carries its rank among all pushes, and the proof
+asserts that the head is the oldest job with the port that pushed it, that the
+level equals pushes minus pops and never exceeds the depth, that the head is
+valid exactly while the queue holds a job, and that a job leaves within four
+cycles in which the core is ready. The environment never pushes into a full
+queue. The PDR engine proves the properties unbounded, and a 40-cycle bounded
+run is kept as a quick cross-check.
