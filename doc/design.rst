@@ -22,7 +22,7 @@ cvt_rxfe     per port   halfband decimation, DC removal, AGC, matched filter
 cvt_cfc      per port   fourth-power coarse frequency estimate, NCO and derotator
 cvt_ffc      per port   fourth-power phase-locked loop
 cvt_tim      per port   zero-crossing timing loop, Farrow interpolator, OQPSK alignment
-cvt_fsync    per port   header correlators, lock states, ambiguity resolution, timestamps, EVM
+cvt_fsync    per port   header correlators, lock states, ambiguity, frame close, timestamps, EVM
 cvt_demap    per port   soft demapping to (5,1) LLRs, de-whitening
 cvt_dec      1          LLR slots, job queue, layered min-sum core, output packets
 ============ ========== ===================================================================
@@ -95,7 +95,8 @@ Storage
 -------
 
 All arrays are below 4,096 bits, so the RAM wrappers hold registers and no
-macro is used.
+macro is used. Each unit's section below ends with its unit tests and the
+bounds they check. Results of the runs are in the verification plan.
 
 .. include:: design/regs.rst
 
