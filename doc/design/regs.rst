@@ -35,8 +35,7 @@ W alone                             data held in ``w_data_reg``, ``wready`` low 
 One write and one read are in flight, each direction on its own, so a read and
 a write can complete in the same cycle, and with the ready inputs high a host
 gets one of each every two cycles. The response registers are loaded only at a
-handshake, so they hold while the host stalls. For example, a write of
-0xFFFFFFFF to MODE reads back as 0x00011F73.
+handshake, so they hold while the host stalls.
 
 Configuration and commit
 ------------------------
@@ -59,7 +58,8 @@ the new value. An invalid commit moves neither and sets ERROR bit MODE.
 111:96, 127:112  TIM kp, ki     TIM 15:0, 31:16
 ================ ============== ====================================
 
-All other bits of ``cfg`` are zero. Reset loads the pending registers and
+All other bits of ``cfg`` are zero, and bits outside a register's fields are
+not writable, so a write of 0xFFFFFFFF to MODE reads back as 0x00011F73. Reset loads the pending registers and
 ``cfg`` from the ``CVT_DEF_*`` values of ``cvt_defs.vh``. CTRL drives ``tx_enable``
 and ``rx_enable`` straight from its register.
 
