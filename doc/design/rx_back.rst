@@ -575,10 +575,11 @@ passed the half-turn check.
 Verification
 ------------
 
-The bound checkers (``cvt_fsync_checker``, ``cvt_demap_checker``) assert the
-frame bracket, the payload and LLR order, the input spacing, the lock state of
-every output, no lock before the loops report settled, one result for every
-queued frame and known control outputs. They also assert that ``frame_unconf``
+The bound checkers (``cvt_fsync_checker``, ``cvt_demap_checker``, and one for
+each of ``cvt_fsync_search``, ``cvt_fsync_derotate``, ``cvt_fsync_close`` and
+``cvt_fsync_drift``) assert the frame bracket, the payload and LLR order, the
+input spacing, the lock state of every output, no lock before the loops report
+settled, one result for every queued frame and known control outputs. They also assert that ``frame_unconf``
 is set at exactly the closes made at a position without a header with
 ``signal_ok`` and changes only at a close or an abort, that ``ev_loss`` and
 ``ev_discard`` never pulse together, that ``pending_reg`` stays within 7, and
