@@ -76,14 +76,15 @@ The time set event comes a cycle after the strobe that takes the set value,
 too late for a boundary or a start on that strobe, so the time base also passes
 on its pending set, and a strobe that takes the set value starts no frame.
 After a stream ends, the next frame is armed once ``LEAD + FLUSH - 2`` strobes
-of the old mode have passed since the boundary tick, the strobe before E +
-FLUSH. Its first compare is then at E + FLUSH, so the compare channel itself
+of the old mode have passed since the boundary tick, which is the strobe before
+E + FLUSH. Its first compare is then at E + FLUSH, so the compare channel itself
 refuses a start that would cut the old tail, and a frame exactly at the limit
 is sent.
 
-A cleared enable ends the stream the same way, with one ``ev_refused`` pulse
-for every frame not started, in the first disabled cycle. A start or boundary
-strobe in a disabled cycle starts nothing. ``cvt_mod`` keeps the control out of
+A cleared enable ends the stream the same way. A frame that the modulator
+holds and has not started is refused with an ``ev_refused`` pulse in the first
+disabled cycle, and the queue counts the frames that it holds itself. A start
+or boundary strobe in a disabled cycle starts nothing. ``cvt_mod`` keeps the control out of
 reset while it reports the port active, from the start of a stream to the
 strobe of sample E + FLUSH + 1 (two strobes after the drain count runs out),
 when the DAC is already zero. A frame armed when the enable falls with no

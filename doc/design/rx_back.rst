@@ -235,9 +235,10 @@ takes the 13 sign pairs at the held rotation and pairing and scans them two
 symbols a cycle for the best split point, scoring agreements with the header
 before it and with the complement from it on. The scan ends eight cycles after
 the nominal decision, at least 12 cycles before the late one. A score of 24
-with the level module's ``split_pass`` sets ``split_seen_reg``. Noise alone
-reports a split at about 1.1e-4 of positions for QPSK and OQPSK and 2.8e-3 for
-BPSK, and a split alone never closes a frame.
+of 26 (26 for BPSK, whose one rail counts twice) with the level module's
+``split_pass`` sets ``split_seen_reg``. Noise alone reports a split at about
+1.1e-4 of positions for QPSK and OQPSK and 2.8e-3 for BPSK, and a split alone
+never closes a frame.
 
 The unconfirmed rate within a stream follows from the lock threshold. With
 ideal synchronization each rail decision is wrong with ``p = Q(sqrt(2 R
