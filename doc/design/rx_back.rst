@@ -220,7 +220,9 @@ settle well before the decision. The ratios come from
 on a header and on a cut. The AGC raises the noise after a cut, and noise that
 passes the lock threshold agrees with the header in most signs. It correlates
 at a mean of 0.34 (QPSK) and 0.30 (BPSK) of the payload's level at 4 dB,
-against 0.99 for a header. At 4 dB a ratio of 9/16 would fail 7e-7 of QPSK
+against 0.99 for a header. The rates that the interface specification lists
+come from ``--trials 30000 --modulations QPSK`` and ``--trials 12000
+--modulations BPSK``, both with ``--seed 5``. At 4 dB a ratio of 9/16 would fail 7e-7 of QPSK
 headers and pass 6.7e-5 of noise, and for BPSK 1/2 would fail 1.7e-4 of headers
 and pass 5.3e-3 of noise. A header at the held rotation passes on its whole sum
 alone, because taking the split score there too would raise the pass rate of
