@@ -95,60 +95,105 @@ module cvt_fsync_level (
     end
   endfunction
 
-  // Sums of each kind and window, and the best prefix of the nominal window
-  // over its first 1 to 12 symbols for a split header
-  reg [WINDOWS*SUM_W-1:0] data_sum_reg;
-  reg [WINDOWS*SUM_W-1:0] idle_sum_reg;
-  reg [SUM_W-1:0] data_prefix_reg;
-  reg [SUM_W-1:0] idle_prefix_reg;
-  reg [ENDED_W-1:0] ended_reg;
+  // Rail sum, magnitude and window flags of the symbol, registered at the
+  // advance step
+  reg [SUM_W-1:0] rails_reg;
   reg [SYMBOL_W-1:0] symbol_reg;
+  reg [WINDOWS-1:0] active_reg;
+  reg [WINDOWS-1:0] first_reg;
+  reg [WINDOWS-1:0] data_sign_reg;
+  reg [WINDOWS-1:0] idle_sign_reg;
+  reg prefix_start_reg;
+  reg prefix_grow_reg;
+  reg [ENDED_W-1:0] ended_reg;
 
   reg [WINDOWS*4-1:0] index;
   reg [WINDOWS-1:0] active;
-  reg [WINDOWS*SUM_W-1:0] data_next;
-  reg [WINDOWS*SUM_W-1:0] idle_next;
   integer w;
 
   always @(*) begin
     for (w = 0; w < WINDOWS; w = w + 1) begin
       index[w*4+:4] = countdown[3:0] - w[3:0];
       active[w] = near && countdown[3:0] >= w[3:0] && countdown[3:0] <= 4'd12 + w[3:0];
-      data_next[w*SUM_W+:SUM_W] = step_sum(
-          data_sum_reg[w*SUM_W+:SUM_W], rails, BARKER_CODE[index[w*4+:4]], index[w*4+:4] == FIRST
-      );
-      idle_next[w*SUM_W+:SUM_W] = step_sum(
-          idle_sum_reg[w*SUM_W+:SUM_W], rails, IDLE_CODE[index[w*4+:4]], index[w*4+:4] == FIRST
-      );
     end
   end
 
   always @(posedge clk) begin
     if (rst) begin
-      data_sum_reg    <= {(WINDOWS * SUM_W) {1'b0}};
-      idle_sum_reg    <= {(WINDOWS * SUM_W) {1'b0}};
-      data_prefix_reg <= {SUM_W{1'b0}};
-      idle_prefix_reg <= {SUM_W{1'b0}};
-      ended_reg       <= 2'd2;
-      symbol_reg      <= {SYMBOL_W{1'b0}};
+      rails_reg        <= {SUM_W{1'b0}};
+      symbol_reg       <= {SYMBOL_W{1'b0}};
+      active_reg       <= {WINDOWS{1'b0}};
+      first_reg        <= {WINDOWS{1'b0}};
+      data_sign_reg    <= {WINDOWS{1'b0}};
+      idle_sign_reg    <= {WINDOWS{1'b0}};
+      prefix_start_reg <= 1'b0;
+      prefix_grow_reg  <= 1'b0;
+      ended_reg        <= 2'd2;
     end else if (advance) begin
+      rails_reg  <= rails;
+      symbol_reg <= magnitude;
       for (w = 0; w < WINDOWS; w = w + 1) begin
-        if (active[w]) begin
-          data_sum_reg[w*SUM_W+:SUM_W] <= data_next[w*SUM_W+:SUM_W];
-          idle_sum_reg[w*SUM_W+:SUM_W] <= idle_next[w*SUM_W+:SUM_W];
+        active_reg[w]    <= active[w];
+        first_reg[w]     <= index[w*4+:4] == FIRST;
+        data_sign_reg[w] <= BARKER_CODE[index[w*4+:4]];
+        idle_sign_reg[w] <= IDLE_CODE[index[w*4+:4]];
+      end
+      prefix_start_reg <= active[NOMINAL] && index[NOMINAL*4+:4] == FIRST;
+      prefix_grow_reg  <= active[NOMINAL] && index[NOMINAL*4+:4] != 4'd0;
+      ended_reg        <= near && countdown[3:0] <= 4'd2 ? countdown[1:0] : 2'd2;
+    end
+  end
+
+  // Sums of each kind and window, stepped a cycle after the advance
+  reg sum_step_reg;
+  reg [WINDOWS*SUM_W-1:0] data_sum_reg;
+  reg [WINDOWS*SUM_W-1:0] idle_sum_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      sum_step_reg <= 1'b0;
+      data_sum_reg <= {(WINDOWS * SUM_W) {1'b0}};
+      idle_sum_reg <= {(WINDOWS * SUM_W) {1'b0}};
+    end else begin
+      sum_step_reg <= advance;
+      if (sum_step_reg) begin
+        for (w = 0; w < WINDOWS; w = w + 1) begin
+          if (active_reg[w]) begin
+            data_sum_reg[w*SUM_W+:SUM_W] <= step_sum(
+                data_sum_reg[w*SUM_W+:SUM_W], rails_reg, data_sign_reg[w], first_reg[w]
+            );
+            idle_sum_reg[w*SUM_W+:SUM_W] <= step_sum(
+                idle_sum_reg[w*SUM_W+:SUM_W], rails_reg, idle_sign_reg[w], first_reg[w]
+            );
+          end
         end
       end
+    end
+  end
 
-      if (active[NOMINAL] && index[NOMINAL*4+:4] == FIRST) begin
-        data_prefix_reg <= data_next[NOMINAL*SUM_W+:SUM_W];
-        idle_prefix_reg <= idle_next[NOMINAL*SUM_W+:SUM_W];
-      end else if (active[NOMINAL] && index[NOMINAL*4+:4] != 4'd0) begin
-        data_prefix_reg <= larger(data_prefix_reg, data_next[NOMINAL*SUM_W+:SUM_W]);
-        idle_prefix_reg <= larger(idle_prefix_reg, idle_next[NOMINAL*SUM_W+:SUM_W]);
+  // Best prefix of the nominal window over its first 1 to 12 symbols, for a
+  // split header, taken from the settled nominal sums. Symbols come at least
+  // 12 cycles apart, so the flags of the advance still hold here.
+  reg prefix_step_reg;
+  reg [SUM_W-1:0] data_prefix_reg;
+  reg [SUM_W-1:0] idle_prefix_reg;
+  wire [SUM_W-1:0] data_nominal = data_sum_reg[NOMINAL*SUM_W+:SUM_W];
+  wire [SUM_W-1:0] idle_nominal = idle_sum_reg[NOMINAL*SUM_W+:SUM_W];
+
+  always @(posedge clk) begin
+    if (rst) begin
+      prefix_step_reg <= 1'b0;
+      data_prefix_reg <= {SUM_W{1'b0}};
+      idle_prefix_reg <= {SUM_W{1'b0}};
+    end else begin
+      prefix_step_reg <= sum_step_reg;
+      if (prefix_step_reg && prefix_start_reg) begin
+        data_prefix_reg <= data_nominal;
+        idle_prefix_reg <= idle_nominal;
+      end else if (prefix_step_reg && prefix_grow_reg) begin
+        data_prefix_reg <= larger(data_prefix_reg, data_nominal);
+        idle_prefix_reg <= larger(idle_prefix_reg, idle_nominal);
       end
-
-      ended_reg  <= near && countdown[3:0] <= 4'd2 ? countdown[1:0] : 2'd2;
-      symbol_reg <= magnitude;
     end
   end
 
@@ -196,11 +241,11 @@ module cvt_fsync_level (
   wire data_split = split_sum(data_prefix_reg, data_sum_reg[NOMINAL*SUM_W+:SUM_W]) >= split_floor;
   wire idle_split = split_sum(idle_prefix_reg, idle_sum_reg[NOMINAL*SUM_W+:SUM_W]) >= split_floor;
 
-  // Results registered every cycle, since the sums settle one cycle after the
-  // symbol and the decision comes five cycles later. A header found with its
-  // last symbols turned, as after a slip inside it, passes only on its whole
-  // sum, because noise whose errors fall in the header's tail would pass a
-  // split sum as often.
+  // Results registered every cycle. The sums settle two cycles after the
+  // advance and the prefixes three, and the decision comes six cycles after
+  // it. A header found with its last symbols turned, as after a slip inside
+  // it, passes only on its whole sum, because noise whose errors fall in the
+  // header's tail would pass a split sum as often.
   reg data_pass_reg;
   reg idle_pass_reg;
   reg data_turned_reg;
