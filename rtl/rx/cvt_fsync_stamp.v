@@ -40,6 +40,7 @@ module cvt_fsync_stamp (
   reg [FRAC_W-1:0] stamp_frac_reg;
   reg [TIME_W-1:0] now_reg;
   reg [HALF_W-1:0] now_high_reg;
+  reg [HALF_W-1:0] now_high_less_reg;
   reg [TAG_W-1:0] age_reg;
   reg borrow_reg;
   reg [SINCE_W-1:0] since_snap_reg;
@@ -66,38 +67,41 @@ module cvt_fsync_stamp (
 
   always @(posedge clk) begin
     if (rst) begin
-      stamp_low_reg   <= {TAG_W{1'b0}};
-      stamp_frac_reg  <= {FRAC_W{1'b0}};
-      now_reg         <= {TIME_W{1'b0}};
-      now_high_reg    <= {HALF_W{1'b0}};
-      age_reg         <= {TAG_W{1'b0}};
-      borrow_reg      <= 1'b0;
-      since_snap_reg  <= {SINCE_W{1'b0}};
-      frame_start_reg <= 1'b0;
-      frame_stamp_reg <= {`CVT_STAMP_W{1'b0}};
-      frame_tset_reg  <= 1'b0;
-      drift_snap_reg  <= 1'b0;
-      frame_drift_reg <= 1'b0;
+      stamp_low_reg     <= {TAG_W{1'b0}};
+      stamp_frac_reg    <= {FRAC_W{1'b0}};
+      now_reg           <= {TIME_W{1'b0}};
+      now_high_reg      <= {HALF_W{1'b0}};
+      now_high_less_reg <= {HALF_W{1'b0}};
+      age_reg           <= {TAG_W{1'b0}};
+      borrow_reg        <= 1'b0;
+      since_snap_reg    <= {SINCE_W{1'b0}};
+      frame_start_reg   <= 1'b0;
+      frame_stamp_reg   <= {`CVT_STAMP_W{1'b0}};
+      frame_tset_reg    <= 1'b0;
+      drift_snap_reg    <= 1'b0;
+      frame_drift_reg   <= 1'b0;
     end else begin
       frame_start_reg <= 1'b0;
       // The time base is taken a step ahead of the tag, so that the long route
-      // from the time base ends in a register before the subtraction.
+      // from the time base ends in a register before the subtraction. The high
+      // half is decremented beside the borrow, so the output step only selects.
       if (step_read && pending) begin
         now_reg        <= time_now;
         since_snap_reg <= time_set_event ? {SINCE_W{1'b0}} : since_set_reg;
         drift_snap_reg <= drift;
       end
       if (step_extend && pending) begin
-        stamp_low_reg  <= header_tag;
-        stamp_frac_reg <= header_frac;
-        now_high_reg   <= now_reg[TIME_W-1:HALF_W];
-        age_reg        <= now_low - header_tag;
-        borrow_reg     <= header_tag > now_low;
+        stamp_low_reg     <= header_tag;
+        stamp_frac_reg    <= header_frac;
+        now_high_reg      <= now_reg[TIME_W-1:HALF_W];
+        now_high_less_reg <= now_reg[TIME_W-1:HALF_W] - 1'b1;
+        age_reg           <= now_low - header_tag;
+        borrow_reg        <= header_tag > now_low;
       end
       if (step_out && pending && in_data) begin
         frame_start_reg <= 1'b1;
         frame_stamp_reg <= {
-          now_high_reg - {{(HALF_W - 1) {1'b0}}, borrow_reg}, stamp_low_reg, stamp_frac_reg
+          borrow_reg ? now_high_less_reg : now_high_reg, stamp_low_reg, stamp_frac_reg
         };
         // A tag older than the last time set was taken on the old count
         frame_tset_reg <= age_reg > {{(TAG_W - SINCE_W) {1'b0}}, since_snap_reg};
