@@ -214,8 +214,13 @@ rails with seven bits dropped and keeps six running sums, one per header kind
 at the early, nominal and late position, each adding every symbol of its window
 with the sign of its header symbol. The payload sum of the waiting frame covers
 256 rail values in every mode, so the floor (``RATIO_16THS`` = 10, 9 for BPSK)
-is a constant multiple of it, rounded up and registered each cycle. The sums
-settle well before the decision. The ratios come from
+is a constant multiple of it, rounded up and registered each cycle. The
+module is pipelined at one adder a stage. The rail sum and the window flags
+are registered at the advance, the six sums step a cycle later, and the prefix
+maximum of the split test a cycle after that. The pass results are ready three
+cycles after the advance and the split result four, well before the decision
+six cycles after it. This needs symbols at least seven cycles apart, and the
+checker asserts twelve. The ratios come from
 ``dv/unit/fsync/level_study.py``, which runs the model's AGC and matched filter
 on a header and on a cut. The AGC raises the noise after a cut, and noise that
 passes the lock threshold agrees with the header in most signs. It correlates
