@@ -684,17 +684,23 @@ the frame's header, and the arrival time of such a packet must not be used.
 The loop can be pulled back after the header, so the port looks at every
 symbol from the frame's header up to the header or missing header that closes
 the frame. It sets TDRIFT when, at any of these symbols, either of the first
-two conditions holds, or when the third holds at the frame's header:
+two conditions holds, or when the third or the fourth holds at the frame's
+header:
 
 * The timing loop's mean error has risen above the settling level of the design
   description while a signal was present, and has not since stayed below it for
-  64 symbols in a row. A settling count lost to the absence of a signal alone
-  does not set TDRIFT, but it counts as risen when the count has not come back
-  72 symbols after the signal did.
+  64 symbols in a row. A settling count lost to the absence of a signal does
+  not count as risen here, unless the count has not come back 72 symbols after
+  the signal did.
 * For OQPSK, the slip detector's mean (L in the design description) was above
   zero, or a half-symbol swap was made, at any of the last 16 symbols.
 * For OQPSK, the header is found in lock at a rotation a quarter turn from that
   of the header before it.
+* The signal was absent while the timing loop was settled, and the loop has
+  not settled again since (its mean error below the settling level for 64
+  symbols in a row with a signal present). The loop coasts through a silence
+  on its held rate, and a header soon after the signal returns finds the
+  strobes where the silence left them.
 
 A drift at a header therefore flags both the frame that the header closes and
 the frame that it opens.

@@ -2,7 +2,8 @@
 
 // Drift flag (TDRIFT) of a frame's arrival time. The stamp takes the header's
 // share of the flag: the timing loop off its settling level, the OQPSK slip
-// detector unsteady, or an OQPSK quarter turn in lock. The frame's own flag
+// detector unsteady, an OQPSK quarter turn in lock, or a silence that the
+// loops have not settled from. The frame's own flag
 // adds any loop drift up to its closing header and is held from close to close.
 
 module cvt_fsync_drift (
@@ -35,11 +36,15 @@ module cvt_fsync_drift (
   // not looked steady over the header, or an OQPSK header in lock turns the
   // rotation by a quarter. Such a turn without a swap of the timing takes the
   // rail half a symbol from the loop's lock point, as a phase loop part way
-  // through a slip can make it. Settling lost to a silence alone does not flag,
-  // because the loops coast through it on held rates. It must come back 64
-  // symbols after the signal does, though, and we flag it when it has not by
-  // RETURN_SYMBOLS. A loop that returns with its strobes off pulls them in
-  // with the settling count already cleared, so this is the only trace of it.
+  // through a slip can make it. Settling lost to a silence does not flag the
+  // payload, because the loops coast through it on held rates. It must come
+  // back 64 symbols after the signal does, though, and we flag it when it has
+  // not by RETURN_SYMBOLS. A loop that returns with its strobes off pulls them
+  // in with the settling count already cleared, so this is the only trace of
+  // it. A header stamped before the loops settle again after a silence is
+  // flagged too, because the strobes can have coasted a tenth of a symbol off
+  // and a header soon after the signal returns leaves the loop no time to pull
+  // them back.
   localparam [COUNT_W-1:0] RETURN_SYMBOLS = 7'd72;
 
   reg settled_before_reg;
@@ -92,7 +97,7 @@ module cvt_fsync_drift (
     end
   end
 
-  assign stamp_drift = loop_drift || quarter_turn_reg;
+  assign stamp_drift = loop_drift || quarter_turn_reg || silence_lost_reg;
   assign frame_drift = end_drift_reg;
 
 endmodule
