@@ -212,6 +212,12 @@ module tb_fsync;
   int silence_start = -1;
   int silence_return = -1;
 
+  // Settling back and its 72-symbol limit, in symbols from the head of the
+  // silent frame. A limit past the next header makes the frame after the
+  // silent one a data frame, checked as well.
+  int silence_settled;
+  int silence_limit;
+
   // Header codes, first symbol first
   localparam bit [12:0] BARKER = `CVT_BARKER;
   localparam bit [12:0] LOST_I = 13'b0101010010110;
@@ -431,6 +437,7 @@ module tb_fsync;
                (spin_from >= 0 && f >= spin_from) ||
                f == steady_gap || f == excursion_at || f == quarter_at || f == payload_drift_at ||
                f == silence_frame ||
+               (silence_frame >= 0 && silence_limit >= slot && f == silence_frame + 1) ||
                ((split_at >= 0 || noise_header || noise_split >= 0) && f == slip_frame + 1))
         idle = 1'b0;
       else if (idle_run > 0) begin
@@ -607,10 +614,21 @@ module tb_fsync;
   int payload_drift_at;
   int drift_checked = 0;
 
+  // A silence while settled flags the next frame when its header comes before
+  // the settling does. The silent frame itself is flagged only when the
+  // 72-symbol limit after the return passes before its closing header, since
+  // the port looks no further than that header. A limit passing later flags
+  // the next frame, whose header then also precedes the settling.
+  function automatic bit silence_drift(input int f);
+    if (silence_frame < 0) return 1'b0;
+    if (f == silence_frame) return settle_back > 72 && silence_limit < slot;
+    if (f == silence_frame + 1) return silence_settled >= slot + 13;
+    return 1'b0;
+  endfunction
+
   function automatic bit drift_expected(input int f);
     return f == steady_gap - 1 || f == steady_gap || f == excursion_at - 1 || f == excursion_at ||
-        f == payload_drift_at || (f == quarter_at && mod == 2) ||
-        (f == silence_frame && settle_back > 72);
+        f == payload_drift_at || (f == quarter_at && mod == 2) || silence_drift(f);
   endfunction
 
   task automatic drift_marks(input int k);
@@ -774,7 +792,8 @@ module tb_fsync;
           check(frame_drift == drift_expected(current), $sformatf(
                 "frame %0d closed with the drift flag %0b", current, frame_drift));
           if (current == steady_gap || current == excursion_at || current == quarter_at ||
-              current == payload_drift_at || current == silence_frame)
+              current == payload_drift_at || current == silence_frame ||
+              (silence_frame >= 0 && silence_limit >= slot && current == silence_frame + 1))
             drift_checked++;
           if (unconf_expected(current) || noise >= 6)
             check(frame_unconf == unconf_expected(current), $sformatf(
@@ -899,9 +918,17 @@ module tb_fsync;
     // The beacon stream starts so that the settling time after reset ends
     // between a true header and the beacon, which then locks first.
     first_tx = !beacon ? 60 : (mod == 0) ? 56 : 82;
+    // The silence stays inside one payload. The settling may come back in the
+    // next frame, but never inside a header, where the rule's edge is not
+    // given, nor past the next frame. Nor may the 72-symbol limit fall inside
+    // the closing header.
+    silence_settled = silence_pos + silence_symbols + settle_back;
+    silence_limit = silence_pos + silence_symbols + 72;
     if (silence_frame >= 0 &&
-        (silence_pos < 13 || silence_pos + silence_symbols + settle_back >= slot))
-      $fatal(1, "tb_fsync: the silence and the settling after it must fall inside one payload");
+        (silence_pos < 13 || silence_pos + silence_symbols >= slot ||
+         (silence_settled >= slot && silence_settled < slot + 13) || silence_settled >= 2 * slot ||
+         (settle_back > 72 && silence_limit >= slot && silence_limit < slot + 13)))
+      $fatal(1, "tb_fsync: the silence must fall inside one payload and its settling outside a header");
     build();
 
     // The low word of the time base wraps between the capture and the
@@ -977,7 +1004,8 @@ module tb_fsync;
     if (silence_frame >= 0)
       check(silence_start >= 0 && silence_return > silence_start, "no silence in the stream");
     check(drift_checked == (steady_gap >= 0) + (excursion_at >= 0) + (quarter_at >= 0) +
-          (payload_drift_at >= 0) + (silence_frame >= 0), $sformatf(
+          (payload_drift_at >= 0) + (silence_frame >= 0) +
+          (silence_frame >= 0 && silence_limit >= slot), $sformatf(
           "%0d flagged frames seen", drift_checked));
     if (weak_header)
       check(frame_received[weak_frame] == 1, "frame with the weak_header header not received");

@@ -11,6 +11,7 @@ FSYNC_TESTS := fsync_qpsk_r0 fsync_qpsk_r1 fsync_qpsk_r2 fsync_qpsk_r3 \
 	fsync_beacon_idle_oqpsk fsync_beacon_idle_bpsk fsync_idle_run_qpsk fsync_idle_run_qpsk_noisy \
 	fsync_idle_run_bpsk fsync_early_settle_qpsk fsync_bpsk_early_idle fsync_bpsk_three_errors \
 	fsync_drift_qpsk fsync_drift_oqpsk fsync_silence_71 fsync_silence_72 fsync_silence_73 \
+	fsync_silence_header_late fsync_silence_header_early fsync_silence_header_limit \
 	fsync_noise_lock_qpsk fsync_noise_lock_bpsk fsync_noise_split_qpsk fsync_noise_split_bpsk \
 	fsync_noise_loud_qpsk fsync_noise_loud_bpsk fsync_noise_random_qpsk fsync_noise_random_bpsk \
 	fsync_shift_qpsk fsync_shift_oqpsk fsync_shift_bpsk
@@ -151,6 +152,16 @@ SILENCE := +mod=1 +rotation=1 +silence_frame=13 +silence_pos=20 +silence_symbols
 FSYNC_OPTIONS_fsync_silence_71 := $(SILENCE) +settle_back=71
 FSYNC_OPTIONS_fsync_silence_72 := $(SILENCE) +settle_back=72
 FSYNC_OPTIONS_fsync_silence_73 := $(SILENCE) +settle_back=73
+
+# A silence of 30 symbols ending 31 symbols before the header of frame 14.
+# With the settling back 64 symbols after the return, inside frame 14, that
+# header finds the loops unsettled and frame 14 is flagged, frame 13 not. Back
+# 66 symbols after a return 71 symbols before the header, neither is. Back 80
+# symbols after, the 72-symbol limit passes in frame 14, which alone is flagged.
+SILENCE_HEADER := +mod=1 +rotation=1 +silence_frame=13 +silence_symbols=30
+FSYNC_OPTIONS_fsync_silence_header_late := $(SILENCE_HEADER) +silence_pos=80 +settle_back=64
+FSYNC_OPTIONS_fsync_silence_header_early := $(SILENCE_HEADER) +silence_pos=40 +settle_back=66
+FSYNC_OPTIONS_fsync_silence_header_limit := $(SILENCE_HEADER) +silence_pos=80 +settle_back=80
 
 $(addprefix run-,$(FSYNC_TESTS)): run-%:
 	$(call sim,$*,dv/unit/fsync/fsync.f,tb_fsync,$(FSYNC_OPTIONS_$*))
