@@ -7,8 +7,7 @@ converter samples, and a receive half, which turns converter samples back into
 decoded frames. The ports share one time base, one LDPC encoder, one layered
 decoder and one register file. Everything runs on ``clk`` (600 MHz in the target
 process), and the converters present one sample on a common strobe every 15
-cycles (40 MS/s). This page describes what is seen at the pins and in the
-registers. The microarchitecture is in the design description.
+cycles (40 MS/s). The microarchitecture is in the design description.
 
 Builds
 ------
@@ -23,8 +22,8 @@ large            4           16          ``make ... BUILD=large``
 Ports
 -----
 
-Per-port buses are flattened: port ``p`` occupies bits ``[p*W +: W]`` of a bus
-of ``NUM_PORTS*W`` bits.
+Per-port buses are flattened, so port ``p`` occupies bits ``[p*W +: W]`` of a
+bus of ``NUM_PORTS*W`` bits.
 
 ===================== ===== ================ ==========================================================
 signal                dir   width            meaning
@@ -50,40 +49,39 @@ The AXI4-Lite slave has ``awaddr``, ``awprot``, ``awvalid``, ``awready``,
 Converter timing
 ~~~~~~~~~~~~~~~~
 
-The time base counts converter samples. The clock edge that samples
-``adc_strobe`` high ends sample period ``n``. Call it edge E. The strobe and the
-ADC inputs are registered at the pins, so the block acts on the strobe one
-edge later:
+The time base counts converter samples. We call E the clock edge that samples
+``adc_strobe`` high at the end of sample period ``n``. The strobe and the ADC
+inputs are registered at the pins, so the block acts on the strobe one edge
+later:
 
 =========== ==================================================================
 edge        what happens
 =========== ==================================================================
 E           ``adc_i`` and ``adc_q`` are sampled, and that sample has time ``n``
-E + 1       ``dac_i`` and ``dac_q`` change to DAC sample ``n``. They hold it
+E + 1       ``dac_i`` and ``dac_q`` change to DAC sample ``n`` and hold it
             until the edge after the next strobe's edge, so a DAC that latches
-            its inputs on the strobe edge takes sample ``n`` at the next strobe.
+            its inputs on the strobe edge takes sample ``n`` at the next strobe
 E + 1       the time base changes to ``n``
 =========== ==================================================================
 
-A strobe is counted only if ``rst`` is low at edge E. The time base as the
-registers and the transmit ingest see it at an edge is the count before that
-edge. A read of TIME_LO whose address is taken at edge E + 2 or later, up to
-and including the edge after the next strobe's edge, returns ``n``, and so
-does the launch check of a transmit packet whose second word is taken in that
-span.
+A strobe is counted only if ``rst`` is low at edge E. The registers and the
+transmit ingest see, at an edge, the count before that edge. A read of TIME_LO
+whose address is taken from edge E + 2 up to and including the edge after the
+next strobe's edge returns ``n``, and so does the launch check of a transmit
+packet whose second word is taken in that span.
 
-Strobes closer than 15 cycles are a protocol error. The sample is taken, and
-bit STROBE of the ERROR register is set.
+Strobes closer than 15 cycles are a protocol error. The sample is still taken,
+and ERROR bit STROBE is set.
 
 Reset
 ~~~~~
 
-``rst`` clears every register of the block, and it must be held high for at
-least two cycles. While it is asserted, and in the cycle in which it is sampled
-high, no AXI4-Lite or AXI4-Stream transfer is accepted (``awready``,
-``wready``, ``arready`` and every ``tready`` are low) and ``m_axis_rx_tvalid``,
-``bvalid`` and ``rvalid`` are low. The first transfer can be accepted in the
-first cycle after ``rst`` is sampled low.
+``rst`` clears every register of the block and must be held high for at least
+two cycles. While it is asserted, and in the cycle in which it is sampled high,
+no AXI4-Lite or AXI4-Stream transfer is accepted (``awready``, ``wready``,
+``arready`` and every ``tready`` are low), and ``m_axis_rx_tvalid``, ``bvalid``
+and ``rvalid`` are low. The first transfer can be accepted in the first cycle
+after ``rst`` is sampled low.
 
 The register file, the strobe input and the stream handshakes follow ``rst``
 directly. Every other unit takes a copy of ``rst`` registered at the pin, so it
@@ -103,53 +101,50 @@ L + 1  the units run from their reset state
 A pulse of one cycle would clear the register file a cycle before the other
 units, which could then still report events and status from before the reset.
 
-Each port's transmit and receive halves have their own enable bit in the port's
-CTRL register. A cleared enable holds that half alone in reset:
+Each port's transmit and receive halves have their own enable bits in the port's
+CTRL register, and a cleared enable holds that half alone in reset.
 
-* transmit half disabled: ``tready`` of the port is low, and the frames it
-  holds but has not started (ingest buffer, encoder job, launch queue, armed
-  launch) are discarded and counted in TX_REFUSED. The frame on the air is
-  sent whole, the stream ends with its closing header and the filter tail
-  (see "Stream end"), and only then is the half held in reset with its DAC
-  outputs at zero;
-* receive half disabled: the chain from the converter to the demapper is held in
-  reset, a frame that is not yet complete is abandoned and its slot freed, and
-  frames already complete are still decoded and delivered. A frame is complete
-  once it has been closed (see "Receive"). A frame whose last LLR has been
-  written but that still waits for its close is abandoned like one still being
-  received.
+Clearing TX_EN drops the port's ``tready`` and discards the frames that the half
+holds but has not started (ingest buffer, encoder job, launch queue, armed
+launch), which count in TX_REFUSED. The stream then ends as described under
+"Stream end", and the half is held in reset, with its DAC outputs at zero, from
+DAC sample ``E + FLUSH + 1`` on.
 
-Setting RX_EN again starts the receive half from its reset state.
+With W the edge of the later handshake of the CTRL write, a clear takes effect
+in the cycle after edge W, so the last word the port can take is the one at edge
+W. A frame whose start strobe (see "Launch") is sampled at edge W - 1 or earlier
+is sent whole, and one whose start strobe is sampled at edge W or later is
+refused. Setting TX_EN raises ``tready`` in the cycle after edge W, so the first
+word can be taken at edge W + 1. The first frame after a transmit enable starts
+a new stream, under the new-stream limit (see "Launch") while the stream before
+the disable is still ending (STATUS bit 2 set).
 
-For the transmit half, let W be the edge of the later handshake of the CTRL
-write. A write that clears TX_EN takes effect in the cycle after edge W:
-``tready`` of the port is low from then on, so the last word it can take is
-the one at edge W. A frame whose start strobe (see "Launch") is sampled at
-edge W - 1 or earlier is sent whole, and one whose start strobe is sampled at
-edge W or later is refused. A write that sets TX_EN raises ``tready`` in the
-cycle after edge W, so the first word can be taken at edge W + 1. The first
-frame after a transmit enable starts a new stream. When the stream before the
-disable is still ending (STATUS bit 2 set), that frame is under the same limit
-as after a time set, ``L - LEAD(new) >= E + FLUSH(old)``.
+Clearing RX_EN holds the chain from the converter to the demapper in reset. A
+frame that is not yet complete is abandoned and its slot freed, and frames
+already complete are still decoded and delivered. A frame is complete once it
+has been closed (see "Closing a frame"), so a frame whose last LLR has been
+written but that still waits for its close is abandoned. Setting RX_EN again
+starts the receive half from its reset state.
 
 Time base
 ---------
 
-The time base is a 64-bit count of converter samples. It increments on every
-strobe. After reset the count is 0, so the first strobe's sample has time 1. Timestamps are 80 bits, the 64-bit count of the sample and a 16-bit
-fraction of a sample (unsigned, units of 2^-16 samples).
+The time base is a 64-bit count of converter samples that increments on every
+strobe. After reset the count is 0, so the first strobe's sample has time 1.
+Timestamps are 80 bits, the 64-bit count of the sample and a 16-bit unsigned
+fraction of a sample (units of 2^-16 sample).
 
 A write to TSET_HI requests a time set with the value of TSET_HI and TSET_LO.
-Let W be the edge at which the later of the write's AW and W handshakes
-happens. The first strobe sampled at edge W + 1 or later gets the set value
-rather than the previous count plus one, and the time base shows it from the
-edge after, as for any strobe. A strobe sampled at edge W or earlier counts
-as usual. The count never shows a mix of old and new halves.
+Let W be the edge of the later of the write's AW and W handshakes. The first
+strobe sampled at edge W + 1 or later gets the set value instead of the previous
+count plus one, and the time base shows it from the edge after, as for any
+strobe. A strobe sampled at edge W or earlier counts as usual. The count never
+shows a mix of old and new halves.
 
-A rising edge of ``pps_async`` captures into PPS_LO/PPS_HI the time of the
-last strobe sampled at or before the first clock edge that samples
-``pps_async`` high, and sets IRQ_STATUS bit PPS. A strobe sampled on that same
-edge counts as before it. Edges less than 16 cycles apart may be merged.
+A rising edge of ``pps_async`` captures into PPS_LO and PPS_HI the time of the
+last strobe sampled at or before the first clock edge that samples ``pps_async``
+high, and sets IRQ_STATUS bit PPS. A strobe sampled on that same edge counts as
+before it. Edges less than 16 cycles apart may be merged.
 
 Frames
 ------
@@ -158,10 +153,10 @@ Coding
 ~~~~~~
 
 A frame carries 175 information bits ``d[0..174]``. The encoder appends 80
-parity bits and one zero bit, giving 256 coded bits ``c[0..255]``:
-``c[i] = d[i]`` for ``i < 175``, ``c[175+j] = p[j]``, ``c[255] = 0``. The code
-is the type-I Euclidean-geometry LDPC(255,175) code of EG(2,2^4) built from
-GF(2^8) with the primitive polynomial x^8+x^4+x^3+x^2+1. Row ``r`` of its cyclic
+parity bits and one zero bit, giving 256 coded bits ``c[0..255]`` with ``c[i] =
+d[i]`` for ``i < 175``, ``c[175+j] = p[j]`` and ``c[255] = 0``. The code is the
+type-I Euclidean-geometry LDPC(255,175) code of EG(2,2^4) built from GF(2^8)
+with the primitive polynomial x^8+x^4+x^3+x^2+1. Row ``r`` of its cyclic
 parity-check matrix has ones in columns ``(c_j + r) mod 255`` with
 
 ``c = 0, 9, 25, 32, 46, 74, 129, 130, 141, 149, 201, 207, 211, 237, 240, 242``
@@ -172,8 +167,8 @@ all 255 rows, and rows 0 to 79 have rank 80.
 Whitening
 ~~~~~~~~~
 
-Coded bits are whitened before mapping so that any payload, including all
-zeros, has transitions and no DC: ``b[k] = c[k] XOR w[k]`` for k = 0..255, where
+Coded bits are whitened before mapping so that any payload, all zeros included,
+has transitions and no DC. ``b[k] = c[k] XOR w[k]`` for k = 0..255, where
 ``w[0..8] = 1`` and ``w[k] = w[k-4] XOR w[k-9]`` for k ≥ 9 (the PN9 sequence of
 x^9 + x^5 + 1). The receiver undoes the whitening before decoding.
 
@@ -194,19 +189,19 @@ OQPSK       2            as QPSK                            as QPSK, the Q rail 
 ``B = + + + + + - - + + - + - +`` is the 13-symbol Barker code. A frame is 141
 symbols (QPSK, OQPSK) or 269 symbols (BPSK).
 
-An idle frame has the alternate header ``A[k] = (-1)^k B[k]`` and the coded
-bits of an all-zero payload, so its whitened bits are ``w[k]``. Its header
-correlates with the Barker code at most 5 of 13 at any lag. The receiver keeps
-its loops and its frame lock through idle frames and never decodes them.
+An idle frame has the alternate header ``A[k] = (-1)^k B[k]`` and the coded bits
+of an all-zero payload, so its whitened bits are ``w[k]``. Its header correlates
+with the Barker code at most 5 of 13 at any lag. The receiver keeps its loops
+and its frame lock through idle frames.
 
 Rate
 ~~~~
 
 The rate factor F = 2^LOG2F (LOG2F = 0..4) is shared by both halves of a port.
-The symbol rate is 10/F Msym/s, four converter samples per symbol at F = 1.
-The transmit filter is a 33-tap root-raised-cosine filter, rolloff 0.35, at
-four samples per symbol, followed by LOG2F halfband interpolators. The receive
-chain is the mirror image.
+The symbol rate is 10/F Msym/s, four converter samples per symbol at F = 1. The
+transmit filter is a 33-tap root-raised-cosine filter, rolloff 0.35, at four
+samples per symbol, followed by LOG2F halfband interpolators. The receive chain
+is the mirror image.
 
 =============================== ======================= =======================
 quantity                        QPSK, OQPSK             BPSK
@@ -218,19 +213,18 @@ samples per frame (slot length) 564F                    1076F
 Launch and arrival reference point
 ----------------------------------
 
-Launch and arrival times refer to one point of a frame: the peak of the first
+Launch and arrival times refer to one point of a frame, the peak of the first
 header symbol's in-phase pulse. For a launch it is the DAC sample at which that
 pulse has its centre tap. For an arrival it is the time, in samples of the time
-base with a fraction, at which that peak reaches the ADC pins. Over a plant
-with a delay of D samples and no clock error, a frame launched at L arrives at
-L + D.
+base with a fraction, at which that peak reaches the ADC pins. Over a plant with
+a delay of D samples and no clock error, a frame launched at L arrives at L + D.
 
-The delay D is counted between the converter pins in samples of the time base.
-A plant has delay D when the ADC sample of time t carries the DAC output of time
-t - D, where the DAC output of time n is DAC sample n as described under
-converter timing, and a fractional D interpolates between DAC samples with a
-band-limited pulse. For example, a wire that presents DAC sample n to the ADC
-at the next strobe has D = 1.
+The delay D is counted between the converter pins in samples of the time base. A
+plant has delay D when the ADC sample of time t carries the DAC output of time t
+- D, where the DAC output of time n is DAC sample n (see "Converter timing"),
+and a fractional D interpolates between DAC samples with a band-limited pulse.
+For example, a wire that presents DAC sample n to the ADC at the next strobe has
+D = 1.
 
 Transmit
 --------
@@ -245,7 +239,7 @@ word content
 ==== ===========================================================
 0    launch time, bits 31:0 (converter samples)
 1    launch time, bits 63:32
-2..7 information bits: d[i] is bit i mod 32 of word 2 + i div 32
+2..7 information bits, d[i] in bit i mod 32 of word 2 + i div 32
 ==== ===========================================================
 
 Bits 31:15 of word 7 are padding and must be zero. A packet that ends
@@ -254,75 +248,80 @@ and counted in TX_MALFORMED. A packet longer than eight words is discarded as a
 whole up to its ``tlast``.
 
 The port's committed transmit mode (MOD and LOG2F) is captured with each frame
-when its first word is accepted. The frame is sent with that mode whatever is
-committed later. A commit whose later handshake is at edge C applies to frames
-whose first word is taken at edge C + 1 or later.
+when its first word is accepted, and the frame is sent with that mode whatever
+is committed later. A commit whose later handshake is at edge C applies to
+frames whose first word is taken at edge C + 1 or later.
 
 Launch
 ~~~~~~
 
 The launch time L is the DAC sample of the frame's reference point. A stream
 starts with the first frame after the transmit half is enabled, after a mode
-change, or after a stream has ended. That frame is sent so that its reference
-point is DAC sample L exactly. The stream then sends a frame every slot, slot s
-at ``G = L + s * slot length``, and a frame ends where its slot ends, one slot
-length after its launch. A frame with launch L is handled when it reaches the
-head of the port's launch queue:
+change, or after a stream has ended, and that frame's reference point is DAC
+sample L exactly. The stream then sends a frame every slot, slot s at ``G = L +
+s * slot length``, and a frame ends where its slot ends, one slot length after
+its launch. A slot with no frame due carries an idle frame, so the stream is
+continuous while the queue is empty. The stream ends only when the transmit half
+is disabled, on a time set, or for a frame with another mode.
 
-* no stream running: the frame starts a stream at L;
-* L = G (the next slot): the frame is sent in that slot;
-* L > G and on the grid: idle frames fill the slots before it;
-* L < G, or off the grid: the frame is refused;
-* a mode other than the stream's: the stream ends as described under "Stream
-  end", and the frame starts a new stream at L if
-  ``L - LEAD(new) >= E + FLUSH(old)``, where E is the end of the old stream's
-  last data frame. Otherwise it is refused and the old stream goes on.
+A frame with launch L is handled when it reaches the head of the port's launch
+queue:
 
-A slot with no frame due carries an idle frame, so the stream is continuous
-while the queue is empty. The stream ends only when the transmit half is
-disabled, on a time set, or for a frame with another mode.
+=============================== ===============================================
+case                            outcome
+=============================== ===============================================
+no stream running               the frame starts a stream at L
+L = G (the next slot)           the frame is sent in that slot
+L > G and on the grid           idle frames fill the slots before it
+L < G, or off the grid          the frame is refused
+a mode other than the stream's  the stream ends (see "Stream end"), and the
+                                frame starts a new stream at L if it meets the
+                                new-stream limit, or else is refused while the
+                                old stream goes on
+=============================== ===============================================
+
+A frame that starts a stream while the previous stream is still ending must meet
+the new-stream limit ``L - LEAD(new) >= E + FLUSH(old)``, where E is the end of
+the old stream as its cause defines it (see "Stream end") and LEAD and FLUSH are
+given per mode at the end of this section.
 
 A frame needs time to be encoded and queued before its compare value can be
-loaded. The ingest test therefore uses the minimum lead ``LEAD_MIN = LEAD(mode) +
-8`` samples: a frame whose launch is less than LEAD_MIN samples ahead of the time
-base at the edge that takes its second word (launch bits 63:32), as defined
-under converter timing, is refused at once. A frame exactly LEAD_MIN ahead is
-sent when the encoder is free. A frame that has fallen behind when it reaches
-the head, for instance after waiting for the encoder behind other ports, is
-refused there.
-Refused frames are counted in TX_REFUSED and set IRQ_STATUS bit REFUSED of the
-port. Their encoder time is not spent where the refusal is known at ingest.
+loaded, so the ingest test uses the minimum lead ``LEAD_MIN = LEAD(mode) + 8``
+samples. A frame whose launch is less than LEAD_MIN samples ahead of the time
+base at the edge that takes its second word (see "Converter timing") is refused
+at once. A frame exactly LEAD_MIN ahead is sent when the encoder is free. A
+frame that has fallen behind when it reaches the head, for instance after
+waiting for the encoder behind other ports, is refused there. Refused frames are
+counted in TX_REFUSED and set IRQ_STATUS bit REFUSED of the port. A refusal
+known at ingest spends no encoder time.
 
 A frame starts on the strobe of sample ``G - LEAD + 1``, at which its first
 symbol enters the transmit filter. For the first frame of a stream this is the
 strobe after the one that fires its compare. A frame that has started is sent
 whole, whatever happens later short of a reset of the block.
 
-Every packet the port takes is counted once, with the one exception below. A
-malformed packet counts in TX_MALFORMED alone, also when its launch fails
-LEAD_MIN or a time set falls during it. Any other frame counts either in
-TX_SENT, on its start strobe, or in TX_REFUSED, if it is refused or discarded
-before that.
+Every packet the port takes is counted once, with one exception. A malformed
+packet counts in TX_MALFORMED alone, also when its launch fails LEAD_MIN or a
+time set falls during it. Any other frame counts in TX_SENT on its start strobe,
+or in TX_REFUSED if it is refused or discarded before that.
 
 The exception is a packet that a transmit disable cuts. Its words taken up to
-the disable are discarded and counted in TX_REFUSED. The rest of the packet,
-as far as the host still presents it after the enable, is taken as a packet of
-its own. It is shorter than eight words, so it counts in TX_MALFORMED. For
-example, a packet cut after its third word shows as one TX_REFUSED count and,
-once its last five words arrive, one TX_MALFORMED count. The host should
-expect this. The port does not drop words up to the next ``tlast`` after an
-enable, because a host that resets its source with the disable would then lose
-its next whole packet.
+the disable are discarded and counted in TX_REFUSED. The rest of the packet, as
+far as the host still presents it after the enable, is taken as a packet of its
+own, which is shorter than eight words and counts in TX_MALFORMED. For example,
+a packet cut after its third word shows as one TX_REFUSED count and, once its
+last five words arrive, one TX_MALFORMED count. The port does not drop words up
+to the next ``tlast`` after an enable, because a host that resets its source
+with the disable would then lose its next whole packet.
 
-A time set refuses every frame the port has accepted but not started (ingest
-buffer, encoder, launch queue, armed launch). With S the edge that samples the
-strobe which gets the set value, this is every frame with a word taken at edge
-S + 2 or earlier. A frame whose first word is taken later is checked and
-launched in the new time base. The stream ends after the frame being sent, as
-described under "Stream end". A set strobe that would have been the start
-strobe of slot G refuses the frame of slot G. The first frame after that starts a new
-stream under the same limit as a mode change, ``L - LEAD(new) >= E + FLUSH(old)``
-with E the end of the last frame sent. It is refused if its launch is earlier.
+A time set refuses every frame that the port has accepted but not started
+(ingest buffer, encoder, launch queue, armed launch). With S the edge that
+samples the strobe which gets the set value, these are the frames with a word
+taken at edge S + 2 or earlier. A frame whose first word is taken later is
+checked and launched in the new time base. A set strobe that would have been the
+start strobe of slot G refuses the frame of slot G. The stream ends after the
+frame being sent (see "Stream end"), and the next frame starts a new stream
+under the new-stream limit, with E the end of the last frame sent.
 
 Stream end
 ~~~~~~~~~~
@@ -330,18 +329,16 @@ Stream end
 Every data frame is followed by a header, so that the receiver can check the
 carrier's rotation after it (see "Receive"). A stream therefore ends with a
 closing header in the slot after its last frame, data or idle. The closing
-header is the idle frame's header alone: the 13 symbols ``A[k]`` mapped as in an
+header is the idle frame's header alone, the 13 symbols ``A[k]`` mapped as in an
 idle frame of the stream's mode, with its reference point on the DAC sample at
-which the last frame ends, and no payload symbols after it. The DAC then
-carries the filter's tail, and from FLUSH + 1 samples after the end of the last
-frame it is zero until the next stream. For example, at the end of a QPSK
-stream the DAC carries the waveform of ``A[0..12]`` on both rails through the
-transmit filter, as if 13 symbols were followed by silence.
+which the last frame ends and no payload symbols after it. The DAC then carries
+the filter's tail, and from FLUSH + 1 samples after the end of the last frame it
+is zero until the next stream.
 
 How the stream ends depends on its cause:
 
 =================== =========================================== ===========================================
-cause               E (in the limit for the next stream)        closing header
+cause               E (in the new-stream limit)                 closing header
 =================== =========================================== ===========================================
 frame of another    end of the last data frame                  after the last idle frame that fits
 mode                                                            (below), at E when none fits
@@ -354,131 +351,130 @@ transmit disable    end of the frame being sent at the          at E
 At a mode change the old stream goes on after its last data frame with idle
 frames, each only if it and a closing header after it end in time for the new
 stream, ``G + slot length + FLUSH(old) <= L - LEAD(new)`` for the idle frame in
-slot G. For example, a QPSK stream at F = 1 whose last data frame ends at
-E = 10,564 and whose next frame is a BPSK frame at F = 1 launched at 11,300
-sends an idle frame at 10,564 (it ends at 11,128, and 11,128 + 64 <= 11,300 -
-18) and the closing header at 11,128.
+slot G. For example, a QPSK stream at F = 1 whose last data frame ends at E =
+10,564, followed by a BPSK frame at F = 1 launched at 11,300, sends an idle
+frame at 10,564 (it ends at 11,128, and 11,128 + 64 <= 11,300 - 18) and the
+closing header at 11,128.
 
 The frame of the new mode can reach the head of the queue only after an idle
 frame that fails this test has begun. The old stream then sends its closing
 header after the frame on the air, as for any other end, and the new stream's
-start cuts whatever of the old stream is on the air at ``L - LEAD(new)``, an
-idle frame, a closing header or its tail. The DAC carries the old stream up to
-and including sample ``L - LEAD(new)`` and the new stream from the next sample.
-Nothing is lost by the cut, because the slot at E began with a header, which
-the limit leaves whole with its tail. In either case the E of the limit stays
-the end of the last data frame, so idle frames never delay the new stream.
-For example, with the QPSK stream above and a BPSK frame at F = 1 launched at
-11,160 that reaches the head while the idle frame of slot 10,564 is on the
-air, the closing header has its reference point at 11,128 and the new stream
-cuts it after sample 11,142.
+start cuts whatever of the old stream is on the air at ``L - LEAD(new)``, be it
+an idle frame, a closing header or its tail. The DAC carries the old stream up
+to and including sample ``L - LEAD(new)`` and the new stream from the next
+sample. Nothing is lost by the cut, because the slot at E began with a header,
+which the limit leaves whole with its tail. In either case E stays the end of
+the last data frame, so idle frames never delay the new stream. For example,
+with the QPSK stream above and a BPSK frame at F = 1 launched at 11,160 that
+reaches the head while the idle frame of slot 10,564 is on the air, the closing
+header has its reference point at 11,128 and the new stream cuts it after sample
+11,142.
 
 At a time set the frame being sent is the one that started last before the
-strobe that gets the set value. It is sent whole, data or idle, and the
-closing header follows it at E. The held frame of a later slot is refused with
-the other frames not started. E is given in the new time base: a DAC sample
-that would have had count x has count ``x - n + V``, where V is the set value
-and n the count that the set strobe would have had. A time set while a
+strobe that gets the set value, and the held frame of a later slot is refused
+with the other frames not started. E is given in the new time base, so a DAC
+sample that would have had count x has count ``x - n + V``, where V is the set
+value and n the count that the set strobe would have had. A time set while a
 closing header or its tail is on the air leaves them as they are, and E stays
 the end of that stream's last frame.
 
-A transmit disable ends the stream in the same way. The frame that started
-last before the disable took effect is sent whole, data or idle, and the
-closing header and the filter tail follow it. Frames not started are refused
-(see "Reset"). The transmit half is held in reset only from DAC sample
-``E + FLUSH + 1`` on, so the DAC carries the whole tail and is zero from that
-sample. A write that sets TX_EN again before then lets the port take frames at
-once, and the first of them starts a new stream under the limit
-``L - LEAD(new) >= E + FLUSH(old)``. A disable never cuts a frame or a closing
-header, so the receiver can confirm the stream's last data frame whenever the
-host clears TX_EN. A reset of the block, by contrast, cuts the stream at once
-with no closing header.
+At a transmit disable the frame being sent is the one that started last before
+the disable took effect. The DAC carries the whole tail and is zero from ``E +
+FLUSH + 1``, and a write that sets TX_EN again before then lets the port take
+frames at once. A disable never cuts a frame or a closing header, so the
+receiver can confirm the stream's last data frame whenever the host clears
+TX_EN. A reset of the block, by contrast, cuts the stream at once with no
+closing header.
 
 STATUS bit 2 (transmit stream running) is set from the start strobe of a
 stream's first frame until DAC sample ``E + FLUSH + 1``, whatever ends the
-stream. A host that wants the transmit half quiet clears TX_EN and waits for
-the bit to clear.
+stream. A host that wants the transmit half quiet clears TX_EN and waits for the
+bit to clear.
 
-LEAD and FLUSH are constants per mode, given in the table below in samples.
+LEAD and FLUSH are constants per mode, given in samples in the table below.
 
 .. include:: lead_table.rst
 
 Receive
 -------
 
+Lock
+~~~~
+
 The receive half searches for a data or idle header, verifies it by a header of
 either kind exactly one slot later, and then stays locked while each header is
-found in its slot. Each header resolves the carrier's phase and OQPSK rail
+found in its slot. Each header resolves the carrier's phase and the OQPSK rail
 ambiguity again. In lock the resolution of the last header is kept unless the
 new header shows another one clearly, by the thresholds of the design
-description. Three missing headers in a row, four failures in a row (by the
-failure rule below), or a rival header position (below) return the port to
-search. Each return counts as a loss of lock (RX_LOSS, IRQ_STATUS bit LOSS),
-and the frame in progress, or the frame still waiting for its close, is
-discarded. After a rival position, or after four failures in a lock that
-decoded no frame with SYN_OK, the header position of the lock is not accepted
-again for the next four slots. A lock that decoded a good frame was on the
-true header, so its position stays open after its failures. A loss of lock restarts the
-port's frequency, phase and timing loops as a signal step does. A port does not
-lock before its loops have settled and a fixed wait has passed, so that the
-first frame in lock carries a settled arrival time. The loops have settled when
-the coarse frequency loop has applied its three acquisition blocks and the
-timing loop's mean error has stayed below the settling level of the design
-description for 64 symbols in a row with a signal present, counted from the
-start of the last block, all since the last reset, receive enable, signal step,
-loss of lock or restart of the loops. The fixed wait ends 512 symbols after a
-reset, a receive enable, a signal step, a restart or a loss of lock, and no
-earlier than 192 symbols after the coarse loop's first acquisition block. The
+description.
+
+Three missing headers in a row, four failures in a row (see "Failures") or a
+rival header position (see "Rival header positions") return the port to search.
+Each return counts as a loss of lock (RX_LOSS, IRQ_STATUS bit LOSS), and the
+frame in progress, or the frame still waiting for its close, is discarded. After
+a rival position, or after four failures in a lock that decoded no frame with
+SYN_OK, the header position of the lock is not accepted again for the next four
+slots. A loss of lock restarts the port's frequency, phase and timing loops as a
+signal step does.
+
+A port does not lock before its loops have settled and a fixed wait has passed,
+so that the first frame in lock carries a settled arrival time. The loops have
+settled when the coarse frequency loop has applied its three acquisition blocks
+and the timing loop's mean error has stayed below the settling level of the
+design description for 64 symbols in a row with a signal present, counted from
+the start of the last block, all since the last reset, receive enable, signal
+step, loss of lock or restart of the loops. The fixed wait ends 512 symbols
+after a reset, a receive enable, a signal step, a restart or a loss of lock, and
+no earlier than 192 symbols after the coarse loop's first acquisition block. The
 header that verifies the lock must come after both, and a header found before
-them still counts as the first header. A port that has not locked within three
-slots (423 symbols, 807 for BPSK) of the fixed wait, or of the moment its loops
-settle if that is later, restarts its loops as on a loss of lock and waits
-again. Out of lock, the loops also restart when a signal appears after at
-least 16 symbols without one while the coarse loop holds its word, and when a
-commit that changes MOD or LOG2F is taken at once. None of these restarts is a
-loss of lock or counted in RX_LOSS. While the matched filter
-sees noise alone, as in a silent slot, the loops hold their frequencies and
-the timing loop its rate, so a port that stays locked across missing headers
-meets the next header where it left the last one. In that time a header in
-lock must also reach the search threshold, not the lock threshold, because
-noise alone passes the lock threshold at the held rotation at a few percent of
-header positions. A silent slot after a stream therefore starts no frame.
+them still counts as the first header.
 
-The port needs some time to notice that the signal has gone, so a gap inside a
-stream, such as a fade or a cut in the link, counts as a silent slot only when
-it is long enough. When no signal reaches the ADC pins from 128 symbols before
-the reference point of a header position in lock until 13 symbols after it, in
-any modulation and at any rate factor, the position is held to the search
-threshold. It then counts as a missing header and takes no sequence number and
-no RX_FRAMES count, unless the noise there reaches the search threshold, which
-happens at about one such position in 1,000. In a shorter gap the noise at a
-header position can pass the lock threshold and open a data frame for a slot in
-which nothing was sent. Such a frame is numbered, counted and decoded like any
-other, and since noise does not decode to a codeword in practice, its packet
-carries SYN_OK clear and counts as a failed frame. Such a header does not
-decide the frame before it unless its symbols carry signal (below). For example, a BPSK stream at
-F = 1 whose signal is cut from 512 samples before a header's reference point to
-52 samples after it delivers no packet for that slot, apart from that rare
-match.
+A port that has not locked within three slots (423 symbols, 807 for BPSK) of the
+fixed wait, or of the moment its loops settle if that is later, restarts its
+loops as on a loss of lock and waits again. Out of lock, the loops also restart
+when a signal appears after at least 16 symbols without one while the coarse
+loop holds its word, and when a commit that changes MOD or LOG2F is taken at
+once (see "Mode commits"). None of these restarts is a loss of lock or counted
+in RX_LOSS.
 
-A lock that finds only idle headers can be false, for example on the idle
-header that a repeated payload carries at one place, and no decoder result can
-end it because an idle header starts no frame. In lock the port therefore
-follows one rival position. A symbol holds a rival header when it lies outside
-the lock's three header positions (the nominal one and one symbol either side)
-and a data or idle header, at any rotation and with the OQPSK rail pairing of
-that rotation, agrees with its window in at least 25 of the 26 rail values
-(all 13 I values for BPSK).
-The first rival header seen while no rival position is followed starts one at
-its slot phase. The position is dropped when the next slot has no rival header
-there, and whenever the lock finds a data header. When it holds a rival header
-in four slots in a row, the port returns to search at the fourth.
+Frames in lock
+~~~~~~~~~~~~~~
+
+Every data frame received in lock is counted in RX_FRAMES and takes one of the
+port's two LLR slots. A data header that finds no free slot drops its frame and
+counts RX_OVERFLOW (IRQ_STATUS bit OVERFLOW). Idle frames are never decoded and
+take no LLR slot, no sequence number and no RX_FRAMES count.
+
+Every data header gets the port's next 16-bit receive sequence number, dropped
+frames included, so a gap in the numbers shows a lost frame. A gap comes from
+one of these:
+
+* a frame dropped for want of an LLR slot (RX_OVERFLOW) or of output room
+  (DEC_HOSTDROP),
+* a frame that the receive half discarded, which counts in RX_LOSS (at most one
+  frame for each count, the frame in progress or waiting for its close at a loss
+  of lock, or the frame before a header that turned the rotation by 180
+  degrees),
+* the one frame abandoned by a receive disable (see "Reset").
+
+The number of a frame is the count in RX_FRAMES before its header, modulo 2^16,
+and the first data header after ``rst`` gets 0. Only ``rst`` restarts the
+numbering, so after a receive disable and enable the first data header gets the
+number after the last one given before the disable.
+
+A header position in lock whose header is missing starts no frame, takes no
+number and adds nothing to RX_FRAMES, so a data frame whose own header is
+missing is lost without a gap in the numbers. The frame before it waits for the
+next header (see "Closing a frame").
+
+Closing a frame
+~~~~~~~~~~~~~~~
 
 A carrier slip of 180 degrees during a frame inverts its payload, and the
-complement of a codeword is also a codeword, so the frame's syndrome cannot
-show the slip. Only a later header can, so a data frame waits from its last
+complement of a codeword is also a codeword, so the frame's syndrome cannot show
+the slip. Only a later header can. A data frame therefore waits from its last
 payload symbol for the next header position in lock that gives a header with
-signal (below), across one position that does not, and is then decided:
+signal (defined below), across one position that does not, and is then decided:
 
 ====================================================== =========================== ======================
 event while the frame waits                            the waiting frame           counted
@@ -496,63 +492,81 @@ return to search after four failures                   discarded                
                                                                                    count for both
 ====================================================== =========================== ======================
 
-A header has signal when its correlation with the frame is strong enough. Its
-26 rail values (13 I values for BPSK), as the frame synchronizer receives them
-and derotated at the frame's rotation and pairing, are each multiplied by the
-sign of the header found (data or idle, at the position found) and summed. The
-sum must reach 10/16 (9/16 for BPSK) of the number of rail values times the
-mean magnitude of the waiting frame's 256 payload rail values. A slip in the
-last symbols of a header found at the frame's rotation turns them against the
-sum, so such a header can fail the test and leave the frame before it
-unconfirmed. A header without signal keeps the lock, sets the rotation and may
-start a data frame as any header found in lock does, but it does not decide
-the waiting frame. This matters after a cut or a fade that begins just after a
-frame. The presence measure then still reads a signal at the next header
-positions, where noise alone passes the lock threshold at the frame's rotation
-at a few percent of positions and would confirm a frame whose payload a slip
-had inverted. A data header without signal hands the waiting frame on at once,
-because the frame that it starts takes the port's other LLR slot. A header
-found a quarter turn from the frame's rotation correlates near zero and so has
-no signal for the frame. That costs nothing, because only a half turn leaves a
-codeword, and a frame slipped by a quarter turn fails its syndrome check. A
-header at the half turn discards the frame without this test, because a
-discard never delivers wrong data.
+A discard keeps the lock and the loops. A frame is handed to the decoder at the
+header position that decides it, nominally 13 symbols after its last payload
+symbol, and one slot later when the first position gives no header with signal.
+The closing header of a stream is an idle header found in its slot, and it
+decides the stream's last frame as in the table, 13 symbols after its last
+payload symbol. The idle frame that the closing header begins has no payload on
+the air. The header positions after it are missing, unless a new stream's
+headers fall on the same grid, and the third of them returns the port to search
+as a loss of lock.
+
+At the pins, the header position that decides a frame ends when the peak of its
+last symbol reaches the ADC pins, 12 symbols after the reference point of that
+position (its arrival time, or the arrival time it would have had). The first
+word of the frame's packet leaves on ``m_axis_rx`` after that sample, and with
+``tready`` high it leaves no later than one slot length after it, at any load
+within the decoder's budget. The host can therefore wait one slot past the end
+of the deciding header before it takes a frame as lost.
+
+A header has signal when its correlation with the frame is strong enough. Its 26
+rail values (13 I values for BPSK), as the frame synchronizer receives them and
+derotated at the frame's rotation and pairing, are each multiplied by the sign
+of the header found (data or idle, at the position found) and summed. The sum
+must reach 10/16 (9/16 for BPSK) of the number of rail values times the mean
+magnitude of the waiting frame's 256 payload rail values. A header without
+signal keeps the lock, sets the rotation and may start a data frame as any
+header found in lock does, but it does not decide the waiting frame. A data
+header without signal hands the waiting frame on at once, because the frame that
+it starts takes the port's other LLR slot.
+
+The test matters after a cut or a fade that begins just after a frame, when the
+presence measure still reads a signal at the next header positions and noise
+alone passes the lock threshold at the frame's rotation at a few percent of
+them. A slip in the last symbols of a header found at the frame's rotation turns
+them against the sum, so such a header can fail the test and leave the frame
+before it unconfirmed. A header found a quarter turn from the frame's rotation
+correlates near zero and so has no signal for the frame, which costs nothing
+because a frame slipped by a quarter turn fails its syndrome check. A header at
+the half turn discards the frame without the test, because a discard never
+delivers wrong data.
 
 A slip inside a header leaves neither rotation strong enough, so the header is
-missing, but its first symbols still show the frame's rotation. A missing
-header with signal is split when its 13 symbols at the nominal position, read
-at the frame's rotation and pairing as a data or an idle header, agree with
-that header's symbols 0 to k - 1 and with their complement from symbol k on,
-for some k from 1 to 12, in at least 24 of the 26 rail values (all 13 values
-of the I rail, each counted twice, for BPSK). A split header counts as a
-missing header, but it shows that the carrier held the frame's rotation to the
-frame's end. At the next position, a header at the half turn then hands the
-frame to the decoder instead of discarding it, when its whole sum with the
-sign turned reaches the level above. A split header has signal when the same
-sum, with the signs of its symbols from k on turned, reaches that level for
-some k from 1 to 12.
+missing, but its first symbols still show the frame's rotation. A missing header
+with signal is split when its 13 symbols at the nominal position, read at the
+frame's rotation and pairing as a data or an idle header, agree with that
+header's symbols 0 to k - 1 and with their complement from symbol k on, for some
+k from 1 to 12, in at least 24 of the 26 rail values (all 13 values of the I
+rail, each counted twice, for BPSK). A split header has signal when the same
+sum, with the signs of its symbols from k on turned, reaches the level above for
+some k from 1 to 12. A split header counts as a missing header, but it shows
+that the carrier held the frame's rotation to the frame's end. At the next
+position, a header at the half turn then hands the frame to the decoder instead
+of discarding it, when its whole sum with the sign turned reaches the level
+above.
 
 The transmitter sends a header after every data frame, the last frame of a
-stream included (its closing header, see "Stream end"), so a frame meets two
-missing headers in a row only when the signal fades or is cut, or when noise
-hides two headers. A frame handed on unconfirmed has no header that shows its
-rotation, and a slip of 180 degrees within its first symbols would deliver the
-complement of its payload with SYN_OK. Its packet therefore has UNCONF set
-(see "Decoded packet"), and it is counted in RX_UNCONFIRMED when it becomes a
-decoder job. A host must not take the payload of a packet with UNCONF set as
-checked for rotation. A slip later in the frame leaves a word that fails its
-syndrome check. Every other frame handed to the decoder has UNCONF clear.
+stream included (see "Stream end"), so a frame meets two missing headers in a
+row only when the signal fades or is cut, or when noise hides two headers. A
+frame handed on unconfirmed has no header that shows its rotation, and a slip of
+180 degrees within its first symbols would deliver the complement of its payload
+with SYN_OK. Its packet therefore has UNCONF set (see "Decoded packet"), and it
+is counted in RX_UNCONFIRMED when it becomes a decoder job. A host must not take
+the payload of a packet with UNCONF set as checked for rotation. A slip later in
+the frame leaves a word that fails its syndrome check. Every other frame handed
+to the decoder has UNCONF clear.
 
-With ideal synchronization and independent symbol decisions, a header in lock
-is missed with the probability below. A header that is found fails the signal
-test at the rate in the next column. Noise read at either of the two header
-positions after a cut, while the AGC raises its gain, passes both the lock
-threshold at the frame's rotation and the signal test at the rate in the last
-column (the second position, the worse). Both rates come from the model's AGC
-and matched filter, with 30,000 trials for each QPSK figure and 12,000 for
-each BPSK figure (see the design description). Within a stream of data frames,
+With ideal synchronization and independent symbol decisions, a header in lock is
+missed with the probability in the table below, and a header that is found fails
+the signal test at the rate in the next column. Within a stream of data frames,
 whose next header is a data header, a frame is unconfirmed at about the sum of
-the second rate and the square of the first:
+the second rate and the square of the first. The last column is the rate at
+which noise read at either of the two header positions after a cut, while the
+AGC raises its gain, passes both the lock threshold at the frame's rotation and
+the signal test (the second position, the worse). The rates come from the
+model's AGC and matched filter, with 30,000 trials for each QPSK figure and
+12,000 for each BPSK figure (see the design description).
 
 =========== ========== ================ ================= ================ ==================
 modulation  Eb/N0 (dB) header missed    header found,     frame            noise after a cut,
@@ -564,94 +578,110 @@ BPSK        4          1.0e-3           1.1e-3            1.1e-3           2.2e-
 BPSK        8          9.5e-8           none in 12,000    below 3e-4       none in 12,000
 =========== ========== ================ ================= ================ ==================
 
-The BPSK figures hold for a header of the same kind (data or idle) as the
-header before it, as within a stream of data frames. A header of the other
-kind, such as the closing header after a data frame, is missed with 7.1e-3 at
-4 dB and 1.3e-6 at 8 dB.
+The BPSK figures hold for a header of the same kind (data or idle) as the header
+before it, as within a stream of data frames. A header of the other kind, such
+as the closing header after a data frame, is missed with 7.1e-3 at 4 dB and
+1.3e-6 at 8 dB.
 
-A discard keeps the lock and the loops. A frame is handed to the decoder at
-the header position that decides it, nominally 13 symbols after its last
-payload symbol and one slot later when the first position gives no header with
-signal. The last frame of a stream goes to the decoder at its closing header,
-13 symbols after its last payload symbol.
+Silent slots and gaps
+~~~~~~~~~~~~~~~~~~~~~
 
-The closing header is an idle header found in its slot, and it decides the
-waiting frame as in the table. The idle frame that it begins has no payload on
-the air. Like every idle frame it is never decoded and takes no LLR slot, no
-sequence number and no RX_FRAMES count. The header positions after it are
-missing, unless a new stream's headers fall on the same grid, and the third
-of them returns the port to search as a loss of lock.
+While the matched filter sees noise alone, as in a silent slot, the loops hold
+their frequencies and the timing loop its rate, so a port that stays locked
+across missing headers meets the next header where it left the last one. In that
+time a header in lock must reach the search threshold, not the lock threshold,
+because noise alone passes the lock threshold at the held rotation at a few
+percent of header positions. A silent slot after a stream therefore starts no
+frame.
 
-At the pins, the header position that decides a frame ends when the peak of its
-last symbol reaches the ADC pins, 12 symbols after the reference point of that
-position (its arrival time, or the arrival time it would have had). The first
-word of the frame's packet leaves on ``m_axis_rx`` after that sample, and with
-``tready`` high it leaves no later than one slot length after it, at any load
-within the decoder's budget. The host can therefore wait one slot past the end
-of the deciding header before it takes a frame as lost.
+The port needs some time to notice that the signal has gone, so a gap inside a
+stream, such as a fade or a cut in the link, counts as a silent slot only when
+it is long enough. When no signal reaches the ADC pins from 128 symbols before
+the reference point of a header position in lock until 13 symbols after it, in
+any modulation and at any rate factor, the position is held to the search
+threshold. It then counts as a missing header, unless the noise there reaches
+the search threshold, which happens at about one such position in 1,000. In a
+shorter gap the noise at a header position can pass the lock threshold and open
+a data frame for a slot in which nothing was sent. Such a frame is numbered,
+counted and decoded like any other. Noise does not decode to a codeword in
+practice, so its packet carries SYN_OK clear and counts as a failed frame. Such
+a header does not decide the frame before it unless its symbols carry signal.
+For example, a BPSK stream at F = 1 whose signal is cut from 512 samples before
+a header's reference point to 52 samples after it delivers no packet for that
+slot, apart from that rare match.
 
-The failure rule takes the port's events in the order in which they happen.
-A decoder result counts when the decoder finishes the frame (results come in
-the order of the frames' headers), also when the packet is then dropped for
-want of output room. A frame with SYN_OK clears the count, and a failed frame
-adds one. A frame discarded after a 180 degree turn adds one at the header that
-discards it, which can come before the results still due for earlier frames.
-A missing header adds one at its position while a signal is present, since the
-slot that it begins is lost. A position with no signal at the ADC pins from 128
-symbols before its reference point until 13 symbols after it adds nothing, and
-one in a shorter gap may add one. For example, after a carrier step that the
-phase loop cannot follow, the headers in lock are found in some slots and
-missing in others, and the frames fail, so every slot adds one.
-The fourth failure returns the port to search at the next symbol. When it is
-a discard, the header that decided it has already started its own data frame
-in lock (counted in RX_FRAMES, with a sequence number), and that frame is then
-abandoned as the frame in progress at the loss. The discard and the loss are
-then two events one symbol apart, and RX_LOSS counts each of them.
-Frames that are aborted or dropped for want of an LLR slot are never decoded
-and do not count. Decoding lags reception by up to a few frames, so a frame
-whose header came before the port last entered lock can finish during the new
-lock. Such frames do not count, and the count starts from zero at every entry
-into lock.
+Rival header positions
+~~~~~~~~~~~~~~~~~~~~~~
 
-Recovery is bounded. Whatever state the receive half is in, a clean signal is
-decoded again within 12 frame slots. A signal is clean when its Eb/N0 is 10 dB
-or more and its carrier offset is within ±1% of the symbol rate. The count
-starts at the arrival time A of the first frame that the clean signal carries
-from its first header symbol on. When the receive half is enabled while a clean
-signal is on the air, the count starts at the arrival time of the first frame
-whose reference point reaches the ADC pins after the edge that takes the
-enable. The first packet with SYN_OK set that carries a frame of that signal
-must have its first word on ``m_axis_rx``, with ``tready`` high, no later than
-sample A + 12 slot lengths. The state at the start is any that the receive
-half can reach, including a lock on a false header, a lock at a wrong rotation
-or OQPSK rail pairing, and loops that have settled on another signal.
+A lock that finds only idle headers can be false, for example on the idle header
+that a repeated payload carries at one place, and no decoder result can end it
+because an idle header starts no frame. In lock the port therefore follows one
+rival position. A symbol holds a rival header when it lies outside the lock's
+three header positions (the nominal one and one symbol either side) and a data
+or idle header, at any rotation and with the OQPSK rail pairing of that
+rotation, agrees with its window in at least 25 of the 26 rail values (all 13 I
+values for BPSK). The first rival header seen while no rival position is
+followed starts one at its slot phase. The position is dropped when the next
+slot has no rival header there, and whenever the lock finds a data header. When
+it holds a rival header in four slots in a row, the port returns to search at
+the fourth.
 
-Every data frame received in lock is counted in RX_FRAMES. It takes one of the
-port's two LLR slots. A data header that finds no free slot drops its frame and
-counts RX_OVERFLOW (IRQ_STATUS bit OVERFLOW). Every data header gets the port's
-next 16-bit receive sequence number, dropped frames included, so a gap in the
-numbers shows a drop. A gap comes from a frame dropped for want of an LLR slot
-(RX_OVERFLOW) or output room (DEC_HOSTDROP), from a frame that the receive
-half discarded, which counts in RX_LOSS (at most one frame for each count: the
-frame in progress or waiting for its close at a loss of lock, or the frame
-before a header that turned the rotation by 180 degrees), or from the one frame
-abandoned by a receive disable (see "Reset"). The number of a frame is the
-count in RX_FRAMES before its header, modulo 2^16, and the first data header
-after ``rst`` gets 0. Only ``rst`` restarts the numbering. After a receive
-disable and enable, the first data header gets the number after the last one
-given before the disable.
+Failures
+~~~~~~~~
 
-A header position in lock whose header is missing starts no frame. It takes no
-number and adds nothing to RX_FRAMES, so a data frame whose own header is
-missing is lost without a gap in the numbers. The frame before it waits for the
-next header, as described above.
+The failure rule takes the port's events in the order in which they happen:
+
+* A decoder result counts when the decoder finishes the frame (results come in
+  the order of the frames' headers), also when the packet is then dropped for
+  want of output room. A frame with SYN_OK clears the count, and a failed frame
+  adds one.
+* A frame discarded after a 180 degree turn adds one at the header that discards
+  it, which can come before the results still due for earlier frames.
+* A missing header adds one at its position while a signal is present, since the
+  slot that it begins is lost. A silent position (see "Silent slots and gaps")
+  adds nothing, and one in a shorter gap may add one.
+
+For example, after a carrier step that the phase loop cannot follow, the headers
+in lock are found in some slots and missing in others, and the frames fail, so
+every slot adds one.
+
+Frames that are aborted or dropped for want of an LLR slot are never decoded and
+do not count. Decoding lags reception by up to a few frames, so a frame whose
+header came before the port last entered lock can finish during the new lock.
+Such frames do not count, and the count starts from zero at every entry into
+lock.
+
+The fourth failure returns the port to search at the next symbol. When it is a
+discard, the header that decided it has already started its own data frame in
+lock (counted in RX_FRAMES, with a sequence number), and that frame is then
+abandoned as the frame in progress at the loss. The discard and the loss are two
+events one symbol apart, and RX_LOSS counts each of them.
+
+Recovery
+~~~~~~~~
+
+Whatever state the receive half is in, a clean signal is decoded again within 12
+frame slots. A signal is clean when its Eb/N0 is 10 dB or more and its carrier
+offset is within ±1% of the symbol rate. The count starts at the arrival time A
+of the first frame that the clean signal carries from its first header symbol
+on. When the receive half is enabled while a clean signal is on the air, A is
+the arrival time of the first frame whose reference point reaches the ADC pins
+after the edge that takes the enable. The first packet with SYN_OK set that
+carries a frame of that signal must have its first word on ``m_axis_rx``, with
+``tready`` high, no later than sample A + 12 slot lengths. The state at the
+start is any that the receive half can reach, including a lock on a false
+header, a lock at a wrong rotation or OQPSK rail pairing, and loops that have
+settled on another signal.
+
+Mode commits
+~~~~~~~~~~~~
 
 The receive half takes a newly committed mode at the end of a frame, or at once
-when it is not locked. A commit taken at once that changes MOD or LOG2F
-restarts the port's loops and the 512-symbol wait, counted in symbols of the
-new mode, as a receive enable does. The port then does not lock within 512
-symbols of the edge that takes the commit. A commit taken at once that keeps
-MOD and LOG2F leaves the loops, the wait and the search as they are.
+when it is not locked. A commit taken at once that changes MOD or LOG2F restarts
+the port's loops and the 512-symbol wait, counted in symbols of the new mode, as
+a receive enable does, so the port does not lock within 512 symbols of the edge
+that takes the commit. A commit taken at once that keeps MOD and LOG2F leaves
+the loops, the wait and the search as they are.
 
 Decoded packet
 ~~~~~~~~~~~~~~
@@ -671,20 +701,30 @@ word   content
 6..11  decoded information bits, in the layout of transmit words 2..7 (padding zero)
 ====== ==========================================================================================
 
-SYN_OK is set when the decoded word has zero syndrome over the 80 rows. It
-shows that the word is a codeword, not that it is the codeword sent. A frame
-corrupted beyond the code's distance of 17 can be decoded to another codeword,
-and the frame format carries no further check, so that rate is the code's and
-the decoder's (one frame in about 44,000 from 3.75 to 4.5 dB in the FER runs of
-the verification plan).
+The iterations field is the number of decoder iterations run (0 when the channel
+decisions already have a zero syndrome and early termination is enabled). The
+EVM sums are the sum over every symbol of the frame of the squared distance from
+the ideal point and the sum of the squared ideal point, in the same units, so
+that EVM is the square root of their ratio.
+
+SYN_OK is set when the decoded word has zero syndrome over the 80 rows. It shows
+that the word is a codeword, not that it is the codeword sent. The frame format
+has no check beyond the syndrome, so a frame corrupted beyond the code's
+distance of 17 can be decoded to another codeword and delivered with good
+status. This is the code's undetected error, not a fault of the design, and the
+decoder ends on the same word as the reference model. The FER runs measure the
+link's undetected-frame rate, and the results of the verification plan
+(Top-level verification) give its count and the frames behind it at each Eb/N0.
+
 UNCONF is set when the frame was handed to the decoder unconfirmed, with no
-header with signal to confirm its rotation (see "Receive").
+header with signal to confirm its rotation (see "Closing a frame").
+
 TDRIFT is set when the port's timing loop could be away from its lock point at
-the frame's header, and the arrival time of such a packet must not be used.
-The loop can be pulled back after the header, so the port looks at every
-symbol from the frame's header up to the header or missing header that closes
-the frame. It sets TDRIFT when, at any of these symbols, either of the first
-two conditions holds, or when the third holds at the frame's header:
+the frame's header, and the arrival time of such a packet must not be used. The
+loop can be pulled back after the header, so the port looks at every symbol from
+the frame's header up to the header or missing header that closes the frame. It
+sets TDRIFT when either of the first two conditions holds at any of these
+symbols, or the third holds at the frame's header:
 
 * The timing loop's mean error has risen above the settling level of the design
   description while a signal was present, and has not since stayed below it for
@@ -697,22 +737,17 @@ two conditions holds, or when the third holds at the frame's header:
   of the header before it.
 
 A drift at a header therefore flags both the frame that the header closes and
-the frame that it opens.
+the frame that it opens. A packet with TDRIFT set is otherwise complete, and its
+payload is as good as its SYN_OK says.
 
-A packet with TDRIFT set is otherwise complete, and its payload is as good as
-its SYN_OK says. At Eb/N0 of 8 dB or more, every packet with SYN_OK set and
-TSET and TDRIFT clear carries an arrival time within 0.1 of a symbol (0.4F
-samples) of the time at which its frame's reference point reached the ADC pins,
-the first frame in lock and the first after silent slots included. The iterations field is the number of
-decoder iterations run (0 when the channel decisions already have a zero
-syndrome and early termination is enabled). The EVM sums are the sum over
-every symbol of the frame of the squared distance from the ideal point and the
-sum of the squared ideal point, in the same units, so that EVM is the square
-root of their ratio.
+At Eb/N0 of 8 dB or more, every packet with SYN_OK set and TSET and TDRIFT clear
+carries an arrival time within 0.1 of a symbol (0.4F samples) of the time at
+which its frame's reference point reached the ADC pins, the first frame in lock
+and the first after silent slots included.
 
 The arrival time is extended to 64 bits when the frame's header is decided, and
-a time set counts against the frame's arrival time T. Let S be the sample that
-takes the set value (the sample of the strobe that gets it). The packet is
+a time set counts against the frame's arrival time T. With S the sample that
+takes the set value (the sample of the strobe that gets it), the packet is
 stamped as follows:
 
 ============================================== ==================================
@@ -728,14 +763,14 @@ anywhere after floor(T), TSET can be set or clear. A packet with TSET clear
 always carries T exactly in the time base that counted sample floor(T). The
 arrival time of a packet with TSET set must not be used, because its two halves
 can come from different time bases. For example, at QPSK with F = 1 a set whose
-first sample comes 40 samples after a header's arrival flags that frame, and
-one 80 samples after it leaves the frame stamped in the old time base.
+first sample comes 40 samples after a header's arrival flags that frame, and one
+80 samples after it leaves the frame stamped in the old time base.
 
-Packets leave in the order the decoder finishes them. Packets of one port leave
-in the order of their headers. The decoder never waits for the host. A packet
-that finds less than 12 free words in the output buffer when its frame is
-decoded is dropped and counted in DEC_HOSTDROP (IRQ_STATUS bit HOSTDROP). A
-packet is sent whole or not at all, and ``tlast`` marks word 11.
+Packets leave in the order in which the decoder finishes them, and packets of
+one port leave in the order of their headers. The decoder never waits for the
+host. A packet that finds less than 12 free words in the output buffer when its
+frame is decoded is dropped and counted in DEC_HOSTDROP (IRQ_STATUS bit
+HOSTDROP). A packet is sent whole or not at all, and ``tlast`` marks word 11.
 
 Decoding
 ~~~~~~~~
@@ -752,14 +787,13 @@ the decoder is bit-exact to them.
 Registers
 ---------
 
-All registers are 32 bits at 4-byte aligned addresses. ``wstrb`` is honoured
-per byte on writable fields. A write with ``wstrb`` zero writes no byte and has
-no other effect, so it neither commits nor requests a time set. A write to
-TSET_HI with any byte strobe set requests the set, and a write to COMMIT commits
-when byte 0 is written with bit 0 set. An access to an unmapped address, or to
-a port page above NUM_PORTS, returns SLVERR (reads return zero) and changes
-nothing. Reads have no side effects except the capture described for TIME_LO
-and PPS_LO.
+All registers are 32 bits at 4-byte aligned addresses. ``wstrb`` is honoured per
+byte on writable fields. A write with ``wstrb`` zero writes no byte and has no
+other effect, so it neither commits nor requests a time set. A write to TSET_HI
+with any byte strobe set requests the set, and a write to COMMIT commits when
+byte 0 is written with bit 0 set. An access to an unmapped address, or to a port
+page above NUM_PORTS, returns SLVERR (reads return zero) and changes nothing.
+Reads have no side effects except the capture described for TIME_LO and PPS_LO.
 
 Global page
 ~~~~~~~~~~~
@@ -770,11 +804,11 @@ offset  name         access reset        content
 0x000   ID           RO     0x43565449   identification
 0x004   VERSION      RO     0x00010000   major 31:16, minor 15:0
 0x008   BUILD        RO     build        3:0 NUM_PORTS, 12:8 NUM_LANES
-0x010   TIME_LO      RO     0            time base bits 31:0; a read captures bits 63:32 for TIME_HI
+0x010   TIME_LO      RO     0            time base bits 31:0, and a read captures bits 63:32 for TIME_HI
 0x014   TIME_HI      RO     0            time base bits 63:32 as captured by the last TIME_LO read
 0x018   TSET_LO      RW     0            time to set, bits 31:0
-0x01C   TSET_HI      RW     0            time to set, bits 63:32; a write requests the set
-0x020   PPS_LO       RO     0            1PPS capture bits 31:0; a read captures bits 63:32 for PPS_HI
+0x01C   TSET_HI      RW     0            time to set, bits 63:32, and a write requests the set
+0x020   PPS_LO       RO     0            1PPS capture bits 31:0, and a read captures bits 63:32 for PPS_HI
 0x024   PPS_HI       RO     0            1PPS capture bits 63:32 as captured by the last PPS_LO read
 0x028   IRQ_STATUS   W1C    0            event bits, listed below
 0x02C   IRQ_ENABLE   RW     0            one enable per IRQ_STATUS bit
@@ -843,7 +877,7 @@ Accesses that meet
 =============================================== =============================================================
 case                                            outcome
 =============================================== =============================================================
-write of 1 to an IRQ_STATUS or ERROR bit in the the event wins: the bit stays set
+write of 1 to an IRQ_STATUS or ERROR bit in the the event wins and the bit stays set
 cycle of a new event on that bit
 counter read in the cycle of an increment       the read returns the count before the increment
 read and write to one register in one cycle     the read returns the value before the write
