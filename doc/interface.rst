@@ -713,8 +713,8 @@ has no check beyond the syndrome, so a frame corrupted beyond the code's
 distance of 17 can be decoded to another codeword and delivered with good
 status. This is the code's undetected error, not a fault of the design, and the
 decoder ends on the same word as the reference model. The FER runs measure the
-link's undetected-frame rate, and the results of the verification plan
-(Top-level verification) give its count and the frames behind it at each Eb/N0.
+link's undetected-frame rate, and the verification plan (Top-level
+verification, Results) gives its count and the frames behind it at each Eb/N0.
 
 UNCONF is set when the frame was handed to the decoder unconfirmed, with no
 header with signal to confirm its rotation (see "Closing a frame").
