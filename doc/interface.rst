@@ -71,7 +71,8 @@ next strobe's edge returns ``n``, and so does the launch check of a transmit
 packet whose second word is taken in that span.
 
 Strobes closer than 15 cycles are a protocol error. The sample is still taken,
-and ERROR bit STROBE is set.
+and ERROR bit STROBE is set. The first strobe after reset is never an error,
+however soon it follows the reset.
 
 Reset
 ~~~~~
@@ -134,12 +135,13 @@ strobe. After reset the count is 0, so the first strobe's sample has time 1.
 Timestamps are 80 bits, the 64-bit count of the sample and a 16-bit unsigned
 fraction of a sample (units of 2^-16 sample).
 
-A write to TSET_HI requests a time set with the value of TSET_HI and TSET_LO.
-Let W be the edge of the later of the write's AW and W handshakes. The first
-strobe sampled at edge W + 1 or later gets the set value instead of the previous
-count plus one, and the time base shows it from the edge after, as for any
-strobe. A strobe sampled at edge W or earlier counts as usual. The count never
-shows a mix of old and new halves.
+A write to TSET_HI requests a time set. The set value is TSET_HI as written and
+TSET_LO as it stands at the edge of that write, so a later write to TSET_LO does
+not change a set that is still pending. Let W be the edge of the later of the
+write's AW and W handshakes. The first strobe sampled at edge W + 1 or later
+gets the set value instead of the previous count plus one, and the time base
+shows it from the edge after, as for any strobe. A strobe sampled at edge W or
+earlier counts as usual. The count never shows a mix of old and new halves.
 
 A rising edge of ``pps_async`` captures into PPS_LO and PPS_HI the time of the
 last strobe sampled at or before the first clock edge that samples ``pps_async``
@@ -210,6 +212,11 @@ samples per symbol              4F                      4F
 samples per frame (slot length) 564F                    1076F
 =============================== ======================= =======================
 
+The DAC code is the transmit chain's 16-bit output divided by 16 with rounding
+and saturated to 12 bits. A single symbol gives a pulse that peaks at 1,400
+codes on its rail, and no symbol pattern exceeds 1,989 codes, so the DAC never
+saturates.
+
 Launch and arrival reference point
 ----------------------------------
 
@@ -251,6 +258,11 @@ The port's committed transmit mode (MOD and LOG2F) is captured with each frame
 when its first word is accepted, and the frame is sent with that mode whatever
 is committed later. A commit whose later handshake is at edge C applies to
 frames whose first word is taken at edge C + 1 or later.
+
+A port holds at most three frames that it has accepted and not yet started, one
+in its ingest buffer and two in its launch queue. With the transmit half enabled
+and out of reset, ``tready`` is low only while all three places are held by
+complete frames.
 
 Launch
 ~~~~~~
@@ -294,6 +306,11 @@ frame that has fallen behind when it reaches the head, for instance after
 waiting for the encoder behind other ports, is refused there. Refused frames are
 counted in TX_REFUSED and set IRQ_STATUS bit REFUSED of the port. A refusal
 known at ingest spends no encoder time.
+
+A frame waits for at most NUM_PORTS - 1 other encoder jobs of 80 cycles each (16
+samples in the large build). A frame launched at least LEAD_MIN + 80 samples
+ahead is therefore never refused for want of the encoder, whatever the other
+ports send.
 
 A frame starts on the strobe of sample ``G - LEAD + 1``, at which its first
 symbol enters the transmit filter. For the first frame of a stream this is the
@@ -398,6 +415,11 @@ LEAD and FLUSH are constants per mode, given in samples in the table below.
 Receive
 -------
 
+The AGC's gain spans 1/256 to 256. The ADC input should be kept out of clipping,
+because clipping biases the coarse frequency estimate towards zero. For example,
+with a fifth of the samples clipped at 6 dB, an offset of 1% of the symbol rate
+reads as about 0.8%.
+
 Lock
 ~~~~
 
@@ -416,6 +438,12 @@ a rival position, or after four failures in a lock that decoded no frame with
 SYN_OK, the header position of the lock is not accepted again for the next four
 slots. A loss of lock restarts the port's frequency, phase and timing loops as a
 signal step does.
+
+A signal step is a rise of the receive input power by about 20 dB or more within
+a few symbols. A rise of 10 dB or less is not a signal step, and neither is a
+weak signal that appears out of noise (at 6 dB Eb/N0 it raises the input power
+by about 4 dB). Such a signal is handled by the restart on a signal that appears
+after 16 symbols without one, described below.
 
 A port does not lock before its loops have settled and a fixed wait has passed,
 so that the first frame in lock carries a settled arrival time. The loops have
@@ -602,13 +630,14 @@ any modulation and at any rate factor, the position is held to the search
 threshold. It then counts as a missing header, unless the noise there reaches
 the search threshold, which happens at about one such position in 1,000. In a
 shorter gap the noise at a header position can pass the lock threshold and open
-a data frame for a slot in which nothing was sent. Such a frame is numbered,
-counted and decoded like any other. Noise does not decode to a codeword in
-practice, so its packet carries SYN_OK clear and counts as a failed frame. Such
-a header does not decide the frame before it unless its symbols carry signal.
-For example, a BPSK stream at F = 1 whose signal is cut from 512 samples before
-a header's reference point to 52 samples after it delivers no packet for that
-slot, apart from that rare match.
+a data frame for a slot in which nothing was sent. For BPSK, whose header window
+stands in for the presence measure, this happens at about 1.4e-4 of silent
+positions. Such a frame is numbered, counted and decoded like any other. Noise
+does not decode to a codeword in practice, so its packet carries SYN_OK clear
+and counts as a failed frame. Such a header does not decide the frame before it
+unless its symbols carry signal. For example, a BPSK stream at F = 1 whose
+signal is cut from 512 samples before a header's reference point to 52 samples
+after it delivers no packet for that slot, apart from that rare match.
 
 Rival header positions
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -713,11 +742,14 @@ has no check beyond the syndrome, so a frame corrupted beyond the code's
 distance of 17 can be decoded to another codeword and delivered with good
 status. This is the code's undetected error, not a fault of the design, and the
 decoder ends on the same word as the reference model. The FER runs measure the
-link's undetected-frame rate, and the verification plan (Top-level
-verification, Results) gives its count and the frames behind it at each Eb/N0.
+link's undetected-frame rate, and the verification plan (Top-level verification,
+Results) gives its count and the frames behind it at each Eb/N0.
 
 UNCONF is set when the frame was handed to the decoder unconfirmed, with no
-header with signal to confirm its rotation (see "Closing a frame").
+header with signal to confirm its rotation (see "Closing a frame"). It is
+decided before the frame is decoded and does not depend on SYN_OK. A frame next
+to a fade, a cut or a carrier step often both fails and meets headers without
+signal, so failed packets carry UNCONF more often than good ones.
 
 TDRIFT is set when the port's timing loop could be away from its lock point at
 the frame's header, and the arrival time of such a packet must not be used. The
@@ -766,11 +798,13 @@ can come from different time bases. For example, at QPSK with F = 1 a set whose
 first sample comes 40 samples after a header's arrival flags that frame, and one
 80 samples after it leaves the frame stamped in the old time base.
 
-Packets leave in the order in which the decoder finishes them, and packets of
-one port leave in the order of their headers. The decoder never waits for the
-host. A packet that finds less than 12 free words in the output buffer when its
-frame is decoded is dropped and counted in DEC_HOSTDROP (IRQ_STATUS bit
-HOSTDROP). A packet is sent whole or not at all, and ``tlast`` marks word 11.
+The decoder takes frames in the order in which they complete (frames of several
+ports that complete in one cycle in port order), so packets of all ports leave
+in that order, dropped packets left out, and packets of one port leave in the
+order of their headers. The decoder never waits for the host. A packet that
+finds less than 12 free words in the output buffer when its frame is decoded is
+dropped and counted in DEC_HOSTDROP (IRQ_STATUS bit HOSTDROP). A packet is sent
+whole or not at all, and ``tlast`` marks word 11.
 
 Decoding
 ~~~~~~~~
@@ -816,9 +850,12 @@ offset  name         access reset        content
 ======= ============ ====== ============ ===============================================================
 
 IRQ_STATUS holds four bits per port p at 4p: REFUSED (+0), OVERFLOW (+1),
-HOSTDROP (+2) and LOSS (+3), then PPS (16) and ERROR (17, any ERROR bit newly
-set). IRQ_ENABLE has the same layout. Bits of absent ports read zero in both
-registers, and a write cannot set them.
+HOSTDROP (+2) and LOSS (+3), then PPS (16) and ERROR (17). IRQ_ENABLE has the
+same layout. Bits of absent ports read zero in both registers, and a write
+cannot set them. IRQ_STATUS bit ERROR is set only when an ERROR bit goes from
+zero to one, judged against that bit before the cycle. An ERROR event on a bit
+that is already set therefore does not set it, even in the cycle of a write that
+clears that bit.
 
 Port page
 ~~~~~~~~~
@@ -868,8 +905,13 @@ effect at the end of the cycle of the later of its AW and W handshakes. An event
 in cycle t is visible to reads accepted from cycle t+1 on, and ``irq`` follows
 IRQ_STATUS and IRQ_ENABLE one cycle later. Address bits 1:0 are ignored, bits
 outside a register's fields read as zero, a write to a read-only register
-returns OKAY and changes nothing, and COMMIT reads as zero. The register file
-has one write and one read in flight at a time.
+returns OKAY and changes nothing, and COMMIT reads as zero.
+
+The register file has one write and one read in flight at a time. A second write
+address or data beat is not accepted until the B handshake of the first
+(``awready`` or ``wready`` stays low until then), and a second read address not
+until the R handshake. With ``bready`` and ``rready`` held high, the register
+file completes one read and one write every two cycles.
 
 Accesses that meet
 ~~~~~~~~~~~~~~~~~~
