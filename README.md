@@ -52,6 +52,7 @@ SystemVerilog and the reference model is Python.
 | `make test BUILD=small SEED=7` | unit and top-level regression of one build |
 | `make test BUILD=large SEED=7 REGRESS_SET=release` | the same with the tests of `dv/release_tests.txt`, which the release regression runs and CI does not |
 | `make -s list-tests BUILD=small` | the names of the tests that `make test` runs |
+| `make run-tb_smoke BUILD=small` | one test alone, by its name |
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | synthesis front end on both builds: no latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs of the encoder arbiter and the decoder job queue |
@@ -82,16 +83,18 @@ gives, and prints each step's wall and processor time.
 
 | quantity | target | measured | make target | commit |
 |---|---|---|---|---|
-| decoder cycles per iteration, large / small | about 100 / 340 | @@ | `make test` (`dec_rate`) | @@ |
-| decoder cycles per frame at 16 iterations, large / small | 2,115 / 8,460 | @@ | `make test` (`dec_rate`) | @@ |
+| decoder cycles per iteration, large / small | about 100 / 340 | @@ | `make run-dec_random` | @@ |
+| decoder cycles per frame at 16 iterations, large / small | 2,115 / 8,460 | @@ | `make run-dec_random` | @@ |
 | four ports of back-to-back frames at 16 iterations, 2,000 frames | no drop | @@ | `make sim BUILD=large TEST=throughput` | @@ |
-| headers on their programmed sample | every frame | @@ | `make test` (`tb_launch_sweep`) | @@ |
+| headers on their programmed sample | every frame | @@ | `make run-tb_launch_sweep` | @@ |
 | arrival-time bias / RMS error at 8 dB, ±200 ppm, random delay, loop bandwidth 0.5% of the symbol rate | 1% / 3% of a symbol | @@ | `make sim BUILD=large TEST=range EBN0=8` | @@ |
 | first good frame within eight frames at ±1% offset, 6 dB | 95% of 200 trials | @@ | `make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200` | @@ |
 | FER 1e-2 against the model with ideal sync, OQPSK, small / large | within 0.3 dB | @@ | `make sim TEST=fer` | @@ |
 | FER 1e-2 against the model with ideal sync, QPSK and BPSK | within 0.3 dB | @@ | `make sim TEST=fer MOD=QPSK` (and `MOD=BPSK`) | @@ |
 | undetected frames (SYN_OK on a codeword not sent) per Eb/N0 | none set | @@ | `make sim TEST=fer` | @@ |
 | regression, small / large | every test, apart from the known issues | @@ | `make test SEED=7` | @@ |
+| first-frame and recovery tests at seeds 1 to 8, both builds | every run passes | @@ | `python3 dv/regress.py` | @@ |
+| slipped frames after a cut, 300 trials per modulation and Eb/N0 | none delivered with SYN_OK and UNCONF clear | @@ | `make run-tb_rec_slip_cut SLIP_CUT_ARGS=+trials=300` | @@ |
 | proofs of the encoder arbiter and the decoder job queue | every property | @@ | `make formal` | @@ |
 | mutants caught | 30, at most two waived | @@ | `make mutants` | @@ |
 | line / branch coverage, cover points | 90% / 90%, every bin | @@ | `make coverage` | @@ |
