@@ -1,9 +1,8 @@
 Design review
 =============
 
-The plan and each later change to the architecture were reviewed before their
-RTL was written, by reviewers who had no part in them and who worked concrete
-cases through the text. The table keeps their findings and the cases that the
+The plan, and later each change to the architecture, was reviewed by reviewers
+who had no part in it and who worked concrete cases through the text. The table keeps their findings and the cases that the
 top-level tests found later. The known issues of the verification plan say
 which of the covering tests still fail.
 
