@@ -155,10 +155,10 @@ Coding
 ~~~~~~
 
 A frame carries 175 information bits ``d[0..174]``. The encoder appends 80
-parity bits and one zero bit, giving 256 coded bits ``c[0..255]`` with ``c[i] =
-d[i]`` for ``i < 175``, ``c[175+j] = p[j]`` and ``c[255] = 0``. The code is the
-type-I Euclidean-geometry LDPC(255,175) code of EG(2,2^4) built from GF(2^8)
-with the primitive polynomial x^8+x^4+x^3+x^2+1. Row ``r`` of its cyclic
+parity bits and one zero bit, giving 256 coded bits ``c[0..255]`` with
+``c[i] = d[i]`` for ``i < 175``, ``c[175+j] = p[j]`` and ``c[255] = 0``. The
+code is the type-I Euclidean-geometry LDPC(255,175) code of EG(2,2^4) built from
+GF(2^8) with the primitive polynomial x^8+x^4+x^3+x^2+1. Row ``r`` of its cyclic
 parity-check matrix has ones in columns ``(c_j + r) mod 255`` with
 
 ``c = 0, 9, 25, 32, 46, 74, 129, 130, 141, 149, 201, 207, 211, 237, 240, 242``
@@ -270,11 +270,11 @@ Launch
 The launch time L is the DAC sample of the frame's reference point. A stream
 starts with the first frame after the transmit half is enabled, after a mode
 change, or after a stream has ended, and that frame's reference point is DAC
-sample L exactly. The stream then sends a frame every slot, slot s at ``G = L +
-s * slot length``, and a frame ends where its slot ends, one slot length after
-its launch. A slot with no frame due carries an idle frame, so the stream is
-continuous while the queue is empty. The stream ends only when the transmit half
-is disabled, on a time set, or for a frame with another mode.
+sample L exactly. The stream then sends a frame every slot, slot s at
+``G = L + s * slot length``, and a frame ends where its slot ends, one slot
+length after its launch. A slot with no frame due carries an idle frame, so the
+stream is continuous while the queue is empty. The stream ends only when the
+transmit half is disabled, on a time set, or for a frame with another mode.
 
 A frame with launch L is handled when it reaches the head of the port's launch
 queue:
@@ -396,9 +396,9 @@ closing header or its tail is on the air leaves them as they are, and E stays
 the end of that stream's last frame.
 
 At a transmit disable the frame being sent is the one that started last before
-the disable took effect. The DAC carries the whole tail and is zero from ``E +
-FLUSH + 1``, and a write that sets TX_EN again before then lets the port take
-frames at once. A disable never cuts a frame or a closing header, so the
+the disable took effect. The DAC carries the whole tail and is zero from
+``E + FLUSH + 1``, and a write that sets TX_EN again before then lets the port
+take frames at once. A disable never cuts a frame or a closing header, so the
 receiver can confirm the stream's last data frame whenever the host clears
 TX_EN. A reset of the block, by contrast, cuts the stream at once with no
 closing header.
