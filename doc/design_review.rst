@@ -302,16 +302,15 @@ which of the covering tests still fail.
        measurement, and does not block the release.
      - tb_rec_slip_cut at 300 trials
    * - 37
-     - A BPSK strobe near half a symbol off can read as settled (known by
-       reasoning), and a signal that returned just before a header gave a stamp
-       0.108 of a symbol off once on earlier RTL. Either would deliver a wrong
-       arrival time with TDRIFT clear.
-     - medium
-     - None yet. A frame with SYN_OK set, UNCONF and TDRIFT clear and a stamp
-       beyond the per-frame bound blocks the release. If none is seen, both
-       cases stay listed as weaknesses.
-     - tb_rec_slip_cut at 300 trials, tb_bpsk_gaps at seeds 1 to 8, both
-       builds
+     - A signal that returned just before a header, after a cut of two slots,
+       gave OQPSK stamps 0.102 and 0.103 of a symbol off at 8 dB with SYN_OK
+       set and UNCONF and TDRIFT clear, because the strobes had coasted through
+       the silence and the loop had no time to pull them back.
+     - high
+     - A header stamped after a silence, before the loops settle again, sets
+       TDRIFT (the fourth condition of the specification's TDRIFT rule).
+     - fsync_silence_header_late, fsync_silence_header_early,
+       fsync_silence_header_limit, tb_rec_slip_cut at 300 trials, both builds
    * - 38
      - The decoder can end on a codeword that was not sent. The syndrome cannot
        show it, the frame format has no check beyond it, and the RTL ends on
@@ -373,3 +372,11 @@ which of the covering tests still fail.
      - A good packet takes its frame back from such a packet, and a failed
        packet with a trusted stamp is placed by its stamp.
      - the scoreboard's self-check, tb_bpsk_gaps, tb_first_frames
+   * - 47
+     - A BPSK strobe near half a symbol off can read as settled, because the
+       detector's mean error is near zero there (known by reasoning, not
+       seen). A first frame after a gap decoded there would carry a wrong
+       arrival time with TDRIFT clear.
+     - medium
+     - None yet. It stays a listed weakness while no run shows it.
+     - tb_bpsk_gaps at seeds 1 to 8, both builds
