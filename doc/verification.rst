@@ -224,7 +224,8 @@ marks it (S) for the small build only or (L) for the large build only.
    "frame synchronizer, lock and stamps", "``fsync_qpsk_r0`` .. ``r3``, ``fsync_oqpsk_r0`` .. ``r3``,
    ``fsync_bpsk_r0``, ``fsync_bpsk_r2``, ``fsync_*_noisy`` (three), ``fsync_early_settle_qpsk``,
    ``fsync_drift_qpsk``, ``fsync_drift_oqpsk``, ``fsync_dark_restart_qpsk``, ``fsync_dark_restart_oqpsk``,
-   ``fsync_silence_71`` .. ``73``", "lock at every rotation, lock wait, restarts, TDRIFT, stamps, EVM"
+   ``fsync_silence_71`` .. ``73``, ``fsync_silence_header_late``, ``fsync_silence_header_early``,
+   ``fsync_silence_header_limit``", "lock at every rotation, lock wait, restarts, TDRIFT, stamps, EVM"
    "frame synchronizer, false locks and failures", "``fsync_beacon_qpsk``, ``fsync_beacon_oqpsk``,
    ``fsync_beacon_bpsk``, ``fsync_beacon_qpsk_quick``, ``fsync_beacon_oqpsk_quick``,
    ``fsync_beacon_qpsk_lag``, ``fsync_beacon_idle_*`` (three), ``fsync_idle_run_qpsk``,

@@ -378,10 +378,15 @@ frame, because the loop can be pulled back after the header, for instance when
 a BPSK lock meets strobes that a frame of another mode moved during a gap. A
 quarter turn without a swap of the timing takes the rail half a symbol from the
 loop's lock point, as a phase loop part way through a slip can. Settling lost
-to a silence does not count, because the loops coast on held rates. When the
-settling has not returned 72 symbols after ``signal_present`` rose, though, the
-loop has pulled its strobes in with the count cleared, and that counts as a
-fall with the signal present.
+to a silence does not count against the payload, because the loops coast on
+held rates. When the settling has not returned 72 symbols after
+``signal_present`` rose, though, the loop has pulled its strobes in with the
+count cleared, and that counts as a fall with the signal present. A header
+stamped after such a silence and before the loops settle again is flagged at
+once. The strobes can coast a tenth of a symbol off during a silence of two
+slots, and a header that comes a few symbols after the signal returns is
+stamped before the loop can pull them back (an OQPSK frame at 8 dB was stamped
+0.103 of a symbol off that way in ``tb_rec_slip_cut``).
 
 EVM and the symbol schedule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -647,6 +652,9 @@ fsync_dark_restart_*     no header passes for 14 frames, exactly two restarts
                          512 + 423 symbols apart, then lock
 fsync_silence_71 .. 73   settling back 71, 72 or 73 symbols after a silence, only
                          73 flags TDRIFT
+fsync_silence_header_*   a silence ending shortly before a header, settling back
+                         after it (late, limit) or before it (early); only the
+                         frame opened by a header before the settling is flagged
 ======================== ==========================================================
 
 Limitations
