@@ -4,8 +4,8 @@ Modulator and receive front end
 Each port has one modulator (``cvt_mod``) and one receive front end
 (``cvt_rxfe``). Both run their pulse-shaping filter at four samples per symbol
 and change rate by F with a cascade of identical halfband stages. All of it
-steps on the converter strobe, and every multiply is folded into the 15 clock
-cycles of a converter sample.
+steps on the converter strobe, and every multiply is folded into the 15 cycles
+of a converter sample.
 
 Modulator
 ---------
@@ -26,12 +26,11 @@ into the port's compare channel. The fire starts the stream on the next strobe,
 which clears the filters, sets the stream's mode and feeds the first header
 symbol to the shaping filter. A late compare refuses the held frame.
 
-While the stream runs we keep G, the launch of the next slot, and the gap
-between G and E, the end of the last data frame. We register each head frame
-and compare it with G in a seven-cycle pipeline (the register, a 64-bit
-subtraction in four 16-bit chunks whose borrows are resolved a cycle later, a
-clamp of the difference to 24 bits, the two mode-change margins and the
-verdict):
+While the stream runs we keep G, the launch of the next slot, and E, the end of
+the last data frame. Each head frame is compared with G in a seven-cycle
+pipeline (the register, a 64-bit subtraction in four 16-bit chunks with the
+borrows resolved a cycle later, a clamp of the difference to 24 bits, the two
+mode-change margins and the verdict):
 
 ====================================================== ==================================================
 head frame                                             action
@@ -45,68 +44,61 @@ other mode, ``L - LEAD(new) >= G + slot + FLUSH(old)`` waits behind another idle
 other mode, otherwise                                  taken and armed at once
 ====================================================== ==================================================
 
-The grid test checks that the slot length divides L - G. The slot length is
-four times 141F or 269F, so we check that the two low bits of the clamped
-difference are zero and reduce bits 21:2 modulo 141F or 269F, two bits per
-cycle. The test ends 16 cycles after the frame reaches the head, so an
-off-grid frame never holds up the frame behind it. A difference that the clamp
-cut short (2^22 samples or more) is never called off the grid, and such a
-frame waits and is tested again every time G moves.
+The grid test checks that the slot length (four times 141F or 269F) divides
+L - G. The two low bits of the clamped difference must be zero, and bits 21:2
+are reduced modulo 141F or 269F, two bits per cycle. The test ends 16 cycles
+after the frame reaches the head, so an off-grid frame never holds up the frame
+behind it. A difference that the clamp cut short (2^22 samples or more) is
+never called off the grid, and such a frame is tested again every time G moves.
 
 At the slot boundary, the strobe of sample ``G - LEAD + 1``, the modulator sends
-the held frame or an idle frame, or ends the stream by loading the closing
-header, an idle frame that stops after its 13 header symbols and then feeds
-zeros. A frame must have been at the head for seven cycles before the boundary
-strobe to take slot G, and one that comes later meets a G that has moved on and
-is refused. G is kept in four 16-bit chunks. A new slot adds the slot length to
-the low chunk and the carry ripples up one chunk per cycle, and the head
-pipeline starts again once it has settled. The compare value is formed the same
-way and loaded five cycles after the frame is taken.
+the held frame or an idle frame, or ends the stream with the closing header. A
+frame must have been at the head for seven cycles before the boundary strobe
+to take slot G, and one that comes later meets a moved G and is refused. G is
+kept in four 16-bit chunks, and a new slot adds the slot length to the low
+chunk with the carry rippling up one chunk per cycle. The head pipeline starts
+again once it has settled, and the compare value is formed the same way and
+loaded five cycles after the frame is taken.
 
 A frame of another mode owns the compare channel from the moment it is taken,
-even while the old stream still runs, and its fire starts the new stream. When
-it reached the head only after an idle frame without room for it had begun,
-that start cuts whatever of the old stream is on the air. For example, a QPSK
-stream at F = 2 whose last data frame ended at E = 22,514 and which has sent
-idle frames since can take a BPSK frame at F = 1 launched at 23,733. Its compare
-value 23,715 lies inside the idle frame that ends at 24,770, which is cut at
-sample 23,716.
+and its fire starts the new stream. When it reached the head only after an
+idle frame without room for it had begun, that start cuts the old stream. For
+example, a QPSK stream at F = 2 whose last data frame ended at E = 22,514 can
+take a BPSK frame at F = 1 launched at 23,733. Its compare value 23,715 lies
+inside the idle frame that ends at 24,770, which is cut at sample 23,716.
 
-The time set event comes a cycle after the strobe that takes the set value,
-too late for a boundary or a start on that strobe, so the time base also passes
-on its pending set, and a strobe that takes the set value starts no frame.
-After a stream ends, the next frame is armed once ``LEAD + FLUSH - 2`` strobes
-of the old mode have passed since the boundary tick, which is the strobe before
-E + FLUSH. Its first compare is then at E + FLUSH, so the compare channel itself
-refuses a start that would cut the old tail, and a frame exactly at the limit
-is sent.
+The time set event comes a cycle after the strobe that takes the set value, too
+late for a boundary or a start on that strobe, so the time base also passes on
+its pending set, and a strobe that takes the set value starts no frame. After a
+stream ends, the next frame is armed once ``LEAD + FLUSH - 2`` strobes of the
+old mode have passed since the boundary tick (the strobe before E + FLUSH). Its
+first compare is then at E + FLUSH, so the compare channel itself refuses a
+start that would cut the old tail, and a frame exactly at the limit is sent.
 
-A cleared enable ends the stream the same way. A frame that the modulator
-holds and has not started is refused with an ``ev_refused`` pulse in the first
-disabled cycle, and the queue counts the frames that it holds itself. A start
-or boundary strobe in a disabled cycle starts nothing. ``cvt_mod`` keeps the control out of
-reset while it reports the port active, from the start of a stream to the
-strobe of sample E + FLUSH + 1 (two strobes after the drain count runs out),
-when the DAC is already zero. A frame armed when the enable falls with no
-stream on the air is dropped with the control in reset, and ``cvt_mod`` counts
-it. ``ev_sent`` pulses in the cycle after a data frame's first symbol enters the
-filter. ``streaming`` (STATUS bit 2) spans the active time and stays high across
-a mode change whose new stream starts before it ends.
+A cleared enable ends the stream the same way. A frame that the modulator holds
+and has not started is refused with an ``ev_refused`` pulse in the first
+disabled cycle (the queue counts the frames that it holds itself), and a start or boundary strobe in a disabled cycle starts
+nothing. ``cvt_mod`` keeps the control out of reset while the port is active,
+from the start of a stream to the strobe of sample E + FLUSH + 1, when the DAC
+is already zero. A frame armed when the enable falls with no stream on the air
+is dropped with the control in reset, and ``cvt_mod`` counts it. ``ev_sent``
+pulses in the cycle after a data frame's first symbol enters the filter.
+``streaming`` (STATUS bit 2) spans the active time and stays high across a mode
+change whose new stream starts before it ends.
 
-Symbols and shaping
+Symbols and filters
 ~~~~~~~~~~~~~~~~~~~
 
 The symbol source sends the 13 header symbols and then the payload, mapping
-each whitened bit b to ``1 - 2b``, with the whitening in a 9-bit register
-stepped once per payload bit. An idle frame loads an all-zero payload and
+each whitened bit b to ``1 - 2b``. An idle frame loads an all-zero payload and
 negates every odd header symbol. Both kinds start with the same symbol, so the
-choice between them can be made on the boundary strobe itself.
+choice can be made on the boundary strobe itself.
 
 The 33-tap root-raised-cosine filter (rolloff 0.35) works on symbols of +1, -1
 or 0, so each output is a signed sum of eight or nine coefficients, added one
-per cycle in 11 cycles on one adder per rail. With OQPSK the quadrature output
-passes two more registers, which delay it by half a symbol. The coefficients are symmetric about
-tap 16 and scaled to a peak of 22,400:
+per cycle in 11 cycles on one adder per rail. With OQPSK the quadrature output passes two
+more registers, which delay it by half a symbol. The coefficients are symmetric
+about tap 16:
 
 ========= ===== ===== ===== ===== ===== ===== ===== ===== ======
 tap       0     1     2     3     4     5     6     7     8
@@ -115,39 +107,31 @@ tap       9     10    11    12    13    14    15    16
 value     -451  -2763 -3857 -1731 4229  12426 19568 22400
 ========= ===== ===== ===== ===== ===== ===== ===== ===== ======
 
-Halfband stages
-~~~~~~~~~~~~~~~
-
-The halfband filter has 11 taps, 0.5 at the centre and six nonzero side taps.
-Scaled by 4096 the side taps at offsets +-1, +-3 and +-5 are 1215, -224 and 33
-(``cvt_hb_coef``). The passband runs to 0.085 and the stopband from 0.415 of the
-high rate, and images are more than 71 dB down. The receive side uses the same
-filter.
-
-Stage j (1 next to the DAC) gives a sample every 2^(j-1) strobes. Every second
-one is a copy of its delay line's centre, and the others are six-product sums.
-The sum of stage j is worked out in the window after the strobe whose phase
-count has exactly j - 1 trailing ones. These windows never meet, so one
+The halfband filter has 11 taps, 0.5 at the centre, and side taps at offsets
++-1, +-3 and +-5 of 1215, -224 and 33 in units of 1/4096 (``cvt_hb_coef``). The
+passband runs to 0.085 and the stopband from 0.415 of the high rate, and images
+are more than 71 dB down. Stage j (1 next to the DAC) gives a sample every
+2^(j-1) strobes. Every second one is a copy of its delay line's centre, and the
+others are six-product sums, worked out in the window after the strobe whose
+phase count has exactly j - 1 trailing ones. These windows never meet, so one
 ``cvt_mul12x16`` per rail serves the whole cascade, and a sum takes 10 of the
 15 cycles. Every stage adds 6 of its own output samples of delay.
 
 The DAC code is the 16-bit chain output divided by 16 with rounding and
-saturated to 12 bits. A single symbol gives a pulse that peaks at 1,400 codes
-on its rail, and the largest value any symbol pattern reaches is 1,989 codes,
-so random data never saturates.
+saturated to 12 bits. A single symbol peaks at 1,400 codes on its rail, and no
+symbol pattern exceeds 1,989 codes, so random data never saturates.
 
 LEAD and FLUSH
 ~~~~~~~~~~~~~~
 
-The compare channel fires three cycles after the strobe of sample
-``L - LEAD``, and the first symbol enters the shaping filter on the next
-strobe. Its first output leaves on the strobe after that, and its centre tap
-comes 16F samples later. The halfband stages add 6(F - 1) samples, so
-``LEAD = 2 + 16F + 6(F - 1) = 22F - 4``. The closing header has its reference
-point at E, so its last symbol peaks 48F samples after E, and that pulse
-reaches 16F + 5(F - 1) samples past its peak, which gives ``FLUSH = 69F - 5``
-(2F more for OQPSK, whose Q rail runs half a symbol late). ``cvt_lead.vh``
-holds both.
+The compare channel fires three cycles after the strobe of sample ``L - LEAD``,
+and the first symbol enters the shaping filter on the next strobe. Its first
+output leaves on the strobe after that, and its centre tap comes 16F samples
+later. The halfband stages add 6(F - 1) samples, so
+``LEAD = 2 + 16F + 6(F - 1) = 22F - 4``. The closing header's last symbol peaks
+48F samples after E, and its pulse reaches 16F + 5(F - 1) samples past the
+peak, so ``FLUSH = 69F - 5`` (2F more for OQPSK, whose Q rail runs half a
+symbol late). ``cvt_lead.vh`` holds both.
 
 .. include:: ../lead_table.rst
 
@@ -157,99 +141,72 @@ Receive front end
 The ADC sample enters as its code times 8, so full scale is 16,384. The
 halfband decimation (``cvt_hb_decim``), DC removal (``cvt_rxfe_dc``), AGC
 (``cvt_rxfe_agc``) and matched filter (``cvt_rxfe_mf``) follow in that order.
-Every sample travels with a tag, the ADC-pin time of the instant it stands for,
-and each stage takes its own group delay out of it. Every stage is symmetric,
-so the tag is exact. A pulse whose peak reaches the ADC pins at sample n comes
-out with its largest matched-filter sample tagged n when n lies on the output
-grid, and within F/2 of n otherwise.
+Each stage takes its own group delay out of the sample's tag, and every stage
+is symmetric, so a pulse whose peak reaches the ADC pins at sample n comes out
+with its largest matched-filter sample tagged n when n lies on the output grid,
+and within F/2 of n otherwise.
 
-Decimation and DC removal
-~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Stage j (1 next to the ADC) takes every sample that stage j - 1 gives and gives
-one for every two. Its sum, with the centre tap as a shift, is worked out in
-the window in which the input count has exactly j - 1 trailing ones, on one
-multiplier per rail. Its output tag is the tag of its newest input minus
-5·2^(j-1). The input count starts when the receive half is enabled, which
-fixes the output grid.
-
-Each rail subtracts a running estimate d from every sample x, ``y = x - d`` and
-``d <- d + y / 4096``. The time constant is 4,096 samples at four samples per
-symbol, about seven frames, and d wanders by about 2 % of the RMS of a random
-QPSK signal.
+Decimation stage j (1 next to the ADC) gives one sample for every two it takes.
+Its sum is worked out in the window in which the input count has exactly j - 1
+trailing ones, on one multiplier per rail, and its output tag is the tag of its
+newest input minus 5·2^(j-1). The input count starts when the receive half is
+enabled, which fixes the output grid. DC removal subtracts a running estimate
+from each rail, ``y = x - d`` and ``d <- d + y / 4096``, a time constant of
+about seven frames. d wanders by about 2 % of the RMS of a QPSK signal.
 
 AGC
 ~~~
 
 The gain is a 12-bit mantissa M (1024 to 2047) and an exponent E (0 to 15),
 ``gain = M 2^(E - 18)``, from 1/256 to 256, and starts at 1.0. Each sample is
-multiplied by M, shifted by E, rounded and saturated to 16 bits. We form the
+multiplied by M, shifted by E, rounded and saturated to 16 bits. From the
 magnitude estimate ``m = |L| + 0.3125 |S|`` of that output, in units of full
-scale, and update the gain:
+scale, the gain is updated:
 
 ::
 
   gain <- gain (1 + step),   step = mu (0.5 - m),   limited to +-0.5
 
-The estimate, the step and the new mantissa take 15 cycles on the I rail's
-multiplier, so the update lands just after the next sample has taken its gain.
-That sample keeps the exponent it was taken with, because a renormalizing
-update (mantissa halved and exponent raised, or the reverse) lands in the same
-cycle, and shifting it by the new exponent would double or halve that one
-sample. Near a power-of-two gain that struck about 6 % of the samples and moved
-the timestamps by about -0.5 % of a symbol. The loop therefore acts with a delay
-of two samples, and linearised around the reference it is stable for mu below
-about 2.
+The update takes 15 cycles on the I rail's multiplier, so it lands just after
+the next sample has taken its gain. That sample keeps the exponent it was taken
+with, because a renormalizing update landing in the same cycle would otherwise
+double or halve it. Near a power-of-two gain that struck about 6 % of the
+samples and moved the timestamps by about -0.5 % of a symbol. The loop acts
+with a delay of two samples and is stable for mu below about 2.
 
-``mu = m 2^-(10+s)`` from the AGC gain code. The reset code 0x2666 gives
-mu = 0.09998, and code 0 holds the gain. The update is multiplicative, so the
-loop settles at the same speed at every input level, about 20 samples per time
-constant at the default mu, and a 20 dB step in either direction is back within
-1 dB (averaged over 128 samples) in 200 samples. At the code's working point
-the estimate of one sample is mostly noise, and the gain ripples by several
-percent within a symbol, which costs about 0.08 dB of rail SNR for OQPSK at
-4.15 dB against an AGC at mu / 8. A slower settled gear delayed the first good
-frame of a link by 5 to 30 frames, for a reason we did not find, so the AGC
-keeps one gear.
+mu comes from the AGC gain code. The reset code 0x2666 gives mu = 0.09998, and
+code 0 holds the gain. The loop settles in about 20 samples per time constant
+at every input level, and a 20 dB step either way is back within 1 dB
+(averaged over 128 samples) in 200 samples. At the code's working point the
+gain ripples by several percent within a symbol, which costs about 0.08 dB of
+rail SNR for OQPSK at 4.15 dB against an AGC at mu / 8. A slower settled gear
+delayed the first good frame of a link by 5 to 30 frames, for a reason we did
+not find, so the AGC keeps one gear.
 
-Signal step
-~~~~~~~~~~~
+The AGC also tells the coarse frequency loop when the input power rises by a
+large step. The regulated level jumps with the input and the AGC takes about
+20 samples to pull it back, which a short average ``a <- a + (m - a) / 16``
+(four fraction bits, reset to the reference of 8,192) sees. The detector is
+armed once a has fallen below 8,704 (1.0625 times the reference), and it pulses
+``signal_step`` and disarms when a exceeds 16,384 (twice the reference). a has
+a new value 10 cycles after each input sample, and the pulse comes 11 cycles
+after the sample that crosses. Reset disarms the detector, so the settling
+after reset never counts, and the pulse is held low in reset.
 
-The AGC tells the coarse frequency loop when the input power rises by a large
-step, such as a strong signal appearing. The regulated level jumps with the
-input and the AGC takes about 20 samples to pull it back, which a short average
-sees. A running average ``a <- a + (m - a) / 16`` of m is kept with four fraction
-bits (the division an arithmetic shift). The detector is armed once a has
-fallen below the low threshold, and it pulses ``signal_step`` and disarms when a
-exceeds the high threshold. Reset sets a to the reference and disarms, so the
-settling after reset never counts as a step, and the pulse is held low while
-the chain is in reset.
-
-============== ================ ============================================
-item           value            notes
-============== ================ ============================================
-average        a, reset 8,192   new value 10 cycles after each input sample
-high threshold 16,384           twice the reference, fires the pulse
-low threshold  8,704            1.0625 times the reference, arms again
-pulse          11 cycles        after the input sample that crosses
-============== ================ ============================================
-
-The high threshold sits at twice the reference because the 16-sample average
-has a spread of about 10 % on a steady signal near the sensitivity limit, where
-noise fills the converter band. With 1.25 times the reference,
-``dv/unit/cfc/gate_study.py`` counted 157 pulses per million samples on steady
-OQPSK at 3.5 dB and 67 at 6 dB, each of which would clear the coarse word, and
-none at twice the reference. Steps of 10 dB or less, and the appearance of a
-weak signal, are then not detected. They need not be, because the coarse loop
-ignores blocks without a carrier line and restarts on a signal that appears
-after a gap (see the synchronization design, Leaving and restarting
-acquisition).
+The 16-sample average has a spread of about 10 % on a steady signal near the
+sensitivity limit. With 1.25 times the reference, ``dv/unit/cfc/gate_study.py``
+counted 157 pulses per million samples on steady OQPSK at 3.5 dB and 67 at
+6 dB, each of which would clear the coarse word, and none at twice the
+reference. Steps of 10 dB or less and a weak signal appearing are not
+detected, which the coarse loop covers by ignoring blocks without a carrier
+line and by restarting on a signal that appears after a gap (see the
+synchronization design, Acquisition and the held word).
 
 Matched filter
 ~~~~~~~~~~~~~~
 
-The matched filter is the 33-tap root-raised cosine again, with 12-bit
-coefficients peaking at 2047 and an output scale of 2^-12:
+The matched filter is the same root-raised cosine with 12-bit coefficients and
+an output scale of 2^-12:
 
 ========= ===== ===== ===== ===== ===== ===== ===== ===== ======
 tap       0     1     2     3     4     5     6     7     8
@@ -261,35 +218,23 @@ value     -41   -253  -352  -158  387   1136  1788  2047
 Symmetric pairs are added and halved before they are multiplied (the centre
 sample is halved alone), so the 17 products fit two multipliers per rail in
 nine cycles. The output tag is the newest input's tag minus 16F. ``m_valid``
-pulses once every F strobes at a fixed place after the strobe, 22 cycles after
-the strobe of the newest ADC sample at F = 1. With the AGC's mean at 8,192 a
-noise-free signal gives these levels, and noise lowers them:
+pulses once every F strobes, 22 cycles after the strobe of the newest ADC
+sample at F = 1. With the AGC at 8,192 a noise-free signal reaches +-16,170 on
+``m_i`` for BPSK (27,760 at most anywhere) and +-11,180 on each rail for QPSK
+and OQPSK (19,200 at most). A new LOG2F takes effect at once, and the next 48F
+output samples or so mix the two rates, which does no harm at a frame boundary
+or out of lock, where the receive half changes mode.
 
-============ ============================== ===================================
-modulation   level at the symbol instants   largest sample anywhere
-============ ============================== ===================================
-BPSK         +-16,170 on ``m_i``            27,760
-QPSK, OQPSK  +-11,180 on each rail          19,200
-============ ============================== ===================================
-
-A new LOG2F takes effect at once, and the next 48F output samples or so mix the
-two rates. The receive half changes its mode only at a frame boundary or out of
-lock, where this does no harm.
-
-============== ================================= ============================
-unit           multipliers (``cvt_mul12x16``)    use per converter sample
-============== ================================= ============================
-``cvt_mod``    2 (one per rail)                  at most 6 products per rail
-``cvt_rxfe``   8 (decimation 2, AGC 2, MF 4)     at most 6, 3 and 9 per rail
-============== ================================= ============================
+The modulator has two ``cvt_mul12x16`` (at most 6 products per rail and
+converter sample) and the front end eight (decimation 2, AGC 2, matched filter
+4, at most 6, 3 and 9 products per rail).
 
 Verification
 ------------
 
-Each testbench builds its expected values from the specification. The ideal
-root-raised cosine is computed in floating point for the shaping and matched
-filters, the halfband taps come from the table above, and the frame symbols
-from the interface specification's mapping. The compare channel is a
+The testbenches build their expected values from the specification: the ideal
+root-raised cosine in floating point, the halfband taps above and the frame
+symbols from the interface specification's mapping. The compare channel is a
 testbench model of the time base with the three-cycle latency, or the project's
 time base in the ``mod_tbase`` tests. The DAC is compared with the ideal pulse
 scaled to the peak of 1,400 codes.
@@ -335,5 +280,5 @@ rxfe_agc_limit  a 20 dB step up at mu = 0.5 and down at mu = 1.25, at F = 1 and 
                 128-sample mean within 1 dB of its target after at most 200 samples
 rxfe_reset      block reset in traffic, then rxfe_response at F = 1 and 8 from the release
 rxfe_loop       modulator into the front end at every F: signs at every symbol instant, the
-                matched filter peaking there, symbol level within 15 % of the table above
+                matched filter peaking there, symbol level within 15 % of the levels above
 =============== ==================================================================================
