@@ -1,12 +1,12 @@
 Decoder
 =======
 
-``cvt_dec`` is the one LDPC decoder that all ports share. Each port writes its
+``cvt_dec`` is the LDPC decoder that all ports share. Each port writes its
 frames of channel LLRs into two slots of its own, a finished frame becomes a
 job in a single queue, and one core decodes the jobs in arrival order with
 layered min-sum over the 80 rows of the cyclic parity-check matrix. Every
-decoded frame leaves as a 12-word packet through an output FIFO. When the host
-does not keep up, whole packets are dropped and counted, and the core never
+decoded frame leaves as a 12-word packet through an output FIFO, and when the
+host does not keep up whole packets are dropped and counted, so the core never
 waits.
 
 ============================ ===========================================================
@@ -25,10 +25,8 @@ module                       contents
 Arithmetic
 ----------
 
-The core is bit-exact to the following description, and so is the reference
-model's fixed-point decoder when it is given the same K.
-
-A channel LLR ``L[v]``, v = 0..254, is a 7-bit code from -63 to 63 with one
+The core, and the reference model's fixed-point decoder given the same K, are
+bit-exact to this description. A channel LLR ``L[v]``, v = 0..254, is a 7-bit code from -63 to 63 with one
 fractional bit. Index 255, the appended zero bit, is written into the slot but
 never read. The posterior ``P[v]`` is 9 bits wide, saturates at -255 and 255,
 and starts as ``L[v]``. Each row r keeps its check-to-variable messages in
@@ -57,9 +55,8 @@ the stored message and ``P_read`` from the posterior store, and then:
 * ``m1s = (3 * min1) >> 2``, ``m2s = (3 * min2) >> 2``, ``sgn[j] = s XOR q_j``,
 * the write-back is ``P[col_j] <- sat255(P_current[col_j] + R_new[j] - R_old[j])``.
 
-For example, with ``a = (5, 3, 3, 9, ...)`` and every other ``a_j`` above 9,
-min1 = 3, idx = 1 and min2 = 3, so m1s = m2s = 2, and column 1 gets m2s while
-every other column gets m1s.
+For example, ``a = (5, 3, 3, 9, ...)`` with every other ``a_j`` above 9 gives
+min1 = 3, idx = 1, min2 = 3 and m1s = m2s = 2.
 
 Schedule and K
 ~~~~~~~~~~~~~~
@@ -93,18 +90,16 @@ Posterior store
 
 The rows are cyclic shifts of one another, so we rotate the store instead of
 addressing it. Position p of ``cvt_dec_post`` holds column ``(p + offset) mod
-255``. Every row rotates the store by one position, so the offset is r while
-row r is read, and the 16 lanes read the fixed positions ``c_j``. The large
-build needs no read multiplexer, and the small build picks one of four fixed
-positions per lane.
+255``, every row rotates the store by one position, and the offset is r while
+row r is read, so the 16 lanes read the fixed positions ``c_j``. The small
+build picks one of four fixed positions per lane.
 
-A write-back lands K rows after the read, in the same cycle as a rotation. The
-offset is then r + K, so column ``c_j + r`` sits at position ``c_j - K`` and is
-written to ``c_j - K - 1`` on its way through the rotation. Each lane has one
-adder and saturation at one fixed position, and the adder takes the current
-register value. That is the forwarding. Two rows in flight share at most one
-column, and the later write-back adds its delta to a register that already
-holds the earlier one, so nothing stalls and nothing is lost.
+A write-back lands K rows after the read, with a rotation. Column ``c_j + r``
+then sits at position ``c_j - K`` and is written to ``c_j - K - 1`` on its way
+through the rotation, by one adder with saturation per lane that takes the
+current register value. Two rows in flight share at most one column, and the
+later write-back adds its delta to a register that already holds the earlier
+one, so nothing stalls and nothing is lost.
 
 After row 79 the core runs K drain rows, which rotate the store but process
 nothing, so that the last write-backs land. A single jump cycle then moves
@@ -142,18 +137,17 @@ W       write-back with the next rotation                               waits fo
 A tree node carries (min1, min2, idx), and two nodes merge with two 6-bit
 compares and a select, the lower column indices winning ties. Two levels per
 stage keep each stage near one 32-bit add, the budget of a 600 MHz cycle at the
-ASAP7 slow corner. The small build's groups arrive in column order, so the
-same merge builds the row's minima over four cycles. Its group multiplexer has
-a register of its own (stage 1a), because the multiplexer and the subtraction
+ASAP7 slow corner. The small build's groups arrive in column order, so the same
+merge builds the row's minima over four cycles, and its group multiplexer has a
+register of its own (stage 1a) because the multiplexer and the subtraction
 together were too slow.
 
-In general K = ceil(D / G) for a delta ready D cycles after the row's last read
-and G cycles per row. In the large build the delta is ready six cycles after
-the read, at the next rotation, so K = 6. In the small build the last group is
-read in the row's fourth cycle and its delta is ready seven cycles later, in
-the middle of row r + 2. It waits for the rotation at the end of that row, so
-row r + 3 is the first to see it and K = 2. A write-back is committed only at
-the end of a row, so every group of a row sees the same posterior.
+K = ceil(D / G) for a delta ready D cycles after the row's last read and G
+cycles per row. In the large build the delta is ready six cycles after the
+read, at the next rotation, so K = 6. In the small build the last group is read in the row's fourth cycle and
+its delta is ready seven cycles later, in the middle of row r + 2, and waits
+for the rotation at the end of that row, so K = 2. A write-back is committed
+only at the end of a row, so every group of a row sees the same posterior.
 
 Sequencer and budget
 ~~~~~~~~~~~~~~~~~~~~
@@ -175,31 +169,27 @@ FINISH     result to the packet writer                                         1
 
 An iteration is ROWS, JUMP, CHECK and DECIDE. A job of n iterations takes
 ``260 + n (3 + (80 + K) 16 / NUM_LANES)`` cycles from the take to FINISH, and
-the packet writer needs 12 more. The core takes the next job in the cycle
-after FINISH while the writer is still busy.
+the packet writer needs 12 more, while the core already takes the next job. A
+port delivers a frame every 8,460 cycles, which sets the budgets below at
+16 iterations. ``dec_random`` measures them from the take to the last packet
+word written.
 
-A port delivers a frame every 8,460 cycles, so four ports leave the large
-build 2,115 cycles per frame and one port leaves the small build 8,460, about
-100 and 340 cycles per iteration at 16 iterations.
-
-========= ================= ==================== ===================== ======================
-build     cycles per        budget per           cycles per frame at   budget per frame
-          iteration         iteration            16 iterations
-========= ================= ==================== ===================== ======================
-large     89                100                  1,696                 2,115
-small     331               340                  5,568                 8,460
-========= ================= ==================== ===================== ======================
-
-``dec_random`` measures these from the take to the last packet word written.
+========= ========================= =========================
+build     cycles per iteration      cycles per frame
+          (budget)                  (budget)
+========= ========================= =========================
+large     89 (100)                  1,696 (2,115)
+small     331 (340)                 5,568 (8,460)
+========= ========================= =========================
 
 LLR slots
 ---------
 
-Each port has two slots in one ``cvt_ram_1r1w`` of 512 x 7 bits, the slot index
-being the top address bit. The metadata sit in registers: arrival time, TSET,
-MOD, MAX_ITER, ET and sequence number from the header, and the EVM sums,
-UNCONF and TDRIFT from the frame end. A slot is free, filling, queued (its job
-in the queue) or decoding (the core reads its LLRs).
+Each port has two slots in one ``cvt_ram_1r1w`` of 512 x 7 bits, the slot
+index being the top address bit. The metadata (arrival time, TSET, MOD,
+MAX_ITER, ET and sequence number from the header, the EVM sums, UNCONF and
+TDRIFT from the frame end) sit in registers. A slot is free, filling, queued or
+decoding.
 
 * ``llr_start`` with the receive half enabled takes the lower free slot and
   captures the header metadata. It always takes the port's next sequence
@@ -215,8 +205,7 @@ in the queue) or decoding (the core reads its LLRs).
 * A queued slot stays queued until the core takes its job, so a complete frame
   is always decoded. The core copies the metadata at the take and frees the
   slot at the end of the load, so the next frame can fill it during decoding.
-
-The sequence counters are cleared only by ``rst``.
+  The sequence counters are cleared only by ``rst``.
 
 Job queue and output
 --------------------
@@ -247,8 +236,8 @@ header to a packet, a host drop, an overflow, an abandon or a reset.
 ``dv/model/check_dec.py`` decodes every job with the model at the build's K and
 compares the payload, the iteration count and SYN_OK, and compares the
 posterior store and the message RAM after the load and after every iteration.
-The state comparison matters. A posterior that saturates at 254 decodes the
-same bits, because Q is clamped to 63 far below.
+The state comparison matters, because a posterior that wrongly saturates at
+254 decodes the same bits.
 
 ============== ======================================================================
 test           content
@@ -272,11 +261,11 @@ rides a rotation, none is overwritten, the pipeline is empty at the jump), the
 AXI4-Stream rules and whole packets, that the queued slots equal the queue
 level, and that a slot is decoding exactly while the core loads.
 
-The job queue is proved with SymbiYosys (``dv/formal/dec_jobq``) at two ports
-and depth four. Each job carries its rank among all pushes, and the proof
-asserts that the head is the oldest job with the port that pushed it, that the
-level equals pushes minus pops and never exceeds the depth, that the head is
-valid exactly while the queue holds a job, and that a job leaves within four
-cycles in which the core is ready. The environment never pushes into a full
-queue. The PDR engine proves the properties unbounded, and a 40-cycle bounded
-run is kept as a quick cross-check.
+The job queue is proved unbounded with SymbiYosys and PDR
+(``dv/formal/dec_jobq``) at two ports and depth four, with a 40-cycle bounded
+run as a quick cross-check. Each job carries its rank among all pushes, and the
+proof asserts that the head is the oldest job with the port that pushed it,
+that the level equals pushes minus pops and never exceeds the depth, that the
+head is valid exactly while the queue holds a job, and that a job leaves within
+four cycles in which the core is ready. The environment never pushes into a
+full queue.
