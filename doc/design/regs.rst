@@ -1,26 +1,21 @@
 Register file and shared primitives
 ===================================
 
-The register file (``cvt_regs``) is an AXI4-Lite slave that holds the global
-page and one page per port, with the behaviour that the interface
-specification (Registers) gives. The top module handles the five bus channels,
-decodes addresses, keeps the global page and the interrupts, and muxes read
-data. ``cvt_regs_port`` holds one port's page, the pending and committed
+The register file (``cvt_regs``) is the AXI4-Lite slave of the interface
+specification (Registers). The top module handles the bus channels, decodes
+addresses, keeps the global page and the interrupts, and muxes read data.
+``cvt_regs_port`` holds one port's page, the pending and committed
 configuration, CTRL, STATUS and the ten event counters, and
-``cvt_regs_counter`` is the saturating counter.
-
-Every register is a flop updated at one clock edge. A read samples the
-registers in the cycle of its AR handshake, and a write takes effect at the end
-of the cycle that completes the later of its AW and W handshakes. Events from
-the rest of the block land at the same edge, so a read never sees half of a
-cycle's updates.
+``cvt_regs_counter`` is the saturating counter. A read samples the registers in
+the cycle of its AR handshake, and a write takes effect at the end of the cycle
+that completes the later of its AW and W handshakes. Events land at the same
+edge, so a read never sees half of a cycle's updates.
 
 Bus timing
 ----------
 
-All readies are registered, so no valid reaches its ready combinationally.
-They are gated with ``rst`` and their registers reset to one, so the first edge
-that samples ``rst`` low can accept a transfer.
+All readies are registered and gated with ``rst``, and their registers reset to
+one, so the first edge that samples ``rst`` low can accept a transfer.
 
 =================================== ==========================================================
 event                               effect
@@ -32,18 +27,18 @@ W alone                             data held in ``w_data_reg``, ``wready`` low 
 ``rvalid`` or ``bvalid`` pending    ``arready`` or both write readies held low
 =================================== ==========================================================
 
-One write and one read are in flight, each direction on its own, so a read and
-a write can complete in the same cycle, and with the ready inputs high a host
-gets one of each every two cycles. The response registers are loaded only at a
-handshake, so they hold while the host stalls.
+One write and one read can be in flight and complete in the same cycle, so
+with the ready inputs high a host gets one of each every two cycles. The
+response registers are loaded only at a handshake and hold while the host
+stalls.
 
 Configuration and commit
 ------------------------
 
-A commit checks the pending MODE and, if it is valid, copies MODE, AGC, CFC,
-FFC and TIM into the committed bundle ``cfg`` at one edge. ``cfg_commit`` is set
-by the same edge, so it pulses in exactly the cycle in which ``cfg`` first shows
-the new value. An invalid commit moves neither and sets ERROR bit MODE.
+A valid commit copies MODE, AGC, CFC, FFC and TIM into the committed bundle
+``cfg`` at one edge, and ``cfg_commit`` pulses in the cycle in which ``cfg``
+first shows the new value. An invalid commit moves neither and sets ERROR bit
+MODE.
 
 ================ ============== ====================================
 ``cfg`` bits     field          source
@@ -59,45 +54,39 @@ the new value. An invalid commit moves neither and sets ERROR bit MODE.
 ================ ============== ====================================
 
 All other bits of ``cfg`` are zero, and bits outside a register's fields are
-not writable, so a write of 0xFFFFFFFF to MODE reads back as 0x00011F73. Reset loads the pending registers and
-``cfg`` from the ``CVT_DEF_*`` values of ``cvt_defs.vh``. CTRL drives ``tx_enable``
-and ``rx_enable`` straight from its register.
+not writable, so a write of 0xFFFFFFFF to MODE reads back as 0x00011F73. Reset
+loads the pending registers and ``cfg`` from the ``CVT_DEF_*`` values of
+``cvt_defs.vh``. CTRL drives ``tx_enable`` and ``rx_enable`` from its register.
 
-A write to TSET_HI, whatever its strobes, loads ``time_set_value`` with the new
-TSET_HI and the current TSET_LO and pulses ``time_set_request``, both from the
-same edge. ``time_set_value`` is a register of its own, so a later TSET_LO write
-does not move it. A read of TIME_LO copies ``time_now[63:32]`` into TIME_HI in
-the same cycle, and PPS_LO does the same for PPS_HI.
+A write to TSET_HI loads ``time_set_value``, a register of its own, and pulses
+``time_set_request`` from the same edge.
 
 Counters
 --------
 
-Each counter adds its step every cycle and stops at 0xFFFFFFFF. TX_REFUSED
-takes ``ev_tx_refused_count + ev_tx_refused_launch`` (0 to 16) in one cycle, and
-every other counter its one-bit event. RX_UNCONFIRMED takes the decoder slot
-logic's ``ev_rx_unconfirmed``, so a frame dropped for want of an LLR slot does
-not count and one dropped later for want of output room does.
+TX_REFUSED adds ``ev_tx_refused_count + ev_tx_refused_launch`` (0 to 16) in
+one cycle, and every other counter its one-bit event. RX_UNCONFIRMED takes the
+decoder slot logic's ``ev_rx_unconfirmed``, so a frame dropped for want of an
+LLR slot does not count and one dropped later for want of output room does.
 
 A full 32-bit add is close to a whole cycle at the slow corner, so the counter
-adds the step to the low byte only and uses the carry to choose between the
-upper 24 bits and their increment. The increment is kept in a register, formed
-a cycle ahead byte by byte from registered flags that say which upper bytes are
-all ones, so it is up to two cycles old when a carry picks it. No carry can
-come in those two cycles, because the low byte has just wrapped to less than
-the largest step and every step is below 64. Saturation is a low-byte carry
-while the flags say that the upper bits are all ones. The flags and the
-increment take no reset, which keeps them off the reset tree, and they settle
-within two cycles of a cleared count.
+adds the step to the low byte only and lets the carry choose between the upper
+24 bits and their increment. The increment is a register formed a cycle ahead
+from registered flags that say which upper bytes are all ones, so it is up to
+two cycles old when a carry picks it. No carry can come in those two cycles,
+because the low byte has just wrapped to less than the largest step and every
+step is below 64. Saturation is a low-byte carry while the flags say that the
+upper bits are all ones. The flags and the increment take no reset, to keep
+them off the reset tree, and settle within two cycles of a cleared count.
 
 Interrupts
 ----------
 
-IRQ_STATUS and ERROR are write-one-to-clear. Each cycle the clear is applied
-first and the events are ORed in after it, so an event in the cycle of a clear
-of the same bit leaves it set. IRQ_STATUS bit ERROR is set by an ERROR bit that
-goes from zero to one, compared with the ERROR bit as it was before the cycle.
-A strobe error while STROBE is already set, even in the cycle of its clear,
-therefore leaves IRQ_STATUS bit ERROR alone. REFUSED of port p is set by
+In IRQ_STATUS and ERROR the clear is applied first and the events are ORed in
+after it, so an event in the cycle of a clear of the same bit leaves it set.
+IRQ_STATUS bit ERROR is set by an ERROR bit that goes from zero to one against
+its value before the cycle, so a strobe error while STROBE is already set, even
+in the cycle of its clear, leaves it alone. REFUSED of port p is set by
 ``ev_tx_refused_count[p] != 0`` or ``ev_tx_refused_launch[p]``. ``irq`` is a
 register loaded with ``|(IRQ_STATUS & IRQ_ENABLE)``.
 
@@ -118,31 +107,29 @@ cvt_mul12x16    signed 12 by 16, ``p`` two enabled edges after ``a`` and ``b``
 cvt_sync        STAGES flops per bit, reset to zero
 =============== ============================================================================
 
-The FIFO keeps the other DEPTH - 1 entries in a small ring read through a plain
-mux. ``s_ready``, ``m_valid`` and ``level`` are registered, and the handshake
-outputs are held low while ``rst`` is high. A full FIFO takes its next push in
-the cycle after a pop, so depth two is needed for full rate. In the single-port
-RAM a write leaves ``rdata`` unchanged. Both RAMs keep arrays of up to 4,096 bits
-in flops, and a larger array must be replaced by the PDK's memory macro at the
-marked point in the wrapper, because synthesis refuses larger flop arrays. The
-bound checker flags such an instance at the start of simulation. RAM contents
-and multiplier stages have no reset. The multiplier forms two 12 by 8 partial
-products in its first stage (the low byte of ``b`` zero-extended, the high byte
-signed) and adds them, shifted, in the second.
+The FIFO keeps the other DEPTH - 1 entries in a ring read through a plain mux.
+``s_ready``, ``m_valid`` and ``level`` are registered, and the handshake
+outputs are held low in reset. A full FIFO takes its next push in the cycle
+after a pop, so full rate needs depth two. In the single-port RAM a write
+leaves ``rdata`` unchanged. Both RAMs keep up to 4,096 bits in flops, and a
+larger array must be replaced by the PDK's memory macro at the marked point in
+the wrapper, because synthesis refuses larger flop arrays (the bound checker
+flags such an instance). RAM contents and multiplier stages have no reset. The
+multiplier forms two 12 by 8 partial products in its first stage (the low byte
+of ``b`` zero-extended, the high byte signed) and adds them, shifted, in the
+second.
 
 Verification
 ------------
 
-Each wrapper and the register file have a bound checker in ``dv/checkers``. The
-register file's checker holds the AXI4-Lite rules on all five channels, and a
-second checker, bound to every counter, asserts that each step is below 64 and
-that no carry below the top comes within two cycles of the one before. The
-register tests take their expected values from a model of the register map in
-the testbench, written from the interface specification and stepped every
-cycle with the handshakes and events. It checks every response, ``cfg``,
-``cfg_commit``, the enables, the time-set outputs and ``irq`` in every cycle. The
-saturation cases deposit counter values through hierarchical references from
-the testbench, and the RTL has no port or switch for it.
+Each wrapper and the register file have a bound checker in ``dv/checkers``.
+The register file's checker holds the AXI4-Lite rules on all five channels, and
+a checker bound to every counter asserts that each step is below 64 and that no
+carry below the top comes within two cycles of the one before. The register
+tests compare every response, ``cfg``, ``cfg_commit``, the enables, the
+time-set outputs and ``irq`` in every cycle with a register-map model written
+from the interface specification. The saturation cases deposit counter values
+through hierarchical references, and the RTL has no port or switch for it.
 
 =============== ===================================================================================
 test            content
