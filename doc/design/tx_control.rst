@@ -9,22 +9,20 @@ bits of a frame after Algorithm 2 of "Low-Power SDR Design on an FPGA for
 Intersatellite Communications" (IEEE Trans. VLSI Systems, 2018), Sections III-A
 and IV.
 
-``cvt_top`` registers ``adc_strobe``, ``adc_i`` and ``adc_q`` once before any unit
-sees them (``CVT_INPUT_DELAY`` = 1), so every unit works one cycle behind the
-pins. The ADC sample and the count move together, so LEAD, FLUSH, the compare
-latency and the receive tags need no correction, and launch and arrival stay
-referred to the pins. The interface specification (Converter timing) gives the
-edges at the pins.
+``cvt_top`` registers ``adc_strobe``, ``adc_i`` and ``adc_q`` once before any
+unit sees them (``CVT_INPUT_DELAY`` = 1). The ADC sample and the count move
+together, so LEAD, FLUSH, the compare latency and the receive tags need no
+correction, and launch and arrival stay referred to the pins of the interface
+specification (Converter timing).
 
 Time base
 ---------
 
 The count sits in two 32-bit registers. Between strobes we precompute the low
-half plus one with its carry, and the high half plus one, in registers, so a
-strobe only loads them and no 64-bit add sits in one cycle. The edge that
-samples ``strobe`` high loads the new count, so in the cycle after a strobe
-``time_now`` holds that sample's count. The successor needs a cycle to settle,
-which strobes two or more cycles apart always give.
+half plus one with its carry, and the high half plus one, so a strobe only
+loads them. The edge that samples ``strobe`` high loads the new count, so in
+the cycle after a strobe ``time_now`` holds that sample's count. The successor
+needs a cycle to settle, which strobes two or more cycles apart give.
 
 A ``set_request`` stores ``set_value`` and marks a set pending. The next strobe
 loads the stored value instead of the count plus one, and ``set_event`` is high
@@ -35,15 +33,14 @@ less than 15 cycles after the previous one, and never for the first strobe
 after reset.
 
 ``pps_async`` enters through a ``cvt_sync`` of ``2 + STROBE_DELAY`` stages, where
-``STROBE_DELAY`` is the number of registers in front of ``strobe`` (1 at the top,
-0 for the unit alone), so the synchronized edge and the strobe lag the pins
-alike. The rising edge of the synchronized level gives ``pps_event`` with
-``pps_time``, the count after the last strobe at or before the edge that first
-sampled ``pps_async`` high. The synchronizer adds a cycle in which a strobe may
-already have moved the count, and then we take the count from before it. For
-example, with the count at 41 and a strobe on the edge right after the first
-sampling edge, ``time_now`` reads 42 when the event is formed, and the capture
-is 41.
+``STROBE_DELAY`` is the number of registers in front of ``strobe`` (1 at the
+top, 0 for the unit alone), so the synchronized edge and the strobe lag the
+pins alike. The rising edge gives ``pps_event`` with ``pps_time``, the count
+after the last strobe at or before the edge that first sampled ``pps_async``
+high. When a strobe has moved the count during the synchronizer's extra cycle
+we take the count from before it. For example, with the count at 41 and a
+strobe on the edge right after the first sampling edge, ``time_now`` reads 42
+when the event is formed, and the capture is 41.
 
 Launch compare
 ~~~~~~~~~~~~~~
@@ -65,11 +62,10 @@ in cycle t + 1 or t + 2               on the next strobe (the evaluation in flig
 in cycle t + 3 or later               on the next strobe
 ===================================== ==============================================
 
-A value already in the past reports late at its first evaluation, so no channel
-stays armed for good. A time set disarms every channel at the strobe that
-applies it, a load in that strobe's cycle included, with no fire or late pulse.
-A load in the cycle of ``set_event`` or later is evaluated against the new
-count.
+A value in the past reports late at its first evaluation. A time set disarms
+every channel at the strobe that applies it, a load in that strobe's cycle
+included, with no fire or late pulse, and a load in the cycle of ``set_event``
+or later is evaluated against the new count.
 
 Transmit queue
 --------------
@@ -95,15 +91,14 @@ all three slots hold complete frames, or while the port is disabled or in
 reset.
 
 Word 0 captures the committed MOD and LOG2F with the launch low half, word 1
-the high half, and words 2 to 7 the information bits. The launch check runs on
-word 1. In the cycle that takes it we subtract ``time_now`` from the launch in
-two 32-bit halves, and in the next we finish the high half and compare with
-``cvt_lead(MOD, LOG2F)`` plus 8 samples (LEAD_MIN of the interface
-specification). The margin of 8 samples (120 cycles) leaves time to code the
-frame (83 cycles from the take) and queue it before its compare value is due. The check
-ends at least four cycles before the last word can arrive. For example, at
-F = 2 (LEAD 40) with ``time_now`` at 1000 when word 1 is taken, a launch of 1048
-is accepted and 1047 is refused. A malformed packet gives one ``ev_malformed``
+the high half, and words 2 to 7 the information bits. In the cycle that takes
+word 1 we subtract ``time_now`` from the launch in two 32-bit halves, and in
+the next we finish the high half and compare with LEAD_MIN,
+``cvt_lead(MOD, LOG2F) + 8``. The margin of 8 samples (120 cycles) leaves time
+to code the frame (83 cycles from the take) and queue it, and the check ends at
+least four cycles before the last word can arrive. For example, at F = 2
+(LEAD 40) with ``time_now`` at 1000 when word 1 is taken, a launch of 1048 is
+accepted and 1047 is refused. A malformed packet gives one ``ev_malformed``
 pulse and no refusal.
 
 A port requests the encoder while the slot at its grant pointer waits and the
@@ -114,12 +109,11 @@ the request register with the port number as tag. A request waits for at most
 ``NUM_PORTS`` - 1 other jobs, about 240 cycles in the large build, and a frame
 at LEAD_MIN that waits that long reaches the head late and is refused there.
 
-A port with ``tx_enable`` low holds ``tready`` and ``m_frame_valid`` low and its
-ring free. ``tready`` follows ``tx_enable`` with no register between. In the first
-disabled cycle every held frame is discarded and counted. Jobs of the port
-already granted still come back from the encoder, and since they are older
-than any later job of the port, the port counts them and drops that many
-results. This holds across a fast re-enable and never stalls the encoder. On
+A port with ``tx_enable`` low holds ``tready`` (with no register between) and
+``m_frame_valid`` low and its ring free. In the first disabled cycle every held
+frame is discarded and counted. Jobs of the port already granted still come
+back from the encoder, older than any later job of the port, so the port counts
+them and drops that many results, also across a fast re-enable. On
 ``time_set_event`` every frame in the wait, code and done states is discarded,
 and a packet still filling is marked and refused at its last word. In both
 cases ``m_frame_valid`` falls without a transfer, the one exception to the rule
@@ -130,13 +124,12 @@ discard.
 Encoder
 -------
 
-The encoder holds one job's information bits and steps through the 80 rows of
-the mask table ``cvt_enc_mask``, one row per cycle, in three stages. The first
-ANDs the row's mask with the information bits, the second XORs each 16-bit
-group (11 groups), and the third XORs the groups with the previous parity bit
-and shifts the result in, as in Algorithm 2. The row number is one-hot, so the
-mask lookup is an OR of the constant rows, a few gate levels deep, where a 7-bit
-decode would drive all 175 mask outputs. ``m_parity`` (p_0 in bit 0) is offered
+The encoder steps through the 80 rows of the mask table ``cvt_enc_mask``, one
+row per cycle, in three stages. The first ANDs the row's mask with the
+information bits, the second XORs each of the 11 16-bit groups, and the third
+XORs the groups with the previous parity bit and shifts the result in. The row
+number is one-hot, so the mask lookup is an OR of the constant rows, a few gate
+levels deep, where a 7-bit decode would drive all 175 mask outputs. ``m_parity`` (p_0 in bit 0) is offered
 for one cycle 83 cycles after the job was taken. The next job is taken in the
 cycle of the last row, so back-to-back jobs take 80 cycles each. The coded
 frame is ``{1'b0, parity, info}``, so bit i of ``m_frame_bits`` is c[i].
@@ -144,14 +137,13 @@ frame is ``{1'b0, parity, info}``, so bit i of ``m_frame_bits`` is c[i].
 Launch timing
 -------------
 
-A frame that starts a stream is armed with V = L - LEAD. The channel fires
-three cycles after the strobe whose count is V, and the modulator starts the
-stream on the next strobe. From there every stage of the modulator moves only
-on strobes and finishes its work for a sample in the window before the strobe
-that needs it. The reference point therefore leaves on DAC sample L whatever
-the cycle in which the frame arrived, its value was loaded, the half was
-enabled, reset ended or a mode was committed. Later frames of the stream take
-their slots at symbol boundaries counted in strobes, so they are exact too.
+A frame that starts a stream is armed with L - LEAD, and the modulator starts
+on the strobe after the fire. From there every stage moves only on strobes and
+finishes its work for a sample before the strobe that needs it, so the
+reference point leaves on DAC sample L whatever the cycle in which the frame
+arrived, its value was loaded, the half was enabled, reset ended or a mode was
+committed. Later frames take their slots at symbol boundaries counted in
+strobes, so they are exact too.
 
 Verification
 ------------
@@ -159,10 +151,9 @@ Verification
 Every testbench checks against its own model of the stimulus and the rules
 above, and the reference model checks the encoder's codewords. The queue
 testbench compares the malformed and refused counts with its scoreboard in
-every cycle, so a late or lost count fails at once, and checks each frame that
-leaves for its payload, launch time, mode and zero syndrome. The testbench
-takes LEAD from the same table as the design, so it checks the boundary and
-its arithmetic but not the LEAD values.
+every cycle and checks each frame that leaves for its payload, launch time,
+mode and zero syndrome. It takes LEAD from the same table as the design, so it
+checks the boundary and its arithmetic but not the LEAD values.
 
 ================ ========== ================================================================
 test             builds     content
@@ -185,9 +176,8 @@ txq_random_4     small      txq_random with four ports
 formal-txq_arb   any        proof of the encoder arbiter
 ================ ========== ================================================================
 
-``make formal-txq_arb`` proves the arbiter unbounded, by property-directed
-reachability, at two, three and four ports. It grants only requesting ports, at
-most one at a time and only when it may grant, always grants when a request is
-up, follows the round-robin order, and grants a request that stays up within
-``NUM_PORTS`` grant cycles. ``cvt_txq_arb_checker`` carries the same properties
-as concurrent assertions.
+``make formal-txq_arb`` proves unbounded, by PDR, at two, three and four ports,
+that the arbiter grants only requesting ports, at most one at a time and only
+when it may grant, always grants when a request is up, follows the round-robin
+order, and grants a request that stays up within ``NUM_PORTS`` grant cycles.
+``cvt_txq_arb_checker`` carries the same properties as concurrent assertions.
