@@ -29,19 +29,26 @@ cvt_dec      1          LLR slots, job queue, layered min-sum core, output packe
 
 The per-port receive units sit in ``cvt_rx_port``, which also holds the receive
 half's active configuration. A newly committed mode is taken at the end of a
-frame, or at once while the chain is not locked, so a frame is never demodulated
-under two modes.
+frame, or at once while the chain is not locked. All arrays are below 4,096
+bits, so the RAM wrappers hold registers and no macro is used.
+
+============================== =========== ===========
+build                          small       large
+============================== =========== ===========
+ports                          1           4
+decoder edge lanes             4           16
+decoder cycles per frame       8,460       2,115
+============================== =========== ===========
 
 Reset and strobe distribution
 -----------------------------
 
 The large build has some 92,000 registers, and nearly every control register
-among them has a synchronous reset. Driven straight from the pin, ``rst`` would
-be one net across the whole chip that has to settle inside the part of the cycle
-that the input delay leaves. So ``cvt_top`` registers ``rst`` once for each
-shared unit and once for each half of each port, and each copy feeds only its
-own unit. The copies carry ``(* keep *)``, so synthesis does not join them back
-into one register.
+has a synchronous reset. Driven straight from the pin, ``rst`` would be one net
+across the chip that has to settle in what the input delay leaves of the cycle.
+So ``cvt_top`` registers ``rst`` once for each shared unit and once for each
+half of each port, and each copy feeds only its own unit. The copies carry
+``(* keep *)``, so synthesis does not join them back into one register.
 
 =================== ============================== ==============================
 copy                feeds                          count
@@ -56,47 +63,29 @@ copy                feeds                          count
 
 The register file stays on ``rst`` itself, and so do the strobe registers at the
 pins and both sides of the stream handshakes, which ``cvt_top`` closes with
-``rst`` next to the units' own gating. The handshake rules at the pins are
-therefore those of ``rst``, while the units clear one edge after the register
-file. That skew is why the specification asks for a reset of two cycles or
-more. With a single-cycle pulse the register file would leave reset while the
-units still held their old state, and it could count their last events.
+``rst`` next to the units' own gating. The units clear one edge after the
+register file, which is why the specification asks for a reset of two cycles or
+more. After a single-cycle pulse the register file could count the last events
+of units still in their old state.
 
 The strobe is registered in the same way, once for the time base and once for
-each half of each port. The bound checker of the top level checks that the
-strobe copies and the reset copies always agree with each other and with their
-pin one edge earlier, and that no reset is shorter than two cycles.
+each half of each port. The top level's bound checker checks that the strobe
+and reset copies agree with each other and with their pin one edge earlier, and
+that no reset is shorter than two cycles.
 
 Time tags
 ---------
 
 Every receive sample carries a tag, the low 32 bits of the time-base count of the
-ADC sample it stands for. Each stage takes its own group delay out of the tag as
-it goes, so the tag of a matched-filter output is the ADC-pin time of the signal
-instant at its centre, and the interpolator's tag and fraction give the ADC-pin
-time of an interpolant directly. The frame synchronizer extends the tag of the
-header's in-phase interpolant to 64 bits against the current count. There is no
-latency to add up by hand, which is what keeps the timestamps honest when a stage
+ADC sample it stands for. Each stage takes its own group delay out of the tag,
+so the tag of a matched-filter output is the ADC-pin time of the signal instant
+at its centre, and the interpolator's tag and fraction give the ADC-pin time of
+an interpolant directly. The frame synchronizer extends the header's tag to 64
+bits. No latency is added up by hand, so the timestamps stay right when a stage
 changes.
 
-Builds and budgets
-------------------
-
-============================== =========== ===========
-quantity                       small       large
-============================== =========== ===========
-ports                          1           4
-decoder edge lanes             4           16
-decoder cycles per frame       8,460       2,115
-cycles per converter sample    15          15
-============================== =========== ===========
-
-Storage
--------
-
-All arrays are below 4,096 bits, so the RAM wrappers hold registers and no
-macro is used. Each unit's section below ends with its unit tests and the
-bounds they check. Results of the runs are in the verification plan.
+Each unit's section below ends with its unit tests and the bounds they check.
+Results of the runs are in the verification plan.
 
 .. include:: design/regs.rst
 
