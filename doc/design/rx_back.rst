@@ -594,8 +594,6 @@ Limitations
   the complement of its payload and SYN_OK, flagged UNCONF. Closing this needs
   evidence from inside the frame, such as the phase of the loop's input,
   because the fourth-power loop does not follow a 180 degree step.
-* A BPSK header split by a half turn at symbols 4 to 9 can be taken one symbol
-  early or late at the lock threshold and start a false frame.
 * Noise at a header position in lock while the presence measure still reads a
   signal passes the lock threshold with about 1.6 % per header kind, so a slot
   in a short gap can start a false data frame that fails its syndrome.
