@@ -182,8 +182,8 @@ large     89 (100)                  1,696 (2,115)
 small     331 (340)                 5,568 (8,460)
 ========= ========================= =========================
 
-LLR slots
----------
+LLR slots, job queue and output
+-------------------------------
 
 Each port has two slots in one ``cvt_ram_1r1w`` of 512 x 7 bits, the slot
 index being the top address bit. The metadata (arrival time, TSET, MOD,
@@ -206,9 +206,6 @@ decoding.
   is always decoded. The core copies the metadata at the take and frees the
   slot at the end of the load, so the next frame can fill it during decoding.
   The sequence counters are cleared only by ``rst``.
-
-Job queue and output
---------------------
 
 ``cvt_dec_jobq`` is a ring of 2 x NUM_PORTS entries of (port, slot). The pushes
 of one cycle get consecutive entries in port order. Each port has two slots and

@@ -61,8 +61,8 @@ loads the pending registers and ``cfg`` from the ``CVT_DEF_*`` values of
 A write to TSET_HI loads ``time_set_value``, a register of its own, and pulses
 ``time_set_request`` from the same edge.
 
-Counters
---------
+Counters and interrupts
+-----------------------
 
 TX_REFUSED adds ``ev_tx_refused_count + ev_tx_refused_launch`` (0 to 16) in
 one cycle, and every other counter its one-bit event. RX_UNCONFIRMED takes the
@@ -78,9 +78,6 @@ because the low byte has just wrapped to less than the largest step and every
 step is below 64. Saturation is a low-byte carry while the flags say that the
 upper bits are all ones. The flags and the increment take no reset, to keep
 them off the reset tree, and settle within two cycles of a cleared count.
-
-Interrupts
-----------
 
 In IRQ_STATUS and ERROR the clear is applied first and the events are ORed in
 after it, so an event in the cycle of a clear of the same bit leaves it set.

@@ -67,6 +67,14 @@ every channel at the strobe that applies it, a load in that strobe's cycle
 included, with no fire or late pulse, and a load in the cycle of ``set_event``
 or later is evaluated against the new count.
 
+A frame that starts a stream is armed with L - LEAD, and the modulator starts
+on the strobe after the fire. From there every stage moves only on strobes and
+finishes its work for a sample before the strobe that needs it, so the
+reference point leaves on DAC sample L whatever the cycle in which the frame
+arrived, its value was loaded, the half was enabled, reset ended or a mode was
+committed. Later frames take their slots at symbol boundaries counted in
+strobes, so they are exact too.
+
 Transmit queue
 --------------
 
@@ -133,17 +141,6 @@ levels deep, where a 7-bit decode would drive all 175 mask outputs. ``m_parity``
 for one cycle 83 cycles after the job was taken. The next job is taken in the
 cycle of the last row, so back-to-back jobs take 80 cycles each. The coded
 frame is ``{1'b0, parity, info}``, so bit i of ``m_frame_bits`` is c[i].
-
-Launch timing
--------------
-
-A frame that starts a stream is armed with L - LEAD, and the modulator starts
-on the strobe after the fire. From there every stage moves only on strobes and
-finishes its work for a sample before the strobe that needs it, so the
-reference point leaves on DAC sample L whatever the cycle in which the frame
-arrived, its value was loaded, the half was enabled, reset ended or a mode was
-committed. Later frames take their slots at symbol boundaries counted in
-strobes, so they are exact too.
 
 Verification
 ------------
