@@ -233,24 +233,24 @@ header to a packet, a host drop, an overflow, an abandon or a reset.
 ``dv/model/check_dec.py`` decodes every job with the model at the build's K and
 compares the payload, the iteration count and SYN_OK, and compares the
 posterior store and the message RAM after the load and after every iteration.
-The state comparison matters, because a posterior that wrongly saturates at
-254 decodes the same bits.
+The state comparison matters, because a posterior that saturated at 254
+instead of 255 would decode the same bits, with Q clamped to 63 far below.
 
-============== ======================================================================
+============== ======================================================================================
 test           content
-============== ======================================================================
-dec_random     120 (small) or 240 (large) random frames, random backpressure, no
-               drop allowed, budgets checked
-dec_jobq       every port finishes a frame in the same cycle, 24 rounds, while the
-               host stalls and resumes at random
-dec_slots      aborts and receive disables at random points, then two frames per
-               port that must both find a slot, then frames faster than the
-               decoder, so slots are reused during decoding and some overflow
-dec_reset      four resets in traffic, each followed by a header on every port in
-               the first cycle after it
-dec_rate       every port sends a frame every 8,448 cycles in step, MAX_ITER 16
-               and ET off, 12 frames a port, none dropped
-============== ======================================================================
+============== ======================================================================================
+dec_random     120 (small) or 240 (large) random frames, random backpressure, no drop allowed,
+               budgets checked
+dec_jobq       every port finishes a frame in the same cycle, 24 rounds, while the host stalls and
+               resumes at random
+dec_slots      aborts and receive disables at random points, then two frames per port that must both
+               find a slot, then frames faster than the decoder, so slots are reused during decoding
+               and some overflow
+dec_reset      four resets in traffic, each followed by a header on every port in the first cycle
+               after it
+dec_rate       every port sends a frame every 8,448 cycles in step, MAX_ITER 16 and ET off, 12 frames
+               a port, none dropped
+============== ======================================================================================
 
 Each test runs on both builds. The bound checkers assert the slot state
 changes, the queue's capacity and order, the write-back timing (every delta

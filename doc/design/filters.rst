@@ -10,11 +10,11 @@ of a converter sample.
 Modulator
 ---------
 
-The modulator has three parts, the stream control (``cvt_mod_ctrl``), the
-symbol source (``cvt_mod_symbols``) and the filter chain (``cvt_mod_shape`` and
-one ``cvt_hb_interp`` per rail). A phase counter in ``cvt_mod`` counts strobes
-within the symbol, from 0 to 4F - 1, and tells every stage when to take a
-sample and which sum is due next.
+The modulator has a stream control (``cvt_mod_ctrl``), a symbol source
+(``cvt_mod_symbols``) and a filter chain (``cvt_mod_shape`` and one
+``cvt_hb_interp`` per rail). A phase counter counts strobes within the symbol,
+from 0 to 4F - 1, and tells every stage when to take a sample and which sum is
+due next.
 
 Stream control
 ~~~~~~~~~~~~~~
@@ -55,10 +55,9 @@ At the slot boundary, the strobe of sample ``G - LEAD + 1``, the modulator sends
 the held frame or an idle frame, or ends the stream with the closing header. A
 frame must have been at the head for seven cycles before the boundary strobe
 to take slot G, and one that comes later meets a moved G and is refused. G is
-kept in four 16-bit chunks, and a new slot adds the slot length to the low
-chunk with the carry rippling up one chunk per cycle. The head pipeline starts
-again once it has settled, and the compare value is formed the same way and
-loaded five cycles after the frame is taken.
+kept in four 16-bit chunks, a new slot's carry ripples up one chunk per cycle,
+and the head pipeline starts again once it has settled. The compare value is
+formed the same way and loaded five cycles after the frame is taken.
 
 A frame of another mode owns the compare channel from the moment it is taken,
 and its fire starts the new stream. When it reached the head only after an
@@ -141,10 +140,9 @@ Receive front end
 The ADC sample enters as its code times 8, so full scale is 16,384. The
 halfband decimation (``cvt_hb_decim``), DC removal (``cvt_rxfe_dc``), AGC
 (``cvt_rxfe_agc``) and matched filter (``cvt_rxfe_mf``) follow in that order.
-Each stage takes its own group delay out of the sample's tag, and every stage
-is symmetric, so a pulse whose peak reaches the ADC pins at sample n comes out
-with its largest matched-filter sample tagged n when n lies on the output grid,
-and within F/2 of n otherwise.
+Every stage is symmetric, so a pulse whose peak reaches the ADC pins at sample
+n comes out with its largest matched-filter sample tagged n when n lies on the
+output grid, and within F/2 of n otherwise.
 
 Decimation stage j (1 next to the ADC) gives one sample for every two it takes.
 Its sum is worked out in the window in which the input count has exactly j - 1
