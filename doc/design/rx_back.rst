@@ -86,12 +86,11 @@ OQPSK takes the QPSK thresholds.
 
 On random data a QPSK metric of 20 passes 0.018 % of the time (0.025 false
 hits a slot) and 14 passes 1.6 %. A BPSK payload matches 12 of 13 symbols at
-0.34 % of positions, about once a slot, and every false hit costs a slot in
+0.34 % of positions, about once a slot, and each false hit costs a slot in
 verify, so BPSK search takes a perfect header (0.024 %, 0.07 false hits a
-slot). A metric of 18 passes 2.2 %. A shifted header competes only with the
-neighbours of a true header, which the Barker sidelobes keep at 1 of 13, so
-BPSK takes it at 18, while the two-rail modulations keep 20 because the symbol
-before a shifted OQPSK header already scores 13 on one rail.
+slot). 18 passes 2.2 %. A shifted header competes only with the Barker
+sidelobes of a true header, so BPSK takes it at 18, while the two-rail
+modulations keep 20 because of the OQPSK symbol before a shifted header.
 
 For BPSK the other header kind needs more. An idle header one symbol early
 correlates at 4 with a data header, a payload symbol of the right sign lifts it
@@ -209,12 +208,11 @@ of 9/16 would fail 7e-7 of QPSK headers and pass 6.7e-5 of noise, and for BPSK
 rotation passes on its whole sum alone, because the split score there too would
 raise the pass rate of noise after a cut by 1.7 times.
 
-A missing header leaves the held rotation alone, so a slip inside the next
-header makes it score low at both rotations, and the header after it shows a
-half turn that would discard a good frame. ``cvt_fsync_split`` therefore reads
-every missing header at the nominal position as a possible split. It takes the
-13 sign pairs at the held rotation and pairing and scans them two symbols a
-cycle for the best split point, scoring agreements with the header before it
+A slip inside a header makes it score low at both rotations, and the header
+after it would show a half turn and discard a good frame. ``cvt_fsync_split``
+therefore reads every missing header at the nominal position as a possible
+split. It scans the 13 sign pairs at the held rotation and pairing two symbols
+a cycle for the best split point, scoring agreements with the header before it
 and with the complement from it on. The scan ends eight cycles after the
 nominal decision, at least 12 cycles before the late one. A score of 24 of 26
 (26 for BPSK) with the level module's ``split_pass`` sets ``split_seen_reg``.
