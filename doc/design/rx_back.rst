@@ -84,13 +84,13 @@ rival       24    26    the best metric outside the lock window
 
 OQPSK takes the QPSK thresholds.
 
-On random data a QPSK metric of 20 passes 0.018 % of the time (0.025 false
-hits a slot) and 14 passes 1.6 %. A BPSK payload matches 12 of 13 symbols at
-0.34 % of positions, about once a slot, and each false hit costs a slot in
-verify, so BPSK search takes a perfect header (0.024 %, 0.07 false hits a
-slot). A metric of 18 passes 2.2 %. A shifted header competes only with the Barker
-sidelobes of a true header, so BPSK takes it at 18, while the two-rail
-modulations keep 20 because of the OQPSK symbol before a shifted header.
+On random data a QPSK metric of 20 passes 0.018 % of the time (0.025 false hits
+a slot) and 14 passes 1.6 %. A BPSK payload matches 12 of 13 symbols at 0.34 %
+of positions, about once a slot, and each false hit costs a slot in verify, so
+BPSK search takes a perfect header (0.024 %, 0.07 false hits a slot). A metric
+of 18 passes 2.2 %. A shifted header competes only with the Barker sidelobes of
+a true header, so BPSK takes it at 18, while the two-rail modulations keep 20
+because of the OQPSK symbol before a shifted header.
 
 For BPSK the other header kind needs more. An idle header one symbol early
 correlates at 4 with a data header, a payload symbol of the right sign lifts it
