@@ -26,11 +26,11 @@ Arithmetic
 ----------
 
 The core, and the reference model's fixed-point decoder given the same K, are
-bit-exact to this description. A channel LLR ``L[v]``, v = 0..254, is a 7-bit code from -63 to 63 with one
-fractional bit. Index 255, the appended zero bit, is written into the slot but
-never read. The posterior ``P[v]`` is 9 bits wide, saturates at -255 and 255,
-and starts as ``L[v]``. Each row r keeps its check-to-variable messages in
-compressed form:
+bit-exact to this description. A channel LLR ``L[v]``, v = 0..254, is a 7-bit
+code from -63 to 63 with one fractional bit. Index 255, the appended zero bit,
+is written into the slot but never read. The posterior ``P[v]`` is 9 bits wide,
+saturates at -255 and 255, and starts as ``L[v]``. Each row r keeps its
+check-to-variable messages in compressed form:
 
 ========= ====== ================================================
 field     bits   meaning
@@ -144,10 +144,11 @@ together were too slow.
 
 K = ceil(D / G) for a delta ready D cycles after the row's last read and G
 cycles per row. In the large build the delta is ready six cycles after the
-read, at the next rotation, so K = 6. In the small build the last group is read in the row's fourth cycle and
-its delta is ready seven cycles later, in the middle of row r + 2, and waits
-for the rotation at the end of that row, so K = 2. A write-back is committed
-only at the end of a row, so every group of a row sees the same posterior.
+read, at the next rotation, so K = 6. In the small build the last group is
+read in the row's fourth cycle and its delta is ready seven cycles later, in
+the middle of row r + 2, and waits for the rotation at the end of that row, so
+K = 2. A write-back is committed only at the end of a row, so every group of a
+row sees the same posterior.
 
 Sequencer and budget
 ~~~~~~~~~~~~~~~~~~~~

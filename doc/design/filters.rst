@@ -76,14 +76,15 @@ start that would cut the old tail, and a frame exactly at the limit is sent.
 
 A cleared enable ends the stream the same way. A frame that the modulator holds
 and has not started is refused with an ``ev_refused`` pulse in the first
-disabled cycle (the queue counts the frames that it holds itself), and a start or boundary strobe in a disabled cycle starts
-nothing. ``cvt_mod`` keeps the control out of reset while the port is active,
-from the start of a stream to the strobe of sample E + FLUSH + 1, when the DAC
-is already zero. A frame armed when the enable falls with no stream on the air
-is dropped with the control in reset, and ``cvt_mod`` counts it. ``ev_sent``
-pulses in the cycle after a data frame's first symbol enters the filter.
-``streaming`` (STATUS bit 2) spans the active time and stays high across a mode
-change whose new stream starts before it ends.
+disabled cycle (the queue counts the frames that it holds itself), and a start
+or boundary strobe in a disabled cycle starts nothing. ``cvt_mod`` keeps the
+control out of reset while the port is active, from the start of a stream to
+the strobe of sample E + FLUSH + 1, when the DAC is already zero. A frame armed
+when the enable falls with no stream on the air is dropped with the control in
+reset, and ``cvt_mod`` counts it. ``ev_sent`` pulses in the cycle after a data
+frame's first symbol enters the filter. ``streaming`` (STATUS bit 2) spans the
+active time and stays high across a mode change whose new stream starts before
+it ends.
 
 Symbols and filters
 ~~~~~~~~~~~~~~~~~~~
@@ -95,9 +96,9 @@ choice can be made on the boundary strobe itself.
 
 The 33-tap root-raised-cosine filter (rolloff 0.35) works on symbols of +1, -1
 or 0, so each output is a signed sum of eight or nine coefficients, added one
-per cycle in 11 cycles on one adder per rail. With OQPSK the quadrature output passes two
-more registers, which delay it by half a symbol. The coefficients are symmetric
-about tap 16:
+per cycle in 11 cycles on one adder per rail. With OQPSK the quadrature output
+passes two more registers, which delay it by half a symbol. The coefficients
+are symmetric about tap 16:
 
 ========= ===== ===== ===== ===== ===== ===== ===== ===== ======
 tap       0     1     2     3     4     5     6     7     8

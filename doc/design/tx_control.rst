@@ -137,10 +137,11 @@ row per cycle, in three stages. The first ANDs the row's mask with the
 information bits, the second XORs each of the 11 16-bit groups, and the third
 XORs the groups with the previous parity bit and shifts the result in. The row
 number is one-hot, so the mask lookup is an OR of the constant rows, a few gate
-levels deep, where a 7-bit decode would drive all 175 mask outputs. ``m_parity`` (p_0 in bit 0) is offered
-for one cycle 83 cycles after the job was taken. The next job is taken in the
-cycle of the last row, so back-to-back jobs take 80 cycles each. The coded
-frame is ``{1'b0, parity, info}``, so bit i of ``m_frame_bits`` is c[i].
+levels deep, where a 7-bit decode would drive all 175 mask outputs.
+``m_parity`` (p_0 in bit 0) is offered for one cycle 83 cycles after the job
+was taken. The next job is taken in the cycle of the last row, so back-to-back
+jobs take 80 cycles each. The coded frame is ``{1'b0, parity, info}``, so bit i
+of ``m_frame_bits`` is c[i].
 
 Verification
 ------------
