@@ -151,7 +151,8 @@ trailing ones, on one multiplier per rail, and its output tag is the tag of its
 newest input minus 5·2^(j-1). The input count starts when the receive half is
 enabled, which fixes the output grid. DC removal subtracts a running estimate
 from each rail, ``y = x - d`` and ``d <- d + y / 4096``, a time constant of
-about seven frames. d wanders by about 2 % of the RMS of a QPSK signal.
+4,096 samples or about seven frames. d wanders by about 2 % of the RMS of a
+QPSK signal.
 
 AGC
 ~~~

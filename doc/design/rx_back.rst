@@ -289,8 +289,8 @@ after that lock, the first good packet leaves at
     8.72 slots + (4 x + D1 + W + D2) / 564
 
 The fixed part is four false frames, the 512-symbol wait after the loss (which
-holds the three acquisition blocks and the overlapping settling count, 3.63
-slots) and the close of the first true frame (one slot and 13 symbols). D1 is
+holds the three acquisition blocks and the overlapping settling count, 2,048
+samples or 3.63 slots) and the close of the first true frame (one slot and 13 symbols). D1 is
 the decoder's lag on the fourth false frame, W the time from the end of the
 wait to the next true header and D2 the lag on the first true frame, in
 samples. A job of 16 iterations takes 1,684 cycles (about 112 samples) on the
@@ -406,7 +406,8 @@ LLR scale
 
 The LLR of a rail value is ``2 A y / s^2``, and the (5,1) code is twice that.
 One scale per frame is computed at ``frame_start`` from the estimator state,
-so the LLRs of a frame depend only on earlier payloads:
+so the LLRs of a frame depend only on earlier payloads. The reciprocal comes
+from normalization and the 64-entry table T:
 
 ::
 
