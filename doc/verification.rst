@@ -697,48 +697,47 @@ Results
 Each row is one figure of the release, with the requirements' target, the
 measured value, the make target that measured it and the commit it ran on. The
 measurement runs ran at ``SEED=7``. The seed sweep runs ``python3
-dv/regress.py --build <build> --seed <n>`` at seeds 1 to 8 with these tests:
-``tb_zero_payload``, ``tb_probe_evm``, ``tb_probe_silent_slots``,
-``tb_range_short``, ``tb_acquisition_plus``, ``tb_acquisition_minus``, the 12
-recovery tests of ``TB_RECOVERY`` in ``dv/tb/test.mk``, ``tb_bpsk_gaps`` and
-``tb_rec_slip_cut``, and in the large build also ``tb_rec_freq_far_busy``,
+dv/regress.py --build <build> --set release --seed <n>`` at seeds 1 to 8 with
+the first-frame and recovery tests: ``tb_first_frames``, ``tb_bpsk_gaps``,
+``tb_rec_slip_cut`` and the fifteen ``tb_rec_*`` tests of both builds, and in
+the large build also ``tb_rec_barker_payload_busy``, ``tb_rec_freq_far_busy``,
 ``tb_rec_missing_headers_busy`` and ``tb_rec_barker_late_true``.
 
 .. csv-table::
    :header: quantity, target, measured, make target, commit
    :widths: 30, 22, 9, 30, 9
 
-   "decoder cycles per iteration, large build", "about 100", "@@", "``make run-dec_random BUILD=large``", "@@"
-   "decoder cycles per iteration, small build", "about 340", "@@", "``make run-dec_random BUILD=small``", "@@"
-   "decoder cycles per frame at 16 iterations, large build", "2,115", "@@", "``make run-dec_random BUILD=large``", "@@"
-   "decoder cycles per frame at 16 iterations, small build", "8,460", "@@", "``make run-dec_random BUILD=small``", "@@"
-   "four ports back to back at 16 iterations over 2,000 frames", "no drop", "@@", "``make sim BUILD=large TEST=throughput``", "@@"
-   "every header on its programmed sample, small build", "every frame", "@@", "``make run-tb_launch_sweep BUILD=small``", "@@"
-   "every header on its programmed sample, large build", "every frame", "@@", "``make run-tb_launch_sweep BUILD=large``", "@@"
-   "first good frame within eight frames at +1% offset, 6 dB", "95% of 200 trials", "@@", "``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200``", "@@"
-   "first good frame within eight frames at -1% offset, 6 dB", "95% of 200 trials", "@@", "``make sim BUILD=large TEST=acq FOFF=-0.01 SEEDS=200``", "@@"
-   "timestamp bias at 8 dB, -200 to +200 ppm", "1% of a symbol", "@@", "``make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200 SEEDS=20``", "@@"
-   "timestamp RMS error at 8 dB, -200 to +200 ppm", "3% of a symbol", "@@", "the same run", "@@"
-   "FER 1e-2 point, OQPSK, small build", "within 0.3 dB of the model's 3.86 dB", "@@", "``make sim BUILD=small TEST=fer EBN0=3.75:0.25:4.5 FRAMES=2000``", "@@"
-   "FER 1e-2 point, OQPSK, large build", "within 0.3 dB of the model's 3.86 dB", "@@", "``make sim BUILD=large TEST=fer EBN0=3.75:0.25:4.5 FRAMES=2000``", "@@"
-   "FER 1e-2 point, QPSK, small build", "within 0.3 dB of the model's 3.86 dB", "@@", "``make sim BUILD=small TEST=fer MOD=QPSK EBN0=3.75:0.25:4.25 FRAMES=2000``", "@@"
-   "FER 1e-2 point, QPSK, large build", "within 0.3 dB of the model's 3.86 dB", "@@", "``make sim BUILD=large TEST=fer MOD=QPSK EBN0=3.75:0.25:4.25 FRAMES=2000``", "@@"
-   "FER 1e-2 point, BPSK, small build", "within 0.3 dB of the model's 3.86 dB", "@@", "``make sim BUILD=small TEST=fer MOD=BPSK EBN0=3.75:0.25:4.25 FRAMES=2000``", "@@"
-   "FER 1e-2 point, BPSK, large build", "within 0.3 dB of the model's 3.86 dB", "@@", "``make sim BUILD=large TEST=fer MOD=BPSK EBN0=3.75:0.25:4.25 FRAMES=2000``", "@@"
-   "undetected frames (SYN_OK, payload not sent) per Eb/N0 point", "no target, stated as a rate", "@@", "the FER runs above", "@@"
-   "timing of the whole large build, synthesis estimate", "no negative slack at 600 MHz, 100 ps spare as the aim", "@@", "``make synth BUILD=large``", "@@"
-   "layout of every unit of the small build, slow and fast corners", "every net routed, no router violation, no negative slack", "@@", "``make pnr BUILD=small``", "@@"
-   "routed units proved equal to their RTL", "12 of 12", "@@", "``make pnr BUILD=small``", "@@"
-   "gate level, small build", "control outputs known after reset, one top-level test passes", "@@", "``make gate BUILD=small``", "@@"
-   "line coverage", "90%", "@@", "``make coverage``", "@@"
-   "branch coverage", "90%", "@@", "``make coverage``", "@@"
-   "cover-point bins", "every bin (55)", "@@", "``make coverage``", "@@"
-   "mutants", "30 rows, at most two waived", "@@", "``make mutants``", "@@"
-   "formal proofs", "every proof complete at its stated depth", "@@", "``make formal``", "@@"
-   "CI on eight cores, wall and processor time", "30 minutes", "@@", "``.ci/run``", "@@"
+   "decoder cycles per iteration, large build", "about 100", "89", "``make run-dec_random BUILD=large``", "86b7ac6"
+   "decoder cycles per iteration, small build", "about 340", "331", "``make run-dec_random BUILD=small``", "86b7ac6"
+   "decoder cycles per frame at 16 iterations, large build", "2,115", "1,696", "``make run-dec_random BUILD=large``", "86b7ac6"
+   "decoder cycles per frame at 16 iterations, small build", "8,460", "5,568", "``make run-dec_random BUILD=small``", "86b7ac6"
+   "four ports back to back at 16 iterations over 2,000 frames", "no drop", "met: 1,997 of 2,000 decoded per port (the first three come before lock), no RX_OVERFLOW, no DEC_HOSTDROP", "``make sim BUILD=large TEST=throughput``", "86b7ac6"
+   "every header on its programmed sample, small build", "every frame", "met: 450 frames, 225 steps", "``make run-tb_launch_sweep BUILD=small``", "86b7ac6"
+   "every header on its programmed sample, large build", "every frame", "met: 270 frames, 135 steps (the coverage run's shortened sweep)", "``make run-tb_launch_sweep BUILD=large``", "86b7ac6"
+   "first good frame within eight frames at +1% offset, 6 dB", "95% of 200 trials", "met: 195 of 200 (97.5%)", "``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200``", "86b7ac6"
+   "first good frame within eight frames at -1% offset, 6 dB", "95% of 200 trials", "met: 198 of 200 (99.0%)", "``make sim BUILD=large TEST=acq FOFF=-0.01 SEEDS=200``", "86b7ac6"
+   "timestamp bias at 8 dB, -200 to +200 ppm", "1% of a symbol", "met: 0.010% over 5,407 stamps (5 with TDRIFT left out), every port and ppm value within", "``make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200 SEEDS=20``", "86b7ac6"
+   "timestamp RMS error at 8 dB, -200 to +200 ppm", "3% of a symbol", "met: 1.72%, every port and ppm value within", "the same run", "86b7ac6"
+   "FER 1e-2 point, OQPSK, small build", "within 0.3 dB of the model's 3.86 dB", "missed: 4.20 dB, gap 0.33 dB", "``make sim BUILD=small TEST=fer EBN0=3.75:0.25:4.5 FRAMES=2000``", "86b7ac6"
+   "FER 1e-2 point, OQPSK, large build", "within 0.3 dB of the model's 3.86 dB", "met: 4.12 dB, gap 0.26 dB", "``make sim BUILD=large TEST=fer EBN0=3.75:0.25:4.5 FRAMES=2000``", "86b7ac6"
+   "FER 1e-2 point, QPSK, small build", "within 0.3 dB of the model's 3.86 dB", "met: 4.14 dB, gap 0.27 dB", "``make sim BUILD=small TEST=fer MOD=QPSK EBN0=3.75:0.25:4.25 FRAMES=2000``", "86b7ac6"
+   "FER 1e-2 point, QPSK, large build", "within 0.3 dB of the model's 3.86 dB", "met: 4.15 dB, gap 0.29 dB", "``make sim BUILD=large TEST=fer MOD=QPSK EBN0=3.75:0.25:4.25 FRAMES=2000``", "86b7ac6"
+   "FER 1e-2 point, BPSK, small build", "within 0.3 dB of the model's 3.86 dB", "met: 4.05 dB, gap 0.19 dB", "``make sim BUILD=small TEST=fer MOD=BPSK EBN0=3.75:0.25:4.25 FRAMES=2000``", "86b7ac6"
+   "FER 1e-2 point, BPSK, large build", "within 0.3 dB of the model's 3.86 dB", "met: 3.98 dB, gap 0.11 dB", "``make sim BUILD=large TEST=fer MOD=BPSK EBN0=3.75:0.25:4.25 FRAMES=2000``", "86b7ac6"
+   "undetected frames (SYN_OK, payload not sent) per Eb/N0 point", "no target, stated as a rate", "1 in 12,004 frames at 3.75 dB, none in 11,998 at 4.0 dB, 12,025 at 4.25 dB and 3,994 at 4.5 dB (the six runs above together)", "the FER runs above", "86b7ac6"
+   "timing of the whole large build, synthesis estimate", "no negative slack at 600 MHz, 100 ps spare as the aim", "missed by 24 ps (359,321 cells), latest path the fine loop's phase accumulator; best of the attempts missed by 6 ps", "``make synth BUILD=large``", "86b7ac6"
+   "layout of every unit of the small build, slow and fast corners", "every net routed, no router violation, no negative slack", "met: worst setup 22.3 ps (cvt_ffc, slow), worst hold 7.2 ps (cvt_mod, fast), every net routed, no router violation", "``make pnr BUILD=small``", "86b7ac6"
+   "routed units proved equal to their RTL", "12 of 12", "12 of 12 (18 proofs)", "``make pnr BUILD=small``", "86b7ac6"
+   "gate level, small build", "control outputs known after reset, one top-level test passes", "met: 1,608 reset checks, tb_smoke and tb_launch_one_ahead pass (127,014 cells)", "``make gate BUILD=small``", "86b7ac6"
+   "line coverage", "90%", "97.8% in CI (98.9% over every test)", "``make coverage``", "86b7ac6"
+   "branch coverage", "90%", "97.9% in CI (99.1% over every test)", "``make coverage``", "86b7ac6"
+   "cover-point bins", "every bin (55)", "55 of 55", "``make coverage``", "86b7ac6"
+   "mutants", "30 rows, at most two waived", "28 killed, 2 waived (rows 26 and 35)", "``make mutants``", "86b7ac6"
+   "formal proofs", "every proof complete at its stated depth", "5 of 5: job queue unbounded and bounded at 30 cycles, arbiter unbounded at 2, 3 and 4 ports", "``make formal``", "86b7ac6"
+   "CI on eight cores, wall and processor time", "30 minutes", "met: 824 s, 2,851 s of processor time (other runs loading the machine)", "``.ci/run``", "86b7ac6"
    "CI on two cores, wall and processor time", "90 minutes", "@@", "``taskset -c 0,1 bash .ci/run``", "@@"
-   "seed sweep, seeds 1 to 8, both builds", "every run passes", "@@", "``python3 dv/regress.py`` (above)", "@@"
-   "``tb_rec_slip_cut`` at 300 trials per modulation and Eb/N0", "no packet with SYN_OK and UNCONF clear carries wrong data", "@@", "``make run-tb_rec_slip_cut BUILD=small SLIP_CUT_ARGS=+trials=300``", "@@"
+   "seed sweep, seeds 1 to 8, both builds", "every run passes", "missed: small 140 of 144, large 167 of 176 (known issues)", "``python3 dv/regress.py`` (above)", "86b7ac6"
+   "``tb_rec_slip_cut`` at 300 trials per modulation and Eb/N0", "no packet with SYN_OK and UNCONF clear carries wrong data", "met in both builds: no slipped frame with SYN_OK and UNCONF clear in 600 per modulation, and no good frame at 8 dB beyond the arrival bound", "``make run-tb_rec_slip_cut BUILD=small SLIP_CUT_ARGS=+trials=300``", "86b7ac6"
 
 Known issues
 ------------
@@ -761,7 +760,15 @@ the tests of both, the missed targets and the known weaknesses.
 * ``tb_rec_freq_far``, ``tb_rec_freq_transient``, ``tb_acquisition_minus``,
   ``tb_probe_evm`` and ``fsync_noise_split_bpsk`` fail at seed 7 under
   Verilator's stimulus and pass in the simulator, each for the reason that
-  ``dv/cov/known_issues.txt`` gives.
+  ``dv/cov/known_issues.txt`` gives. So do ``fsync_oqpsk_weak_header``,
+  ``fsync_drift_qpsk``, ``fsync_drift_oqpsk`` and ``fsync_bpsk_three_errors``
+  (the UNCONF flag of frame 18), ``dec_slots`` in the large build (the slot
+  checker sees a slot leave decoding without a release),
+  ``tb_rules_tset_point`` in the small build (a BPSK frame with a time set 1.0
+  samples after its arrival is not delivered) and ``tb_bpsk_gaps`` in the large
+  build. The first six failed the same way on the RTL before this revision and
+  are not traced. A checker that fires under one simulator's stimulus only can
+  still be a design fault.
 * The decoder can end on a codeword that was not sent. SYN_OK shows only that
   the word is a codeword, and the frame format has no further check, so this
   is the code's undetected error, given as a rate in the results. It was seen
@@ -775,7 +782,9 @@ the tests of both, the missed targets and the known weaknesses.
   ``dv/unit/fsync/level_study.py`` (the model's AGC and matched filter) that
   happens in 2.2e-3 of such events at 4 dB, about one in 450, and in none of
   30,000 for QPSK or at 8 dB. This is a residual rate of the frame format, and
-  ``tb_rec_slip_cut`` at 300 trials measures it.
+  ``tb_rec_slip_cut`` at 300 trials measures it. On the release commit the
+  300-trial runs left none in 300 BPSK events at 4 dB in either build, and the
+  seed sweep one (small build, seed 1).
 * Near half a symbol off, the BPSK timing detector's mean error is close to
   zero, so after a short gap the settling count can come back with the
   strobes about 0.48 symbol off (seen once in a trace, on a frame that failed
@@ -784,12 +793,6 @@ the tests of both, the missed targets and the known weaknesses.
   weakness. Beside it, ``tb_bpsk_gaps`` fails in the small build at seed 6,
   where a QPSK frame in a mode-change gap moved the timing integrator and
   later first frames came up to 0.46 of a symbol off, each with TDRIFT.
-* A frame whose signal returns just before its header after a cut can carry an
-  arrival time beyond the bound without TDRIFT, because the drift flag's
-  72-symbol rule does not cover a header that soon after the signal returns.
-  A 300-trial run of ``tb_rec_slip_cut`` on RTL with the same timing logic
-  stamped one such QPSK frame at 8 dB 0.108 of a symbol off. We list it as a
-  weakness.
 * In a gap inside a BPSK stream shorter than the presence rule's 128 symbols,
   noise can open a frame that is numbered and delivered with SYN_OK clear. Noise
   passes the lock threshold through the BPSK header window at about 1.4e-4 of
@@ -805,17 +808,56 @@ the tests of both, the missed targets and the known weaknesses.
   early or late at the lock threshold. It closes the frame before it and starts
   a false frame, which fails or is discarded.
 * TDRIFT also flags a correctly timed frame after a real quarter-turn slip and
-  swap, and a drift at a header flags both frames beside it, so those stamps
-  are lost to a ranging host.
+  swap, a drift at a header flags both frames beside it, and the frame opened
+  by a header stamped after a silence, before the loops settle again, is
+  flagged too. Those stamps are lost to a ranging host, mostly the first one
+  or two after every cut or gap.
+* ``make sim TEST=fer`` exits with an error when a frame ends on a codeword
+  that was not sent, because the scoreboard fails every SYN_OK packet that
+  carries no payload sent. The run still prints its table with the count of
+  such frames beside the errors. The LLR dump of the failing
+  part matched the model's decoder on every packet. The scoreboard should
+  accept such a packet in the FER test when the model's decoder ends on the
+  same word.
 * The loopback tests at F = 4, 8 and 16 judge only each stamp's bound, and no
   measurement run judges bias or RMS error above F = 1.
-* The whole large build has come within a few tens of picoseconds of its
-  clock in the synthesis estimate, short of the 100 ps asked. The latest paths
-  are the reset gatings of the stream handshakes, which the specification ties
-  to the ``rst`` pin within the cycle, and multiplier operands of the loop
-  units. A timing exception there, or a smaller input budget on ``rst``, would
-  change the constraints and is not made. Every unit meets both corners after
-  its own layout.
+* The whole large build misses its clock by 24 ps in the synthesis estimate
+  (``make synth BUILD=large``), where no negative slack and 100 ps of spare
+  are asked. Two rounds restaged the latest paths: dedicated operand
+  registers for the timing loop's multiplier and the coarse unit's power
+  stage, then a pipelined signal test and stamp in the frame synchronizer.
+  The runs in between ranged from 6 ps to 92 ps short, because the estimate
+  moves by tens of picoseconds with changes far from its latest path. On the
+  release commit the latest path is the fine loop's 32-bit phase accumulator,
+  a plain register-to-register add. The reset gatings of the stream
+  handshakes, which the specification ties to the ``rst`` pin within the
+  cycle, sit within a few picoseconds too. A timing exception or a smaller
+  input budget on ``rst`` would change the constraints and is not made. Every
+  unit meets both corners after its own layout.
+* The small build's OQPSK FER run reached 1e-2 at 4.20 dB, 0.33 dB from the
+  model, against the target of 0.3 dB. The large build (4.12 dB) and the QPSK
+  and BPSK runs of both builds meet it. With 2,000 frames a point the crossing
+  carries about 0.1 dB of spread, and earlier runs of the small build on other
+  links gave 4.06 dB.
+* ``make sim TEST=fer EBN0=3.5:0.25:5.5`` with its default 1,000 frames a
+  point put the small build's crossing at 4.35 dB, because its 4.25 dB point
+  (18 errors) came out above its 4.0 dB point (14 errors). The target is
+  measured with 2,000 frames a point.
+* The seed sweep of the release commit failed 4 of 144 runs of the small
+  build and 9 of 176 of the large build, none with a good frame beyond the
+  arrival bound. ``tb_bpsk_gaps`` lost frames after a gap in the large build
+  at seeds 1, 3, 4 and 6 (and skipped one sequence number at seed 1) and
+  failed a frame in the small build at seed 6. ``tb_rec_step20`` failed one
+  frame after the 20 dB step up (large seed 2, small seed 5).
+  ``tb_rec_unlocked_far`` lost its lock with one failed frame and set UNCONF
+  on a good packet (large seed 2). ``tb_rec_slip_last_frame`` (large seed 1)
+  gave its first good frame after 5 frames where 4 are allowed, and
+  ``tb_first_frames`` (small seed 3) reached the first good frame within
+  eight frames in 34 of 36 links. ``tb_rec_failure_count`` (large seed 2)
+  delivered another codeword with SYN_OK, the code's undetected error above,
+  and ``tb_rec_slip_cut`` (small seed 1) a BPSK frame slipped at its first
+  payload symbol and cut at 4 dB as its complement, the residual rate above.
+  The LLR dumps of both matched the model's decoder.
 * No test under coverage in CI runs more than one port. Three points exist only
   in the large build (``cvt_dec_rows.v`` line 298, the last stage of the row
   tree at sixteen lanes), and only ``make release-regress`` reaches them. Tests
@@ -832,9 +874,6 @@ the tests of both, the missed targets and the known weaknesses.
   from the synchronization design. The held coarse word scatters by about 0.15%
   for QPSK at 6 dB, so ``cfc_loop`` may fail at other seeds. The loop unit tests
   run at seed 7 only.
-* At seeds other than 7, ``tb_rec_step20`` has failed a frame after the 20 dB
-  step up, and ``tb_rec_unlocked_far`` in the large build has lost its lock
-  with one failed frame. The seed sweep counts such runs.
 * Counter saturation, a W1C write meeting an event and a counter read meeting
   an increment have no top-level test, because the pins do not show the cycle
   of the event. ``regs_races`` and ``regs_carry`` check them on the register
