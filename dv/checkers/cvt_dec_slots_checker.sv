@@ -103,9 +103,15 @@ module cvt_dec_slots_checker #(
             started_reg && (prev == SLOT_QUEUED) |-> (state == (taken ? SLOT_DECODING : SLOT_QUEUED)))
         else $error("cvt_dec_slots: port %0d slot %0d left queued without a take", p, s);
 
+        // A header in the cycle of the release may take the slot at once
         assert property (@(posedge clk) disable iff (rst)
-            started_reg && (prev == SLOT_DECODING) |-> (state == (released ? SLOT_FREE : SLOT_DECODING)))
+            started_reg && (prev == SLOT_DECODING) && !released |-> (state == SLOT_DECODING))
         else $error("cvt_dec_slots: port %0d slot %0d left decoding without a release", p, s);
+
+        assert property (@(posedge clk) disable iff (rst)
+            started_reg && (prev == SLOT_DECODING) && released |->
+            (state == SLOT_FREE) || (start_prev_reg && (state == SLOT_FILLING)))
+        else $error("cvt_dec_slots: port %0d slot %0d released to state %0d", p, s, state);
       end
     end
   endgenerate
