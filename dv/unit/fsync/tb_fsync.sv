@@ -384,11 +384,13 @@ module tb_fsync;
 
   // A data header on noise that starts a frame closes the waiting frame at once. So
   // does a BPSK header with three or more symbol errors at full level, which keeps
-  // the lock but correlates at 7/13 or less, below the signal test.
+  // the lock but correlates at 7/13 or less, below the signal test, and a data
+  // header a quarter turn from the waiting frame, which correlates near zero.
   function automatic bit unconf_expected(int f);
     return (frame_bad_header.exists(f + 2) && frame_bad_header[f+1] && frame_bad_header[f+2]) ||
         (noise_header && !noise_idle && f == slip_frame) ||
-        ($countones(header_flips) >= 3 && f == flip_frame - 1);
+        ($countones(header_flips) >= 3 && f == flip_frame - 1) ||
+        (quarter_at >= 0 && f == quarter_at - 1);
   endfunction
 
   // Stream construction
