@@ -380,3 +380,12 @@ which of the covering tests still fail.
      - medium
      - None yet. It stays a listed weakness while no run shows it.
      - tb_bpsk_gaps at seeds 1 to 8, both builds
+   * - 48
+     - The slot checker refused a slot that a release and a header on its port
+       in the same cycle took straight from decoding to filling, which the slot
+       logic grants on purpose (the metadata is copied at the take and the
+       first write comes a cycle later). Only Verilator's stimulus reached it.
+     - low
+     - The checker allows that step only with a header of the port in the
+       same cycle.
+     - dec_slots, large build, in ``make release-regress``

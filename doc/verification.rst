@@ -760,15 +760,19 @@ the tests of both, the missed targets and the known weaknesses.
 * ``tb_rec_freq_far``, ``tb_rec_freq_transient``, ``tb_acquisition_minus``,
   ``tb_probe_evm`` and ``fsync_noise_split_bpsk`` fail at seed 7 under
   Verilator's stimulus and pass in the simulator, each for the reason that
-  ``dv/cov/known_issues.txt`` gives. So do ``fsync_oqpsk_weak_header``,
-  ``fsync_drift_qpsk``, ``fsync_drift_oqpsk`` and ``fsync_bpsk_three_errors``
-  (the UNCONF flag of frame 18), ``dec_slots`` in the large build (the slot
-  checker sees a slot leave decoding without a release),
-  ``tb_rules_tset_point`` in the small build (a BPSK frame with a time set 1.0
-  samples after its arrival is not delivered) and ``tb_bpsk_gaps`` in the large
-  build. The first six failed the same way on the RTL before this revision and
-  are not traced. A checker that fires under one simulator's stimulus only can
-  still be a design fault.
+  ``dv/cov/known_issues.txt`` gives. So do ``fsync_oqpsk_weak_header`` and
+  ``fsync_bpsk_three_errors``, whose expected UNCONF flag leaves out the noise
+  that moves their weak headers across the signal test's floor (a testbench
+  defect, not fixed), ``tb_rules_tset_point`` in the small build (a BPSK frame
+  with a time set 1.0 samples after its arrival is not delivered, not traced)
+  and ``tb_bpsk_gaps`` in the large build. The release regression also failed
+  ``dec_slots`` in the large build and ``fsync_drift_qpsk`` and
+  ``fsync_drift_oqpsk``. A replay of Verilator's random values in the
+  simulator showed checker and testbench defects (a slot released and taken by
+  a header in the same cycle, and a frame before a header a quarter turn off,
+  which closes unconfirmed as specified), fixed after the release commit. The
+  unit testbenches take no seed from ``SEED``, so the two simulators always
+  run different stimulus.
 * The decoder can end on a codeword that was not sent. SYN_OK shows only that
   the word is a codeword, and the frame format has no further check, so this
   is the code's undetected error, given as a rate in the results. It was seen
