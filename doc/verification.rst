@@ -735,7 +735,7 @@ the large build also ``tb_rec_barker_payload_busy``, ``tb_rec_freq_far_busy``,
    "mutants", "30 rows, at most two waived", "28 killed, 2 waived (rows 26 and 35)", "``make mutants``", "86b7ac6"
    "formal proofs", "every proof complete at its stated depth", "5 of 5: job queue unbounded and bounded at 30 cycles, arbiter unbounded at 2, 3 and 4 ports", "``make formal``", "86b7ac6"
    "CI on eight cores, wall and processor time", "30 minutes", "met: 824 s, 2,851 s of processor time (other runs loading the machine)", "``.ci/run``", "86b7ac6"
-   "CI on two cores, wall and processor time", "90 minutes", "@@", "``taskset -c 0,1 bash .ci/run``", "@@"
+   "CI on two cores, wall and processor time", "90 minutes", "met: 1,122 s, 2,168 s of processor time", "``taskset -c 0,1 bash .ci/run``", "86b7ac6"
    "seed sweep, seeds 1 to 8, both builds", "every run passes", "missed: small 140 of 144, large 167 of 176 (known issues)", "``python3 dv/regress.py`` (above)", "86b7ac6"
    "``tb_rec_slip_cut`` at 300 trials per modulation and Eb/N0", "no packet with SYN_OK and UNCONF clear carries wrong data", "met in both builds: no slipped frame with SYN_OK and UNCONF clear in 600 per modulation, and no good frame at 8 dB beyond the arrival bound", "``make run-tb_rec_slip_cut BUILD=small SLIP_CUT_ARGS=+trials=300``", "86b7ac6"
 

@@ -83,30 +83,64 @@ gives, and prints each step's wall and processor time.
 
 | quantity | target | measured | make target | commit |
 |---|---|---|---|---|
-| decoder cycles per iteration, large / small | about 100 / 340 | @@ | `make run-dec_random` | @@ |
-| decoder cycles per frame at 16 iterations, large / small | 2,115 / 8,460 | @@ | `make run-dec_random` | @@ |
-| four ports of back-to-back frames at 16 iterations, 2,000 frames | no drop | @@ | `make sim BUILD=large TEST=throughput` | @@ |
-| headers on their programmed sample | every frame | @@ | `make run-tb_launch_sweep` | @@ |
-| arrival-time bias / RMS error at 8 dB, ±200 ppm, random delay, loop bandwidth 0.5% of the symbol rate | 1% / 3% of a symbol | @@ | `make sim BUILD=large TEST=range EBN0=8` | @@ |
-| first good frame within eight frames at ±1% offset, 6 dB | 95% of 200 trials | @@ | `make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200` | @@ |
-| FER 1e-2 against the model with ideal sync, OQPSK, small / large | within 0.3 dB | @@ | `make sim TEST=fer` | @@ |
-| FER 1e-2 against the model with ideal sync, QPSK and BPSK | within 0.3 dB | @@ | `make sim TEST=fer MOD=QPSK` (and `MOD=BPSK`) | @@ |
-| undetected frames (SYN_OK on a codeword not sent) per Eb/N0 | none set | @@ | `make sim TEST=fer` | @@ |
-| regression, small / large | every test, apart from the known issues | @@ | `make test SEED=7` | @@ |
-| first-frame and recovery tests at seeds 1 to 8, both builds | every run passes | @@ | `python3 dv/regress.py` | @@ |
-| slipped frames after a cut, 300 trials per modulation and Eb/N0 | none delivered with SYN_OK and UNCONF clear | @@ | `make run-tb_rec_slip_cut SLIP_CUT_ARGS=+trials=300` | @@ |
-| proofs of the encoder arbiter and the decoder job queue | every property | @@ | `make formal` | @@ |
-| mutants caught | 30, at most two waived | @@ | `make mutants` | @@ |
-| line / branch coverage, cover points | 90% / 90%, every bin | @@ | `make coverage` | @@ |
-| clock, whole large build, synthesis estimate | 600 MHz | @@ | `make synth BUILD=large` | @@ |
-| every unit after layout, slow and fast corners | every net routed, no router violation, no negative slack | @@ | `make pnr BUILD=small` | @@ |
-| routed units equal to their RTL | 12 of 12 | @@ | `make pnr BUILD=small` | @@ |
-| gate level, small build | every control output known after reset, one test | @@ | `make gate BUILD=small` | @@ |
-| CI time | half an hour | @@ | `.ci/run` | @@ |
+| decoder cycles per iteration, large / small | about 100 / 340 | 89 / 331 | `make run-dec_random` | 86b7ac6 |
+| decoder cycles per frame at 16 iterations, large / small | 2,115 / 8,460 | 1,696 / 5,568 | `make run-dec_random` | 86b7ac6 |
+| four ports of back-to-back frames at 16 iterations, 2,000 frames | no drop | met: 1,997 of 2,000 per port decoded (the first three come before lock), no overflow, no host drop | `make sim BUILD=large TEST=throughput JOBS=1` | 86b7ac6 |
+| headers on their programmed sample | every frame | met: 450 frames in the small build, 270 in the large | `make run-tb_launch_sweep BUILD=small`, and the large build in `make release-regress` | 86b7ac6 |
+| arrival-time bias / RMS error at 8 dB, ±200 ppm, random delay, loop bandwidth 0.5% of the symbol rate | 1% / 3% of a symbol | met: 0.010% / 1.72% over 5,407 stamps at -200, -180, 0 and +200 ppm, every port within | `make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200 SEEDS=20` | 86b7ac6 |
+| first good frame within eight frames at ±1% offset, 6 dB | 95% of 200 trials | met: 97.5% at +1%, 99.0% at -1% | `make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200` and `FOFF=-0.01` | 86b7ac6 |
+| FER 1e-2 against the model with ideal sync, OQPSK, small / large | within 0.3 dB | small missed: 4.20 dB, 0.33 dB from the model's 3.86 dB; large met: 4.12 dB, 0.26 dB | `make sim BUILD=small TEST=fer EBN0=3.75:0.25:4.5 FRAMES=2000` (and `BUILD=large`) | 86b7ac6 |
+| FER 1e-2 against the model with ideal sync, QPSK and BPSK | within 0.3 dB | met: QPSK 0.27 / 0.29 dB, BPSK 0.19 / 0.11 dB (small / large) | `make sim BUILD=small TEST=fer MOD=QPSK EBN0=3.75:0.25:4.25 FRAMES=2000` (and `MOD=BPSK`, `BUILD=large`) | 86b7ac6 |
+| undetected frames (SYN_OK on a codeword not sent) per Eb/N0 | no target, stated as a rate | 1 in 12,004 frames at 3.75 dB; none in 11,998 at 4.0, 12,025 at 4.25 and 3,994 at 4.5 dB | the six FER runs above, together | 86b7ac6 |
+| regression, small / large | every test, apart from the known issues | 213 / 59 passed, 2 / 0 known issues | `make test BUILD=small SEED=7` (and `BUILD=large`), in `.ci/run` | 86b7ac6 |
+| first-frame and recovery tests at seeds 1 to 8, both builds | every run passes | missed: 140 of 144 / 167 of 176 (known issues) | `python3 dv/regress.py --build B --set release --seed N TESTS` (the verification plan's Results) | 86b7ac6 |
+| slipped frames after a cut, 300 trials per modulation and Eb/N0 | none delivered with SYN_OK and UNCONF clear | met in both builds, no good frame at 8 dB beyond the arrival bound | `make run-tb_rec_slip_cut SLIP_CUT_ARGS=+trials=300` | 86b7ac6 |
+| proofs of the encoder arbiter and the decoder job queue | every property | 5 of 5 proved | `make formal` | 86b7ac6 |
+| mutants caught | 30, at most two waived | 28 killed, 2 waived | `make mutants` | 86b7ac6 |
+| line / branch coverage, cover points | 90% / 90%, every bin | 97.8% / 97.9%, 55 of 55 (98.9% / 99.1% over every test) | `make coverage` | 86b7ac6 |
+| clock, whole large build, synthesis estimate | 600 MHz, no negative slack | missed by 24 ps (359,321 cells) | `make synth BUILD=large` | 86b7ac6 |
+| every unit after layout, slow and fast corners | every net routed, no router violation, no negative slack | met: worst setup 22.3 ps, worst hold 7.2 ps | `make pnr BUILD=small` | 86b7ac6 |
+| routed units equal to their RTL | 12 of 12 | 12 of 12 | `make pnr BUILD=small` | 86b7ac6 |
+| gate level, small build | every control output known after reset, one test | met: 1,608 reset checks, two tests pass | `make gate BUILD=small` | 86b7ac6 |
+| CI time | 30 minutes on eight cores, 90 on two | 824 s on eight cores (2,851 s of processor time, other runs loading the machine); 1,122 s on two cores (`taskset -c 0,1`) | `.ci/run` | 86b7ac6 |
 
 ## Release status
 
-@@RELEASE@@
+This is release 1.0, on commit 86b7ac6. Every feature of the requirements is
+built, and the release runs of that commit found no frame delivered as good
+with wrong data by a mechanism of the design, and no hang. Two mechanisms of
+the frame format can still deliver wrong data with good status, and both are
+stated as rates. The decoder can end on a codeword that was not sent (once in
+about 40,000 frames of the FER runs, at 3.75 dB, and once on a test frame with
+80 bits turned, the RTL ending on the model decoder's word both times). A BPSK
+frame slipped by half a turn at its start, with the link cut right after it,
+is confirmed as its complement about once in 450 such events at 4 dB (once in
+the seed sweep, none in the 300-trial runs).
+
+The release carries these known misses, each in the verification plan's known
+issues:
+
+- The whole large build misses its clock by 24 ps in the synthesis estimate
+  after two rounds of restaging. Every unit meets both corners after its own
+  layout.
+- The small build's OQPSK FER reaches 1e-2 0.33 dB from the model, against
+  0.3 dB. The large build and the QPSK and BPSK runs meet the target.
+- 13 of the 320 seed-sweep runs fail, with lost or late frames, UNCONF on a
+  good frame, a loss of lock after one failed frame and the two rates above.
+- `make release-regress` passed 371 tests and failed 11 under Verilator that
+  pass in the simulator. Five of them were checker and testbench defects,
+  fixed after the release commit, and the other six are listed as known
+  issues (four of them testbench defects of the same kind).
+- `make sim TEST=fer` exits with an error when a frame ends on another
+  codeword, although it prints its table.
+
+The README's example commands were run as typed on the release commit. `make
+test BUILD=small SEED=7` passed 213 tests with the 2 known issues, the range
+run at 37.42 samples and -180 ppm printed a bias of 0.07% and an RMS error of
+1.72% of a symbol, the acquisition run printed the frames each trial needed,
+`make sim TEST=fer EBN0=3.5:0.25:5.5` printed the FER beside the model's (with
+its default 1,000 frames a point the crossing came out at 4.35 dB), and `make
+synth BUILD=large` and `make pnr BUILD=small` gave the figures above.
 
 ## More
 
