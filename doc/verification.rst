@@ -819,7 +819,11 @@ the tests of both, the missed targets and the known weaknesses.
 * ``make sim TEST=fer`` exits with an error when a frame ends on a codeword
   that was not sent, because the scoreboard fails every SYN_OK packet that
   carries no payload sent. The run still prints its table with the count of
-  such frames beside the errors. The LLR dump of the failing
+  such frames beside the errors, but its FER counts such a frame as received,
+  not as an error, because the scoreboard counts a SYN_OK packet before it
+  looks for its payload. On the release commit that moves only the 3.75 dB
+  point of the large build's OQPSK run, by one frame in 1,997, which the
+  crossing does not use. The LLR dump of the failing
   part matched the model's decoder on every packet. The scoreboard should
   accept such a packet in the FER test when the model's decoder ends on the
   same word.
