@@ -97,7 +97,7 @@ gives, and prints each step's wall and processor time.
 | slipped frames after a cut, 300 trials per modulation and Eb/N0 | none delivered with SYN_OK and UNCONF clear | met in both builds, no good frame at 8 dB beyond the arrival bound | `make run-tb_rec_slip_cut SLIP_CUT_ARGS=+trials=300` | 86b7ac6 |
 | proofs of the encoder arbiter and the decoder job queue | every property | 5 of 5 proved | `make formal` | 86b7ac6 |
 | mutants caught | 30, at most two waived | 28 killed, 2 waived | `make mutants` | 86b7ac6 |
-| line / branch coverage, cover points | 90% / 90%, every bin | 97.8% / 97.9%, 55 of 55 (98.9% / 99.1% over every test) | `make coverage` | 86b7ac6 |
+| line / branch coverage, cover points | 90% / 90%, every bin | 97.8% / 97.9%, 55 of 55 (98.9% / 99.1% over every test) | `make coverage` (and `make release-regress`) | 86b7ac6 |
 | clock, whole large build, synthesis estimate | 600 MHz, no negative slack | missed by 24 ps (359,321 cells) | `make synth BUILD=large` | 86b7ac6 |
 | every unit after layout, slow and fast corners | every net routed, no router violation, no negative slack | met: worst setup 22.3 ps, worst hold 7.2 ps | `make pnr BUILD=small` | 86b7ac6 |
 | routed units equal to their RTL | 12 of 12 | 12 of 12 | `make pnr BUILD=small` | 86b7ac6 |
