@@ -291,9 +291,8 @@ def main():
         counted = {}
         for directory in directories:
             if (directory / "fer.txt").exists():
-                for line in open(directory / "fer.txt"):
-                    ebn0, _, frames = line.split()[:3]
-                    counted[round(float(ebn0), 4)] = counted.get(round(float(ebn0), 4), 0) + int(frames)
+                for ebn0, _, frames in fer_table.read_rows(directory / "fer.txt"):
+                    counted[ebn0] = counted.get(ebn0, 0) + frames
         extra = []
         for ebn0, frames in sorted(counted.items()):
             if frames < target:
