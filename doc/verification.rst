@@ -757,10 +757,11 @@ the tests of both, the missed targets and the known weaknesses.
   1e-2 point lies near 4.1 dB, 300 frames cannot show 1e-2 either way, and the
   OQPSK FER runs of the small build spread by about 0.1 dB between runs. The
   FER runs of the results measure the target.
-* ``tb_rec_freq_far``, ``tb_rec_freq_transient``, ``tb_acquisition_minus``,
-  ``tb_probe_evm`` and ``fsync_noise_split_bpsk`` fail at seed 7 under
-  Verilator's stimulus and pass in the simulator, each for the reason that
-  ``dv/cov/known_issues.txt`` gives. So do ``fsync_oqpsk_weak_header`` and
+* ``tb_rec_freq_far``, ``tb_rec_freq_transient`` and ``tb_acquisition_minus``
+  in the small build, ``tb_probe_evm`` in the large build and
+  ``fsync_noise_split_bpsk`` fail at seed 7 under Verilator's stimulus and pass
+  in the simulator, each for the reason that ``dv/cov/known_issues.txt`` gives.
+  In the other build each of the first four must pass. So do ``fsync_oqpsk_weak_header`` and
   ``fsync_bpsk_three_errors``, whose expected UNCONF flag leaves out the noise
   that moves their weak headers across the signal test's floor (a testbench
   defect, not fixed), ``tb_rules_tset_point`` in the small build (a BPSK frame
