@@ -71,7 +71,8 @@ next strobe's edge returns ``n``, and so does the launch check of a transmit
 packet whose second word is taken in that span.
 
 Strobes closer than 15 cycles are a protocol error. The sample is still taken,
-and ERROR bit STROBE is set. The first strobe after reset is never an error,
+and ERROR bit STROBE is set. A strobe sampled high on consecutive edges counts
+once. The first strobe after reset is never an error,
 however soon it follows the reset.
 
 Reset
@@ -146,7 +147,8 @@ earlier counts as usual. The count never shows a mix of old and new halves.
 A rising edge of ``pps_async`` captures into PPS_LO and PPS_HI the time of the
 last strobe sampled at or before the first clock edge that samples ``pps_async``
 high, and sets IRQ_STATUS bit PPS. A strobe sampled on that same edge counts as
-before it. Edges less than 16 cycles apart may be merged.
+before it. Edges less than 16 cycles apart may be merged. A ``pps_async`` that
+is still high when ``rst`` ends counts as a rising edge after the reset.
 
 Frames
 ------
@@ -415,10 +417,16 @@ LEAD and FLUSH are constants per mode, given in samples in the table below.
 Receive
 -------
 
+Eb/N0 is per information bit (code rate 175/256, header not counted).
+
 The AGC's gain spans 1/256 to 256. The ADC input should be kept out of clipping,
 because clipping biases the coarse frequency estimate towards zero. For example,
 with a fifth of the samples clipped at 6 dB, an offset of 1% of the symbol rate
 reads as about 0.8%.
+
+DC offsets at the ADC pins are removed on each rail with a time constant of
+4,096F converter samples. An offset above the limit of "Recovery" delays the
+first frame until it has decayed below that limit.
 
 Lock
 ~~~~
@@ -690,8 +698,9 @@ Recovery
 ~~~~~~~~
 
 Whatever state the receive half is in, a clean signal is decoded again within 12
-frame slots. A signal is clean when its Eb/N0 is 10 dB or more and its carrier
-offset is within ±1% of the symbol rate. The count starts at the arrival time A
+frame slots. A signal is clean when its Eb/N0 is 10 dB or more, its carrier
+offset is within ±1% of the symbol rate and its DC offset at the ADC pins is at
+most a quarter of its pulse peak. The count starts at the arrival time A
 of the first frame that the clean signal carries from its first header symbol
 on. When the receive half is enabled while a clean signal is on the air, A is
 the arrival time of the first frame whose reference point reaches the ADC pins

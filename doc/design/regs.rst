@@ -97,7 +97,8 @@ wrappers in ``rtl/common``.
 module          behaviour
 =============== ============================================================================
 cvt_fifo        show-ahead FIFO of any DEPTH from 1 up, head entry in the output register
-cvt_ram_sp      single port, ``rdata`` one cycle after a read (``en`` and not ``we``)
+cvt_ram_sp      single port, ``rdata`` one cycle after a read (``en`` and not ``we``), held in
+                a cycle without a read
 cvt_ram_1r1w    one write and one read port, a read of the word being written gets the old word,
                 a read past the last word of a depth that is not a power of two gets zero
 cvt_mul12x16    signed 12 by 16, ``p`` two enabled edges after ``a`` and ``b``
