@@ -8,7 +8,12 @@ module cvt_mod_ctrl_checker (
     input logic       hold_successor_reg,
     input logic       end_pending_reg,
     input logic       start_pending_reg,
+    input logic       s_frame_valid,
     input logic       s_frame_ready,
+    input logic       enable,
+    input logic       opening,
+    input logic       open_act,
+    input logic       open_taken,
     input logic       boundary,
     input logic       load,
     input logic       load_close,
@@ -33,9 +38,21 @@ module cvt_mod_ctrl_checker (
   assert property (@(posedge clk) disable iff (rst) state_reg == STATE_IDLE |-> !hold_valid_reg && !start_pending_reg)
   else $error("cvt_mod_ctrl: idle with a frame held");
 
-  // No frame taken into the hold while one is held or the stream is ending
-  assert property (@(posedge clk) disable iff (rst) s_frame_ready && state_reg == STATE_STREAM |-> !end_pending_reg)
-  else $error("cvt_mod_ctrl: frame taken while the stream ends");
+  // While the stream ends, only the new-stream limit takes or refuses the
+  // head, and a frame it takes is held as the next stream's first frame
+  assert property (@(posedge clk) disable iff (rst) s_frame_ready && state_reg == STATE_STREAM && end_pending_reg |-> open_act)
+  else $error("cvt_mod_ctrl: frame taken while the stream ends without the limit test");
+
+  assert property (@(posedge clk) disable iff (rst) open_taken && state_reg == STATE_STREAM |=> hold_successor_reg)
+  else $error("cvt_mod_ctrl: frame taken while the stream ends not held for the next stream");
+
+  // A head frame under the new-stream limit frees its place within OPEN_BOUND
+  // cycles, five for the test and one for a slot boundary in the way. Only a
+  // disable or the launch queue dropping the frame ends the wait otherwise.
+  localparam int OPEN_BOUND = 6;
+
+  assert property (@(posedge clk) disable iff (rst) opening |-> ##[0:OPEN_BOUND] (s_frame_ready || !s_frame_valid || !enable))
+  else $error("cvt_mod_ctrl: head frame held past the new-stream limit test");
 
   // A start is always a load; a boundary load only within a stream
   assert property (@(posedge clk) disable iff (rst) start |-> load && state_reg != STATE_IDLE)
@@ -71,7 +88,12 @@ bind cvt_mod_ctrl cvt_mod_ctrl_checker u_cvt_mod_ctrl_checker (
     .hold_successor_reg(hold_successor_reg),
     .end_pending_reg   (end_pending_reg),
     .start_pending_reg (start_pending_reg),
+    .s_frame_valid     (s_frame_valid),
     .s_frame_ready     (s_frame_ready),
+    .enable            (enable),
+    .opening           (opening),
+    .open_act          (open_act),
+    .open_taken        (open_taken),
     .boundary          (boundary),
     .load              (load),
     .load_close        (load_close),

@@ -45,9 +45,8 @@ module cvt_mod (
   // that follows the compared strobe, or LEAD would grow by one sample.
   localparam CMP_SLACK = `CVT_CYCLES_PER_SAMPLE - `CVT_CMP_LATENCY;
 
-  // The time is not needed here: the compare channel times every start.
   // verilator lint_off UNUSEDSIGNAL
-  wire                       unused_inputs = ^{time_now, cmp_armed, CMP_SLACK[0]};
+  wire                       unused_inputs = ^{cmp_armed, CMP_SLACK[0]};
   // verilator lint_on UNUSEDSIGNAL
 
   // A cleared enable lets the stream end with its closing header and tail,
@@ -82,6 +81,7 @@ module cvt_mod (
       .strobe        (strobe),
       .set_pending   (set_pending),
       .time_set_event(time_set_event),
+      .time_now      (time_now),
       .s_frame_valid (s_frame_valid),
       .s_frame_ready (ctrl_frame_ready),
       .s_frame_bits  (s_frame_bits),

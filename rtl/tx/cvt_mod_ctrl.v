@@ -8,7 +8,9 @@
 // frame of another mode is armed at once if it leaves room for the flush after
 // the last data frame; its fire starts the new stream, cutting short whatever
 // of the old one is on the air. Every stream ends with a closing header at a
-// slot boundary, whether a mode change, a time set or a disable ends it.
+// slot boundary, whether a mode change, a time set or a disable ends it. While
+// a stream ends or its tail drains, the head frame is tested against the
+// new-stream limit as soon as it arrives, and armed or refused on the spot.
 
 module cvt_mod_ctrl (
     input wire clk,
@@ -17,6 +19,7 @@ module cvt_mod_ctrl (
     input wire strobe,
     input wire set_pending,
     input wire time_set_event,
+    input wire [`CVT_TIME_W-1:0] time_now,
 
     input  wire                       s_frame_valid,
     output wire                       s_frame_ready,
@@ -103,6 +106,11 @@ module cvt_mod_ctrl (
   reg [15:0] drain_reg;
   reg [1:0] quiet_wait_reg;
 
+  // Strobes still to come up to the one of sample E + FLUSH, where E ends the
+  // frame on the air. It counts strobes, not samples of the count, so a time
+  // set leaves it right in the new time base.
+  reg [15:0] limit_wait_reg;
+
   // Held frame: armed in the compare channel or committed to the next slot
   reg hold_valid_reg;
   reg hold_successor_reg;
@@ -148,6 +156,11 @@ module cvt_mod_ctrl (
   // Head evaluation pipeline
   localparam CHUNKS = TIME_W / CHUNK_W;
 
+  // A stream that runs on compares the head with G. Otherwise the head is
+  // measured from the count, for the new-stream limit.
+  wire opening_phase = !stream || end_pending_reg;
+  wire [TIME_W-1:0] reference = opening_phase ? time_now : grid_reg;
+
   reg [TIME_W-1:0] diff_plain_reg;
   reg [CHUNKS-2:0] borrow_plain_reg;
   reg [TIME_W-1:CHUNK_W] diff_less_reg;
@@ -170,7 +183,7 @@ module cvt_mod_ctrl (
     head_log2f_reg <= s_frame_log2f;
   end
 
-  // Each 16-bit chunk of L - G is formed with and without a borrow in, and
+  // Each 16-bit chunk of L - G (or L - count) is formed with and without a borrow in, and
   // the next cycle ripples the borrows through the four chunks and picks, so
   // no carry chain is longer than one chunk.
   reg [CHUNK_W:0] chunk_plain;
@@ -188,7 +201,7 @@ module cvt_mod_ctrl (
     borrow_less = {(CHUNKS - 2) {1'b0}};
     diff_less = {(TIME_W - CHUNK_W) {1'b0}};
     for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin
-      chunk_plain = {1'b0, head_launch_reg[chunk*CHUNK_W+:CHUNK_W]} - {1'b0, grid_reg[chunk*CHUNK_W+:CHUNK_W]};
+      chunk_plain = {1'b0, head_launch_reg[chunk*CHUNK_W+:CHUNK_W]} - {1'b0, reference[chunk*CHUNK_W+:CHUNK_W]};
       chunk_less = chunk_plain - {{CHUNK_W{1'b0}}, 1'b1};
       diff_plain[chunk*CHUNK_W+:CHUNK_W] = chunk_plain[CHUNK_W-1:0];
       if (chunk > 0) begin
@@ -306,15 +319,55 @@ module cvt_mod_ctrl (
     end
   end
 
+  // New-stream limit: L - LEAD(new) >= E + FLUSH(old) = count + limit wait.
+  // The wait is sampled in the cycle that reads the count and follows the
+  // distance down the pipeline, so a strobe between stages changes both
+  // alike and the test needs no restart.
+  localparam REACH_W = 17;
+  localparam [2:0] OPEN_SETTLED = 3'd5;
+
+  reg [REACH_W-1:0] open_reach_reg;
+  reg [REACH_W-1:0] open_reach_joined_reg;
+  reg [REACH_W-1:0] open_reach_distance_reg;
+  reg [DIFF_W-1:0] open_margin_reg;
+  reg [2:0] open_settle_reg;
+
+  always @(posedge clk) begin
+    open_reach_reg <= {1'b0, cvt_lead(head_mod_reg, head_log2f_reg)} + {1'b0, limit_wait_reg};
+    open_reach_joined_reg <= open_reach_reg;
+    open_reach_distance_reg <= open_reach_joined_reg;
+    open_margin_reg <= distance_reg - {{(DIFF_W - REACH_W) {1'b0}}, open_reach_distance_reg};
+  end
+
+  wire open_short = open_margin_reg[DIFF_W-1];
+
+  // The head is tested while the stream ends and until the strobe of E +
+  // FLUSH. A set strobe and its event are left out, because the launch queue
+  // drops its frames there.
+  wire ending = stream && end_pending_reg;
+  wire draining = (state_reg == STATE_IDLE) && (limit_wait_reg != 16'd0);
+  wire opening = (ending || draining) && s_frame_valid && !hold_valid_reg && enable && !time_set_event && !set_due;
+  wire open_act = opening && (open_settle_reg >= OPEN_SETTLED) && !boundary;
+  wire open_refused = open_act && open_short;
+  wire open_taken = open_act && !open_short;
+
+  always @(posedge clk) begin
+    if (rst || !opening || s_frame_ready) begin
+      open_settle_reg <= 3'd0;
+    end else if (open_settle_reg != OPEN_SETTLED) begin
+      open_settle_reg <= open_settle_reg + 3'd1;
+    end
+  end
+
   wire evaluating = stream && !stopping && !hold_valid_reg && s_frame_valid;
   wire grid_moves = boundary || start_now || (grid_carry_reg != 3'b000);
   wire act = evaluating && (settle_reg >= SETTLED) && !boundary;
   wire head_refused = act && (verdict_reg == VERDICT_REFUSE);
   wire head_taken = act && (verdict_reg == VERDICT_TAKE);
 
-  // Idle: arm the head once the last stream's tail has drained
-  wire arm = (state_reg == STATE_IDLE) && s_frame_valid && (drain_reg == 16'd0) && !time_set_event && enable;
-  wire hold_take = arm || head_taken;
+  // Idle with the last stream's limit passed: arm the head at once
+  wire arm = (state_reg == STATE_IDLE) && s_frame_valid && (limit_wait_reg == 16'd0) && !time_set_event && enable;
+  wire hold_take = arm || head_taken || open_taken;
 
   // The residue steps while the settle count runs from RESIDUE_START + 1 to
   // RESIDUE_DONE - 1. That window is decoded a cycle early into its own
@@ -426,7 +479,7 @@ module cvt_mod_ctrl (
       end else begin
         case (state_reg)
           STATE_IDLE: begin
-            if (arm) begin
+            if (arm || open_taken) begin
               state_reg <= STATE_ARMED;
             end
           end
@@ -441,7 +494,7 @@ module cvt_mod_ctrl (
             end
             if (stop_stream) begin
               end_pending_reg <= 1'b0;
-              if (!stopping && !armed_refused) begin
+              if (hold_successor_reg && !armed_dropped && !armed_refused) begin
                 state_reg <= STATE_ARMED;
               end else begin
                 state_reg <= STATE_IDLE;
@@ -456,10 +509,9 @@ module cvt_mod_ctrl (
 
   // Tail of the stream that just ended, in strobes
   // The drain runs out at the strobe before E + FLUSH, where E ends the last
-  // frame. A frame armed then is first compared at E + FLUSH, so the compare
-  // channel itself refuses a new stream that would cut the tail. The port
-  // stays active two strobes longer, up to the strobe of E + FLUSH + 1, so a
-  // disable never zeroes the DAC before the last sample of the tail has left.
+  // frame. The port stays active two strobes longer, up to the strobe of E +
+  // FLUSH + 1, so a disable never zeroes the DAC before the last sample of the
+  // tail has left.
   always @(posedge clk) begin
     if (rst) begin
       drain_reg <= 16'd0;
@@ -476,6 +528,21 @@ module cvt_mod_ctrl (
     end
   end
 
+  // A frame starts on the strobe of G - LEAD + 1 and ends at G + slot, so the
+  // limit lies slot + LEAD + FLUSH - 1 strobes ahead. A closing header loads
+  // nothing, because it starts where the last frame ends.
+  always @(posedge clk) begin
+    if (rst) begin
+      limit_wait_reg <= 16'd0;
+    end else if (start_now) begin
+      limit_wait_reg <= hold_slot_reg + hold_tail_reg + 16'd1;
+    end else if (send_held || send_idle) begin
+      limit_wait_reg <= stream_slot_reg + stream_tail_reg + 16'd1;
+    end else if (strobe && (limit_wait_reg != 16'd0)) begin
+      limit_wait_reg <= limit_wait_reg - 16'd1;
+    end
+  end
+
   // Held frame
   wire hold_release = start_now || send_held || hold_dropped || armed_dropped || armed_refused;
 
@@ -485,7 +552,7 @@ module cvt_mod_ctrl (
       hold_successor_reg <= 1'b0;
     end else if (hold_take) begin
       hold_valid_reg <= 1'b1;
-      hold_successor_reg <= stream && !same_mode_reg;
+      hold_successor_reg <= stream && (end_pending_reg || !same_mode_reg);
     end else if (hold_release) begin
       hold_valid_reg <= 1'b0;
       hold_successor_reg <= 1'b0;
@@ -553,10 +620,10 @@ module cvt_mod_ctrl (
   assign load_bits = hold_bits_reg;
   assign load_mod = start_now ? hold_mod_reg : stream_mod;
   assign load_log2f = start_now ? hold_log2f_reg : stream_log2f;
-  assign s_frame_ready = arm || head_taken || head_refused;
+  assign s_frame_ready = arm || head_taken || head_refused || open_act;
   assign active = stream || (drain_reg != 16'd0) || (quiet_wait_reg != 2'd0);
   assign holding = hold_valid_reg;
   assign ev_sent = start_now || send_held;
-  assign ev_refused = head_refused || hold_dropped || armed_dropped || armed_refused;
+  assign ev_refused = head_refused || open_refused || hold_dropped || armed_dropped || armed_refused;
 
 endmodule

@@ -1115,6 +1115,87 @@ module tb_mod;
     disable_at_start(modulation, log2f, 1, {label, " after the start strobe"});
   endtask
 
+  // New-stream limit after a disable (cause 0) or a time set (cause 1) ends
+  // the stream of a frame at base, so E = base + slot. Three frames at lim -
+  // shortfall, lim and lim + one new slot, with lim = E + FLUSH + LEAD(new),
+  // reach the head while the stream ends (during 0) or while its tail drains
+  // (during 1). The first is refused as it reaches the head, the second is
+  // taken at once and starts the new stream exactly at lim, and the third
+  // follows it in the next slot.
+  task automatic scenario_limit(input int modulation, input int log2f, input int new_mod,
+                                input int new_log2f, input int cause, input int during,
+                                input int shortfall);
+    longint base;
+    longint slot;
+    longint new_slot;
+    longint stream_end;
+    longint limit;
+    longint stop;
+    longint push_cycle;
+    logic [`CVT_FRAME_BITS-1:0] bits[3];
+    string label;
+    label = $sformatf("limit after %s, pushed while the stream %s, MOD=%0d LOG2F=%0d to MOD=%0d LOG2F=%0d",
+                      (cause == 0) ? "a disable" : "a time set", (during == 0) ? "ends" : "drains",
+                      modulation, log2f, new_mod, new_log2f);
+    restart(label);
+    slot = slot_samples(modulation, log2f);
+    new_slot = slot_samples(new_mod, new_log2f);
+    base = sample_index + 40 + lead_samples(log2f);
+    stream_end = base + slot;
+    limit = stream_end + flush_samples(modulation, log2f) + lead_samples(new_log2f);
+    for (int k = 0; k < 3; k++) bits[k] = random_bits();
+    push_frame(time_of(base), modulation, log2f, bits[0]);
+    clear_expected(base - 2048, limit + 3 * new_slot);
+    add_frame(base, modulation, log2f, 1'b0, bits[0]);
+    add_closing(stream_end, modulation, log2f);
+    add_frame(limit, new_mod, new_log2f, 1'b0, bits[1]);
+    add_frame(limit + new_slot, new_mod, new_log2f, 1'b0, bits[2]);
+    add_frame(limit + 2 * new_slot, new_mod, new_log2f, 1'b1, '0);
+
+    // end the stream while its frame is on the air
+    wait_until_sample(base + slot / 4);
+    @(posedge clk);
+    if (cause == 0) begin
+      enable <= 1'b0;
+      @(posedge clk);
+      enable <= 1'b1;
+    end else begin
+      set_value   <= time_now + 64'd250_000;
+      set_pending <= 1'b1;
+    end
+    wait_samples(3);
+    if (during != 0) wait_until_sample(stream_end - lead_samples(log2f) + 10);
+    check(captured_streaming[sample_index-1], $sformatf("%s: old stream already over", label));
+
+    // time_of follows the count, so a set above is already taken into account
+    @(posedge clk);
+    push_cycle = cycle;
+    push_frame(time_of(limit - shortfall), new_mod, new_log2f, random_bits());
+    push_frame(time_of(limit), new_mod, new_log2f, bits[1]);
+    push_frame(time_of(limit + new_slot), new_mod, new_log2f, bits[2]);
+
+    // the frame short of the limit leaves the head within the bound, and the
+    // frame at the limit is taken right behind it
+    repeat (9) @(posedge clk);
+    check(refused_count == 1 && sent_count == 1, $sformatf(
+          "%s: %0d cycles after the push %0d refused and %0d sent, expected 1 and 1", label,
+          cycle - push_cycle, refused_count, sent_count));
+    repeat (9) @(posedge clk);
+    check(popped_count == 3 && source.size() == 1, $sformatf(
+          "%s: %0d frames taken and %0d at the head, expected 3 and 1 with the frame at the limit held",
+          label, popped_count, source.size()));
+
+    stop = limit + 2 * new_slot + new_slot / 2;
+    wait_until_sample(stop);
+    compare_window(base - pulse_centre[log2f] - 64, stop, label);
+    check_reference(stream_end, modulation, log2f, 1'b1, {label, " closing header"});
+    check_reference(limit, new_mod, new_log2f, 1'b0, {label, " frame at the limit"});
+    check_reference(limit + new_slot, new_mod, new_log2f, 1'b0, {label, " frame after it"});
+    check(sent_count == 3 && refused_count == 1 && source.size() == 0, $sformatf(
+          "%s: %0d sent, %0d refused, %0d left, expected 3, 1 and 0", label, sent_count,
+          refused_count, source.size()));
+  endtask
+
   // Random frame sequences against a predictor written from the launch rules:
   // on the grid, ahead of it, off it, behind it, and mode changes with and
   // without room for the old flush
@@ -1367,6 +1448,14 @@ module tb_mod;
       for (int ahead = 1; ahead <= 4; ahead++) begin
         `TB_MOD_FORK(scenario_time_set_take(`CVT_MOD_QPSK, 0, ahead))
         `TB_MOD_FORK(scenario_time_set_take(`CVT_MOD_BPSK, 1, ahead))
+      end
+    end else if (scenario == "limit") begin
+      // QPSK at F = 1: E = base + 564 and lim = E + 64 + 18
+      for (int cause = 0; cause <= 1; cause++) begin
+        for (int during = 0; during <= 1; during++) begin
+          `TB_MOD_FORK(scenario_limit(`CVT_MOD_QPSK, 0, `CVT_MOD_QPSK, 0, cause, during, 5))
+          `TB_MOD_FORK(scenario_limit(`CVT_MOD_OQPSK, 1, `CVT_MOD_BPSK, 2, cause, during, 1))
+        end
       end
     end else if (scenario == "random") begin
       for (int run = 0; run < 4; run++) `TB_MOD_FORK(scenario_random(16))

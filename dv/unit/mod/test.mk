@@ -1,7 +1,8 @@
 # Modulator: launch timing at every mode, slot grid, refusals, mode change, random sequences, time set,
-# reset, disable
+# reset, disable, new-stream limit after a disable or a time set
 
 TESTS += mod_launch mod_refuse mod_off_grid mod_mode mod_timeset mod_disable mod_reset mod_random
+TESTS += mod_limit
 
 run-mod_launch:
 	$(call sim,mod_launch,dv/unit/mod/mod.f,tb_mod,+scenario=launch +jitter=2)
@@ -24,11 +25,14 @@ run-mod_random:
 run-mod_reset:
 	$(call sim,mod_reset,dv/unit/mod/mod.f,tb_mod,+scenario=reset)
 
+run-mod_limit:
+	$(call sim,mod_limit,dv/unit/mod/mod.f,tb_mod,+scenario=limit +jitter=2)
+
 run-mod_disable:
 	$(call sim,mod_disable,dv/unit/mod/mod.f,tb_mod,+scenario=disable)
 
 # The same modulator checks against the project's time base, with the model alongside
-TESTS += mod_tbase_launch mod_tbase_timeset mod_tbase_timeset_take
+TESTS += mod_tbase_launch mod_tbase_timeset mod_tbase_timeset_take mod_tbase_limit
 
 run-mod_tbase_launch:
 	$(call sim,mod_tbase_launch,dv/unit/mod/mod_tbase.f,tb_mod,+scenario=launch +log2f=1)
@@ -38,3 +42,6 @@ run-mod_tbase_timeset:
 
 run-mod_tbase_timeset_take:
 	$(call sim,mod_tbase_timeset_take,dv/unit/mod/mod_tbase.f,tb_mod,+scenario=timeset_take)
+
+run-mod_tbase_limit:
+	$(call sim,mod_tbase_limit,dv/unit/mod/mod_tbase.f,tb_mod,+scenario=limit)
