@@ -1,4 +1,5 @@
 // Stream control invariants
+`include "cvt_defs.vh"
 
 module cvt_mod_ctrl_checker (
     input logic       clk,
@@ -14,6 +15,13 @@ module cvt_mod_ctrl_checker (
     input logic       opening,
     input logic       open_act,
     input logic       open_taken,
+    input logic       stopping,
+    input logic [`CVT_TIME_W-1:0] s_frame_launch,
+    input logic [`CVT_MOD_W-1:0] s_frame_mod,
+    input logic [`CVT_LOG2F_W-1:0] s_frame_log2f,
+    input logic [`CVT_MOD_W-1:0] stream_mod,
+    input logic [`CVT_LOG2F_W-1:0] stream_log2f,
+    input logic [`CVT_TIME_W-1:0] grid_reg,
     input logic       boundary,
     input logic       load,
     input logic       load_close,
@@ -53,6 +61,46 @@ module cvt_mod_ctrl_checker (
 
   assert property (@(posedge clk) disable iff (rst) opening |-> ##[0:OPEN_BOUND] (s_frame_ready || !s_frame_valid || !enable))
   else $error("cvt_mod_ctrl: head frame held past the new-stream limit test");
+
+  // In a running stream a head frame is due when the rules leave it no wait:
+  // a frame of the stream's mode at or behind G, or off the grid within the
+  // 2**22-sample window, and a frame of another mode once no idle frame fits
+  // before it. We work this out from the launch and G alone.
+  localparam int STREAM_BOUND = 35;
+  localparam longint WINDOW = 64'sd1 << 22;
+
+  function automatic longint slot_of(input logic [`CVT_MOD_W-1:0] modulation,
+                                     input logic [`CVT_LOG2F_W-1:0] log2f);
+    return ((modulation == `CVT_MOD_BPSK) ? 1076 : 564) << log2f;
+  endfunction
+
+  function automatic longint flush_of(input logic [`CVT_MOD_W-1:0] modulation,
+                                      input logic [`CVT_LOG2F_W-1:0] log2f);
+    return ((modulation == `CVT_MOD_OQPSK) ? (71 << log2f) : (69 << log2f)) - 5;
+  endfunction
+
+  longint offset;
+  logic same_mode;
+  logic due;
+
+  always_comb begin
+    offset = longint'(s_frame_launch - grid_reg);
+    same_mode = (s_frame_mod == stream_mod) && (s_frame_log2f == stream_log2f);
+    if (same_mode) begin
+      due = (offset <= 0) || ((offset < WINDOW) && (offset % slot_of(stream_mod, stream_log2f) != 0));
+    end else begin
+      due = offset - ((22 << s_frame_log2f) - 4) - flush_of(stream_mod, stream_log2f) <
+          slot_of(stream_mod, stream_log2f);
+    end
+  end
+
+  // Seven cycles for the distance and sixteen for the grid test, which one
+  // slot boundary can restart after a further four
+  wire judged = state_reg == STATE_STREAM && !stopping && !hold_valid_reg && s_frame_valid &&
+      grid_carry_reg == 3'b000 && !boundary;
+
+  assert property (@(posedge clk) disable iff (rst) judged && due |-> ##[0:STREAM_BOUND] (s_frame_ready || !s_frame_valid || stopping))
+  else $error("cvt_mod_ctrl: due head frame neither taken nor refused within %0d cycles", STREAM_BOUND);
 
   // A start is always a load; a boundary load only within a stream
   assert property (@(posedge clk) disable iff (rst) start |-> load && state_reg != STATE_IDLE)
@@ -94,6 +142,13 @@ bind cvt_mod_ctrl cvt_mod_ctrl_checker u_cvt_mod_ctrl_checker (
     .opening           (opening),
     .open_act          (open_act),
     .open_taken        (open_taken),
+    .stopping          (stopping),
+    .s_frame_launch    (s_frame_launch),
+    .s_frame_mod       (s_frame_mod),
+    .s_frame_log2f     (s_frame_log2f),
+    .stream_mod        (stream_mod),
+    .stream_log2f      (stream_log2f),
+    .grid_reg          (grid_reg),
     .boundary          (boundary),
     .load              (load),
     .load_close        (load_close),
