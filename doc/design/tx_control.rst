@@ -75,6 +75,56 @@ arrived, its value was loaded, the half was enabled, reset ended or a mode was
 committed. Later frames take their slots at symbol boundaries counted in
 strobes, so they are exact too.
 
+New-stream limit
+~~~~~~~~~~~~~~~~
+
+A frame that starts a stream while the last one still ends must meet
+``L - LEAD(new) >= E + FLUSH(old)``. The modulator's stream control
+(``cvt_mod_ctrl``) tests this as soon as the frame reaches the head, so a
+frame that fails is refused there and frees its place for the frame behind
+it. We keep the limit as a count of strobes, ``limit_wait_reg``, up to the
+strobe of sample E + FLUSH. Every frame that starts in slot G loads it with
+``slot + LEAD + FLUSH - 1``, because it starts on the strobe of G - LEAD + 1
+and ends at G + slot, and a closing header loads nothing, because it starts
+where the last frame ends. Since it counts strobes and not samples of the
+count, it stays right across a time set, and E comes out in the new time base
+as the interface specification asks.
+
+While a stream ends after a disable or a time set, and in idle until the
+count reaches zero, the head pipeline measures the head from ``time_now``
+instead of G and compares the distance with ``LEAD(new)`` plus the count. The
+count is sampled in the cycle that reads ``time_now`` and travels down the
+pipeline beside the distance, so a strobe between two stages moves both
+alike. The verdict is ready five cycles after the frame shows. A frame short
+of the limit is refused, and one that meets it is taken and armed at once,
+also while the old frame is still on the air, as the next stream's first
+frame. Its fire then comes at ``L - LEAD`` exactly, after the old stream's
+tail. With the count at zero there is no limit left, and the head is armed
+in the cycle it shows, as before. The set strobe and the set event are left
+out, because the launch queue drops its frames there.
+
+For example, with a QPSK stream at F = 1 whose frame at 10,000 is on the air
+when TX_EN is cleared and set again, E = 10,564 and the limit on L is 10,646.
+Frames at 10,641, 10,646 and 11,210 that reach the head at 10,100 are handled
+as follows: the first is refused within six cycles, the second is armed with
+10,628 right behind it, and the third waits at the head until the second has
+started and is then taken for the next slot.
+
+A frame at the head is taken or refused within a fixed number of cycles
+unless the modulator still holds an earlier frame or the frame waits for a
+later slot:
+
+=============================================== =====================================
+head frame                                      taken or refused within
+=============================================== =====================================
+no stream, limit passed                         the cycle it shows
+stream ending or tail draining                  6 cycles (5, and 1 for a boundary)
+running stream, at or behind G, off the grid,   35 cycles (16 for the grid test, and
+or another mode with no idle frame to fit       19 for one boundary with its carry)
+=============================================== =====================================
+
+``cvt_mod_ctrl_checker`` asserts both bounds.
+
 Transmit queue
 --------------
 
@@ -171,6 +221,11 @@ txq_random       both       random traffic with malformed and late packets, rand
                             ``m_frame_ready``, disables, time sets and resets in traffic
 txq_directed_4   small      txq_directed with four ports
 txq_random_4     small      txq_random with four ports
+mod_limit        both       new-stream limit after a disable and after a time set, frames
+                            pushed while the stream ends and while its tail drains, one
+                            and five samples short of the limit, at the limit and a slot
+                            after it, QPSK to QPSK and OQPSK to BPSK
+mod_tbase_limit  both       mod_limit against the project's time base
 formal-txq_arb   any        proof of the encoder arbiter
 ================ ========== ================================================================
 
