@@ -261,10 +261,10 @@ when its first word is accepted, and the frame is sent with that mode whatever
 is committed later. A commit whose later handshake is at edge C applies to
 frames whose first word is taken at edge C + 1 or later.
 
-A port holds at most three frames that it has accepted and not yet started, one
-in its ingest buffer and two in its launch queue. With the transmit half enabled
-and out of reset, ``tready`` is low only while all three places are held by
-complete frames.
+A port holds at most four frames that it has accepted and not yet started, one
+in its ingest buffer, two in its launch queue and one held by the modulator for
+its launch. With the transmit half enabled and out of reset, ``tready`` is low
+only while the ingest buffer and the launch queue hold three complete frames.
 
 Launch
 ~~~~~~
@@ -297,7 +297,15 @@ a mode other than the stream's  the stream ends (see "Stream end"), and the
 A frame that starts a stream while the previous stream is still ending must meet
 the new-stream limit ``L - LEAD(new) >= E + FLUSH(old)``, where E is the end of
 the old stream as its cause defines it (see "Stream end") and LEAD and FLUSH are
-given per mode at the end of this section.
+given per mode at the end of this section. A frame that fails the limit is
+refused when it reaches the head, so the frame behind it is handled in turn.
+
+A frame that reaches the head is taken or refused within 35 cycles, and within
+6 cycles while a stream ends or its tail drains, which frees its place. The
+count starts once the modulator holds no earlier frame. A frame due in a later
+slot of the running stream is taken within 35 cycles of the start strobe of the
+slot before its own, and a frame of the stream's mode more than 2^22 samples
+ahead of G and off the grid is refused once G comes within 2^22 samples of it.
 
 A frame needs time to be encoded and queued before its compare value can be
 loaded, so the ingest test uses the minimum lead ``LEAD_MIN = LEAD(mode) + 8``
@@ -380,14 +388,14 @@ frame that fails this test has begun. The old stream then sends its closing
 header after the frame on the air, as for any other end, and the new stream's
 start cuts whatever of the old stream is on the air at ``L - LEAD(new)``, be it
 an idle frame, a closing header or its tail. The DAC carries the old stream up
-to and including sample ``L - LEAD(new)`` and the new stream from the next
+to and including sample ``L - LEAD(new) + 1`` and the new stream from the next
 sample. Nothing is lost by the cut, because the slot at E began with a header,
 which the limit leaves whole with its tail. In either case E stays the end of
 the last data frame, so idle frames never delay the new stream. For example,
 with the QPSK stream above and a BPSK frame at F = 1 launched at 11,160 that
 reaches the head while the idle frame of slot 10,564 is on the air, the closing
 header has its reference point at 11,128 and the new stream cuts it after sample
-11,142.
+11,143.
 
 At a time set the frame being sent is the one that started last before the
 strobe that gets the set value, and the held frame of a later slot is refused

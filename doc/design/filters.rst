@@ -68,11 +68,12 @@ inside the idle frame that ends at 24,770, which is cut at sample 23,716.
 
 The time set event comes a cycle after the strobe that takes the set value, too
 late for a boundary or a start on that strobe, so the time base also passes on
-its pending set, and a strobe that takes the set value starts no frame. After a
-stream ends, the next frame is armed once ``LEAD + FLUSH - 2`` strobes of the
-old mode have passed since the boundary tick (the strobe before E + FLUSH). Its
-first compare is then at E + FLUSH, so the compare channel itself refuses a
-start that would cut the old tail, and a frame exactly at the limit is sent.
+its pending set, and a strobe that takes the set value starts no frame. While
+a stream ends after a disable or a time set, and until the strobe of E + FLUSH,
+the head is measured from the count and tested against the new-stream limit
+within five cycles (see the transmit control description). A frame short of the
+limit is refused there, and one that meets it is armed at once, so its compare
+fires after the old tail.
 
 A cleared enable ends the stream the same way. A frame that the modulator holds
 and has not started is refused with an ``ev_refused`` pulse in the first
