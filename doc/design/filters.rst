@@ -183,15 +183,16 @@ rail SNR for OQPSK at 4.15 dB against an AGC at mu / 8. A slower settled gear
 delayed the first good frame of a link by 5 to 30 frames, for a reason we did
 not find, so the AGC keeps one gear.
 
-The AGC also tells the coarse frequency loop when the input power rises by a
-large step. The regulated level jumps with the input and the AGC takes about
-20 samples to pull it back, which a short average ``a <- a + (m - a) / 16``
-(four fraction bits, reset to the reference of 8,192) sees. The detector is
-armed once a has fallen below 8,704 (1.0625 times the reference), and it pulses
-``signal_step`` and disarms when a exceeds 16,384 (twice the reference). a has
-a new value 10 cycles after each input sample, and the pulse comes 11 cycles
-after the sample that crosses. Reset disarms the detector, so the settling
-after reset never counts, and the pulse is held low in reset.
+The AGC also tells the port when the input power rises by a large step, and a
+port that is not locked then restarts its loops. The regulated level jumps with
+the input and the AGC takes about 20 samples to pull it back, which a short
+average ``a <- a + (m - a) / 16`` (four fraction bits, reset to the reference
+of 8,192) sees. The detector is armed once a has fallen below 8,704 (1.0625
+times the reference), and it pulses ``signal_step`` and disarms when a exceeds
+16,384 (twice the reference). a has a new value 10 cycles after each input
+sample, and the pulse comes 11 cycles after the sample that crosses. Reset
+disarms the detector, so the settling after reset never counts, and the pulse
+is held low in reset.
 
 The 16-sample average has a spread of about 10 % on a steady signal near the
 sensitivity limit. With 1.25 times the reference, ``dv/unit/cfc/gate_study.py``
@@ -201,6 +202,12 @@ reference. Steps of 10 dB or less and a weak signal appearing are not
 detected, which the coarse loop covers by ignoring blocks without a carrier
 line and by restarting on a signal that appears after a gap (see the
 synchronization design, Acquisition and the held word).
+
+Note that the detector also fires when the port's own signal comes back after a
+fade. With the noise still there, the rise is about 15.5 dB at 20 dB Eb/N0 and
+grows with Eb/N0 without bound, and from a rise of about 13.5 dB on, a passes
+twice the reference. This is why a locked port ignores the pulse and keeps its
+loops.
 
 Matched filter
 ~~~~~~~~~~~~~~

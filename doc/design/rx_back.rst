@@ -166,8 +166,8 @@ port that has not locked three slots after it. Loops that hold the frequency of
 a signal that has gone may see every header of a new one below the search
 threshold, and they can also settle where frames keep failing while headers are
 found (the rotation alternating between 0 and 180 degrees), and only a restart
-gets them out. ``cvt_rx_port`` ORs the request, a loss of lock and the AGC's
-signal step into the ``restart`` of ``cvt_cfc``.
+gets them out. ``cvt_rx_port`` ORs the request, a loss of lock and, out of
+lock only, the AGC's signal step into the ``restart`` of ``cvt_cfc``.
 
 Only data headers in lock give ``frame_start`` and ``ev_frame``, and only their
 payload leaves on ``sym_valid``. ``frame_boundary`` pulses at the last payload

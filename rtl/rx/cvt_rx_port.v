@@ -84,14 +84,15 @@ module cvt_rx_port (
   wire [   `CVT_TAG_W-1:0] fe_tag;
   wire                     signal_step;
 
-  // The loops start acquisition again on a signal step, on a loss of lock and
-  // when the port has not locked for a while, because a new signal at the same
-  // power may sit at another frequency.
+  // The loops start acquisition again on a loss of lock, on a signal step out
+  // of lock and when the port has not locked for a while, because a new signal
+  // at the same power may sit at another frequency.
   wire                     lock_lost;
   wire                     frame_discard;
   wire                     unlocked_restart;
   wire                     new_signal_restart;
-  wire                     restart = signal_step || lock_lost || unlocked_restart || mode_restart_reg ||
+  reg                      step_restart_reg;
+  wire                     restart = step_restart_reg || lock_lost || unlocked_restart || mode_restart_reg ||
       new_signal_restart;
 
   cvt_rxfe u_rxfe (
@@ -109,6 +110,19 @@ module cvt_rx_port (
       .m_tag      (fe_tag),
       .signal_step(signal_step)
   );
+
+  // Signal step out of lock
+  // In lock a step is mostly our own signal coming back after a fade, through
+  // which the loops held, so a restart would throw away a good frequency and
+  // rate and lose the frames after it. A new signal in lock ends the lock by
+  // missing headers or failures instead, and that loss restarts the loops.
+  always @(posedge clk) begin
+    if (rst || !enable) begin
+      step_restart_reg <= 1'b0;
+    end else begin
+      step_restart_reg <= signal_step && (lock_state != `CVT_LOCK_LOCKED);
+    end
+  end
 
   // Coarse frequency
   wire                     cfc_valid;

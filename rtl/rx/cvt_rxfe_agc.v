@@ -7,7 +7,7 @@
 // The update lands just after the next sample has taken its gain, so the loop
 // acts with a delay of two samples. A short average of the estimate flags a
 // large rise in input power with a pulse on signal_step, which restarts the
-// coarse frequency acquisition downstream.
+// loops of a port that is not locked.
 
 module cvt_rxfe_agc (
     input wire clk,
