@@ -305,3 +305,15 @@ SLIP_CUT_ARGS ?=
 run-tb_rec_slip_cut:
 	$(call tb_run,tb_rec_slip_cut,$(SLIP_CUT_ARGS))
 	$(call tb_check,tb_rec_slip_cut,40)
+
+# Fades of 60 symbols inside a locked stream at 20 to 30 dB, through which the lock
+# and the loops must hold
+TB_FADE_HOLD := tb_fade_hold_qpsk tb_fade_hold_oqpsk tb_fade_hold_oqpsk_strong tb_fade_hold_bpsk
+TESTS_small += $(TB_FADE_HOLD)
+TESTS_large += tb_fade_hold_oqpsk
+
+.PHONY: $(addprefix run-,$(TB_FADE_HOLD))
+
+$(addprefix run-,$(TB_FADE_HOLD)): run-%:
+	$(call tb_run,$*,)
+	$(call tb_check,$*,30)
