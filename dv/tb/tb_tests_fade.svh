@@ -15,6 +15,7 @@ task automatic run_fade_hold_test(string name);
     "tb_fade_hold_oqpsk": test_fade_hold(MOD_OQPSK, 20.0, -200.0);
     "tb_fade_hold_oqpsk_strong": test_fade_hold(MOD_OQPSK, 30.0, 200.0);
     "tb_fade_hold_bpsk": test_fade_hold(MOD_BPSK, 26.0, -200.0);
+    "tb_fade_hold_switch": test_fade_hold_switch();
     default: fail($sformatf("unknown fade test %s", name));
   endcase
 endtask
@@ -79,4 +80,31 @@ task automatic test_fade_hold(int modulation, real ebn0_db, real ppm);
     end
   end
   $display("tb_top: %0d fades of %0d symbols, %0d faded frames decoded", fades, HOLD_FADE_SYMBOLS, faded_good);
+endtask
+
+// In lock a signal step no longer restarts the loops, so a new signal that takes the
+// place of the locked one must end the lock by the receive rules. At the step the
+// signal rises by 20 dB, moves from 0 to -1% of the symbol rate, turns by 90 degrees
+// and arrives 201 samples later. The noise is set for 10 dB at the low level.
+task automatic test_fade_hold_switch();
+  /*verilator no_inline_task*/
+  int frames = 6 + 20;
+  int hit = 6;
+  longint at;
+  recovery_start(MOD_QPSK, frames);
+  channel[0].gain = 0.1;
+  recovery_segment("acquisition", 0, hit - 1);
+  scoreboard[0].allowed_unconf_failed = frames;
+  scoreboard[0].allowed_unconf += 1;
+  at = recovery_at(hit, recovery_offset(0, MOD_QPSK));
+  channel[0].step_at.push_back(at);
+  channel[0].step_db.push_back(20.0);
+  channel[0].freq_step_at.push_back(at);
+  channel[0].freq_step.push_back(-0.01 / 4.0);
+  channel[0].slips_at.push_back(at);
+  channel[0].slips_degrees.push_back(90.0);
+  channel[0].jump_at.push_back(at);
+  channel[0].jump_size.push_back(201);
+  recovery_segment("new signal 20 dB up in a payload", hit + 1, frames - 1);
+  recovery_finish();
 endtask

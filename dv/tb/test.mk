@@ -307,13 +307,17 @@ run-tb_rec_slip_cut:
 	$(call tb_check,tb_rec_slip_cut,40)
 
 # Fades of 60 symbols inside a locked stream at 20 to 30 dB, through which the lock
-# and the loops must hold
+# and the loops must hold, and a new signal 20 dB up that must still end the lock
 TB_FADE_HOLD := tb_fade_hold_qpsk tb_fade_hold_oqpsk tb_fade_hold_oqpsk_strong tb_fade_hold_bpsk
-TESTS_small += $(TB_FADE_HOLD)
+TESTS_small += $(TB_FADE_HOLD) tb_fade_hold_switch
 TESTS_large += tb_fade_hold_oqpsk
 
-.PHONY: $(addprefix run-,$(TB_FADE_HOLD))
+.PHONY: $(addprefix run-,$(TB_FADE_HOLD)) run-tb_fade_hold_switch
 
 $(addprefix run-,$(TB_FADE_HOLD)): run-%:
 	$(call tb_run,$*,)
 	$(call tb_check,$*,30)
+
+run-tb_fade_hold_switch:
+	$(call tb_run,tb_fade_hold_switch,)
+	$(call tb_check,tb_fade_hold_switch,16)
