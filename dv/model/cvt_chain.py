@@ -894,7 +894,7 @@ def header_correlation(symbols, start, mod, rotation, pairing):
 
 def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, phase=None, lags=LAGS,
          gains=None, noise=True, decode_k=None, frontend="design", level=0.25, sync="aided", idle=(), log2f=0,
-         restart_rule="every", adc_bits=None, step_detector="average", settle_on_step=False, ideal=(),
+         restart_rule="search", adc_bits=None, step_detector="average", settle_on_step=False, ideal=(),
          carrier="documented", closing=True, loops="held"):
     """Random frames through the channel and the floating-point loops.
 

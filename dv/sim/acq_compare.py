@@ -112,7 +112,7 @@ def main():
                         help="the AGC's documented signal step, or a fall of the block-averaged AGC gain")
     parser.add_argument("--settle-on-step", action="store_true",
                         help="a signal step also starts frame synchronization's 512-symbol wait")
-    parser.add_argument("--restart-rule", choices=("every", "search", "never"), default="every",
+    parser.add_argument("--restart-rule", choices=("every", "search", "never"), default="search",
                         help="signal steps that restart the loops: every one (the documented design), only "
                              "those out of lock, or none")
     args = parser.parse_args()

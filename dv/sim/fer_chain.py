@@ -39,7 +39,7 @@ def main():
     parser.add_argument("--frames", type=int, default=100, help="frames per link")
     parser.add_argument("--mod", default="OQPSK")
     parser.add_argument("--k", type=int, default=2)
-    parser.add_argument("--restart-rule", default="every", choices=("every", "search", "never"))
+    parser.add_argument("--restart-rule", default="search", choices=("every", "search", "never"))
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()

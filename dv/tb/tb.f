@@ -1,6 +1,7 @@
 -f rtl/cvt.f
 +incdir+dv/tb
 dv/checkers/cvt_top_checker.sv
+dv/checkers/cvt_rx_port_checker.sv
 dv/checkers/cvt_enc_syndrome_checker.sv
 dv/checkers/cvt_cover_points.sv
 dv/tb/cvt_tb_pkg.sv
