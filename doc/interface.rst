@@ -452,8 +452,8 @@ Each return counts as a loss of lock (RX_LOSS, IRQ_STATUS bit LOSS), and the
 frame in progress, or the frame still waiting for its close, is discarded. After
 a rival position, or after four failures in a lock that decoded no frame with
 SYN_OK, the header position of the lock is not accepted again for the next four
-slots. A loss of lock restarts the port's frequency, phase and timing loops as a
-signal step does.
+slots. A loss of lock restarts the port's frequency, phase and timing loops, as
+a signal step does out of lock.
 
 A signal step is a rise of the receive input power by about 20 dB or more within
 a few symbols. A rise of 10 dB or less is not a signal step, and neither is a
@@ -461,14 +461,24 @@ weak signal that appears out of noise (at 6 dB Eb/N0 it raises the input power
 by about 4 dB). Such a signal is handled by the restart on a signal that appears
 after 16 symbols without one, described below.
 
+Out of lock, in search or while a header waits for its verification, a signal
+step restarts the loops and the fixed wait. In lock it does neither. The AGC
+takes up the new level, and the loops and the lock go on. A fade or gap inside
+a stream, through which the loops hold (see "Silent slots and gaps"), therefore
+keeps the lock and the loops at any Eb/N0, also when the signal's return is a
+signal step. The frame that the fade cuts may fail, and the frames after it are
+decoded. A new signal that takes the place of the locked one, at any power,
+ends the lock only by the rules above.
+
 A port does not lock before its loops have settled and a fixed wait has passed,
 so that the first frame in lock carries a settled arrival time. The loops have
 settled when the coarse frequency loop has applied its three acquisition blocks
 and the timing loop's mean error has stayed below the settling level of the
 design description for 64 symbols in a row with a signal present, counted from
 the start of the last block, all since the last reset, receive enable, signal
-step, loss of lock or restart of the loops. The fixed wait ends 512 symbols
-after a reset, a receive enable, a signal step, a restart or a loss of lock, and
+step out of lock, loss of lock or restart of the loops. The fixed wait ends 512
+symbols after a reset, a receive enable, a signal step out of lock, a restart or
+a loss of lock, and
 no earlier than 192 symbols after the coarse loop's first acquisition block. The
 header that verifies the lock must come after both, and a header found before
 them still counts as the first header.
