@@ -305,3 +305,13 @@ SLIP_CUT_ARGS ?=
 run-tb_rec_slip_cut:
 	$(call tb_run,tb_rec_slip_cut,$(SLIP_CUT_ARGS))
 	$(call tb_check,tb_rec_slip_cut,40)
+
+
+# Frames queued behind the new-stream limit
+TESTS_small += tb_launch_limit_queue
+TESTS_large += tb_launch_limit_queue
+
+.PHONY: run-tb_launch_limit_queue
+
+run-tb_launch_limit_queue:
+	$(call tb_run,tb_launch_limit_queue,)
