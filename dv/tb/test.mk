@@ -315,3 +315,13 @@ TESTS_large += tb_launch_limit_queue
 
 run-tb_launch_limit_queue:
 	$(call tb_run,tb_launch_limit_queue,)
+
+# Fades in a payload while the port is locked
+TB_FADE_LOCKED := tb_fade_locked_bpsk tb_fade_locked_qpsk tb_fade_locked_oqpsk
+TESTS_small += $(TB_FADE_LOCKED)
+
+.PHONY: $(addprefix run-,$(TB_FADE_LOCKED))
+
+$(addprefix run-,$(TB_FADE_LOCKED)): run-%:
+	$(call tb_run,$*,)
+	$(call tb_check,$*,24)

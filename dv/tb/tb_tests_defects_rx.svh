@@ -1,0 +1,126 @@
+// Fades in lock and repeated frames
+
+// Fade runs: 40 frames, and from frame 10 on every fifth frame loses its signal from
+// 30 to 90 symbols after its reference point while the noise goes on
+localparam int FADE_FRAMES = 40;
+localparam int FADE_FIRST = 10;
+localparam int FADE_EVERY = 5;
+localparam int FADE_FROM_SYMBOL = 30;
+localparam int FADE_SYMBOLS = 60;
+localparam real FADE_OFFSET = 0.008;
+
+// Strobe index at which the reference point of a frame reaches the ADC of port 0
+function automatic real defects_arrival(cvt_tb_frame frame);
+  return channel[0].arrival(index_of_time(frame.launch));
+endfunction
+
+// Converter input at a quarter of full scale RMS per rail, signal and noise together
+function automatic real defects_gain(int port);
+  real noise = (channel[port].noise_on != 0) ? channel[port].noise_sigma() ** 2 : 0.0;
+  return 512.0 / $sqrt(channel[port].signal_power() / 2.0 + noise);
+endfunction
+
+// One fade run at F = 1 with a carrier offset of +0.8% of the symbol rate. A fade
+// in a payload may fail its own frame, but the port must hold its lock and its loops,
+// so every other frame from the first good one on decodes and RX_LOSS stays put.
+task automatic fade_run(int modulation, real ebn0_db, real ppm);
+  /*verilator no_inline_task*/
+  cvt_tb_frame frames[$];
+  int faded[$];
+  int loss_before = 0, loss, unlocked = 0, reads = 0, first_good = -1, missing = 0;
+  bit [1:0] last_state = 2'd0;
+  longint slot = slot_length(modulation, 0);
+  longint fade_start, run_end;
+  bit [31:0] status;
+  string text;
+  reset_dut();
+  fresh_models();
+  watchdog_cycles = cycle + longint'(FADE_FRAMES + 12) * slot * 15;
+  sim_modulation = modulation;
+  sim_phase = -1.0;
+  sim_gain = -1.0;
+  sim_rx_late = -1;
+  channel[0].gap_at.delete();
+  channel[0].gap_length.delete();
+  sim_link(0, FADE_FRAMES, ebn0_db, -1.0, ppm, FADE_OFFSET, text);
+  $display("tb_top: fade run, %s", text);
+  foreach (tx_queue[0][n]) frames.push_back(tx_queue[0][n]);
+  for (int n = FADE_FIRST; n < FADE_FRAMES; n += FADE_EVERY) begin
+    channel[0].gap_at.push_back(longint'(defects_arrival(frames[n])) + FADE_FROM_SYMBOL * 4);
+    channel[0].gap_length.push_back(FADE_SYMBOLS * 4);
+    faded.push_back(n);
+  end
+  scoreboard[0].require_syn_ok = 1'b0;
+  scoreboard[0].check_failed_stamps = 1'b0;
+  // A faded frame that fails claims no payload, so it may leave unconfirmed
+  scoreboard[0].allowed_unconf_failed = faded.size();
+
+  // Lock state from the enable on, with its changes listed against the frames.
+  // The port must be locked before the first fade and hold the lock through every
+  // fade and its end, up to the last frame.
+  fade_start = channel[0].gap_at[0];
+  run_end = longint'(defects_arrival(frames[FADE_FRAMES-1])) + slot;
+  while (strobe_index < run_end) begin
+    read_reg(port_reg(0, PREG_STATUS), status);
+    if (status[1:0] != last_state) begin
+      real position = (real'(strobe_index) - defects_arrival(frames[0])) / real'(slot);
+      $display("tb_top: lock state %0d at sample %0d, %.2f slots after frame 0", status[1:0], strobe_index, position);
+      last_state = status[1:0];
+    end
+    if (strobe_index >= fade_start - 8) begin
+      if (reads == 0) begin
+        check(status[1:0] == 2'd2, $sformatf("%s %.0f dB: lock state %0d just before the first fade",
+                                             mod_name(modulation), ebn0_db, status[1:0]));
+        read_counter(0, PREG_RX_LOSS, loss_before);
+        scoreboard[0].allowed_losses += loss_before;
+      end
+      reads++;
+      if (status[1:0] != 2'd2) unlocked++;
+    end
+    wait_samples(16);
+  end
+  wait_packets(6 * slot);
+  read_counter(0, PREG_RX_LOSS, loss);
+  check(loss == loss_before, $sformatf("%s %.0f dB: RX_LOSS went from %0d to %0d over the fades", mod_name(modulation),
+                                       ebn0_db, loss_before, loss));
+  check(unlocked == 0, $sformatf("%s %.0f dB: port out of lock on %0d of %0d reads of STATUS after the first fade",
+                                 mod_name(modulation), ebn0_db, unlocked, reads));
+
+  // Every frame from the first good one on decodes, apart from the faded ones
+  foreach (frames[n])
+    foreach (scoreboard[0].good_ids[j]) if (first_good < 0 && scoreboard[0].good_ids[j] == frames[n].id) first_good = n;
+  check(first_good >= 0 && first_good < FADE_FIRST,
+        $sformatf("%s %.0f dB: first good frame %0d, not before the first fade", mod_name(modulation), ebn0_db,
+                  first_good));
+  if (first_good >= 0)
+    for (int n = first_good; n < FADE_FRAMES; n++) begin
+      int seen = 0;
+      bit is_faded = 1'b0;
+      foreach (faded[f]) if (faded[f] == n) is_faded = 1'b1;
+      if (is_faded) continue;
+      foreach (scoreboard[0].good_ids[j]) if (scoreboard[0].good_ids[j] == frames[n].id) seen++;
+      if (seen != 1) begin
+        missing++;
+        fail($sformatf("%s %.0f dB: frame %0d%s decoded good %0d times", mod_name(modulation), ebn0_db, n,
+                       (n >= FADE_FIRST && (n - FADE_FIRST) % FADE_EVERY <= 2) ? " (just after a fade)" : "", seen));
+      end
+    end
+  $display("tb_top: fade run %s %.0f dB %.0f ppm: first good frame %0d, %0d frames after it lost or failed, faded frames decoded %0d of %0d, RX_LOSS %0d",
+           mod_name(modulation), ebn0_db, ppm, first_good, missing, fade_decoded(frames, faded), faded.size(), loss);
+  check_port_counters(0, 1'b1);
+  enable_port(0, 1'b0, 1'b0);
+endtask
+
+function automatic int fade_decoded(cvt_tb_frame frames[$], int faded[$]);
+  int count = 0;
+  foreach (faded[f]) foreach (scoreboard[0].good_ids[j]) if (scoreboard[0].good_ids[j] == frames[faded[f]].id) count++;
+  return count;
+endfunction
+
+// Each modulation at 20 dB, where the return of the signal rises by about 15.5 dB,
+// and at 30 dB, where it rises by more than 20 dB, at both ends of the clock error
+task automatic test_fade_locked(int modulation);
+  /*verilator no_inline_task*/
+  fade_run(modulation, 20.0, (modulation == MOD_OQPSK) ? -200.0 : 200.0);
+  fade_run(modulation, 30.0, (modulation == MOD_OQPSK) ? 200.0 : -200.0);
+endtask
