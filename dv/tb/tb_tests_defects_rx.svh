@@ -124,3 +124,108 @@ task automatic test_fade_locked(int modulation);
   fade_run(modulation, 20.0, (modulation == MOD_OQPSK) ? -200.0 : 200.0);
   fade_run(modulation, 30.0, (modulation == MOD_OQPSK) ? 200.0 : -200.0);
 endtask
+
+// Repeated frame: every slot carries the same data frame, and the receive half is
+// enabled enable_offset samples after the reference point of frame 2 reaches the ADC.
+// The first good packet must leave within 12 slots of the first frame that arrives
+// after the enable, and every frame after it must decode. A zero Eb/N0 is noise-free.
+task automatic repeat_trial(string name, int modulation, real ebn0_db, real foff, bit [INFO_BITS-1:0] info,
+                            longint enable_offset);
+  /*verilator no_inline_task*/
+  int frames = 24;
+  int first_clean = 0;
+  longint slot = slot_length(modulation, 0);
+  reset_dut();
+  fresh_models();
+  recovery_frames.delete();
+  recovery_first_clean.delete();
+  recovery_last_clean.delete();
+  recovery_names.delete();
+  watchdog_cycles = cycle + longint'(frames + 12) * slot * 15 * 2;
+  configure_port(0, modulation, 0);
+  channel[0].noise_on = (ebn0_db > 0.0);
+  channel[0].ebn0_db = ebn0_db;
+  channel[0].delay = uniform(20.0, 200.0);
+  channel[0].phase = uniform(0.0, 360.0);
+  channel[0].freq = foff / 4.0;
+  channel[0].gain = defects_gain(0);
+
+  // The transmit half runs alone, but the scoreboard already expects every frame
+  write_reg(port_reg(0, PREG_CTRL), 32'h1);
+  tx_enabled[0] = 1'b1;
+  rx_listening[0] = 1'b1;
+  queue_stream(0, frames, launch_ahead(0, 2));
+  for (int n = 0; n < tx_queue[0].size(); n++) begin
+    tx_queue[0][n].info = info;
+    recovery_frames.push_back(tx_queue[0][n]);
+  end
+  scoreboard[0].require_syn_ok = 1'b0;
+  scoreboard[0].check_failed_stamps = 1'b0;
+
+  wait_index(recovery_at(2, enable_offset));
+  write_reg(port_reg(0, PREG_CTRL), 32'h3);
+  while (recovery_arrival(first_clean) <= real'(strobe_index)) first_clean++;
+  $display("tb_top: %s: %s, Eb/N0 %.1f dB%s, offset %.4f, delay %.3f, phase %.1f, receive half enabled at sample %0d, %0d after frame 2, first frame after it %0d",
+           name, mod_name(modulation), ebn0_db, (ebn0_db > 0.0) ? "" : " (noise-free)", foff, channel[0].delay,
+           channel[0].phase, strobe_index, enable_offset, first_clean);
+  recovery_segment(name, first_clean, frames - 1);
+  scoreboard[0].allowed_losses += first_clean;
+  recovery_finish(first_clean + RECOVERY_SLOTS);
+  recovery_counters(name);
+  enable_port(0, 1'b0, 1'b0);
+endtask
+
+function automatic bit [INFO_BITS-1:0] repeat_info(bit [31:0] words[6]);
+  bit [191:0] padded;
+  foreach (words[w]) padded[w*32+:32] = words[w];
+  return padded[INFO_BITS-1:0];
+endfunction
+
+// Large build, OQPSK, noise-free at -0.65% of the symbol rate. The whitened bits of
+// this payload carry the data header on both rails at payload symbol 32, and the
+// enable falls between a frame's header and that pattern.
+task automatic test_rec_repeat_oqpsk();
+  /*verilator no_inline_task*/
+  bit [31:0] words[6] = '{32'h893ba534, 32'h55fc4d8a, 32'h511e46ea, 32'h2e90a94f, 32'hd41c1b60, 32'h00006679};
+  bit [FRAME_BITS-1:0] bits;
+  int agree = 0;
+  bits = cvt_tb_code::encode(repeat_info(words)) ^ cvt_tb_code::whitening();
+  for (int k = 0; k < 13; k++)
+    for (int rail = 0; rail < 2; rail++) agree += int'((bits[2*(32+k)+rail] ? -1 : 1) == barker(k));
+  check(agree == 26, $sformatf("the repeated payload carries %0d of the 26 header values at payload symbol 32", agree));
+  repeat_trial("repeated OQPSK frame, header in its payload", MOD_OQPSK, 0.0, -0.0065, repeat_info(words), 138);
+endtask
+
+// Small build, BPSK at 10 dB with a random payload and nothing planted, the receive
+// half enabled at three places in a payload
+task automatic test_rec_repeat_bpsk();
+  /*verilator no_inline_task*/
+  bit [31:0] words[6] = '{32'h644dec91, 32'hce932cf2, 32'h5ae51b0d, 32'h85921767, 32'h6ad43ee6, 32'h00004a77};
+  int places[3] = '{40, 128, 220};
+  foreach (places[n])
+    repeat_trial($sformatf("repeated BPSK frame, enable at payload symbol %0d", places[n]), MOD_BPSK, 10.0, 0.0,
+                 repeat_info(words), 4 * (13 + places[n]));
+endtask
+
+// Random repeated frames of every modulation, noise-free or at 10 dB, with a random
+// carrier offset within 1% of the symbol rate and a random enable point in the slot
+task automatic test_rec_repeat_random(int default_trials);
+  /*verilator no_inline_task*/
+  int trials = default_trials;
+  int failed = 0;
+  cvt_tb_frame frame;
+  void'($value$plusargs("trials=%d", trials));
+  for (int trial = 0; trial < trials; trial++) begin
+    int modulation = trial % 3;
+    int errors_before = errors + scoreboard[0].errors;
+    real ebn0 = (trial % 2) ? 10.0 : 0.0;
+    real foff = uniform(-0.01, 0.01);
+    frame = new();
+    frame.randomize_info();
+    repeat_trial($sformatf("random repeated frame, trial %0d", trial), modulation, ebn0, foff, frame.info,
+                 longint'($urandom_range(int'(slot_length(modulation, 0)) - 1, 0)));
+    // The scoreboard's own errors join the totals only when it is replaced
+    if (errors + scoreboard[0].errors != errors_before) failed++;
+  end
+  $display("tb_top: %0d of %0d repeated-frame trials missed a check", failed, trials);
+endtask
