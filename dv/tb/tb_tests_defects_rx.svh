@@ -143,6 +143,10 @@ task automatic repeat_trial(string name, int modulation, real ebn0_db, real foff
   recovery_names.delete();
   watchdog_cycles = cycle + longint'(frames + 12) * slot * 15 * 2;
   configure_port(0, modulation, 0);
+
+  // The DAC power is checked against the last trial's modulation alone
+  channel[0].power_sum = 0.0;
+  channel[0].power_count = 0;
   channel[0].noise_on = (ebn0_db > 0.0);
   channel[0].ebn0_db = ebn0_db;
   channel[0].delay = uniform(20.0, 200.0);
