@@ -79,6 +79,7 @@ task automatic run_test(string name);
     "tb_fade_locked_oqpsk": `TB_TEST_FORK(test_fade_locked(MOD_OQPSK))
     "tb_rec_repeat_oqpsk": `TB_TEST_FORK(test_rec_repeat_oqpsk())
     "tb_rec_repeat_bpsk": `TB_TEST_FORK(test_rec_repeat_bpsk())
+    "tb_rec_repeat_replay": `TB_TEST_FORK(test_rec_repeat_replay())
     "tb_rec_repeat_random": `TB_TEST_FORK(test_rec_repeat_random(3))
     "tb_rec_repeat_random_long": `TB_TEST_FORK(test_rec_repeat_random(120))
     "tb_launch_limit_queue": `TB_TEST_FORK(test_launch_limit_queue())

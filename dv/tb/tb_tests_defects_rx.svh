@@ -130,7 +130,7 @@ endtask
 // The first good packet must leave within 12 slots of the first frame that arrives
 // after the enable, and every frame after it must decode. A zero Eb/N0 is noise-free.
 task automatic repeat_trial(string name, int modulation, real ebn0_db, real foff, bit [INFO_BITS-1:0] info,
-                            longint enable_offset);
+                            longint enable_offset, real delay = -1.0, real phase = -1.0);
   /*verilator no_inline_task*/
   int frames = 24;
   int first_clean = 0;
@@ -151,6 +151,8 @@ task automatic repeat_trial(string name, int modulation, real ebn0_db, real foff
   channel[0].ebn0_db = ebn0_db;
   channel[0].delay = uniform(20.0, 200.0);
   channel[0].phase = uniform(0.0, 360.0);
+  if (delay >= 0.0) channel[0].delay = delay;
+  if (phase >= 0.0) channel[0].phase = phase;
   channel[0].freq = foff / 4.0;
   channel[0].gain = defects_gain(0);
 
@@ -169,9 +171,10 @@ task automatic repeat_trial(string name, int modulation, real ebn0_db, real foff
   wait_index(recovery_at(2, enable_offset));
   write_reg(port_reg(0, PREG_CTRL), 32'h3);
   while (recovery_arrival(first_clean) <= real'(strobe_index)) first_clean++;
-  $display("tb_top: %s: %s, Eb/N0 %.1f dB%s, offset %.4f, delay %.3f, phase %.1f, receive half enabled at sample %0d, %0d after frame 2, first frame after it %0d",
+  $display("tb_top: %s: %s, Eb/N0 %.1f dB%s, offset %.6f, delay %.6f, phase %.6f, receive half enabled at sample %0d, %0d after frame 2, first frame after it %0d, payload %08x %08x %08x %08x %08x %08x",
            name, mod_name(modulation), ebn0_db, (ebn0_db > 0.0) ? "" : " (noise-free)", foff, channel[0].delay,
-           channel[0].phase, strobe_index, enable_offset, first_clean);
+           channel[0].phase, strobe_index, enable_offset, first_clean, info[31:0], info[63:32], info[95:64],
+           info[127:96], info[159:128], 32'(info[174:160]));
   recovery_segment(name, first_clean, frames - 1);
   scoreboard[0].allowed_losses += first_clean;
   recovery_finish(first_clean + RECOVERY_SLOTS);
@@ -209,6 +212,15 @@ task automatic test_rec_repeat_bpsk();
   foreach (places[n])
     repeat_trial($sformatf("repeated BPSK frame, enable at payload symbol %0d", places[n]), MOD_BPSK, 10.0, 0.0,
                  repeat_info(words), 4 * (13 + places[n]));
+endtask
+
+// Small build, a noise-free OQPSK trial of the random set at -0.43% of the symbol
+// rate, replayed with its own plant so that CI meets it on every run
+task automatic test_rec_repeat_replay();
+  /*verilator no_inline_task*/
+  bit [31:0] words[6] = '{32'h7c39084f, 32'h444461b1, 32'ha217499f, 32'h5e55a3b8, 32'h108d12cd, 32'h000050d7};
+  repeat_trial("replayed repeated OQPSK frame", MOD_OQPSK, 0.0, -0.004334, repeat_info(words), 473, 172.849634,
+               327.337567);
 endtask
 
 // Random repeated frames of every modulation, noise-free or at 10 dB, with a random

@@ -329,11 +329,12 @@ $(addprefix run-,$(TB_FADE_LOCKED)): run-%:
 # Repeated frames from a receive enable: the false locks a repeated payload offers
 # must not hold the port beyond the recovery bound
 TB_REPEAT := tb_rec_repeat_random tb_rec_repeat_random_long
-TESTS_small += tb_rec_repeat_bpsk $(TB_REPEAT)
-TESTS_large += tb_rec_repeat_oqpsk $(TB_REPEAT)
+TB_REPEAT += tb_rec_repeat_bpsk tb_rec_repeat_replay
+TESTS_small += $(TB_REPEAT)
+TESTS_large += tb_rec_repeat_oqpsk tb_rec_repeat_random tb_rec_repeat_random_long
 
-.PHONY: run-tb_rec_repeat_oqpsk run-tb_rec_repeat_bpsk $(addprefix run-,$(TB_REPEAT))
+.PHONY: run-tb_rec_repeat_oqpsk $(addprefix run-,$(TB_REPEAT))
 
-run-tb_rec_repeat_oqpsk run-tb_rec_repeat_bpsk $(addprefix run-,$(TB_REPEAT)): run-%:
+run-tb_rec_repeat_oqpsk $(addprefix run-,$(TB_REPEAT)): run-%:
 	$(call tb_run,$*,)
 	$(call tb_check,$*,8)
