@@ -321,3 +321,35 @@ $(addprefix run-,$(TB_FADE_HOLD)): run-%:
 run-tb_fade_hold_switch:
 	$(call tb_run,tb_fade_hold_switch,)
 	$(call tb_check,tb_fade_hold_switch,16)
+
+# Frames queued behind the new-stream limit
+TESTS_small += tb_launch_limit_queue
+TESTS_large += tb_launch_limit_queue
+
+.PHONY: run-tb_launch_limit_queue
+
+run-tb_launch_limit_queue:
+	$(call tb_run,tb_launch_limit_queue,)
+
+# Fades in a payload while the port is locked
+TB_FADE_LOCKED := tb_fade_locked_bpsk tb_fade_locked_qpsk tb_fade_locked_oqpsk
+TESTS_small += $(TB_FADE_LOCKED)
+
+.PHONY: $(addprefix run-,$(TB_FADE_LOCKED))
+
+$(addprefix run-,$(TB_FADE_LOCKED)): run-%:
+	$(call tb_run,$*,)
+	$(call tb_check,$*,24)
+
+# Repeated frames from a receive enable: the false locks a repeated payload offers
+# must not hold the port beyond the recovery bound
+TB_REPEAT := tb_rec_repeat_random tb_rec_repeat_random_long
+TB_REPEAT += tb_rec_repeat_bpsk tb_rec_repeat_replay
+TESTS_small += $(TB_REPEAT)
+TESTS_large += tb_rec_repeat_oqpsk tb_rec_repeat_random tb_rec_repeat_random_long
+
+.PHONY: run-tb_rec_repeat_oqpsk $(addprefix run-,$(TB_REPEAT))
+
+run-tb_rec_repeat_oqpsk $(addprefix run-,$(TB_REPEAT)): run-%:
+	$(call tb_run,$*,)
+	$(call tb_check,$*,8)

@@ -1,0 +1,247 @@
+// Fades in lock and repeated frames
+
+// Fade runs: 40 frames, and from frame 10 on every fifth frame loses its signal from
+// 30 to 90 symbols after its reference point while the noise goes on
+localparam int FADE_FRAMES = 40;
+localparam int FADE_FIRST = 10;
+localparam int FADE_EVERY = 5;
+localparam int FADE_FROM_SYMBOL = 30;
+localparam int FADE_SYMBOLS = 60;
+localparam real FADE_OFFSET = 0.008;
+
+// Strobe index at which the reference point of a frame reaches the ADC of port 0
+function automatic real defects_arrival(cvt_tb_frame frame);
+  return channel[0].arrival(index_of_time(frame.launch));
+endfunction
+
+// Converter input at a quarter of full scale RMS per rail, signal and noise together
+function automatic real defects_gain(int port);
+  real noise = (channel[port].noise_on != 0) ? channel[port].noise_sigma() ** 2 : 0.0;
+  return 512.0 / $sqrt(channel[port].signal_power() / 2.0 + noise);
+endfunction
+
+// One fade run at F = 1 with a carrier offset of +0.8% of the symbol rate. A fade
+// in a payload may fail its own frame, but the port must hold its lock and its loops,
+// so every other frame from the first good one on decodes and RX_LOSS stays put.
+task automatic fade_run(int modulation, real ebn0_db, real ppm);
+  /*verilator no_inline_task*/
+  cvt_tb_frame frames[$];
+  int faded[$];
+  int loss_before = 0, loss, unlocked = 0, reads = 0, first_good = -1, missing = 0;
+  bit [1:0] last_state = 2'd0;
+  longint slot = slot_length(modulation, 0);
+  longint fade_start, run_end;
+  bit [31:0] status;
+  string text;
+  reset_dut();
+  fresh_models();
+  watchdog_cycles = cycle + longint'(FADE_FRAMES + 12) * slot * 15;
+  sim_modulation = modulation;
+  sim_phase = -1.0;
+  sim_gain = -1.0;
+  sim_rx_late = -1;
+  channel[0].gap_at.delete();
+  channel[0].gap_length.delete();
+  sim_link(0, FADE_FRAMES, ebn0_db, -1.0, ppm, FADE_OFFSET, text);
+  $display("tb_top: fade run, %s", text);
+  foreach (tx_queue[0][n]) frames.push_back(tx_queue[0][n]);
+  for (int n = FADE_FIRST; n < FADE_FRAMES; n += FADE_EVERY) begin
+    channel[0].gap_at.push_back(longint'(defects_arrival(frames[n])) + FADE_FROM_SYMBOL * 4);
+    channel[0].gap_length.push_back(FADE_SYMBOLS * 4);
+    faded.push_back(n);
+  end
+  scoreboard[0].require_syn_ok = 1'b0;
+  scoreboard[0].check_failed_stamps = 1'b0;
+  // A faded frame that fails claims no payload, so it may leave unconfirmed
+  scoreboard[0].allowed_unconf_failed = faded.size();
+
+  // Lock state from the enable on, with its changes listed against the frames.
+  // The port must be locked before the first fade and hold the lock through every
+  // fade and its end, up to the last frame.
+  fade_start = channel[0].gap_at[0];
+  run_end = longint'(defects_arrival(frames[FADE_FRAMES-1])) + slot;
+  while (strobe_index < run_end) begin
+    read_reg(port_reg(0, PREG_STATUS), status);
+    if (status[1:0] != last_state) begin
+      real position = (real'(strobe_index) - defects_arrival(frames[0])) / real'(slot);
+      $display("tb_top: lock state %0d at sample %0d, %.2f slots after frame 0", status[1:0], strobe_index, position);
+      last_state = status[1:0];
+    end
+    if (strobe_index >= fade_start - 8) begin
+      if (reads == 0) begin
+        check(status[1:0] == 2'd2, $sformatf("%s %.0f dB: lock state %0d just before the first fade",
+                                             mod_name(modulation), ebn0_db, status[1:0]));
+        read_counter(0, PREG_RX_LOSS, loss_before);
+        scoreboard[0].allowed_losses += loss_before;
+      end
+      reads++;
+      if (status[1:0] != 2'd2) unlocked++;
+    end
+    wait_samples(16);
+  end
+  wait_packets(6 * slot);
+  read_counter(0, PREG_RX_LOSS, loss);
+  check(loss == loss_before, $sformatf("%s %.0f dB: RX_LOSS went from %0d to %0d over the fades", mod_name(modulation),
+                                       ebn0_db, loss_before, loss));
+  check(unlocked == 0, $sformatf("%s %.0f dB: port out of lock on %0d of %0d reads of STATUS after the first fade",
+                                 mod_name(modulation), ebn0_db, unlocked, reads));
+
+  // Every frame from the first good one on decodes, apart from the faded ones
+  foreach (frames[n])
+    foreach (scoreboard[0].good_ids[j]) if (first_good < 0 && scoreboard[0].good_ids[j] == frames[n].id) first_good = n;
+  check(first_good >= 0 && first_good < FADE_FIRST,
+        $sformatf("%s %.0f dB: first good frame %0d, not before the first fade", mod_name(modulation), ebn0_db,
+                  first_good));
+  if (first_good >= 0)
+    for (int n = first_good; n < FADE_FRAMES; n++) begin
+      int seen = 0;
+      bit is_faded = 1'b0;
+      foreach (faded[f]) if (faded[f] == n) is_faded = 1'b1;
+      if (is_faded) continue;
+      foreach (scoreboard[0].good_ids[j]) if (scoreboard[0].good_ids[j] == frames[n].id) seen++;
+      if (seen != 1) begin
+        missing++;
+        fail($sformatf("%s %.0f dB: frame %0d%s decoded good %0d times", mod_name(modulation), ebn0_db, n,
+                       (n >= FADE_FIRST && (n - FADE_FIRST) % FADE_EVERY <= 2) ? " (just after a fade)" : "", seen));
+      end
+    end
+  $display("tb_top: fade run %s %.0f dB %.0f ppm: first good frame %0d, %0d frames after it lost or failed, faded frames decoded %0d of %0d, RX_LOSS %0d",
+           mod_name(modulation), ebn0_db, ppm, first_good, missing, fade_decoded(frames, faded), faded.size(), loss);
+  check_port_counters(0, 1'b1);
+  enable_port(0, 1'b0, 1'b0);
+endtask
+
+function automatic int fade_decoded(cvt_tb_frame frames[$], int faded[$]);
+  int count = 0;
+  foreach (faded[f]) foreach (scoreboard[0].good_ids[j]) if (scoreboard[0].good_ids[j] == frames[faded[f]].id) count++;
+  return count;
+endfunction
+
+// Each modulation at 20 dB, where the return of the signal rises by about 15.5 dB,
+// and at 30 dB, where it rises by more than 20 dB, at both ends of the clock error
+task automatic test_fade_locked(int modulation);
+  /*verilator no_inline_task*/
+  fade_run(modulation, 20.0, (modulation == MOD_OQPSK) ? -200.0 : 200.0);
+  fade_run(modulation, 30.0, (modulation == MOD_OQPSK) ? 200.0 : -200.0);
+endtask
+
+// Repeated frame: every slot carries the same data frame, and the receive half is
+// enabled enable_offset samples after the reference point of frame 2 reaches the ADC.
+// The first good packet must leave within 12 slots of the first frame that arrives
+// after the enable, and every frame after it must decode. A zero Eb/N0 is noise-free.
+task automatic repeat_trial(string name, int modulation, real ebn0_db, real foff, bit [INFO_BITS-1:0] info,
+                            longint enable_offset, real delay = -1.0, real phase = -1.0);
+  /*verilator no_inline_task*/
+  int frames = 24;
+  int first_clean = 0;
+  longint slot = slot_length(modulation, 0);
+  reset_dut();
+  fresh_models();
+  recovery_frames.delete();
+  recovery_first_clean.delete();
+  recovery_last_clean.delete();
+  recovery_names.delete();
+  watchdog_cycles = cycle + longint'(frames + 12) * slot * 15 * 2;
+  configure_port(0, modulation, 0);
+
+  // The DAC power is checked against the last trial's modulation alone
+  channel[0].power_sum = 0.0;
+  channel[0].power_count = 0;
+  channel[0].noise_on = (ebn0_db > 0.0);
+  channel[0].ebn0_db = ebn0_db;
+  channel[0].delay = uniform(20.0, 200.0);
+  channel[0].phase = uniform(0.0, 360.0);
+  if (delay >= 0.0) channel[0].delay = delay;
+  if (phase >= 0.0) channel[0].phase = phase;
+  channel[0].freq = foff / 4.0;
+  channel[0].gain = defects_gain(0);
+
+  // The transmit half runs alone, but the scoreboard already expects every frame
+  write_reg(port_reg(0, PREG_CTRL), 32'h1);
+  tx_enabled[0] = 1'b1;
+  rx_listening[0] = 1'b1;
+  queue_stream(0, frames, launch_ahead(0, 2));
+  for (int n = 0; n < tx_queue[0].size(); n++) begin
+    tx_queue[0][n].info = info;
+    recovery_frames.push_back(tx_queue[0][n]);
+  end
+  scoreboard[0].require_syn_ok = 1'b0;
+  scoreboard[0].check_failed_stamps = 1'b0;
+
+  wait_index(recovery_at(2, enable_offset));
+  write_reg(port_reg(0, PREG_CTRL), 32'h3);
+  while (recovery_arrival(first_clean) <= real'(strobe_index)) first_clean++;
+  $display("tb_top: %s: %s, Eb/N0 %.1f dB%s, offset %.6f, delay %.6f, phase %.6f, receive half enabled at sample %0d, %0d after frame 2, first frame after it %0d, payload %08x %08x %08x %08x %08x %08x",
+           name, mod_name(modulation), ebn0_db, (ebn0_db > 0.0) ? "" : " (noise-free)", foff, channel[0].delay,
+           channel[0].phase, strobe_index, enable_offset, first_clean, info[31:0], info[63:32], info[95:64],
+           info[127:96], info[159:128], 32'(info[174:160]));
+  recovery_segment(name, first_clean, frames - 1);
+  scoreboard[0].allowed_losses += first_clean;
+  recovery_finish(first_clean + RECOVERY_SLOTS);
+  recovery_counters(name);
+  enable_port(0, 1'b0, 1'b0);
+endtask
+
+function automatic bit [INFO_BITS-1:0] repeat_info(bit [31:0] words[6]);
+  bit [191:0] padded;
+  foreach (words[w]) padded[w*32+:32] = words[w];
+  return padded[INFO_BITS-1:0];
+endfunction
+
+// Large build, OQPSK, noise-free at -0.65% of the symbol rate. The whitened bits of
+// this payload carry the data header on both rails at payload symbol 32, and the
+// enable falls between a frame's header and that pattern.
+task automatic test_rec_repeat_oqpsk();
+  /*verilator no_inline_task*/
+  bit [31:0] words[6] = '{32'h893ba534, 32'h55fc4d8a, 32'h511e46ea, 32'h2e90a94f, 32'hd41c1b60, 32'h00006679};
+  bit [FRAME_BITS-1:0] bits;
+  int agree = 0;
+  bits = cvt_tb_code::encode(repeat_info(words)) ^ cvt_tb_code::whitening();
+  for (int k = 0; k < 13; k++)
+    for (int rail = 0; rail < 2; rail++) agree += int'((bits[2*(32+k)+rail] ? -1 : 1) == barker(k));
+  check(agree == 26, $sformatf("the repeated payload carries %0d of the 26 header values at payload symbol 32", agree));
+  repeat_trial("repeated OQPSK frame, header in its payload", MOD_OQPSK, 0.0, -0.0065, repeat_info(words), 138);
+endtask
+
+// Small build, BPSK at 10 dB with a random payload and nothing planted, the receive
+// half enabled at three places in a payload
+task automatic test_rec_repeat_bpsk();
+  /*verilator no_inline_task*/
+  bit [31:0] words[6] = '{32'h644dec91, 32'hce932cf2, 32'h5ae51b0d, 32'h85921767, 32'h6ad43ee6, 32'h00004a77};
+  int places[3] = '{40, 128, 220};
+  foreach (places[n])
+    repeat_trial($sformatf("repeated BPSK frame, enable at payload symbol %0d", places[n]), MOD_BPSK, 10.0, 0.0,
+                 repeat_info(words), 4 * (13 + places[n]));
+endtask
+
+// Small build, a noise-free OQPSK trial of the random set at -0.43% of the symbol
+// rate, replayed with its own plant so that CI meets it on every run
+task automatic test_rec_repeat_replay();
+  /*verilator no_inline_task*/
+  bit [31:0] words[6] = '{32'h7c39084f, 32'h444461b1, 32'ha217499f, 32'h5e55a3b8, 32'h108d12cd, 32'h000050d7};
+  repeat_trial("replayed repeated OQPSK frame", MOD_OQPSK, 0.0, -0.004334, repeat_info(words), 473, 172.849634,
+               327.337567);
+endtask
+
+// Random repeated frames of every modulation, noise-free or at 10 dB, with a random
+// carrier offset within 1% of the symbol rate and a random enable point in the slot
+task automatic test_rec_repeat_random(int default_trials);
+  /*verilator no_inline_task*/
+  int trials = default_trials;
+  int failed = 0;
+  cvt_tb_frame frame;
+  void'($value$plusargs("trials=%d", trials));
+  for (int trial = 0; trial < trials; trial++) begin
+    int modulation = trial % 3;
+    int errors_before = errors + scoreboard[0].errors;
+    real ebn0 = (trial % 2) ? 10.0 : 0.0;
+    real foff = uniform(-0.01, 0.01);
+    frame = new();
+    frame.randomize_info();
+    repeat_trial($sformatf("random repeated frame, trial %0d", trial), modulation, ebn0, foff, frame.info,
+                 longint'($urandom_range(int'(slot_length(modulation, 0)) - 1, 0)));
+    // The scoreboard's own errors join the totals only when it is replaced
+    if (errors + scoreboard[0].errors != errors_before) failed++;
+  end
+  $display("tb_top: %0d of %0d repeated-frame trials missed a check", failed, trials);
+endtask
