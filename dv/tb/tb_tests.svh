@@ -81,6 +81,7 @@ task automatic run_test(string name);
       if (name.substr(0, 11) == "tb_loopback_") `TB_TEST_FORK(test_loopback_one(name))
       else if (name.substr(0, 8) == "tb_probe_") `TB_TEST_FORK(run_probe_test(name))
       else if (name.substr(0, 8) == "tb_rules_") `TB_TEST_FORK(run_rules_test(name))
+      else if (name.substr(0, 11) == "tb_checkers_") `TB_TEST_FORK(run_checkers_test(name))
       else fail($sformatf("unknown test %s", name));
     end
   endcase

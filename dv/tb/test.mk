@@ -6,11 +6,11 @@ TB_FILES := dv/tb/tb.f
 TB_DEC_K_small ?= 2
 TB_DEC_K_large ?= 6
 
-# $(call tb_run,NAME,PLUSARGS): the lead table is converted from the specification for every run
+# $(call tb_run,NAME,PLUSARGS[,FILELIST]): the lead table is converted from the specification for every run
 define tb_run
 	@mkdir -p $(OUT)/$(1)
 	$(PYTHON) dv/tb/lead_table.py doc/lead_table.rst $(OUT)/$(1)/lead.txt
-	$(call sim,$(1),$(TB_FILES),tb_top,$(BUILD_PARAMS) +test=$(1) +lead=$(OUT)/$(1)/lead.txt $(2))
+	$(call sim,$(1),$(or $(3),$(TB_FILES)),tb_top,$(BUILD_PARAMS) +test=$(1) +lead=$(OUT)/$(1)/lead.txt $(2))
 endef
 
 # $(call tb_check,NAME,MIN_PACKETS): decoded packets against the model's decoder
@@ -305,3 +305,15 @@ SLIP_CUT_ARGS ?=
 run-tb_rec_slip_cut:
 	$(call tb_run,tb_rec_slip_cut,$(SLIP_CUT_ARGS))
 	$(call tb_check,tb_rec_slip_cut,40)
+
+# Legal inputs at the edges of the receive checkers' rules, run with those checkers bound
+TB_CHECKER_FILES := dv/tb/tb_checkers.f
+TB_CHECKERS := tb_checkers_tset tb_checkers_log2f tb_checkers_spacing20 tb_checkers_mod
+TESTS_small += $(TB_CHECKERS)
+TESTS_large += $(TB_CHECKERS) tb_checkers_ports
+
+.PHONY: $(addprefix run-,$(TB_CHECKERS) tb_checkers_ports)
+
+$(addprefix run-,$(TB_CHECKERS) tb_checkers_ports): run-%:
+	$(call tb_run,$*,,$(TB_CHECKER_FILES))
+	$(call tb_check,$*,4)
