@@ -5,6 +5,7 @@ module cvt_cfc_checker (
     input logic        rst,
     input logic        enable,
     input logic        restart,
+    input logic        align,
     input logic        s_valid,
     input logic        m_valid,
     input logic [15:0] m_i,
@@ -95,9 +96,9 @@ module cvt_cfc_checker (
   assert property (@(posedge clk) disable iff (!active) !$isunknown(restart))
   else $error("cvt_cfc: unknown restart");
 
-  // Every block estimate finishes before the next block ends, unless a
-  // restart drops it
-  assert property (@(posedge clk) disable iff (!active || restart) block_valid |-> ##[1:40] angle_valid)
+  // Every block estimate finishes before the next block ends, unless a restart
+  // or the realignment of the grid at the end of a hold drops it
+  assert property (@(posedge clk) disable iff (!active || restart || align) block_valid |-> ##[1:40] angle_valid)
   else $error("cvt_cfc: block angle late");
 
 endmodule
@@ -107,6 +108,7 @@ bind cvt_cfc cvt_cfc_checker u_cvt_cfc_checker (
     .rst          (rst),
     .enable       (enable),
     .restart      (restart),
+    .align        (align),
     .s_valid      (s_valid),
     .m_valid      (m_valid),
     .m_i          (m_i),
