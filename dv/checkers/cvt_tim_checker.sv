@@ -14,6 +14,7 @@ module cvt_tim_checker (
     input logic [31:0] m_tag_q,
     input logic [31:0] rate_reg,
     input logic [ 5:0] loop_reg,
+    input logic        counter_read,
     input logic        midpoint_reg,
     input logic        swap,
     input logic        swap_pending_reg,
@@ -54,8 +55,21 @@ module cvt_tim_checker (
   ) && (rate_reg >= 32'h7000_0000) && (rate_reg <= 32'h9000_0000))
   else $error("cvt_tim: counter step out of range");
 
-  // The loop filter finishes before the counter takes its output at step 14 of the next sample
-  assert property (@(posedge clk) disable iff (!active) loop_reg[5] |-> !s_valid)
+  // The counter takes the loop output at step 14 of every sample, and an update
+  // started by one sample must be written by then. The write is in the update's
+  // fifth step, so no read may fall in its first five.
+  logic [3:0] active_cycles_reg;
+
+  always_ff @(posedge clk) begin
+    if (!active) active_cycles_reg <= '0;
+    else if (active_cycles_reg != 4'd15) active_cycles_reg <= active_cycles_reg + 1'b1;
+  end
+
+  assert property (@(posedge clk) disable iff (!active) (active_cycles_reg >= 4'd14) |->
+                   (counter_read == $past(s_valid, 14)))
+  else $error("cvt_tim: counter read not at step 14 of a sample");
+
+  assert property (@(posedge clk) disable iff (!active) counter_read |-> (loop_reg[4:0] == '0))
   else $error("cvt_tim: loop update meets the next sample");
 
   // A swap waits for the next strobe interpolant, which is then taken as a strobe again
@@ -112,6 +126,7 @@ bind cvt_tim cvt_tim_checker u_cvt_tim_checker (
     .m_tag_q              (m_tag_q),
     .rate_reg             (rate_reg),
     .loop_reg             (loop_reg),
+    .counter_read         (step_reg[13]),
     .midpoint_reg         (midpoint_reg),
     .swap                 (swap),
     .swap_pending_reg     (swap_pending_reg),
