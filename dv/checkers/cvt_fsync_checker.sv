@@ -74,18 +74,23 @@ module cvt_fsync_checker (
   assert property (@(posedge clk) disable iff (rst) !$isunknown({result_queued, result_valid}))
   else $error("cvt_fsync: unknown decoder result");
 
-  // Data frame open from frame_start to frame_end or frame_abort
+  // Data frame open from frame_start to frame_end or frame_abort. A frame keeps
+  // the payload length of the mode it started in, because a commit can change
+  // the mode at its payload's end, ahead of the header that closes it.
   logic       open_reg;
   logic [8:0] count_reg;
+  logic [8:0] frame_length_reg;
 
   always @(posedge clk) begin
     if (!run) begin
       open_reg  <= 1'b0;
       count_reg <= '0;
+      frame_length_reg <= '0;
     end else begin
       if (frame_start) begin
         open_reg  <= 1'b1;
         count_reg <= '0;
+        frame_length_reg <= payload_length;
       end else if (frame_end || frame_abort) begin
         open_reg <= 1'b0;
       end
@@ -115,7 +120,7 @@ module cvt_fsync_checker (
   assert property (@(posedge clk) disable iff (!run) sym_valid |-> sym_index == count_reg[7:0])
   else $error("cvt_fsync: payload index %0d out of order", sym_index);
 
-  assert property (@(posedge clk) disable iff (!run) frame_end |-> count_reg == payload_length)
+  assert property (@(posedge clk) disable iff (!run) frame_end |-> count_reg == frame_length_reg)
   else $error("cvt_fsync: frame_end after %0d symbols", count_reg);
 
   // Lock state
