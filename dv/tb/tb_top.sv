@@ -1037,6 +1037,7 @@ module tb_top #(
   `include "tb_tests_delivery.svh"
   `include "tb_tests_defects_rx.svh"
   `include "tb_tests_launch_limit.svh"
+  `include "tb_tests_checkers.svh"
 
   // Test selection
   initial begin
