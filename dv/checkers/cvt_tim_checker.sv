@@ -4,6 +4,7 @@ module cvt_tim_checker (
     input logic        clk,
     input logic        rst,
     input logic        enable,
+    input logic        restart,
     input logic        s_valid,
     input logic        start,
     input logic        interpolant_valid,
@@ -96,12 +97,25 @@ module cvt_tim_checker (
   assert property (@(posedge clk) !active |=> !present_reg && !settled_reg)
   else $error("cvt_tim: presence or settling not cleared by reset");
 
+  // Settled only after 64 loop updates with a signal present and the coarse loop done, because
+  // the detector cannot see the timing while the carrier turns
+  logic [6:0] clear_updates;
+
+  always_ff @(posedge clk) begin
+    if (!active || restart || acquiring || !present_reg) clear_updates <= 7'd0;
+    else if (loop_reg[2] && clear_updates != 7'd64) clear_updates <= clear_updates + 7'd1;
+  end
+
+  assert property (@(posedge clk) disable iff (!active) settled_reg |-> clear_updates == 7'd64)
+  else $error("cvt_tim: settled before 64 symbols of signal after the coarse loop acquired");
+
 endmodule
 
 bind cvt_tim cvt_tim_checker u_cvt_tim_checker (
     .clk                  (clk),
     .rst                  (rst),
     .enable               (enable),
+    .restart              (restart),
     .s_valid              (s_valid),
     .start                (start),
     .interpolant_valid    (interpolant_valid),

@@ -14,7 +14,11 @@ module cvt_tim (
     input wire enable,
     input wire restart,
     input wire acquiring,
+    // The settling count waits for the end of acquisition, so the start of the
+    // last block is not read
+    // verilator lint_off UNUSEDSIGNAL
     input wire acquire_last,
+    // verilator lint_on UNUSEDSIGNAL
     // cfg carries the fields of every receive unit, and this one reads only its own
     // verilator lint_off UNUSEDSIGNAL
     input wire [`CVT_CFG_W-1:0] cfg,
@@ -504,9 +508,12 @@ module cvt_tim (
   // The mean error is the detector slope times the timing offset, so a mean
   // below 1,024 (0.0625) puts a QPSK or OQPSK strobe within about 0.1 of a
   // symbol at 6 dB, and 640 does the same for the lower slope of BPSK. The
-  // loop counts as settled after 64 symbols in a row under that level, taken
-  // with a signal present and from the coarse loop's last acquisition block
-  // on. settled itself waits for the end of acquisition.
+  // loop counts as settled after 64 symbols in a row under that level with a
+  // signal present, counted only once the coarse loop has applied its last
+  // block. Before that the carrier can still turn through the symbols, the
+  // detector then reads near zero at any offset, and the strobes drift on the
+  // integrator unseen. The mean takes 64 symbols to show most of the offset
+  // they have reached.
   localparam MEAN_SHIFT = 5;
   localparam MEAN_W = SAMPLE_W + MEAN_SHIFT + 1;
   localparam signed [MEAN_W-1:0] SETTLE_LEVEL = 22'sd32768;
@@ -519,7 +526,7 @@ module cvt_tim (
 
   wire signed [MEAN_W-1:0] settle_level = single_rail ? SETTLE_LEVEL_BPSK : SETTLE_LEVEL;
   wire quiet = (error_mean_reg < settle_level) && (error_mean_reg > -settle_level);
-  wire settle_block = (acquiring && !acquire_last) || !present_reg;
+  wire settle_block = acquiring || !present_reg;
 
   always @(posedge clk) begin
     if (local_rst || restart) begin
@@ -535,7 +542,7 @@ module cvt_tim (
         quiet_count_reg <= {QUIET_W{1'b0}};
         settled_reg     <= 1'b0;
       end else if (loop_reg[2]) begin
-        if (quiet_count_reg == {QUIET_W{1'b1}}) settled_reg <= !acquiring;
+        if (quiet_count_reg == {QUIET_W{1'b1}}) settled_reg <= 1'b1;
         else quiet_count_reg <= quiet_count_reg + 1'b1;
       end
     end

@@ -26,12 +26,14 @@ module tb_tim;
 
   // Ahead of the timing loop the carrier units can be bypassed
   reg bypass = 1'b0;
+  reg restart = 1'b0;
   wire acquire_start;
   wire acquired;
   wire acquiring;
   wire acquire_last;
   wire present;
   wire settled;
+  wire steady;
   wire cfc_transfer;
   wire transfer_request;
   wire [31:0] transfer_amount;
@@ -40,7 +42,7 @@ module tb_tim;
       .clk    (clk),
       .rst    (rst),
       .enable (enable),
-      .restart(1'b0),
+      .restart(restart),
       .hold   (!present),
       .cfg    (cfg),
       .s_valid(s_valid),
@@ -88,7 +90,7 @@ module tb_tim;
       .clk      (clk),
       .rst      (rst),
       .enable   (enable),
-      .restart  (acquire_start && !bypass),
+      .restart  ((acquire_start || restart) && !bypass),
       .acquiring(acquiring),
       .acquire_last(acquire_last),
       .cfg      (cfg),
@@ -104,10 +106,12 @@ module tb_tim;
       .m_tag_q  (m_tag_q),
       .m_frac_q (m_frac_q),
       .present  (present),
-      .settled  (settled)
+      .settled  (settled),
+      .steady   (steady)
   );
 
   integer reset_at;
+  integer restart_at;
   integer symbols = 0;
   reg [TAG_W-1:0] last_tag;
   integer settle = 64;
@@ -135,8 +139,8 @@ module tb_tim;
   always @(posedge clk) begin
     if (m_valid) begin
       symbols = symbols + 1;
-      $fdisplay(dump, "%0d %0d %0d %0d %0d %0d", $signed(m_i), $signed(m_q), $signed(m_tag_i),
-                m_frac_i, $signed(m_tag_q), m_frac_q);
+      $fdisplay(dump, "%0d %0d %0d %0d %0d %0d %0d %0d", $signed(m_i), $signed(m_q), $signed(m_tag_i),
+                m_frac_i, $signed(m_tag_q), m_frac_q, settled, steady);
       if ($isunknown({m_i, m_q, m_tag_i, m_frac_i, m_tag_q, m_frac_q})) begin
         errors = errors + 1;
         $error("unknown symbol output");
@@ -161,6 +165,7 @@ module tb_tim;
     stim_open("tb_tim", "symbols.txt");
     if ($test$plusargs("bypass")) bypass = 1'b1;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
+    if (!$value$plusargs("restart_at=%d", restart_at)) restart_at = -1;
     stim_reset();
 
     while (stim_read()) begin
@@ -171,6 +176,12 @@ module tb_tim;
         repeat (2 * spacing) @(posedge clk);
         enable <= 1'b1;
         settle = symbols + 64;
+      end
+      // Restart of the loops, as a loss of lock gives it
+      if (sent == restart_at) begin
+        restart <= 1'b1;
+        @(posedge clk);
+        restart <= 1'b0;
       end
       stim_send();
     end

@@ -79,3 +79,36 @@ run-tim_reset:
 TESTS += tim_farrow
 run-tim_farrow:
 	$(call sim,tim_farrow,dv/unit/tim/tim_farrow.f,tb_tim_farrow,)
+
+# Strobes within 0.1 symbol whenever the loop reports settled (and, for OQPSK, steady), at 8 dB.
+# The signal is cut for 440 symbols with the noise left on, and 290 symbols into the cut the loops
+# restart as at a loss of lock, or the receive half is disabled for two samples, or nothing happens
+# and the loops coast. The first three seeds left the loop settled while the carrier still turned,
+# with the strobes 0.12 (QPSK), 0.15 (BPSK) and 0.47 symbol (OQPSK) off.
+TESTS += tim_settle
+TIM_CUT_STIM := $(PYTHON) dv/unit/tim/gen_cut_stim.py --ebn0 8 --cut-start 1500 --cut-symbols 440
+TIM_CUT_CHECK := $(PYTHON) dv/unit/tim/check_settle.py
+TIM_CUT_RESTART := +restart_at=7160
+TIM_CUT_DISABLE := +reset_at=7160
+run-tim_settle:
+	$(TIM_CUT_STIM) --out $(OUT)/tim_settle_qpsk --mod qpsk --seed 2
+	$(call sim,tim_settle_qpsk,dv/unit/tim/tim.f,tb_tim,+mod=1 $(TIM_CUT_RESTART))
+	$(TIM_CUT_CHECK) $(OUT)/tim_settle_qpsk
+	$(TIM_CUT_STIM) --out $(OUT)/tim_settle_bpsk --mod bpsk --seed 7
+	$(call sim,tim_settle_bpsk,dv/unit/tim/tim.f,tb_tim,+mod=0 $(TIM_CUT_RESTART))
+	$(TIM_CUT_CHECK) $(OUT)/tim_settle_bpsk
+	$(TIM_CUT_STIM) --out $(OUT)/tim_settle_oqpsk --mod oqpsk --seed 7
+	$(call sim,tim_settle_oqpsk,dv/unit/tim/tim.f,tb_tim,+mod=2 $(TIM_CUT_RESTART))
+	$(TIM_CUT_CHECK) $(OUT)/tim_settle_oqpsk
+	$(TIM_CUT_STIM) --out $(OUT)/tim_settle_disable --mod oqpsk --seed $(SEED)
+	$(call sim,tim_settle_disable,dv/unit/tim/tim.f,tb_tim,+mod=2 $(TIM_CUT_DISABLE))
+	$(TIM_CUT_CHECK) $(OUT)/tim_settle_disable
+	$(TIM_CUT_STIM) --out $(OUT)/tim_settle_f4 --mod qpsk --log2f 2 --seed $$(($(SEED) + 1))
+	$(call sim,tim_settle_f4,dv/unit/tim/tim.f,tb_tim,+mod=1 +log2f=2 $(TIM_CUT_RESTART))
+	$(TIM_CUT_CHECK) $(OUT)/tim_settle_f4
+	$(TIM_CUT_STIM) --out $(OUT)/tim_settle_bpsk_f2 --mod bpsk --log2f 1 --seed $$(($(SEED) + 2))
+	$(call sim,tim_settle_bpsk_f2,dv/unit/tim/tim.f,tb_tim,+mod=0 +log2f=1 $(TIM_CUT_RESTART))
+	$(TIM_CUT_CHECK) $(OUT)/tim_settle_bpsk_f2
+	$(TIM_CUT_STIM) --out $(OUT)/tim_settle_coast --mod qpsk --seed $$(($(SEED) + 3))
+	$(call sim,tim_settle_coast,dv/unit/tim/tim.f,tb_tim,+mod=1)
+	$(TIM_CUT_CHECK) $(OUT)/tim_settle_coast
