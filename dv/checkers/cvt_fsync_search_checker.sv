@@ -1,4 +1,4 @@
-// Search assertions: candidates on distinct phases, none in lock, a bounded bar
+// Search assertions: candidates on distinct phases, none in lock, the barred window and its count
 
 module cvt_fsync_search_checker #(
     parameter POS_W = 9,
@@ -7,26 +7,43 @@ module cvt_fsync_search_checker #(
 ) (
     input logic                        clk,
     input logic                        rst,
+    input logic                        decide,
     input logic                        locked,
+    input logic                        bpsk,
+    input logic [           POS_W-1:0] slot_length,
+    input logic [           POS_W-1:0] phase_next,
+    input logic                        search_hit,
+    input logic                        bar,
+    input logic [           POS_W-1:0] bar_phase,
+    input logic [           POS_W-1:0] exclude_phase,
     input logic [      CANDIDATES-1:0] candidate_valid,
     input logic [CANDIDATES*POS_W-1:0] candidate_phase,
+    input logic [CANDIDATES*POS_W-1:0] candidate_count,
     input logic [         SLOTS_W-1:0] exclude_slots
 );
 
   localparam [SLOTS_W-1:0] EXCLUDE_SLOTS = 3'd4;
+  localparam int BAR_REACH = 2;
 
   logic duplicate;
+  logic count_over;
+  int   distance;
 
   always_comb begin
-    duplicate = 1'b0;
+    duplicate  = 1'b0;
+    count_over = 1'b0;
     for (int a = 0; a < CANDIDATES; a++) begin
+      if (candidate_count[a*POS_W+:POS_W] > (bpsk ? 255 : 128)) count_over = 1'b1;
       for (int b = a + 1; b < CANDIDATES; b++) begin
         if (candidate_valid[a] && candidate_valid[b] &&
             candidate_phase[a*POS_W+:POS_W] == candidate_phase[b*POS_W+:POS_W])
           duplicate = 1'b1;
       end
     end
+    distance = (int'(phase_next) - int'(exclude_phase) + int'(slot_length)) % int'(slot_length);
   end
+
+  wire near_bar = distance <= BAR_REACH || distance >= int'(slot_length) - BAR_REACH;
 
   assert property (@(posedge clk) disable iff (rst) !duplicate)
   else $error("cvt_fsync_search: two candidates on one slot phase");
@@ -40,6 +57,20 @@ module cvt_fsync_search_checker #(
   assert property (@(posedge clk) disable iff (rst) !$isunknown(candidate_valid))
   else $error("cvt_fsync_search: unknown candidate");
 
+  // The bar distance and the codeword test are registered a cycle behind
+  assert property (@(posedge clk) disable iff (rst) decide |=> !decide)
+  else $error("cvt_fsync_search: decisions in consecutive cycles");
+
+  assert property (@(posedge clk) disable iff (rst) decide && exclude_slots != '0 && near_bar |-> !search_hit)
+  else $error("cvt_fsync_search: hit %0d symbols from the barred phase %0d", distance, exclude_phase);
+
+  assert property (@(posedge clk) disable iff (rst)
+                   decide && bar |=> exclude_slots == EXCLUDE_SLOTS && exclude_phase == $past(bar_phase))
+  else $error("cvt_fsync_search: bar not taken");
+
+  assert property (@(posedge clk) disable iff (rst) !count_over)
+  else $error("cvt_fsync_search: syndrome count past the code length");
+
 endmodule
 
 bind cvt_fsync_search cvt_fsync_search_checker #(
@@ -49,8 +80,17 @@ bind cvt_fsync_search cvt_fsync_search_checker #(
 ) u_cvt_fsync_search_checker (
     .clk            (clk),
     .rst            (rst),
+    .decide         (decide),
     .locked         (locked),
+    .bpsk           (bpsk),
+    .slot_length    (slot_length),
+    .phase_next     (phase_next),
+    .search_hit     (search_hit),
+    .bar            (bar),
+    .bar_phase      (bar_phase),
+    .exclude_phase  (exclude_phase_reg),
     .candidate_valid(candidate_valid_reg),
     .candidate_phase(candidate_phase_reg),
+    .candidate_count(candidate_count_reg),
     .exclude_slots  (exclude_slots_reg)
 );

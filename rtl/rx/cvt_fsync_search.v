@@ -2,8 +2,11 @@
 
 // Header search before lock. Every search hit outside a barred slot phase
 // becomes a candidate that waits for its second header one slot later, and up
-// to four are verified side by side. A lock that ends on failures or a rival
-// grid bars its header phase for a few slots of the search that follows.
+// to four are verified side by side. Each candidate also divides the hard
+// decisions of the payload after its header by the code's generator
+// polynomial, and a candidate whose payload is no codeword is not verified
+// while another one holds a codeword. A lock that ends on failures or a rival
+// grid bars its header phase, two symbols either side, for four slots.
 
 module cvt_fsync_search #(
     parameter POS_W = 9
@@ -12,10 +15,17 @@ module cvt_fsync_search #(
     input wire rst,
 
     input wire             decide,
+    input wire             bpsk,
+    input wire [POS_W-1:0] slot_length,
     input wire             locked,
     input wire             lock_next,
     input wire             search_next,
     input wire             hit,
+    input wire             hit_odd,
+    input wire             hit_shifted,
+    input wire             sign_i,
+    input wire             sign_q,
+    input wire             sign_q_last,
     input wire             header,
     input wire             bar,
     input wire [POS_W-1:0] bar_phase,
@@ -29,45 +39,144 @@ module cvt_fsync_search #(
   localparam CANDIDATES = 4;
   localparam SLOTS_W = 3;
   localparam [SLOTS_W-1:0] EXCLUDE_SLOTS = 3'd4;
+  localparam [POS_W:0] BAR_REACH = 10'd2;
+
+  // Cyclic code: 255 bits, generator of degree 80
+  localparam SYNDROME_W = 80;
+  localparam [SYNDROME_W-1:0] GENERATOR = 80'h54bb59954be01ddfdd91;
+  localparam [SYNDROME_W-1:0] WHITENING = 80'h508f54a0284694219607;
+  localparam [POS_W-1:0] CODE_SYMBOLS_BPSK = 9'd255;
+  localparam [POS_W-1:0] CODE_SYMBOLS_QPSK = 9'd128;
 
   reg [POS_W-1:0] exclude_phase_reg;
   reg [SLOTS_W-1:0] exclude_slots_reg;
+  reg bar_near_reg;
+  reg bar_last_reg;
   reg [CANDIDATES-1:0] candidate_valid_reg;
   reg [CANDIDATES*POS_W-1:0] candidate_phase_reg;
+  reg [CANDIDATES-1:0] candidate_odd_reg;
+  reg [CANDIDATES-1:0] candidate_shifted_reg;
+  reg [CANDIDATES*POS_W-1:0] candidate_count_reg;
+  reg [CANDIDATES*SYNDROME_W-1:0] candidate_syndrome_reg;
+  reg [CANDIDATES-1:0] candidate_match_reg;
+  reg [CANDIDATES-1:0] candidate_ok_reg;
 
-  wire excluded = (exclude_slots_reg != 3'd0) && (phase_next == exclude_phase_reg);
+  // Barred window
+  // A false header can come back a symbol or two off its old phase once the
+  // loops have restarted, so the bar covers two symbols either side. The
+  // distance is registered, which is safe because the phase and the bar move
+  // only at a decision and decisions are far apart.
+  wire [POS_W:0] bar_ahead = {1'b0, phase_next} - {1'b0, exclude_phase_reg};
+  wire [POS_W:0] bar_distance = bar_ahead[POS_W] ? bar_ahead + {1'b0, slot_length} : bar_ahead;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      bar_near_reg <= 1'b0;
+      bar_last_reg <= 1'b0;
+    end else begin
+      bar_near_reg <= (bar_distance <= BAR_REACH) || (bar_distance + BAR_REACH >= {1'b0, slot_length});
+      bar_last_reg <= (bar_distance == BAR_REACH);
+    end
+  end
+
+  wire excluded = (exclude_slots_reg != 3'd0) && bar_near_reg;
   assign search_hit = hit && !excluded;
+
+  // Payload syndromes
+  // Each candidate takes the hard decisions of the payload after its header
+  // at its own rotation and pairing, first bit first, as in the code's bit
+  // order. A half turn complements every bit, and the complement of a
+  // codeword is a codeword, so only an odd rotation swaps the rails.
+  wire [POS_W-1:0] code_symbols = bpsk ? CODE_SYMBOLS_BPSK : CODE_SYMBOLS_QPSK;
+  reg [CANDIDATES-1:0] candidate_due;
+  reg [CANDIDATES-1:0] candidate_complete;
+  reg [CANDIDATES-1:0] candidate_known_ok;
+  reg [CANDIDATES*SYNDROME_W-1:0] syndrome_next;
+  reg [SYNDROME_W-1:0] first_step;
+  reg [SYNDROME_W-1:0] second_step;
+  reg bit_first;
+  reg bit_second;
+  reg sign_pair_q;
+  integer c;
+
+  always @(*) begin
+    syndrome_next = candidate_syndrome_reg;
+    for (c = 0; c < CANDIDATES; c = c + 1) begin
+      candidate_due[c] = candidate_valid_reg[c] && (candidate_phase_reg[c*POS_W+:POS_W] == phase_next);
+      candidate_complete[c] = (candidate_count_reg[c*POS_W+:POS_W] == code_symbols);
+      candidate_known_ok[c] = candidate_complete[c] ? candidate_match_reg[c] : candidate_ok_reg[c];
+
+      sign_pair_q = candidate_shifted_reg[c] ? sign_q_last : sign_q;
+      bit_first = bpsk ? sign_i : (candidate_odd_reg[c] ? sign_pair_q : sign_i);
+      bit_second = candidate_odd_reg[c] ? !sign_i : sign_pair_q;
+
+      first_step = {candidate_syndrome_reg[c*SYNDROME_W+:SYNDROME_W-1], 1'b0} ^
+          ((candidate_syndrome_reg[c*SYNDROME_W+SYNDROME_W-1] ^ bit_first) ? GENERATOR : {SYNDROME_W{1'b0}});
+      second_step = {first_step[SYNDROME_W-2:0], 1'b0} ^
+          ((first_step[SYNDROME_W-1] ^ bit_second) ? GENERATOR : {SYNDROME_W{1'b0}});
+
+      // The last QPSK symbol carries bit 254 and the pad bit
+      if (!candidate_complete[c]) begin
+        syndrome_next[c*SYNDROME_W+:SYNDROME_W] =
+            (bpsk || candidate_count_reg[c*POS_W+:POS_W] == code_symbols - 1'b1) ? first_step : second_step;
+      end
+    end
+  end
 
   // Candidates waiting for their second header
   // Several search hits are verified side by side, so a false hit in the
-  // payload does not hide a true header that follows it in the same slot.
-  reg [CANDIDATES-1:0] candidate_due;
-  integer c;
+  // payload does not hide a true header that follows it in the same slot. A
+  // repeated frame can carry an exact copy of a header in its payload, and
+  // only the codeword tells the two apart, so a candidate without one waits
+  // while another candidate holds one.
+  reg [CANDIDATES-1:0] candidate_blocked;
+
   always @(*) begin
     for (c = 0; c < CANDIDATES; c = c + 1) begin
-      candidate_due[c] = candidate_valid_reg[c] && (candidate_phase_reg[c*POS_W+:POS_W] == phase_next);
+      candidate_blocked[c] = !candidate_known_ok[c] &&
+          ((candidate_valid_reg & candidate_known_ok & ~({{(CANDIDATES - 1) {1'b0}}, 1'b1} << c)) != {CANDIDATES{1'b0}});
     end
   end
 
   wire [CANDIDATES-1:0] candidate_kept = candidate_valid_reg & ~candidate_due;
+  wire [CANDIDATES-1:0] candidate_failed = candidate_kept & candidate_complete & ~candidate_match_reg;
   wire [CANDIDATES-1:0] candidate_free = ~candidate_kept;
-  wire [CANDIDATES-1:0] candidate_slot = candidate_free & (~candidate_free + 1'b1);
-  assign verify_due = |candidate_due;
+  wire [CANDIDATES-1:0] candidate_pool = (candidate_free != {CANDIDATES{1'b0}}) ? candidate_free : candidate_failed;
+  wire [CANDIDATES-1:0] candidate_slot = candidate_pool & (~candidate_pool + 1'b1);
+  wire [CANDIDATES-1:0] candidate_renewed = candidate_due & {CANDIDATES{search_hit && !header}};
+  wire [CANDIDATES-1:0] candidate_taken = (candidate_due != {CANDIDATES{1'b0}}) ? candidate_renewed :
+      (candidate_slot & {CANDIDATES{search_hit && !header}});
+  assign verify_due = ((candidate_due & ~candidate_blocked) != {CANDIDATES{1'b0}});
   assign candidates_waiting = (candidate_kept != {CANDIDATES{1'b0}});
 
   integer n;
 
   always @(posedge clk) begin
     if (rst) begin
-      candidate_valid_reg <= {CANDIDATES{1'b0}};
-      candidate_phase_reg <= {(CANDIDATES * POS_W) {1'b0}};
+      candidate_valid_reg    <= {CANDIDATES{1'b0}};
+      candidate_phase_reg    <= {(CANDIDATES * POS_W) {1'b0}};
+      candidate_odd_reg      <= {CANDIDATES{1'b0}};
+      candidate_shifted_reg  <= {CANDIDATES{1'b0}};
+      candidate_count_reg    <= {(CANDIDATES * POS_W) {1'b0}};
+      candidate_syndrome_reg <= {(CANDIDATES * SYNDROME_W) {1'b0}};
+      candidate_ok_reg       <= {CANDIDATES{1'b0}};
     end else if (decide) begin
+      candidate_syndrome_reg <= syndrome_next;
+      for (n = 0; n < CANDIDATES; n = n + 1) begin
+        if (!candidate_complete[n])
+          candidate_count_reg[n*POS_W+:POS_W] <= candidate_count_reg[n*POS_W+:POS_W] + 1'b1;
+      end
+
       if (!locked) begin
-        candidate_valid_reg <= candidate_kept;
-        if (search_hit && !header) begin
-          candidate_valid_reg <= candidate_kept | candidate_slot;
-          for (n = 0; n < CANDIDATES; n = n + 1) begin
-            if (candidate_slot[n]) candidate_phase_reg[n*POS_W+:POS_W] <= phase_next;
+        candidate_valid_reg <= candidate_kept | candidate_taken;
+        for (n = 0; n < CANDIDATES; n = n + 1) begin
+          if (candidate_taken[n]) begin
+            candidate_phase_reg[n*POS_W+:POS_W] <= phase_next;
+            candidate_odd_reg[n] <= hit_odd;
+            candidate_shifted_reg[n] <= hit_shifted;
+            candidate_count_reg[n*POS_W+:POS_W] <= {POS_W{1'b0}};
+            candidate_syndrome_reg[n*SYNDROME_W+:SYNDROME_W] <= {SYNDROME_W{1'b0}};
+            candidate_ok_reg[n] <= candidate_renewed[n] && candidate_known_ok[n];
           end
         end
       end
@@ -75,17 +184,29 @@ module cvt_fsync_search #(
     end
   end
 
+  // Codeword test, registered a cycle after each decision
+  always @(posedge clk) begin
+    if (rst) begin
+      candidate_match_reg <= {CANDIDATES{1'b0}};
+    end else begin
+      for (n = 0; n < CANDIDATES; n = n + 1) begin
+        candidate_match_reg[n] <= (candidate_syndrome_reg[n*SYNDROME_W+:SYNDROME_W] == WHITENING);
+      end
+    end
+  end
+
   // Barred slot phase
-  // The header position that failed or was outrun stays barred for a few
-  // slots so the search can find the true header first. A lock that decoded a
-  // good frame was on the true header, so its position stays open and the
-  // search takes it again after the wait.
+  // The header position that failed or was outrun stays barred for four
+  // slots so the search can find the true header first. A lock that decoded
+  // a good frame was on the true header, so its position stays open and the
+  // search takes it again after the wait. The count steps once a slot, at the
+  // last symbol of the barred window.
   always @(posedge clk) begin
     if (rst) begin
       exclude_phase_reg <= {POS_W{1'b0}};
       exclude_slots_reg <= {SLOTS_W{1'b0}};
     end else if (decide) begin
-      if (excluded) exclude_slots_reg <= exclude_slots_reg - 1'b1;
+      if (excluded && bar_last_reg) exclude_slots_reg <= exclude_slots_reg - 1'b1;
       if (bar) begin
         exclude_phase_reg <= bar_phase;
         exclude_slots_reg <= EXCLUDE_SLOTS;
