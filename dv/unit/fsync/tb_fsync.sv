@@ -191,6 +191,15 @@ module tb_fsync;
   bit noise_random;
   int num_frames;
   int dark_slots;
+
+  // One data frame repeated in every slot, its rails read from a file, and
+  // the number of symbols dropped after each loss of lock, as when the
+  // restarted timing loop comes back a symbol early
+  string repeat_file;
+  int repeat_i[$];
+  int repeat_q[$];
+  int loss_skip;
+  int skip_pending = 0;
   int amplitude;
   int sigma;
   int noise;
@@ -332,6 +341,9 @@ module tb_fsync;
       end else if (weak_header && number == weak_frame && k == 13) begin
         ideal_i = -1;
         ideal_q = $urandom_range(1) ? 1 : -1;
+      end else if (repeat_file != "") begin
+        ideal_i = repeat_i[k];
+        ideal_q = repeat_q[k];
       end else if (idle && idle_pn9) begin
         // An idle frame carries the whitened all-zero payload, the same in every slot
         ideal_i = (mod == 0) ? (whitening[k-13] ? -1 : 1) : (whitening[2*(k-13)] ? -1 : 1);
@@ -576,7 +588,12 @@ module tb_fsync;
       int value_q;
       longint time_i;
       longint time_q;
+      if (skip_pending > 0) begin
+        skip_pending--;
+        continue;
+      end
       rx_symbol(k, value_i, value_q, time_i, time_q);
+      if (tx_pos[rx_tx[k]] == 0 && first_head_cycle < 0) first_head_cycle = cycle;
       @(negedge clk);
       drift_marks(k);
       // Receive disable in mid-frame; the next symbol meets the first cycle
@@ -670,6 +687,8 @@ module tb_fsync;
   bit tripped = 1'b0;
   int first_lock_cycle = -1;
   int first_true_cycle = -1;
+  int first_head_cycle = -1;
+  int first_good_cycle = -1;
 
   // The demapper reports a frame abandoned by the disable in its first cycle
   always @(posedge clk) if (!rst && llr_abort) llr_aborts++;
@@ -693,6 +712,7 @@ module tb_fsync;
       end
       if (ev_loss) begin
         losses++;
+        skip_pending += loss_skip;
         check(lock_state == `CVT_LOCK_SEARCH, "ev_loss without a return to search");
       end
       if (ev_discard) begin
@@ -839,6 +859,7 @@ module tb_fsync;
       void'(result_due.pop_front());
       result_valid = 1'b1;
       result_ok    = result_good.pop_front();
+      if (result_ok && first_good_cycle < 0) first_good_cycle = cycle;
     end
   end
 
@@ -855,6 +876,8 @@ module tb_fsync;
     if (!$value$plusargs("rotation=%d", rotation)) rotation = 0;
     if (!$value$plusargs("beacon=%d", beacon)) beacon = 1'b0;
     if (!$value$plusargs("beacon_idle=%d", beacon_idle)) beacon_idle = 1'b0;
+    if (!$value$plusargs("repeat_file=%s", repeat_file)) repeat_file = "";
+    if (!$value$plusargs("loss_skip=%d", loss_skip)) loss_skip = 0;
     if (!$value$plusargs("idle_pn9=%d", idle_pn9)) idle_pn9 = 1'b0;
     if (!$value$plusargs("idle_from=%d", idle_from)) idle_from = -1;
     if (!$value$plusargs("idle_slots=%d", idle_slots)) idle_slots = 0;
@@ -885,6 +908,20 @@ module tb_fsync;
     if (!$value$plusargs("settle_back=%d", settle_back)) settle_back = 0;
     if (mod == 0) rotation = rotation & 2;
     slot = (mod == 0) ? 269 : 141;
+    if (repeat_file != "") begin
+      int fd = $fopen(repeat_file, "r");
+      int value_i;
+      int value_q;
+      if (fd == 0) $fatal(1, "tb_fsync: cannot open %s", repeat_file);
+      while ($fscanf(fd, "%d %d\n", value_i, value_q) == 2) begin
+        repeat_i.push_back(value_i);
+        repeat_q.push_back(value_q);
+      end
+      $fclose(fd);
+      if (repeat_i.size() != slot) $fatal(1, "tb_fsync: %s holds %0d symbols, a slot is %0d", repeat_file,
+                                          repeat_i.size(), slot);
+      beacon = 1'b1;
+    end
     payload_symbols = (mod == 0) ? 256 : 128;
     amplitude = (mod == 0) ? 16170 : 11180;
     sigma = amplitude / noise;
@@ -920,6 +957,7 @@ module tb_fsync;
     // The beacon stream starts so that the settling time after reset ends
     // between a true header and the beacon, which then locks first.
     first_tx = !beacon ? 60 : (mod == 0) ? 56 : 82;
+    void'($value$plusargs("first_tx=%d", first_tx));
     // The silence stays inside one payload. The settling may come back in the
     // next frame, but never inside a header, where the rule's edge is not
     // given, nor past the next frame. Nor may the 72-symbol limit fall inside
@@ -972,7 +1010,7 @@ module tb_fsync;
       check(restarts == expected_restarts, $sformatf(
             "%0d restarts of an unlocked port, expected %0d", restarts, expected_restarts));
     end
-    check(losses == expected_losses, $sformatf(
+    if (repeat_file == "") check(losses == expected_losses, $sformatf(
           "%0d losses of lock, expected %0d", losses, expected_losses));
     // The receive port counts both in RX_LOSS with one increment a cycle
     check(loss_events == losses + discards, $sformatf(
@@ -1013,7 +1051,19 @@ module tb_fsync;
       check(frame_received[weak_frame] == 1, "frame with the weak_header header not received");
     if (header_flips != 0)
       check(frame_received[flip_frame] == 1, "frame with header_flips not received");
-    if (beacon_idle) begin
+    if (repeat_file != "") begin
+      // Recovery bound on a repeated frame: the first good result within 12
+      // slots of the first header after the enable. The stand-in decoder
+      // reports fail_delay cycles after a close.
+      if (first_good_cycle >= 0)
+        $display("tb_fsync: %0d losses, %0d false frames, first good result %.2f slots after the first header",
+                 losses, false_frames, real'(first_good_cycle - first_head_cycle) / real'(slot * SYMBOL_CYCLES));
+      check(first_good_cycle >= 0 && first_head_cycle >= 0 &&
+            first_good_cycle - first_head_cycle <= 12 * slot * SYMBOL_CYCLES, $sformatf(
+            "first good result %0d cycles after the first header, limit %0d",
+            first_good_cycle - first_head_cycle, 12 * slot * SYMBOL_CYCLES));
+      check(true_received >= 4, $sformatf("only %0d true frames received", true_received));
+    end else if (beacon_idle) begin
       // A false idle header starts no frame, so only the rival grid of true
       // headers can end its lock: four of them, the 512-symbol wait and the
       // true header after it, within eight slots of the false lock.

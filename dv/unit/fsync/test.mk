@@ -14,9 +14,14 @@ FSYNC_TESTS := fsync_qpsk_r0 fsync_qpsk_r1 fsync_qpsk_r2 fsync_qpsk_r3 \
 	fsync_silence_header_late fsync_silence_header_early fsync_silence_header_limit \
 	fsync_noise_lock_qpsk fsync_noise_lock_bpsk fsync_noise_split_qpsk fsync_noise_split_bpsk \
 	fsync_noise_loud_qpsk fsync_noise_loud_bpsk fsync_noise_random_qpsk fsync_noise_random_bpsk \
-	fsync_shift_qpsk fsync_shift_oqpsk fsync_shift_bpsk
+	fsync_shift_qpsk fsync_shift_oqpsk fsync_shift_bpsk fsync_beacon_skip_qpsk fsync_beacon_skip2_oqpsk \
+	fsync_beacon_idle_skip_qpsk
 
-TESTS += $(FSYNC_TESTS)
+# One data frame repeated in every slot, from dv/unit/fsync/repeat_frame.py
+FSYNC_REPEAT_TESTS := fsync_repeat_copy_oqpsk fsync_repeat_copy_bpsk fsync_repeat_windows_qpsk \
+	fsync_repeat_idle_oqpsk fsync_repeat_twin_bpsk
+
+TESTS += $(FSYNC_TESTS) $(FSYNC_REPEAT_TESTS)
 
 FSYNC_OPTIONS_fsync_qpsk_r0 := +mod=1 +rotation=0
 FSYNC_OPTIONS_fsync_qpsk_r1 := +mod=1 +rotation=1
@@ -36,6 +41,13 @@ FSYNC_OPTIONS_fsync_bpsk_noisy := +mod=0 +rotation=2 +noise=3
 FSYNC_OPTIONS_fsync_beacon_qpsk := +mod=1 +rotation=0 +beacon=1
 FSYNC_OPTIONS_fsync_beacon_oqpsk := +mod=2 +rotation=1 +beacon=1
 FSYNC_OPTIONS_fsync_beacon_bpsk := +mod=0 +rotation=2 +beacon=1
+
+# The restarted loops come back one or two symbols early after the loss, so
+# the false header returns off its old phase and must still be barred. The
+# beacon is no codeword, so its header ties with the true one in search.
+FSYNC_OPTIONS_fsync_beacon_skip_qpsk := +mod=1 +rotation=0 +beacon=1 +loss_skip=1
+FSYNC_OPTIONS_fsync_beacon_skip2_oqpsk := +mod=2 +rotation=1 +beacon=1 +loss_skip=2
+FSYNC_OPTIONS_fsync_beacon_idle_skip_qpsk := +mod=1 +rotation=2 +beacon=1 +beacon_idle=1 +loss_skip=1
 
 # The repeated beacon carries the idle header instead, which starts no frame.
 # The true headers at another phase end that lock as a rival grid.
@@ -165,3 +177,33 @@ FSYNC_OPTIONS_fsync_silence_header_limit := $(SILENCE_HEADER) +silence_pos=80 +s
 
 $(addprefix run-,$(FSYNC_TESTS)): run-%:
 	$(call sim,$*,dv/unit/fsync/fsync.f,tb_fsync,$(FSYNC_OPTIONS_$*))
+
+# Repeated frames whose payload holds header-like windows. The stream starts
+# so that the 512-symbol wait ends between the true header and a false window,
+# which then locks first, and the first good result must follow within 12
+# slots of the first header. With +loss_skip the restarted loops come back one
+# or two symbols early after every loss, so a false window returns off its
+# barred phase.
+#
+# A payload whose whitened bits carry the data header on both rails at payload
+# symbol 32, seen at 90 degrees with the shifted pairing
+REPEAT_ARGS_fsync_repeat_copy_oqpsk := --mod 2 --words 893ba534,55fc4d8a,511e46ea,2e90a94f,d41c1b60,00006679
+FSYNC_OPTIONS_fsync_repeat_copy_oqpsk := +mod=2 +rotation=1 +first_tx=80 +loss_skip=1
+# A BPSK data header planted at payload symbol 100 of a random payload
+REPEAT_ARGS_fsync_repeat_copy_bpsk := --mod 0 --seed 5 --plant 100:data:0
+FSYNC_OPTIONS_fsync_repeat_copy_bpsk := +mod=0 +rotation=2 +first_tx=100 +loss_skip=1
+# Windows scoring 24, 22 and 20 ahead of a perfect copy and the true header
+REPEAT_ARGS_fsync_repeat_windows_qpsk := --mod 1 --seed 3 --plant 5:data:1 --plant 30:data:2 \
+	--plant 50:idle:3 --plant 70:data:0
+FSYNC_OPTIONS_fsync_repeat_windows_qpsk := +mod=1 +rotation=0 +first_tx=72 +loss_skip=2
+# An idle header in the payload, which only the rival grid ends
+REPEAT_ARGS_fsync_repeat_idle_oqpsk := --mod 2 --seed 4 --plant 40:idle:0
+FSYNC_OPTIONS_fsync_repeat_idle_oqpsk := +mod=2 +rotation=3 +first_tx=82 +loss_skip=1
+# A random BPSK payload that carries two perfect data headers of its own
+REPEAT_ARGS_fsync_repeat_twin_bpsk := --mod 0 --words 644dec91,ce932cf2,5ae51b0d,85921767,6ad43ee6,00004a77
+FSYNC_OPTIONS_fsync_repeat_twin_bpsk := +mod=0 +rotation=0 +first_tx=226
+
+$(addprefix run-,$(FSYNC_REPEAT_TESTS)): run-%:
+	@mkdir -p $(OUT)/$*
+	$(PYTHON) dv/unit/fsync/repeat_frame.py $(OUT)/$*/frame.txt $(REPEAT_ARGS_$*) > $(OUT)/$*/frame.log
+	$(call sim,$*,dv/unit/fsync/fsync.f,tb_fsync,$(FSYNC_OPTIONS_$*) +repeat_file=$(OUT)/$*/frame.txt)
