@@ -24,7 +24,7 @@ schedule. Its parts sit in modules of their own:
 module                 function
 ====================== ==================================================================
 ``cvt_fsync_corr``     hard-decision header correlators, best and held metrics
-``cvt_fsync_search``   candidates before lock and the barred slot phase
+``cvt_fsync_search``   candidates before lock, their codeword test and the barred slot phase
 ``cvt_fsync_derotate`` derotation at the held rotation and pairing, payload out
 ``cvt_fsync_level``    signal test of a header window against the waiting frame's payload
 ``cvt_fsync_split``    split-header check at a missing header
@@ -173,6 +173,67 @@ Only data headers in lock give ``frame_start`` and ``ev_frame``, and only their
 payload leaves on ``sym_valid``. ``frame_boundary`` pulses at the last payload
 position of every slot in lock, where the receive wrapper may take a new mode.
 
+Repeated frames
+~~~~~~~~~~~~~~~
+
+A frame that is sent again in every slot repeats its payload windows too, so
+verification cannot tell a header-like window of the payload from the true
+header. A false lock is expensive. It lasts four slots until the failure or
+rival rule ends it, and the loss adds the 512-symbol wait (3.63 slots for QPSK,
+1.90 for BPSK) before the next lock. A receive enable already costs up to one
+wait before the first lock, and the first true frame closes a slot and 13
+symbols after its lock. For a QPSK stream that is 3.63 + 4 + 3.63 + 1.09 slots
+before any decoder lag, which leaves no room for even one false lock inside
+the 12 slots of the recovery bound. A search without the codeword test needed
+12.32 slots in ``fsync_repeat_idle_oqpsk`` with a single false lock. The
+search must therefore take the true header first.
+
+The metric alone cannot do that. A payload can carry an exact copy of a header
+(26, the same as the true one), a random BPSK payload holds a perfect 13-symbol
+match in about one slot in eight, and two of them in about one in 140. What
+tells the true header apart is that the 255 code bits after it form a
+codeword. The code is cyclic, so each candidate divides the hard decisions
+after its header by the generator polynomial ``g(x)`` of degree 80 as they
+arrive, first bit first, like a CRC. The frame bits are the codeword XOR the
+whitening sequence, and the division is linear, so a codeword leaves exactly
+the remainder of the whitening sequence (``WHITENING``), which we compare
+against. The bits are taken at the rotation and pairing of the candidate's
+header. A half turn complements all bits, and the all-ones word is a codeword,
+so only an odd rotation matters, and it swaps the rails (``Q, -I``). The
+constants come from ``dv/unit/fsync/syndrome_constants.py``, which also checks
+them against the RTL.
+
+A candidate whose payload is no codeword is not verified while another
+candidate holds a codeword. It stays in the list and is renewed by its next
+hit, and the result of its last payload is kept through the renewal, so in a
+repeated frame every window has a known result after one slot. By the end of
+the wait the true header holds its codeword and every false window waits.
+When the four places are full, a new hit replaces a candidate whose payload
+failed.
+
+The test only orders candidates and never stops a lock. At 10 dB a QPSK frame
+has all 255 hard decisions right with a probability of about 0.97, and at 6 dB
+only about 0.08, where the test rarely helps but costs nothing, since random
+payload windows do not repeat and hold no codeword either. Random bits pass
+the test with a probability of 2^-80.
+
+Each candidate holds 80 remainder bits, a 9-bit count and four flags. The
+division takes two bit steps per QPSK symbol (the last symbol carries bit 254
+and the pad bit, so it takes one) and one per BPSK symbol, and the remainder
+comparison is registered a cycle after each decision.
+
+A lock that ends on a rival grid, or on four failures without a good frame,
+bars its header phase and two symbols either side for four slots. The count
+steps at the last symbol of the window, once a slot. The window matters
+because the loss restarts the loops, and the timing can come back a symbol or
+two away from where it was (an OQPSK swap drops a symbol, for example), which
+moves every header, the false one included, by as much. A bar on the exact
+phase would miss the false header, and the port would lock on it again every
+seven slots. The window cannot bar the true header, because a perfect copy of
+a header ends at least 12 symbols away from it (the Barker sidelobes leave no
+shorter overlap). The distance to the barred phase is registered a
+cycle ahead of the decision.
+
 Closing a frame
 ~~~~~~~~~~~~~~~
 
@@ -250,9 +311,10 @@ reported (``pending_reg``, at most 7, reset by ``rst`` only because the decoder
 also finishes the frames of a disabled port), copies the count into
 ``stale_reg`` on entering lock and skips that many results.
 
-After four failures in a lock that decoded nothing, the lock's slot phase is
-barred for four slots, so a false header (a beacon carrying the Barker code)
-does not become a candidate again while the true one is verified.
+After four failures in a lock that decoded nothing, the lock's slot phase and
+two symbols either side are barred for four slots (see Repeated frames), so a
+false header (a beacon carrying the Barker code) does not become a candidate
+again while the true one is verified.
 
 A false idle header in a repeated payload starts no frame, so only the rival
 grid ends such a lock. The first rival header sets ``rival_phase_reg``, and the
@@ -280,33 +342,44 @@ a slot for QPSK and 3.9e-7 for BPSK at 4 dB.
 Recovery
 ~~~~~~~~
 
-The specification bounds recovery at 12 slots. The longest case is a lock on a
-repeated false header x symbols after the true one. Counted from the first slot
-after that lock, the first good packet leaves at
+The specification bounds recovery at 12 slots, counted from the first frame
+after the receive enable or after the change of signal. A lock on a false
+header costs about seven slots, so the design avoids that lock wherever it can
+(see Repeated frames) rather than recovering from it. When a false lock does
+happen, for example on a beacon that is no codeword, the first good packet
+leaves, counted from the first slot after that lock, at
 
 ::
 
     8.72 slots + (4 x + D1 + W + D2) / 564
 
-The fixed part is four false frames, the 512-symbol wait after the loss (which
-holds the three acquisition blocks and the overlapping settling count, 2,048
-samples or 3.63 slots) and the close of the first true frame (one slot and 13 symbols). D1 is
-the decoder's lag on the fourth false frame, W the time from the end of the
-wait to the next true header and D2 the lag on the first true frame, in
-samples. A job of 16 iterations takes 1,684 cycles (about 112 samples) on the
-large build, so D1 is at most four jobs and D2 at most three and a short one.
-With x = 87 (the last place the pattern fits in the information bits) and W a
-whole slot the sum is 11.84 slots. A lock where the new signal has no header,
-or a carrier step that the phase loop cannot follow, gives the first good
-packet in slot 8. An unlocked port with loops on an earlier signal restarts in
-slot 3 and decodes in slot 9, and a false idle lock trips in slot 3 and decodes
-within 8.9 slots (6.9 for BPSK).
+for a false header x symbols after the true one. The fixed part is four false
+frames, the 512-symbol wait after the loss (which holds the three acquisition
+blocks and the overlapping settling count, 2,048 samples or 3.63 slots) and
+the close of the first true frame (one slot and 13 symbols). D1 is the
+decoder's lag on the fourth false frame, W the time from the end of the wait
+to the next true header and D2 the lag on the first true frame, in samples. A
+job of 16 iterations takes 1,684 cycles (about 112 samples) on the large
+build, so D1 is at most four jobs and D2 at most three and a short one. With
+x = 87 and W a whole slot the sum is 11.84 slots after the lock. The lock
+itself can come up to 3.63 slots after the first frame of the signal, so such
+a case fits the bound only when the wait before it was short. A lock where the
+new signal has no header, or a carrier step that the phase loop cannot follow,
+gives the first good packet in slot 8. An unlocked port with loops on an
+earlier signal restarts in slot 3 and decodes in slot 9.
 
-The recovery tests (``tb_rec_*``) enable the receive half 512 symbols before a
-point 30 symbols after a true header, so that the false header is the first
-the port can lock to. Each checks a loss in RX_LOSS, and on STATUS a lock, a
-return to search and a second lock whose slot phases differ by the false
-header's offset (4x samples, within two symbols).
+The unit tests ``fsync_repeat_*`` repeat one model frame in every slot and
+start the stream so that the wait ends just ahead of a false window, and they
+check the first good result within 12 slots of the first header. With the
+codeword test they lock on the true header first, 3.2 slots (BPSK) and 5.3
+slots (QPSK) after the first header. The ``fsync_beacon_*skip*`` tests drop
+one or two symbols after the loss and check that the bar still holds the
+beacon out. The top-level tests ``tb_rec_barker_payload``,
+``tb_rec_idle_payload``, ``tb_rec_barker_payload_busy`` and
+``tb_rec_barker_late_true`` repeat a codeword payload that carries a header
+and check that the port locks on it, loses it and locks again. The codeword
+test now takes the true header first, so they fail on that check while their
+first good packet comes 1.2 to 1.7 slots after the first clean slot.
 
 Arrival time
 ~~~~~~~~~~~~
