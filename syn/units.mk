@@ -3,9 +3,11 @@
 PNR_UNITS := cvt_dec cvt_regs cvt_tbase cvt_txq cvt_enc cvt_mod cvt_rxfe cvt_cfc cvt_ffc cvt_tim \
 	cvt_fsync cvt_demap
 
-# Parameters that a unit takes from the build
+# Parameters of each unit's instance in cvt_top. The time base takes the input
+# register depth of cvt_defs.vh, as cvt_top gives it.
+CVT_INPUT_DELAY := $(shell sed -n 's/^`define CVT_INPUT_DELAY  *\([0-9][0-9]*\).*/\1/p' rtl/include/cvt_defs.vh)
 PNR_PARAMS_cvt_regs = NUM_PORTS=$(NUM_PORTS) NUM_LANES=$(NUM_LANES)
-PNR_PARAMS_cvt_tbase = NUM_PORTS=$(NUM_PORTS)
+PNR_PARAMS_cvt_tbase = NUM_PORTS=$(NUM_PORTS) STROBE_DELAY=$(CVT_INPUT_DELAY)
 PNR_PARAMS_cvt_txq = NUM_PORTS=$(NUM_PORTS)
 PNR_PARAMS_cvt_dec = NUM_PORTS=$(NUM_PORTS) NUM_LANES=$(NUM_LANES)
 
@@ -15,3 +17,9 @@ PNR_PARAMS_cvt_dec = NUM_PORTS=$(NUM_PORTS) NUM_LANES=$(NUM_LANES)
 # must be those of its one instance.
 PNR_PARTS_cvt_cfc = cvt_cfc_power cvt_cfc_corr cvt_cfc_atan
 PNR_PARTS_cvt_fsync = cvt_fsync_level
+
+# Each unit's layout parameters against its instances in the elaborated cvt_top
+.PHONY: check-params
+check-params:
+	$(PYTHON) syn/check_params.py --top-params NUM_PORTS=$(NUM_PORTS) NUM_LANES=$(NUM_LANES) \
+		$(foreach unit,$(PNR_UNITS),--unit '$(unit):$(PNR_PARAMS_$(unit)):$(PNR_PARTS_$(unit))')
