@@ -13,8 +13,9 @@ set_clock_uncertainty $clock_uncertainty [get_clocks clk]
 # to an output (a feedthrough) has the sum of both ports' shares less that
 # usable cycle. The shares were split from the time that each port needs in
 # its synthesized unit (inputs to registers, registers to outputs, the
-# feedthroughs), with 100 ps more on outputs for the unit's clock tree and the
-# spare time of each connection shared evenly.
+# feedthroughs). Outputs get 100 ps more for the unit's clock tree, and
+# feedthroughs 100 ps more for the buffers at both ports, the driving cell and
+# the load. The spare time of each connection is shared evenly.
 #
 #   register     the port is next to registers inside the unit
 #   logic        logic lies between the port and the registers
@@ -30,14 +31,14 @@ set port_budgets {
         acquired         { 620 register}
         acquiring        { 750 register}
         cfg              {1460 glue}
-        enable           {1170 logic}
+        enable           {1220 logic}
         hold             {1190 logic}
         m_i              { 380 register}
         m_q              { 370 register}
         m_tag            { 870 register}
         m_transfer       { 710 register}
         m_valid          { 630 register}
-        restart          { 980 logic}
+        restart          { 930 logic}
         rst              {1460 glue}
         s_i              {1250 logic}
         s_q              {1250 logic}
@@ -52,8 +53,8 @@ set port_budgets {
         ev_overflow   { 640 register}
         ev_synfail    { 630 register}
         ev_unconf     { 660 register}
-        llr_abort     {1090 logic}
-        llr_done      {1110 logic}
+        llr_abort     {1040 logic}
+        llr_done      {1060 logic}
         llr_drift     { 740 register}
         llr_et        { 740 register}
         llr_evm_err   { 740 register}
@@ -62,10 +63,10 @@ set port_budgets {
         llr_max_iter  { 740 register}
         llr_mod       { 740 register}
         llr_stamp     { 740 register}
-        llr_start     {1090 logic}
+        llr_start     {1080 logic}
         llr_tset      { 740 register}
         llr_unconf    { 740 register}
-        llr_valid     {1070 logic}
+        llr_valid     {1060 logic}
         llr_value     { 780 register}
         m_axis_tdata  {1060 pin}
         m_axis_tid    {1060 pin}
@@ -76,11 +77,11 @@ set port_budgets {
         result_queued { 760 register}
         result_valid  { 710 register}
         rst           {1460 feedthrough}
-        rx_enable     {1170 logic}
+        rx_enable     {1220 logic}
     }
     cvt_demap {
         cfg           {1460 glue}
-        enable        {1170 feedthrough}
+        enable        {1220 feedthrough}
         frame_abort   { 970 logic}
         frame_end     { 950 logic}
         frame_evm_err { 740 register}
@@ -88,8 +89,8 @@ set port_budgets {
         frame_stamp   { 740 register}
         frame_start   { 970 logic}
         frame_tset    { 740 register}
-        llr_abort     { 520 feedthrough}
-        llr_done      { 500 feedthrough}
+        llr_abort     { 570 feedthrough}
+        llr_done      { 550 feedthrough}
         llr_et        { 860 register}
         llr_evm_err   { 860 register}
         llr_evm_ref   { 860 register}
@@ -97,9 +98,9 @@ set port_budgets {
         llr_max_iter  { 870 register}
         llr_mod       { 870 register}
         llr_stamp     { 870 register}
-        llr_start     { 520 feedthrough}
+        llr_start     { 530 feedthrough}
         llr_tset      { 860 register}
-        llr_valid     { 530 feedthrough}
+        llr_valid     { 550 feedthrough}
         llr_value     { 820 register}
         rst           {1460 glue}
         sym_i         { 740 register}
@@ -120,7 +121,7 @@ set port_budgets {
     cvt_ffc {
         cfg              {1460 glue}
         coast            {1190 logic}
-        enable           {1170 logic}
+        enable           {1220 logic}
         hold             { 860 logic}
         m_i              { 870 register}
         m_q              { 870 register}
@@ -139,10 +140,10 @@ set port_budgets {
     cvt_fsync {
         acquire_start   {1000 logic}
         cfg             {1460 glue}
-        enable          {1170 logic}
+        enable          {1220 logic}
         ev_discard      { 600 register}
         ev_frame        { 650 register}
-        ev_loss         { 560 register}
+        ev_loss         { 600 register}
         frame_abort     { 640 register}
         frame_boundary  {1400 glue}
         frame_drift     { 860 register}
@@ -154,9 +155,9 @@ set port_budgets {
         frame_tset      { 860 register}
         frame_unconf    { 870 register}
         lock_state      { 790 register}
-        loops_restart   { 980 logic}
+        loops_restart   { 930 logic}
         loops_settled   { 770 register}
-        restart_request { 560 register}
+        restart_request { 610 register}
         result_ok       { 890 logic}
         result_queued   { 850 logic}
         result_valid    { 900 logic}
@@ -186,16 +187,16 @@ set port_budgets {
         cmp_value      { 860 register}
         dac_i          {1060 pin}
         dac_q          {1060 pin}
-        enable         {1130 feedthrough}
-        ev_refused     { 960 feedthrough}
+        enable         {1180 feedthrough}
+        ev_refused     {1010 feedthrough}
         ev_sent        { 790 feedthrough}
         rst            {1460 feedthrough}
         s_frame_bits   { 500 register}
         s_frame_launch { 510 register}
         s_frame_log2f  { 860 logic}
         s_frame_mod    { 820 logic}
-        s_frame_ready  {1000 feedthrough}
-        s_frame_valid  { 860 feedthrough}
+        s_frame_ready  {1030 feedthrough}
+        s_frame_valid  { 910 feedthrough}
         set_pending    {1090 feedthrough}
         streaming      { 880 feedthrough}
         strobe         {1460 feedthrough}
@@ -214,13 +215,13 @@ set port_budgets {
         ev_rx_unconfirmed    { 950 logic}
         ev_tx_malformed      { 950 logic}
         ev_tx_refused_count  {1010 logic}
-        ev_tx_refused_launch { 640 logic}
+        ev_tx_refused_launch { 590 logic}
         ev_tx_sent           { 820 logic}
         irq                  {1060 pin}
         pps_event            { 750 register}
         pps_time             { 800 register}
         rst                  {1060 feedthrough}
-        rx_enable            { 430 register}
+        rx_enable            { 380 register}
         rx_lock_state        { 820 logic}
         s_axil_araddr        {1060 pin}
         s_axil_arprot        {1060 pin}
@@ -246,20 +247,20 @@ set port_budgets {
         time_set_event       {1130 register}
         time_set_request     { 790 register}
         time_set_value       { 870 register}
-        tx_enable            { 480 register}
+        tx_enable            { 420 register}
         tx_streaming         { 730 logic}
     }
     cvt_rxfe {
         adc_i       {1460 glue}
         adc_q       {1460 glue}
         cfg         {1460 glue}
-        enable      {1170 feedthrough}
+        enable      {1220 feedthrough}
         m_i         { 360 register}
         m_q         { 360 register}
         m_tag       { 860 register}
         m_valid     { 710 feedthrough}
         rst         {1460 feedthrough}
-        signal_step { 560 feedthrough}
+        signal_step { 610 feedthrough}
         strobe      {1460 glue}
         time_now    {1210 register}
     }
@@ -285,7 +286,7 @@ set port_budgets {
         acquire_last { 840 logic}
         acquiring    { 860 logic}
         cfg          {1460 feedthrough}
-        enable       {1170 logic}
+        enable       {1220 logic}
         m_frac_i     { 860 register}
         m_frac_q     { 860 register}
         m_i          { 860 register}
@@ -294,7 +295,7 @@ set port_budgets {
         m_tag_q      { 860 register}
         m_valid      { 910 logic}
         present      { 350 register}
-        restart      { 940 logic}
+        restart      { 930 logic}
         rst          {1460 glue}
         s_i          { 730 register}
         s_q          { 740 register}
@@ -318,8 +319,8 @@ set port_budgets {
         m_frame_launch   {1100 logic}
         m_frame_log2f    { 750 logic}
         m_frame_mod      { 790 logic}
-        m_frame_ready    { 610 logic}
-        m_frame_valid    { 750 feedthrough}
+        m_frame_ready    { 580 logic}
+        m_frame_valid    { 700 feedthrough}
         rst              {1460 feedthrough}
         s_axis_tdata     {1060 pin}
         s_axis_tlast     {1060 pin}
@@ -327,7 +328,7 @@ set port_budgets {
         s_axis_tvalid    {1000 pin}
         time_now         {1210 logic}
         time_set_event   {1130 feedthrough}
-        tx_enable        {1130 feedthrough}
+        tx_enable        {1180 feedthrough}
     }
 }
 
