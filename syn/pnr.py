@@ -97,12 +97,64 @@ def faults(figures, with_equivalence):
     return found
 
 
+TOP_GROUPS = ("", "cross_", "pins_", "pins_out_")
+TOP_NAMES = {
+    "": "every path",
+    "cross_": "register to register through the top",
+    "pins_": "from the chip's inputs",
+    "pins_out_": "to the chip's outputs",
+}
+
+
+def top_check(report, instances):
+    """Figures of the timing of the whole build; a missing or negative one fails."""
+    keys = ["units", "unit_nets", "glue_nets"] + [f"{group}{key}" for group in TOP_GROUPS for key in SLACKS]
+    try:
+        pairs = read_pairs(report, keys)
+        units = int(number(pairs, "units", report))
+        nets = [int(number(pairs, key, report)) for key in ("unit_nets", "glue_nets")]
+        if units != instances:
+            raise Missing(f"{report}: {units} units read, {instances} expected")
+        if not all(nets):
+            raise Missing(f"{report}: no nets of the top")
+        lines = [f"units {units}, nets reaching a unit {nets[0]}, other nets of the top {nets[1]}", ""]
+        lines.append(f"{'paths':<40} " + " ".join(f"{key.replace('_', ' '):>9}" for key in SLACKS))
+        found = []
+        worst = []
+        for group in TOP_GROUPS:
+            slacks = []
+            for key in SLACKS:
+                words = pairs[group + key]
+                if len(words) != 3:
+                    raise Missing(f"{report}: no path for {group}{key}")
+                slack = number(pairs, group + key, report)
+                slacks.append(slack)
+                if slack < 0:
+                    found.append(f"{TOP_NAMES[group]}: {key} slack {slack} ps, {words[1]} to {words[2]}")
+                if group == "cross_":
+                    worst.append(f"worst {key} through the top: {words[1]} to {words[2]}")
+            lines.append(f"{TOP_NAMES[group]:<40} " + " ".join(f"{slack:>9.1f}" for slack in slacks))
+    except Missing as error:
+        print(f"top timing: FAIL, {error}")
+        return 1
+    text = "\n".join(lines + [""] + worst + [f"top timing: FAIL, {item}" for item in found])
+    text += "\ntop timing: " + ("FAIL" if found else "PASS") + "\n"
+    (report.parent / "summary.txt").write_text(text)
+    print(text, end="")
+    return 1 if found else 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("action", choices=("check", "summary"))
+    parser.add_argument("action", choices=("check", "summary", "top"))
     parser.add_argument("--out", type=Path, required=True)
-    parser.add_argument("units", nargs="+")
+    parser.add_argument("--instances", type=int, help="unit instances that the timing of the whole build reads")
+    parser.add_argument("units", nargs="*")
     arguments = parser.parse_args()
+    if arguments.action == "top":
+        return top_check(arguments.out / "report.txt", arguments.instances)
+    if not arguments.units:
+        parser.error("no units")
     summary = arguments.action == "summary"
 
     header = (
