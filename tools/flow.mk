@@ -13,6 +13,7 @@ flow_value = $(shell $(FLOW_MAKE) -s UNIT=$(1) print-$(2) | sed -n 's/^$(2): //p
 
 # Slow-corner libraries and barred cells of the layout, also used by synthesis
 PNR_LIBS = $(call flow_value,cvt_top,WC_LIB_FILES)
+PNR_BC_LIBS = $(call flow_value,cvt_top,BC_LIB_FILES)
 PNR_DONT_USE = $(call flow_value,cvt_top,DONT_USE_CELLS)
 
 unit_params = $(addprefix -G,$(PNR_PARAMS_$(1)))
@@ -128,6 +129,57 @@ $(addprefix eqcheck-,$(PNR_UNITS)): eqcheck-%:
 	if [ $$status -eq 0 ]; then echo "equivalence $*: equal" > $(EQ_DIR)/verdict.txt; \
 	else echo "equivalence $*: not proved" > $(EQ_DIR)/verdict.txt; fi; \
 	cat $(EQ_DIR)/verdict.txt; exit $$status
+
+# Time that each port needs inside its synthesized unit, after the synth-<unit>
+# steps, which the port budgets of syn/cvt.sdc were split from
+.PHONY: port-times
+port-times:
+	@test -x "$(LAYOUT_EXE)" || { echo "the router is not installed"; exit 1; }
+	@rm -f $(PNR_OUT)/port_times.txt
+	@for unit in $(PNR_UNITS); do \
+		test -s $(PNR_OUT)/$$unit/synth/$$unit.v || { echo "no synthesized $$unit: run make synth-$$unit first"; exit 1; }; \
+		LIB_FILES="$(PNR_LIBS)" NETLIST=$(abspath $(PNR_OUT))/$$unit/synth/$$unit.v TOP=$$unit \
+			OUT_FILE=$(abspath $(PNR_OUT))/$$unit/synth/port_times.txt \
+			$(LAYOUT_EXE) -exit -no_splash $(abspath syn/port_times.tcl) > $(PNR_OUT)/$$unit/synth/port_times.log 2>&1 \
+			|| { tail -n 20 $(PNR_OUT)/$$unit/synth/port_times.log; exit 1; }; \
+		cat $(PNR_OUT)/$$unit/synth/port_times.txt >> $(PNR_OUT)/port_times.txt; \
+	done
+	@echo "port times in $(PNR_OUT)/port_times.txt"
+
+# Timing of the whole small build from the routed units, after make pnr. The
+# logic outside the units comes from a synthesis of cvt_top that keeps the
+# units as modules, from the copy of rtl/ that the first unit was built from,
+# and the units' modules are then taken out for their routed netlists.
+TOP_OUT = $(OUT)/top_timing
+UNIT_WIRE_LOAD ?= 20
+GLUE_WIRE_LOAD ?= 5
+routed = $(abspath $(PNR_OUT)/$(1)/layout/results/asap7/$(1)/base/6_final.$(2))
+
+.PHONY: top-timing
+top-timing:
+	@test "$(BUILD)" = small || { echo "top-timing reads the unit layouts of the small build"; exit 1; }
+	@test -x "$(LAYOUT_EXE)" || { echo "the router is not installed"; exit 1; }
+	@test -n "$(PNR_LIBS)" -a -n "$(PNR_BC_LIBS)" || { echo "no libraries from the flow in FLOW_HOME=$(FLOW_HOME)"; exit 1; }
+	@for unit in $(PNR_UNITS); do for kind in v spef; do \
+		test -s $(PNR_OUT)/$$unit/layout/results/asap7/$$unit/base/6_final.$$kind || { echo "no routed $$unit (6_final.$$kind): run make pnr first"; exit 1; }; \
+	done; done
+	@test -d $(PNR_OUT)/$(firstword $(PNR_UNITS))/source/rtl || { echo "no copy of rtl/ in $(PNR_OUT)/$(firstword $(PNR_UNITS))/source"; exit 1; }
+	@rm -rf $(TOP_OUT)
+	@mkdir -p $(TOP_OUT)
+	cd $(PNR_OUT)/$(firstword $(PNR_UNITS))/source && $(SYNTHESIS) --top cvt_top $(synth_flags) $(BUILD_PARAMS) \
+		--keep-ports $(addprefix --keep ,$(PNR_UNITS)) -o $(abspath $(TOP_OUT))/kept.v -f rtl/cvt.f \
+		> $(abspath $(TOP_OUT))/synth.log 2>&1 || { tail -n 30 $(abspath $(TOP_OUT))/synth.log; exit 1; }
+	$(PYTHON) syn/drop_modules.py --instances $(TOP_OUT)/instances.txt $(TOP_OUT)/kept.v $(TOP_OUT)/glue.v $(PNR_UNITS)
+	@test "$$(wc -l < $(TOP_OUT)/instances.txt)" -ge "$(words $(PNR_UNITS))" || { echo "fewer unit instances than units in $(TOP_OUT)/instances.txt"; exit 1; }
+	WC_LIB_FILES="$(PNR_LIBS)" BC_LIB_FILES="$(PNR_BC_LIBS)" SDC_FILE=$(abspath syn/cvt.sdc) \
+		TOP_NETLIST=$(abspath $(TOP_OUT))/glue.v REPORT=$(abspath $(TOP_OUT))/report.txt \
+		UNIT_WIRE_LOAD=$(UNIT_WIRE_LOAD) GLUE_WIRE_LOAD=$(GLUE_WIRE_LOAD) \
+		UNIT_FILES="$$(while read unit instance; do \
+			echo "{$$instance} $(call routed,$$unit,v) $(call routed,$$unit,spef)"; \
+		done < $(TOP_OUT)/instances.txt)" \
+		$(LAYOUT_EXE) -exit -no_splash $(abspath syn/top_timing.tcl) > $(TOP_OUT)/timing.log 2>&1 \
+		|| { tail -n 30 $(TOP_OUT)/timing.log; echo "top timing: FAIL, the timing run stopped"; exit 1; }
+	$(PYTHON) syn/pnr.py top --out $(TOP_OUT) --instances $$(wc -l < $(TOP_OUT)/instances.txt)
 
 # Gate-level reset check and top-level tests of the synthesized design
 include dv/gate/gate.mk
