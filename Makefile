@@ -71,6 +71,7 @@ tables:
 	$(PYTHON) dv/model/gen_code_tables.py --check
 	$(PYTHON) dv/model/gen_demap_recip.py --check
 	$(PYTHON) dv/model/gen_cfc_sine.py --check
+	$(PYTHON) dv/unit/fsync/syndrome_constants.py --check
 
 synth:
 	$(call synth_run,$(OUT)/synth,$(BUILD_PARAMS))
