@@ -305,3 +305,16 @@ SLIP_CUT_ARGS ?=
 run-tb_rec_slip_cut:
 	$(call tb_run,tb_rec_slip_cut,$(SLIP_CUT_ARGS))
 	$(call tb_check,tb_rec_slip_cut,40)
+
+# Arrival time of the first frames in lock after a loss, a restart of the loops, a
+# receive enable and a reset, at Eb/N0 20 dB (+trials=N per round)
+TB_RELOCK := tb_relock_loss tb_relock_paths
+TESTS_small += $(TB_RELOCK)
+TESTS_large += $(TB_RELOCK)
+RELOCK_ARGS ?=
+
+.PHONY: $(addprefix run-,$(TB_RELOCK) tb_relock_long)
+
+$(addprefix run-,$(TB_RELOCK) tb_relock_long): run-%:
+	$(call tb_run,$*,$(RELOCK_ARGS))
+	$(call tb_check,$*,20)

@@ -1,0 +1,422 @@
+// Arrival times of the first frames in lock after each way into lock, included in tb_top
+
+localparam int RELOCK_LOSS = 0;
+localparam int RELOCK_RESTART = 1;
+localparam int RELOCK_ENABLE = 2;
+localparam int RELOCK_RESET = 3;
+localparam int RELOCK_PATHS = 4;
+localparam real RELOCK_EBN0 = 20.0;
+localparam int RELOCK_WAIT_SLOTS = 24;
+localparam int RELOCK_HOLD_SLOTS = 3;
+
+// Trial states of a port in a stream round
+localparam int RELOCK_HOLD = 0;
+localparam int RELOCK_CUT = 1;
+localparam int RELOCK_BEFORE_DISABLE = 2;
+localparam int RELOCK_DISABLED = 3;
+
+// A cut changes the plant in every trial, every Nth, or never with 0
+int relock_change_every = 1;
+
+string relock_path_names[RELOCK_PATHS] = '{"loss of lock", "restart of the loops", "receive enable", "reset"};
+
+// Results per path, modulation and LOG2F
+int relock_trials_run[RELOCK_PATHS][3][5];
+int relock_judged[RELOCK_PATHS][3][5];
+int relock_drift_first[RELOCK_PATHS][3][5];
+int relock_over_first[RELOCK_PATHS][3][5];
+real relock_worst[RELOCK_PATHS][3][5];
+real relock_second_worst[RELOCK_PATHS][3][5];
+real relock_slots_sum[RELOCK_PATHS][3][5];
+real relock_slots_max[RELOCK_PATHS][3][5];
+int relock_frames_max[RELOCK_PATHS][3][5];
+int relock_over_total = 0;
+
+// Trials of the current round per port: the first sample of the disturbance, the
+// sample from which the signal is back (or the receive half enabled), and the plant
+longint relock_disturb[NUM_PORTS][$];
+longint relock_return[NUM_PORTS][$];
+string relock_plant_text[NUM_PORTS][$];
+
+function automatic void relock_clear_trials();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    relock_disturb[p].delete();
+    relock_return[p].delete();
+    relock_plant_text[p].delete();
+  end
+endfunction
+
+// A fresh clock error, carrier offset and phase from now on. The delay stays
+// continuous, so no part of a frame already sent reaches the converter again, and the
+// clock error steers it back when it nears the ends of 20 to 400 samples.
+function automatic string relock_plant(int p, int log2f);
+  real delay_now = channel[p].delay_at(strobe_index);
+  real offset = uniform(-0.01, 0.01);
+  real ppm = uniform(-200.0, 200.0);
+  if (delay_now < 60.0) ppm = magnitude(ppm);
+  if (delay_now > 360.0) ppm = -magnitude(ppm);
+  channel[p].delay = delay_now;
+  channel[p].origin = strobe_index;
+  channel[p].ppm = ppm;
+  channel[p].freq = offset / real'(4 << log2f);
+  channel[p].phase = uniform(0.0, 360.0);
+  return $sformatf("offset %.3f%% of the symbol rate, %.1f ppm, delay %.3f samples at sample %0d", 100.0 * offset,
+                   ppm, delay_now, strobe_index);
+endfunction
+
+// Frames that reach the converter after a plant change get their new arrival
+function automatic void relock_arrivals_from(int p, longint index);
+  foreach (rules_frames[p][k])
+    if (rules_arrival[p][k] > real'(index))
+      rules_arrival[p][k] = channel[p].arrival(index_of_time(rules_frames[p][k].launch));
+endfunction
+
+task automatic relock_link(int p, int modulation, int log2f);
+  /*verilator no_inline_task*/
+  configure_port(p, modulation, log2f);
+  channel[p].gap_at.delete();
+  channel[p].gap_length.delete();
+  channel[p].noise_on = 1;
+  channel[p].ebn0_db = RELOCK_EBN0;
+  channel[p].ppm = 0.0;
+  channel[p].origin = strobe_index;
+  channel[p].delay = uniform(20.0, 200.0);
+  relock_plant_text[p].push_back(relock_plant(p, log2f));
+  channel[p].gain = 512.0 / $sqrt(channel[p].signal_power() / 2.0 + channel[p].noise_sigma() ** 2);
+  enable_port(p, 1'b1, 1'b1);
+endtask
+
+// Every trial of the round on port p. Its first good packet (SYN_OK) must leave within
+// the recovery bound, and every frame after it up to the next trial must decode. The
+// delivery check has already judged the arrival time of every good packet against the
+// bound, and here we collect the first one of each trial.
+function automatic void relock_judge(int p, int path, int modulation, int log2f, string name);
+  /*verilator no_inline_task*/
+  longint slot = slot_length(modulation, log2f);
+  real samples = real'(4 << log2f);
+  foreach (relock_return[p][t]) begin
+    longint back = relock_return[p][t];
+    longint limit = (t + 1 < relock_disturb[p].size()) ? relock_disturb[p][t+1] :
+                    longint'(rules_arrival[p][rules_arrival[p].size()-1]);
+    int first = -1, found = -1, packet = -1, missing = 0;
+    real error, slots;
+    bit [31:0] status;
+    string text;
+    foreach (rules_frames[p][k]) if (first < 0 && rules_arrival[p][k] > real'(back)) first = k;
+    if (first < 0) begin
+      fail($sformatf("%s: port %0d trial %0d: no frame sent after sample %0d", name, p, t, back));
+      continue;
+    end
+    for (int k = first; k < rules_frames[p].size() && rules_arrival[p][k] < real'(limit); k++) begin
+      int j = delivery_packet[p][k];
+      if (found < 0 && j >= 0 && rules_ok[p][j]) begin
+        found = k;
+        packet = j;
+      end else if (found >= 0 && (j < 0 || !rules_ok[p][j])) begin
+        missing++;
+      end
+    end
+    relock_trials_run[path][modulation][log2f]++;
+    if (found < 0) begin
+      fail($sformatf("%s: port %0d trial %0d (%s): no good packet from the frames sent after sample %0d", name, p, t,
+                     relock_plant_text[p][t], back));
+      continue;
+    end
+    status = rules_status[p][packet];
+    error = (rules_stamp[p][packet] - delivery_plant_time(p, found)) / samples;
+    slots = real'(rules_out_index[p][packet] - back) / real'(slot);
+    text = $sformatf("%s: port %0d trial %0d (%s): back at sample %0d, first good frame is frame %0d after it (seq %0d, status %04x), arrival %.4f, plant %.4f, error %.4f symbols (%.3f samples), out %.2f slots after the return",
+                     name, p, t, relock_plant_text[p][t], back, found - first + 1, rules_seq[p][packet],
+                     status[15:0], rules_stamp[p][packet], delivery_plant_time(p, found), error, error * samples, slots);
+    $display("relock: %s", text);
+    if (!stamp_exempt(status)) begin
+      relock_judged[path][modulation][log2f]++;
+      if (magnitude(error) > relock_worst[path][modulation][log2f]) begin
+        relock_second_worst[path][modulation][log2f] = relock_worst[path][modulation][log2f];
+        relock_worst[path][modulation][log2f] = magnitude(error);
+      end else if (magnitude(error) > relock_second_worst[path][modulation][log2f]) begin
+        relock_second_worst[path][modulation][log2f] = magnitude(error);
+      end
+      if (magnitude(error) > ARRIVAL_BOUND) begin
+        relock_over_first[path][modulation][log2f]++;
+        relock_over_total++;
+      end
+    end else if (status[12]) begin
+      relock_drift_first[path][modulation][log2f]++;
+    end
+    relock_slots_sum[path][modulation][log2f] += slots;
+    if (slots > relock_slots_max[path][modulation][log2f]) relock_slots_max[path][modulation][log2f] = slots;
+    if (found - first + 1 > relock_frames_max[path][modulation][log2f])
+      relock_frames_max[path][modulation][log2f] = found - first + 1;
+    check(rules_out_index[p][packet] <= longint'(rules_arrival[p][first]) + RECOVERY_SLOTS * slot,
+          $sformatf("%s: port %0d trial %0d: first good packet out at sample %0d, after the recovery bound of %0d slots from the first frame's arrival %.1f",
+                    name, p, t, rules_out_index[p][packet], RECOVERY_SLOTS, rules_arrival[p][first]));
+    check(missing == 0, $sformatf("%s: port %0d trial %0d: %0d frames after the first good one without a good packet",
+                                  name, p, t, missing));
+  end
+endfunction
+
+// Polls port p's lock state, and fails the trial once the port has been out of lock too long
+task automatic relock_locked(int p, longint since, longint slot, string name, output bit locked, output bit expired);
+  /*verilator no_inline_task*/
+  bit [31:0] status;
+  read_reg(port_reg(p, PREG_STATUS), status);
+  locked = (status[1:0] == 2'd2);
+  expired = !locked && strobe_index - since > RELOCK_WAIT_SLOTS * slot;
+  if (expired)
+    fail($sformatf("%s: port %0d not locked within %0d slots after sample %0d", name, p, RELOCK_WAIT_SLOTS, since));
+endtask
+
+// One running stream per port with trials of a cut path or of the receive enable.
+// A loss cuts the signal, noise kept, from 2 symbols before the reference point of a
+// frame to 14 symbols after that of the third frame after it, so four headers are
+// missing. A restart cuts it for as long again as the fixed wait and three slots, so
+// that the port also restarts its loops on its own before the signal returns. A
+// receive enable trial sends an idle slot, disables the receive half after its header
+// and enables it again up to one and a half slots later. The plant changes in the
+// middle of each cut and at each disable.
+task automatic relock_stream_round(int path, int modulation, int log2f, int trials);
+  /*verilator no_inline_task*/
+  longint slot = slot_length(modulation, log2f);
+  longint symbol = longint'(4 << log2f);
+  longint first;
+  longint next_launch[NUM_PORTS], free_from[NUM_PORTS], since[NUM_PORTS];
+  longint change_at[NUM_PORTS], disable_at[NUM_PORTS], enable_at[NUM_PORTS];
+  int state[NUM_PORTS], done[NUM_PORTS];
+  int quota = (trials + NUM_PORTS - 1) / NUM_PORTS;
+  int cut_frames = 3;
+  bit busy, locked, expired;
+  string name;
+  name = $sformatf("relock after a %s, %s F = %0d", relock_path_names[path], mod_name(modulation), 1 << log2f);
+  if (path == RELOCK_RESTART)
+    while (real'(cut_frames - 2) * real'(frame_symbols(modulation)) <
+           real'(LOCK_WAIT_SYMBOLS + 3 * frame_symbols(modulation) + 100))
+      cut_frames++;
+  watchdog_cycles = cycle + longint'(quota + 2) * (RELOCK_WAIT_SLOTS + RELOCK_HOLD_SLOTS + cut_frames + 4) * slot * 15;
+
+  reset_dut();
+  fresh_models();
+  delivery_clear();
+  relock_clear_trials();
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    relock_plant_text[p].delete();
+    relock_link(p, modulation, log2f);
+    $display("relock: %s: port %0d: %s", name, p, relock_plant_text[p][0]);
+    relock_plant_text[p].delete();
+    delivery_scoreboard(p, 40 * quota + 40);
+    state[p] = RELOCK_HOLD;
+    done[p] = 0;
+    free_from[p] = 0;
+    since[p] = strobe_index;
+    change_at[p] = -1;
+  end
+  first = launch_ahead(0, 2);
+  for (int p = 0; p < NUM_PORTS; p++) next_launch[p] = first;
+
+  do begin
+    busy = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      while (next_launch[p] < tb_time + 6 * slot) begin
+        delivery_stream(p, 1, next_launch[p], 0);
+        next_launch[p] += slot;
+      end
+
+      // Plant change inside a cut
+      if (change_at[p] >= 0 && strobe_index >= change_at[p]) begin
+        relock_plant_text[p].push_back(relock_plant(p, log2f));
+        relock_arrivals_from(p, strobe_index);
+        change_at[p] = -1;
+      end
+
+      // Receive disable with a plant change, and the enable after it
+      if (state[p] == RELOCK_BEFORE_DISABLE && strobe_index >= disable_at[p]) begin
+        enable_port(p, 1'b1, 1'b0);
+        rx_listening[p] = 1'b1;
+        relock_disturb[p].push_back(strobe_index);
+        relock_plant_text[p].push_back(relock_plant(p, log2f));
+        relock_arrivals_from(p, strobe_index);
+        enable_at[p] = strobe_index + 1 + longint'($urandom_range(int'(slot + slot / 2), 0));
+        state[p] = RELOCK_DISABLED;
+      end
+      if (state[p] == RELOCK_DISABLED && strobe_index >= enable_at[p]) begin
+        enable_port(p, 1'b1, 1'b1);
+        relock_return[p].push_back(strobe_index);
+        since[p] = strobe_index;
+        free_from[p] = strobe_index + slot;
+        state[p] = RELOCK_HOLD;
+      end
+      if (state[p] == RELOCK_BEFORE_DISABLE || state[p] == RELOCK_DISABLED) begin
+        busy = 1'b1;
+        continue;
+      end
+
+      if (done[p] >= quota && strobe_index >= free_from[p] && change_at[p] < 0) begin
+        // The last trial needs its lock back before the round ends
+        if (since[p] >= 0) begin
+          relock_locked(p, since[p], slot, name, locked, expired);
+          if (locked || expired) since[p] = -1;
+          else busy = 1'b1;
+        end
+        continue;
+      end
+      busy = 1'b1;
+      if (strobe_index < free_from[p]) continue;
+      relock_locked(p, since[p], slot, name, locked, expired);
+      if (expired) begin
+        done[p] = quota;
+        since[p] = -1;
+        continue;
+      end
+      if (!locked) continue;
+
+      // Next trial, some slots into the lock
+      if (path == RELOCK_ENABLE) begin
+        longint idle_launch = next_launch[p];
+        next_launch[p] += slot;
+        disable_at[p] = longint'($floor(channel[p].arrival(index_of_time(idle_launch)))) + 20 * symbol;
+        state[p] = RELOCK_BEFORE_DISABLE;
+      end else begin
+        int k = 0;
+        longint cut, back;
+        while (rules_arrival[p][k] < real'(strobe_index + RELOCK_HOLD_SLOTS * slot)) k++;
+        cut = longint'($floor(rules_arrival[p][k])) - 2 * symbol;
+        back = longint'($floor(rules_arrival[p][k])) + longint'(cut_frames) * slot + 14 * symbol;
+        channel[p].gap_at.push_back(cut);
+        channel[p].gap_length.push_back(back - cut);
+        if (relock_change_every > 0 && done[p] % relock_change_every == 0) change_at[p] = cut + (back - cut) / 2;
+        else relock_plant_text[p].push_back("plant kept");
+        relock_disturb[p].push_back(cut);
+        relock_return[p].push_back(back);
+        free_from[p] = back + slot;
+        since[p] = back;
+      end
+      done[p]++;
+    end
+    if (busy) wait_samples(slot / 8);
+  end while (busy);
+
+  // Every frame decided, then the checks
+  for (int p = 0; p < NUM_PORTS; p++) wait_index(longint'(rules_arrival[p][rules_arrival[p].size()-1]) + 3 * slot);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    check_port_counters(p, 1'b0);
+    delivery_check(p, name);
+    relock_judge(p, path, modulation, log2f, name);
+  end
+endtask
+
+// Trials from reset: each resets the design, sets up fresh plants and enables the
+// ports, and runs the stream until a few frames after the lock
+task automatic relock_reset_round(int modulation, int log2f, int trials);
+  /*verilator no_inline_task*/
+  longint slot = slot_length(modulation, log2f);
+  longint next_launch, stop;
+  bit done[NUM_PORTS];
+  bit busy, locked, expired;
+  int quota = (trials + NUM_PORTS - 1) / NUM_PORTS;
+  string name;
+  name = $sformatf("relock after a reset, %s F = %0d", mod_name(modulation), 1 << log2f);
+  for (int trial = 0; trial < quota; trial++) begin
+    watchdog_cycles = cycle + longint'(RELOCK_WAIT_SLOTS + 16) * slot * 15;
+    reset_dut();
+    fresh_models();
+    delivery_clear();
+    relock_clear_trials();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      relock_link(p, modulation, log2f);
+      relock_disturb[p].push_back(strobe_index);
+      relock_return[p].push_back(strobe_index);
+      delivery_scoreboard(p, 40);
+      done[p] = 1'b0;
+    end
+    next_launch = launch_ahead(0, 2);
+    stop = -1;
+    do begin
+      busy = 1'b0;
+      while (next_launch < tb_time + 6 * slot && (stop < 0 || next_launch < stop)) begin
+        for (int p = 0; p < NUM_PORTS; p++) delivery_stream(p, 1, next_launch, 0);
+        next_launch += slot;
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (done[p]) continue;
+        relock_locked(p, relock_return[p][0], slot, name, locked, expired);
+        done[p] = locked || expired;
+        if (!done[p]) busy = 1'b1;
+      end
+      if (busy) wait_samples(slot / 8);
+    end while (busy);
+
+    // Four frames after the last lock, then every frame decided
+    stop = next_launch + 4 * slot;
+    while (next_launch < stop) begin
+      for (int p = 0; p < NUM_PORTS; p++) delivery_stream(p, 1, next_launch, 0);
+      next_launch += slot;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) wait_index(longint'(rules_arrival[p][rules_arrival[p].size()-1]) + 3 * slot);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      check_port_counters(p, 1'b0);
+      delivery_check(p, name);
+      relock_judge(p, RELOCK_RESET, modulation, log2f, name);
+    end
+  end
+endtask
+
+// Test sets: the cut of four headers at QPSK F = 1 over many trials, every path at
+// each modulation and F = 1, 2 and 4, and the long run up to F = 16
+task automatic test_relock(string name);
+  /*verilator no_inline_task*/
+  int modes[3] = '{MOD_BPSK, MOD_QPSK, MOD_OQPSK};
+  int trials, max_log2f;
+  foreach (relock_trials_run[a, m, f]) begin
+    relock_trials_run[a][m][f] = 0;
+    relock_judged[a][m][f] = 0;
+    relock_drift_first[a][m][f] = 0;
+    relock_over_first[a][m][f] = 0;
+    relock_worst[a][m][f] = 0.0;
+    relock_second_worst[a][m][f] = 0.0;
+    relock_slots_sum[a][m][f] = 0.0;
+    relock_slots_max[a][m][f] = 0.0;
+    relock_frames_max[a][m][f] = 0;
+  end
+  void'($value$plusargs("relock_change_every=%d", relock_change_every));
+  case (name)
+    "tb_relock_loss": begin
+      trials = 48;
+      void'($value$plusargs("trials=%d", trials));
+      relock_stream_round(RELOCK_LOSS, MOD_QPSK, 0, trials);
+    end
+    default: begin
+      trials = (name == "tb_relock_long") ? 12 : 2;
+      max_log2f = (name == "tb_relock_long") ? 4 : 2;
+      void'($value$plusargs("trials=%d", trials));
+      void'($value$plusargs("max_log2f=%d", max_log2f));
+      for (int log2f = 0; log2f <= max_log2f; log2f++)
+        foreach (modes[m]) begin
+          relock_stream_round(RELOCK_LOSS, modes[m], log2f, trials);
+          relock_stream_round(RELOCK_RESTART, modes[m], log2f, trials);
+          relock_stream_round(RELOCK_ENABLE, modes[m], log2f, trials);
+          relock_reset_round(modes[m], log2f, trials);
+        end
+    end
+  endcase
+  relock_report();
+endtask
+
+function automatic void relock_report();
+  /*verilator no_inline_task*/
+  int total = 0;
+  $display("relock: first good frame in lock per path, modulation and F: trials, judged (TDRIFT and TSET clear), TDRIFT set, worst and second worst |error| in symbols, beyond 0.1, mean and worst slots from the return to its packet, worst frame number");
+  for (int a = 0; a < RELOCK_PATHS; a++)
+    for (int m = 0; m < 3; m++)
+      for (int f = 0; f < 5; f++) begin
+        int run = relock_trials_run[a][m][f];
+        if (run == 0) continue;
+        total += run;
+        $display("relock: %-20s %-5s F = %2d: %3d trials, %3d judged, %2d TDRIFT, worst %.4f, second %.4f, %2d beyond, slots mean %.2f max %.2f, frame max %0d",
+                 relock_path_names[a], mod_name(m), 1 << f, run, relock_judged[a][m][f], relock_drift_first[a][m][f],
+                 relock_worst[a][m][f], relock_second_worst[a][m][f], relock_over_first[a][m][f],
+                 relock_slots_sum[a][m][f] / real'(run), relock_slots_max[a][m][f], relock_frames_max[a][m][f]);
+      end
+  check(total > 0, "relock: no trial ran");
+  $display("relock: %0d trials, %0d first good frames beyond %.2f of a symbol with TDRIFT and TSET clear", total,
+           relock_over_total, ARRIVAL_BOUND);
+endfunction
