@@ -74,7 +74,7 @@ task automatic run_test(string name);
     "tb_fer_short": `TB_TEST_FORK(test_fer_short())
     "tb_bpsk_gaps": `TB_TEST_FORK(test_bpsk_gaps())
     "tb_first_frames": `TB_TEST_FORK(test_first_frames())
-    "tb_relock_loss", "tb_relock_paths", "tb_relock_long": `TB_TEST_FORK(test_relock(name))
+    "tb_relock_loss", "tb_relock_paths", "tb_relock_paths_f4", "tb_relock_long": `TB_TEST_FORK(test_relock(name))
     "sim_range": `TB_TEST_FORK(sim_range())
     "sim_acq": `TB_TEST_FORK(sim_acq())
     "sim_fer": `TB_TEST_FORK(sim_fer())

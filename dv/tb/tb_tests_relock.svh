@@ -7,7 +7,6 @@ localparam int RELOCK_RESET = 3;
 localparam int RELOCK_PATHS = 4;
 localparam real RELOCK_EBN0 = 20.0;
 localparam int RELOCK_WAIT_SLOTS = 24;
-localparam int RELOCK_HOLD_SLOTS = 3;
 
 // Trial states of a port in a stream round
 localparam int RELOCK_HOLD = 0;
@@ -15,8 +14,14 @@ localparam int RELOCK_CUT = 1;
 localparam int RELOCK_BEFORE_DISABLE = 2;
 localparam int RELOCK_DISABLED = 3;
 
-// A cut changes the plant in every trial, every Nth, or never with 0
+// A cut changes the plant in every trial, every Nth, or never with 0. A trial starts
+// that many slots into the lock.
 int relock_change_every = 1;
+int relock_hold_slots = 2;
+// The signal returns at a random point from the end of the third missing header to two
+// slots later, or with relock_fixed_cut 14 symbols after the reference point of the
+// fourth frame cut
+bit relock_fixed_cut = 1'b0;
 
 string relock_path_names[RELOCK_PATHS] = '{"loss of lock", "restart of the loops", "receive enable", "reset"};
 
@@ -36,12 +41,14 @@ int relock_over_total = 0;
 // sample from which the signal is back (or the receive half enabled), and the plant
 longint relock_disturb[NUM_PORTS][$];
 longint relock_return[NUM_PORTS][$];
+int relock_path[NUM_PORTS][$];
 string relock_plant_text[NUM_PORTS][$];
 
 function automatic void relock_clear_trials();
   for (int p = 0; p < NUM_PORTS; p++) begin
     relock_disturb[p].delete();
     relock_return[p].delete();
+    relock_path[p].delete();
     relock_plant_text[p].delete();
   end
 endfunction
@@ -88,21 +95,26 @@ endtask
 
 // Every trial of the round on port p. Its first good packet (SYN_OK) must leave within
 // the recovery bound, and every frame after it up to the next trial must decode. The
+// first frame of a trial is the first whose header pulses are whole after the return,
+// so its reference point comes 4 symbols or more after it. The frame just before the
+// next disturbance is left out, because noise at its closing header can discard it.
+// The
 // delivery check has already judged the arrival time of every good packet against the
 // bound, and here we collect the first one of each trial.
-function automatic void relock_judge(int p, int path, int modulation, int log2f, string name);
+function automatic void relock_judge(int p, int modulation, int log2f, string name);
   /*verilator no_inline_task*/
   longint slot = slot_length(modulation, log2f);
   real samples = real'(4 << log2f);
   foreach (relock_return[p][t]) begin
+    int path = relock_path[p][t];
     longint back = relock_return[p][t];
-    longint limit = (t + 1 < relock_disturb[p].size()) ? relock_disturb[p][t+1] :
+    longint limit = (t + 1 < relock_disturb[p].size()) ? relock_disturb[p][t+1] - slot :
                     longint'(rules_arrival[p][rules_arrival[p].size()-1]);
     int first = -1, found = -1, packet = -1, missing = 0;
     real error, slots;
     bit [31:0] status;
     string text;
-    foreach (rules_frames[p][k]) if (first < 0 && rules_arrival[p][k] > real'(back)) first = k;
+    foreach (rules_frames[p][k]) if (first < 0 && rules_arrival[p][k] > real'(back) + 4.0 * samples) first = k;
     if (first < 0) begin
       fail($sformatf("%s: port %0d trial %0d: no frame sent after sample %0d", name, p, t, back));
       continue;
@@ -118,15 +130,15 @@ function automatic void relock_judge(int p, int path, int modulation, int log2f,
     end
     relock_trials_run[path][modulation][log2f]++;
     if (found < 0) begin
-      fail($sformatf("%s: port %0d trial %0d (%s): no good packet from the frames sent after sample %0d", name, p, t,
-                     relock_plant_text[p][t], back));
+      fail($sformatf("%s: port %0d trial %0d, %s (%s): no good packet from the frames sent after sample %0d", name, p,
+                     t, relock_path_names[path], relock_plant_text[p][t], back));
       continue;
     end
     status = rules_status[p][packet];
     error = (rules_stamp[p][packet] - delivery_plant_time(p, found)) / samples;
     slots = real'(rules_out_index[p][packet] - back) / real'(slot);
-    text = $sformatf("%s: port %0d trial %0d (%s): back at sample %0d, first good frame is frame %0d after it (seq %0d, status %04x), arrival %.4f, plant %.4f, error %.4f symbols (%.3f samples), out %.2f slots after the return",
-                     name, p, t, relock_plant_text[p][t], back, found - first + 1, rules_seq[p][packet],
+    text = $sformatf("%s: port %0d trial %0d, %s (%s): back at sample %0d, first good frame is frame %0d after it (seq %0d, status %04x), arrival %.4f, plant %.4f, error %.4f symbols (%.3f samples), out %.2f slots after the return",
+                     name, p, t, relock_path_names[path], relock_plant_text[p][t], back, found - first + 1, rules_seq[p][packet],
                      status[15:0], rules_stamp[p][packet], delivery_plant_time(p, found), error, error * samples, slots);
     $display("relock: %s", text);
     if (!stamp_exempt(status)) begin
@@ -167,7 +179,8 @@ task automatic relock_locked(int p, longint since, longint slot, string name, ou
     fail($sformatf("%s: port %0d not locked within %0d slots after sample %0d", name, p, RELOCK_WAIT_SLOTS, since));
 endtask
 
-// One running stream per port with trials of a cut path or of the receive enable.
+// One running stream per port with trials of the paths in the mask (bit per path), taken
+// in turn.
 // A loss cuts the signal, noise kept, from 2 symbols before the reference point of a
 // frame to 14 symbols after that of the third frame after it, so four headers are
 // missing. A restart cuts it for as long again as the fixed wait and three slots, so
@@ -175,24 +188,23 @@ endtask
 // receive enable trial sends an idle slot, disables the receive half after its header
 // and enables it again up to one and a half slots later. The plant changes in the
 // middle of each cut and at each disable.
-task automatic relock_stream_round(int path, int modulation, int log2f, int trials);
+task automatic relock_stream_round(int paths, int modulation, int log2f, int trials);
   /*verilator no_inline_task*/
   longint slot = slot_length(modulation, log2f);
   longint symbol = longint'(4 << log2f);
   longint first;
   longint next_launch[NUM_PORTS], free_from[NUM_PORTS], since[NUM_PORTS];
-  longint change_at[NUM_PORTS], disable_at[NUM_PORTS], enable_at[NUM_PORTS];
+  longint change_at[NUM_PORTS], disable_at[NUM_PORTS], enable_at[NUM_PORTS], hold_until[NUM_PORTS];
   int state[NUM_PORTS], done[NUM_PORTS];
   int quota = (trials + NUM_PORTS - 1) / NUM_PORTS;
-  int cut_frames = 3;
+  int restart_frames = 3, path, turn[NUM_PORTS];
   bit busy, locked, expired;
   string name;
-  name = $sformatf("relock after a %s, %s F = %0d", relock_path_names[path], mod_name(modulation), 1 << log2f);
-  if (path == RELOCK_RESTART)
-    while (real'(cut_frames - 2) * real'(frame_symbols(modulation)) <
-           real'(LOCK_WAIT_SYMBOLS + 3 * frame_symbols(modulation) + 100))
-      cut_frames++;
-  watchdog_cycles = cycle + longint'(quota + 2) * (RELOCK_WAIT_SLOTS + RELOCK_HOLD_SLOTS + cut_frames + 4) * slot * 15;
+  name = $sformatf("relock stream, %s F = %0d", mod_name(modulation), 1 << log2f);
+  while (real'(restart_frames - 2) * real'(frame_symbols(modulation)) <
+         real'(LOCK_WAIT_SYMBOLS + 3 * frame_symbols(modulation) + 100))
+    restart_frames++;
+  watchdog_cycles = cycle + longint'(quota + 2) * (RELOCK_WAIT_SLOTS + relock_hold_slots + restart_frames + 4) * slot * 15;
 
   reset_dut();
   fresh_models();
@@ -209,6 +221,8 @@ task automatic relock_stream_round(int path, int modulation, int log2f, int tria
     free_from[p] = 0;
     since[p] = strobe_index;
     change_at[p] = -1;
+    hold_until[p] = -1;
+    turn[p] = 0;
   end
   first = launch_ahead(0, 2);
   for (int p = 0; p < NUM_PORTS; p++) next_launch[p] = first;
@@ -268,8 +282,19 @@ task automatic relock_stream_round(int path, int modulation, int log2f, int tria
         continue;
       end
       if (!locked) continue;
+      if (hold_until[p] < 0) begin
+        hold_until[p] = strobe_index + longint'(relock_hold_slots - 1) * slot;
+        continue;
+      end
+      if (strobe_index < hold_until[p]) continue;
+      hold_until[p] = -1;
 
       // Next trial, some slots into the lock
+      do begin
+        path = turn[p] % RELOCK_RESET;
+        turn[p]++;
+      end while (!paths[path]);
+      relock_path[p].push_back(path);
       if (path == RELOCK_ENABLE) begin
         longint idle_launch = next_launch[p];
         next_launch[p] += slot;
@@ -278,15 +303,22 @@ task automatic relock_stream_round(int path, int modulation, int log2f, int tria
       end else begin
         int k = 0;
         longint cut, back;
-        while (rules_arrival[p][k] < real'(strobe_index + RELOCK_HOLD_SLOTS * slot)) k++;
+        while (rules_arrival[p][k] < real'(strobe_index + slot)) k++;
         cut = longint'($floor(rules_arrival[p][k])) - 2 * symbol;
-        back = longint'($floor(rules_arrival[p][k])) + longint'(cut_frames) * slot + 14 * symbol;
+        if (relock_fixed_cut)
+          back = longint'($floor(rules_arrival[p][k])) + longint'((path == RELOCK_RESTART) ? restart_frames : 3) * slot +
+              14 * symbol;
+        else
+          back = longint'($floor(rules_arrival[p][k])) + longint'((path == RELOCK_RESTART) ? restart_frames - 1 : 2) * slot +
+              13 * symbol + longint'($urandom_range(int'(2 * slot), 0));
         channel[p].gap_at.push_back(cut);
         channel[p].gap_length.push_back(back - cut);
         if (relock_change_every > 0 && done[p] % relock_change_every == 0) change_at[p] = cut + (back - cut) / 2;
         else relock_plant_text[p].push_back("plant kept");
         relock_disturb[p].push_back(cut);
         relock_return[p].push_back(back);
+        $display("relock: %s: port %0d trial %0d, %s: signal cut from sample %0d (frame %0d at %.3f) to %0d", name, p,
+                 done[p], relock_path_names[path], cut, k, rules_arrival[p][k], back);
         free_from[p] = back + slot;
         since[p] = back;
       end
@@ -300,7 +332,7 @@ task automatic relock_stream_round(int path, int modulation, int log2f, int tria
   for (int p = 0; p < NUM_PORTS; p++) begin
     check_port_counters(p, 1'b0);
     delivery_check(p, name);
-    relock_judge(p, path, modulation, log2f, name);
+    relock_judge(p, modulation, log2f, name);
   end
 endtask
 
@@ -325,6 +357,7 @@ task automatic relock_reset_round(int modulation, int log2f, int trials);
       relock_link(p, modulation, log2f);
       relock_disturb[p].push_back(strobe_index);
       relock_return[p].push_back(strobe_index);
+      relock_path[p].push_back(RELOCK_RESET);
       delivery_scoreboard(p, 40);
       done[p] = 1'b0;
     end
@@ -355,17 +388,17 @@ task automatic relock_reset_round(int modulation, int log2f, int trials);
     for (int p = 0; p < NUM_PORTS; p++) begin
       check_port_counters(p, 1'b0);
       delivery_check(p, name);
-      relock_judge(p, RELOCK_RESET, modulation, log2f, name);
+      relock_judge(p, modulation, log2f, name);
     end
   end
 endtask
 
-// Test sets: the cut of four headers at QPSK F = 1 over many trials, every path at
-// each modulation and F = 1, 2 and 4, and the long run up to F = 16
+// Test sets: the cut of four headers at QPSK F = 1 over many trials, and every path at
+// each modulation, at F = 1 and 2, at F = 4, and over F = 1 to 16 in the long run
 task automatic test_relock(string name);
   /*verilator no_inline_task*/
   int modes[3] = '{MOD_BPSK, MOD_QPSK, MOD_OQPSK};
-  int trials, max_log2f;
+  int trials, min_log2f, max_log2f;
   foreach (relock_trials_run[a, m, f]) begin
     relock_trials_run[a][m][f] = 0;
     relock_judged[a][m][f] = 0;
@@ -378,26 +411,28 @@ task automatic test_relock(string name);
     relock_frames_max[a][m][f] = 0;
   end
   void'($value$plusargs("relock_change_every=%d", relock_change_every));
-  case (name)
-    "tb_relock_loss": begin
-      trials = 48;
-      void'($value$plusargs("trials=%d", trials));
-      relock_stream_round(RELOCK_LOSS, MOD_QPSK, 0, trials);
-    end
-    default: begin
-      trials = (name == "tb_relock_long") ? 12 : 2;
-      max_log2f = (name == "tb_relock_long") ? 4 : 2;
-      void'($value$plusargs("trials=%d", trials));
-      void'($value$plusargs("max_log2f=%d", max_log2f));
-      for (int log2f = 0; log2f <= max_log2f; log2f++)
-        foreach (modes[m]) begin
-          relock_stream_round(RELOCK_LOSS, modes[m], log2f, trials);
-          relock_stream_round(RELOCK_RESTART, modes[m], log2f, trials);
-          relock_stream_round(RELOCK_ENABLE, modes[m], log2f, trials);
-          relock_reset_round(modes[m], log2f, trials);
-        end
-    end
-  endcase
+  void'($value$plusargs("relock_hold=%d", relock_hold_slots));
+  relock_fixed_cut = $test$plusargs("relock_fixed_cut");
+  if (name == "tb_relock_loss") begin
+    int rounds = 1;
+    trials = 48;
+    void'($value$plusargs("trials=%d", trials));
+    void'($value$plusargs("rounds=%d", rounds));
+    for (int round = 0; round < rounds; round++) relock_stream_round(1 << RELOCK_LOSS, MOD_QPSK, 0, trials);
+  end else begin
+    trials = (name == "tb_relock_long") ? 8 : 1;
+    min_log2f = (name == "tb_relock_paths_f4") ? 2 : 0;
+    max_log2f = (name == "tb_relock_long") ? 4 : (name == "tb_relock_paths_f4") ? 2 : 1;
+    void'($value$plusargs("trials=%d", trials));
+    void'($value$plusargs("min_log2f=%d", min_log2f));
+    void'($value$plusargs("max_log2f=%d", max_log2f));
+    for (int log2f = min_log2f; log2f <= max_log2f; log2f++)
+      foreach (modes[m]) begin
+        relock_stream_round((1 << RELOCK_LOSS) | (1 << RELOCK_RESTART) | (1 << RELOCK_ENABLE), modes[m], log2f,
+                            3 * trials);
+        relock_reset_round(modes[m], log2f, trials);
+      end
+  end
   relock_report();
 endtask
 

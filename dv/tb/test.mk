@@ -307,14 +307,14 @@ run-tb_rec_slip_cut:
 	$(call tb_check,tb_rec_slip_cut,40)
 
 # Arrival time of the first frames in lock after a loss, a restart of the loops, a
-# receive enable and a reset, at Eb/N0 20 dB (+trials=N per round)
-TB_RELOCK := tb_relock_loss tb_relock_paths
+# receive enable and a reset, at Eb/N0 20 dB (+trials=N per path and round)
+TB_RELOCK := tb_relock_loss tb_relock_paths tb_relock_paths_f4 tb_relock_long
 TESTS_small += $(TB_RELOCK)
-TESTS_large += $(TB_RELOCK)
+TESTS_large += tb_relock_long
 RELOCK_ARGS ?=
 
-.PHONY: $(addprefix run-,$(TB_RELOCK) tb_relock_long)
+.PHONY: $(addprefix run-,$(TB_RELOCK))
 
-$(addprefix run-,$(TB_RELOCK) tb_relock_long): run-%:
+$(addprefix run-,$(TB_RELOCK)): run-%:
 	$(call tb_run,$*,$(RELOCK_ARGS))
 	$(call tb_check,$*,20)
