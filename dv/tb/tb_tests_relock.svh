@@ -18,9 +18,9 @@ localparam int RELOCK_DISABLED = 3;
 // that many slots into the lock.
 int relock_change_every = 1;
 int relock_hold_slots = 2;
-// The signal returns at a random point from the end of the third missing header to two
-// slots later, or with relock_fixed_cut 14 symbols after the reference point of the
-// fourth frame cut
+// In every second trial, or in all with relock_fixed_cut, the signal returns 14 symbols
+// after the reference point of the fourth frame cut. In the others it returns at a
+// random point from the end of the third missing header to two slots later.
 bit relock_fixed_cut = 1'b0;
 
 string relock_path_names[RELOCK_PATHS] = '{"loss of lock", "restart of the loops", "receive enable", "reset"};
@@ -83,6 +83,8 @@ task automatic relock_link(int p, int modulation, int log2f);
   configure_port(p, modulation, log2f);
   channel[p].gap_at.delete();
   channel[p].gap_length.delete();
+  channel[p].power_sum = 0.0;
+  channel[p].power_count = 0;
   channel[p].noise_on = 1;
   channel[p].ebn0_db = RELOCK_EBN0;
   channel[p].ppm = 0.0;
@@ -305,7 +307,7 @@ task automatic relock_stream_round(int paths, int modulation, int log2f, int tri
         longint cut, back;
         while (rules_arrival[p][k] < real'(strobe_index + slot)) k++;
         cut = longint'($floor(rules_arrival[p][k])) - 2 * symbol;
-        if (relock_fixed_cut)
+        if (relock_fixed_cut || done[p] % 2 == 0)
           back = longint'($floor(rules_arrival[p][k])) + longint'((path == RELOCK_RESTART) ? restart_frames : 3) * slot +
               14 * symbol;
         else
@@ -415,12 +417,12 @@ task automatic test_relock(string name);
   relock_fixed_cut = $test$plusargs("relock_fixed_cut");
   if (name == "tb_relock_loss") begin
     int rounds = 1;
-    trials = 48;
+    trials = 120;
     void'($value$plusargs("trials=%d", trials));
     void'($value$plusargs("rounds=%d", rounds));
     for (int round = 0; round < rounds; round++) relock_stream_round(1 << RELOCK_LOSS, MOD_QPSK, 0, trials);
   end else begin
-    trials = (name == "tb_relock_long") ? 8 : 1;
+    trials = (name == "tb_relock_long") ? 8 : (name == "tb_relock_paths") ? 2 : 1;
     min_log2f = (name == "tb_relock_paths_f4") ? 2 : 0;
     max_log2f = (name == "tb_relock_long") ? 4 : (name == "tb_relock_paths_f4") ? 2 : 1;
     void'($value$plusargs("trials=%d", trials));
