@@ -1038,6 +1038,7 @@ module tb_top #(
   `include "tb_tests_defects_rx.svh"
   `include "tb_tests_launch_limit.svh"
   `include "tb_tests_checkers.svh"
+  `include "tb_tests_relock.svh"
 
   // Test selection
   initial begin

@@ -365,3 +365,16 @@ TESTS_large += $(TB_CHECKERS) tb_checkers_ports
 $(addprefix run-,$(TB_CHECKERS) tb_checkers_ports): run-%:
 	$(call tb_run,$*,,$(TB_CHECKER_FILES))
 	$(call tb_check,$*,4)
+
+# Arrival time of the first frames in lock after a loss, a restart of the loops, a
+# receive enable and a reset, at Eb/N0 20 dB (+trials=N per path and round)
+TB_RELOCK := tb_relock_loss tb_relock_paths tb_relock_paths_f4 tb_relock_long
+TESTS_small += $(TB_RELOCK)
+TESTS_large += tb_relock_long
+RELOCK_ARGS ?=
+
+.PHONY: $(addprefix run-,$(TB_RELOCK))
+
+$(addprefix run-,$(TB_RELOCK)): run-%:
+	$(call tb_run,$*,$(RELOCK_ARGS))
+	$(call tb_check,$*,20)
