@@ -451,8 +451,11 @@ rival header position (see "Rival header positions") return the port to search.
 Each return counts as a loss of lock (RX_LOSS, IRQ_STATUS bit LOSS), and the
 frame in progress, or the frame still waiting for its close, is discarded. After
 a rival position, or after four failures in a lock that decoded no frame with
-SYN_OK, the header position of the lock is not accepted again for the next four
-slots. A loss of lock restarts the port's frequency, phase and timing loops, as
+SYN_OK, the header position of the lock, and every position up to two symbols
+either side of it, is not accepted again for the next four slots. In search, a
+header after which the hard decisions of the 255 code bits, taken at the
+header's rotation and pairing and with the whitening removed, form no codeword
+is not verified while another header found in search is followed by a codeword. A loss of lock restarts the port's frequency, phase and timing loops, as
 a signal step does out of lock.
 
 A signal step is a rise of the receive input power by about 20 dB or more within
@@ -473,9 +476,9 @@ ends the lock only by the rules above.
 A port does not lock before its loops have settled and a fixed wait has passed,
 so that the first frame in lock carries a settled arrival time. The loops have
 settled when the coarse frequency loop has applied its three acquisition blocks
-and the timing loop's mean error has stayed below the settling level of the
-design description for 64 symbols in a row with a signal present, counted from
-the start of the last block, all since the last reset, receive enable, signal
+and, after that, the timing loop's mean error has stayed below the settling
+level of the design description for 64 symbols in a row with a signal present,
+all since the last reset, receive enable, signal
 step out of lock, loss of lock or restart of the loops. The fixed wait ends 512
 symbols after a reset, a receive enable, a signal step out of lock, a restart or
 a loss of lock, and
@@ -785,8 +788,9 @@ the frame's header up to the header or missing header that closes the frame. It
 sets TDRIFT when either of the first two conditions holds at any of these
 symbols, or the third or the fourth holds at the frame's header:
 
-* The timing loop's mean error has risen above the settling level of the design
-  description while a signal was present, and has not since stayed below it for
+* The timing loop has lost its settling while a signal was present (its mean
+  error rose above the settling level of the design description, or the coarse
+  loop returned to acquisition), and has not since stayed below the level for
   64 symbols in a row. A settling count lost to the absence of a signal does
   not count as risen here, unless the count has not come back 72 symbols after
   the signal did.
