@@ -150,7 +150,7 @@ def main():
     parser.add_argument("--out", type=Path, required=True)
     parser.add_argument("--instances", type=int, help="unit instances that the timing of the whole build reads")
     parser.add_argument("units", nargs="*")
-    arguments = parser.parse_args()
+    arguments = parser.parse_intermixed_args()
     if arguments.action == "top":
         return top_check(arguments.out / "report.txt", arguments.instances)
     if not arguments.units:
