@@ -18,6 +18,10 @@ longint recovery_false_lock = -1;
 longint recovery_search = -1;
 longint recovery_true_lock = -1;
 longint recovery_settled = -1;
+int recovery_clean_from = -1;
+
+// Samples ahead of a true header at which its cut is decided
+localparam longint HEADER_CUT_LEAD = 16 * 4;
 
 // Port 0 in loopback at Eb/N0 10 dB, with a stream of frames held for the recovery checks
 task automatic recovery_start(int modulation, int frames, real foff = 0.0);
@@ -152,14 +156,16 @@ function automatic string recovery_place(int place);
   endcase
 endfunction
 
-// A Barker header inside a repeated payload. The receive half is enabled so that the
-// first header it may lock to is the false one, which repeats in every slot. With an
+// A Barker header inside a repeated payload. The search no longer verifies a header
+// with no codeword behind it while a true header is on the air, so the true headers
+// are cut until the port has locked on the false one, which repeats in every slot.
+// The clean signal starts with the first frame whose header is let through. With an
 // idle header in the payload (tb_rec_idle_payload) the false lock starts no frame, and
 // only the true headers at another phase can end it.
 task automatic test_rec_barker_payload();
   /*verilator no_inline_task*/
   string file_name;
-  int fd, false_symbol, repeated, total, first_lockable, loss, synfail;
+  int fd, false_symbol, repeated, total, loss, synfail;
   bit [31:0] words[6];
   bit [191:0] padded;
   longint slot, enable_at;
@@ -207,15 +213,21 @@ task automatic test_rec_barker_payload();
 
   // The lock wait after the enable ends about 30 symbols after the true header of
   // frame 3, so the false header of frame 3 comes first
+  recovery_false_lock = -1;
   enable_at = recovery_at(3, 30 * 4) - lock_wait_samples(MOD_QPSK, 0);
   wait_samples(enable_at - strobe_index);
   write_reg(port_reg(0, PREG_CTRL), 32'h3);
-  first_lockable = 4;
   $display("tb_top: receive half enabled at sample %0d, false header at payload symbol %0d", strobe_index,
            false_symbol - 13);
-  recovery_poll_lock(20 * slot);
-  recovery_segment("repeated payload with a false header in it", first_lockable, total - 1);
-  scoreboard[0].allowed_losses += first_lockable;
+  recovery_poll_lock(20 * slot, 1'b1);
+  if (recovery_clean_from < 0) begin
+    fail("the port never locked while the true headers were cut");
+    recovery_clean_from = total - 1;
+  end
+  $display("tb_top: true headers cut up to frame %0d, clean signal from frame %0d", recovery_clean_from - 1,
+           recovery_clean_from);
+  recovery_segment("repeated payload with a false header in it", recovery_clean_from, total - 1);
+  scoreboard[0].allowed_losses += recovery_clean_from;
   recovery_finish(total);
   read_counter(0, PREG_RX_LOSS, loss);
   read_counter(0, PREG_DEC_SYNFAIL, synfail);
@@ -243,15 +255,22 @@ endtask
 // enable until the lock that follows the first return to search. The end of the
 // settling wait after that return is an internal measure, so it is taken from the
 // frame synchronizer itself.
-task automatic recovery_poll_lock(longint limit_samples);
+//
+// With cut_headers the signal of every true header is cut until the first lock shows,
+// from a symbol before its reference point to 13 symbols after. We keep each cut
+// under 16 symbols because a longer one out of lock restarts the loops when the
+// signal returns. recovery_clean_from is the first frame let through whole.
+task automatic recovery_poll_lock(longint limit_samples, bit cut_headers = 1'b0);
   /*verilator no_inline_task*/
   bit [31:0] data;
   int last = 0;
+  int next_cut = 0;
   longint stop = strobe_index + limit_samples;
   recovery_false_lock = -1;
   recovery_search = -1;
   recovery_true_lock = -1;
   recovery_settled = -1;
+  recovery_clean_from = cut_headers ? -1 : 0;
   while (strobe_index < stop && recovery_true_lock < 0) begin
     read_reg(port_reg(0, PREG_STATUS), data);
     if (data[1:0] == 2 && last != 2) begin
@@ -262,6 +281,18 @@ task automatic recovery_poll_lock(longint limit_samples);
     if (recovery_search >= 0 && recovery_settled < 0 && u_dut.g_port[0].u_rx.u_fsync.u_settle.settled === 1'b1)
       recovery_settled = strobe_index;
     last = int'(data[1:0]);
+
+    // Next true header
+    while (recovery_clean_from < 0 && next_cut < recovery_frames.size() &&
+           strobe_index >= recovery_at(next_cut, -HEADER_CUT_LEAD)) begin
+      if (recovery_false_lock >= 0) begin
+        recovery_clean_from = next_cut;
+      end else begin
+        channel[0].gap_at.push_back(recovery_at(next_cut, -4));
+        channel[0].gap_length.push_back(14 * 4);
+        next_cut++;
+      end
+    end
   end
 endtask
 
