@@ -156,9 +156,9 @@ function automatic string recovery_place(int place);
   endcase
 endfunction
 
-// A Barker header inside a repeated payload. The search no longer verifies a header
-// with no codeword behind it while a true header is on the air, so the true headers
-// are cut until the port has locked on the false one, which repeats in every slot.
+// A Barker header inside a repeated payload. The search does not verify a header with
+// no codeword behind it while a true header is on the air, so we cut the true headers
+// until the port has locked on the false one, which repeats in every slot.
 // The clean signal starts with the first frame whose header is let through. With an
 // idle header in the payload (tb_rec_idle_payload) the false lock starts no frame, and
 // only the true headers at another phase can end it.
@@ -213,7 +213,6 @@ task automatic test_rec_barker_payload();
 
   // The lock wait after the enable ends about 30 symbols after the true header of
   // frame 3, so the false header of frame 3 comes first
-  recovery_false_lock = -1;
   enable_at = recovery_at(3, 30 * 4) - lock_wait_samples(MOD_QPSK, 0);
   wait_samples(enable_at - strobe_index);
   write_reg(port_reg(0, PREG_CTRL), 32'h3);
