@@ -389,3 +389,72 @@ which of the covering tests still fail.
      - The checker allows that step only with a header of the port in the
        same cycle.
      - dec_slots, large build, in ``make release-regress``
+   * - 49
+     - The end of a short fade in a locked stream raised the input power by
+       13.5 dB or more, the AGC's step detector fired, and the port restarted
+       its loops while still locked. The frames after the fade were lost or
+       failed and the lock was lost.
+     - high
+     - A signal step restarts the loops only out of lock. In lock the AGC takes
+       up the new level and only the lock rules end the lock.
+     - tb_fade_locked_qpsk, tb_fade_locked_oqpsk, tb_fade_locked_bpsk,
+       tb_fade_hold_* (five tests)
+   * - 50
+     - The timing loop's settling count ran from the start of the coarse
+       loop's last block, while the carrier could still turn and the detector
+       read a mean near zero. A first frame in lock after a loss was stamped
+       0.14 symbol off with TDRIFT clear.
+     - high
+     - The count runs only after the coarse loop's last block is applied, and
+       TDRIFT counts a return of the coarse loop to acquisition as lost
+       settling. The first lock comes up to 64 symbols later.
+     - tim_settle, tb_relock_loss, tb_relock_paths, tb_relock_paths_f4,
+       tb_relock_long (release)
+   * - 51
+     - A repeated frame whose payload held header copies kept the port in
+       false locks past the recovery bound, because the bar matched one slot
+       phase exactly and a payload can hold several windows above the search
+       threshold.
+     - high
+     - In search a header whose following 255 code bits form no codeword is
+       not verified while another candidate is followed by a codeword, and
+       the bar covers two symbols either side of the barred position.
+     - fsync_repeat_* (five tests), fsync_beacon_skip_qpsk,
+       fsync_beacon_skip2_oqpsk, tb_rec_repeat_oqpsk, tb_rec_repeat_bpsk,
+       tb_rec_repeat_replay, tb_rec_repeat_random, tb_rec_repeat_random_long
+       (release)
+   * - 52
+     - A frame at the head of the launch queue that failed the new-stream
+       limit after a disable waited for the old tail and was refused late, and
+       the frame behind it that met the limit was refused too.
+     - medium
+     - While a stream ends or its tail drains, the head is tested against the
+       limit within six cycles and refused or armed at once.
+     - mod_limit, mod_tbase_limit, tb_launch_limit_queue
+   * - 53
+     - The unit layouts gave every port a third of the period outside the
+       unit, although several ports have logic or a path straight through,
+       and nothing timed the logic between the units.
+     - medium
+     - Each unit port has its own budget, the two shares of a connection and
+       the uncertainty add up to at most the period, every input is driven by
+       a buffer and every output loaded, and the whole small build is timed
+       from the routed units.
+     - ``make pnr BUILD=small``, ``make top-timing BUILD=small``
+   * - 54
+     - The time base was laid out with a parameter value that its instance in
+       the chip does not use.
+     - medium
+     - Every unit is built with its instance's parameters, and a check
+       compares them with the elaborated top.
+     - ``make check-params``, ``make pnr BUILD=small``
+   * - 55
+     - Four bound checkers fired on legal input: a time set or a rate change
+       in the front end, a block dropped by the coarse unit's realignment, a
+       strobe spacing of exactly 20 cycles and a mode commit during a frame.
+     - low
+     - Each property states the rule it guards. The top-level tests bind only
+       the top and encoder checkers, so the tb_checkers_* tests bind these
+       four as well.
+     - tb_checkers_tset, tb_checkers_log2f, tb_checkers_ports,
+       tb_checkers_spacing20, tb_checkers_mod
