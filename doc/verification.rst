@@ -215,12 +215,14 @@ marks it (S) for the small build only or (L) for the large build only.
    (S), ``enc_random``, ``enc_reset``", "ingest checks and counts, arbitration, codewords"
    "modulator", "``mod_launch``, ``mod_refuse``, ``mod_off_grid``, ``mod_mode``, ``mod_timeset``,
    ``mod_disable``, ``mod_reset``, ``mod_random``, ``mod_tbase_launch``, ``mod_tbase_timeset``,
-   ``mod_tbase_timeset_take``", "launch sample, grid, idle frames, stream end"
+   ``mod_tbase_timeset_take``, ``mod_limit``, ``mod_tbase_limit``", "launch sample, grid, idle frames, stream
+   end, the new-stream limit at the head"
    "receive front end", "``rxfe_response``, ``rxfe_tag``, ``rxfe_dc``, ``rxfe_agc``, ``rxfe_agc_limit``,
    ``rxfe_reset``, ``rxfe_loop``", "filter responses, time tags, DC removal, AGC"
    "coarse frequency, phase and timing loops", "``cfc_offset``, ``cfc_loop``, ``ffc_lock``, ``ffc_slip``,
    ``ffc_transfer``, ``tim_lock``, ``tim_stamp``, ``tim_oqpsk``, ``tim_acquire``, ``tim_presence``,
-   ``tim_reset``, ``tim_farrow``", "the synchronization design's bounds and fixed-point models"
+   ``tim_reset``, ``tim_farrow``, ``tim_settle``", "the synchronization design's bounds and fixed-point
+   models, settling only with the strobes within 0.1 symbol"
    "frame synchronizer, lock and stamps", "``fsync_qpsk_r0`` .. ``r3``, ``fsync_oqpsk_r0`` .. ``r3``,
    ``fsync_bpsk_r0``, ``fsync_bpsk_r2``, ``fsync_*_noisy`` (three), ``fsync_early_settle_qpsk``,
    ``fsync_drift_qpsk``, ``fsync_drift_oqpsk``, ``fsync_dark_restart_qpsk``, ``fsync_dark_restart_oqpsk``,
@@ -285,6 +287,22 @@ marks it (S) for the small build only or (L) for the large build only.
    "no wrong data on a good frame", "``tb_rec_slip_cut``, ``tb_rec_slip_two_missing``,
    ``tb_rec_slip_last_frame``, ``tb_stream_end_slip``, ``tb_first_frames``", "no complement or unsent payload
    with SYN_OK, no stamp out of bound"
+   "fades in lock", "``tb_fade_locked_qpsk`` (S), ``tb_fade_locked_oqpsk`` (S), ``tb_fade_locked_bpsk`` (S),
+   ``tb_fade_hold_qpsk`` (S), ``tb_fade_hold_oqpsk``, ``tb_fade_hold_oqpsk_strong`` (S), ``tb_fade_hold_bpsk``
+   (S), ``tb_fade_hold_switch`` (S)", "lock and loops kept through a fade, the frames after it decoded, a new
+   signal ending the lock by the lock rules"
+   "first frames in lock after a loss, restart, enable or reset", "``tb_relock_loss`` (S), ``tb_relock_paths``
+   (S), ``tb_relock_paths_f4`` (S), ``tb_relock_long`` (release, both builds)", "every good packet with TDRIFT
+   clear within 0.1 symbol, the recovery bound"
+   "repeated frames", "``fsync_repeat_*`` (five unit tests), ``fsync_beacon_skip_qpsk``,
+   ``fsync_beacon_skip2_oqpsk``, ``tb_rec_repeat_oqpsk`` (L), ``tb_rec_repeat_bpsk`` (S),
+   ``tb_rec_repeat_replay`` (S), ``tb_rec_repeat_random``, ``tb_rec_repeat_random_long`` (release)", "the
+   recovery bound with header copies and windows in the payload"
+   "launch queue behind the new-stream limit", "``tb_launch_limit_queue``", "refusal at the head, later frames
+   on their samples, TX_SENT and TX_REFUSED, tready"
+   "checkers at the edges of their rules", "``tb_checkers_tset``, ``tb_checkers_log2f``,
+   ``tb_checkers_spacing20``, ``tb_checkers_mod``, ``tb_checkers_ports`` (L)", "the front end, coarse, timing
+   and frame sync checkers bound, with the outcome at the pins"
    "targets in short form", "``tb_acquisition_plus``, ``tb_acquisition_minus``, ``tb_fer_short``,
    ``tb_range_short``", "screens for a missed target (below)"
 
