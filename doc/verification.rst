@@ -165,6 +165,23 @@ the port in the status word. It also checks that every registered copy of
 shorter than two cycles. ``cvt_enc_syndrome_checker`` follows every job of the
 shared encoder and asserts that the information bits and the returned parity
 have zero syndrome under all 255 rows and that the tag comes back with them.
+``cvt_rx_port_checker`` asserts that a locked port restarts its loops only on a
+loss of lock. The ``tb_checkers_*`` tests also bind the front end, coarse
+frequency, timing and frame synchronization checkers and drive them with legal
+input at the edges of their rules. The other top-level tests leave those four
+unbound, so their properties are checked in the unit tests and in these five
+tests only.
+
+The front end checker requires consecutive outputs to be F samples apart, plus
+the jump of every time set whose sample falls between them, so a set's jump
+must equal the set value. The 48F outputs after a change of LOG2F mix the two
+rates and are not checked. The coarse unit's block angle must follow each block
+within 40 cycles unless a restart or the realignment at the end of a hold drops
+the block. The timing checker requires the counter to read the loop output at
+step 14 of every sample, with no loop update in its first five steps at that
+read. The frame synchronization checker judges each frame's length by the mode
+in which it started, because a commit can change the mode at the end of the
+payload.
 
 The decoder's unit testbench also checks the decoder's state. After the load
 and after every iteration it dumps the 255 posteriors and the 80 words of the
