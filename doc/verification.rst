@@ -156,7 +156,7 @@ Checkers
 
 The bound checkers of ``dv/checkers`` carry the concurrent assertions of each
 unit's handshakes, FIFOs and invariants, and the unit testbenches compile them.
-Two are bound in every top-level test. ``cvt_top_checker`` holds the AXI4-Lite
+Three are bound in every top-level test. ``cvt_top_checker`` holds the AXI4-Lite
 and AXI4-Stream rules on every channel, nothing accepted or offered in reset,
 ``tready`` low on a disabled transmit half, known handshake outputs outside
 reset, and ``m_axis_rx`` packets of twelve words with one ``tid`` that matches
