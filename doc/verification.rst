@@ -809,6 +809,34 @@ the tests of both, the missed targets and the known weaknesses.
   which closes unconfirmed as specified), fixed after the release commit. The
   unit testbenches take no seed from ``SEED``, so the two simulators always
   run different stimulus.
+* The timing loop's settling count starts only after the coarse loop's last
+  acquisition block, which moves the first lock after a reset, an enable or a
+  restart by up to 64 symbols. Short streams therefore deliver a frame fewer,
+  and ``tb_loopback_qpsk_f16``, ``tb_loopback_oqpsk_f16``,
+  ``tb_probe_rx_disable`` and ``tb_tset_rx`` in the small build and
+  ``tb_checkers_tset`` in both builds fail their packet counts. Their bounds
+  stay. A test stream long enough for the lock timing of "Lock", or a settling
+  test that needs less time after the last block, would clear them.
+* Since a signal step in lock no longer restarts the loops,
+  ``tb_rec_slip_last_frame`` in the small build and
+  ``tb_rules_decision_latency``, ``tb_rec_slip_cut``, ``tb_bpsk_gaps`` and
+  ``tb_fer_short`` in the large build fail. Each passes on the design before
+  that change and fails after it, with late or failed first frames after a
+  time set, a cut or a gap, an UNCONF and a failed packet stamped a symbol off
+  in the BPSK round of ``tb_rules_decision_latency``, and three frame errors
+  in 298 in the large build's FER screen. No packet with SYN_OK carries wrong
+  data. They are not traced further. A rule that still restarts the loops at a
+  step in lock after the stream has ended (for example after a silent header
+  position) would likely clear them while keeping the lock through a fade.
+* The search's codeword test takes hard decisions, so at 6 dB only about 8% of
+  true QPSK frames pass it, and a repeated frame with an exact header copy can
+  still be locked falsely first there. In the third trial of
+  ``tb_rec_repeat_bpsk`` the first good packet comes 10.08 slots after the
+  first frame, against the bound of 12.
+* ``tb_relock_loss``, ``tb_relock_paths`` and ``tb_relock_paths_f4`` pass on
+  the design before the settling change too. They do not reach the early lock
+  with the loop still moving often enough to show the fault, which
+  ``tim_settle`` shows.
 * The decoder can end on a codeword that was not sent. SYN_OK shows only that
   the word is a codeword, and the frame format has no further check, so this
   is the code's undetected error, given as a rate in the results. It was seen
