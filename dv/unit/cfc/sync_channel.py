@@ -57,6 +57,34 @@ def symbols(mod, count, rng):
     return amp[:, 0] + 1j * amp[:, 1]
 
 
+def pulses(mod, nsym, delay, ppm, rng):
+    """Random symbols and their transmit pulses, sampled by a receive clock off by ppm.
+
+    Returns the symbols, the sample indices, the true times of the samples in
+    samples of the transmit clock, and the complex baseband wave.
+    """
+    sym = symbols(mod, nsym, rng)
+    norm = 1.0 / np.sqrt(np.sum(rrc(np.arange(-SPAN * SPS, SPAN * SPS + 1) / SPS) ** 2))
+    eps = ppm * 1e-6
+    nsamp = nsym * SPS + 64
+    n = np.arange(nsamp)
+    t = n * (1 + eps)
+    rail_i = np.zeros(nsamp)
+    rail_q = np.zeros(nsamp)
+    q_offset = 0.5 if mod == "oqpsk" else 0.0
+    for k in range(nsym):
+        centre = SPS * k + delay
+        lo = max(int(np.floor((centre - SPAN * SPS) / (1 + eps))) - 1, 0)
+        hi = min(int(np.ceil((centre + SPAN * SPS + 2 * q_offset * SPS) / (1 + eps))) + 2, nsamp)
+        if lo >= hi:
+            continue
+        tt = (t[lo:hi] - centre) / SPS
+        rail_i[lo:hi] += sym[k].real * rrc(tt) * norm
+        if mod != "bpsk":
+            rail_q[lo:hi] += sym[k].imag * rrc(tt - q_offset) * norm
+    return sym, n, t, rail_i + 1j * rail_q
+
+
 def channel(mod="qpsk", nsym=2000, ebn0_db=6.0, foff=0.0, phase_deg=0.0,
             ramp=0.0, delay=0.0, ppm=0.0, seed=1, gain_db=0.0, quantize=True,
             slip_symbol=None, slip_deg=0.0):
@@ -73,28 +101,9 @@ def channel(mod="qpsk", nsym=2000, ebn0_db=6.0, foff=0.0, phase_deg=0.0,
     carrier phase steps by slip_deg at true time slip_symbol (in symbols).
     """
     rng = np.random.default_rng(seed)
-    sym = symbols(mod, nsym, rng)
-    norm = 1.0 / np.sqrt(np.sum(rrc(np.arange(-SPAN * SPS, SPAN * SPS + 1) / SPS) ** 2))
+    sym, n, t, tx = pulses(mod, nsym, delay, ppm, rng)
+    nsamp = len(n)
     eps = ppm * 1e-6
-    nsamp = nsym * SPS + 64
-    n = np.arange(nsamp)
-    t = n * (1 + eps)
-    rail_i = np.zeros(nsamp)
-    rail_q = np.zeros(nsamp)
-    q_offset = 0.5 if mod == "oqpsk" else 0.0
-    for k in range(nsym):
-        centre = SPS * k + delay
-        lo = int(np.floor((centre - SPAN * SPS) / (1 + eps))) - 1
-        hi = int(np.ceil((centre + SPAN * SPS + 2 * q_offset * SPS) / (1 + eps))) + 2
-        lo = max(lo, 0)
-        hi = min(hi, nsamp)
-        if lo >= hi:
-            continue
-        tt = (t[lo:hi] - centre) / SPS
-        rail_i[lo:hi] += sym[k].real * rrc(tt) * norm
-        if mod != "bpsk":
-            rail_q[lo:hi] += sym[k].imag * rrc(tt - q_offset) * norm
-    tx = rail_i + 1j * rail_q
     tsym = t / SPS
     carrier = 2 * np.pi * (foff * tsym + 0.5 * ramp * tsym ** 2) + np.deg2rad(phase_deg)
     if slip_symbol is not None:

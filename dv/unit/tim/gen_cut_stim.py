@@ -21,29 +21,12 @@ def cut_channel(mod, nsym, ebn0_db, foff, phase_deg, delay, ppm, seed, cut_start
     reference, as the real AGC does once it has followed the step.
     """
     rng = np.random.default_rng(seed)
-    sym = ch.symbols(mod, nsym, rng)
+    sym, n, t, wave = ch.pulses(mod, nsym, delay, ppm, rng)
+    nsamp = len(n)
     sps = ch.SPS
-    norm = 1.0 / np.sqrt(np.sum(ch.rrc(np.arange(-ch.SPAN * sps, ch.SPAN * sps + 1) / sps) ** 2))
-    eps = ppm * 1e-6
-    nsamp = nsym * sps + 64
-    n = np.arange(nsamp)
-    t = n * (1 + eps)
-    rail_i = np.zeros(nsamp)
-    rail_q = np.zeros(nsamp)
-    q_offset = 0.5 if mod == "oqpsk" else 0.0
-    for k in range(nsym):
-        centre = sps * k + delay
-        lo = max(int(np.floor((centre - ch.SPAN * sps) / (1 + eps))) - 1, 0)
-        hi = min(int(np.ceil((centre + ch.SPAN * sps + 2 * q_offset * sps) / (1 + eps))) + 2, nsamp)
-        if lo >= hi:
-            continue
-        tt = (t[lo:hi] - centre) / sps
-        rail_i[lo:hi] += sym[k].real * ch.rrc(tt) * norm
-        if mod != "bpsk":
-            rail_q[lo:hi] += sym[k].imag * ch.rrc(tt - q_offset) * norm
     tsym = t / sps
     inside = (tsym >= cut_start) & (tsym < cut_start + cut_symbols)
-    tx = (rail_i + 1j * rail_q) * ~inside
+    tx = wave * ~inside
     rx = tx * np.exp(1j * (2 * np.pi * foff * tsym + np.deg2rad(phase_deg)))
     sigma2 = 10 ** (-ebn0_db / 10) / ch.INFO_RATE
     rx = rx + np.sqrt(sigma2 / 2) * (rng.standard_normal(nsamp) + 1j * rng.standard_normal(nsamp))
