@@ -116,7 +116,7 @@ the present RTL.
 | every unit after layout, slow and fast corners, with its own port budgets | every net routed, no router violation, no negative slack | missed: `cvt_cfc` setup -9.5 ps at the slow corner (input `transfer_amount` to the frequency register); the other eleven met, worst setup 3.6 ps (`cvt_demap`), worst hold 8.1 ps; every net routed, no router violation | `make pnr BUILD=small` | 3da84ec |
 | routed units equal to their RTL, each with its instance's parameters | 12 of 12 | 12 of 12 | `make pnr BUILD=small`, `make check-params` | 3da84ec |
 | whole small build from the routed units, slow / fast corner | no negative slack | missed: setup -100.5 / +232.7 ps (from the `rst` pin through the top's reset gating), -15.8 ps register to register through the top; hold -45.4 / -49.7 ps at the ADC input registers, which nothing at the top repairs | `make top-timing BUILD=small` | 3da84ec |
-| gate level, small build | every control output known after reset, one test | @GATE@ | `make gate BUILD=small` | 3da84ec |
+| gate level, small build | every control output known after reset, one test | met: 1,608 reset checks, `tb_smoke` and `tb_launch_one_ahead` pass (129,240 cells) | `make gate BUILD=small` | 3da84ec |
 | CI time | 30 minutes on eight cores, 90 on two | @CI@ | `.ci/run` | 3da84ec |
 
 ## Release status
