@@ -813,21 +813,28 @@ the tests of both, the missed targets and the known weaknesses.
   acquisition block, which moves the first lock after a reset, an enable or a
   restart by up to 64 symbols. Short streams therefore deliver a frame fewer,
   and ``tb_loopback_qpsk_f16``, ``tb_loopback_oqpsk_f16``,
-  ``tb_probe_rx_disable`` and ``tb_tset_rx`` in the small build and
-  ``tb_checkers_tset`` in both builds fail their packet counts. Their bounds
+  ``tb_probe_rx_disable``, ``tb_tset_rx`` and ``tb_rec_slip_last_frame`` in
+  the small build and ``tb_checkers_tset`` in both builds fail their packet
+  counts. Their bounds
   stay. A test stream long enough for the lock timing of "Lock", or a settling
   test that needs less time after the last block, would clear them.
-* Since a signal step in lock no longer restarts the loops,
-  ``tb_rec_slip_last_frame`` in the small build and
+* New testbench code changed the random stimulus that seed 7 draws. With it
   ``tb_rules_decision_latency``, ``tb_rec_slip_cut``, ``tb_bpsk_gaps`` and
-  ``tb_fer_short`` in the large build fail. Each passes on the design before
-  that change and fails after it, with late or failed first frames after a
-  time set, a cut or a gap, an UNCONF and a failed packet stamped a symbol off
-  in the BPSK round of ``tb_rules_decision_latency``, and three frame errors
-  in 298 in the large build's FER screen. No packet with SYN_OK carries wrong
-  data. They are not traced further. A rule that still restarts the loops at a
-  step in lock after the stream has ended (for example after a silent header
-  position) would likely clear them while keeping the lock through a fade.
+  ``tb_fer_short`` fail in the large build, and each passes with the stimulus
+  of release 1.0 on the present design (``tb_fer_short`` was run so with the
+  signal-step change alone). In the BPSK round of
+  ``tb_rules_decision_latency`` a noise window at the position one symbol
+  before a header, inside a 20-symbol gap, reaches the lock threshold while
+  the presence measure still reads signal, because the BPSK header window
+  decides silence only together with the presence measure. The frame before
+  it closes unconfirmed a slot early and a failed packet is stamped a symbol
+  off. This is more often than the rate that "Silent slots and gaps" gives.
+  Letting the window alone decide silence at the positions beside the nominal
+  one passed that test, the silent-slot and missing-header rule tests in a
+  trial, but it was not run at low Eb/N0 and is not taken. No packet with
+  SYN_OK carries wrong data in any of these runs. ``tb_rec_slip_last_frame``
+  in the small build fails with both stimuli, from the later first lock of the
+  settling change.
 * The search's codeword test takes hard decisions, so at 6 dB only about 8% of
   true QPSK frames pass it, and a repeated frame with an exact header copy can
   still be locked falsely first there. In the third trial of
