@@ -832,9 +832,7 @@ the tests of both, the missed targets and the known weaknesses.
   Letting the window alone decide silence at the positions beside the nominal
   one passed that test, the silent-slot and missing-header rule tests in a
   trial, but it was not run at low Eb/N0 and is not taken. No packet with
-  SYN_OK carries wrong data in any of these runs. ``tb_rec_slip_last_frame``
-  in the small build fails with both stimuli, from the later first lock of the
-  settling change.
+  SYN_OK carries wrong data in any of these runs.
 * The search's codeword test takes hard decisions, so at 6 dB only about 8% of
   true QPSK frames pass it, and a repeated frame with an exact header copy can
   still be locked falsely first there. In the third trial of

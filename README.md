@@ -140,12 +140,14 @@ such events at 4 dB.
 What keeps it from being a release, each in the verification plan's known
 issues:
 
-- Ten tests that passed on release 1.0 fail. Five lose a frame to the later
-  first lock of the settling change (the settling count now starts after the
-  coarse loop's last block). Five fail since a signal step in lock stopped
-  restarting the loops, with late or failed first frames after a time set, a
-  cut or a gap, and three frame errors in 298 in the large build's short FER
-  screen. None of them delivers a good frame with wrong data.
+- Nine tests that passed on release 1.0 fail, and the new `tb_checkers_tset`
+  with them. Six lose a frame to the later first lock of the settling change
+  (the settling count now starts after the coarse loop's last block). Four
+  fail in the large build on the random stimulus that new testbench code
+  moved at seed 7, and pass with the stimulus of release 1.0. One of them
+  shows that a BPSK noise window beside a header position, in a short gap,
+  reaches the lock threshold more often than the specification's rate. None of
+  them delivers a good frame with wrong data.
 - `cvt_cfc` misses setup by 9.5 ps in its layout under the new port budgets,
   and the whole small build misses setup by 100 ps and hold by 50 ps in the
   timing of the routed units, on reset gating at the top and the ADC input
