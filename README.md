@@ -108,9 +108,9 @@ the present RTL.
 | FER 1e-2 against the model with ideal sync, OQPSK, small / large | within 0.3 dB | small missed: 4.20 dB, 0.33 dB from the model's 3.86 dB; large met: 4.12 dB, 0.26 dB | `make sim BUILD=small TEST=fer EBN0=3.75:0.25:4.5 FRAMES=2000` (and `BUILD=large`) | 86b7ac6 |
 | FER 1e-2 against the model with ideal sync, QPSK and BPSK | within 0.3 dB | met: QPSK 0.27 / 0.29 dB, BPSK 0.19 / 0.11 dB (small / large) | `make sim BUILD=small TEST=fer MOD=QPSK EBN0=3.75:0.25:4.25 FRAMES=2000` (and `MOD=BPSK`, `BUILD=large`) | 86b7ac6 |
 | undetected frames (SYN_OK on a codeword not sent) per Eb/N0 | no target, stated as a rate | 1 in 12,004 frames at 3.75 dB; none in 11,998 at 4.0, 12,025 at 4.25 and 3,994 at 4.5 dB | the six FER runs above, together | 86b7ac6 |
-| regression, small / large | every test, apart from the known issues | @REG@ | `make test BUILD=small SEED=7` (and `BUILD=large`), in `.ci/run` | 3da84ec |
-| proofs of the encoder arbiter and the decoder job queue | every property | @FORMAL@ | `make formal` | 3da84ec |
-| mutants caught | 30, at most two waived | @MUT@ | `make mutants` | 3da84ec |
+| regression, small / large | every test, apart from the known issues | 237 / 74 passed, 8 / 5 known issues | `make test BUILD=small SEED=7` (and `BUILD=large`), in `.ci/run` | 3da84ec |
+| proofs of the encoder arbiter and the decoder job queue | every property | 5 of 5 proved | `make formal` | 3da84ec |
+| mutants caught | 30, at most two waived | 28 killed, 2 waived | `make mutants` | 3da84ec |
 | line / branch coverage, cover points | 90% / 90%, every bin | @COV@ | `make coverage` (and `make release-regress`) | 3da84ec |
 | clock, whole large build, synthesis estimate | 600 MHz, no negative slack | missed by 68 ps (370,053 cells), latest path from `rst` to `m_axis_rx_tvalid` | `make synth BUILD=large` | 3da84ec |
 | every unit after layout, slow and fast corners, with its own port budgets | every net routed, no router violation, no negative slack | missed: `cvt_cfc` setup -9.5 ps at the slow corner (input `transfer_amount` to the frequency register); the other eleven met, worst setup 3.6 ps (`cvt_demap`), worst hold 8.1 ps; every net routed, no router violation | `make pnr BUILD=small` | 3da84ec |
