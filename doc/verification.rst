@@ -729,8 +729,10 @@ nothing to the release regression.
 Results
 -------
 
-Each row is one figure of the release, with the requirements' target, the
-measured value, the make target that measured it and the commit it ran on. The
+Each row is one figure, with the requirements' target, the measured value, the
+make target that measured it and the commit it ran on. Rows of 86b7ac6 were
+measured on the release 1.0 RTL and not again after the receive and transmit
+changes that followed it, which can move them. The
 measurement runs ran at ``SEED=7``. The seed sweep runs ``python3
 dv/regress.py --build <build> --set release --seed <n>`` at seeds 1 to 8 with
 the first-frame and recovery tests: ``tb_first_frames``, ``tb_bpsk_gaps``,
@@ -760,15 +762,16 @@ the large build also ``tb_rec_barker_payload_busy``, ``tb_rec_freq_far_busy``,
    "FER 1e-2 point, BPSK, small build", "within 0.3 dB of the model's 3.86 dB", "met: 4.05 dB, gap 0.19 dB", "``make sim BUILD=small TEST=fer MOD=BPSK EBN0=3.75:0.25:4.25 FRAMES=2000``", "86b7ac6"
    "FER 1e-2 point, BPSK, large build", "within 0.3 dB of the model's 3.86 dB", "met: 3.98 dB, gap 0.11 dB", "``make sim BUILD=large TEST=fer MOD=BPSK EBN0=3.75:0.25:4.25 FRAMES=2000``", "86b7ac6"
    "undetected frames (SYN_OK, payload not sent) per Eb/N0 point", "no target, stated as a rate", "1 in 12,004 frames at 3.75 dB, none in 11,998 at 4.0 dB, 12,025 at 4.25 dB and 3,994 at 4.5 dB (the six runs above together)", "the FER runs above", "86b7ac6"
-   "timing of the whole large build, synthesis estimate", "no negative slack at 600 MHz, 100 ps spare as the aim", "missed by 24 ps (359,321 cells), latest path the fine loop's phase accumulator; best of the attempts missed by 6 ps", "``make synth BUILD=large``", "86b7ac6"
-   "layout of every unit of the small build, slow and fast corners", "every net routed, no router violation, no negative slack", "met: worst setup 22.3 ps (cvt_ffc, slow), worst hold 7.2 ps (cvt_mod, fast), every net routed, no router violation", "``make pnr BUILD=small``", "86b7ac6"
-   "routed units proved equal to their RTL", "12 of 12", "12 of 12 (18 proofs)", "``make pnr BUILD=small``", "86b7ac6"
-   "gate level, small build", "control outputs known after reset, one top-level test passes", "met: 1,608 reset checks, tb_smoke and tb_launch_one_ahead pass (127,014 cells)", "``make gate BUILD=small``", "86b7ac6"
+   "timing of the whole large build, synthesis estimate", "no negative slack at 600 MHz, 100 ps spare as the aim", "missed by 68 ps (370,053 cells), latest path from ``rst`` to ``m_axis_rx_tvalid``", "``make synth BUILD=large``", "3da84ec"
+   "layout of every unit of the small build with its own port budgets, slow and fast corners", "every net routed, no router violation, no negative slack", "missed: cvt_cfc setup -9.5 ps (slow, input ``transfer_amount``) after two attempts at the budgets; the other eleven met, worst setup 3.6 ps (cvt_demap, slow), worst hold 8.1 ps (cvt_demap, fast), every net routed, no router violation", "``make pnr BUILD=small``", "3da84ec"
+   "routed units proved equal to their RTL, each with its instance's parameters", "12 of 12", "12 of 12", "``make pnr BUILD=small``, ``make check-params``", "3da84ec"
+   "whole small build from the routed units", "no negative slack at either corner", "missed: setup -100.5 ps slow (``rst`` through the top's reset gating), +232.7 ps fast, -15.8 ps register to register through the top; hold -45.4 ps slow and -49.7 ps fast at the ADC input registers", "``make top-timing BUILD=small``", "3da84ec"
+   "gate level, small build", "control outputs known after reset, one top-level test passes", "met: 1,608 reset checks, tb_smoke and tb_launch_one_ahead pass (129,240 cells)", "``make gate BUILD=small``", "3da84ec"
    "line coverage", "90%", "97.8% in CI (98.9% over every test)", "``make coverage``", "86b7ac6"
    "branch coverage", "90%", "97.9% in CI (99.1% over every test)", "``make coverage``", "86b7ac6"
    "cover-point bins", "every bin (55)", "55 of 55", "``make coverage``", "86b7ac6"
-   "mutants", "30 rows, at most two waived", "28 killed, 2 waived (rows 26 and 35)", "``make mutants``", "86b7ac6"
-   "formal proofs", "every proof complete at its stated depth", "5 of 5: job queue unbounded and bounded at 30 cycles, arbiter unbounded at 2, 3 and 4 ports", "``make formal``", "86b7ac6"
+   "mutants", "30 rows, at most two waived", "28 killed, 2 waived (rows 26 and 35)", "``make mutants``", "3da84ec"
+   "formal proofs", "every proof complete at its stated depth", "5 of 5: job queue unbounded and bounded at 30 cycles, arbiter unbounded at 2, 3 and 4 ports", "``make formal``", "3da84ec"
    "CI on eight cores, wall and processor time", "30 minutes", "met: 824 s, 2,851 s of processor time (other runs loading the machine)", "``.ci/run``", "86b7ac6"
    "CI on two cores, wall and processor time", "90 minutes", "met: 1,122 s, 2,168 s of processor time", "``taskset -c 0,1 bash .ci/run``", "86b7ac6"
    "seed sweep, seeds 1 to 8, both builds", "every run passes", "missed: small 140 of 144, large 167 of 176 (known issues)", "``python3 dv/regress.py`` (above)", "86b7ac6"
