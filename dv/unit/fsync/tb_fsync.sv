@@ -909,9 +909,12 @@ module tb_fsync;
     if (mod == 0) rotation = rotation & 2;
     slot = (mod == 0) ? 269 : 141;
     if (repeat_file != "") begin
-      int fd = $fopen(repeat_file, "r");
+      int fd;
       int value_i;
       int value_q;
+      // Assigned apart from the declaration, whose initializer would run at
+      // time zero in a static block, before the file name is read
+      fd = $fopen(repeat_file, "r");
       if (fd == 0) $fatal(1, "tb_fsync: cannot open %s", repeat_file);
       while ($fscanf(fd, "%d %d\n", value_i, value_q) == 2) begin
         repeat_i.push_back(value_i);
