@@ -148,8 +148,8 @@ issues:
   shows that a BPSK noise window beside a header position, in a short gap,
   reaches the lock threshold more often than the specification's rate. None of
   them delivers a good frame with wrong data.
-- `make release-regress` was run on the present RTL only in part (about a
-  third of its tests). That part found two more failures under Verilator's
+- `make release-regress` was run on the present RTL only in part (177 of its
+  457 tests) and stopped. That part found two more failures under Verilator's
   stimulus, `tb_rec_slip_last_frame` in the large build and `tb_relock_long`
   in the small build, both listed.
 - `cvt_cfc` misses setup by 9.5 ps in its layout under the new port budgets,
