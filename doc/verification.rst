@@ -767,13 +767,13 @@ the large build also ``tb_rec_barker_payload_busy``, ``tb_rec_freq_far_busy``,
    "routed units proved equal to their RTL, each with its instance's parameters", "12 of 12", "12 of 12", "``make pnr BUILD=small``, ``make check-params``", "3da84ec"
    "whole small build from the routed units", "no negative slack at either corner", "missed: setup -100.5 ps slow (``rst`` through the top's reset gating), +232.7 ps fast, -15.8 ps register to register through the top; hold -45.4 ps slow and -49.7 ps fast at the ADC input registers", "``make top-timing BUILD=small``", "3da84ec"
    "gate level, small build", "control outputs known after reset, one top-level test passes", "met: 1,608 reset checks, tb_smoke and tb_launch_one_ahead pass (129,240 cells)", "``make gate BUILD=small``", "3da84ec"
-   "line coverage", "90%", "97.8% in CI (98.9% over every test)", "``make coverage``", "86b7ac6"
-   "branch coverage", "90%", "97.9% in CI (99.1% over every test)", "``make coverage``", "86b7ac6"
-   "cover-point bins", "every bin (55)", "55 of 55", "``make coverage``", "86b7ac6"
+   "line coverage", "90%", "98.4% in CI", "``make coverage``", "3da84ec"
+   "branch coverage", "90%", "98.7% in CI", "``make coverage``", "3da84ec"
+   "cover-point bins", "every bin (55)", "55 of 55", "``make coverage``", "3da84ec"
    "mutants", "30 rows, at most two waived", "28 killed, 2 waived (rows 26 and 35)", "``make mutants``", "3da84ec"
    "formal proofs", "every proof complete at its stated depth", "5 of 5: job queue unbounded and bounded at 30 cycles, arbiter unbounded at 2, 3 and 4 ports", "``make formal``", "3da84ec"
-   "CI on eight cores, wall and processor time", "30 minutes", "met: 824 s, 2,851 s of processor time (other runs loading the machine)", "``.ci/run``", "86b7ac6"
-   "CI on two cores, wall and processor time", "90 minutes", "met: 1,122 s, 2,168 s of processor time", "``taskset -c 0,1 bash .ci/run``", "86b7ac6"
+   "CI on eight cores, wall and processor time", "30 minutes", "met: 1,337 s, 8,976 s of processor time", "``.ci/run``", "3da84ec"
+   "CI on two cores, wall and processor time", "90 minutes", "not measured on this RTL (1,122 s on release 1.0)", "``taskset -c 0,1 bash .ci/run``", "86b7ac6"
    "seed sweep, seeds 1 to 8, both builds", "every run passes", "missed: small 140 of 144, large 167 of 176 (known issues)", "``python3 dv/regress.py`` (above)", "86b7ac6"
    "``tb_rec_slip_cut`` at 300 trials per modulation and Eb/N0", "no packet with SYN_OK and UNCONF clear carries wrong data", "met in both builds: no slipped frame with SYN_OK and UNCONF clear in 600 per modulation, and no good frame at 8 dB beyond the arrival bound", "``make run-tb_rec_slip_cut BUILD=small SLIP_CUT_ARGS=+trials=300``", "86b7ac6"
 

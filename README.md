@@ -111,13 +111,13 @@ the present RTL.
 | regression, small / large | every test, apart from the known issues | 237 / 74 passed, 8 / 5 known issues | `make test BUILD=small SEED=7` (and `BUILD=large`), in `.ci/run` | 3da84ec |
 | proofs of the encoder arbiter and the decoder job queue | every property | 5 of 5 proved | `make formal` | 3da84ec |
 | mutants caught | 30, at most two waived | 28 killed, 2 waived | `make mutants` | 3da84ec |
-| line / branch coverage, cover points | 90% / 90%, every bin | @COV@ | `make coverage` (and `make release-regress`) | 3da84ec |
+| line / branch coverage, cover points | 90% / 90%, every bin | 98.4% / 98.7%, 55 of 55 (CI's set; `make release-regress` not completed) | `make coverage` (and `make release-regress`) | 3da84ec |
 | clock, whole large build, synthesis estimate | 600 MHz, no negative slack | missed by 68 ps (370,053 cells), latest path from `rst` to `m_axis_rx_tvalid` | `make synth BUILD=large` | 3da84ec |
 | every unit after layout, slow and fast corners, with its own port budgets | every net routed, no router violation, no negative slack | missed: `cvt_cfc` setup -9.5 ps at the slow corner (input `transfer_amount` to the frequency register); the other eleven met, worst setup 3.6 ps (`cvt_demap`), worst hold 8.1 ps; every net routed, no router violation | `make pnr BUILD=small` | 3da84ec |
 | routed units equal to their RTL, each with its instance's parameters | 12 of 12 | 12 of 12 | `make pnr BUILD=small`, `make check-params` | 3da84ec |
 | whole small build from the routed units, slow / fast corner | no negative slack | missed: setup -100.5 / +232.7 ps (from the `rst` pin through the top's reset gating), -15.8 ps register to register through the top; hold -45.4 / -49.7 ps at the ADC input registers, which nothing at the top repairs | `make top-timing BUILD=small` | 3da84ec |
 | gate level, small build | every control output known after reset, one test | met: 1,608 reset checks, `tb_smoke` and `tb_launch_one_ahead` pass (129,240 cells) | `make gate BUILD=small` | 3da84ec |
-| CI time | 30 minutes on eight cores, 90 on two | @CI@ | `.ci/run` | 3da84ec |
+| CI time | 30 minutes on eight cores, 90 on two | 1,337 s on eight cores (8,976 s of processor time); not measured on two cores | `.ci/run` | 3da84ec |
 
 ## Release status
 
