@@ -247,7 +247,8 @@ marks it (S) for the small build only or (L) for the large build only.
    ``fsync_silence_header_limit``", "lock at every rotation, lock wait, restarts, TDRIFT, stamps, EVM"
    "frame synchronizer, false locks and failures", "``fsync_beacon_qpsk``, ``fsync_beacon_oqpsk``,
    ``fsync_beacon_bpsk``, ``fsync_beacon_qpsk_quick``, ``fsync_beacon_oqpsk_quick``,
-   ``fsync_beacon_qpsk_lag``, ``fsync_beacon_idle_*`` (three), ``fsync_idle_run_qpsk``,
+   ``fsync_beacon_qpsk_lag``, ``fsync_beacon_idle_qpsk``, ``fsync_beacon_idle_oqpsk``,
+   ``fsync_beacon_idle_bpsk``, ``fsync_idle_run_qpsk``,
    ``fsync_idle_run_qpsk_noisy``, ``fsync_idle_run_bpsk``, ``fsync_fail_runs_qpsk``,
    ``fsync_fail_runs_oqpsk``, ``fsync_qpsk_spin``, ``fsync_oqpsk_weak_header``", "rival positions, the bar
    after four failures, the failure count"
@@ -312,8 +313,8 @@ marks it (S) for the small build only or (L) for the large build only.
    (S), ``tb_relock_paths_f4`` (S), ``tb_relock_long`` (release, both builds)", "every good packet with TDRIFT
    clear within 0.1 symbol, the recovery bound"
    "repeated frames", "``fsync_repeat_*`` (five unit tests), ``fsync_beacon_skip_qpsk``,
-   ``fsync_beacon_skip2_oqpsk``, ``tb_rec_repeat_oqpsk`` (L), ``tb_rec_repeat_bpsk`` (S),
-   ``tb_rec_repeat_replay`` (S), ``tb_rec_repeat_random``, ``tb_rec_repeat_random_long`` (release)", "the
+   ``fsync_beacon_skip2_oqpsk``, ``fsync_beacon_idle_skip_qpsk``, ``tb_rec_repeat_oqpsk`` (L),
+   ``tb_rec_repeat_bpsk`` (S), ``tb_rec_repeat_replay`` (S), ``tb_rec_repeat_random``, ``tb_rec_repeat_random_long`` (release)", "the
    recovery bound with header copies and windows in the payload"
    "launch queue behind the new-stream limit", "``tb_launch_limit_queue``", "refusal at the head, later frames
    on their samples, TX_SENT and TX_REFUSED, tready"
@@ -413,6 +414,14 @@ ports must deliver nothing, except in the ``_busy`` tests, where ports 1 to 3
 carry clean streams at 16 iterations without early termination, launched
 ``12p`` samples ahead of port 0, so every frame of port 0 waits behind three
 jobs, and the busy ports keep every check of a loopback test.
+
+``tb_rec_barker_payload``, ``tb_rec_idle_payload``,
+``tb_rec_barker_payload_busy`` and ``tb_rec_barker_late_true`` repeat a
+codeword payload that carries a header. The search prefers a header followed
+by a codeword, so these tests cut the true headers until the port has locked
+on the false one. Each test then checks that the port lost that lock and
+locked again, and that the two locks lie the false header's offset apart in
+the slot, within two symbols.
 
 Short target runs
 ~~~~~~~~~~~~~~~~~
@@ -648,14 +657,26 @@ Layout, equivalence and gate level
 
 The whole small build synthesizes to about 120,000 cells, so ``make pnr
 BUILD=small`` lays it out on ASAP7 unit by unit. Each of the twelve unit
-modules of ``syn/units.mk`` is synthesized at the slow corner, placed, routed
-and timed after extraction at the slow and fast corners, from one config
-(``syn/config.mk``) and one SDC (``syn/cvt.sdc``). A unit passes when every net
-is routed, the router reports no violation, no path has negative setup or hold
-slack at either corner, and its routed netlist is proved equal to its RTL.
-``syn/pnr.py`` writes a line per unit into ``build/small/pnr/summary.txt``, and
-a missing report or a line it cannot read fails the target. ``make
-unit-<unit> BUILD=small`` runs one unit.
+modules of ``syn/units.mk`` is synthesized at the slow corner with the
+parameters of its instance in ``cvt_top``, placed, routed and timed after
+extraction at the slow and fast corners, from one config (``syn/config.mk``)
+and one SDC (``syn/cvt.sdc``). The SDC gives every unit port its own input or
+output delay, so that on every connection between units the two units' shares
+and the clock uncertainty add up to no more than the period. Every input is
+driven by a buffer cell and every output sees a fixed load. A unit passes when
+every net is routed, the router reports no violation, every port delay has a
+timed path, no path has negative setup or hold slack at either corner, and its
+routed netlist is proved equal to its RTL. ``syn/pnr.py`` writes a line per
+unit into ``build/small/pnr/summary.txt``, and a missing report or a line it
+cannot read fails the target. ``make unit-<unit> BUILD=small`` runs one unit.
+``make check-params`` fails when an instance of a unit in the elaborated
+``cvt_top`` of either build has other parameters than its layout.
+
+``make top-timing BUILD=small`` then times the whole small build at both
+corners from the routed units with their parasitics and the synthesized logic
+between them, and fails on negative slack. The top itself is not placed or
+routed. Its nets get a fixed wire load, no buffer or hold repair is made
+there, and the clock is ideal up to the unit pins.
 
 The equivalence proof starts both designs from two cycles of reset and treats
 an unknown value of the RTL as one that the netlist must match whatever it is.
@@ -672,9 +693,9 @@ whole large build at the slow corner.
 register unknown at the start and no cell delays. ``tb_gate_reset`` holds reset
 for 8 cycles with idle inputs and checks that the handshake outputs and
 ``irq`` are known in the last reset cycle and for 200 cycles after it. Then
-``tb_smoke`` and ``tb_launch_one_ahead`` run on the netlist with both checkers
-bound, the encoder kept as a module (``GATE_KEEP`` in ``dv/gate/gate.mk``) and
-the top checker on a shell (``dv/gate/cvt_top_shell.sv``) that reads the strobe
+``tb_smoke`` and ``tb_launch_one_ahead`` run on the netlist with the top and
+encoder checkers bound, the encoder kept as a module (``GATE_KEEP`` in
+``dv/gate/gate.mk``) and the top checker on a shell (``dv/gate/cvt_top_shell.sv``) that reads the strobe
 and reset copies by their kept names, so a lost name stops the build.
 
 Continuous integration
@@ -685,19 +706,20 @@ Continuous integration
 that fails ends the run, and ``taskset -c 0,1 bash .ci/run`` runs it on two
 cores. We aim at 30 minutes on eight cores and 90 minutes on two.
 
-=========== ====================================================================
-step        what it runs
-=========== ====================================================================
-packages    NumPy, SciPy and galois with pip
-tables      ``make tables``, the generated tables against their generators
-lint        ``make lint``, Verilator ``-Wall`` and slang on both builds
-elab        ``make elab``, no latch, loop, undriven or multiply driven net
-formal      ``make formal``
-test-small  ``make test BUILD=small SEED=7``, every test of the small build
-test-large  ``make test BUILD=large SEED=7``, less ``dv/release_tests.txt``
-mutants     ``make mutants``
-coverage    ``make coverage SEED=7``, less ``dv/cov/left_out.txt``
-=========== ====================================================================
+============ =====================================================================
+step         what it runs
+============ =====================================================================
+packages     NumPy, SciPy and galois with pip
+tables       ``make tables``, the generated tables against their generators
+lint         ``make lint``, Verilator ``-Wall`` and slang on both builds
+elab         ``make elab``, no latch, loop, undriven or multiply driven net
+check-params ``make check-params`` for both builds
+formal       ``make formal``
+test-small   ``make test BUILD=small SEED=7``, less ``dv/release_tests.txt``
+test-large   ``make test BUILD=large SEED=7``, less ``dv/release_tests.txt``
+mutants      ``make mutants``
+coverage     ``make coverage SEED=7``, less ``dv/cov/left_out.txt``
+============ =====================================================================
 
 The regression and the coverage run start the longest work first, by the times
 of the last run in the same output folder. In a clean clone the regression
@@ -723,8 +745,9 @@ meet or that need its sixteen lanes, the busy recovery tests,
 ``tb_fer_short`` (the FER depends on the lanes), ``tb_launch_sweep_random_start``
 (the only four-port test from random register values), and
 ``tb_probe_strobe_gaps`` and ``tb_probe_commit_unlocked``, which run modes on
-ports 1 to 3 that the small build never reaches. The small build leaves
-nothing to the release regression.
+ports 1 to 3 that the small build never reaches. Both builds also leave
+``tb_relock_long`` and ``tb_rec_repeat_random_long`` to the release
+regression, whose short forms run in CI.
 
 Results
 -------
