@@ -2,9 +2,9 @@ Design review
 =============
 
 The plan, and later each change to the architecture, was reviewed by reviewers
-who had no part in it and who worked concrete cases through the text. The table keeps their findings and the cases that the
-top-level tests found later. The known issues of the verification plan say
-which of the covering tests still fail.
+who had no part in it and who worked concrete cases through the text. The
+table keeps their findings and the cases that the top-level tests found. The
+known issues of the verification plan say which of the covering tests fail.
 
 .. list-table::
    :header-rows: 1
@@ -241,11 +241,12 @@ which of the covering tests still fail.
        fsync_beacon_idle_bpsk, fsync_idle_run_qpsk, fsync_idle_run_qpsk_noisy,
        fsync_idle_run_bpsk, tb_rec_idle_payload
    * - 30
-     - With the earlier lock the false-header recovery tests no longer set up a
-       false lock and passed without testing their case.
+     - The false-header recovery tests could pass without a false lock,
+       because the port could lock on the true header first.
      - medium
-     - The receive enable is timed from the lock wait, and each test checks
-       that the false lock, the loss and the second lock happened.
+     - The receive enable is timed from the lock wait, the true headers are
+       cut until the port locks on the false one, and each test checks that
+       the false lock, the loss and the second lock happened.
      - tb_rec_barker_payload, tb_rec_idle_payload, tb_rec_barker_payload_busy,
        tb_rec_barker_late_true
    * - 31
@@ -308,7 +309,8 @@ which of the covering tests still fail.
        the silence and the loop had no time to pull them back.
      - high
      - A header stamped after a silence, before the loops settle again, sets
-       TDRIFT (the fourth condition of the specification's TDRIFT rule).
+       TDRIFT (the fourth condition of TDRIFT in the interface specification,
+       Decoded packet).
      - fsync_silence_header_late, fsync_silence_header_early,
        fsync_silence_header_limit, tb_rec_slip_cut at 300 trials, both builds
    * - 38
@@ -330,13 +332,13 @@ which of the covering tests still fail.
      - The specification did not say whether the frame of the header that
        brings the fourth failure is received in lock.
      - low
-     - The specification now says that it is abandoned at the loss.
+     - It is abandoned at the loss (interface specification, Failures).
      - tb_probe_failure_discard
    * - 41
-     - "End of a frame" for a receive commit became ambiguous once frames close
+     - "End of a frame" for a receive commit is ambiguous, because frames close
        at the next header.
      - low
-     - None yet. The design takes the commit at the last payload position.
+     - Open. The design takes the commit at the last payload position.
      - tb_commit_rx
    * - 42
      - The specification did not say where the 12-slot recovery count starts
@@ -346,8 +348,8 @@ which of the covering tests still fail.
        frame after the enable.
      - tb_rules_recovery_start
    * - 43
-     - The specification did not say what a plant delay is measured from, now
-       that a DAC sample appears one edge after its strobe.
+     - The specification did not say what a plant delay is measured from,
+       with a DAC sample that appears one edge after its strobe.
      - low
      - The delay is counted between the converter pins from the DAC sample
        index.
@@ -374,11 +376,10 @@ which of the covering tests still fail.
      - the scoreboard's self-check, tb_bpsk_gaps, tb_first_frames
    * - 47
      - A BPSK strobe near half a symbol off can read as settled, because the
-       detector's mean error is near zero there (known by reasoning, not
-       seen). A first frame after a gap decoded there would carry a wrong
-       arrival time with TDRIFT clear.
+       detector's mean error is near zero there. A first frame after a gap
+       decoded there would carry a wrong arrival time with TDRIFT clear.
      - medium
-     - None yet. It stays a listed weakness while no run shows it.
+     - None. It is a weakness listed in the verification plan (Known issues).
      - tb_bpsk_gaps at seeds 1 to 8, both builds
    * - 48
      - The slot checker refused a slot that a release and a header on its port
@@ -407,9 +408,11 @@ which of the covering tests still fail.
      - high
      - The count runs only after the coarse loop's last block is applied, and
        TDRIFT counts a return of the coarse loop to acquisition as lost
-       settling. The first lock comes up to 64 symbols later.
-     - tim_settle, tb_relock_loss, tb_relock_paths, tb_relock_paths_f4,
-       tb_relock_long (release)
+       settling. No lock comes earlier than 64 symbols after that block.
+     - tim_settle. tb_relock_loss, tb_relock_paths, tb_relock_paths_f4 and
+       tb_relock_long (release) hold the arrival bound of the first frames in
+       lock, and the verification plan's known issues say how rarely they
+       reach this case.
    * - 51
      - A repeated frame whose payload held header copies kept the port in
        false locks past the recovery bound, because the bar matched one slot
@@ -420,7 +423,8 @@ which of the covering tests still fail.
        not verified while another candidate is followed by a codeword, and
        the bar covers two symbols either side of the barred position.
      - fsync_repeat_* (five tests), fsync_beacon_skip_qpsk,
-       fsync_beacon_skip2_oqpsk, tb_rec_repeat_oqpsk, tb_rec_repeat_bpsk,
+       fsync_beacon_skip2_oqpsk, fsync_beacon_idle_skip_qpsk,
+       tb_rec_repeat_oqpsk, tb_rec_repeat_bpsk,
        tb_rec_repeat_replay, tb_rec_repeat_random, tb_rec_repeat_random_long
        (release)
    * - 52
@@ -453,8 +457,8 @@ which of the covering tests still fail.
        in the front end, a block dropped by the coarse unit's realignment, a
        strobe spacing of exactly 20 cycles and a mode commit during a frame.
      - low
-     - Each property states the rule it guards. The top-level tests bind only
-       the top and encoder checkers, so the tb_checkers_* tests bind these
-       four as well.
+     - Each property states the rule it guards. The other top-level tests
+       bind only the top, encoder and receive port checkers, so the
+       tb_checkers_* tests bind these four as well.
      - tb_checkers_tset, tb_checkers_log2f, tb_checkers_ports,
        tb_checkers_spacing20, tb_checkers_mod
