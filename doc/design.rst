@@ -28,17 +28,11 @@ cvt_dec      1          LLR slots, job queue, layered min-sum core, output packe
 ============ ========== ===================================================================
 
 The per-port receive units sit in ``cvt_rx_port``, which also holds the receive
-half's active configuration. A newly committed mode is taken at the end of a
-frame, or at once while the chain is not locked. All arrays are below 4,096
-bits, so the RAM wrappers hold registers and no macro is used.
-
-============================== =========== ===========
-build                          small       large
-============================== =========== ===========
-ports                          1           4
-decoder edge lanes             4           16
-decoder cycles per frame       8,460       2,115
-============================== =========== ===========
+half's active configuration and takes a committed mode as the interface
+specification (Mode commits) asks. All arrays are below 4,096 bits, so the RAM
+wrappers hold registers and no macro is used. The builds are those of the
+interface specification (Builds), and the decoder's lanes and budgets per
+build are given under Decoder.
 
 Reset and strobe distribution
 -----------------------------

@@ -172,15 +172,15 @@ An iteration is ROWS, JUMP, CHECK and DECIDE. A job of n iterations takes
 ``260 + n (3 + (80 + K) 16 / NUM_LANES)`` cycles from the take to FINISH, and
 the packet writer needs 12 more, while the core already takes the next job. A
 port delivers a frame every 8,460 cycles, which sets the budgets below at
-16 iterations. ``dec_random`` measures them from the take to the last packet
-word written.
+16 iterations. ``dec_random`` checks them from the take to the last packet
+word written, and the verification plan (Results) gives the measured cycles.
 
 ========= ========================= =========================
 build     cycles per iteration      cycles per frame
           (budget)                  (budget)
 ========= ========================= =========================
-large     89 (100)                  1,696 (2,115)
-small     331 (340)                 5,568 (8,460)
+large     100                       2,115
+small     340                       8,460
 ========= ========================= =========================
 
 LLR slots, job queue and output
@@ -259,11 +259,5 @@ rides a rotation, none is overwritten, the pipeline is empty at the jump), the
 AXI4-Stream rules and whole packets, that the queued slots equal the queue
 level, and that a slot is decoding exactly while the core loads.
 
-The job queue is proved unbounded with SymbiYosys and PDR
-(``dv/formal/dec_jobq``) at two ports and depth four, with a 40-cycle bounded
-run as a quick cross-check. Each job carries its rank among all pushes, and the
-proof asserts that the head is the oldest job with the port that pushed it,
-that the level equals pushes minus pops and never exceeds the depth, that the
-head is valid exactly while the queue holds a job, and that a job leaves within
-four cycles in which the core is ready. The environment never pushes into a
-full queue.
+The job queue also has a formal proof (``dv/formal/dec_jobq``), whose
+properties the verification plan (Formal proofs) lists.

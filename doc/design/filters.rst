@@ -69,11 +69,9 @@ inside the idle frame that ends at 24,770, which is cut at sample 23,716.
 The time set event comes a cycle after the strobe that takes the set value, too
 late for a boundary or a start on that strobe, so the time base also passes on
 its pending set, and a strobe that takes the set value starts no frame. While
-a stream ends after a disable or a time set, and until the strobe of E + FLUSH,
-the head is measured from the count and tested against the new-stream limit
-within five cycles (see the transmit control description). A frame short of the
-limit is refused there, and one that meets it is armed at once, so its compare
-fires after the old tail.
+a stream ends after a disable or a time set, and until the strobe of
+E + FLUSH, the head is tested against the new-stream limit as the transmit
+control design describes (New-stream limit).
 
 A cleared enable ends the stream the same way. A frame that the modulator holds
 and has not started is refused with an ``ev_refused`` pulse in the first
@@ -171,8 +169,8 @@ scale, the gain is updated:
 The update takes 15 cycles on the I rail's multiplier, so it lands just after
 the next sample has taken its gain. That sample keeps the exponent it was taken
 with, because a renormalizing update landing in the same cycle would otherwise
-double or halve it. Near a power-of-two gain that struck about 6 % of the
-samples and moved the timestamps by about -0.5 % of a symbol. The loop acts
+double or halve it. Near a power-of-two gain that would strike about 6 % of
+the samples and move the timestamps by about -0.5 % of a symbol. The loop acts
 with a delay of two samples and is stable for mu below about 2.
 
 mu comes from the AGC gain code. The reset code 0x2666 gives mu = 0.09998, and
@@ -184,11 +182,10 @@ rail SNR for OQPSK at 4.15 dB against an AGC at mu / 8. A slower settled gear
 delayed the first good frame of a link by 5 to 30 frames, for a reason we did
 not find, so the AGC keeps one gear.
 
-The AGC also tells the port when the input power rises by a large step, and a
-port that is not locked then restarts its loops. The regulated level jumps with
-the input and the AGC takes about 20 samples to pull it back, which a short
-average ``a <- a + (m - a) / 16`` (four fraction bits, reset to the reference
-of 8,192) sees. The detector is armed once a has fallen below 8,704 (1.0625
+The AGC also tells the port when the input power rises by a large step. The
+regulated level jumps with the input and the AGC takes about 20 samples to
+pull it back, which a short average ``a <- a + (m - a) / 16`` (four fraction
+bits, reset to the reference of 8,192) sees. The detector is armed once a has fallen below 8,704 (1.0625
 times the reference), and it pulses ``signal_step`` and disarms when a exceeds
 16,384 (twice the reference). a has a new value 10 cycles after each input
 sample, and the pulse comes 11 cycles after the sample that crosses. Reset
@@ -207,8 +204,9 @@ synchronization design, Acquisition and the held word).
 Note that the detector also fires when the port's own signal comes back after a
 fade. With the noise still there, the rise is about 15.5 dB at 20 dB Eb/N0 and
 grows with Eb/N0 without bound, and from a rise of about 13.5 dB on, a passes
-twice the reference. This is why a locked port ignores the pulse and keeps its
-loops.
+twice the reference. The restarts that the pulse causes, and why a locked port
+is left alone, are given in the synchronization design (Acquisition and the
+held word).
 
 Matched filter
 ~~~~~~~~~~~~~~

@@ -166,8 +166,8 @@ port that has not locked three slots after it. Loops that hold the frequency of
 a signal that has gone may see every header of a new one below the search
 threshold, and they can also settle where frames keep failing while headers are
 found (the rotation alternating between 0 and 180 degrees), and only a restart
-gets them out. ``cvt_rx_port`` ORs the request, a loss of lock and, out of
-lock only, the AGC's signal step into the ``restart`` of ``cvt_cfc``.
+gets them out. The request is one of the restart causes that the
+synchronization design lists (Acquisition and the held word).
 
 Only data headers in lock give ``frame_start`` and ``ev_frame``, and only their
 payload leaves on ``sym_valid``. ``frame_boundary`` pulses at the last payload
@@ -184,9 +184,8 @@ rival rule ends it, and the loss adds the 512-symbol wait (3.63 slots for QPSK,
 wait before the first lock, and the first true frame closes a slot and 13
 symbols after its lock. For a QPSK stream that is 3.63 + 4 + 3.63 + 1.09 slots
 before any decoder lag, which leaves no room for even one false lock inside
-the 12 slots of the recovery bound. A search without the codeword test needed
-12.32 slots in ``fsync_repeat_idle_oqpsk`` with a single false lock. The
-search must therefore take the true header first.
+the 12 slots of the recovery bound. The search must therefore take the true
+header first.
 
 The metric alone cannot do that. A payload can carry an exact copy of a header
 (26, the same as the true one), a random BPSK payload holds a perfect 13-symbol
@@ -305,16 +304,16 @@ Failures and rival headers
 turning would otherwise never end the lock. A missing header with
 ``signal_present`` high at the late decision adds one, because after a carrier
 step that the phase loop cannot follow headers go missing in some slots, and
-counting only failed frames doubled the time to the fourth failure. Results lag
-reception by a few frames, so the unit counts the frames queued and not yet
+counting only failed frames would double the time to the fourth failure.
+Results lag reception by a few frames, so the unit counts the frames queued and not yet
 reported (``pending_reg``, at most 7, reset by ``rst`` only because the decoder
 also finishes the frames of a disabled port), copies the count into
 ``stale_reg`` on entering lock and skips that many results.
 
-After four failures in a lock that decoded nothing, the lock's slot phase and
-two symbols either side are barred for four slots (see Repeated frames), so a
-false header (a beacon carrying the Barker code) does not become a candidate
-again while the true one is verified.
+A return to search on four failures in a lock that decoded nothing bars the
+lock's phase as Repeated frames describes, so a false header (a beacon carrying
+the Barker code) does not become a candidate again while the true one is
+verified.
 
 A false idle header in a repeated payload starts no frame, so only the rival
 grid ends such a lock. The first rival header sets ``rival_phase_reg``, and the
@@ -370,16 +369,11 @@ earlier signal restarts in slot 3 and decodes in slot 9.
 
 The unit tests ``fsync_repeat_*`` repeat one model frame in every slot and
 start the stream so that the wait ends just ahead of a false window, and they
-check the first good result within 12 slots of the first header. With the
-codeword test they lock on the true header first, 3.2 slots (BPSK) and 5.3
-slots (QPSK) after the first header. The ``fsync_beacon_*skip*`` tests drop
-one or two symbols after the loss and check that the bar still holds the
-beacon out. The top-level tests ``tb_rec_barker_payload``,
-``tb_rec_idle_payload``, ``tb_rec_barker_payload_busy`` and
-``tb_rec_barker_late_true`` repeat a codeword payload that carries a header
-and check that the port locks on it, loses it and locks again. The codeword
-test now takes the true header first, so they fail on that check while their
-first good packet comes 1.2 to 1.7 slots after the first clean slot.
+check the first good result within 12 slots of the first header. The
+``fsync_beacon_*skip*`` tests bring the loops back one or two symbols early
+after the loss and check that the bar still holds the beacon out. The
+top-level tests of a header in a repeated codeword payload are described in
+the verification plan (Recovery tests).
 
 Arrival time
 ~~~~~~~~~~~~
@@ -651,6 +645,12 @@ fsync_silence_71 .. 73   settling back 71, 72 or 73 symbols after a silence, onl
 fsync_silence_header_*   a silence ending shortly before a header, settling back
                          after it (late, limit) or before it (early), only the
                          frame opened by a header before the settling is flagged
+fsync_repeat_*           one frame repeated in every slot, its payload holding
+                         header copies or windows, the first good result within
+                         12 slots of the first header
+fsync_beacon_*skip*      a repeated beacon (data or idle header) whose loops come
+                         back one or two symbols early after the loss, the bar
+                         holding it out
 ======================== ==========================================================
 
 Limitations

@@ -100,8 +100,8 @@ of the limit is refused, and one that meets it is taken and armed at once,
 also while the old frame is still on the air, as the next stream's first
 frame. Its fire then comes at ``L - LEAD`` exactly, after the old stream's
 tail. With the count at zero there is no limit left, and the head is armed
-in the cycle it shows, as before. The set strobe and the set event are left
-out, because the launch queue drops its frames there.
+in the cycle it shows. The set strobe and the set event are left out,
+because the launch queue drops its frames there.
 
 For example, with a QPSK stream at F = 1 whose frame at 10,000 is on the air
 when TX_EN is cleared and set again, E = 10,564 and the limit on L is 10,646.
@@ -229,8 +229,5 @@ mod_tbase_limit  both       mod_limit against the project's time base
 formal-txq_arb   any        proof of the encoder arbiter
 ================ ========== ================================================================
 
-``make formal-txq_arb`` proves unbounded, by PDR, at two, three and four ports,
-that the arbiter grants only requesting ports, at most one at a time and only
-when it may grant, always grants when a request is up, follows the round-robin
-order, and grants a request that stays up within ``NUM_PORTS`` grant cycles.
-``cvt_txq_arb_checker`` carries the same properties as concurrent assertions.
+The properties of the arbiter's proof are listed in the verification plan
+(Formal proofs).
