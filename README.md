@@ -72,17 +72,10 @@ prints the timestamp bias and RMS error against the plant's true delay, and
 `make sim TEST=fer EBN0=3.5:0.25:5.5` prints the frame error rate next to the
 model's.
 
-The small build synthesizes to far more than 40,000 cells, so `make pnr` lays
-it out unit by unit. Each of the twelve unit modules is its own top, built
-from one config (`syn/config.mk`) and one SDC (`syn/cvt.sdc`), with the
-parameters of its instance in `cvt_top`. The SDC gives every unit port its own
-input or output delay, so that on every connection between units the two
-units' shares and the clock uncertainty add up to no more than the period.
-Every input is driven by a buffer cell and every output sees a fixed load.
-`make top-timing` then times the whole small build from the routed units with
-their parasitics and the synthesized logic between them. The top itself is not
-placed or routed: its nets get a fixed wire load and its clock is ideal up to
-the unit pins.
+`make pnr` lays the small build out unit by unit, and `make top-timing` times
+the whole small build from the routed units. The verification plan (Layout,
+equivalence and gate level) gives the port budgets and what each check
+requires.
 
 The reference model needs Python 3 with NumPy, SciPy and galois. `.ci/run`
 installs them, then runs the tables check, lint, elab, the layout parameter
@@ -126,7 +119,7 @@ four defects of release 1.0: a locked port restarted its loops at the end of a
 fade, the first frame in lock after a loss could carry an arrival time 0.14
 symbol off with TDRIFT clear, a repeated frame with header copies in its
 payload could hold a port in false locks past the recovery bound, and a frame
-failing the new-stream limit blocked the frame behind it. The units are now
+failing the new-stream limit blocked the frame behind it. The units are
 laid out with the parameters of their instances and with port budgets that add
 up to the period, and the logic between the units is timed.
 
@@ -142,7 +135,7 @@ issues:
 
 - Nine tests that passed on release 1.0 fail, and the new `tb_checkers_tset`
   with them. Six lose a frame to the later first lock of the settling change
-  (the settling count now starts after the coarse loop's last block). Four
+  (the settling count starts after the coarse loop's last block). Four
   fail in the large build on the random stimulus that new testbench code
   moved at seed 7, and pass with the stimulus of release 1.0. One of them
   shows that a BPSK noise window beside a header position, in a short gap,
