@@ -55,8 +55,9 @@ module cvt_top #(
   // The units take rst through registered copies, one for each shared unit and
   // one for each half of each port, so that no net carries the pin's reset to
   // the whole chip. The copies are kept apart in synthesis. The register file,
-  // the strobe registers and the stream handshakes stay on rst itself, so the
-  // handshake rules of the pins follow rst, and the units clear one edge later.
+  // the strobe registers and the stream handshake outputs stay on rst itself,
+  // so the handshake rules of the pins follow rst, and the units clear one edge
+  // later.
   (* keep *)reg rst_tbase_reg;
   (* keep *)reg rst_txq_reg;
   (* keep *)reg rst_enc_reg;
@@ -85,13 +86,13 @@ module cvt_top #(
   end
 
   // Stream handshakes in reset
-  // The units see rst a cycle late, so both sides of each stream handshake
-  // are also closed by rst itself. A unit then never takes a transfer that
-  // the pins did not show.
-  wire [NUM_PORTS-1:0] tx_tvalid = s_axis_tx_tvalid & {NUM_PORTS{!rst}};
+  // The pins close each stream handshake with rst itself, as the units see rst
+  // a cycle late. The units' own inputs are left open: a transfer that the
+  // transmit queue or the decoder takes at the first edge of a reset is cleared
+  // by the unit's reset at the next edge, and no path runs from the rst pin
+  // into their handshake logic.
   wire [NUM_PORTS-1:0] tx_tready;
   wire                 rx_tvalid;
-  wire                 rx_tready = m_axis_rx_tready && !rst;
 
   assign s_axis_tx_tready = tx_tready & {NUM_PORTS{!rst}};
   assign m_axis_rx_tvalid = rx_tvalid && !rst;
@@ -228,7 +229,7 @@ module cvt_top #(
       .clk             (clk),
       .rst             (rst_txq_reg),
       .s_axis_tdata    (s_axis_tx_tdata),
-      .s_axis_tvalid   (tx_tvalid),
+      .s_axis_tvalid   (s_axis_tx_tvalid),
       .s_axis_tready   (tx_tready),
       .s_axis_tlast    (s_axis_tx_tlast),
       .tx_enable       (tx_enable),
@@ -415,7 +416,7 @@ module cvt_top #(
       .llr_abort    (llr_abort),
       .m_axis_tdata (m_axis_rx_tdata),
       .m_axis_tvalid(rx_tvalid),
-      .m_axis_tready(rx_tready),
+      .m_axis_tready(m_axis_rx_tready),
       .m_axis_tlast (m_axis_rx_tlast),
       .m_axis_tid   (m_axis_rx_tid),
       .ev_overflow  (ev_rx_overflow),
