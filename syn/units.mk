@@ -23,3 +23,14 @@ PNR_PARTS_cvt_fsync = cvt_fsync_level
 check-params:
 	$(PYTHON) syn/check_params.py --top-params NUM_PORTS=$(NUM_PORTS) NUM_LANES=$(NUM_LANES) \
 		$(foreach unit,$(PNR_UNITS),--unit '$(unit):$(PNR_PARAMS_$(unit)):$(PNR_PARTS_$(unit))')
+
+# Port budget table of cvt.sdc from the elaborated connections of the small
+# build and the port times of its units
+BUDGET_ARGS = --top-params NUM_PORTS=1 NUM_LANES=4 --units $(PNR_UNITS) --port-times syn/port_times.txt
+
+.PHONY: port-budgets check-budgets
+port-budgets:
+	$(PYTHON) syn/port_budgets.py $(BUDGET_ARGS) --write
+
+check-budgets:
+	$(PYTHON) syn/port_budgets.py $(BUDGET_ARGS) --check
