@@ -62,11 +62,17 @@ copy                feeds                          count
 =================== ============================== ==============================
 
 The register file stays on ``rst`` itself, and so do the strobe registers at the
-pins and both sides of the stream handshakes, which ``cvt_top`` closes with
-``rst`` next to the units' own gating. The units clear one edge after the
-register file, which is why the specification asks for a reset of two cycles or
-more. After a single-cycle pulse the register file could count the last events
-of units still in their old state.
+pins and the stream handshakes at the pins, where ``cvt_top`` gates every
+``tready`` and ``m_axis_rx_tvalid`` with ``rst``. The transmit queue and the
+decoder see the host's ``tvalid`` and ``tready`` ungated, so in the cycle that
+first samples reset they can take a word that the pins do not show. Their own
+reset clears it at the next edge, before anything else sees it, and the
+decoder's data outputs can change under a low ``tvalid``. Gating them too would
+put the ``rst`` pin in front of their handshake logic, a path that the units'
+port budgets do not plan for. The units clear one edge after the register
+file, which is why the specification asks for a reset of two cycles or more.
+After a single-cycle pulse the register file could count the last events of
+units still in their old state.
 
 The strobe is registered in the same way, once for the time base and once for
 each half of each port. The top level's bound checker checks that the strobe
