@@ -4,7 +4,6 @@
 import argparse
 import json
 import math
-import re
 import subprocess
 import sys
 import tempfile
