@@ -30,6 +30,7 @@ FORMAL :=
 
 include tools/tools.mk
 include tools/flow.mk
+include tools/top_layout.mk
 include $(wildcard dv/cov/coverage.mk)
 include $(wildcard dv/unit/*/test.mk)
 include $(wildcard dv/tb/test.mk dv/tb/sim.mk)
