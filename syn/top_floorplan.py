@@ -8,13 +8,14 @@ import sys
 from pathlib import Path
 
 # Units in rows from the bottom, each row from the left. The receive chain runs
-# along the bottom and back through the middle to the decoder, the time base
-# sits in the middle next to the decoder, and the host side and the transmit
-# chain take the top row.
+# along the bottom, with the two frequency loops side by side, and back through
+# the middle to the decoder. The time base sits in the middle under the
+# transmit queue and the modulator, and the encoder lies between the registers
+# and the queue, because its requests have only a few picoseconds of wire.
 ROWS = [
-    ["cvt_rxfe", "cvt_cfc", "cvt_tim", "cvt_ffc"],
-    ["cvt_dec", "cvt_tbase", "cvt_demap", "cvt_fsync"],
-    ["cvt_regs", "cvt_txq", "cvt_enc", "cvt_mod"],
+    ["cvt_rxfe", "cvt_cfc", "cvt_ffc", "cvt_tim"],
+    ["cvt_dec", "cvt_demap", "cvt_tbase", "cvt_fsync"],
+    ["cvt_regs", "cvt_enc", "cvt_txq", "cvt_mod"],
 ]
 
 # Every corner of a unit lands on this grid (microns), the least common

@@ -28,6 +28,13 @@ def layout_figures(out):
     listed = sum(1 for line in drc_report.read_text().splitlines() if line.startswith("violation type"))
     counted = read_json(logs / "5_2_route.json", "detailedroute__route__drc_errors")
     figures["drc"] = max(counted, listed)
+
+    supply_path = reports / "supply.txt"
+    supply = read_pairs(supply_path, ["supply_VDD", "supply_VSS"])
+    for key in ("supply_VDD", "supply_VSS"):
+        if supply[key][0] not in ("connected", "open"):
+            raise Missing(f"{supply_path}: cannot read {key} {supply[key][0]}")
+    figures["open_supplies"] = [key.split("_")[1] for key in ("supply_VDD", "supply_VSS") if supply[key][0] == "open"]
     figures["cells"] = read_json(logs / "6_report.json", "finish__design__instance__count__stdcell")
     figures["blocks"] = read_json(logs / "6_report.json", "finish__design__instance__count__macros")
 
@@ -68,9 +75,12 @@ def main():
         found.append(f"{figures['unrouted']} unrouted nets")
     if figures["drc"]:
         found.append(f"{figures['drc']} router violations")
+    for net in figures["open_supplies"]:
+        found.append(f"supply {net} does not reach every unit")
     if figures["untimed"]:
         found.append(f"{figures['untimed']} port delays untimed, listed in untimed_ports.txt")
     lines.append(f"router violations {figures['drc']}, unrouted nets {figures['unrouted']}, untimed port delays {figures['untimed']}")
+    lines.append("open supplies " + (" ".join(figures["open_supplies"]) or "none"))
 
     print("\n".join(lines))
     print("timing across the hierarchy, with the parasitics of the top and of every unit")

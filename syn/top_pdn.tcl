@@ -1,7 +1,7 @@
 # Supply grid of the top around the units
-# The units' own grids end in M6 straps under their M7 wiring, which the top
-# cannot reach from above, so the top grid serves its own rows alone and the
-# units' supply pins are joined to the nets by name only.
+# The units' own grids end in M6 straps under their M7 wiring, and their views
+# block every layer they use, so the top grid serves its own rows alone and
+# the units' supply pins are joined to the nets by name only.
 add_global_connection -net VDD -inst_pattern {.*} -pin_pattern {^VDD$} -power
 add_global_connection -net VSS -inst_pattern {.*} -pin_pattern {^VSS$} -ground
 global_connect
