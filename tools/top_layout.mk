@@ -1,10 +1,13 @@
-# Layout of the small build's top with the routed units as blocks (see tools/README.rst)
-# Needs make pnr BUILD=small first, and the variables and functions of flow.mk.
+# Layout of the small build's top with the routed units as blocks, after make pnr BUILD=small
 
 TOP_LAYOUT_OUT = $(OUT)/top_layout
 TOP_ABSTRACTS = $(TOP_LAYOUT_OUT)/abstract
 TOP_CONFIG := $(abspath syn/top_config.mk)
 TOP_CHANNEL ?= 16
+
+# The tree builder spends skew on timing unless a limit bounds it, and the
+# paths between units have little room for skew
+TOP_CTS_ARGS ?= -sink_clustering_enable -repair_clock_nets -max_skew 30
 top_flow_results = $(TOP_LAYOUT_OUT)/layout/results/asap7/cvt_top/base
 
 TOP_FLOW_MAKE = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory -f $(FLOW_HOME)/Makefile \
@@ -13,7 +16,7 @@ TOP_FLOW_MAKE = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-director
 	UNIT_LEFS="$(foreach unit,$(PNR_UNITS),$(abspath $(TOP_ABSTRACTS)/$(unit).lef))" \
 	UNIT_WC_LIBS="$(foreach unit,$(PNR_UNITS),$(abspath $(TOP_ABSTRACTS)/$(unit)_WC.lib))" \
 	UNIT_BC_LIBS="$(foreach unit,$(PNR_UNITS),$(abspath $(TOP_ABSTRACTS)/$(unit)_BC.lib))" \
-	UNIT_GDS="$(foreach unit,$(PNR_UNITS),$(call routed,$(unit),gds))"
+	UNIT_GDS="$(foreach unit,$(PNR_UNITS),$(call routed,$(unit),gds))" CTS_ARGS="$(TOP_CTS_ARGS)"
 
 .PHONY: top-layout top-layout-run top-abstracts top-layout-check $(addprefix top-abstract-,$(PNR_UNITS))
 
@@ -66,9 +69,11 @@ top-layout-run:
 	@rm -rf $(TOP_LAYOUT_OUT)/layout $(TOP_LAYOUT_OUT)/timing $(TOP_LAYOUT_OUT)/summary.txt
 	@mkdir -p $(TOP_LAYOUT_OUT)/layout $(TOP_LAYOUT_OUT)/timing
 	@date +%s > $(TOP_LAYOUT_OUT)/start.txt
-	$(TOP_FLOW_MAKE) SYNTH_NETLIST_FILES=$(abspath $(TOP_LAYOUT_OUT))/synth/glue.v finish \
+	@echo "top layout: flow from floorplan to GDS, log in $(TOP_LAYOUT_OUT)/layout/flow.log"
+	@$(TOP_FLOW_MAKE) SYNTH_NETLIST_FILES=$(abspath $(TOP_LAYOUT_OUT))/synth/glue.v finish \
 		> $(TOP_LAYOUT_OUT)/layout/flow.log 2>&1 || { tail -n 30 $(TOP_LAYOUT_OUT)/layout/flow.log; echo "top layout: FAIL, the flow stopped"; exit 1; }
-	WC_LIB_FILES="$(PNR_LIBS)" BC_LIB_FILES="$(PNR_BC_LIBS)" SDC_FILE=$(abspath syn/cvt.sdc) \
+	@echo "top layout: timing across the hierarchy, log in $(TOP_LAYOUT_OUT)/timing/timing.log"
+	@WC_LIB_FILES="$(PNR_LIBS)" BC_LIB_FILES="$(PNR_BC_LIBS)" SDC_FILE=$(abspath syn/cvt.sdc) \
 		TOP_NETLIST=$(abspath $(top_flow_results))/6_final.v TOP_SPEF=$(abspath $(top_flow_results))/6_final.spef \
 		REPORT=$(abspath $(TOP_LAYOUT_OUT))/timing/report.txt \
 		UNIT_FILES="$$(while read unit instance; do \
