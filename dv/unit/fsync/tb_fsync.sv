@@ -63,13 +63,18 @@ module tb_fsync;
   int         wait_symbols = 0;
   logic [1:0] last_lock_state = '0;
 
+  // A commit that changes the modulation out of lock restarts the loops a
+  // cycle after the new mode is taken, as the receive port does
+  logic       mode_restart = 1'b0;
+  wire        loops_restart = restart_request || mode_restart;
+
   always @(posedge clk) begin
-    if (rst || !enable || restart_request || ev_loss) settle_symbols <= '0;
+    if (rst || !enable || loops_restart || ev_loss) settle_symbols <= '0;
     else if (s_valid && settle_symbols != 10'd512) settle_symbols <= settle_symbols + 1'b1;
   end
 
   always @(posedge clk) begin
-    if (rst || !enable || restart_request || ev_loss) wait_symbols <= 0;
+    if (rst || !enable || loops_restart || ev_loss) wait_symbols <= 0;
     else if (s_valid) wait_symbols <= wait_symbols + 1;
   end
 
@@ -83,7 +88,7 @@ module tb_fsync;
       .result_queued  (result_queued),
       .result_valid   (result_valid),
       .result_ok      (result_ok),
-      .loops_restart  (restart_request),
+      .loops_restart  (loops_restart),
       .acquire_start  (1'b0),
       .loops_settled  (loops_settled),
       .signal_present (signal_present),
@@ -421,6 +426,14 @@ module tb_fsync;
   int disable_at = -1;
   int fail_delay;
   int fail_runs;
+  int fail_before;
+
+  // The port starts in mode_from and a commit to the stream's own mode is
+  // taken out of lock at payload symbol 27 of frame commit_frame
+  int mode_from;
+  int commit_frame;
+  int commit_at = -1;
+  int commit_checked = 0;
   int expected_losses;
   int expected_discards;
   int expected_aborts;
@@ -449,6 +462,7 @@ module tb_fsync;
                f == wrap_frame || f == miss_frame - 1 || f == miss_frame + 2 || f == loss_frame - 1 ||
                f == disable_frame || f == weak_frame || f == flip_frame || f == flip_frame - 1 ||
                (spin_from >= 0 && f >= spin_from) ||
+               (fail_before > 0 && f >= dark_slots && f <= slip_frame + 7) ||
                f == steady_gap || f == excursion_at || f == quarter_at || f == payload_drift_at ||
                f == silence_frame ||
                (silence_frame >= 0 && silence_limit >= slot && f == silence_frame + 1) ||
@@ -485,6 +499,7 @@ module tb_fsync;
         if (loss_frame >= 0 && f == loss_frame + 3 && tx_pos[m] == 0)
           r = (mod == 0) ? r : (r + 1) % 4;
         if (f == disable_frame && tx_pos[m] == 50) disable_at = rx_tx.size();
+        if (f == commit_frame && tx_pos[m] == 40) commit_at = rx_tx.size();
         if (f == quarter_at && tx_pos[m] == 0) r = (r + 1) % 4;
         if (f == silence_frame && tx_pos[m] == silence_pos) silence_start = rx_tx.size();
         if (f == silence_frame && tx_pos[m] == silence_pos + silence_symbols)
@@ -526,8 +541,13 @@ module tb_fsync;
       if (disable_frame >= 0 && f >= disable_frame && f <= disable_frame + after_reset) must = 1'b0;
       if (beacon) must = 1'b0;
       if (spin_from >= 0 && f >= spin_from) must = 1'b0;
+      // The failed lock's header position is barred for four slots, and the
+      // search verifies the first header after them one slot later
+      if (fail_before > 0 && f > slip_frame && f <= slip_frame + 6) must = 1'b0;
       // The last restart in the dark may fall just before its end
       if (f <= dark_slots + after_reset) must = 1'b0;
+      // After the commit, the wait counts 512 symbols again
+      if (commit_frame >= 0 && f <= commit_frame + settle) must = 1'b0;
       frame_must[f] = must;
     end
   endtask
@@ -596,6 +616,21 @@ module tb_fsync;
       if (tx_pos[rx_tx[k]] == 0 && first_head_cycle < 0) first_head_cycle = cycle;
       @(negedge clk);
       drift_marks(k);
+      if (k == commit_at) begin
+        check(lock_state != `CVT_LOCK_LOCKED, "locked before the commit");
+        cfg[`CVT_CFG_MOD] = 2'(mod);
+        @(negedge clk);
+        mode_restart = 1'b1;
+        @(negedge clk);
+        mode_restart = 1'b0;
+      end
+      // No header ends in the payload symbols just after the commit, and
+      // the search restarts as after a receive enable, so no header waits
+      if (commit_at >= 0 && k == commit_at + 3) begin
+        check(lock_state == `CVT_LOCK_SEARCH, $sformatf(
+              "lock state %0d two symbols after the commit, expected search", lock_state));
+        commit_checked++;
+      end
       // Receive disable in mid-frame; the next symbol meets the first cycle
       // after the reset ends.
       if (k == disable_at) begin
@@ -840,7 +875,8 @@ module tb_fsync;
         result_due.push_back(cycle + fail_delay);
         if (current_false) result_good.push_back(1'b0);
         else begin
-          result_good.push_back(fail_runs == 0 || (true_ended % (fail_runs + 1)) == fail_runs);
+          result_good.push_back((fail_runs == 0 || (true_ended % (fail_runs + 1)) == fail_runs) &&
+                                current >= fail_before);
           true_ended++;
         end
         current = -1;
@@ -885,6 +921,9 @@ module tb_fsync;
     if (!$value$plusargs("noise=%d", noise)) noise = 6;
     if (!$value$plusargs("fail_delay=%d", fail_delay)) fail_delay = 2000;
     if (!$value$plusargs("fail_runs=%d", fail_runs)) fail_runs = 0;
+    if (!$value$plusargs("fail_before=%d", fail_before)) fail_before = 0;
+    if (!$value$plusargs("commit_frame=%d", commit_frame)) commit_frame = -1;
+    if (!$value$plusargs("mode_from=%d", mode_from)) mode_from = mod;
     if (!$value$plusargs("weak_header=%d", weak_header)) weak_header = 1'b0;
     if (!$value$plusargs("header_flips=%d", header_flips)) header_flips = 0;
     if (!$value$plusargs("dark_slots=%d", dark_slots)) dark_slots = 0;
@@ -929,7 +968,7 @@ module tb_fsync;
     amplitude = (mod == 0) ? 16170 : 11180;
     sigma = amplitude / noise;
     symbol_time = 4 * UNIT + 3;
-    cfg[`CVT_CFG_MOD] = 2'(mod);
+    cfg[`CVT_CFG_MOD] = 2'((commit_frame >= 0) ? mode_from : mod);
 
     skip_frame = beacon ? -10 : 10;
     stuff_frame = beacon ? -10 : 16;
@@ -938,7 +977,7 @@ module tb_fsync;
     slip_frame = (beacon || fail_runs != 0) ? -1 : 21;
     // Three misses after the slip end the lock, and the time set would fall
     // in the wait that follows
-    set_frame = (beacon || slip_misses == 3) ? -1 : 26;
+    set_frame = (beacon || slip_misses == 3) ? -1 : (fail_before > 0) ? 29 : 26;
     loss_frame = beacon ? -1 : 32;
     miss_frame = (beacon || fail_runs != 0) ? -1 : 6;
     wrap_frame = 4;
@@ -953,10 +992,14 @@ module tb_fsync;
     // decoded good frames before it, so its position is not barred, and the
     // lock taken there again after the wait discards one more frame before
     // the stream ends.
-    expected_losses = 1 + ((spin_from >= 0) ? 1 : 0) + ((slip_misses == 3) ? 1 : 0);
+    // With fail_before, the frames of the first lock fail and the discard
+    // of the slipped frame is its fourth failure, so that lock ends too and
+    // aborts the frame that the discarding header started.
+    expected_losses = 1 + ((spin_from >= 0) ? 1 : 0) + ((slip_misses == 3) ? 1 : 0) +
+        ((fail_before > 0) ? 1 : 0);
     expected_discards = ((slip_frame >= 0 && slip_misses < 2 && split_at < 0) ? 1 : 0) +
         ((spin_from >= 0) ? 5 : 0);
-    expected_aborts = expected_discards + ((spin_from >= 0) ? 1 : 0);
+    expected_aborts = expected_discards + ((spin_from >= 0) ? 1 : 0) + ((fail_before > 0) ? 1 : 0);
     // The beacon stream starts so that the settling time after reset ends
     // between a true header and the beacon, which then locks first.
     first_tx = !beacon ? 60 : (mod == 0) ? 56 : 82;
@@ -1040,8 +1083,10 @@ module tb_fsync;
           ));
     check(llr_aborts == aborts + (disabled_once ? 1 : 0), $sformatf(
           "demapper: %0d aborts for %0d frame_abort", llr_aborts, aborts));
-    // Each loss costs about six slots out of lock
-    check(boundaries >= num_frames - dark_slots - 6 * expected_losses - 6, $sformatf(
+    // Each loss costs about six slots out of lock, and a port that starts in
+    // another mode cannot lock before the commit
+    check(boundaries >= num_frames - dark_slots - 6 * expected_losses - 6 -
+          ((commit_frame >= 0) ? commit_frame + 1 : 0), $sformatf(
           "only %0d frame boundaries", boundaries));
     if (set_frame >= 0) check(tset_checked == 1, "time-set frame not seen");
     if (silence_frame >= 0)
@@ -1050,6 +1095,7 @@ module tb_fsync;
           (payload_drift_at >= 0) + (silence_frame >= 0) +
           (silence_frame >= 0 && silence_limit >= slot), $sformatf(
           "%0d flagged frames seen", drift_checked));
+    if (commit_frame >= 0) check(commit_checked == 1, "commit not exercised");
     if (weak_header)
       check(frame_received[weak_frame] == 1, "frame with the weak_header header not received");
     if (header_flips != 0)
@@ -1096,6 +1142,21 @@ module tb_fsync;
             "%0d frames discarded and %0d aborted, expected %0d and %0d", discards, aborts,
             expected_discards, expected_aborts));
       check(disabled_once, "receive disable not exercised");
+
+      // No header at the barred position is accepted in the four slots after
+      // the failed lock, so the frames there are not received. The frame
+      // after them is the first one the search can verify.
+      if (fail_before > 0) begin
+        check(frame_aborted[slip_frame+1] == 1, $sformatf(
+              "frame %0d after the fourth failure aborted %0d times", slip_frame + 1,
+              frame_aborted[slip_frame+1]));
+        for (int f = slip_frame + 2; f <= slip_frame + 6; f++)
+          check(frame_received[f] == 0, $sformatf(
+                "frame %0d received %0d slots after the lock that failed, inside the bar", f,
+                f - slip_frame - 1));
+        check(frame_received[slip_frame+7] == 1, $sformatf(
+              "frame %0d after the bar not received", slip_frame + 7));
+      end
 
       // Frames before two and three missing headers are closed at the second
       if (frame_received[miss_frame-1] != 0)

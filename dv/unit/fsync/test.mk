@@ -15,7 +15,8 @@ FSYNC_TESTS := fsync_qpsk_r0 fsync_qpsk_r1 fsync_qpsk_r2 fsync_qpsk_r3 \
 	fsync_noise_lock_qpsk fsync_noise_lock_bpsk fsync_noise_split_qpsk fsync_noise_split_bpsk \
 	fsync_noise_loud_qpsk fsync_noise_loud_bpsk fsync_noise_random_qpsk fsync_noise_random_bpsk \
 	fsync_shift_qpsk fsync_shift_oqpsk fsync_shift_bpsk fsync_beacon_skip_qpsk fsync_beacon_skip2_oqpsk \
-	fsync_beacon_idle_skip_qpsk
+	fsync_beacon_idle_skip_qpsk fsync_bar_discard_qpsk fsync_bar_discard_oqpsk \
+	fsync_commit_bpsk_qpsk fsync_commit_bpsk_oqpsk
 
 # One data frame repeated in every slot, from dv/unit/fsync/repeat_frame.py
 FSYNC_REPEAT_TESTS := fsync_repeat_copy_oqpsk fsync_repeat_copy_bpsk fsync_repeat_windows_qpsk \
@@ -48,6 +49,19 @@ FSYNC_OPTIONS_fsync_beacon_bpsk := +mod=0 +rotation=2 +beacon=1
 FSYNC_OPTIONS_fsync_beacon_skip_qpsk := +mod=1 +rotation=0 +beacon=1 +loss_skip=1
 FSYNC_OPTIONS_fsync_beacon_skip2_oqpsk := +mod=2 +rotation=1 +beacon=1 +loss_skip=2
 FSYNC_OPTIONS_fsync_beacon_idle_skip_qpsk := +mod=1 +rotation=2 +beacon=1 +beacon_idle=1 +loss_skip=1
+
+# The frames of the first lock all fail, and the frame 21 slipped at symbol
+# 70 is discarded at the next header as the fourth failure. That header's
+# position must stay barred for the next four slots.
+FSYNC_OPTIONS_fsync_bar_discard_qpsk := +mod=1 +rotation=0 +dark_slots=17 +fail_before=22
+FSYNC_OPTIONS_fsync_bar_discard_oqpsk := +mod=2 +rotation=1 +dark_slots=17 +fail_before=22
+
+# The port searches a QPSK or OQPSK stream as BPSK, where no two headers lie
+# a slot apart, and the commit to the stream's mode is taken out of lock in
+# the payload of frame 8. The search then starts afresh, and the port locks
+# after the wait that the commit restarts.
+FSYNC_OPTIONS_fsync_commit_bpsk_qpsk := +mod=1 +rotation=1 +mode_from=0 +commit_frame=8
+FSYNC_OPTIONS_fsync_commit_bpsk_oqpsk := +mod=2 +rotation=3 +mode_from=0 +commit_frame=8
 
 # The repeated beacon carries the idle header instead, which starts no frame.
 # The true headers at another phase end that lock as a rival grid.
