@@ -50,7 +50,9 @@ module cvt_fsync_search #(
 
   reg [POS_W-1:0] exclude_phase_reg;
   reg [SLOTS_W-1:0] exclude_slots_reg;
+  reg exclude_entered_reg;
   reg bar_near_reg;
+  reg bar_first_reg;
   reg bar_last_reg;
   reg [CANDIDATES-1:0] candidate_valid_reg;
   reg [CANDIDATES*POS_W-1:0] candidate_phase_reg;
@@ -71,11 +73,13 @@ module cvt_fsync_search #(
 
   always @(posedge clk) begin
     if (rst) begin
-      bar_near_reg <= 1'b0;
-      bar_last_reg <= 1'b0;
+      bar_near_reg  <= 1'b0;
+      bar_first_reg <= 1'b0;
+      bar_last_reg  <= 1'b0;
     end else begin
-      bar_near_reg <= (bar_distance <= BAR_REACH) || (bar_distance + BAR_REACH >= {1'b0, slot_length});
-      bar_last_reg <= (bar_distance == BAR_REACH);
+      bar_near_reg  <= (bar_distance <= BAR_REACH) || (bar_distance + BAR_REACH >= {1'b0, slot_length});
+      bar_first_reg <= (bar_distance + BAR_REACH == {1'b0, slot_length});
+      bar_last_reg  <= (bar_distance == BAR_REACH);
     end
   end
 
@@ -200,16 +204,23 @@ module cvt_fsync_search #(
   // slots so the search can find the true header first. A lock that decoded
   // a good frame was on the true header, so its position stays open and the
   // search takes it again after the wait. The count steps once a slot, at the
-  // last symbol of the barred window.
+  // last symbol of the barred window. A lock can end inside the window, for
+  // example one symbol after its header on a discard, and the count then
+  // waits for the first window seen from its first symbol, so that every
+  // barred position misses four slots.
   always @(posedge clk) begin
     if (rst) begin
-      exclude_phase_reg <= {POS_W{1'b0}};
-      exclude_slots_reg <= {SLOTS_W{1'b0}};
+      exclude_phase_reg   <= {POS_W{1'b0}};
+      exclude_slots_reg   <= {SLOTS_W{1'b0}};
+      exclude_entered_reg <= 1'b0;
     end else if (decide) begin
-      if (excluded && bar_last_reg) exclude_slots_reg <= exclude_slots_reg - 1'b1;
+      if (excluded && bar_first_reg) exclude_entered_reg <= 1'b1;
+      if (excluded && bar_last_reg && exclude_entered_reg)
+        exclude_slots_reg <= exclude_slots_reg - 1'b1;
       if (bar) begin
-        exclude_phase_reg <= bar_phase;
-        exclude_slots_reg <= EXCLUDE_SLOTS;
+        exclude_phase_reg   <= bar_phase;
+        exclude_slots_reg   <= EXCLUDE_SLOTS;
+        exclude_entered_reg <= 1'b0;
       end
       if (lock_next && !locked) exclude_slots_reg <= {SLOTS_W{1'b0}};
     end
