@@ -9,6 +9,7 @@ module cvt_fsync_search_checker #(
     input logic                        rst,
     input logic                        decide,
     input logic                        locked,
+    input logic                        mode_changed,
     input logic                        bpsk,
     input logic [           POS_W-1:0] slot_length,
     input logic [           POS_W-1:0] phase_next,
@@ -68,7 +69,8 @@ module cvt_fsync_search_checker #(
                    decide && bar |=> exclude_slots == EXCLUDE_SLOTS && exclude_phase == $past(bar_phase))
   else $error("cvt_fsync_search: bar not taken");
 
-  assert property (@(posedge clk) disable iff (rst) !count_over)
+  // The counts of the old mode are cleared two edges after a change
+  assert property (@(posedge clk) disable iff (rst) !mode_changed |-> !count_over)
   else $error("cvt_fsync_search: syndrome count past the code length");
 
 endmodule
@@ -82,6 +84,7 @@ bind cvt_fsync_search cvt_fsync_search_checker #(
     .rst            (rst),
     .decide         (decide),
     .locked         (locked),
+    .mode_changed   (mode != mode_reg || mode_changed_reg),
     .bpsk           (bpsk),
     .slot_length    (slot_length),
     .phase_next     (phase_next),

@@ -15,7 +15,7 @@ module cvt_fsync (
     input wire clk,
     input wire rst,
     input wire enable,
-    // Only the modulation is used here
+    // Only the modulation and the oversampling are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`CVT_CFG_W-1:0] cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -114,6 +114,7 @@ module cvt_fsync (
   wire [`CVT_MOD_W-1:0] mod = cfg[`CVT_CFG_MOD];
   wire bpsk = (mod == `CVT_MOD_BPSK);
   wire [POS_W-1:0] slot_length = bpsk ? SLOT_BPSK : SLOT_QPSK;
+  wire [`CVT_LOG2F_W+`CVT_MOD_W-1:0] mode_fields = {cfg[`CVT_CFG_LOG2F], mod};
   wire [POS_W-1:0] payload_length = bpsk ? PAYLOAD_BPSK : PAYLOAD_QPSK;
 
   // Input symbol
@@ -295,7 +296,8 @@ module cvt_fsync (
 
   wire decide = step_reg[ST_DECIDE];
   wire [POS_W-1:0] pos_next = pos_reg + 1'b1;
-  wire [POS_W-1:0] phase_next = (phase_reg + 1'b1 == slot_length) ? {POS_W{1'b0}} : phase_reg + 1'b1;
+  // A BPSK phase can lie past the end of a QPSK slot after a mode commit
+  wire [POS_W-1:0] phase_next = (phase_reg >= slot_length - 1'b1) ? {POS_W{1'b0}} : phase_reg + 1'b1;
   wire fail_trip;
   wire lock_decoded;
 
@@ -416,10 +418,12 @@ module cvt_fsync (
 
   // Search and barred slot phase
   cvt_fsync_search #(
-      .POS_W(POS_W)
+      .POS_W (POS_W),
+      .MODE_W(`CVT_LOG2F_W + `CVT_MOD_W)
   ) u_search (
       .clk               (clk),
       .rst               (!run),
+      .mode              (mode_fields),
       .decide            (decide),
       .bpsk              (bpsk),
       .slot_length       (slot_length),

@@ -6,13 +6,17 @@
 // decisions of the payload after its header by the code's generator
 // polynomial, and a candidate whose payload is no codeword is not verified
 // while another one holds a codeword. A lock that ends on failures or a rival
-// grid bars its header phase, two symbols either side, for four slots.
+// grid bars its header phase, two symbols either side, for four slots. A new
+// modulation or oversampling clears the candidates and the bar.
 
 module cvt_fsync_search #(
-    parameter POS_W = 9
+    parameter POS_W  = 9,
+    parameter MODE_W = 5
 ) (
     input wire clk,
     input wire rst,
+
+    input wire [MODE_W-1:0] mode,
 
     input wire             decide,
     input wire             bpsk,
@@ -48,6 +52,8 @@ module cvt_fsync_search #(
   localparam [POS_W-1:0] CODE_SYMBOLS_BPSK = 9'd255;
   localparam [POS_W-1:0] CODE_SYMBOLS_QPSK = 9'd128;
 
+  reg [MODE_W-1:0] mode_reg;
+  reg mode_changed_reg;
   reg [POS_W-1:0] exclude_phase_reg;
   reg [SLOTS_W-1:0] exclude_slots_reg;
   reg exclude_entered_reg;
@@ -62,6 +68,19 @@ module cvt_fsync_search #(
   reg [CANDIDATES*SYNDROME_W-1:0] candidate_syndrome_reg;
   reg [CANDIDATES-1:0] candidate_match_reg;
   reg [CANDIDATES-1:0] candidate_ok_reg;
+
+  // Mode change
+  // A commit taken out of lock restarts the search as an enable does. The
+  // old candidates' phases, counts and syndromes belong to the old slot and
+  // code length, so they are cleared with the bar. The change is registered
+  // so that the clear reaches the candidate registers as early as the reset.
+  wire clear = rst || mode_changed_reg;
+
+  always @(posedge clk) begin
+    mode_reg <= mode;
+    if (rst) mode_changed_reg <= 1'b0;
+    else mode_changed_reg <= (mode != mode_reg);
+  end
 
   // Barred window
   // A false header can come back a symbol or two off its old phase once the
@@ -134,11 +153,12 @@ module cvt_fsync_search #(
   // only the codeword tells the two apart, so a candidate without one waits
   // while another candidate holds one.
   reg [CANDIDATES-1:0] candidate_blocked;
+  integer d;
 
   always @(*) begin
-    for (c = 0; c < CANDIDATES; c = c + 1) begin
-      candidate_blocked[c] = !candidate_known_ok[c] &&
-          ((candidate_valid_reg & candidate_known_ok & ~({{(CANDIDATES - 1) {1'b0}}, 1'b1} << c)) != {CANDIDATES{1'b0}});
+    for (d = 0; d < CANDIDATES; d = d + 1) begin
+      candidate_blocked[d] = !candidate_known_ok[d] &&
+          ((candidate_valid_reg & candidate_known_ok & ~({{(CANDIDATES - 1) {1'b0}}, 1'b1} << d)) != {CANDIDATES{1'b0}});
     end
   end
 
@@ -156,7 +176,7 @@ module cvt_fsync_search #(
   integer n;
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (clear) begin
       candidate_valid_reg    <= {CANDIDATES{1'b0}};
       candidate_phase_reg    <= {(CANDIDATES * POS_W) {1'b0}};
       candidate_odd_reg      <= {CANDIDATES{1'b0}};
@@ -189,12 +209,14 @@ module cvt_fsync_search #(
   end
 
   // Codeword test, registered a cycle after each decision
+  integer m;
+
   always @(posedge clk) begin
-    if (rst) begin
+    if (clear) begin
       candidate_match_reg <= {CANDIDATES{1'b0}};
     end else begin
-      for (n = 0; n < CANDIDATES; n = n + 1) begin
-        candidate_match_reg[n] <= (candidate_syndrome_reg[n*SYNDROME_W+:SYNDROME_W] == WHITENING);
+      for (m = 0; m < CANDIDATES; m = m + 1) begin
+        candidate_match_reg[m] <= (candidate_syndrome_reg[m*SYNDROME_W+:SYNDROME_W] == WHITENING);
       end
     end
   end
@@ -209,7 +231,7 @@ module cvt_fsync_search #(
   // waits for the first window seen from its first symbol, so that every
   // barred position misses four slots.
   always @(posedge clk) begin
-    if (rst) begin
+    if (clear) begin
       exclude_phase_reg   <= {POS_W{1'b0}};
       exclude_slots_reg   <= {SLOTS_W{1'b0}};
       exclude_entered_reg <= 1'b0;
