@@ -1,4 +1,4 @@
-// Search assertions: candidates on distinct phases, none in lock, the barred window and its count
+// Search assertions: candidates on distinct phases, none in lock, the barred positions and the codeword preference
 
 module cvt_fsync_search_checker #(
     parameter POS_W = 9,
@@ -9,6 +9,7 @@ module cvt_fsync_search_checker #(
     input logic                        rst,
     input logic                        decide,
     input logic                        locked,
+    input logic                        lock_next,
     input logic                        mode_changed,
     input logic                        bpsk,
     input logic [           POS_W-1:0] slot_length,
@@ -20,6 +21,8 @@ module cvt_fsync_search_checker #(
     input logic [      CANDIDATES-1:0] candidate_valid,
     input logic [CANDIDATES*POS_W-1:0] candidate_phase,
     input logic [CANDIDATES*POS_W-1:0] candidate_count,
+    input logic [      CANDIDATES-1:0] candidate_due,
+    input logic [      CANDIDATES-1:0] candidate_known_ok,
     input logic [         SLOTS_W-1:0] exclude_slots
 );
 
@@ -45,6 +48,63 @@ module cvt_fsync_search_checker #(
   end
 
   wire near_bar = distance <= BAR_REACH || distance >= int'(slot_length) - BAR_REACH;
+
+  // Barred positions, counted apart from the design
+  // Each position of the window is refused at its next four decisions after
+  // the bar. A lock in between or a mode change ends the bar.
+  localparam int WINDOW = 2 * BAR_REACH + 1;
+  localparam int BAR_SLOTS = 4;
+
+  logic [POS_W-1:0] barred_phase;
+  int               barred_left [WINDOW];
+  logic             barred_now;
+
+  always_comb begin
+    barred_now = 1'b0;
+    for (int o = 0; o < WINDOW; o++) begin
+      if (barred_left[o] > 0 &&
+          int'(phase_next) == (int'(barred_phase) + int'(slot_length) + o - BAR_REACH) % int'(slot_length))
+        barred_now = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || mode_changed) begin
+      for (int o = 0; o < WINDOW; o++) barred_left[o] <= 0;
+    end else if (decide) begin
+      for (int o = 0; o < WINDOW; o++) begin
+        if (barred_left[o] > 0 &&
+            int'(phase_next) == (int'(barred_phase) + int'(slot_length) + o - BAR_REACH) % int'(slot_length))
+          barred_left[o] <= barred_left[o] - 1;
+      end
+      if (bar) begin
+        barred_phase <= bar_phase;
+        for (int o = 0; o < WINDOW; o++) barred_left[o] <= BAR_SLOTS;
+      end
+      if (lock_next && !locked) begin
+        for (int o = 0; o < WINDOW; o++) barred_left[o] <= 0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (rst) decide && !locked && barred_now |-> !search_hit)
+  else $error("cvt_fsync_search: hit accepted at phase %0d within four slots of the bar at %0d", phase_next,
+              barred_phase);
+
+  // A due candidate without a codeword, while another holds one, cannot
+  // verify, so a lock taken from search needs a due candidate that may
+  logic [CANDIDATES-1:0] may_verify;
+
+  always_comb begin
+    for (int a = 0; a < CANDIDATES; a++) begin
+      may_verify[a] = candidate_due[a] &&
+          (candidate_known_ok[a] || (candidate_valid & candidate_known_ok & ~(CANDIDATES'(1) << a)) == '0);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (rst) decide && !locked && lock_next |-> may_verify != '0)
+  else $error("cvt_fsync_search: lock verified by a candidate without a codeword, due %b, codeword %b",
+              candidate_due, candidate_known_ok);
 
   assert property (@(posedge clk) disable iff (rst) !duplicate)
   else $error("cvt_fsync_search: two candidates on one slot phase");
@@ -84,6 +144,7 @@ bind cvt_fsync_search cvt_fsync_search_checker #(
     .rst            (rst),
     .decide         (decide),
     .locked         (locked),
+    .lock_next      (lock_next),
     .mode_changed   (mode != mode_reg || mode_changed_reg),
     .bpsk           (bpsk),
     .slot_length    (slot_length),
@@ -95,5 +156,7 @@ bind cvt_fsync_search cvt_fsync_search_checker #(
     .candidate_valid(candidate_valid_reg),
     .candidate_phase(candidate_phase_reg),
     .candidate_count(candidate_count_reg),
+    .candidate_due  (candidate_due),
+    .candidate_known_ok(candidate_known_ok),
     .exclude_slots  (exclude_slots_reg)
 );
