@@ -161,6 +161,12 @@ of a counter that wraps every slot. In lock the first of the three positions
 that holds a header becomes the new slot start, so a sample skip or stuff is
 followed.
 
+A commit that changes MOD or LOG2F clears the candidates, their codeword
+tests and the bar two cycles after the new mode is taken, because their
+phases and counts belong to the old slot and code length. The port is then in
+search, as after a receive enable. The phase counter wraps at the end of the
+new slot even when a BPSK phase lies past it.
+
 ``cvt_fsync_settle`` keeps the lock wait and pulses ``restart_request`` for a
 port that has not locked three slots after it. Loops that hold the frequency of
 a signal that has gone may see every header of a new one below the search
@@ -223,7 +229,12 @@ comparison is registered a cycle after each decision.
 
 A lock that ends on a rival grid, or on four failures without a good frame,
 bars its header phase and two symbols either side for four slots. The count
-steps at the last symbol of the window, once a slot. The window matters
+steps once a slot, at the last symbol of every window seen from its first
+symbol. A lock can end inside the window (a half-turn discard as the fourth
+failure ends it one symbol after its header), and the window of that slot
+then does not count, so every position of the window misses the next four
+slots. The positions after the end of the lock are barred in its own slot as
+well. The window matters
 because the loss restarts the loops, and the timing can come back a symbol or
 two away from where it was (an OQPSK swap drops a symbol, for example), which
 moves every header, the false one included, by as much. A bar on the exact
@@ -372,6 +383,8 @@ start the stream so that the wait ends just ahead of a false window, and they
 check the first good result within 12 slots of the first header. The
 ``fsync_beacon_*skip*`` tests bring the loops back one or two symbols early
 after the loss and check that the bar still holds the beacon out. The
+``fsync_bar_discard_*`` tests end a lock whose frames all fail with a discard
+and check that no frame starts in the four slots after it. The
 top-level tests of a header in a repeated codeword payload are described in
 the verification plan (Recovery tests).
 
@@ -588,7 +601,10 @@ also assert that ``frame_unconf`` is set at exactly the closes made at a
 position without a header with ``signal_ok`` and changes only at a close or an
 abort, that ``ev_loss`` and ``ev_discard`` never pulse together, that
 ``pending_reg`` stays within 7, and that a rival trip comes at least three
-slots after the last data header or entry into lock.
+slots after the last data header or entry into lock. The search checker counts
+the slots of a bar itself and asserts that no position of the window is
+accepted in the next four, and that a lock from search is verified by a due
+candidate that holds a codeword, or while no other candidate holds one.
 
 ``tb_demap`` (test ``demap_random``) drives 60 random frames of all three
 modulations with random amplitudes and noise, full-scale, silent and tiny
@@ -651,6 +667,10 @@ fsync_repeat_*           one frame repeated in every slot, its payload holding
 fsync_beacon_*skip*      a repeated beacon (data or idle header) whose loops come
                          back one or two symbols early after the loss, the bar
                          holding it out
+fsync_bar_discard_*      the frames of the first lock fail, a discard is the
+                         fourth failure, its header position barred four slots
+fsync_commit_bpsk_*      a QPSK or OQPSK stream searched as BPSK, the commit to
+                         its mode out of lock, the search starting afresh
 ======================== ==========================================================
 
 Limitations
