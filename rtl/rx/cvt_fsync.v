@@ -296,8 +296,10 @@ module cvt_fsync (
 
   wire decide = step_reg[ST_DECIDE];
   wire [POS_W-1:0] pos_next = pos_reg + 1'b1;
-  // A BPSK phase can lie past the end of a QPSK slot after a mode commit
-  wire [POS_W-1:0] phase_next = (phase_reg >= slot_length - 1'b1) ? {POS_W{1'b0}} : phase_reg + 1'b1;
+  // A BPSK phase can lie past the end of a QPSK slot after a mode commit. The
+  // mode selects between two constant compares, so it stays off the long path.
+  wire phase_last = bpsk ? (phase_reg >= SLOT_BPSK - 1'b1) : (phase_reg >= SLOT_QPSK - 1'b1);
+  wire [POS_W-1:0] phase_next = phase_last ? {POS_W{1'b0}} : phase_reg + 1'b1;
   wire fail_trip;
   wire lock_decoded;
 
