@@ -1083,10 +1083,12 @@ module tb_fsync;
           ));
     check(llr_aborts == aborts + (disabled_once ? 1 : 0), $sformatf(
           "demapper: %0d aborts for %0d frame_abort", llr_aborts, aborts));
-    // Each loss costs about six slots out of lock, and a port that starts in
-    // another mode cannot lock before the commit
+    // Each loss costs about six slots out of lock. A port that starts in
+    // another mode cannot lock before the wait that the commit restarts, and
+    // after a commit in frame 3 that wait ends just ahead of the two lost
+    // headers of miss_frame, which cost two slots more.
     check(boundaries >= num_frames - dark_slots - 6 * expected_losses - 6 -
-          ((commit_frame >= 0) ? commit_frame + 1 : 0), $sformatf(
+          ((commit_frame >= 0) ? commit_frame + 3 : 0), $sformatf(
           "only %0d frame boundaries", boundaries));
     if (set_frame >= 0) check(tset_checked == 1, "time-set frame not seen");
     if (silence_frame >= 0)

@@ -56,12 +56,13 @@ FSYNC_OPTIONS_fsync_beacon_idle_skip_qpsk := +mod=1 +rotation=2 +beacon=1 +beaco
 FSYNC_OPTIONS_fsync_bar_discard_qpsk := +mod=1 +rotation=0 +dark_slots=17 +fail_before=22
 FSYNC_OPTIONS_fsync_bar_discard_oqpsk := +mod=2 +rotation=1 +dark_slots=17 +fail_before=22
 
-# The port searches a QPSK or OQPSK stream as BPSK, where no two headers lie
-# a slot apart, and the commit to the stream's mode is taken out of lock in
-# the payload of frame 8. The search then starts afresh, and the port locks
-# after the wait that the commit restarts.
-FSYNC_OPTIONS_fsync_commit_bpsk_qpsk := +mod=1 +rotation=1 +mode_from=0 +commit_frame=8
-FSYNC_OPTIONS_fsync_commit_bpsk_oqpsk := +mod=2 +rotation=3 +mode_from=0 +commit_frame=8
+# The port searches a QPSK or OQPSK stream as BPSK, and the commit to the
+# stream's mode is taken in the payload of frame 3, inside the 512-symbol
+# wait, so the port cannot have locked. A BPSK candidate from the header of
+# frame 2 then waits with about 170 payload symbols counted. The search must
+# start afresh, and the port locks after the wait that the commit restarts.
+FSYNC_OPTIONS_fsync_commit_bpsk_qpsk := +mod=1 +rotation=1 +mode_from=0 +commit_frame=3
+FSYNC_OPTIONS_fsync_commit_bpsk_oqpsk := +mod=2 +rotation=3 +mode_from=0 +commit_frame=3
 
 # The repeated beacon carries the idle header instead, which starts no frame.
 # The true headers at another phase end that lock as a rival grid.
