@@ -88,8 +88,8 @@ module cvt_fsync_search_checker #(
   end
 
   assert property (@(posedge clk) disable iff (rst) decide && !locked && barred_now |-> !search_hit)
-  else $error("cvt_fsync_search: hit accepted at phase %0d within four slots of the bar at %0d", phase_next,
-              barred_phase);
+  else $error("cvt_fsync_search: hit accepted at phase %0d within four slots of the bar at %0d", $sampled(phase_next),
+              $sampled(barred_phase));
 
   // A due candidate without a codeword, while another holds one, cannot
   // verify, so a lock taken from search needs a due candidate that may
