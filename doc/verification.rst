@@ -165,12 +165,28 @@ the port in the status word. It also checks that every registered copy of
 shorter than two cycles. ``cvt_enc_syndrome_checker`` follows every job of the
 shared encoder and asserts that the information bits and the returned parity
 have zero syndrome under all 255 rows and that the tag comes back with them.
-``cvt_rx_port_checker`` asserts that a locked port restarts its loops only on a
-loss of lock. The ``tb_checkers_*`` tests also bind the front end, coarse
+``cvt_rx_port_checker`` asserts that the loops restart only out of lock or
+together with a loss of lock, whatever the cause, so a signal step or a mode
+commit taken in the cycle in which the port locks is caught as well. It also
+counts the timing unit's symbols from each reset, enable and restart of the
+loops and requires 512 of them before the port enters lock. The frame
+synchronizer sees each symbol seven cycles after the checker does, so the bound
+allows a lock on the 512th symbol. The ``tb_checkers_*`` tests also bind the front end, coarse
 frequency, timing and frame synchronization checkers and drive them with legal
 input at the edges of their rules. The other top-level tests leave those four
 unbound, so their properties are checked in the unit tests and in these five
 tests only.
+
+``cvt_mod_ctrl_checker`` keeps its own value of E + FLUSH for the new-stream
+limit from the frames it sees start. A frame that starts on the strobe of
+sample G - LEAD + 1 ends at G plus one slot length. After a mode change E is the
+end of the last data frame, and after a disable or a time set it is the end of
+the last frame of either kind. A time set moves the value by the set's jump.
+Every stream must start at or after the limit. A head frame that is taken while
+a stream ends or drains, or that is taken for another mode, must meet the limit,
+and one refused there must fall short of it unless it is already behind the
+count. We check this reference in the modulator's unit tests (``mod_*`` and
+``rxfe_loop``), which bind the checker. The top-level file lists leave it out.
 
 The front end checker requires consecutive outputs to be F samples apart, plus
 the jump of every time set whose sample falls between them, so a set's jump

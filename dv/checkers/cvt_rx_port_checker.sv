@@ -5,6 +5,7 @@ module cvt_rx_port_checker (
     input logic                   rst,
     input logic                   enable,
     input logic [`CVT_LOCK_W-1:0] lock_state,
+    input logic                   symbol_valid,
     input logic                   signal_step,
     input logic                   lock_lost,
     input logic                   unlocked_restart,
@@ -33,6 +34,40 @@ module cvt_rx_port_checker (
       restart |-> other_cause || $past(signal_step && !locked))
   else $error("cvt_rx_port: loop restart without a cause");
 
+  // The loops restart only out of lock or with a loss of lock, whatever the
+  // cause and however the causes meet in one cycle
+  assert property (@(posedge clk) disable iff (rst || !enable) restart |-> !locked || lock_lost)
+  else $error("cvt_rx_port: loops restarted in lock without a loss of lock");
+
+  // Fixed wait
+  // We count symbols at the timing unit's output from the last reset, enable
+  // or restart of the loops, and the port may enter lock only once 512 have
+  // passed. The frame synchronizer sees each symbol seven cycles later, so a
+  // symbol still in its pipeline at a restart counts for the wait there and
+  // not here. The bound therefore allows a lock on the 512th symbol.
+  localparam int WAIT_SYMBOLS = 512;
+  localparam int WAIT_W = 10;
+
+  logic [WAIT_W-1:0] wait_symbols_reg;
+  logic locked_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst || !enable || restart) begin
+      wait_symbols_reg <= '0;
+    end else if (symbol_valid && (wait_symbols_reg != WAIT_W'(WAIT_SYMBOLS))) begin
+      wait_symbols_reg <= wait_symbols_reg + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || !enable) locked_reg <= 1'b0;
+    else locked_reg <= locked;
+  end
+
+  assert property (@(posedge clk) disable iff (rst || !enable)
+      locked && !locked_reg |-> wait_symbols_reg == WAIT_W'(WAIT_SYMBOLS))
+  else $error("cvt_rx_port: lock entered %0d symbols after a restart of the loops", wait_symbols_reg);
+
 endmodule
 
 bind cvt_rx_port cvt_rx_port_checker u_cvt_rx_port_checker (
@@ -40,6 +75,7 @@ bind cvt_rx_port cvt_rx_port_checker u_cvt_rx_port_checker (
     .rst               (rst),
     .enable            (enable),
     .lock_state        (lock_state),
+    .symbol_valid      (tim_valid),
     .signal_step       (signal_step),
     .lock_lost         (lock_lost),
     .unlocked_restart  (unlocked_restart),
