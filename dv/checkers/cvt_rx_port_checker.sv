@@ -66,7 +66,7 @@ module cvt_rx_port_checker (
 
   assert property (@(posedge clk) disable iff (rst || !enable)
       locked && !locked_reg |-> wait_symbols_reg == WAIT_W'(WAIT_SYMBOLS))
-  else $error("cvt_rx_port: lock entered %0d symbols after a restart of the loops", wait_symbols_reg);
+  else $error("cvt_rx_port: lock entered %0d symbols after a restart of the loops", $sampled(wait_symbols_reg));
 
 endmodule
 
