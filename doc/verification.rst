@@ -169,11 +169,12 @@ have zero syndrome under all 255 rows and that the tag comes back with them.
 together with a loss of lock, whatever the cause, so a signal step or a mode
 commit taken in the cycle in which the port locks is caught as well. It also
 counts the timing unit's symbols from each reset, enable and restart of the
-loops and requires 512 of them before the port enters lock. The frame
-synchronizer sees each symbol seven cycles after the checker does, so the bound
-allows a lock on the 512th symbol. The ``tb_checkers_*`` tests also bind the front end, coarse
-frequency, timing and frame synchronization checkers and drive them with legal
-input at the edges of their rules. The other top-level tests leave those four
+loops, and the port must not enter lock before 512 have passed. A symbol still
+on its way to the frame synchronizer at a restart counts for the design's wait
+but not for the checker, so the check is one symbol short of the wait. The
+``tb_checkers_*`` tests also bind the front end, coarse frequency, timing and
+frame synchronization checkers and drive them with legal input at the edges of
+their rules. The other top-level tests leave those four
 unbound, so their properties are checked in the unit tests and in these five
 tests only.
 
@@ -185,8 +186,8 @@ the last frame of either kind. A time set moves the value by the set's jump.
 Every stream must start at or after the limit. A head frame that is taken while
 a stream ends or drains, or that is taken for another mode, must meet the limit,
 and one refused there must fall short of it unless it is already behind the
-count. We check this reference in the modulator's unit tests (``mod_*`` and
-``rxfe_loop``), which bind the checker. The top-level file lists leave it out.
+count. The checker is bound in the modulator's unit tests (``mod_*``) and in
+``rxfe_loop``. The top-level file lists leave it out.
 
 The front end checker requires consecutive outputs to be F samples apart, plus
 the jump of every time set whose sample falls between them, so a set's jump
