@@ -16,7 +16,6 @@ module cvt_cfc_checker (
     input logic        apply,
     input logic        acquire_start,
     input logic        acquired,
-    input logic        acquire_last,
     input logic [ 2:0] blocks_reg,
     input logic [ 2:0] hold_block,
     input logic        take_transfer,
@@ -87,9 +86,6 @@ module cvt_cfc_checker (
   ))
   else $error("cvt_cfc: gear restart without a last acquisition block");
 
-  assert property (@(posedge clk) disable iff (!active) acquire_last == (blocks_reg == hold_block - 3'd1))
-  else $error("cvt_cfc: last acquisition block flag without the last block");
-
   assert property (@(posedge clk) disable iff (!active) (blocks_reg <= hold_block))
   else $error("cvt_cfc: block count past the held state");
 
@@ -119,7 +115,6 @@ bind cvt_cfc cvt_cfc_checker u_cvt_cfc_checker (
     .apply        (apply),
     .acquire_start(acquire_start),
     .acquired     (acquired),
-    .acquire_last (acquire_last),
     .blocks_reg   (blocks_reg),
     .hold_block   (HOLD_BLOCK),
     .take_transfer(take_transfer),

@@ -39,8 +39,7 @@ module cvt_cfc #(
 
     output reg  acquire_start,
     output reg  acquired,
-    output wire acquiring,
-    output wire acquire_last
+    output wire acquiring
 );
 
   localparam SAMPLE_W = `CVT_SAMPLE_W;
@@ -367,7 +366,6 @@ module cvt_cfc #(
   end
 
   assign acquiring = !holding;
-  assign acquire_last = blocks_reg == LAST_ACQUIRE_BLOCK;
 
   // Transfer from the phase loop's integrator. The word takes it at a sample,
   // from which the NCO runs on the new word one sample later, and the flag

@@ -132,7 +132,6 @@ module cvt_rx_port (
   wire                     acquire_start;
   wire                     acquired;
   wire                     acquiring;
-  wire                     acquire_last;
   wire                     cfc_transfer;
   wire                     transfer_request;
   wire [ `CVT_PHASE_W-1:0] transfer_amount;
@@ -168,8 +167,7 @@ module cvt_rx_port (
 
       .acquire_start(acquire_start),
       .acquired     (acquired),
-      .acquiring    (acquiring),
-      .acquire_last (acquire_last)
+      .acquiring    (acquiring)
   );
 
   // Fine frequency and phase
@@ -216,7 +214,6 @@ module cvt_rx_port (
       .enable   (enable),
       .restart  (timing_restart),
       .acquiring(acquiring),
-      .acquire_last(acquire_last),
       .cfg      (active_cfg_reg),
       .s_valid  (ffc_valid),
       .s_i      (ffc_i),

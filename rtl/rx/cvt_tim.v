@@ -14,11 +14,6 @@ module cvt_tim (
     input wire enable,
     input wire restart,
     input wire acquiring,
-    // The settling count waits for the end of acquisition, so the start of the
-    // last block is not read
-    // verilator lint_off UNUSEDSIGNAL
-    input wire acquire_last,
-    // verilator lint_on UNUSEDSIGNAL
     // cfg carries the fields of every receive unit, and this one reads only its own
     // verilator lint_off UNUSEDSIGNAL
     input wire [`CVT_CFG_W-1:0] cfg,

@@ -37,10 +37,7 @@ module tb_cfc;
 
       .acquire_start(acquire_start),
       .acquired     (acquired),
-      .acquiring    (acquiring),
-      // verilator lint_off PINCONNECTEMPTY
-      .acquire_last ()
-      // verilator lint_on PINCONNECTEMPTY
+      .acquiring    (acquiring)
   );
 
   `include "tb_tag_order.svh"

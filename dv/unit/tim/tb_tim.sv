@@ -30,7 +30,6 @@ module tb_tim;
   wire acquire_start;
   wire acquired;
   wire acquiring;
-  wire acquire_last;
   wire present;
   wire settled;
   wire steady;
@@ -60,8 +59,7 @@ module tb_tim;
 
       .acquire_start(acquire_start),
       .acquired     (acquired),
-      .acquiring    (acquiring),
-      .acquire_last (acquire_last)
+      .acquiring    (acquiring)
   );
 
   cvt_ffc u_ffc (
@@ -92,7 +90,6 @@ module tb_tim;
       .enable   (enable),
       .restart  ((acquire_start || restart) && !bypass),
       .acquiring(acquiring),
-      .acquire_last(acquire_last),
       .cfg      (cfg),
       .s_valid  (bypass ? s_valid : ffc_valid),
       .s_i      (bypass ? s_i : ffc_i),
