@@ -9,32 +9,10 @@ import sys
 import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from check_tim import ROTATION, rail_errors  # noqa: E402
+from check_tim import best_rotation  # noqa: E402
 
 # Symbols either side of a cut whose pulses overlap it
 EDGE = 8
-
-
-def segment_timing(data, params, chosen):
-    """Timing error (symbols) of the rail that carries the transmitted in-phase symbols."""
-    time_i = data[:, 2] + data[:, 3] / 65536.0
-    time_q = data[:, 4] + data[:, 5] / 65536.0
-    rotations = (0, 2) if params["mod"] == "bpsk" else (0, 1, 2, 3)
-    best = None
-    for r in rotations:
-        (src_i, sign_i), (src_q, sign_q) = ROTATION[r]
-        wrong_i, timing_i, _ = rail_errors(data[:, 0], time_i, src_i, sign_i, params)
-        wrong = wrong_i
-        timing = timing_i
-        if params["mod"] != "bpsk":
-            wrong_q, timing_q, _ = rail_errors(data[:, 1], time_q, src_q, sign_q, params)
-            wrong = wrong | wrong_q
-            if src_i != "i":
-                timing = timing_q
-        count = int(np.sum(wrong & chosen))
-        if best is None or count < best[0]:
-            best = (count, r, timing)
-    return best
 
 
 def main():
@@ -70,7 +48,7 @@ def main():
             print("check_settle: %s, %d settled symbols, fewer than %d" % (name, count, args.min_settled))
             failed = True
             continue
-        wrong, rotation, timing = segment_timing(data, params, chosen)
+        wrong, rotation, timing, _ = best_rotation(data, params, chosen)
         first = int(np.argmax(chosen))
         worst = int(np.argmax(np.abs(timing) * chosen))
         print("check_settle: %s, %d settled symbols from symbol %.0f, rotation %d, %d decision errors, "

@@ -32,6 +32,34 @@ def rail_errors(values, times, source, sign, params):
     return wrong, timing, inside
 
 
+def best_rotation(data, params, chosen=None):
+    """Carrier rotation with the fewest rail decision errors over the chosen symbols.
+
+    Returns the error count of both rails, the rotation in quarter turns, the
+    timing error (symbols) of the output rail that carries the transmitted
+    in-phase symbols and the symbols whose in-phase output lies inside the
+    stimulus.
+    """
+    if chosen is None:
+        chosen = np.ones(len(data), dtype=bool)
+    time_i = data[:, 2] + data[:, 3] / 65536.0
+    time_q = data[:, 4] + data[:, 5] / 65536.0
+    rotations = (0, 2) if params["mod"] == "bpsk" else (0, 1, 2, 3)
+    best = None
+    for r in rotations:
+        (src_i, sign_i), (src_q, sign_q) = ROTATION[r]
+        wrong, timing, inside = rail_errors(data[:, 0], time_i, src_i, sign_i, params)
+        count = int(np.sum(wrong & chosen))
+        if params["mod"] != "bpsk":
+            wrong_q, timing_q, _ = rail_errors(data[:, 1], time_q, src_q, sign_q, params)
+            count += int(np.sum(wrong_q & chosen))
+            if src_i != "i":
+                timing = timing_q
+        if best is None or count < best[0]:
+            best = (count, r, timing, inside)
+    return best
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("run", help="folder with params.json and symbols.txt")
@@ -49,35 +77,16 @@ def main():
         print("check_tim: %d symbols for %d samples" % (len(data), params["samples"]))
         return 1
     data = data[args.skip:]
-    out_i, out_q = data[:, 0], data[:, 1]
-    time_i = data[:, 2] + data[:, 3] / 65536.0
-    time_q = data[:, 4] + data[:, 5] / 65536.0
-
-    rotations = (0, 2) if params["mod"] == "bpsk" else (0, 1, 2, 3)
-    best = None
-    for r in rotations:
-        (src_i, sign_i), (src_q, sign_q) = ROTATION[r]
-        wrong_i, timing_i, inside_i = rail_errors(out_i, time_i, src_i, sign_i, params)
-        count = int(np.sum(wrong_i))
-        result = dict(r=r, wrong=count, timing_i=timing_i, inside=inside_i, src_i=src_i)
-        if params["mod"] != "bpsk":
-            wrong_q, timing_q, inside_q = rail_errors(out_q, time_q, src_q, sign_q, params)
-            result["wrong"] += int(np.sum(wrong_q))
-            result["timing_q"] = timing_q
-        if best is None or result["wrong"] < best["wrong"]:
-            best = result
-
-    # The timestamp is taken from the rail that carries the transmitted in-phase symbols
-    timing = best["timing_i"] if best["src_i"] == "i" else best["timing_q"]
-    timing = 100 * timing[best["inside"]]
+    wrong, rotation, timing, inside = best_rotation(data, params)
+    timing = 100 * timing[inside]
     bias = float(np.mean(timing))
     rms = float(np.sqrt(np.mean(timing ** 2)))
     print("check_tim: %s phase %.0f delay %.3f ppm %.0f ebn0 %.1f: %d symbols, rotation %d, "
           "%d decision errors, time bias %.3f %%, rms %.3f %% of a symbol"
           % (params["mod"], params["phase"], params["delay"], params["ppm"], params["ebn0"],
-             len(data), 90 * best["r"], best["wrong"], bias, rms))
+             len(data), 90 * rotation, wrong, bias, rms))
     failed = False
-    if best["wrong"] > args.errors:
+    if wrong > args.errors:
         print("check_tim: more than %d decision errors" % args.errors)
         failed = True
     if abs(bias) > args.bias:
