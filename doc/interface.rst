@@ -476,15 +476,15 @@ ends the lock only by the rules above.
 A port does not lock before its loops have settled and a fixed wait has passed,
 so that the first frame in lock carries a settled arrival time. The loops have
 settled when the coarse frequency loop has applied its three acquisition blocks
-and, after that, the timing loop's mean error has stayed below the settling
-level of the design description for 64 symbols in a row with a signal present,
-all since the last reset, receive enable, signal
-step out of lock, loss of lock or restart of the loops. The fixed wait ends 512
-symbols after a reset, a receive enable, a signal step out of lock, a restart or
-a loss of lock, and
-no earlier than 192 symbols after the coarse loop's first acquisition block. The
-header that verifies the lock must come after both, and a header found before
-them still counts as the first header.
+and, after that, the timing loop's mean error has stayed with a signal present
+either below the settling level of the design description for 64 symbols in a
+row or below half that level for 32 symbols in a row, all since the last reset,
+receive enable, signal step out of lock, loss of lock or restart of the loops.
+The fixed wait ends 512 symbols after a reset, a receive enable, a signal step
+out of lock, a restart or a loss of lock, and no earlier than 192 symbols after
+the coarse loop's first acquisition block. The header that verifies the lock
+must come after both, and a header found before them still counts as the first
+header.
 
 A port that has not locked within three slots (423 symbols, 807 for BPSK) of the
 fixed wait, or of the moment its loops settle if that is later, restarts its
@@ -790,19 +790,18 @@ symbols, or the third or the fourth holds at the frame's header:
 
 * The timing loop has lost its settling while a signal was present (its mean
   error rose above the settling level of the design description, or the coarse
-  loop returned to acquisition), and has not since stayed below the level for
-  64 symbols in a row. A settling count lost to the absence of a signal does
-  not count as risen here, unless the count has not come back 72 symbols after
-  the signal did.
+  loop returned to acquisition), and has not settled again since, as "Lock"
+  defines it. Settling lost to the absence of a signal does not count as lost
+  here, unless the loop has not settled again 72 symbols after the signal
+  returned.
 * For OQPSK, the slip detector's mean (L in the design description) was above
   zero, or a half-symbol swap was made, at any of the last 16 symbols.
 * For OQPSK, the header is found in lock at a rotation a quarter turn from that
   of the header before it.
 * The signal was absent while the timing loop was settled, and the loop has
-  not settled again since (its mean error below the settling level for 64
-  symbols in a row with a signal present). The loop coasts through a silence
-  on its held rate, and a header soon after the signal returns finds the
-  strobes where the silence left them.
+  not settled again since. The loop coasts through a silence on its held rate,
+  and a header soon after the signal returns finds the strobes where the
+  silence left them.
 
 A drift at a header therefore flags both the frame that the header closes and
 the frame that it opens. A packet with TDRIFT set is otherwise complete, and its

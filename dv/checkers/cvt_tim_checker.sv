@@ -25,6 +25,8 @@ module cvt_tim_checker (
     input logic        proportional_step_reg,
     input logic        acquiring,
     input logic        present_reg,
+    input logic        single_rail,
+    input logic [21:0] error_mean_reg,
     input logic        settled_reg
 );
 
@@ -111,17 +113,34 @@ module cvt_tim_checker (
   assert property (@(posedge clk) !active |=> !present_reg && !settled_reg)
   else $error("cvt_tim: presence or settling not cleared by reset");
 
-  // Settled only after 64 loop updates with a signal present and the coarse loop done, because
-  // the detector cannot see the timing while the carrier turns
+  // Settled only after 64 loop updates with a signal present and the coarse loop done, or 32 of
+  // them in a row with the mean error below half the settling level, because the detector cannot
+  // see the timing while the carrier turns
   logic [6:0] clear_updates;
+  logic [5:0] strict_updates;
+  logic signed [21:0] mean;
+  logic signed [21:0] half_level;
+
+  assign mean = error_mean_reg;
+  assign half_level = single_rail ? 22'sd10240 : 22'sd16384;
 
   always_ff @(posedge clk) begin
     if (!active || restart || acquiring || !present_reg) clear_updates <= 7'd0;
     else if (loop_reg[2] && clear_updates != 7'd64) clear_updates <= clear_updates + 7'd1;
   end
 
-  assert property (@(posedge clk) disable iff (!active) settled_reg |-> clear_updates == 7'd64)
-  else $error("cvt_tim: settled before 64 symbols of signal after the coarse loop acquired");
+  always_ff @(posedge clk) begin
+    if (!active || restart || acquiring || !present_reg) strict_updates <= 6'd0;
+    else if (loop_reg[2] && (mean >= half_level || mean <= -half_level)) strict_updates <= 6'd0;
+    else if (loop_reg[2] && strict_updates != 6'd32) strict_updates <= strict_updates + 6'd1;
+  end
+
+  assert property (@(posedge clk) disable iff (!active) $rose(settled_reg) |->
+                   clear_updates == 7'd64 || strict_updates == 6'd32)
+  else $error("cvt_tim: settled before 64 symbols, or 32 strictly below the level, after the coarse loop acquired");
+
+  assert property (@(posedge clk) disable iff (!active) settled_reg |-> clear_updates >= 7'd32)
+  else $error("cvt_tim: settled before 32 symbols of signal after the coarse loop acquired");
 
 endmodule
 
@@ -150,5 +169,7 @@ bind cvt_tim cvt_tim_checker u_cvt_tim_checker (
     .proportional_step_reg(proportional_step_reg),
     .acquiring            (acquiring),
     .present_reg          (present_reg),
+    .single_rail          (single_rail),
+    .error_mean_reg       (error_mean_reg),
     .settled_reg          (settled_reg)
 );

@@ -503,42 +503,54 @@ module cvt_tim (
   // The mean error is the detector slope times the timing offset, so a mean
   // below 1,024 (0.0625) puts a QPSK or OQPSK strobe within about 0.1 of a
   // symbol at 6 dB, and 640 does the same for the lower slope of BPSK. The
-  // loop counts as settled after 64 symbols in a row under that level with a
-  // signal present, counted only once the coarse loop has applied its last
-  // block. Before that the carrier can still turn through the symbols, the
-  // detector then reads near zero at any offset, and the strobes drift on the
-  // integrator unseen. The mean takes 64 symbols to show most of the offset
-  // they have reached.
+  // loop counts as settled after 64 symbols in a row under that level, or 32
+  // in a row under half of it, with a signal present and the coarse loop done.
+  // While the coarse loop acquires, the carrier can sit off its lock point or
+  // turn, the detector then reads near zero at any offset, and the mean
+  // carries that into the first symbols after the last block. Each count is
+  // long enough for the mean to pass its own level at 8 dB by its end with the
+  // strobes 0.1 symbol off.
   localparam MEAN_SHIFT = 5;
   localparam MEAN_W = SAMPLE_W + MEAN_SHIFT + 1;
   localparam signed [MEAN_W-1:0] SETTLE_LEVEL = 22'sd32768;
   localparam signed [MEAN_W-1:0] SETTLE_LEVEL_BPSK = 22'sd20480;
   localparam QUIET_W = 6;
+  localparam STRICT_W = 5;
 
   reg signed [MEAN_W-1:0] error_mean_reg;
   reg [QUIET_W-1:0] quiet_count_reg;
+  reg [STRICT_W-1:0] strict_count_reg;
   reg settled_reg;
 
   wire signed [MEAN_W-1:0] settle_level = single_rail ? SETTLE_LEVEL_BPSK : SETTLE_LEVEL;
+  wire signed [MEAN_W-1:0] strict_level = single_rail ? (SETTLE_LEVEL_BPSK >>> 1) :
+      (SETTLE_LEVEL >>> 1);
   wire quiet = (error_mean_reg < settle_level) && (error_mean_reg > -settle_level);
+  wire strict = (error_mean_reg < strict_level) && (error_mean_reg > -strict_level);
   wire settle_block = acquiring || !present_reg;
 
   always @(posedge clk) begin
     if (local_rst || restart) begin
-      error_mean_reg  <= {MEAN_W{1'b0}};
-      quiet_count_reg <= {QUIET_W{1'b0}};
-      settled_reg     <= 1'b0;
+      error_mean_reg   <= {MEAN_W{1'b0}};
+      quiet_count_reg  <= {QUIET_W{1'b0}};
+      strict_count_reg <= {STRICT_W{1'b0}};
+      settled_reg      <= 1'b0;
     end else begin
       if (loop_reg[1]) begin
         error_mean_reg <= error_mean_reg - (error_mean_reg >>> MEAN_SHIFT) +
             $signed({{(MEAN_W - SAMPLE_W) {error_reg[SAMPLE_W-1]}}, error_reg});
       end
       if (settle_block || (loop_reg[2] && !quiet)) begin
-        quiet_count_reg <= {QUIET_W{1'b0}};
-        settled_reg     <= 1'b0;
+        quiet_count_reg  <= {QUIET_W{1'b0}};
+        strict_count_reg <= {STRICT_W{1'b0}};
+        settled_reg      <= 1'b0;
       end else if (loop_reg[2]) begin
         if (quiet_count_reg == {QUIET_W{1'b1}}) settled_reg <= 1'b1;
         else quiet_count_reg <= quiet_count_reg + 1'b1;
+
+        if (!strict) strict_count_reg <= {STRICT_W{1'b0}};
+        else if (strict_count_reg == {STRICT_W{1'b1}}) settled_reg <= 1'b1;
+        else strict_count_reg <= strict_count_reg + 1'b1;
       end
     end
   end

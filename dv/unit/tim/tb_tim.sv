@@ -136,8 +136,8 @@ module tb_tim;
   always @(posedge clk) begin
     if (m_valid) begin
       symbols = symbols + 1;
-      $fdisplay(dump, "%0d %0d %0d %0d %0d %0d %0d %0d", $signed(m_i), $signed(m_q), $signed(m_tag_i),
-                m_frac_i, $signed(m_tag_q), m_frac_q, settled, steady);
+      $fdisplay(dump, "%0d %0d %0d %0d %0d %0d %0d %0d %0d", $signed(m_i), $signed(m_q), $signed(m_tag_i),
+                m_frac_i, $signed(m_tag_q), m_frac_q, settled, steady, acquiring);
       if ($isunknown({m_i, m_q, m_tag_i, m_frac_i, m_tag_q, m_frac_q})) begin
         errors = errors + 1;
         $error("unknown symbol output");

@@ -84,7 +84,8 @@ run-tim_farrow:
 # The signal is cut for 440 symbols with the noise left on, and 290 symbols into the cut the loops
 # restart as at a loss of lock, or the receive half is disabled for two samples, or nothing happens
 # and the loops coast. The first three seeds left the loop settled while the carrier still turned,
-# with the strobes 0.12 (QPSK), 0.15 (BPSK) and 0.47 symbol (OQPSK) off.
+# with the strobes 0.12 (QPSK), 0.15 (BPSK) and 0.47 symbol (OQPSK) off. At 20 dB the loop settles
+# on the 32-symbol count, within 40 symbols of the coarse loop's last block.
 TESTS += tim_settle
 TIM_CUT_STIM := $(PYTHON) dv/unit/tim/gen_cut_stim.py --ebn0 8 --cut-start 1500 --cut-symbols 440
 TIM_CUT_CHECK := $(PYTHON) dv/unit/tim/check_settle.py
@@ -112,3 +113,6 @@ run-tim_settle:
 	$(TIM_CUT_STIM) --out $(OUT)/tim_settle_coast --mod qpsk --seed $$(($(SEED) + 3))
 	$(call sim,tim_settle_coast,dv/unit/tim/tim.f,tb_tim,+mod=1)
 	$(TIM_CUT_CHECK) $(OUT)/tim_settle_coast
+	$(TIM_CUT_STIM) --out $(OUT)/tim_settle_fast --mod qpsk --ebn0 20 --seed $$(($(SEED) + 4))
+	$(call sim,tim_settle_fast,dv/unit/tim/tim.f,tb_tim,+mod=1 $(TIM_CUT_RESTART))
+	$(TIM_CUT_CHECK) $(OUT)/tim_settle_fast --settle-within 40
