@@ -113,34 +113,39 @@ module cvt_tim_checker (
   assert property (@(posedge clk) !active |=> !present_reg && !settled_reg)
   else $error("cvt_tim: presence or settling not cleared by reset");
 
-  // Settled only after 64 loop updates with a signal present and the coarse loop done, or 32 of
-  // them in a row with the mean error below half the settling level, because the detector cannot
-  // see the timing while the carrier turns
-  logic [6:0] clear_updates;
+  // Settled only after 64 loop updates in a row with the mean error below the settling level, or 32
+  // below half of it, all with a signal present and the coarse loop done, because the detector
+  // cannot see the timing while the carrier turns
+  logic [6:0] quiet_updates;
   logic [5:0] strict_updates;
   logic signed [21:0] mean;
+  logic signed [21:0] level;
   logic signed [21:0] half_level;
+  logic settle_block;
 
   assign mean = error_mean_reg;
+  assign level = single_rail ? 22'sd20480 : 22'sd32768;
   assign half_level = single_rail ? 22'sd10240 : 22'sd16384;
+  assign settle_block = !active || restart || acquiring || !present_reg;
 
   always_ff @(posedge clk) begin
-    if (!active || restart || acquiring || !present_reg) clear_updates <= 7'd0;
-    else if (loop_reg[2] && clear_updates != 7'd64) clear_updates <= clear_updates + 7'd1;
+    if (settle_block) quiet_updates <= 7'd0;
+    else if (loop_reg[2] && (mean >= level || mean <= -level)) quiet_updates <= 7'd0;
+    else if (loop_reg[2] && quiet_updates != 7'd64) quiet_updates <= quiet_updates + 7'd1;
   end
 
   always_ff @(posedge clk) begin
-    if (!active || restart || acquiring || !present_reg) strict_updates <= 6'd0;
+    if (settle_block) strict_updates <= 6'd0;
     else if (loop_reg[2] && (mean >= half_level || mean <= -half_level)) strict_updates <= 6'd0;
     else if (loop_reg[2] && strict_updates != 6'd32) strict_updates <= strict_updates + 6'd1;
   end
 
   assert property (@(posedge clk) disable iff (!active) $rose(settled_reg) |->
-                   clear_updates == 7'd64 || strict_updates == 6'd32)
-  else $error("cvt_tim: settled before 64 symbols, or 32 strictly below the level, after the coarse loop acquired");
+                   quiet_updates == 7'd64 || strict_updates == 6'd32)
+  else $error("cvt_tim: settled without 64 symbols below the level or 32 below half of it");
 
-  assert property (@(posedge clk) disable iff (!active) settled_reg |-> clear_updates >= 7'd32)
-  else $error("cvt_tim: settled before 32 symbols of signal after the coarse loop acquired");
+  assert property (@(posedge clk) disable iff (!active) settled_reg |-> quiet_updates >= 7'd32)
+  else $error("cvt_tim: settled with fewer than 32 symbols below the level since the coarse loop acquired");
 
 endmodule
 
