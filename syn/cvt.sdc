@@ -33,7 +33,6 @@ set_clock_uncertainty $clock_uncertainty [get_clocks clk]
 # enable and reset of a top-level register that it feeds.
 set port_budgets {
     cvt_cfc {
-        acquire_last     { 770 register}
         acquire_start    { 610 register}
         acquired         { 620 register}
         acquiring        { 750 register}
@@ -290,26 +289,25 @@ set port_budgets {
         time_now     { 390 register}
     }
     cvt_tim {
-        acquire_last { 840 logic}
-        acquiring    { 860 logic}
-        cfg          {1460 feedthrough}
-        enable       {1200 logic}
-        m_frac_i     { 860 register}
-        m_frac_q     { 860 register}
-        m_i          { 860 register}
-        m_q          { 860 register}
-        m_tag_i      { 860 register}
-        m_tag_q      { 860 register}
-        m_valid      { 910 logic}
-        present      { 350 register}
-        restart      { 940 logic}
-        rst          {1460 glue}
-        s_i          { 730 register}
-        s_q          { 740 register}
-        s_tag        { 740 register}
-        s_valid      { 890 logic}
-        settled      { 830 register}
-        steady       { 870 feedthrough}
+        acquiring { 860 logic}
+        cfg       {1460 feedthrough}
+        enable    {1200 logic}
+        m_frac_i  { 860 register}
+        m_frac_q  { 860 register}
+        m_i       { 860 register}
+        m_q       { 860 register}
+        m_tag_i   { 860 register}
+        m_tag_q   { 860 register}
+        m_valid   { 910 logic}
+        present   { 350 register}
+        restart   { 940 logic}
+        rst       {1460 glue}
+        s_i       { 730 register}
+        s_q       { 740 register}
+        s_tag     { 740 register}
+        s_valid   { 890 logic}
+        settled   { 830 register}
+        steady    { 870 feedthrough}
     }
     cvt_txq {
         cfg              { 740 register}

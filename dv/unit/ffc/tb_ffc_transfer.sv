@@ -49,10 +49,7 @@ module tb_ffc_transfer;
       .acquire_start(),
       // verilator lint_on PINCONNECTEMPTY
       .acquired     (acquired),
-      .acquiring    (acquiring),
-      // verilator lint_off PINCONNECTEMPTY
-      .acquire_last ()
-      // verilator lint_on PINCONNECTEMPTY
+      .acquiring    (acquiring)
   );
 
   cvt_ffc u_ffc (
