@@ -23,6 +23,9 @@ longint delivery_sets[$];
 // Header positions of a lock on which another signal was on the air, as strobe indices
 // at the converter. A frame opened there is no frame sent but is no silent slot either.
 real delivery_foreign[NUM_PORTS][$];
+// Samples at which a test cut, disabled or reset a port's link: each starts a recovery
+// in which the port may hold a false lock again until its next good packet
+longint delivery_restarts[NUM_PORTS][$];
 
 function automatic void delivery_clear();
   rules_clear();
@@ -32,6 +35,7 @@ function automatic void delivery_clear();
     delivery_group[p].delete();
     delivery_packet[p].delete();
     delivery_foreign[p].delete();
+    delivery_restarts[p].delete();
   end
 endfunction
 
@@ -120,6 +124,11 @@ function automatic bit delivery_on_foreign(int p, real stamp, real samples);
   return 1'b0;
 endfunction
 
+function automatic bit delivery_restarted(int p, longint start, longint stop);
+  foreach (delivery_restarts[p][r]) if (delivery_restarts[p][r] > start && delivery_restarts[p][r] < stop) return 1'b1;
+  return 1'b0;
+endfunction
+
 function automatic int delivery_nearest(int p, real stamp);
   int best = -1;
   foreach (rules_frames[p][k])
@@ -147,14 +156,16 @@ endfunction
 // carry that frame's payload (with UNCONF also its complement), the TSET the set rules
 // give, and, unless a STAMP_EXEMPT bit is set, the frame's arrival within the bound for
 // the plant's Eb/N0. One without SYN_OK must stamp within two symbols of a frame sent
-// or of a foreign header position, or come before the port's first good packet (a false
-// lock), or, with TSET or with a TDRIFT stamp that places it nowhere, is placed by its number.
+// or of a foreign header position, or come before the port's first good packet or its
+// first after a restart of the link (a false lock), or, with TSET or with a TDRIFT stamp
+// that places it nowhere, is placed by its number.
 // Frames come out in order, and each number is at least one more than the last and at
 // most one more per frame sent and per foreign header position in between.
 function automatic void delivery_check(int p, string name);
   /*verilator no_inline_task*/
   int previous_frame = -1, previous_seq = -1, frame, step, seq_number, good = 0, complements = 0, by_number = 0;
   int over_bound = 0, stamps = 0, foreign = 0, false_start = 0;
+  longint last_good_out = -1;
   real stamp, error, worst = 0.0;
   bit [31:0] status;
   bit complement;
@@ -188,12 +199,13 @@ function automatic void delivery_check(int p, string name);
         previous_seq = seq_number;
         continue;
       end
-      // Before its first good packet a port may hold a false lock, which the
-      // receive rules allow as a starting state
+      // Before its first good packet, and again after each restart of the link until
+      // the next good one, a port may hold a false lock, which the receive rules allow
+      // as a starting state of recovery
       if ((frame < 0 || magnitude(stamp - delivery_plant_time(p, frame)) > 2.0 * delivery_samples(p, frame)) &&
-          good == 0) begin
+          (good == 0 || delivery_restarted(p, last_good_out, rules_out_index[p][j]))) begin
         false_start++;
-        $display("tb_top: %s: port %0d packet seq %0d without SYN_OK stamped %.3f, before the first good packet and off the frames sent",
+        $display("tb_top: %s: port %0d packet seq %0d without SYN_OK stamped %.3f, before the first good packet of a recovery and off the frames sent",
                  name, p, seq_number, stamp);
         previous_seq = seq_number;
         continue;
@@ -242,6 +254,7 @@ function automatic void delivery_check(int p, string name);
 
     // Status and arrival of a good packet
     good++;
+    last_good_out = rules_out_index[p][j];
     if (complement) begin
       complements++;
       $display("tb_top: %s: port %0d packet seq %0d with UNCONF carries the complement of frame %0d", name, p,

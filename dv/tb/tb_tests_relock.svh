@@ -170,6 +170,11 @@ function automatic void relock_judge(int p, int modulation, int log2f, string na
   end
 endfunction
 
+function automatic bit relock_good_since(int p, longint back);
+  foreach (rules_ok[p][j]) if (rules_ok[p][j] && rules_out_index[p][j] > back) return 1'b1;
+  return 1'b0;
+endfunction
+
 // Polls port p's lock state, and fails the trial once the port has been out of lock too long
 task automatic relock_locked(int p, longint since, longint slot, string name, output bit locked, output bit expired);
   /*verilator no_inline_task*/
@@ -284,6 +289,12 @@ task automatic relock_stream_round(int paths, int modulation, int log2f, int tri
         continue;
       end
       if (!locked) continue;
+      // A lock can outlive the cut, as noise at a silent position may pass for a header,
+      // and then comes before any good packet, so the next trial also waits for the
+      // first good packet after the return, or for the recovery bound to pass
+      if (relock_return[p].size() > 0 && !relock_good_since(p, relock_return[p][$]) &&
+          strobe_index < relock_return[p][$] + longint'(RECOVERY_SLOTS + 2) * slot)
+        continue;
       if (hold_until[p] < 0) begin
         hold_until[p] = strobe_index + longint'(relock_hold_slots - 1) * slot;
         continue;
@@ -333,6 +344,7 @@ task automatic relock_stream_round(int paths, int modulation, int log2f, int tri
   for (int p = 0; p < NUM_PORTS; p++) wait_index(longint'(rules_arrival[p][rules_arrival[p].size()-1]) + 3 * slot);
   for (int p = 0; p < NUM_PORTS; p++) begin
     check_port_counters(p, 1'b0);
+    delivery_restarts[p] = relock_disturb[p];
     delivery_check(p, name);
     relock_judge(p, modulation, log2f, name);
   end
@@ -389,6 +401,7 @@ task automatic relock_reset_round(int modulation, int log2f, int trials);
     for (int p = 0; p < NUM_PORTS; p++) wait_index(longint'(rules_arrival[p][rules_arrival[p].size()-1]) + 3 * slot);
     for (int p = 0; p < NUM_PORTS; p++) begin
       check_port_counters(p, 1'b0);
+      delivery_restarts[p] = relock_disturb[p];
       delivery_check(p, name);
       relock_judge(p, modulation, log2f, name);
     end
