@@ -894,6 +894,89 @@ module tb_mod;
           "%s: stream flag dropped across the cut", label));
   endtask
 
+  // Samples at which the modulator refused a frame
+  longint refusal_samples[$];
+
+  always @(posedge clk) begin
+    if (!rst && ev_refused) refusal_samples.push_back(sample_index);
+  end
+
+  // A frame of another mode reaches the head while the last idle frame of the
+  // old stream is on the air, with no room for another idle frame, so the old
+  // stream ends with its closing header at G. The frame meets the limit against
+  // the last data frame but is behind the count, and the compare channel
+  // refuses it only after the boundary strobe of G. The stream ended for a frame
+  // of another mode, so E is still the end of the last data frame, and a second
+  // frame of the new mode launched at G + into_tail + LEAD(new) meets the limit
+  // and starts there, cutting the closing header or its tail. It is queued
+  // behind the first frame (late 0) or pushed once the closing header is on
+  // the air (late 1).
+  task automatic scenario_limit_change(input int modulation, input int log2f, input int new_mod,
+                                       input int new_log2f, input int idle_slots,
+                                       input int into_tail, input int late);
+    longint base;
+    longint slot;
+    longint new_slot;
+    longint data_end;
+    longint closing;
+    longint boundary_sample;
+    longint launch;
+    longint cut;
+    longint stop;
+    logic [`CVT_FRAME_BITS-1:0] bits[2];
+    string label;
+    label = $sformatf(
+        "limit after a mode change ended by a frame behind the count, second frame %0d samples past G, MOD=%0d LOG2F=%0d to MOD=%0d LOG2F=%0d",
+        into_tail, modulation, log2f, new_mod, new_log2f);
+    restart(label);
+    refusal_samples.delete();
+    slot = slot_samples(modulation, log2f);
+    new_slot = slot_samples(new_mod, new_log2f);
+    base = sample_index + 40 + lead_samples(log2f);
+    data_end = base + slot;
+    closing = data_end + idle_slots * slot;
+    boundary_sample = closing - lead_samples(log2f) + 1;
+    launch = closing + into_tail + lead_samples(new_log2f);
+    cut = launch - lead_samples(new_log2f) + 1;
+    bits[0] = random_bits();
+    bits[1] = random_bits();
+    push_frame(time_of(base), modulation, log2f, bits[0]);
+
+    clear_expected(base - 2048, launch + 2 * new_slot);
+    pulse_limit = cut;
+    add_frame(base, modulation, log2f, 1'b0, bits[0]);
+    for (int k = 1; k <= idle_slots; k++) add_frame(base + k * slot, modulation, log2f, 1'b1, '0);
+    add_closing(closing, modulation, log2f);
+    pulse_limit = MAX_SAMPLES;
+    add_frame(launch, new_mod, new_log2f, 1'b0, bits[1]);
+    add_frame(launch + new_slot, new_mod, new_log2f, 1'b1, '0);
+
+    // The first frame shows 19 cycles before the boundary strobe of G, so its
+    // compare value is loaded about half a sample before that strobe. It meets
+    // the limit against the last data frame by 100 samples and is far behind.
+    @(posedge clk iff (strobe_count == 0 && sample_index == boundary_sample - 3));
+    repeat (11) @(posedge clk);
+    push_frame(time_of(data_end + flush_samples(modulation, log2f) + lead_samples(new_log2f) + 100),
+               new_mod, new_log2f, random_bits());
+    if (late == 0) push_frame(time_of(launch), new_mod, new_log2f, bits[1]);
+    wait_until_sample(closing + 1);
+    check(refusal_samples.size() != 0 && refusal_samples[0] >= boundary_sample, $sformatf(
+          "%s: first frame refused at sample %0d, expected a refusal at or after %0d", label,
+          (refusal_samples.size() != 0) ? refusal_samples[0] : -1, boundary_sample));
+    if (late != 0) push_frame(time_of(launch), new_mod, new_log2f, bits[1]);
+
+    stop = launch + new_slot + new_slot / 2;
+    wait_until_sample(stop);
+    compare_window(base - 2048, stop, label);
+    check_reference(closing, modulation, log2f, 1'b1, {label, " closing header"});
+    check_reference(launch, new_mod, new_log2f, 1'b0, {label, " second frame"});
+    check(sent_count == 2 && refused_count == 1 && source.size() == 0, $sformatf(
+          "%s: %0d sent, %0d refused, %0d left, expected 2, 1 and 0", label, sent_count,
+          refused_count, source.size()));
+    check(captured_streaming[cut-2] && captured_streaming[cut+2], $sformatf(
+          "%s: stream flag dropped across the cut", label));
+  endtask
+
   // Compare loads and armed cycles from the set event on
   longint set_event_cycle = -1;
   int load_count = 0;
@@ -1437,6 +1520,12 @@ module tb_mod;
       // falls 14 samples into the closing header at base + 1,128
       `TB_MOD_FORK(scenario_mode_cut(`CVT_MOD_QPSK, 0, `CVT_MOD_BPSK, 0, 14))
       `TB_MOD_FORK(scenario_mode_cut(`CVT_MOD_OQPSK, 1, `CVT_MOD_QPSK, 0, 100))
+    end else if (scenario == "limit_change") begin
+      // QPSK at F = 1 with two idle slots: E = base + 564 and G = base + 1,692,
+      // second frames 10 samples into the closing header and at its limit
+      `TB_MOD_FORK(scenario_limit_change(`CVT_MOD_QPSK, 0, `CVT_MOD_BPSK, 0, 2, 10, 0))
+      `TB_MOD_FORK(scenario_limit_change(`CVT_MOD_QPSK, 0, `CVT_MOD_BPSK, 0, 2, 63, 1))
+      `TB_MOD_FORK(scenario_limit_change(`CVT_MOD_OQPSK, 1, `CVT_MOD_QPSK, 0, 1, 136, 1))
     end else if (scenario == "timeset") begin
       `TB_MOD_FORK(scenario_time_set(`CVT_MOD_QPSK, 0))
       `TB_MOD_FORK(scenario_time_set(`CVT_MOD_OQPSK, 2))

@@ -45,3 +45,9 @@ run-mod_tbase_timeset_take:
 
 run-mod_tbase_limit:
 	$(call sim,mod_tbase_limit,dv/unit/mod/mod_tbase.f,tb_mod,+scenario=limit)
+
+# New-stream limit after a mode change whose new frame is refused behind the count
+TESTS += mod_limit_change
+
+run-mod_limit_change:
+	$(call sim,mod_limit_change,dv/unit/mod/mod.f,tb_mod,+scenario=limit_change)
