@@ -910,10 +910,13 @@ module tb_mod;
   // frame of the new mode launched at G + into_tail + LEAD(new) meets the limit
   // and starts there, cutting the closing header or its tail. It is queued
   // behind the first frame (late 0) or pushed once the closing header is on
-  // the air (late 1).
+  // the air (late 1). A disable (cause 1) or a time set (cause 2) after the
+  // refusal may cut neither the closing header nor its tail, so there the
+  // second frame is refused and a third one at G + FLUSH(old) + LEAD(new) is
+  // sent.
   task automatic scenario_limit_change(input int modulation, input int log2f, input int new_mod,
                                        input int new_log2f, input int idle_slots,
-                                       input int into_tail, input int late);
+                                       input int into_tail, input int late, input int cause);
     longint base;
     longint slot;
     longint new_slot;
@@ -921,13 +924,15 @@ module tb_mod;
     longint closing;
     longint boundary_sample;
     longint launch;
+    longint limit;
     longint cut;
     longint stop;
     logic [`CVT_FRAME_BITS-1:0] bits[2];
     string label;
     label = $sformatf(
-        "limit after a mode change ended by a frame behind the count, second frame %0d samples past G, MOD=%0d LOG2F=%0d to MOD=%0d LOG2F=%0d",
-        into_tail, modulation, log2f, new_mod, new_log2f);
+        "limit after a mode change ended by a frame behind the count%s, second frame %0d samples past G, MOD=%0d LOG2F=%0d to MOD=%0d LOG2F=%0d",
+        (cause == 1) ? " and a disable" : (cause == 2) ? " and a time set" : "", into_tail,
+        modulation, log2f, new_mod, new_log2f);
     restart(label);
     refusal_samples.delete();
     slot = slot_samples(modulation, log2f);
@@ -937,13 +942,15 @@ module tb_mod;
     closing = data_end + idle_slots * slot;
     boundary_sample = closing - lead_samples(log2f) + 1;
     launch = closing + into_tail + lead_samples(new_log2f);
+    limit = closing + flush_samples(modulation, log2f) + lead_samples(new_log2f);
+    if (cause != 0) launch = limit;
     cut = launch - lead_samples(new_log2f) + 1;
     bits[0] = random_bits();
     bits[1] = random_bits();
     push_frame(time_of(base), modulation, log2f, bits[0]);
 
     clear_expected(base - 2048, launch + 2 * new_slot);
-    pulse_limit = cut;
+    if (cause == 0) pulse_limit = cut;
     add_frame(base, modulation, log2f, 1'b0, bits[0]);
     for (int k = 1; k <= idle_slots; k++) add_frame(base + k * slot, modulation, log2f, 1'b1, '0);
     add_closing(closing, modulation, log2f);
@@ -963,18 +970,33 @@ module tb_mod;
     check(refusal_samples.size() != 0 && refusal_samples[0] >= boundary_sample, $sformatf(
           "%s: first frame refused at sample %0d, expected a refusal at or after %0d", label,
           (refusal_samples.size() != 0) ? refusal_samples[0] : -1, boundary_sample));
+    if (cause == 1) begin
+      @(posedge clk);
+      enable <= 1'b0;
+      @(posedge clk);
+      enable <= 1'b1;
+    end else if (cause == 2) begin
+      @(posedge clk);
+      set_value   <= time_now + 64'd250_000;
+      set_pending <= 1'b1;
+    end
+    if (cause != 0) begin
+      wait_samples(3);
+      push_frame(time_of(closing + into_tail + lead_samples(new_log2f)), new_mod, new_log2f,
+                 random_bits());
+    end
     if (late != 0) push_frame(time_of(launch), new_mod, new_log2f, bits[1]);
 
     stop = launch + new_slot + new_slot / 2;
     wait_until_sample(stop);
     compare_window(base - 2048, stop, label);
     check_reference(closing, modulation, log2f, 1'b1, {label, " closing header"});
-    check_reference(launch, new_mod, new_log2f, 1'b0, {label, " second frame"});
-    check(sent_count == 2 && refused_count == 1 && source.size() == 0, $sformatf(
-          "%s: %0d sent, %0d refused, %0d left, expected 2, 1 and 0", label, sent_count,
-          refused_count, source.size()));
+    check_reference(launch, new_mod, new_log2f, 1'b0, {label, " frame of the new stream"});
+    check(sent_count == 2 && refused_count == ((cause != 0) ? 2 : 1) && source.size() == 0,
+          $sformatf("%s: %0d sent, %0d refused, %0d left, expected 2, %0d and 0", label,
+                    sent_count, refused_count, source.size(), (cause != 0) ? 2 : 1));
     check(captured_streaming[cut-2] && captured_streaming[cut+2], $sformatf(
-          "%s: stream flag dropped across the cut", label));
+          "%s: stream flag dropped before the new stream", label));
   endtask
 
   // Compare loads and armed cycles from the set event on
@@ -1523,9 +1545,13 @@ module tb_mod;
     end else if (scenario == "limit_change") begin
       // QPSK at F = 1 with two idle slots: E = base + 564 and G = base + 1,692,
       // second frames 10 samples into the closing header and at its limit
-      `TB_MOD_FORK(scenario_limit_change(`CVT_MOD_QPSK, 0, `CVT_MOD_BPSK, 0, 2, 10, 0))
-      `TB_MOD_FORK(scenario_limit_change(`CVT_MOD_QPSK, 0, `CVT_MOD_BPSK, 0, 2, 63, 1))
-      `TB_MOD_FORK(scenario_limit_change(`CVT_MOD_OQPSK, 1, `CVT_MOD_QPSK, 0, 1, 136, 1))
+      `TB_MOD_FORK(scenario_limit_change(`CVT_MOD_QPSK, 0, `CVT_MOD_BPSK, 0, 2, 10, 0, 0))
+      `TB_MOD_FORK(scenario_limit_change(`CVT_MOD_QPSK, 0, `CVT_MOD_BPSK, 0, 2, 63, 1, 0))
+      `TB_MOD_FORK(scenario_limit_change(`CVT_MOD_OQPSK, 1, `CVT_MOD_QPSK, 0, 1, 136, 1, 0))
+      // after a disable or a time set the whole tail goes out first
+      for (int cause = 1; cause <= 2; cause++) begin
+        `TB_MOD_FORK(scenario_limit_change(`CVT_MOD_QPSK, 0, `CVT_MOD_BPSK, 0, 2, 10, 1, cause))
+      end
     end else if (scenario == "timeset") begin
       `TB_MOD_FORK(scenario_time_set(`CVT_MOD_QPSK, 0))
       `TB_MOD_FORK(scenario_time_set(`CVT_MOD_OQPSK, 2))
