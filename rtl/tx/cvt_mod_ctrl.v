@@ -106,9 +106,14 @@ module cvt_mod_ctrl (
   reg [15:0] drain_reg;
   reg [1:0] quiet_wait_reg;
 
-  // Strobes still to come up to the one of sample E + FLUSH, where E ends the
-  // frame on the air. It counts strobes, not samples of the count, so a time
-  // set leaves it right in the new time base.
+  // Strobes still to come up to the one of sample E + FLUSH. They count
+  // strobes, not samples of the count, so a time set leaves them right in the
+  // new time base. The frame count takes E at the end of the last frame sent
+  // and the data count at the end of the last data frame. The limit count is
+  // the one the head is tested against, the data count after a mode change and
+  // the frame count otherwise.
+  reg [15:0] frame_wait_reg;
+  reg [15:0] data_wait_reg;
   reg [15:0] limit_wait_reg;
 
   // Held frame: armed in the compare channel or committed to the next slot
@@ -531,13 +536,55 @@ module cvt_mod_ctrl (
   // A frame starts on the strobe of G - LEAD + 1 and ends at G + slot, so the
   // limit lies slot + LEAD + FLUSH - 1 strobes ahead. A closing header loads
   // nothing, because it starts where the last frame ends.
+  wire [15:0] start_wait = hold_slot_reg + hold_tail_reg + 16'd1;
+  wire [15:0] slot_wait = stream_slot_reg + stream_tail_reg + 16'd1;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      frame_wait_reg <= 16'd0;
+      data_wait_reg  <= 16'd0;
+    end else begin
+      if (start_now) begin
+        frame_wait_reg <= start_wait;
+      end else if (send_held || send_idle) begin
+        frame_wait_reg <= slot_wait;
+      end else if (strobe && (frame_wait_reg != 16'd0)) begin
+        frame_wait_reg <= frame_wait_reg - 16'd1;
+      end
+
+      if (start_now) begin
+        data_wait_reg <= start_wait;
+      end else if (send_held) begin
+        data_wait_reg <= slot_wait;
+      end else if (strobe && (data_wait_reg != 16'd0)) begin
+        data_wait_reg <= data_wait_reg - 16'd1;
+      end
+    end
+  end
+
+  // Limit count
+  // A stream that a frame of another mode ends switches to the data count, and
+  // keeps it if the compare channel then refuses that frame. A later disable or
+  // time set switches back, because neither may cut the closing header or its
+  // tail.
+  //
+  // The value for a boundary is picked from registers, so the boundary stays
+  // the last select as it was before. The boundary lies on a strobe, so the
+  // data count steps there.
+  wire [15:0] data_wait_stepped = (data_wait_reg != 16'd0) ? data_wait_reg - 16'd1 : 16'd0;
+  wire [15:0] frame_wait_stepped = (strobe && (frame_wait_reg != 16'd0)) ? frame_wait_reg - 16'd1 :
+      frame_wait_reg;
+  wire [15:0] boundary_wait = (hold_valid_reg && hold_successor_reg) ? data_wait_stepped : slot_wait;
+
   always @(posedge clk) begin
     if (rst) begin
       limit_wait_reg <= 16'd0;
     end else if (start_now) begin
-      limit_wait_reg <= hold_slot_reg + hold_tail_reg + 16'd1;
-    end else if (send_held || send_idle) begin
-      limit_wait_reg <= stream_slot_reg + stream_tail_reg + 16'd1;
+      limit_wait_reg <= start_wait;
+    end else if (boundary && !stopping) begin
+      limit_wait_reg <= boundary_wait;
+    end else if (drop_event) begin
+      limit_wait_reg <= frame_wait_stepped;
     end else if (strobe && (limit_wait_reg != 16'd0)) begin
       limit_wait_reg <= limit_wait_reg - 16'd1;
     end
