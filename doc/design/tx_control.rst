@@ -82,13 +82,27 @@ A frame that starts a stream while the last one still ends must meet
 ``L - LEAD(new) >= E + FLUSH(old)``. The modulator's stream control
 (``cvt_mod_ctrl``) tests this as soon as the frame reaches the head, so a
 frame that fails is refused there and frees its place for the frame behind
-it. We keep the limit as a count of strobes, ``limit_wait_reg``, up to the
-strobe of sample E + FLUSH. Every frame that starts in slot G loads it with
+it. We keep the limit as a count of strobes up to the strobe of sample
+E + FLUSH. Every frame that starts in slot G loads it with
 ``slot + LEAD + FLUSH - 1``, because it starts on the strobe of G - LEAD + 1
 and ends at G + slot, and a closing header loads nothing, because it starts
 where the last frame ends. Since it counts strobes and not samples of the
 count, it stays right across a time set, and E comes out in the new time base
 as the interface specification asks.
+
+There are two such counts, ``frame_wait_reg`` over every frame sent and
+``data_wait_reg`` over data frames only, and the head is tested against
+``limit_wait_reg``. That one follows the frame count, takes the data count when
+the stream ends for a frame of another mode, and takes the frame count again
+at a later disable or time set, which must leave the closing header and its
+tail whole. The data count matters when the frame of the new mode is refused
+as late after the closing header has been loaded. For example, a QPSK stream at
+F = 1 whose last data frame ends at E = 10,564 sends two idle frames and takes a
+BPSK frame at F = 1 that is already behind the count, so the closing header
+goes out at 11,692 and the compare channel refuses the frame. A BPSK frame
+launched at 11,720 then starts at 11,720 and cuts the closing header after
+sample 11,703, because 11,702 >= 10,564 + 64. After a disable in the closing
+header the same frame is refused, and the first launch taken is 11,774.
 
 While a stream ends after a disable or a time set, and in idle until the
 count reaches zero, the head pipeline measures the head from ``time_now``
@@ -226,6 +240,12 @@ mod_limit        both       new-stream limit after a disable and after a time se
                             and five samples short of the limit, at the limit and a slot
                             after it, QPSK to QPSK and OQPSK to BPSK
 mod_tbase_limit  both       mod_limit against the project's time base
+mod_limit_change both       a frame of another mode refused as late after the closing header
+                            is loaded, then a frame of that mode 10 samples into the closing
+                            header, at G + 63 (QPSK at F = 1 to BPSK) and at G + 136 (OQPSK
+                            at F = 2 to QPSK at F = 1), all sent, and after a disable or a
+                            time set in the closing header one 10 samples in (refused) and
+                            one at G + FLUSH + LEAD (sent)
 formal-txq_arb   any        proof of the encoder arbiter
 ================ ========== ================================================================
 
