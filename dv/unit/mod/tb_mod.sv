@@ -1544,7 +1544,8 @@ module tb_mod;
       `TB_MOD_FORK(scenario_mode_cut(`CVT_MOD_OQPSK, 1, `CVT_MOD_QPSK, 0, 100))
     end else if (scenario == "limit_change") begin
       // QPSK at F = 1 with two idle slots: E = base + 564 and G = base + 1,692,
-      // second frames 10 samples into the closing header and at its limit
+      // second frames 10 samples into the closing header and one sample short
+      // of G + FLUSH
       `TB_MOD_FORK(scenario_limit_change(`CVT_MOD_QPSK, 0, `CVT_MOD_BPSK, 0, 2, 10, 0, 0))
       `TB_MOD_FORK(scenario_limit_change(`CVT_MOD_QPSK, 0, `CVT_MOD_BPSK, 0, 2, 63, 1, 0))
       `TB_MOD_FORK(scenario_limit_change(`CVT_MOD_OQPSK, 1, `CVT_MOD_QPSK, 0, 1, 136, 1, 0))
