@@ -408,7 +408,9 @@ known issues of the verification plan say which of the covering tests fail.
      - high
      - The count runs only after the coarse loop's last block is applied, and
        TDRIFT counts a return of the coarse loop to acquisition as lost
-       settling. No lock comes earlier than 64 symbols after that block.
+       settling. No lock comes earlier than 32 symbols after that block, and
+       a loop whose mean error stays between half the settling level and the
+       level settles only after 64.
      - tim_settle. tb_relock_loss, tb_relock_paths, tb_relock_paths_f4 and
        tb_relock_long (release) hold the arrival bound of the first frames in
        lock, and the verification plan's known issues say how rarely they

@@ -38,8 +38,8 @@ module cvt_fsync_drift (
   // rail half a symbol from the loop's lock point, as a phase loop part way
   // through a slip can make it. Settling lost to a silence does not flag the
   // payload, because the loops coast through it on held rates. It must come
-  // back 64 symbols after the signal does, though, and we flag it when it has
-  // not by RETURN_SYMBOLS. A loop that returns with its strobes off pulls them
+  // back within 64 symbols of the signal's return, though, and we flag it when
+  // it has not by RETURN_SYMBOLS. A loop that returns with its strobes off pulls them
   // in with the settling count already cleared, so this is the only trace of
   // it. A header stamped before the loops settle again after a silence is
   // flagged too, because the strobes can have coasted a tenth of a symbol off
