@@ -190,6 +190,21 @@ FSYNC_OPTIONS_fsync_silence_header_late := $(SILENCE_HEADER) +silence_pos=80 +se
 FSYNC_OPTIONS_fsync_silence_header_early := $(SILENCE_HEADER) +silence_pos=40 +settle_back=66
 FSYNC_OPTIONS_fsync_silence_header_limit := $(SILENCE_HEADER) +silence_pos=80 +settle_back=80
 
+# A BPSK lock whose frames all fail takes a commit to QPSK or OQPSK (one
+# with a new LOG2F as well) at a frame end, and the result of its last
+# closed frame, 300 symbols late, is the fourth failure before any header of
+# the new mode. The new stream's headers at slot phase 50 must be searched
+# again after at most four barred slots, and a good frame must follow within
+# the 12 slots of recovery.
+FSYNC_COMMIT_TESTS := fsync_commit_lock_qpsk fsync_commit_lock_oqpsk fsync_commit_lock_log2f
+TESTS += $(FSYNC_COMMIT_TESTS)
+FSYNC_OPTIONS_fsync_commit_lock_qpsk := +mod_to=1
+FSYNC_OPTIONS_fsync_commit_lock_oqpsk := +mod_to=2
+FSYNC_OPTIONS_fsync_commit_lock_log2f := +mod_to=1 +log2f_to=2
+
+$(addprefix run-,$(FSYNC_COMMIT_TESTS)): run-%:
+	$(call sim,$*,dv/unit/fsync/fsync.f,tb_fsync_commit,$(FSYNC_OPTIONS_$*))
+
 $(addprefix run-,$(FSYNC_TESTS)): run-%:
 	$(call sim,$*,dv/unit/fsync/fsync.f,tb_fsync,$(FSYNC_OPTIONS_$*))
 
