@@ -37,8 +37,8 @@ module tb_fsync_commit;
   wire                      restart_request;
 
   // Loops settle 512 symbols after the enable, a restart or a loss of lock
-  logic [9:0] settle_symbols = '0;
-  wire loops_settled = (settle_symbols == 10'd512);
+  logic [              9:0] settle_symbols = '0;
+  wire                      loops_settled = (settle_symbols == 10'd512);
 
   always @(posedge clk) begin
     if (rst || !enable || restart_request || ev_loss) settle_symbols <= '0;
@@ -108,6 +108,8 @@ module tb_fsync_commit;
   int commit_frame;
   int new_phase;
   int fail_delay;
+  bit old_fail;
+  int rival_copy;
   int new_frames;
 
   // Received stream, one entry per symbol: rails, whether it ends a header
@@ -138,7 +140,12 @@ module tb_fsync_commit;
     int gap;
     for (int f = 0; f <= commit_frame; f++)
       for (int k = (f == 0) ? first_symbol : 0; k < SLOT_BPSK; k++) begin
-        rx_i.push_back(((k < 13) ? barker(k, 1'b0) : random_sign()) * AMPLITUDE_BPSK);
+        bit copy = (f == commit_frame) && rival_copy >= 0 && k >= rival_copy && k < rival_copy + 13;
+        int value;
+        if (k < 13) value = barker(k, 1'b0);
+        else if (copy) value = barker(k - rival_copy, 1'b0);
+        else value = random_sign();
+        rx_i.push_back(value * AMPLITUDE_BPSK);
         rx_q.push_back(0);
         rx_new.push_back(1'b0);
         rx_new_header_end.push_back(1'b0);
@@ -177,6 +184,7 @@ module tb_fsync_commit;
   // Driver
   int driven = -1;
   int first_new_cycle = -1;
+  int first_new_end_cycle = -1;
   int cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -184,6 +192,7 @@ module tb_fsync_commit;
     for (int k = 0; k < rx_i.size(); k++) begin
       @(negedge clk);
       if (rx_new_header_first[k] && first_new_cycle < 0) first_new_cycle = cycle;
+      if (rx_new_header_end[k] && first_new_end_cycle < 0) first_new_end_cycle = cycle;
       s_valid = 1'b1;
       s_i     = 16'(rx_i[k]);
       s_q     = 16'(rx_q[k]);
@@ -205,13 +214,22 @@ module tb_fsync_commit;
       committed <= 1'b1;
       commit_cycle <= cycle;
       check(lock_state == `CVT_LOCK_LOCKED, "commit not taken in lock");
+      // The copy in the last BPSK payload is followed as a rival at the
+      // commit, at BPSK slot phase 181
+      if (rival_copy >= 0)
+        check(u_dut.rival_valid_reg && u_dut.rival_phase_reg == 9'd181, $sformatf(
+              "rival at phase %0d (valid %0b) at the commit, expected the copy at 181",
+              u_dut.rival_phase_reg,
+              u_dut.rival_valid_reg
+              ));
       cfg[`CVT_CFG_MOD]   <= 2'(mod_to);
       cfg[`CVT_CFG_LOG2F] <= 3'(log2f_to);
     end
   end
 
-  // Decoder stand-in: results in frame order after fail_delay cycles. Frames
-  // taken before the commit fail, so the old lock decodes nothing.
+  // Decoder stand-in: results in frame order after fail_delay cycles. With
+  // old_fail the frames taken before the commit fail, so the old lock
+  // decodes nothing.
   int result_due[$];
   bit result_good[$];
   bit current_new = 1'b0;
@@ -224,7 +242,7 @@ module tb_fsync_commit;
       if (frame_end) begin
         queue_pending <= 1'b1;
         result_due.push_back(cycle + fail_delay);
-        result_good.push_back(current_new);
+        result_good.push_back(current_new || !old_fail);
       end
     end
   end
@@ -280,7 +298,9 @@ module tb_fsync_commit;
     if (!$value$plusargs("new_phase=%d", new_phase)) new_phase = 50;
     if (!$value$plusargs("fail_delay=%d", fail_delay)) fail_delay = 300 * SYMBOL_CYCLES;
     if (!$value$plusargs("new_frames=%d", new_frames)) new_frames = 16;
-    cfg[`CVT_CFG_MOD] = `CVT_MOD_BPSK;
+    if (!$value$plusargs("old_fail=%d", old_fail)) old_fail = 1'b1;
+    if (!$value$plusargs("rival_copy=%d", rival_copy)) rival_copy = -1;
+    cfg[`CVT_CFG_MOD]   = `CVT_MOD_BPSK;
     cfg[`CVT_CFG_LOG2F] = 3'd0;
     build();
 
@@ -291,13 +311,26 @@ module tb_fsync_commit;
     drive_stream();
     repeat (100) @(negedge clk);
 
-    // The scenario: a lock whose frames all failed takes the commit at a
-    // frame end, and its fourth failure ends it before any header of the
-    // new mode is found in lock
+    // The scenario: a lock takes the commit at a frame end and ends before
+    // any header of the new mode is found in lock. With old_fail its frames
+    // all failed, and the result of the last one closed is the fourth
+    // failure. With a rival copy the old rival position lies past the new
+    // slot, so it is dropped within a slot, and the headers of the new
+    // stream, all outside the lock's window, are a rival grid that ends the
+    // lock at the fourth of them in a row, the fifth header at the latest.
     check(committed, "no commit taken");
+    if (rival_copy >= 0)
+      check(
+          loss_cycle >= 0 && first_new_end_cycle >= 0 &&
+            loss_cycle - first_new_end_cycle <= (4 * SLOT_QPSK + 1) * SYMBOL_CYCLES,
+          $sformatf(
+          "loss %0d symbols after the first header of the new mode, limit %0d",
+          (loss_cycle - first_new_end_cycle) / SYMBOL_CYCLES,
+          4 * SLOT_QPSK + 1
+          ));
     check(discards == 0, $sformatf("%0d frames discarded without a turned header", discards));
-    check(losses == 1 && loss_cycle >= 0, $sformatf("%0d losses, expected one after the commit",
-                                                   losses));
+    check(losses == 1 && loss_cycle >= 0, $sformatf(
+          "%0d losses, expected one after the commit", losses));
 
     // The bar after four failures covers the lock's header position, up to
     // two symbols either side, for four slots. A header anywhere else is
@@ -305,20 +338,28 @@ module tb_fsync_commit;
     // after the first header that the bar and the 512-symbol wait let through.
     check(relock_cycle >= 0 && relock_true, "no lock on the stream of the new mode");
     check(relock_cycle >= 0 && relock_cycle - loss_cycle <= 6 * SLOT_QPSK * SYMBOL_CYCLES,
-          $sformatf("lock %0d symbols after the loss, limit %0d", (relock_cycle - loss_cycle) /
-                    SYMBOL_CYCLES, 6 * SLOT_QPSK));
+          $sformatf(
+          "lock %0d symbols after the loss, limit %0d",
+          (relock_cycle - loss_cycle) / SYMBOL_CYCLES,
+          6 * SLOT_QPSK
+          ));
 
     // Recovery: the first good result within 12 slots of the first frame of
     // the new stream
-    check(first_good_cycle >= 0 && first_new_cycle >= 0 &&
-          first_good_cycle - first_new_cycle <= 12 * SLOT_QPSK * SYMBOL_CYCLES, $sformatf(
-          "first good result %0d cycles after the first frame of the new mode, limit %0d",
-          first_good_cycle - first_new_cycle, 12 * SLOT_QPSK * SYMBOL_CYCLES));
+    check(
+        first_good_cycle >= 0 && first_new_cycle >= 0 &&
+          first_good_cycle - first_new_cycle <= 12 * SLOT_QPSK * SYMBOL_CYCLES,
+        $sformatf(
+        "first good result %0d cycles after the first frame of the new mode, limit %0d",
+        first_good_cycle - first_new_cycle,
+        12 * SLOT_QPSK * SYMBOL_CYCLES
+        ));
 
     if (errors != 0) $fatal(1, "tb_fsync_commit: %0d of %0d checks failed", errors, checks);
-    $display("tb_fsync_commit: PASS, %0d checks, loss %0d symbols after the commit, lock %0d after the loss",
-             checks, (loss_cycle - commit_cycle) / SYMBOL_CYCLES,
-             (relock_cycle - loss_cycle) / SYMBOL_CYCLES);
+    $display(
+        "tb_fsync_commit: PASS, %0d checks, loss %0d symbols after the commit, lock %0d after the loss",
+        checks, (loss_cycle - commit_cycle) / SYMBOL_CYCLES,
+        (relock_cycle - loss_cycle) / SYMBOL_CYCLES);
     $finish;
   end
 

@@ -196,11 +196,18 @@ FSYNC_OPTIONS_fsync_silence_header_limit := $(SILENCE_HEADER) +silence_pos=80 +s
 # the new mode. The new stream's headers at slot phase 50 must be searched
 # again after at most four barred slots, and a good frame must follow within
 # the 12 slots of recovery.
-FSYNC_COMMIT_TESTS := fsync_commit_lock_qpsk fsync_commit_lock_oqpsk fsync_commit_lock_log2f
+FSYNC_COMMIT_TESTS := fsync_commit_lock_qpsk fsync_commit_lock_oqpsk fsync_commit_lock_log2f \
+	fsync_commit_rival_qpsk
 TESTS += $(FSYNC_COMMIT_TESTS)
 FSYNC_OPTIONS_fsync_commit_lock_qpsk := +mod_to=1
 FSYNC_OPTIONS_fsync_commit_lock_oqpsk := +mod_to=2
 FSYNC_OPTIONS_fsync_commit_lock_log2f := +mod_to=1 +log2f_to=2
+
+# The frames of the BPSK lock are good, and the last one before the commit
+# carries a copy of the data header at payload position 200, a rival at
+# BPSK phase 181, past the QPSK slot. The headers of the new stream must
+# end the lock as a rival grid within four slots of the first of them.
+FSYNC_OPTIONS_fsync_commit_rival_qpsk := +mod_to=1 +old_fail=0 +rival_copy=200 +fail_delay=2000
 
 $(addprefix run-,$(FSYNC_COMMIT_TESTS)): run-%:
 	$(call sim,$*,dv/unit/fsync/fsync.f,tb_fsync_commit,$(FSYNC_OPTIONS_$*))
