@@ -370,7 +370,27 @@ module cvt_fsync (
   wire rival_seen = detect_ready && !in_window &&
       ((data_over_idle && data_metric_reg >= threshold_rival) ||
        (idle_over_data && idle_metric_reg >= threshold_rival));
-  wire rival_due = rival_valid_reg && (rival_phase_reg == phase_next);
+  // A commit in lock from BPSK keeps the BPSK phases of the last header and
+  // of the rival until the next header, and a phase past the shorter slot
+  // never comes due. The rival there is dropped, and a loss before the next
+  // header bars nothing, since a bar that is never reached would also never
+  // count its slots down. The compares are registered because the phases
+  // and the mode settle long before the next decision.
+  reg header_outside_reg;
+  reg rival_outside_reg;
+
+  always @(posedge clk) begin
+    if (!run) begin
+      header_outside_reg <= 1'b0;
+      rival_outside_reg  <= 1'b0;
+    end else begin
+      header_outside_reg <= !bpsk && (header_phase_reg >= SLOT_QPSK);
+      rival_outside_reg  <= !bpsk && (rival_phase_reg >= SLOT_QPSK);
+    end
+  end
+
+  wire rival_followed = rival_valid_reg && !rival_outside_reg;
+  wire rival_due = rival_followed && (rival_phase_reg == phase_next);
   wire rival_trip = (state_reg == LOCKED) && rival_due && rival_seen &&
       (rival_count_reg == RIVAL_LAST);
   wire trip = fail_trip || rival_trip;
@@ -417,6 +437,7 @@ module cvt_fsync (
   // failing frames, because the frame it abandons already has a sequence number.
   wire lost = (state_reg == LOCKED) && (state_next == SEARCH);
   wire data_in_lock = header_data && (state_next == LOCKED);
+  wire bar_taken = lost && !header_outside_reg && (rival_trip || (fail_trip && !lock_decoded));
 
   // Search and barred slot phase
   cvt_fsync_search #(
@@ -439,7 +460,7 @@ module cvt_fsync (
       .sign_q            (sign_window_q[0]),
       .sign_q_last       (sign_window_q_last[0]),
       .header            (header_data || header_idle),
-      .bar               (lost && (rival_trip || (fail_trip && !lock_decoded))),
+      .bar               (bar_taken),
       .bar_phase         (header_phase_reg),
       .phase_next        (phase_next),
       .search_hit        (search_hit),
@@ -643,16 +664,19 @@ module cvt_fsync (
           ev_loss_reg <= lost;
         end
 
-        // Rival grid: cleared by a data header in lock, dropped when it skips a slot
+        // Rival grid: cleared by a data header in lock, dropped when it skips
+        // a slot or lies past the slot
         if (state_reg != LOCKED || state_next != LOCKED || header_data) begin
           rival_valid_reg <= 1'b0;
         end else if (rival_due) begin
           rival_valid_reg <= rival_seen;
           rival_count_reg <= rival_count_reg + 1'b1;
-        end else if (!rival_valid_reg && rival_seen) begin
+        end else if (!rival_followed && rival_seen) begin
           rival_valid_reg <= 1'b1;
           rival_phase_reg <= phase_next;
           rival_count_reg <= 2'd1;
+        end else if (rival_outside_reg) begin
+          rival_valid_reg <= 1'b0;
         end
 
         // Close of the frame that waited for this header
