@@ -32,6 +32,10 @@ module cvt_fsync_checker (
     input logic                        trip,
     input logic                        signal_ok,
     input logic                        rival_trip,
+    input logic                        rival_valid,
+    input logic [                 8:0] rival_phase,
+    input logic                        bar,
+    input logic [                 8:0] bar_phase,
     input logic [                 1:0] level_ended
 );
 
@@ -191,6 +195,16 @@ module cvt_fsync_checker (
       locked && since_data_reg >= {slot_length, 1'b0} + {1'b0, slot_length})
   else $error("cvt_fsync: rival trip %0d symbols after a data header", since_data_reg);
 
+  // Phases of the slot in use. A commit in lock from BPSK can leave a rival
+  // past the QPSK slot until the next symbol, and a bar is never placed there.
+  assert property (@(posedge clk) disable iff (!run) decide && bar |->
+      {1'b0, bar_phase} < slot_length)
+  else $error("cvt_fsync: bar at phase %0d past the slot", bar_phase);
+
+  assert property (@(posedge clk) disable iff (!run) decide && rival_valid |=>
+      !rival_valid || {1'b0, rival_phase} < slot_length)
+  else $error("cvt_fsync: rival at phase %0d past the slot", rival_phase);
+
   // The signal test has three windows, and its padded fourth is never read
   assert property (@(posedge clk) disable iff (!run) level_ended != 2'd3)
   else $error("cvt_fsync: signal test reads past its last window");
@@ -234,5 +248,9 @@ bind cvt_fsync cvt_fsync_checker u_cvt_fsync_checker (
     .trip          (trip),
     .signal_ok     (u_close.signal_ok),
     .rival_trip    (rival_trip),
+    .rival_valid   (rival_valid_reg),
+    .rival_phase   (rival_phase_reg),
+    .bar           (u_search.bar),
+    .bar_phase     (u_search.bar_phase),
     .level_ended   (u_level.ended_reg)
 );
