@@ -244,6 +244,14 @@ a header ends at least 12 symbols away from it (the Barker sidelobes leave no
 shorter overlap). The distance to the barred phase is registered a
 cycle ahead of the decision.
 
+A commit taken in lock keeps the lock and its slot phase, so the phase of
+the last header stays the lock's header phase until the next header is
+found. After a commit from BPSK to QPSK or OQPSK that phase can lie past the
+141-symbol slot, and a loss before the next header then bars nothing. Such
+a phase is never reached, so a bar there would never count its slots down,
+and its distance would bar most of the new slot. The test is a registered
+compare of the header phase with the QPSK slot length.
+
 Closing a frame
 ~~~~~~~~~~~~~~~
 
@@ -328,7 +336,9 @@ verified.
 
 A false idle header in a repeated payload starts no frame, so only the rival
 grid ends such a lock. The first rival header sets ``rival_phase_reg``, and the
-fourth in a row trips. The idle stream's lock must hold. Its whitened all-zero
+fourth in a row trips. A rival followed at a BPSK phase past the QPSK slot
+when a commit to QPSK or OQPSK is taken in lock is never due, so it is
+dropped at the next symbol, and the next rival header starts a new one. The idle stream's lock must hold. Its whitened all-zero
 payload scores at most 18 as a data header and 16 as an idle header for QPSK
 and OQPSK, and 18 for both kinds at many BPSK positions, so noise must flip
 three of the four wrong rail values of a QPSK position, or both of a BPSK
@@ -613,6 +623,12 @@ shift to 0, aborts and enable drops. A script runs the same inputs through the
 bit-exact model of the demapper arithmetic and compares every LLR and the
 estimator state at each header.
 
+``tb_fsync_commit`` locks on a BPSK stream, takes a commit to QPSK or OQPSK
+at a frame boundary in lock and ends that lock before any header of the new
+mode is found. A stream of the new mode follows, with its headers at slot
+phase 50, and the test checks that it is locked within six slots of the loss
+and gives a good result within the 12 slots of recovery.
+
 ``tb_fsync`` builds a stream of about 48 slots with noise, one carrier
 rotation, the OQPSK pairing and a tag and fraction for every interpolant. It
 holds idle runs, a header stamped just before the low word of the time base
@@ -671,6 +687,13 @@ fsync_bar_discard_*      the frames of the first lock fail, a discard is the
                          fourth failure, its header position barred four slots
 fsync_commit_bpsk_*      a QPSK or OQPSK stream searched as BPSK, the commit to
                          its mode out of lock, the search starting afresh
+fsync_commit_lock_*      (``tb_fsync_commit``) a BPSK lock whose frames all fail,
+                         the commit to QPSK, OQPSK or QPSK with a new LOG2F, the
+                         fourth failure 45 symbols after it, no position of the
+                         new slot barred past four slots
+fsync_commit_rival_qpsk  (``tb_fsync_commit``) a rival at BPSK phase 181 at the
+                         commit to QPSK, the new stream's headers ending the
+                         lock as a rival grid within four slots
 ======================== ==========================================================
 
 Limitations
