@@ -247,9 +247,9 @@ cycle ahead of the decision.
 A commit taken in lock keeps the lock and its slot phase, so the phase of
 the last header stays the lock's header phase until the next header is
 found. After a commit from BPSK to QPSK or OQPSK that phase can lie past the
-141-symbol slot, and a loss before the next header then bars nothing. Such
-a phase is never reached, so a bar there would never count its slots down,
-and its distance would bar most of the new slot. The test is a registered
+141-symbol slot, and a loss before the next header then bars nothing. A bar
+at such a phase would cover up to 128 positions of the new slot, and from
+phase 143 on it would never count its slots down. The test is a registered
 compare of the header phase with the QPSK slot length.
 
 Closing a frame

@@ -373,9 +373,9 @@ module cvt_fsync (
   // A commit in lock from BPSK keeps the BPSK phases of the last header and
   // of the rival until the next header, and a phase past the shorter slot
   // never comes due. The rival there is dropped, and a loss before the next
-  // header bars nothing, since a bar that is never reached would also never
-  // count its slots down. The compares are registered because the phases
-  // and the mode settle long before the next decision.
+  // header bars nothing, since a bar there would hold much of the new slot
+  // and might never count its slots down. The compares are registered
+  // because the phases and the mode settle long before the next decision.
   reg header_outside_reg;
   reg rival_outside_reg;
 
