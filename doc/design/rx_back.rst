@@ -689,8 +689,10 @@ fsync_commit_bpsk_*      a QPSK or OQPSK stream searched as BPSK, the commit to
                          its mode out of lock, the search starting afresh
 fsync_commit_lock_*      (``tb_fsync_commit``) a BPSK lock whose frames all fail,
                          the commit to QPSK, OQPSK or QPSK with a new LOG2F, the
-                         fourth failure 45 symbols after it, no position of the
-                         new slot barred past four slots
+                         fourth failure before a header of the new mode, no
+                         position of the new slot barred past four slots, the
+                         ``_inside`` variant with the BPSK header phase and the
+                         new headers at phase 132
 fsync_commit_rival_qpsk  (``tb_fsync_commit``) a rival at BPSK phase 181 at the
                          commit to QPSK, the new stream's headers ending the
                          lock as a rival grid within four slots

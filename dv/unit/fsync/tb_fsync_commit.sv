@@ -133,7 +133,9 @@ module tb_fsync_commit;
   // header after the payload of commit_frame, a short gap and then frames of
   // the new mode. With the default first_symbol the slot phase of the BPSK
   // headers is 250, and the phase wraps to 0 at the first symbol after the
-  // commit, so the headers of the new mode end at phase new_phase.
+  // commit, so the headers of the new mode end at phase new_phase. With
+  // first_symbol 150 the BPSK headers are at phase 132, the phase runs on
+  // from 119 at the commit, and new_phase 153 puts the new headers at 132.
   int commit_symbol;
 
   task automatic build();

@@ -197,11 +197,15 @@ FSYNC_OPTIONS_fsync_silence_header_limit := $(SILENCE_HEADER) +silence_pos=80 +s
 # again after at most four barred slots, and a good frame must follow within
 # the 12 slots of recovery.
 FSYNC_COMMIT_TESTS := fsync_commit_lock_qpsk fsync_commit_lock_oqpsk fsync_commit_lock_log2f \
-	fsync_commit_rival_qpsk
+	fsync_commit_lock_inside_qpsk fsync_commit_rival_qpsk
 TESTS += $(FSYNC_COMMIT_TESTS)
 FSYNC_OPTIONS_fsync_commit_lock_qpsk := +mod_to=1
 FSYNC_OPTIONS_fsync_commit_lock_oqpsk := +mod_to=2
 FSYNC_OPTIONS_fsync_commit_lock_log2f := +mod_to=1 +log2f_to=2
+# The BPSK headers at slot phase 132, inside the QPSK slot, and the new
+# stream's headers at that phase, so the bar may hold them for four slots.
+# The fourth failure is the first missing header of the new mode.
+FSYNC_OPTIONS_fsync_commit_lock_inside_qpsk := +mod_to=1 +first_symbol=150 +new_phase=153
 
 # The frames of the BPSK lock are good, and the last one before the commit
 # carries a copy of the data header at payload position 200, a rival at
