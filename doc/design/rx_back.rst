@@ -610,8 +610,9 @@ settled, one result for every queued frame and known control outputs. They
 also assert that ``frame_unconf`` is set at exactly the closes made at a
 position without a header with ``signal_ok`` and changes only at a close or an
 abort, that ``ev_loss`` and ``ev_discard`` never pulse together, that
-``pending_reg`` stays within 7, and that a rival trip comes at least three
-slots after the last data header or entry into lock. The search checker counts
+``pending_reg`` stays within 7, that a rival trip comes at least three
+slots after the last data header or entry into lock, and that a bar, and a
+rival kept past a decision, lie inside the slot in use. The search checker counts
 the slots of a bar itself and asserts that no position of the window is
 accepted in the next four, and that a lock from search is verified by a due
 candidate that holds a codeword, or while no other candidate holds one.
