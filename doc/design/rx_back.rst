@@ -244,6 +244,14 @@ a header ends at least 12 symbols away from it (the Barker sidelobes leave no
 shorter overlap). The distance to the barred phase is registered a
 cycle ahead of the decision.
 
+A commit taken in lock keeps the lock and its slot phase, so the phase of
+the last header stays the lock's header phase until the next header is
+found. After a commit from BPSK to QPSK or OQPSK that phase can lie past the
+141-symbol slot, and a loss before the next header then bars nothing. A bar
+at such a phase would cover up to 128 positions of the new slot, and from
+phase 143 on it would never count its slots down. The test is a registered
+compare of the header phase with the QPSK slot length.
+
 Closing a frame
 ~~~~~~~~~~~~~~~
 
@@ -328,7 +336,9 @@ verified.
 
 A false idle header in a repeated payload starts no frame, so only the rival
 grid ends such a lock. The first rival header sets ``rival_phase_reg``, and the
-fourth in a row trips. The idle stream's lock must hold. Its whitened all-zero
+fourth in a row trips. A rival followed at a BPSK phase past the QPSK slot
+when a commit to QPSK or OQPSK is taken in lock is never due, so it is
+dropped at the next symbol, and the next rival header starts a new one. The idle stream's lock must hold. Its whitened all-zero
 payload scores at most 18 as a data header and 16 as an idle header for QPSK
 and OQPSK, and 18 for both kinds at many BPSK positions, so noise must flip
 three of the four wrong rail values of a QPSK position, or both of a BPSK
@@ -600,8 +610,9 @@ settled, one result for every queued frame and known control outputs. They
 also assert that ``frame_unconf`` is set at exactly the closes made at a
 position without a header with ``signal_ok`` and changes only at a close or an
 abort, that ``ev_loss`` and ``ev_discard`` never pulse together, that
-``pending_reg`` stays within 7, and that a rival trip comes at least three
-slots after the last data header or entry into lock. The search checker counts
+``pending_reg`` stays within 7, that a rival trip comes at least three
+slots after the last data header or entry into lock, and that a bar, and a
+rival kept past a decision, lie inside the slot in use. The search checker counts
 the slots of a bar itself and asserts that no position of the window is
 accepted in the next four, and that a lock from search is verified by a due
 candidate that holds a codeword, or while no other candidate holds one.
@@ -612,6 +623,12 @@ frames, frames that saturate the LLRs, a noiseless run that drives the scale
 shift to 0, aborts and enable drops. A script runs the same inputs through the
 bit-exact model of the demapper arithmetic and compares every LLR and the
 estimator state at each header.
+
+``tb_fsync_commit`` locks on a BPSK stream, takes a commit to QPSK or OQPSK
+at a frame boundary in lock and ends that lock before any header of the new
+mode is found. A stream of the new mode follows, with its headers at slot
+phase 50, and the test checks that it is locked within six slots of the loss
+and gives a good result within the 12 slots of recovery.
 
 ``tb_fsync`` builds a stream of about 48 slots with noise, one carrier
 rotation, the OQPSK pairing and a tag and fraction for every interpolant. It
@@ -671,6 +688,15 @@ fsync_bar_discard_*      the frames of the first lock fail, a discard is the
                          fourth failure, its header position barred four slots
 fsync_commit_bpsk_*      a QPSK or OQPSK stream searched as BPSK, the commit to
                          its mode out of lock, the search starting afresh
+fsync_commit_lock_*      (``tb_fsync_commit``) a BPSK lock whose frames all fail,
+                         the commit to QPSK, OQPSK or QPSK with a new LOG2F, the
+                         fourth failure before a header of the new mode, no
+                         position of the new slot barred past four slots, the
+                         ``_inside`` variant with the BPSK header phase and the
+                         new headers at phase 132
+fsync_commit_rival_qpsk  (``tb_fsync_commit``) a rival at BPSK phase 181 at the
+                         commit to QPSK, the new stream's headers ending the
+                         lock as a rival grid within four slots
 ======================== ==========================================================
 
 Limitations

@@ -190,6 +190,32 @@ FSYNC_OPTIONS_fsync_silence_header_late := $(SILENCE_HEADER) +silence_pos=80 +se
 FSYNC_OPTIONS_fsync_silence_header_early := $(SILENCE_HEADER) +silence_pos=40 +settle_back=66
 FSYNC_OPTIONS_fsync_silence_header_limit := $(SILENCE_HEADER) +silence_pos=80 +settle_back=80
 
+# A BPSK lock whose frames all fail takes a commit to QPSK or OQPSK (one
+# with a new LOG2F as well) at a frame end, and the result of its last
+# closed frame, 300 symbols late, is the fourth failure before any header of
+# the new mode. The new stream's headers at slot phase 50 must be searched
+# again after at most four barred slots, and a good frame must follow within
+# the 12 slots of recovery.
+FSYNC_COMMIT_TESTS := fsync_commit_lock_qpsk fsync_commit_lock_oqpsk fsync_commit_lock_log2f \
+	fsync_commit_lock_inside_qpsk fsync_commit_rival_qpsk
+TESTS += $(FSYNC_COMMIT_TESTS)
+FSYNC_OPTIONS_fsync_commit_lock_qpsk := +mod_to=1
+FSYNC_OPTIONS_fsync_commit_lock_oqpsk := +mod_to=2
+FSYNC_OPTIONS_fsync_commit_lock_log2f := +mod_to=1 +log2f_to=2
+# The BPSK headers at slot phase 132, inside the QPSK slot, and the new
+# stream's headers at that phase, so the bar may hold them for four slots.
+# The fourth failure is the first missing header of the new mode.
+FSYNC_OPTIONS_fsync_commit_lock_inside_qpsk := +mod_to=1 +first_symbol=150 +new_phase=153
+
+# The frames of the BPSK lock are good, and the last one before the commit
+# carries a copy of the data header at payload position 200, a rival at
+# BPSK phase 181, past the QPSK slot. The headers of the new stream must
+# end the lock as a rival grid within four slots of the first of them.
+FSYNC_OPTIONS_fsync_commit_rival_qpsk := +mod_to=1 +old_fail=0 +rival_copy=200 +fail_delay=2000
+
+$(addprefix run-,$(FSYNC_COMMIT_TESTS)): run-%:
+	$(call sim,$*,dv/unit/fsync/fsync.f,tb_fsync_commit,$(FSYNC_OPTIONS_$*))
+
 $(addprefix run-,$(FSYNC_TESTS)): run-%:
 	$(call sim,$*,dv/unit/fsync/fsync.f,tb_fsync,$(FSYNC_OPTIONS_$*))
 
