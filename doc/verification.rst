@@ -156,7 +156,7 @@ Checkers
 
 The bound checkers of ``dv/checkers`` carry the concurrent assertions of each
 unit's handshakes, FIFOs and invariants, and the unit testbenches compile them.
-Three are bound in every top-level test. ``cvt_top_checker`` holds the AXI4-Lite
+Five are bound in every top-level test. ``cvt_top_checker`` holds the AXI4-Lite
 and AXI4-Stream rules on every channel, nothing accepted or offered in reset,
 ``tready`` low on a disabled transmit half, known handshake outputs outside
 reset, and ``m_axis_rx`` packets of twelve words with one ``tid`` that matches
@@ -171,7 +171,9 @@ commit taken in the cycle in which the port locks is caught as well. It also
 counts the timing unit's symbols from each reset, enable and restart of the
 loops, and the port must not enter lock before 512 have passed. A symbol still
 on its way to the frame synchronizer at a restart counts for the design's wait
-but not for the checker, so the check is one symbol short of the wait. The
+but not for the checker, so the check is one symbol short of the wait.
+``cvt_fsync_search_checker`` and ``cvt_mod_ctrl_checker``, below, are the
+other two. The
 ``tb_checkers_*`` tests also bind the front end, coarse frequency, timing and
 frame synchronization checkers and drive them with legal input at the edges of
 their rules. The other top-level tests leave those four
@@ -186,8 +188,14 @@ the last frame of either kind. A time set moves the value by the set's jump.
 Every stream must start at or after the limit. A head frame that is taken while
 a stream ends or drains, or that is taken for another mode, must meet the limit,
 and one refused there must fall short of it unless it is already behind the
-count. The checker is bound in the modulator's unit tests (``mod_*``) and in
-``rxfe_loop``. The top-level file lists leave it out.
+count. The checker is bound in the modulator's unit tests (``mod_*``), in
+``rxfe_loop`` and in every top-level test.
+
+``cvt_fsync_search_checker`` counts the slots of each bar on its own, from the
+trip that sets it, and asserts that no position within two symbols of the
+barred one is accepted for the next four slots. At a lock it asserts that the
+verified candidate holds a codeword whenever another candidate does. It is
+bound in the frame synchronization unit tests and in every top-level test.
 
 The front end checker requires consecutive outputs to be F samples apart, plus
 the jump of every time set whose sample falls between them, so a set's jump
@@ -196,7 +204,8 @@ rates and are not checked. The coarse unit's block angle must follow each block
 within 40 cycles unless a restart or the realignment at the end of a hold drops
 the block. The timing checker requires the counter to read the loop output at
 step 14 of every sample, with no loop update in its first five steps at that
-read. The frame synchronization checker judges each frame's length by the mode
+read. The frame synchronization checker requires a bar, and a rival position
+kept past a decision, to lie inside the slot in use. It judges each frame's length by the mode
 in which it started, because a commit can change the mode at the end of the
 payload.
 
@@ -249,8 +258,8 @@ marks it (S) for the small build only or (L) for the large build only.
    (S), ``enc_random``, ``enc_reset``", "ingest checks and counts, arbitration, codewords"
    "modulator", "``mod_launch``, ``mod_refuse``, ``mod_off_grid``, ``mod_mode``, ``mod_timeset``,
    ``mod_disable``, ``mod_reset``, ``mod_random``, ``mod_tbase_launch``, ``mod_tbase_timeset``,
-   ``mod_tbase_timeset_take``, ``mod_limit``, ``mod_tbase_limit``", "launch sample, grid, idle frames, stream
-   end, the new-stream limit at the head"
+   ``mod_tbase_timeset_take``, ``mod_limit``, ``mod_tbase_limit``, ``mod_limit_change``", "launch sample,
+   grid, idle frames, stream end, the new-stream limit at the head and after a frame of another mode"
    "receive front end", "``rxfe_response``, ``rxfe_tag``, ``rxfe_dc``, ``rxfe_agc``, ``rxfe_agc_limit``,
    ``rxfe_reset``, ``rxfe_loop``", "filter responses, time tags, DC removal, AGC"
    "coarse frequency, phase and timing loops", "``cfc_offset``, ``cfc_loop``, ``ffc_lock``, ``ffc_slip``,
@@ -303,7 +312,9 @@ marks it (S) for the small build only or (L) for the large build only.
    ``tb_probe_reset_traffic``, ``tb_probe_rx_disable``, ``tb_probe_rx_disable_missing``,
    ``tb_probe_disable_busy`` (L), ``tb_rules_rx_sequence``", "abandoned and delivered frames, numbering across
    a disable"
-   "receive commits", "``tb_commit_rx`` (S), ``tb_probe_commit_unlocked``, ``tb_rules_commit_wait``,
+   "receive commits", "``fsync_commit_bpsk_qpsk``, ``fsync_commit_bpsk_oqpsk``, ``fsync_commit_lock_qpsk``,
+   ``fsync_commit_lock_oqpsk``, ``fsync_commit_lock_log2f``, ``fsync_commit_lock_inside_qpsk``,
+   ``fsync_commit_rival_qpsk``, ``tb_commit_rx`` (S), ``tb_probe_commit_unlocked``, ``tb_rules_commit_wait``,
    ``tb_probe_mode_ports`` (L), ``tb_probe_port_iterations`` (L)", "mode taken at a frame end or at once, lock
    wait, MAX_ITER"
    "shared decoder, host and latency", "``tb_backpressure`` (S), ``tb_probe_hostdrop_ports``,
@@ -329,7 +340,8 @@ marks it (S) for the small build only or (L) for the large build only.
    "first frames in lock after a loss, restart, enable or reset", "``tb_relock_loss`` (S), ``tb_relock_paths``
    (S), ``tb_relock_paths_f4`` (S), ``tb_relock_long`` (release, both builds)", "every good packet with TDRIFT
    clear within 0.1 symbol, the recovery bound"
-   "repeated frames", "``fsync_repeat_*`` (five unit tests), ``fsync_beacon_skip_qpsk``,
+   "repeated frames", "``fsync_repeat_*`` (five unit tests), ``fsync_bar_discard_qpsk``,
+   ``fsync_bar_discard_oqpsk``, ``fsync_beacon_skip_qpsk``,
    ``fsync_beacon_skip2_oqpsk``, ``fsync_beacon_idle_skip_qpsk``, ``tb_rec_repeat_oqpsk`` (L),
    ``tb_rec_repeat_bpsk`` (S), ``tb_rec_repeat_replay`` (S), ``tb_rec_repeat_random``, ``tb_rec_repeat_random_long`` (release)", "the
    recovery bound with header copies and windows in the payload"
