@@ -535,11 +535,13 @@ class TimingLoop:
         self.spacing = spacing
         self.gear_samples = gear_samples
 
-    def run(self, x, times, restarts=(), present=None, acquiring=None, acquire_last=None):
+    def run(self, x, times, restarts=(), present=None, acquiring=None):
         """Symbols of x. With present (a flag per sample of x) the loop also follows the timing unit's
-        presence rules and settling measure, and settled lists the flag at every symbol. acquiring holds
-        the OQPSK integrator at zero and keeps settled low, and the settling count runs while acquiring is
-        low or acquire_last (the coarse loop's last acquisition block) is high."""
+        presence rules and settling measure, and settled lists the flag at every symbol. Settled is set by
+        64 symbols in a row below the settling level or 32 in a row below half of it, counted only while a
+        signal is present and acquiring is low. A symbol above the level clears both counts and settled, and
+        one between the two levels clears the 32-symbol count. acquiring holds the OQPSK integrator at zero
+        and clears both counts and settled, as a restart does."""
         restarts = set(restarts)
         gear_start = 0
         eta = 0.5
@@ -552,7 +554,9 @@ class TimingLoop:
         self.settled = []
         level = SETTLE_LEVEL[self.mod] / 16384
         mean_error = 0.0
-        quiet = 0
+        long_count = 0
+        short_count = 0
+        settled = False
         copies = [0.0, 0.0]
         copy_symbols = INTEGRATOR_COPY_SYMBOLS[self.mod]
         present_symbols = 0
@@ -560,14 +564,16 @@ class TimingLoop:
         for n in range(3, len(x)):
             if n in restarts:
                 gear_start = n
-                quiet = 0
+                long_count, short_count, settled = 0, 0, False
             if present is not None:
                 if was_present and not present[n]:
                     integral = copies[0]
                 was_present = bool(present[n])
             acquiring_now = acquiring is not None and bool(acquiring[n])
-            if acquiring_now and self.mod == cvt_model.OQPSK:
-                integral = 0.0
+            if acquiring_now:
+                long_count, short_count, settled = 0, 0, False
+                if self.mod == cvt_model.OQPSK:
+                    integral = 0.0
             w = 0.5 + v
             before = eta
             eta -= w
@@ -586,7 +592,7 @@ class TimingLoop:
                     symbols.append((strobe.real, mid.imag, strobe_time, mid_time))
                 else:
                     symbols.append((strobe.real, strobe.imag, strobe_time, strobe_time))
-                self.settled.append(quiet >= SETTLE_COUNT and not acquiring_now)
+                self.settled.append(settled)
             if strobe_next and len(interpolants) >= 4:
                 current = value
                 half = interpolants[-2][0]
@@ -601,9 +607,18 @@ class TimingLoop:
                     if not was_present:
                         error = 0.0
                     mean_error += error - mean_error / 32
-                    calm = abs(mean_error) / 32 < level and was_present
-                    calm = calm and not (acquiring_now and not (acquire_last is not None and acquire_last[n]))
-                    quiet = quiet + 1 if calm else 0
+
+                    # settling counts
+                    if was_present and not acquiring_now:
+                        size = abs(mean_error) / 32
+                        if size >= level:
+                            long_count, short_count, settled = 0, 0, False
+                        else:
+                            long_count += 1
+                            short_count = short_count + 1 if size < level / 2 else 0
+                            if long_count >= SETTLE_COUNT or short_count >= SETTLE_SHORT_COUNT:
+                                settled = True
+
                     if was_present:
                         present_symbols += 1
                         if present_symbols % copy_symbols == 0:
@@ -625,9 +640,11 @@ HELD_LINE_THRESHOLD = {4: 6144, 2: 65536}
 HANDOVER_LIMIT = 2.0 ** -13
 PHASE_WIDE_SAMPLES = 1024
 
-# Settling level of the timing detector's mean error (Q2.14 codes), and its counts in symbols
+# Settling level of the timing detector's mean error (Q2.14 codes), and its counts in symbols below the
+# level and below half of it
 SETTLE_LEVEL = {cvt_model.BPSK: 640, cvt_model.QPSK: 1024, cvt_model.OQPSK: 1024}
 SETTLE_COUNT = 64
+SETTLE_SHORT_COUNT = 32
 INTEGRATOR_COPY_SYMBOLS = {cvt_model.BPSK: 64, cvt_model.QPSK: 32, cvt_model.OQPSK: 32}
 
 
@@ -675,7 +692,6 @@ class CarrierLoops:
         self.present = np.empty(count, dtype=bool)
         self.presence_mean = np.empty(count)
         self.acquiring = np.empty(count, dtype=bool)
-        self.acquire_last = np.empty(count, dtype=bool)
         self.frequency = np.empty(count)
         self.words = []
         self.acquire_starts = []
@@ -716,7 +732,6 @@ class CarrierLoops:
                 present = bool(self.given_present[n])
             self.present[n] = present
             self.acquiring[n] = acquiring
-            self.acquire_last[n] = applied == ACQUISITION_BLOCKS - 1
 
             # derotation by both NCOs
             step = word if exact_frequency is None else exact_frequency[n]
@@ -1004,7 +1019,7 @@ def link(frames, mod, ebn0_db, rng, delay=37.42, ppm=0.0, offset=0.0, ramp=0.0, 
         else:
             gears = sorted(set(kept) | set(carrier_loops.acquire_starts))
             symbols = timing.run(derotated, times, gears, present=carrier_loops.present,
-                                 acquiring=carrier_loops.acquiring, acquire_last=carrier_loops.acquire_last)
+                                 acquiring=carrier_loops.acquiring)
         return symbols, carrier_loops, carrier_loops, timing
 
     def loops(kept):
