@@ -540,8 +540,9 @@ class TimingLoop:
         presence rules and settling measure, and settled lists the flag at every symbol. Settled is set by
         64 symbols in a row below the settling level or 32 in a row below half of it, counted only while a
         signal is present and acquiring is low. A symbol above the level clears both counts and settled, and
-        one between the two levels clears the 32-symbol count. acquiring holds the OQPSK integrator at zero
-        and clears both counts and settled, as a restart does."""
+        one between the two levels clears the 32-symbol count. A symbol without a signal clears both counts
+        and settled, so the rows are of symbols with a signal present. acquiring holds the OQPSK integrator
+        at zero and clears both counts and settled, as a restart does."""
         restarts = set(restarts)
         gear_start = 0
         eta = 0.5
@@ -609,7 +610,9 @@ class TimingLoop:
                     mean_error += error - mean_error / 32
 
                     # settling counts
-                    if was_present and not acquiring_now:
+                    if not was_present:
+                        long_count, short_count, settled = 0, 0, False
+                    elif not acquiring_now:
                         size = abs(mean_error) / 32
                         if size >= level:
                             long_count, short_count, settled = 0, 0, False
