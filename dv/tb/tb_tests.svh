@@ -83,6 +83,8 @@ task automatic run_test(string name);
     "tb_rec_repeat_random": `TB_TEST_FORK(test_rec_repeat_random(3))
     "tb_rec_repeat_random_long": `TB_TEST_FORK(test_rec_repeat_random(120))
     "tb_launch_limit_queue": `TB_TEST_FORK(test_launch_limit_queue())
+    "tb_step_at_lock": `TB_TEST_FORK(test_step_at_lock(1))
+    "tb_step_before_lock": `TB_TEST_FORK(test_step_at_lock(2))
     "tb_relock_loss", "tb_relock_paths", "tb_relock_paths_f4", "tb_relock_long": `TB_TEST_FORK(test_relock(name))
     "sim_range": `TB_TEST_FORK(sim_range())
     "sim_acq": `TB_TEST_FORK(sim_acq())

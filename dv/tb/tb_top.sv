@@ -1039,6 +1039,7 @@ module tb_top #(
   `include "tb_tests_launch_limit.svh"
   `include "tb_tests_checkers.svh"
   `include "tb_tests_relock.svh"
+  `include "tb_tests_step_at_lock.svh"
 
   // Test selection
   initial begin

@@ -378,3 +378,15 @@ RELOCK_ARGS ?=
 $(addprefix run-,$(TB_RELOCK)): run-%:
 	$(call tb_run,$*,$(RELOCK_ARGS))
 	$(call tb_check,$*,20)
+
+# A signal step forced in the decision that verifies a lock, and a cycle before it
+TB_STEP_AT_LOCK := tb_step_at_lock tb_step_before_lock
+TB_STEP_AT_LOCK_FILES := dv/tb/tb_step_at_lock.f
+TESTS_small += $(TB_STEP_AT_LOCK)
+TESTS_large += $(TB_STEP_AT_LOCK)
+
+.PHONY: $(addprefix run-,$(TB_STEP_AT_LOCK))
+
+$(addprefix run-,$(TB_STEP_AT_LOCK)): run-%:
+	$(call tb_run,$*,,$(TB_STEP_AT_LOCK_FILES))
+	$(call tb_check,$*,12)
