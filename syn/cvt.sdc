@@ -35,16 +35,16 @@ set port_budgets {
     cvt_cfc {
         acquire_start    { 610 register}
         acquired         { 620 register}
-        acquiring        { 750 register}
+        acquiring        { 610 register}
         cfg              {1460 glue}
-        enable           {1200 logic}
+        enable           {1230 logic}
         hold             {1190 logic}
         m_i              { 380 register}
         m_q              { 370 register}
         m_tag            { 870 register}
         m_transfer       { 710 register}
         m_valid          { 630 register}
-        restart          {1050 logic}
+        restart          {1060 logic}
         rst              {1460 glue}
         s_i              {1250 logic}
         s_q              {1250 logic}
@@ -59,8 +59,8 @@ set port_budgets {
         ev_overflow   { 640 register}
         ev_synfail    { 630 register}
         ev_unconf     { 660 register}
-        llr_abort     {1020 logic}
-        llr_done      {1040 logic}
+        llr_abort     {1050 logic}
+        llr_done      {1060 logic}
         llr_drift     { 740 register}
         llr_et        { 740 register}
         llr_evm_err   { 740 register}
@@ -69,10 +69,10 @@ set port_budgets {
         llr_max_iter  { 740 register}
         llr_mod       { 740 register}
         llr_stamp     { 740 register}
-        llr_start     {1060 logic}
+        llr_start     {1080 logic}
         llr_tset      { 740 register}
         llr_unconf    { 740 register}
-        llr_valid     {1040 logic}
+        llr_valid     {1060 logic}
         llr_value     { 780 register}
         m_axis_tdata  {1060 pin}
         m_axis_tid    {1060 pin}
@@ -83,11 +83,11 @@ set port_budgets {
         result_queued { 760 register}
         result_valid  { 710 register}
         rst           {1460 feedthrough}
-        rx_enable     {1200 logic}
+        rx_enable     {1230 logic}
     }
     cvt_demap {
         cfg           {1460 glue}
-        enable        {1200 feedthrough}
+        enable        {1230 feedthrough}
         frame_abort   { 970 logic}
         frame_end     { 950 logic}
         frame_evm_err { 740 register}
@@ -95,8 +95,8 @@ set port_budgets {
         frame_stamp   { 740 register}
         frame_start   { 970 logic}
         frame_tset    { 740 register}
-        llr_abort     { 580 feedthrough}
-        llr_done      { 570 feedthrough}
+        llr_abort     { 560 feedthrough}
+        llr_done      { 540 feedthrough}
         llr_et        { 860 register}
         llr_evm_err   { 860 register}
         llr_evm_ref   { 860 register}
@@ -104,9 +104,9 @@ set port_budgets {
         llr_max_iter  { 870 register}
         llr_mod       { 870 register}
         llr_stamp     { 870 register}
-        llr_start     { 550 feedthrough}
+        llr_start     { 520 feedthrough}
         llr_tset      { 860 register}
-        llr_valid     { 570 feedthrough}
+        llr_valid     { 540 feedthrough}
         llr_value     { 820 register}
         rst           {1460 glue}
         sym_i         { 740 register}
@@ -127,8 +127,8 @@ set port_budgets {
     cvt_ffc {
         cfg              {1460 glue}
         coast            {1190 logic}
-        enable           {1200 logic}
-        hold             { 860 logic}
+        enable           {1230 logic}
+        hold             {1000 logic}
         m_i              { 870 register}
         m_q              { 870 register}
         m_tag            { 860 register}
@@ -144,45 +144,46 @@ set port_budgets {
         transfer_request { 760 register}
     }
     cvt_fsync {
-        acquire_start   {1000 logic}
-        cfg             {1460 glue}
-        enable          {1200 logic}
-        ev_discard      { 600 register}
-        ev_frame        { 650 register}
-        ev_loss         { 490 register}
-        frame_abort     { 640 register}
-        frame_boundary  {1400 glue}
-        frame_drift     { 860 register}
-        frame_end       { 650 register}
-        frame_evm_err   { 860 register}
-        frame_evm_ref   { 900 register}
-        frame_stamp     { 870 register}
-        frame_start     { 640 register}
-        frame_tset      { 860 register}
-        frame_unconf    { 870 register}
-        lock_state      { 790 register}
-        loops_restart   {1050 logic}
-        loops_settled   { 770 register}
-        restart_request { 490 register}
-        result_ok       { 890 logic}
-        result_queued   { 850 logic}
-        result_valid    { 900 logic}
-        rst             {1460 glue}
-        s_frac_i        { 740 register}
-        s_frac_q        { 740 register}
-        s_i             { 740 register}
-        s_q             { 740 register}
-        s_tag_i         { 740 register}
-        s_tag_q         { 740 register}
-        s_valid         { 700 logic}
-        signal_present  {1250 logic}
-        sym_i           { 860 register}
-        sym_index       { 860 register}
-        sym_q           { 860 register}
-        sym_valid       { 760 register}
-        time_now        {1210 logic}
-        time_set_event  {1130 logic}
-        timing_steady   { 730 register}
+        acquire_start      {1000 logic}
+        cfg                {1460 glue}
+        enable             {1230 logic}
+        ev_discard         { 600 register}
+        ev_frame           { 650 register}
+        ev_loss            { 490 register}
+        frame_abort        { 640 register}
+        frame_boundary     { 610 register}
+        frame_drift        { 860 register}
+        frame_end          { 650 register}
+        frame_evm_err      { 860 register}
+        frame_evm_ref      { 900 register}
+        frame_stamp        { 870 register}
+        frame_start        { 640 register}
+        frame_tset         { 860 register}
+        frame_unconf       { 870 register}
+        lock_state         { 610 register}
+        loops_restart      {1060 logic}
+        loops_restart_next { 940 logic}
+        loops_settled      { 770 register}
+        restart_request    { 490 register}
+        result_ok          { 890 logic}
+        result_queued      { 850 logic}
+        result_valid       { 900 logic}
+        rst                {1460 glue}
+        s_frac_i           { 740 register}
+        s_frac_q           { 740 register}
+        s_i                { 740 register}
+        s_q                { 740 register}
+        s_tag_i            { 740 register}
+        s_tag_q            { 740 register}
+        s_valid            { 700 logic}
+        signal_present     {1250 logic}
+        sym_i              { 860 register}
+        sym_index          { 860 register}
+        sym_q              { 860 register}
+        sym_valid          { 760 register}
+        time_now           {1210 logic}
+        time_set_event     {1130 logic}
+        timing_steady      { 730 register}
     }
     cvt_mod {
         cmp_armed      { 710 register}
@@ -210,7 +211,7 @@ set port_budgets {
         time_set_event {1130 feedthrough}
     }
     cvt_regs {
-        cfg                  { 870 register}
+        cfg                  { 610 register}
         cfg_commit           {1460 glue}
         ev_dec_frame         { 960 logic}
         ev_dec_hostdrop      { 960 logic}
@@ -227,8 +228,8 @@ set port_budgets {
         pps_event            { 750 register}
         pps_time             { 800 register}
         rst                  {1060 feedthrough}
-        rx_enable            { 400 register}
-        rx_lock_state        { 820 logic}
+        rx_enable            { 380 register}
+        rx_lock_state        {1000 logic}
         s_axil_araddr        {1060 pin}
         s_axil_arprot        {1060 pin}
         s_axil_arready       {1060 feedthrough}
@@ -260,13 +261,13 @@ set port_budgets {
         adc_i       {1460 glue}
         adc_q       {1460 glue}
         cfg         {1460 glue}
-        enable      {1200 feedthrough}
+        enable      {1230 feedthrough}
         m_i         { 360 register}
         m_q         { 360 register}
         m_tag       { 860 register}
         m_valid     { 710 feedthrough}
         rst         {1460 feedthrough}
-        signal_step {1400 feedthrough}
+        signal_step { 610 feedthrough}
         strobe      {1460 glue}
         time_now    {1210 register}
     }
@@ -289,9 +290,9 @@ set port_budgets {
         time_now     { 390 register}
     }
     cvt_tim {
-        acquiring { 860 logic}
+        acquiring {1000 logic}
         cfg       {1460 feedthrough}
-        enable    {1200 logic}
+        enable    {1230 logic}
         m_frac_i  { 860 register}
         m_frac_q  { 860 register}
         m_i       { 860 register}
@@ -310,7 +311,7 @@ set port_budgets {
         steady    { 870 feedthrough}
     }
     cvt_txq {
-        cfg              { 740 register}
+        cfg              {1000 register}
         enc_done_parity  { 740 register}
         enc_done_tag     {1060 logic}
         enc_done_valid   {1060 logic}

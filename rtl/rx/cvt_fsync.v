@@ -26,6 +26,7 @@ module cvt_fsync (
     input wire                   result_valid,
     input wire                   result_ok,
     input wire                   loops_restart,
+    input wire                   loops_restart_next,
     input wire                   acquire_start,
     input wire                   loops_settled,
     input wire                   signal_present,
@@ -498,18 +499,19 @@ module cvt_fsync (
 
   // Loop settling and restart of an unlocked port
   cvt_fsync_settle u_settle (
-      .clk            (clk),
-      .rst            (!run),
-      .bpsk           (bpsk),
-      .decide         (decide),
-      .loops_restart  (loops_restart),
-      .acquire_start  (acquire_start),
-      .loops_settled  (loops_settled),
-      .lost           (lost),
-      .locked         (state_reg == LOCKED),
-      .lock_next      (state_next == LOCKED),
-      .settled        (settled),
-      .restart_request(restart_request)
+      .clk               (clk),
+      .rst               (!run),
+      .bpsk              (bpsk),
+      .decide            (decide),
+      .loops_restart     (loops_restart),
+      .loops_restart_next(loops_restart_next),
+      .acquire_start     (acquire_start),
+      .loops_settled     (loops_settled),
+      .lost              (lost),
+      .locked            (state_reg == LOCKED),
+      .lock_next         (state_next == LOCKED),
+      .settled           (settled),
+      .restart_request   (restart_request)
   );
 
   // Derotation into the transmitter's frame

@@ -14,6 +14,7 @@ module cvt_fsync_settle (
 
     input wire decide,
     input wire loops_restart,
+    input wire loops_restart_next,
     input wire acquire_start,
     input wire loops_settled,
     input wire lost,
@@ -93,7 +94,9 @@ module cvt_fsync_settle (
     end
   end
 
-  assign settled         = settled_reg && waited_reg;
+  // A restart that is due or under way clears the two registers only on the
+  // next edge, so it holds off the lock directly.
+  assign settled         = settled_reg && waited_reg && !loops_restart && !loops_restart_next;
   assign restart_request = restart_request_reg;
 
 endmodule

@@ -67,13 +67,14 @@ module cvt_rx_port (
   // restarts under the new mode.
   wire mode_change = (cfg[`CVT_CFG_MOD] != active_cfg_reg[`CVT_CFG_MOD]) ||
       (cfg[`CVT_CFG_LOG2F] != active_cfg_reg[`CVT_CFG_LOG2F]);
+  wire mode_restart_next = take_cfg && (lock_state != `CVT_LOCK_LOCKED) && mode_change;
   reg mode_restart_reg;
 
   always @(posedge clk) begin
     if (rst || !enable) begin
       mode_restart_reg <= 1'b0;
     end else begin
-      mode_restart_reg <= take_cfg && (lock_state != `CVT_LOCK_LOCKED) && mode_change;
+      mode_restart_reg <= mode_restart_next;
     end
   end
 
@@ -116,11 +117,13 @@ module cvt_rx_port (
   // which the loops held, so a restart would throw away a good frequency and
   // rate and lose the frames after it. A new signal in lock ends the lock by
   // missing headers or failures instead, and that loss restarts the loops.
+  wire step_restart_next = signal_step && (lock_state != `CVT_LOCK_LOCKED);
+
   always @(posedge clk) begin
     if (rst || !enable) begin
       step_restart_reg <= 1'b0;
     end else begin
-      step_restart_reg <= signal_step && (lock_state != `CVT_LOCK_LOCKED);
+      step_restart_reg <= step_restart_next;
     end
   end
 
@@ -241,6 +244,8 @@ module cvt_rx_port (
   reg absent_long_reg;
   reg present_reg;
   reg new_signal_reg;
+  wire new_signal_next = signal_present && !present_reg && absent_long_reg && !acquiring &&
+      (lock_state != `CVT_LOCK_LOCKED);
 
   always @(posedge clk) begin
     if (rst || !enable) begin
@@ -250,8 +255,7 @@ module cvt_rx_port (
       new_signal_reg   <= 1'b0;
     end else begin
       present_reg    <= signal_present;
-      new_signal_reg <= signal_present && !present_reg && absent_long_reg && !acquiring &&
-          (lock_state != `CVT_LOCK_LOCKED);
+      new_signal_reg <= new_signal_next;
       if (signal_present) begin
         absent_count_reg <= {ABSENT_W{1'b0}};
         if (!present_reg) absent_long_reg <= 1'b0;
@@ -263,6 +267,13 @@ module cvt_rx_port (
   end
 
   assign new_signal_restart = new_signal_reg;
+
+  // Restart one cycle ahead
+  // The three causes above restart the loops a cycle after they are taken,
+  // and the settling state clears a cycle after that. The frame synchronizer
+  // holds off a lock while either is pending, or a header verified in that
+  // cycle would lock the port while its loops restart.
+  wire restart_next = step_restart_next || mode_restart_next || new_signal_next;
 
   // Frame synchronization
   wire                        sym_valid;
@@ -280,46 +291,47 @@ module cvt_rx_port (
   wire                        frame_abort;
 
   cvt_fsync u_fsync (
-      .clk            (clk),
-      .rst            (rst),
-      .enable         (enable),
-      .cfg            (active_cfg_reg),
-      .time_now       (time_now),
-      .time_set_event (time_set_event),
-      .result_queued  (result_queued),
-      .result_valid   (result_valid),
-      .result_ok      (result_ok),
-      .loops_restart  (restart),
-      .acquire_start  (acquire_start),
-      .loops_settled  (timing_settled),
-      .signal_present (signal_present),
-      .timing_steady  (timing_steady),
-      .s_valid        (tim_valid),
-      .s_i            (tim_i),
-      .s_q            (tim_q),
-      .s_tag_i        (tim_tag_i),
-      .s_frac_i       (tim_frac_i),
-      .s_tag_q        (tim_tag_q),
-      .s_frac_q       (tim_frac_q),
-      .sym_valid      (sym_valid),
-      .sym_i          (sym_i),
-      .sym_q          (sym_q),
-      .sym_index      (sym_index),
-      .frame_start    (frame_start),
-      .frame_stamp    (frame_stamp),
-      .frame_tset     (frame_tset),
-      .frame_drift    (frame_drift),
-      .frame_end      (frame_end),
-      .frame_unconf   (frame_unconf),
-      .frame_evm_err  (frame_evm_err),
-      .frame_evm_ref  (frame_evm_ref),
-      .frame_abort    (frame_abort),
-      .frame_boundary (frame_boundary),
-      .lock_state     (lock_state),
-      .ev_frame       (ev_frame),
-      .ev_loss        (lock_lost),
-      .ev_discard     (frame_discard),
-      .restart_request(unlocked_restart)
+      .clk               (clk),
+      .rst               (rst),
+      .enable            (enable),
+      .cfg               (active_cfg_reg),
+      .time_now          (time_now),
+      .time_set_event    (time_set_event),
+      .result_queued     (result_queued),
+      .result_valid      (result_valid),
+      .result_ok         (result_ok),
+      .loops_restart     (restart),
+      .loops_restart_next(restart_next),
+      .acquire_start     (acquire_start),
+      .loops_settled     (timing_settled),
+      .signal_present    (signal_present),
+      .timing_steady     (timing_steady),
+      .s_valid           (tim_valid),
+      .s_i               (tim_i),
+      .s_q               (tim_q),
+      .s_tag_i           (tim_tag_i),
+      .s_frac_i          (tim_frac_i),
+      .s_tag_q           (tim_tag_q),
+      .s_frac_q          (tim_frac_q),
+      .sym_valid         (sym_valid),
+      .sym_i             (sym_i),
+      .sym_q             (sym_q),
+      .sym_index         (sym_index),
+      .frame_start       (frame_start),
+      .frame_stamp       (frame_stamp),
+      .frame_tset        (frame_tset),
+      .frame_drift       (frame_drift),
+      .frame_end         (frame_end),
+      .frame_unconf      (frame_unconf),
+      .frame_evm_err     (frame_evm_err),
+      .frame_evm_ref     (frame_evm_ref),
+      .frame_abort       (frame_abort),
+      .frame_boundary    (frame_boundary),
+      .lock_state        (lock_state),
+      .ev_frame          (ev_frame),
+      .ev_loss           (lock_lost),
+      .ev_discard        (frame_discard),
+      .restart_request   (unlocked_restart)
   );
 
   // A frame discarded after a rotation change counts with the losses of lock,

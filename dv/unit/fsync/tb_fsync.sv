@@ -64,7 +64,9 @@ module tb_fsync;
   logic [1:0] last_lock_state = '0;
 
   // A commit that changes the modulation out of lock restarts the loops a
-  // cycle after the new mode is taken, as the receive port does
+  // cycle after the new mode is taken, as the receive port does, and the
+  // port flags the restart in the cycle of the take
+  logic       mode_restart_next = 1'b0;
   logic       mode_restart = 1'b0;
   wire        loops_restart = restart_request || mode_restart;
 
@@ -79,46 +81,47 @@ module tb_fsync;
   end
 
   cvt_fsync u_dut (
-      .clk            (clk),
-      .rst            (rst),
-      .enable         (enable),
-      .cfg            (cfg),
-      .time_now       (time_now),
-      .time_set_event (time_set_event),
-      .result_queued  (result_queued),
-      .result_valid   (result_valid),
-      .result_ok      (result_ok),
-      .loops_restart  (loops_restart),
-      .acquire_start  (1'b0),
-      .loops_settled  (loops_settled),
-      .signal_present (signal_present),
-      .timing_steady  (timing_steady),
-      .s_valid        (s_valid),
-      .s_i            (s_i),
-      .s_q            (s_q),
-      .s_tag_i        (s_tag_i),
-      .s_frac_i       (s_frac_i),
-      .s_tag_q        (s_tag_q),
-      .s_frac_q       (s_frac_q),
-      .sym_valid      (sym_valid),
-      .sym_i          (sym_i),
-      .sym_q          (sym_q),
-      .sym_index      (sym_index),
-      .frame_start    (frame_start),
-      .frame_stamp    (frame_stamp),
-      .frame_tset     (frame_tset),
-      .frame_drift    (frame_drift),
-      .frame_end      (frame_end),
-      .frame_unconf   (frame_unconf),
-      .frame_evm_err  (frame_evm_err),
-      .frame_evm_ref  (frame_evm_ref),
-      .frame_abort    (frame_abort),
-      .frame_boundary (frame_boundary),
-      .lock_state     (lock_state),
-      .ev_frame       (ev_frame),
-      .ev_loss        (ev_loss),
-      .ev_discard     (ev_discard),
-      .restart_request(restart_request)
+      .clk               (clk),
+      .rst               (rst),
+      .enable            (enable),
+      .cfg               (cfg),
+      .time_now          (time_now),
+      .time_set_event    (time_set_event),
+      .result_queued     (result_queued),
+      .result_valid      (result_valid),
+      .result_ok         (result_ok),
+      .loops_restart     (loops_restart),
+      .loops_restart_next(mode_restart_next),
+      .acquire_start     (1'b0),
+      .loops_settled     (loops_settled),
+      .signal_present    (signal_present),
+      .timing_steady     (timing_steady),
+      .s_valid           (s_valid),
+      .s_i               (s_i),
+      .s_q               (s_q),
+      .s_tag_i           (s_tag_i),
+      .s_frac_i          (s_frac_i),
+      .s_tag_q           (s_tag_q),
+      .s_frac_q          (s_frac_q),
+      .sym_valid         (sym_valid),
+      .sym_i             (sym_i),
+      .sym_q             (sym_q),
+      .sym_index         (sym_index),
+      .frame_start       (frame_start),
+      .frame_stamp       (frame_stamp),
+      .frame_tset        (frame_tset),
+      .frame_drift       (frame_drift),
+      .frame_end         (frame_end),
+      .frame_unconf      (frame_unconf),
+      .frame_evm_err     (frame_evm_err),
+      .frame_evm_ref     (frame_evm_ref),
+      .frame_abort       (frame_abort),
+      .frame_boundary    (frame_boundary),
+      .lock_state        (lock_state),
+      .ev_frame          (ev_frame),
+      .ev_loss           (ev_loss),
+      .ev_discard        (ev_discard),
+      .restart_request   (restart_request)
   );
 
   // The demapper rides along, so its assertions see the real frame timing
@@ -619,7 +622,9 @@ module tb_fsync;
       if (k == commit_at) begin
         check(lock_state != `CVT_LOCK_LOCKED, "locked before the commit");
         cfg[`CVT_CFG_MOD] = 2'(mod);
+        mode_restart_next = 1'b1;
         @(negedge clk);
+        mode_restart_next = 1'b0;
         mode_restart = 1'b1;
         @(negedge clk);
         mode_restart = 1'b0;
