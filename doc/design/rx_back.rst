@@ -175,6 +175,15 @@ found (the rotation alternating between 0 and 180 degrees), and only a restart
 gets them out. The request is one of the restart causes that the
 synchronization design lists (Acquisition and the held word).
 
+The lock wait and the settling state clear on the edge after ``loops_restart``,
+and ``cvt_rx_port`` raises ``loops_restart`` a cycle after it takes a signal
+step, a new mode or a new signal out of lock. In the cycle where it takes such
+a cause it raises ``loops_restart_next``. A lock is held off while either input
+is high, because a header verified in one of those two cycles would otherwise
+lock the port while its loops restart. A signal step in the cycle of the
+verifying header, for example, keeps the port out of lock, and the port locks
+no earlier than 512 symbols later.
+
 Only data headers in lock give ``frame_start`` and ``ev_frame``, and only their
 payload leaves on ``sym_valid``. ``frame_boundary`` pulses at the last payload
 position of every slot in lock, where the receive wrapper may take a new mode.
@@ -557,6 +566,7 @@ signal             width meaning
 result_queued      1     in: a frame of the port became a decoder job
 result_valid, _ok  1     in: the decoder finished a frame, zero syndrome
 loops_restart      1     in: the loops restart, wait for settled loops again
+loops_restart_next 1     in: a restart is taken now and comes next cycle
 acquire_start      1     in: the coarse loop's first acquisition block
 loops_settled      1     in, level: the timing unit's ``settled``
 signal_present     1     in, level: the timing unit's ``present``
