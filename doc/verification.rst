@@ -340,6 +340,9 @@ marks it (S) for the small build only or (L) for the large build only.
    "first frames in lock after a loss, restart, enable or reset", "``tb_relock_loss`` (S), ``tb_relock_paths``
    (S), ``tb_relock_paths_f4`` (S), ``tb_relock_long`` (release, both builds)", "every good packet with TDRIFT
    clear within 0.1 symbol, the recovery bound"
+   "restart at the verifying header", "``tb_step_at_lock``, ``tb_step_before_lock``", "a signal step forced in
+   the decision that verifies a lock or the one before it restarts the loops and the wait, and the port
+   locks 512 symbols or more later"
    "repeated frames", "``fsync_repeat_*`` (five unit tests), ``fsync_bar_discard_qpsk``,
    ``fsync_bar_discard_oqpsk``, ``fsync_beacon_skip_qpsk``,
    ``fsync_beacon_skip2_oqpsk``, ``fsync_beacon_idle_skip_qpsk``, ``tb_rec_repeat_oqpsk`` (L),
