@@ -1,4 +1,6 @@
 +incdir+rtl/include
++incdir+dv/unit/common
++incdir+dv/unit/fsync
 rtl/common/cvt_mul12x16.v
 rtl/common/cvt_ram_1r1w.v
 rtl/rx/cvt_fsync_corr.v

@@ -159,22 +159,14 @@ module tb_fsync;
       .llr_abort    (llr_abort)
   );
 
-  int checks = 0;
-  int errors = 0;
+  `include "tb_check.svh"
+
   int llr_starts = 0;
   int llr_dones = 0;
   int llr_aborts = 0;
   int llrs = 0;
   int frame_ends = 0;
   int unconf_closes = 0;
-
-  task automatic check(input bit ok, input string what);
-    checks++;
-    if (!ok) begin
-      errors++;
-      $error("%s", what);
-    end
-  endtask
 
   // Scenario
   int mod;
@@ -232,14 +224,9 @@ module tb_fsync;
   int silence_settled;
   int silence_limit;
 
-  // Header codes, first symbol first
-  localparam bit [12:0] BARKER = `CVT_BARKER;
+  // Lost header codes, first symbol first
   localparam bit [12:0] LOST_I = 13'b0101010010110;
   localparam bit [12:0] LOST_Q = 13'b0000101110110;
-  function automatic int header_symbol(input int k, input bit idle);
-    int value = BARKER[12-k] ? 1 : -1;
-    return (idle && (k % 2 == 1)) ? -value : value;
-  endfunction
 
   // Whitening sequence, the payload bits of an idle frame
   bit whitening[256];
@@ -560,6 +547,10 @@ module tb_fsync;
   assign time_now = base_of(true_now);
   assign time_set_event = (set_at != 0) && (true_now == set_at) && (cycle % SAMPLE_CYCLES == 0);
 
+  // Header code and decoder, with results after fail_delay cycles and a
+  // failure for every frame taken at a false header
+  `include "tb_fsync_common.svh"
+
   // Rails the receiver sees for receive symbol k
   task automatic rx_symbol(input int k, output int value_i, output int value_q,
                            output longint time_i, output longint time_q);
@@ -715,15 +706,11 @@ module tb_fsync;
   int ev_frames = 0;
   int boundaries = 0;
   int tset_checked = 0;
-  int result_due[$];
-  bit result_good[$];
-  bit queue_pending = 1'b0;
   int true_ended = 0;
   bit tripped = 1'b0;
   int first_lock_cycle = -1;
   int first_true_cycle = -1;
   int first_head_cycle = -1;
-  int first_good_cycle = -1;
 
   // The demapper reports a frame abandoned by the disable in its first cycle
   always @(posedge clk) if (!rst && llr_abort) llr_aborts++;
@@ -883,21 +870,6 @@ module tb_fsync;
       end
     end
   endtask
-
-  // Decoder stand-in: results in frame order after a fixed delay, a failure
-  // for every frame taken at a false header
-  always @(negedge clk) begin
-    result_queued = queue_pending;
-    queue_pending = 1'b0;
-    result_valid  = 1'b0;
-    result_ok     = 1'b0;
-    if (result_due.size() != 0 && result_due[0] <= cycle) begin
-      void'(result_due.pop_front());
-      result_valid = 1'b1;
-      result_ok    = result_good.pop_front();
-      if (result_ok && first_good_cycle < 0) first_good_cycle = cycle;
-    end
-  end
 
   always @(posedge clk) begin
     if (!rst && enable && beacon && !tripped && false_frames >= 4 && lock_state == `CVT_LOCK_SEARCH)

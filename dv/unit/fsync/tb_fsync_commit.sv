@@ -10,7 +10,6 @@ module tb_fsync_commit;
   localparam SLOT_QPSK = 141;
   localparam AMPLITUDE_BPSK = 16170;
   localparam AMPLITUDE_QPSK = 11180;
-  localparam bit [12:0] BARKER = `CVT_BARKER;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -90,16 +89,7 @@ module tb_fsync_commit;
       .restart_request(restart_request)
   );
 
-  int checks = 0;
-  int errors = 0;
-
-  task automatic check(input bit ok, input string what);
-    checks++;
-    if (!ok) begin
-      errors++;
-      $error("%s", what);
-    end
-  endtask
+  `include "tb_check.svh"
 
   // Scenario
   int mod_to;
@@ -120,11 +110,6 @@ module tb_fsync_commit;
   bit rx_new_header_first[$];
   bit rx_new[$];
 
-  function automatic int barker(input int k, input bit idle);
-    int value = BARKER[12-k] ? 1 : -1;
-    return (idle && (k % 2 == 1)) ? -value : value;
-  endfunction
-
   function automatic int random_sign();
     return $urandom_range(1) ? 1 : -1;
   endfunction
@@ -144,8 +129,8 @@ module tb_fsync_commit;
       for (int k = (f == 0) ? first_symbol : 0; k < SLOT_BPSK; k++) begin
         bit copy = (f == commit_frame) && rival_copy >= 0 && k >= rival_copy && k < rival_copy + 13;
         int value;
-        if (k < 13) value = barker(k, 1'b0);
-        else if (copy) value = barker(k - rival_copy, 1'b0);
+        if (k < 13) value = header_symbol(k, 1'b0);
+        else if (copy) value = header_symbol(k - rival_copy, 1'b0);
         else value = random_sign();
         rx_i.push_back(value * AMPLITUDE_BPSK);
         rx_q.push_back(0);
@@ -156,7 +141,7 @@ module tb_fsync_commit;
     // The last payload symbol of commit_frame
     commit_symbol = rx_i.size() - 1;
     for (int k = 0; k < 13; k++) begin
-      rx_i.push_back(barker(k, 1'b1) * AMPLITUDE_BPSK);
+      rx_i.push_back(header_symbol(k, 1'b1) * AMPLITUDE_BPSK);
       rx_q.push_back(0);
       rx_new.push_back(1'b0);
       rx_new_header_end.push_back(1'b0);
@@ -173,7 +158,7 @@ module tb_fsync_commit;
     end
     for (int f = 0; f < new_frames; f++)
       for (int k = 0; k < SLOT_QPSK; k++) begin
-        int value_i = (k < 13) ? barker(k, 1'b0) : random_sign();
+        int value_i = (k < 13) ? header_symbol(k, 1'b0) : random_sign();
         int value_q = (k < 13) ? value_i : random_sign();
         rx_i.push_back(value_i * AMPLITUDE_QPSK);
         rx_q.push_back(value_q * AMPLITUDE_QPSK);
@@ -189,6 +174,10 @@ module tb_fsync_commit;
   int first_new_end_cycle = -1;
   int cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
+
+  // Header code and decoder. With old_fail the frames taken before the
+  // commit fail, so the old lock decodes nothing.
+  `include "tb_fsync_common.svh"
 
   task automatic drive_stream();
     for (int k = 0; k < rx_i.size(); k++) begin
@@ -229,14 +218,8 @@ module tb_fsync_commit;
     end
   end
 
-  // Decoder stand-in: results in frame order after fail_delay cycles. With
-  // old_fail the frames taken before the commit fail, so the old lock
-  // decodes nothing.
-  int result_due[$];
-  bit result_good[$];
+  // Results after fail_delay cycles
   bit current_new = 1'b0;
-  bit queue_pending = 1'b0;
-  int first_good_cycle = -1;
 
   always @(posedge clk) begin
     if (!rst && enable) begin
@@ -246,19 +229,6 @@ module tb_fsync_commit;
         result_due.push_back(cycle + fail_delay);
         result_good.push_back(current_new || !old_fail);
       end
-    end
-  end
-
-  always @(negedge clk) begin
-    result_queued = queue_pending;
-    queue_pending = 1'b0;
-    result_valid  = 1'b0;
-    result_ok     = 1'b0;
-    if (result_due.size() != 0 && result_due[0] <= cycle) begin
-      void'(result_due.pop_front());
-      result_valid = 1'b1;
-      result_ok    = result_good.pop_front();
-      if (result_ok && first_good_cycle < 0) first_good_cycle = cycle;
     end
   end
 
