@@ -48,6 +48,16 @@ def read_json(path, key):
     return int(values[key])
 
 
+# Router violations, from its metrics and from its report
+def router_violations(reports, logs):
+    drc_report = reports / "5_route_drc.rpt"
+    if not drc_report.is_file():
+        raise Missing(f"{drc_report} is missing")
+    listed = sum(1 for line in drc_report.read_text().splitlines() if line.startswith("violation type"))
+    counted = read_json(logs / "5_2_route.json", "detailedroute__route__drc_errors")
+    return max(counted, listed)
+
+
 def unit_figures(out, unit):
     layout = out / unit / "layout"
     reports = layout / "reports" / "asap7" / unit / "base"
@@ -68,13 +78,7 @@ def unit_figures(out, unit):
     figures["unrouted"] = int(number(signoff, "unrouted", signoff_path))
     figures["untimed"] = int(number(signoff, "untimed", signoff_path))
 
-    # Router violations, from its metrics and from its report
-    drc_report = reports / "5_route_drc.rpt"
-    if not drc_report.is_file():
-        raise Missing(f"{drc_report} is missing")
-    listed = sum(1 for line in drc_report.read_text().splitlines() if line.startswith("violation type"))
-    counted = read_json(logs / "5_2_route.json", "detailedroute__route__drc_errors")
-    figures["drc"] = max(counted, listed)
+    figures["drc"] = router_violations(reports, logs)
     figures["placed"] = read_json(logs / "6_report.json", "finish__design__instance__count__stdcell")
 
     verdict_path = out / unit / "equivalence" / "verdict.txt"

@@ -6,7 +6,7 @@ import re
 import sys
 from pathlib import Path
 
-from pnr import SLACKS, Missing, number, read_json, read_pairs, top_check
+from pnr import SLACKS, Missing, number, read_json, read_pairs, router_violations, top_check
 
 PEAK = re.compile(r"Peak memory: (\d+)KB")
 
@@ -22,12 +22,7 @@ def layout_figures(out):
     for key in ("nets", "unrouted", "untimed"):
         figures[key] = int(number(signoff, key, signoff_path))
 
-    drc_report = reports / "5_route_drc.rpt"
-    if not drc_report.is_file():
-        raise Missing(f"{drc_report} is missing")
-    listed = sum(1 for line in drc_report.read_text().splitlines() if line.startswith("violation type"))
-    counted = read_json(logs / "5_2_route.json", "detailedroute__route__drc_errors")
-    figures["drc"] = max(counted, listed)
+    figures["drc"] = router_violations(reports, logs)
 
     supply_path = reports / "supply.txt"
     supply = read_pairs(supply_path, ["supply_VDD", "supply_VSS"])
