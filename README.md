@@ -64,7 +64,9 @@ SystemVerilog and the reference model is Python.
 | `make synth BUILD=large` | synthesis of the whole large build at the ASAP7 slow corner |
 | `make pnr BUILD=small` | synthesis, layout and equivalence of the small build, unit by unit |
 | `make top-timing BUILD=small` | after `make pnr`, timing of the whole small build from the routed units and the logic between them |
+| `make top-layout BUILD=small` | after `make pnr`, layout of the small build's top with the routed units as blocks, and timing of the whole build from it |
 | `make check-params` | each unit's layout parameters against its instance in the elaborated top |
+| `make port-budgets`, `make check-budgets` | write, or check, the port budget table of `syn/cvt.sdc` from the elaborated connections and `syn/port_times.txt` |
 | `make gate BUILD=small` | the synthesized small build from unknown state through reset, then `tb_smoke` and `tb_launch_one_ahead` |
 
 For example, `make sim BUILD=large TEST=range EBN0=8 PPM=-180 DELAY=37.42`
@@ -72,14 +74,15 @@ prints the timestamp bias and RMS error against the plant's true delay, and
 `make sim TEST=fer EBN0=3.5:0.25:5.5` prints the frame error rate next to the
 model's.
 
-`make pnr` lays the small build out unit by unit, and `make top-timing` times
-the whole small build from the routed units. The verification plan (Layout,
+`make pnr` lays the small build out unit by unit, `make top-timing` times
+the whole small build from the routed units, and `make top-layout` lays out
+the top around them. The verification plan (Layout,
 equivalence and gate level) gives the port budgets and what each check
 requires.
 
 The reference model needs Python 3 with NumPy, SciPy and galois. `.ci/run`
 installs them, then runs the tables check, lint, elab, the layout parameter
-check, the proofs, both regressions, the mutants and the coverage run with as many jobs as `nproc`
+and port budget checks, the proofs, both regressions, the mutants and the coverage run with as many jobs as `nproc`
 gives, and prints each step's wall and processor time.
 
 ## Measured results
