@@ -460,7 +460,45 @@ known issues of the verification plan say which of the covering tests fail.
        strobe spacing of exactly 20 cycles and a mode commit during a frame.
      - low
      - Each property states the rule it guards. The other top-level tests
-       bind only the top, encoder and receive port checkers, so the
-       tb_checkers_* tests bind these four as well.
+       bind the top, encoder, receive port, frame search and stream control
+       checkers, so the tb_checkers_* tests bind these four as well.
      - tb_checkers_tset, tb_checkers_log2f, tb_checkers_ports,
        tb_checkers_spacing20, tb_checkers_mod
+   * - 56
+     - A lock whose fourth failure tripped the bar inside its own window
+       barred the header position for three slots, not four, because the
+       bar's slot count stepped at the window's last symbol in the slot of
+       the trip.
+     - medium
+     - The count steps only after a window seen from its first symbol.
+     - fsync_bar_discard_qpsk, fsync_bar_discard_oqpsk
+   * - 57
+     - After a commit from BPSK to QPSK or OQPSK the search's candidate
+       counts ran past the code length, and a bar or a rival at a BPSK slot
+       phase past the shorter slot never came due, so a port could stay out
+       of lock or keep a stale rival past the lock rules.
+     - medium
+     - A new MOD or LOG2F clears the search's candidates and bar, the slot
+       phase wraps at the shorter slot, a header phase past the new slot is
+       not barred and a rival there is dropped.
+     - fsync_commit_bpsk_qpsk, fsync_commit_bpsk_oqpsk,
+       fsync_commit_lock_qpsk, fsync_commit_lock_oqpsk,
+       fsync_commit_lock_log2f, fsync_commit_rival_qpsk,
+       fsync_commit_lock_inside_qpsk
+   * - 58
+     - A signal step, a mode change taken at once or a new signal, out of
+       lock, in the cycle of the decision that verifies a lock or the cycle
+       before, let the port lock while its loops restarted.
+     - medium
+     - The lock is held off while a restart of the loops is taken or
+       pending.
+     - tb_step_at_lock, tb_step_before_lock (the step cause only), the
+       receive port checker's restart and wait properties
+   * - 59
+     - After a mode change whose frame of the new mode was refused late,
+       the new-stream limit counted from the end of the last frame sent,
+       idle frames included, not from the last data frame.
+     - medium
+     - The stream control keeps a count to the end of the last data frame
+       and tests the head against it after such a stop.
+     - mod_limit_change, the stream control checker's limit reference
