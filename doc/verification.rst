@@ -841,89 +841,128 @@ so ``make test`` reports them as known, and tests that fail under Verilator's
 stimulus only are listed in ``dv/cov/known_issues.txt``. The list below holds
 the tests of both, the missed targets and the known weaknesses.
 
+Failing tests
+~~~~~~~~~~~~~
+
 * ``cfc_offset``, both builds. The open-loop QPSK estimate at 6 dB spreads 0.23
   to 0.26% of the symbol rate, above the bound of 0.2%, and the floating-point
   estimator spreads as much on the same noise (``dv/unit/cfc/offset_study.py``).
   The bound stays.
-* ``tb_fer_short``, small build. At 4.15 dB it gives 3 errors in 299 frames
-  (FER 0.01003, limit 0.01), and the large build passes. For a receiver whose
-  1e-2 point lies near 4.1 dB, 300 frames cannot show 1e-2 either way, and the
-  OQPSK FER runs of the small build spread by about 0.1 dB between runs. The
-  FER runs of the results measure the target.
-* ``tb_rec_freq_far``, ``tb_rec_freq_transient`` and ``tb_acquisition_minus``
-  in the small build, ``tb_probe_evm`` in the large build and
-  ``fsync_noise_split_bpsk`` fail at seed 7 under Verilator's stimulus and pass
-  in the simulator, each for the reason that ``dv/cov/known_issues.txt`` gives.
-  In the other build each of the first four must pass. So do ``fsync_oqpsk_weak_header`` and
-  ``fsync_bpsk_three_errors``, whose expected UNCONF flag leaves out the noise
-  that moves their weak headers across the signal test's floor (a testbench
-  defect, not fixed), ``tb_rules_tset_point`` in the small build (a BPSK frame
-  with a time set 1.0 samples after its arrival is not delivered, not traced)
-  and ``tb_bpsk_gaps`` in the large build. The release regression also failed
-  ``dec_slots`` in the large build and ``fsync_drift_qpsk`` and
-  ``fsync_drift_oqpsk``. A replay of Verilator's random values in the
-  simulator showed checker and testbench defects (a slot released and taken by
-  a header in the same cycle, and a frame before a header a quarter turn off,
-  which closes unconfirmed as specified), fixed after the release commit. The
-  unit testbenches take no seed from ``SEED``, so the two simulators always
-  run different stimulus.
-* The timing loop's settling count starts only after the coarse loop's last
-  acquisition block, which moves the first lock after a reset, an enable or a
-  restart by up to 64 symbols. Short streams therefore deliver a frame fewer,
-  and ``tb_loopback_qpsk_f16``, ``tb_loopback_oqpsk_f16``,
-  ``tb_probe_rx_disable``, ``tb_tset_rx`` and ``tb_rec_slip_last_frame`` in
-  the small build and ``tb_checkers_tset`` in both builds fail their packet
-  counts. Their bounds
-  stay. A test stream long enough for the lock timing of "Lock", or a settling
-  test that needs less time after the last block, would clear them.
-* New testbench code changed the random stimulus that seed 7 draws. With it
-  ``tb_rules_decision_latency``, ``tb_rec_slip_cut``, ``tb_bpsk_gaps`` and
-  ``tb_fer_short`` fail in the large build, and each passes with the stimulus
-  of release 1.0 on the present design (``tb_fer_short`` was run so with the
-  signal-step change alone). In the BPSK round of
-  ``tb_rules_decision_latency`` a noise window at the position one symbol
-  before a header, inside a 20-symbol gap, reaches the lock threshold while
-  the presence measure still reads signal, because the BPSK header window
-  decides silence only together with the presence measure. The frame before
-  it closes unconfirmed a slot early and a failed packet is stamped a symbol
-  off. This is more often than the rate that "Silent slots and gaps" gives.
-  Letting the window alone decide silence at the positions beside the nominal
-  one passed that test, the silent-slot and missing-header rule tests in a
-  trial, but it was not run at low Eb/N0 and is not taken. No packet with
-  SYN_OK carries wrong data in any of these runs.
+* ``tb_fer_short``, both builds. At 4.15 dB it gives 3 errors in about 300
+  frames (FER 0.0101, limit 0.01). For a receiver whose 1e-2 point lies near
+  4.1 dB, 300 frames cannot show 1e-2 either way. The FER runs of the results
+  measure the target.
+* ``tb_rec_slip_last_frame``, small build. The first good frame of the stream
+  after the time set comes after 5 frames, where the test allows 4. The header
+  that would verify the lock on the fourth frame comes before the fixed wait
+  after the loss has ended, as "Lock" requires, so the port locks a slot
+  later. The release 1.0 RTL fails the same way with the present testbench's
+  stimulus at seed 7, and the recovery bound of 12 slots is met.
+* ``tb_rules_decision_latency``, large build. In its BPSK round a noise window
+  at the position one symbol before a header, inside a 20-symbol gap, reaches
+  the lock threshold while the presence measure still reads signal, because
+  the BPSK header window decides silence only together with the presence
+  measure. The frame before it closes unconfirmed a slot early and a failed
+  packet is stamped a symbol off. This happens more often than the rate that
+  "Silent slots and gaps" gives. Letting the window alone decide silence at
+  the positions beside the nominal one passed this test and the silent-slot
+  and missing-header rule tests, but it was not run at low Eb/N0 and is not
+  taken.
+* ``tb_rec_slip_cut`` and ``tb_bpsk_gaps``, large build, in the simulator at
+  seed 7. A failed BPSK packet at 4 dB is stamped 52 samples from the nearest
+  frame sent (``tb_rec_slip_cut``), and a frame one slot after a time set
+  fails its syndrome (``tb_bpsk_gaps``, which also lost frames after a gap at
+  seeds 1, 3, 4 and 6 on release 1.0). Neither was traced further, and neither
+  delivers a packet with SYN_OK that carries wrong data.
+* Under Verilator's stimulus only: ``fsync_noise_split_bpsk`` (the split BPSK
+  header below), ``fsync_oqpsk_weak_header`` and ``fsync_bpsk_three_errors``,
+  whose expected UNCONF flag leaves out the noise that moves their weak
+  headers across the signal test's floor (a testbench defect, not fixed),
+  and the further tests that ``dv/cov/known_issues.txt`` lists with their
+  reasons. The unit testbenches take no seed from ``SEED``, so the two
+  simulators always run different stimulus.
+
+Missed targets
+~~~~~~~~~~~~~~
+
+* The whole small build misses setup in the timing of the routed units
+  (``make top-timing``) and in the layout of its top (``make top-layout``).
+  The worst register-to-register paths run from the receive port's active
+  configuration register, which lies in no unit, into ``cvt_fsync`` and
+  ``cvt_rxfe``. The budget allows that register 150 ps to reach six units,
+  which neither the timing of the routed units nor the top layout meets. The worst path from a pin runs from
+  ``rst`` through ``cvt_regs`` to ``s_axil_bvalid``, which the specification
+  ties to ``rst`` within the cycle, and the unit's hold repair puts buffers on
+  that input. A copy of the configuration register beside each unit and a
+  budget for the pin paths that counts the top's wires would be needed. The
+  top layout also leaves 12 router violations where the top's supply straps
+  meet wires to the pins of ``cvt_cfc`` and ``cvt_ffc``, does not connect the
+  units' supplies, and has 28 port delays without a timed path. Its hold
+  repair mends the ADC input registers, which miss hold by 45 to 50 ps
+  without it.
+* The whole large build misses its clock by 47 ps in the synthesis estimate
+  (``make synth BUILD=large``), where no negative slack and 100 ps of spare
+  are asked. The latest path lies inside the phase loop's power stage, which
+  meets its clock after the unit's own layout. The estimate moves by tens of
+  picoseconds with changes far from its latest path.
+
+Weaknesses
+~~~~~~~~~~
+
+* Near half a symbol off, the BPSK timing detector's mean error is close to
+  zero, so after a short gap either settling count can come back with the
+  strobes about 0.48 symbol off (seen once in a trace, on a frame that failed
+  and was flagged). A first frame after a gap decoded there without TDRIFT
+  would carry a wrong arrival time. None was seen.
+* A lock can outlive a cut of the signal, because noise at a silent position
+  passes for a header at about one position in 1,000. When the signal comes
+  back with a new carrier or timing, the frames fail until the lock ends on
+  its failures. In one such OQPSK run the failed packets were stamped about
+  0.47 symbol off with TDRIFT clear. A frame that passed its syndrome there
+  would be delivered with a wrong arrival time. None was seen, and no rule of
+  TDRIFT covers it.
+* After a loss of lock or a restart, a BPSK port can lock on a header pattern
+  in a returning payload, verified near the moment its loops settle. The
+  relock tests saw three such false locks. The specification gives no rate for
+  them, and the recovery bound held in each.
 * The search's codeword test takes hard decisions, so at 6 dB only about 8% of
   true QPSK frames pass it, and a repeated frame with an exact header copy can
   still be locked falsely first there. In the third trial of
   ``tb_rec_repeat_bpsk`` the first good packet comes 10.08 slots after the
-  first frame, against the bound of 12.
+  first frame, against the bound of 12. A full candidate pool can also drop
+  the true header in the 13 symbols before it comes due.
+* "Mode commits" does not say what a commit taken in lock does to the lock's
+  header grid, the bar and a rival. After a commit from BPSK to QPSK at a late
+  slot position the position counter runs on to its wrap, so the first header
+  window of the new mode can come 397 symbols after the commit, and a bar
+  inside the new slot can bar a position that is not on the new grid for up
+  to four slots.
+* The restart at the verifying header is tested for the signal step only. A
+  mode change taken at once and a new signal take the same path by
+  construction, and no test forces them there.
+* Whether a frame of another mode that is behind the count ends the old stream
+  depends on whether its late report comes before or after the boundary
+  strobe. The specification says only that such a frame is refused there, and
+  the second frame's outcome is the same either way.
 * ``tb_relock_loss``, ``tb_relock_paths`` and ``tb_relock_paths_f4`` pass on
-  the design before the settling change too. They do not reach the early lock
-  with the loop still moving often enough to show the fault, which
-  ``tim_settle`` shows.
+  the settling rule of release 1.0 too. They reach the early lock with the
+  loop still moving too rarely to show that fault, which ``tim_settle`` shows.
+  The first frames in lock carry a little less margin with the 32-symbol
+  count: at 8 dB the worst seen was 0.065 symbol, against 0.057 with the
+  64-symbol count alone.
 * The decoder can end on a codeword that was not sent. SYN_OK shows only that
   the word is a codeword, and the frame format has no further check, so this
   is the code's undetected error, given as a rate in the results. It was seen
   in the FER runs at 3.75 dB and in ``tb_rec_failure_count`` on a frame with 80
   bits turned, far beyond the code's distance of 17, and the model's decoder
-  ends on the same word from the same LLRs. That test proves only that its
-  turn pattern is not a codeword.
+  ends on the same word from the same LLRs.
 * A BPSK frame slipped by half a turn in its first symbols, with the link cut
   right after it, is delivered as its complement with SYN_OK when noise at the
   next header position passes the lock threshold and the signal test. By
   ``dv/unit/fsync/level_study.py`` (the model's AGC and matched filter) that
   happens in 2.2e-3 of such events at 4 dB, about one in 450, and in none of
   30,000 for QPSK or at 8 dB. This is a residual rate of the frame format, and
-  ``tb_rec_slip_cut`` at 300 trials measures it. On the release commit the
-  300-trial runs left none in 300 BPSK events at 4 dB in either build, and the
-  seed sweep one (small build, seed 1).
-* Near half a symbol off, the BPSK timing detector's mean error is close to
-  zero, so after a short gap the settling count can come back with the
-  strobes about 0.48 symbol off (seen once in a trace, on a frame that failed
-  and was flagged). A first frame after a gap decoded there without TDRIFT
-  would carry a wrong arrival time. None was seen, and we list it as a
-  weakness. Beside it, ``tb_bpsk_gaps`` fails in the small build at seed 6,
-  where a QPSK frame in a mode-change gap moved the timing integrator and
-  later first frames came up to 0.46 of a symbol off, each with TDRIFT.
+  ``tb_rec_slip_cut`` at 300 trials measures it.
 * In a gap inside a BPSK stream shorter than the presence rule's 128 symbols,
   noise can open a frame that is numbered and delivered with SYN_OK clear. Noise
   passes the lock threshold through the BPSK header window at about 1.4e-4 of
@@ -932,9 +971,8 @@ the tests of both, the missed targets and the known weaknesses.
   header fails the signal test, and also when that header carries a slip in its
   last symbols, sits a quarter turn off, lies 20 dB below its frame after a
   power step or holds three symbol errors (``fsync_bpsk_three_errors``). The
-  FER runs count every UNCONF packet as a frame error. Among the first four
-  frames after a lock at 4 to 6 dB such frames came far more often on earlier
-  RTL, and that rate was not measured again.
+  FER runs count every UNCONF packet as a frame error. The rate among the first
+  four frames after a lock at 4 to 6 dB is not measured.
 * A BPSK header split by a half turn at symbols 4 to 9 can be taken one symbol
   early or late at the lock threshold. It closes the frame before it and starts
   a false frame, which fails or is discarded.
@@ -947,71 +985,28 @@ the tests of both, the missed targets and the known weaknesses.
   that was not sent, because the scoreboard fails every SYN_OK packet that
   carries no payload sent. The run still prints its table with the count of
   such frames beside the errors, but its FER counts such a frame as received,
-  not as an error, because the scoreboard counts a SYN_OK packet before it
-  looks for its payload. On the release commit that moves only the 3.75 dB
-  point of the large build's OQPSK run, by one frame in 1,997, which the
-  crossing does not use. The LLR dump of the failing
-  part matched the model's decoder on every packet. The scoreboard should
-  accept such a packet in the FER test when the model's decoder ends on the
-  same word.
+  not as an error. The scoreboard should accept such a packet in the FER test
+  when the model's decoder ends on the same word.
+* With its default of 1,000 frames a point, ``make sim TEST=fer`` can put a
+  crossing well off the 2,000-frame figure, because neighbouring points can
+  come out in the wrong order. The target is measured with 2,000 frames a
+  point.
 * The loopback tests at F = 4, 8 and 16 judge only each stamp's bound, and no
   measurement run judges bias or RMS error above F = 1.
-* The whole large build misses its clock by 24 ps in the synthesis estimate
-  (``make synth BUILD=large``), where no negative slack and 100 ps of spare
-  are asked. Two rounds restaged the latest paths: dedicated operand
-  registers for the timing loop's multiplier and the coarse unit's power
-  stage, then a pipelined signal test and stamp in the frame synchronizer.
-  The runs in between ranged from 6 ps to 92 ps short, because the estimate
-  moves by tens of picoseconds with changes far from its latest path. On the
-  release commit the latest path is the fine loop's 32-bit phase accumulator,
-  a plain register-to-register add. The reset gatings of the stream
-  handshakes, which the specification ties to the ``rst`` pin within the
-  cycle, sit within a few picoseconds too. A timing exception or a smaller
-  input budget on ``rst`` would change the constraints and is not made. Every
-  unit meets both corners after its own layout.
-* The small build's OQPSK FER run reached 1e-2 at 4.20 dB, 0.33 dB from the
-  model, against the target of 0.3 dB. The large build (4.12 dB) and the QPSK
-  and BPSK runs of both builds meet it. With 2,000 frames a point the crossing
-  carries about 0.1 dB of spread, and earlier runs of the small build on other
-  links gave 4.06 dB.
-* ``make sim TEST=fer EBN0=3.5:0.25:5.5`` with its default 1,000 frames a
-  point put the small build's crossing at 4.35 dB, because its 4.25 dB point
-  (18 errors) came out above its 4.0 dB point (14 errors). The target is
-  measured with 2,000 frames a point.
-* The seed sweep of the release commit failed 4 of 144 runs of the small
-  build and 9 of 176 of the large build, none with a good frame beyond the
-  arrival bound. ``tb_bpsk_gaps`` lost frames after a gap in the large build
-  at seeds 1, 3, 4 and 6 (and skipped one sequence number at seed 1) and
-  failed a frame in the small build at seed 6. ``tb_rec_step20`` failed one
-  frame after the 20 dB step up (large seed 2, small seed 5).
-  ``tb_rec_unlocked_far`` lost its lock with one failed frame and set UNCONF
-  on a good packet (large seed 2). ``tb_rec_slip_last_frame`` (large seed 1)
-  gave its first good frame after 5 frames where 4 are allowed, and
-  ``tb_first_frames`` (small seed 3) reached the first good frame within
-  eight frames in 34 of 36 links. ``tb_rec_failure_count`` (large seed 2)
-  delivered another codeword with SYN_OK, the code's undetected error above,
-  and ``tb_rec_slip_cut`` (small seed 1) a BPSK frame slipped at its first
-  payload symbol and cut at 4 dB as its complement, the residual rate above.
-  The LLR dumps of both matched the model's decoder.
+* The seed sweep was last run on release 1.0, where it failed 4 of 144 runs of
+  the small build and 9 of 176 of the large build, none with a good frame
+  beyond the arrival bound: ``tb_bpsk_gaps``, ``tb_rec_step20``,
+  ``tb_rec_unlocked_far``, ``tb_rec_slip_last_frame``, ``tb_first_frames``,
+  ``tb_rec_failure_count`` (the code's undetected error) and
+  ``tb_rec_slip_cut`` (the residual slip rate). It was not run on the present
+  RTL.
 * No test under coverage in CI runs more than one port. Three points exist only
   in the large build (``cvt_dec_rows.v`` line 298, the last stage of the row
   tree at sixteen lanes), and only ``make release-regress`` reaches them. Tests
-  added since the last ranking, such as ``tb_rec_slip_cut``, are left out
-  without one.
+  added since the last ranking stay in the coverage run until the next one.
 * Verilator does not look into a task that it does not inline for the
   variables the task writes. Eight tests gave the same results with and
   without the pragma, but a later test could meet a timing difference there.
-* The gate-level run takes the synthesized netlist, not the routed units, and
-  simulates no cell delays. Only two tests run on it, without the LLR dump, and
-  the shell holds the transmit enables high because the netlist keeps no name
-  for them, so ``a_tx_disabled`` is not checked there.
-* The bounds of ``cfc_loop`` (bias 0.2%) and ``ffc_lock`` (ramp 6 degrees) come
-  from the synchronization design. The held coarse word scatters by about 0.15%
-  for QPSK at 6 dB, so ``cfc_loop`` may fail at other seeds. The loop unit tests
-  run at seed 7 only.
-* Counter saturation, a W1C write meeting an event and a counter read meeting
-  an increment have no top-level test, because the pins do not show the cycle
-  of the event. ``regs_races`` and ``regs_carry`` check them on the register
-  file.
-* The 2,000-frame throughput run is a measurement run, and ``tb_throughput``
-  is its short form in CI with 40 frames per port.
+* The configuration of ``tb_commit_rx`` runs in the small build only; in the
+  large build ports 1 to 3 deliver no packet in it, on the present RTL and
+  before the search changes alike, and it is not in that build's list.
