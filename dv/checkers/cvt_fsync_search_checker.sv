@@ -26,6 +26,14 @@ module cvt_fsync_search_checker #(
     input logic [         SLOTS_W-1:0] exclude_slots
 );
 
+  // The unit holds nothing before its first reset, which random-start runs
+  // show, so every property waits for one
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   localparam [SLOTS_W-1:0] EXCLUDE_SLOTS = 3'd4;
   localparam int BAR_REACH = 2;
 
@@ -87,7 +95,7 @@ module cvt_fsync_search_checker #(
     end
   end
 
-  assert property (@(posedge clk) disable iff (rst) decide && !locked && barred_now |-> !search_hit)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) decide && !locked && barred_now |-> !search_hit)
   else $error("cvt_fsync_search: hit accepted at phase %0d within four slots of the bar at %0d", $sampled(phase_next),
               $sampled(barred_phase));
 
@@ -102,35 +110,35 @@ module cvt_fsync_search_checker #(
     end
   end
 
-  assert property (@(posedge clk) disable iff (rst) decide && !locked && lock_next |-> may_verify != '0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) decide && !locked && lock_next |-> may_verify != '0)
   else $error("cvt_fsync_search: lock verified by a candidate without a codeword, due %b, codeword %b",
               candidate_due, candidate_known_ok);
 
-  assert property (@(posedge clk) disable iff (rst) !duplicate)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !duplicate)
   else $error("cvt_fsync_search: two candidates on one slot phase");
 
-  assert property (@(posedge clk) disable iff (rst) locked |-> candidate_valid == '0)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) locked |-> candidate_valid == '0)
   else $error("cvt_fsync_search: candidate kept in lock");
 
-  assert property (@(posedge clk) disable iff (rst) exclude_slots <= EXCLUDE_SLOTS)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) exclude_slots <= EXCLUDE_SLOTS)
   else $error("cvt_fsync_search: barred for %0d slots", exclude_slots);
 
-  assert property (@(posedge clk) disable iff (rst) !$isunknown(candidate_valid))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !$isunknown(candidate_valid))
   else $error("cvt_fsync_search: unknown candidate");
 
   // The bar distance and the codeword test are registered a cycle behind
-  assert property (@(posedge clk) disable iff (rst) decide |=> !decide)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) decide |=> !decide)
   else $error("cvt_fsync_search: decisions in consecutive cycles");
 
-  assert property (@(posedge clk) disable iff (rst) decide && exclude_slots != '0 && near_bar |-> !search_hit)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) decide && exclude_slots != '0 && near_bar |-> !search_hit)
   else $error("cvt_fsync_search: hit %0d symbols from the barred phase %0d", distance, exclude_phase);
 
-  assert property (@(posedge clk) disable iff (rst)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
                    decide && bar |=> exclude_slots == EXCLUDE_SLOTS && exclude_phase == $past(bar_phase))
   else $error("cvt_fsync_search: bar not taken");
 
   // The counts of the old mode are cleared two edges after a change
-  assert property (@(posedge clk) disable iff (rst) !mode_changed |-> !count_over)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) !mode_changed |-> !count_over)
   else $error("cvt_fsync_search: syndrome count past the code length");
 
 endmodule

@@ -37,28 +37,36 @@ module cvt_mod_ctrl_checker (
     input logic       ev_refused
 );
 
+  // The unit holds nothing before its first reset, which random-start runs
+  // show, so every property waits for one
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+  end
+
   localparam logic [1:0] STATE_IDLE = 2'd0;
   localparam logic [1:0] STATE_ARMED = 2'd1;
   localparam logic [1:0] STATE_STREAM = 2'd2;
 
-  assert property (@(posedge clk) disable iff (rst) state_reg != 2'd3)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) state_reg != 2'd3)
   else $error("cvt_mod_ctrl: illegal state");
 
-  assert property (@(posedge clk) disable iff (rst) state_reg == STATE_ARMED |-> hold_valid_reg)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) state_reg == STATE_ARMED |-> hold_valid_reg)
   else $error("cvt_mod_ctrl: armed without a held frame");
 
-  assert property (@(posedge clk) disable iff (rst) hold_successor_reg |-> hold_valid_reg && state_reg != STATE_IDLE)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) hold_successor_reg |-> hold_valid_reg && state_reg != STATE_IDLE)
   else $error("cvt_mod_ctrl: successor held while idle");
 
-  assert property (@(posedge clk) disable iff (rst) state_reg == STATE_IDLE |-> !hold_valid_reg && !start_pending_reg)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) state_reg == STATE_IDLE |-> !hold_valid_reg && !start_pending_reg)
   else $error("cvt_mod_ctrl: idle with a frame held");
 
   // While the stream ends, only the new-stream limit takes or refuses the
   // head, and a frame it takes is held as the next stream's first frame
-  assert property (@(posedge clk) disable iff (rst) s_frame_ready && state_reg == STATE_STREAM && end_pending_reg |-> open_act)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) s_frame_ready && state_reg == STATE_STREAM && end_pending_reg |-> open_act)
   else $error("cvt_mod_ctrl: frame taken while the stream ends without the limit test");
 
-  assert property (@(posedge clk) disable iff (rst) open_taken && state_reg == STATE_STREAM |=> hold_successor_reg)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) open_taken && state_reg == STATE_STREAM |=> hold_successor_reg)
   else $error("cvt_mod_ctrl: frame taken while the stream ends not held for the next stream");
 
   // A head frame under the new-stream limit frees its place within OPEN_BOUND
@@ -66,7 +74,7 @@ module cvt_mod_ctrl_checker (
   // disable or the launch queue dropping the frame ends the wait otherwise.
   localparam int OPEN_BOUND = 6;
 
-  assert property (@(posedge clk) disable iff (rst) opening |-> ##[0:OPEN_BOUND] (s_frame_ready || !s_frame_valid || !enable))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) opening |-> ##[0:OPEN_BOUND] (s_frame_ready || !s_frame_valid || !enable))
   else $error("cvt_mod_ctrl: head frame held past the new-stream limit test");
 
   // In a running stream a head frame is due when the rules leave it no wait:
@@ -125,7 +133,7 @@ module cvt_mod_ctrl_checker (
   wire judged = state_reg == STATE_STREAM && !stopping && !hold_valid_reg && s_frame_valid &&
       grid_carry_reg == 3'b000 && !boundary;
 
-  assert property (@(posedge clk) disable iff (rst) judged && due |-> ##[0:STREAM_BOUND] (s_frame_ready || !s_frame_valid || stopping))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) judged && due |-> ##[0:STREAM_BOUND] (s_frame_ready || !s_frame_valid || stopping))
   else $error("cvt_mod_ctrl: due head frame neither taken nor refused within %0d cycles", STREAM_BOUND);
 
   // New-stream limit
@@ -191,7 +199,7 @@ module cvt_mod_ctrl_checker (
   wire limit_head = s_frame_ready && (state_reg == STATE_IDLE ||
       (state_reg == STATE_STREAM && (end_pending_reg || other_mode)));
 
-  assert property (@(posedge clk) disable iff (rst) limit_head && !ev_refused |->
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) limit_head && !ev_refused |->
       head_meets || (state_reg == STATE_IDLE && old_over))
   else
     $error(
@@ -201,7 +209,7 @@ module cvt_mod_ctrl_checker (
     );
 
   // A frame that has fallen behind is refused whatever the limit
-  assert property (@(posedge clk) disable iff (rst) limit_head && ev_refused |-> !head_meets || head_behind)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) limit_head && ev_refused |-> !head_meets || head_behind)
   else
     $error(
         "cvt_mod_ctrl: frame with L - LEAD = %0d refused though it meets the new-stream limit %0d",
@@ -211,7 +219,7 @@ module cvt_mod_ctrl_checker (
 
   // Every stream starts on the strobe after sample L - LEAD, at or after the
   // old stream's limit
-  assert property (@(posedge clk) disable iff (rst) start && limit_known_reg |-> old_over)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) start && limit_known_reg |-> old_over)
   else
     $error(
         "cvt_mod_ctrl: stream started with L - LEAD = %0d before the new-stream limit %0d",
@@ -220,27 +228,27 @@ module cvt_mod_ctrl_checker (
     );
 
   // A start is always a load; a boundary load only within a stream
-  assert property (@(posedge clk) disable iff (rst) start |-> load && state_reg != STATE_IDLE)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) start |-> load && state_reg != STATE_IDLE)
   else $error("cvt_mod_ctrl: start while idle");
 
-  assert property (@(posedge clk) disable iff (rst) load && !start |-> boundary)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) load && !start |-> boundary)
   else $error("cvt_mod_ctrl: frame loaded off a slot boundary");
 
   // Every stream that ends short of a reset loads its closing header, and
   // a closing header is loaded only where a stream ends
-  assert property (@(posedge clk) disable iff (rst) state_reg == STATE_STREAM && !start |=>
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) state_reg == STATE_STREAM && !start |=>
       state_reg == STATE_STREAM || $past(load_close))
   else $error("cvt_mod_ctrl: stream ended without a closing header");
 
-  assert property (@(posedge clk) disable iff (rst) load_close |-> boundary ##1 state_reg != STATE_STREAM)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) load_close |-> boundary ##1 state_reg != STATE_STREAM)
   else $error("cvt_mod_ctrl: closing header loaded inside a stream");
 
   // The carry of G ripples one chunk at a time, and no head frame is acted
   // on while it does
-  assert property (@(posedge clk) disable iff (rst) $onehot0(grid_carry_reg))
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) $onehot0(grid_carry_reg))
   else $error("cvt_mod_ctrl: two carries of G in flight");
 
-  assert property (@(posedge clk) disable iff (rst) (grid_carry_reg != 3'b000) |-> !act)
+  assert property (@(posedge clk) disable iff (rst || !reset_seen) (grid_carry_reg != 3'b000) |-> !act)
   else $error("cvt_mod_ctrl: head frame judged against a G still rippling");
 
 endmodule
