@@ -785,15 +785,14 @@ Results
 -------
 
 Each row is one figure, with the requirements' target, the measured value, the
-make target that measured it and the commit it ran on. Rows of 86b7ac6 were
-measured on the release 1.0 RTL and not again after the receive and transmit
-changes that followed it, which can move them. The
-measurement runs ran at ``SEED=7``. The seed sweep runs ``python3
-dv/regress.py --build <build> --set release --seed <n>`` at seeds 1 to 8 with
-the first-frame and recovery tests: ``tb_first_frames``, ``tb_bpsk_gaps``,
-``tb_rec_slip_cut`` and the fifteen ``tb_rec_*`` tests of both builds, and in
-the large build also ``tb_rec_barker_payload_busy``, ``tb_rec_freq_far_busy``,
-``tb_rec_missing_headers_busy`` and ``tb_rec_barker_late_true``.
+make target that measured it and the commit it ran on. The RTL of ebbb8d6 and
+c522cc5 is that of the present tree, d8864ba lacks only the hold-off of the
+lock while a restart of the loops is pending, and 86b7ac6 is release 1.0,
+whose decoder RTL has not changed since. The measurement runs ran at
+``SEED=7``. The seed sweep runs ``python3 dv/regress.py --build <build> --set
+release --seed <n>`` at seeds 1 to 8 with the first-frame and recovery tests:
+``tb_first_frames``, ``tb_bpsk_gaps``, ``tb_rec_slip_cut`` and the
+``tb_rec_*`` tests of both builds.
 
 .. csv-table::
    :header: quantity, target, measured, make target, commit
@@ -803,34 +802,38 @@ the large build also ``tb_rec_barker_payload_busy``, ``tb_rec_freq_far_busy``,
    "decoder cycles per iteration, small build", "about 340", "331", "``make run-dec_random BUILD=small``", "86b7ac6"
    "decoder cycles per frame at 16 iterations, large build", "2,115", "1,696", "``make run-dec_random BUILD=large``", "86b7ac6"
    "decoder cycles per frame at 16 iterations, small build", "8,460", "5,568", "``make run-dec_random BUILD=small``", "86b7ac6"
-   "four ports back to back at 16 iterations over 2,000 frames", "no drop", "met: 1,997 of 2,000 decoded per port (the first three come before lock), no RX_OVERFLOW, no DEC_HOSTDROP", "``make sim BUILD=large TEST=throughput``", "86b7ac6"
-   "every header on its programmed sample, small build", "every frame", "met: 450 frames, 225 steps", "``make run-tb_launch_sweep BUILD=small``", "86b7ac6"
-   "every header on its programmed sample, large build", "every frame", "met: 270 frames, 135 steps (the coverage run's shortened sweep)", "``make run-tb_launch_sweep BUILD=large``", "86b7ac6"
-   "first good frame within eight frames at +1% offset, 6 dB", "95% of 200 trials", "met: 195 of 200 (97.5%)", "``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200``", "86b7ac6"
-   "first good frame within eight frames at -1% offset, 6 dB", "95% of 200 trials", "met: 198 of 200 (99.0%)", "``make sim BUILD=large TEST=acq FOFF=-0.01 SEEDS=200``", "86b7ac6"
-   "timestamp bias at 8 dB, -200 to +200 ppm", "1% of a symbol", "met: 0.010% over 5,407 stamps (5 with TDRIFT left out), every port and ppm value within", "``make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200 SEEDS=20``", "86b7ac6"
-   "timestamp RMS error at 8 dB, -200 to +200 ppm", "3% of a symbol", "met: 1.72%, every port and ppm value within", "the same run", "86b7ac6"
-   "FER 1e-2 point, OQPSK, small build", "within 0.3 dB of the model's 3.86 dB", "missed: 4.20 dB, gap 0.33 dB", "``make sim BUILD=small TEST=fer EBN0=3.75:0.25:4.5 FRAMES=2000``", "86b7ac6"
-   "FER 1e-2 point, OQPSK, large build", "within 0.3 dB of the model's 3.86 dB", "met: 4.12 dB, gap 0.26 dB", "``make sim BUILD=large TEST=fer EBN0=3.75:0.25:4.5 FRAMES=2000``", "86b7ac6"
-   "FER 1e-2 point, QPSK, small build", "within 0.3 dB of the model's 3.86 dB", "met: 4.14 dB, gap 0.27 dB", "``make sim BUILD=small TEST=fer MOD=QPSK EBN0=3.75:0.25:4.25 FRAMES=2000``", "86b7ac6"
-   "FER 1e-2 point, QPSK, large build", "within 0.3 dB of the model's 3.86 dB", "met: 4.15 dB, gap 0.29 dB", "``make sim BUILD=large TEST=fer MOD=QPSK EBN0=3.75:0.25:4.25 FRAMES=2000``", "86b7ac6"
-   "FER 1e-2 point, BPSK, small build", "within 0.3 dB of the model's 3.86 dB", "met: 4.05 dB, gap 0.19 dB", "``make sim BUILD=small TEST=fer MOD=BPSK EBN0=3.75:0.25:4.25 FRAMES=2000``", "86b7ac6"
-   "FER 1e-2 point, BPSK, large build", "within 0.3 dB of the model's 3.86 dB", "met: 3.98 dB, gap 0.11 dB", "``make sim BUILD=large TEST=fer MOD=BPSK EBN0=3.75:0.25:4.25 FRAMES=2000``", "86b7ac6"
-   "undetected frames (SYN_OK, payload not sent) per Eb/N0 point", "no target, stated as a rate", "1 in 12,004 frames at 3.75 dB, none in 11,998 at 4.0 dB, 12,025 at 4.25 dB and 3,994 at 4.5 dB (the six runs above together)", "the FER runs above", "86b7ac6"
-   "timing of the whole large build, synthesis estimate", "no negative slack at 600 MHz, 100 ps spare as the aim", "missed by 68 ps (370,053 cells), latest path from ``rst`` to ``m_axis_rx_tvalid``", "``make synth BUILD=large``", "3da84ec"
-   "layout of every unit of the small build with its own port budgets, slow and fast corners", "every net routed, no router violation, no negative slack", "missed: cvt_cfc setup -9.5 ps (slow, input ``transfer_amount``) after two attempts at the budgets; the other eleven met, worst setup 3.6 ps (cvt_demap, slow), worst hold 8.1 ps (cvt_demap, fast), every net routed, no router violation", "``make pnr BUILD=small``", "3da84ec"
-   "routed units proved equal to their RTL, each with its instance's parameters", "12 of 12", "12 of 12", "``make pnr BUILD=small``, ``make check-params``", "3da84ec"
-   "whole small build from the routed units", "no negative slack at either corner", "missed: setup -100.5 ps slow (``rst`` through the top's reset gating), +232.7 ps fast, -15.8 ps register to register through the top; hold -45.4 ps slow and -49.7 ps fast at the ADC input registers", "``make top-timing BUILD=small``", "3da84ec"
-   "gate level, small build", "control outputs known after reset, one top-level test passes", "met: 1,608 reset checks, tb_smoke and tb_launch_one_ahead pass (129,240 cells)", "``make gate BUILD=small``", "3da84ec"
-   "line coverage", "90%", "98.4% in CI", "``make coverage``", "3da84ec"
-   "branch coverage", "90%", "98.7% in CI", "``make coverage``", "3da84ec"
-   "cover-point bins", "every bin (55)", "55 of 55", "``make coverage``", "3da84ec"
-   "mutants", "30 rows, at most two waived", "28 killed, 2 waived (rows 26 and 35)", "``make mutants``", "3da84ec"
-   "formal proofs", "every proof complete at its stated depth", "5 of 5: job queue unbounded and bounded at 30 cycles, arbiter unbounded at 2, 3 and 4 ports", "``make formal``", "3da84ec"
-   "CI on eight cores, wall and processor time", "30 minutes", "met: 1,337 s, 8,976 s of processor time", "``.ci/run``", "3da84ec"
-   "CI on two cores, wall and processor time", "90 minutes", "not measured on this RTL (1,122 s on release 1.0)", "``taskset -c 0,1 bash .ci/run``", "86b7ac6"
-   "seed sweep, seeds 1 to 8, both builds", "every run passes", "missed: small 140 of 144, large 167 of 176 (known issues)", "``python3 dv/regress.py`` (above)", "86b7ac6"
-   "``tb_rec_slip_cut`` at 300 trials per modulation and Eb/N0", "no packet with SYN_OK and UNCONF clear carries wrong data", "met in both builds: no slipped frame with SYN_OK and UNCONF clear in 600 per modulation, and no good frame at 8 dB beyond the arrival bound", "``make run-tb_rec_slip_cut BUILD=small SLIP_CUT_ARGS=+trials=300``", "86b7ac6"
+   "four ports back to back at 16 iterations over 2,000 frames", "no drop", "met: 1,997 of 2,000 decoded per port (the first three come before lock), no RX_OVERFLOW, no DEC_HOSTDROP", "``make sim BUILD=large TEST=throughput``", "c522cc5"
+   "first good frame within eight frames at +1% offset, 6 dB", "95% of 200 trials", "met: 193 of 200 (96.5%)", "``make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200``", "c522cc5"
+   "first good frame within eight frames at -1% offset, 6 dB", "95% of 200 trials", "met: 196 of 200 (98.0%)", "``make sim BUILD=large TEST=acq FOFF=-0.01 SEEDS=200``", "c522cc5"
+   "timestamp bias at 8 dB, -200 to +200 ppm", "1% of a symbol", "met: 0.002% over 5,391 stamps (3 with TDRIFT left out), every port and ppm value within", "``make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200 SEEDS=20``", "c522cc5"
+   "timestamp RMS error at 8 dB, -200 to +200 ppm", "3% of a symbol", "met: 1.71%, every port and ppm value within", "the same run", "c522cc5"
+   "FER 1e-2 point, OQPSK, small build", "within 0.3 dB of the model's 3.86 dB", "met: 4.11 dB, gap 0.24 dB", "``make sim BUILD=small TEST=fer EBN0=3.75:0.25:4.5 FRAMES=2000``", "c522cc5"
+   "FER 1e-2 point, OQPSK, large build", "within 0.3 dB of the model's 3.86 dB", "met: 4.16 dB, gap 0.29 dB (the run exits with an error on its one undetected frame, see below)", "``make sim BUILD=large TEST=fer EBN0=3.75:0.25:4.5 FRAMES=2000``", "c522cc5"
+   "FER 1e-2 point, QPSK, small build", "within 0.3 dB of the model's 3.86 dB", "met: 4.02 dB, gap 0.16 dB", "``make sim BUILD=small TEST=fer MOD=QPSK EBN0=3.75:0.25:4.25 FRAMES=2000``", "c522cc5"
+   "FER 1e-2 point, QPSK, large build", "within 0.3 dB of the model's 3.86 dB", "met: 4.11 dB, gap 0.25 dB", "``make sim BUILD=large TEST=fer MOD=QPSK EBN0=3.75:0.25:4.25 FRAMES=2000``", "d8864ba"
+   "FER 1e-2 point, BPSK, small build", "within 0.3 dB of the model's 3.86 dB", "met: 3.98 dB, gap 0.11 dB", "``make sim BUILD=small TEST=fer MOD=BPSK EBN0=3.75:0.25:4.25 FRAMES=2000``", "d8864ba"
+   "FER 1e-2 point, BPSK, large build", "within 0.3 dB of the model's 3.86 dB", "met: 3.95 dB, gap 0.09 dB", "``make sim BUILD=large TEST=fer MOD=BPSK EBN0=3.75:0.25:4.25 FRAMES=2000``", "d8864ba"
+   "undetected frames (SYN_OK, payload not sent) per Eb/N0 point", "no target, stated as a rate", "1 in 12,003 frames at 3.75 dB, none in 12,013 at 4.0 dB, 11,997 at 4.25 dB and 3,997 at 4.5 dB (the six runs above together; the LLR dump of the one matched the model's decoder)", "the FER runs above", "c522cc5, d8864ba"
+   "timing of the whole large build, synthesis estimate", "no negative slack at 600 MHz, 100 ps spare as the aim", "missed by 47 ps (369,624 cells), latest path inside the phase loop's power stage", "``make synth BUILD=large``", "c522cc5"
+   "layout of every unit of the small build with its own port budgets, slow and fast corners", "every net routed, no router violation, no negative slack", "met by all twelve: worst setup 5.1 ps (cvt_demap, slow), worst hold 6.0 ps (cvt_mod, fast)", "``make pnr BUILD=small``", "ebbb8d6"
+   "routed units proved equal to their RTL, each with its instance's parameters", "12 of 12", "12 of 12", "``make pnr BUILD=small``, ``make check-params``", "ebbb8d6"
+   "whole small build from the routed units", "no negative slack at either corner", "missed: setup -153.6 ps slow (register to register, the receive port's active configuration into cvt_fsync), -100.0 ps from ``rst`` to ``s_axil_bvalid``, +227.7 ps fast; hold -45.4 ps slow and -49.7 ps fast at the ADC input registers", "``make top-timing BUILD=small``", "c522cc5"
+   "layout of the small build's top around the routed units", "every net routed, no router violation, no negative slack at either corner", "missed: setup -220.6 ps slow (``rst`` to ``s_axil_bvalid``; -210.4 ps register to register, the receive port's active configuration into cvt_rxfe), +155.9 ps fast; hold met, +68.6 ps slow and +4.9 ps fast; every net routed, 12 router violations, unit supplies not connected, 28 untimed port delays; 24,133 cells at the top", "``make top-layout BUILD=small``", "c522cc5"
+   "gate level, small build", "control outputs known after reset, one top-level test passes", "met: 1,608 reset checks, tb_smoke and tb_launch_one_ahead pass (129,176 cells)", "``make gate BUILD=small``", "c522cc5"
+   "every header on its programmed sample, small build", "every frame", "met: 450 frames, 225 steps", "``make run-tb_launch_sweep BUILD=small``", "aa18d1f"
+   "every header on its programmed sample, large build", "every frame", "met: 270 frames, 135 steps (the coverage run's shortened sweep)", "``make release-regress``", "c522cc5"
+   "regression, small build", "every test apart from the known issues", "254 passed, 3 known issues", "``make test BUILD=small SEED=7``", "aa18d1f"
+   "regression, large build", "every test apart from the known issues", "87 passed, 4 known issues", "``make test BUILD=large SEED=7``", "aa18d1f"
+   "line coverage", "90%", "98.4% in CI", "``make coverage``", "aa18d1f"
+   "branch coverage", "90%", "98.8% in CI", "``make coverage``", "aa18d1f"
+   "cover-point bins", "every bin (55)", "55 of 55", "``make coverage``", "aa18d1f"
+   "mutants", "30 rows, at most two waived", "28 killed, 2 waived (rows 26 and 35)", "``make mutants``", "aa18d1f"
+   "formal proofs", "every proof complete at its stated depth", "5 of 5: job queue unbounded and bounded at 30 cycles, arbiter unbounded at 2, 3 and 4 ports", "``make formal``", "aa18d1f"
+   "release regression, every test of both builds under Verilator", "every test apart from the known issues", "449 of 481 pairs passed and 10 failed as known issues; 16 model pairs run no simulation; ``tb_relock_long`` in both builds cannot end within the two-hour limit per test (known issue); the four random-start tests failed on a checker fault that aa18d1f mends, and pass there", "``make release-regress``, with the pairs that its longest tests kept waiting run beside it by ``dv/cov/run_cov.py``", "c522cc5"
+   "CI on two cores, wall and processor time", "90 minutes", "met: 4,284 s, 8,233 s of processor time", "``taskset -c 0,1 bash .ci/run``", "aa18d1f"
+   "CI on eight cores, wall and processor time", "30 minutes", "not measured on this tree (1,337 s and 8,976 s of processor time at 3da84ec)", "``.ci/run``", "3da84ec"
+   "seed sweep, seeds 1 to 8, both builds", "every run passes", "missed: small 140 of 144, large 167 of 176 (known issues); not run on the present RTL", "``python3 dv/regress.py`` (above)", "86b7ac6"
+   "``tb_rec_slip_cut`` at 300 trials per modulation and Eb/N0", "no packet with SYN_OK and UNCONF clear carries wrong data", "met in both builds: no slipped frame with SYN_OK and UNCONF clear in 600 per modulation; in the large build one failed packet was stamped 40 samples from the nearest frame, the known issue of that build", "``make run-tb_rec_slip_cut BUILD=small SLIP_CUT_ARGS=+trials=300`` (and ``BUILD=large``)", "c522cc5"
 
 Known issues
 ------------
@@ -874,13 +877,18 @@ Failing tests
   fails its syndrome (``tb_bpsk_gaps``, which also lost frames after a gap at
   seeds 1, 3, 4 and 6 on release 1.0). Neither was traced further, and neither
   delivers a packet with SYN_OK that carries wrong data.
-* Under Verilator's stimulus only: ``fsync_noise_split_bpsk`` (the split BPSK
-  header below), ``fsync_oqpsk_weak_header`` and ``fsync_bpsk_three_errors``,
-  whose expected UNCONF flag leaves out the noise that moves their weak
-  headers across the signal test's floor (a testbench defect, not fixed),
-  and the further tests that ``dv/cov/known_issues.txt`` lists with their
-  reasons. The unit testbenches take no seed from ``SEED``, so the two
-  simulators always run different stimulus.
+* Under Verilator's stimulus only, both builds: ``fsync_noise_split_bpsk``
+  (the split BPSK header below), and ``fsync_oqpsk_weak_header`` and
+  ``fsync_bpsk_three_errors``, whose expected UNCONF flag leaves out the noise
+  that moves their weak headers across the signal test's floor (a testbench
+  defect, not fixed). In the large build ``tb_bpsk_gaps`` fails a frame after
+  a transmit disable, as in the simulator. The unit testbenches take no seed
+  from ``SEED``, so the two simulators always run different stimulus.
+* ``tb_relock_long`` cannot end under Verilator within the coverage run's
+  limit of two hours per test, so the release regression fails it in both
+  builds. It had judged about 480 trials without a failure when it reached
+  the BPSK rounds at F = 8, with those at F = 8 and 16 left. Splitting it by F
+  for the coverage run would bring it within the limit.
 
 Missed targets
 ~~~~~~~~~~~~~~

@@ -87,44 +87,51 @@ gives, and prints each step's wall and processor time.
 
 ## Measured results
 
-Rows with commit 86b7ac6 were measured on the release 1.0 RTL. The receive and
-transmit changes after it (the signal step in lock, the settling count, the
-codeword test of the search and the new-stream limit at the head) can move
-them, and they have not been measured again. The other rows were measured on
-the present RTL.
+Each row was measured at the commit it names. The RTL of ebbb8d6 and c522cc5
+is that of the present tree; d8864ba lacks only the hold-off of the lock while
+a restart of the loops is pending, and 86b7ac6 is release 1.0, whose decoder
+RTL (`rtl/dec`) has not changed since.
 
 | quantity | target | measured | make target | commit |
 |---|---|---|---|---|
-| decoder cycles per iteration, large / small | about 100 / 340 | 89 / 331 (the decoder is unchanged since) | `make run-dec_random` | 86b7ac6 |
-| decoder cycles per frame at 16 iterations, large / small | 2,115 / 8,460 | 1,696 / 5,568 (the decoder is unchanged since) | `make run-dec_random` | 86b7ac6 |
-| four ports of back-to-back frames at 16 iterations, 2,000 frames | no drop | met: 1,997 of 2,000 per port decoded (the first three come before lock), no overflow, no host drop | `make sim BUILD=large TEST=throughput JOBS=1` | 86b7ac6 |
-| headers on their programmed sample | every frame | met: 450 frames in the small build | `make run-tb_launch_sweep BUILD=small` | 3da84ec |
-| arrival-time bias / RMS error at 8 dB, ±200 ppm, random delay, loop bandwidth 0.5% of the symbol rate | 1% / 3% of a symbol | met: 0.010% / 1.72% over 5,407 stamps at -200, -180, 0 and +200 ppm, every port within | `make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200 SEEDS=20` | 86b7ac6 |
-| first good frame within eight frames at ±1% offset, 6 dB | 95% of 200 trials | met: 97.5% at +1%, 99.0% at -1% | `make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200` and `FOFF=-0.01` | 86b7ac6 |
-| FER 1e-2 against the model with ideal sync, OQPSK, small / large | within 0.3 dB | small missed: 4.20 dB, 0.33 dB from the model's 3.86 dB; large met: 4.12 dB, 0.26 dB | `make sim BUILD=small TEST=fer EBN0=3.75:0.25:4.5 FRAMES=2000` (and `BUILD=large`) | 86b7ac6 |
-| FER 1e-2 against the model with ideal sync, QPSK and BPSK | within 0.3 dB | met: QPSK 0.27 / 0.29 dB, BPSK 0.19 / 0.11 dB (small / large) | `make sim BUILD=small TEST=fer MOD=QPSK EBN0=3.75:0.25:4.25 FRAMES=2000` (and `MOD=BPSK`, `BUILD=large`) | 86b7ac6 |
-| undetected frames (SYN_OK on a codeword not sent) per Eb/N0 | no target, stated as a rate | 1 in 12,004 frames at 3.75 dB; none in 11,998 at 4.0, 12,025 at 4.25 and 3,994 at 4.5 dB | the six FER runs above, together | 86b7ac6 |
-| regression, small / large | every test, apart from the known issues | 237 / 74 passed, 8 / 5 known issues | `make test BUILD=small SEED=7` (and `BUILD=large`), in `.ci/run` | 3da84ec |
-| proofs of the encoder arbiter and the decoder job queue | every property | 5 of 5 proved | `make formal` | 3da84ec |
-| mutants caught | 30, at most two waived | 28 killed, 2 waived | `make mutants` | 3da84ec |
-| line / branch coverage, cover points | 90% / 90%, every bin | 98.4% / 98.7%, 55 of 55 (CI's set; `make release-regress` not completed) | `make coverage` (and `make release-regress`) | 3da84ec |
-| clock, whole large build, synthesis estimate | 600 MHz, no negative slack | missed by 68 ps (370,053 cells), latest path from `rst` to `m_axis_rx_tvalid` | `make synth BUILD=large` | 3da84ec |
-| every unit after layout, slow and fast corners, with its own port budgets | every net routed, no router violation, no negative slack | missed: `cvt_cfc` setup -9.5 ps at the slow corner (input `transfer_amount` to the frequency register); the other eleven met, worst setup 3.6 ps (`cvt_demap`), worst hold 8.1 ps; every net routed, no router violation | `make pnr BUILD=small` | 3da84ec |
-| routed units equal to their RTL, each with its instance's parameters | 12 of 12 | 12 of 12 | `make pnr BUILD=small`, `make check-params` | 3da84ec |
-| whole small build from the routed units, slow / fast corner | no negative slack | missed: setup -100.5 / +232.7 ps (from the `rst` pin through the top's reset gating), -15.8 ps register to register through the top; hold -45.4 / -49.7 ps at the ADC input registers, which nothing at the top repairs | `make top-timing BUILD=small` | 3da84ec |
-| gate level, small build | every control output known after reset, one test | met: 1,608 reset checks, `tb_smoke` and `tb_launch_one_ahead` pass (129,240 cells) | `make gate BUILD=small` | 3da84ec |
-| CI time | 30 minutes on eight cores, 90 on two | 1,337 s on eight cores (8,976 s of processor time); not measured on two cores | `.ci/run` | 3da84ec |
+| decoder cycles per iteration, large / small | about 100 / 340 | 89 / 331 | `make run-dec_random` | 86b7ac6 |
+| decoder cycles per frame at 16 iterations, large / small | 2,115 / 8,460 | 1,696 / 5,568 | `make run-dec_random` | 86b7ac6 |
+| four ports of back-to-back frames at 16 iterations, 2,000 frames | no drop | met: 1,997 of 2,000 per port decoded (the first three come before lock), no overflow, no host drop | `make sim BUILD=large TEST=throughput JOBS=1` | c522cc5 |
+| headers on their programmed sample | every frame | met: 450 frames in the small build | `make run-tb_launch_sweep BUILD=small` | aa18d1f |
+| arrival-time bias / RMS error at 8 dB, ±200 ppm, random delay, loop bandwidth 0.5% of the symbol rate | 1% / 3% of a symbol | met: 0.002% / 1.71% over 5,391 stamps at -200, -180, 0 and +200 ppm (3 with TDRIFT left out), every port within | `make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200 SEEDS=20` | c522cc5 |
+| first good frame within eight frames at ±1% offset, 6 dB | 95% of 200 trials | met: 96.5% at +1%, 98.0% at -1% | `make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200` and `FOFF=-0.01` | c522cc5 |
+| FER 1e-2 against the model with ideal sync, OQPSK, small / large | within 0.3 dB | met: 4.11 dB, 0.24 dB from the model's 3.86 dB / 4.16 dB, 0.29 dB | `make sim BUILD=small TEST=fer EBN0=3.75:0.25:4.5 FRAMES=2000` (and `BUILD=large`) | c522cc5 |
+| FER 1e-2 against the model with ideal sync, QPSK, small / large | within 0.3 dB | met: 4.02 dB, 0.16 dB / 4.11 dB, 0.25 dB | `make sim BUILD=small TEST=fer MOD=QPSK EBN0=3.75:0.25:4.25 FRAMES=2000` (and `BUILD=large`) | c522cc5 / d8864ba |
+| FER 1e-2 against the model with ideal sync, BPSK, small / large | within 0.3 dB | met: 3.98 dB, 0.11 dB / 3.95 dB, 0.09 dB | `make sim BUILD=small TEST=fer MOD=BPSK EBN0=3.75:0.25:4.25 FRAMES=2000` (and `BUILD=large`) | d8864ba |
+| undetected frames (SYN_OK on a codeword not sent) per Eb/N0 | no target, stated as a rate | 1 in 12,003 frames at 3.75 dB; none in 12,013 at 4.0, 11,997 at 4.25 and 3,997 at 4.5 dB | the six FER runs above, together | c522cc5, d8864ba |
+| regression, small / large | every test, apart from the known issues | 254 / 87 passed, 3 / 4 known issues | `make test BUILD=small SEED=7` (and `BUILD=large`), in `.ci/run` | aa18d1f |
+| proofs of the encoder arbiter and the decoder job queue | every property | 5 of 5 proved | `make formal` | aa18d1f |
+| mutants caught | 30, at most two waived | 28 killed, 2 waived | `make mutants` | aa18d1f |
+| line / branch coverage, cover points | 90% / 90%, every bin | 98.4% / 98.8%, 55 of 55 (CI's set) | `make coverage` | aa18d1f |
+| release regression, every test of both builds under coverage | every test, apart from the known issues | 449 of 481 pairs passed, 10 failed as known issues, 16 model pairs run no simulation; `tb_relock_long` cannot end within the two-hour limit per test under Verilator (known issue); the four random-start tests failed on a checker fault that aa18d1f mends, and pass there | `make release-regress` | c522cc5 |
+| clock, whole large build, synthesis estimate | 600 MHz, no negative slack | missed by 47 ps (369,624 cells), latest path inside the phase loop's power stage | `make synth BUILD=large` | c522cc5 |
+| every unit after layout, slow and fast corners, with its own port budgets | every net routed, no router violation, no negative slack | met by all twelve: worst setup 5.1 ps (`cvt_demap`, slow), worst hold 6.0 ps (`cvt_mod`, fast) | `make pnr BUILD=small` | ebbb8d6 |
+| routed units equal to their RTL, each with its instance's parameters | 12 of 12 | 12 of 12 | `make pnr BUILD=small`, `make check-params` | ebbb8d6 |
+| whole small build from the routed units, slow / fast corner | no negative slack | missed: setup -153.6 / +227.7 ps (register to register, from the receive port's active configuration into `cvt_fsync`), -100.0 ps from `rst` to `s_axil_bvalid`; hold -45.4 / -49.7 ps at the ADC input registers, which nothing repairs without a top layout | `make top-timing BUILD=small` | c522cc5 |
+| layout of the small build's top around the routed units, slow / fast corner | every net routed, no router violation, no negative slack | missed: setup -220.6 / +155.9 ps (from `rst` to `s_axil_bvalid`; -210.4 ps register to register, the receive port's active configuration into `cvt_rxfe`); hold met, +68.6 / +4.9 ps; every net routed, 12 router violations at the edges of `cvt_cfc` and `cvt_ffc`; the units' supplies not connected | `make top-layout BUILD=small` | c522cc5 |
+| gate level, small build | every control output known after reset, one test | met: 1,608 reset checks, `tb_smoke` and `tb_launch_one_ahead` pass (129,176 cells) | `make gate BUILD=small` | c522cc5 |
+| CI time | 30 minutes on eight cores, 90 on two | met on two cores: 4,284 s (8,233 s of processor time); eight cores not measured on this tree | `.ci/run` | aa18d1f |
 
 ## Release status
 
 Release 1.0 is commit 86b7ac6. The present main is not a release. It mends
-four defects of release 1.0: a locked port restarted its loops at the end of a
-fade, the first frame in lock after a loss could carry an arrival time 0.14
-symbol off with TDRIFT clear, a repeated frame with header copies in its
-payload could hold a port in false locks past the recovery bound, and a frame
-failing the new-stream limit blocked the frame behind it. The units are
-laid out with the parameters of their instances and with port budgets that add
-up to the period, and the logic between the units is timed.
+these defects of release 1.0: a locked port restarted its loops at the end of
+a fade; the first frame in lock after a loss could carry an arrival time 0.14
+symbol off with TDRIFT clear; a repeated frame with header copies in its
+payload could hold a port in false locks past the recovery bound; a frame
+failing the new-stream limit blocked the frame behind it, and after a refused
+frame of another mode the limit counted from the last idle frame; a bar could
+last three slots instead of four, and a commit from BPSK left the search, a
+bar or a rival at positions past the shorter slot; and a restart cause in the
+cycle of the verifying header let a port lock while its loops restarted. The
+units are laid out with the parameters of their instances and with port
+budgets that add up to the period, the logic between the units is timed, and
+the top is laid out around them.
 
 No frame delivered as good with wrong data by a mechanism of the design is
 known. Two mechanisms of the frame format can still deliver wrong data with
@@ -136,26 +143,24 @@ such events at 4 dB.
 What keeps it from being a release, each in the verification plan's known
 issues:
 
-- Nine tests that passed on release 1.0 fail, and the new `tb_checkers_tset`
-  with them. Six lose a frame to the later first lock of the settling change
-  (the settling count starts after the coarse loop's last block). Four
-  fail in the large build on the random stimulus that new testbench code
-  moved at seed 7, and pass with the stimulus of release 1.0. One of them
-  shows that a BPSK noise window beside a header position, in a short gap,
-  reaches the lock threshold more often than the specification's rate. None of
-  them delivers a good frame with wrong data.
-- `make release-regress` was run on the present RTL only in part (177 of its
-  457 tests) and stopped. That part found two more failures under Verilator's
-  stimulus, `tb_rec_slip_last_frame` in the large build and `tb_relock_long`
-  in the small build, both listed.
-- `cvt_cfc` misses setup by 9.5 ps in its layout under the new port budgets,
-  and the whole small build misses setup by 100 ps and hold by 50 ps in the
-  timing of the routed units, on reset gating at the top and the ADC input
-  registers. The whole large build misses its clock by 68 ps in the synthesis
+- The whole small build misses setup by 150 to 220 ps, in the timing of the
+  routed units and in the layout of its top, on the fan-out of the receive
+  port's configuration register and on the `rst` paths to the register
+  interface. The top layout leaves router violations and unconnected unit
+  supplies. The whole large build misses its clock by 47 ps in the synthesis
   estimate.
-- The small build's OQPSK FER reached 1e-2 0.33 dB from the model on release
-  1.0, against 0.3 dB, and the measurement rows of 86b7ac6 above were not
-  measured again.
+- In the simulator `cfc_offset`, `tb_fer_short` and `tb_rec_slip_last_frame`
+  fail as known issues in the small build, and `tb_fer_short`,
+  `tb_rules_decision_latency`, `tb_rec_slip_cut` and `tb_bpsk_gaps` in the
+  large build. In `tb_rules_decision_latency` a BPSK noise window beside a
+  header position, in a short gap, reaches the lock threshold more often than
+  the specification's rate. None of them delivers a good frame with wrong
+  data. Under Verilator's stimulus three frame sync unit tests fail as well,
+  and `tb_relock_long` cannot end within the coverage run's two-hour limit.
+- Two weaknesses could deliver a wrong arrival time with TDRIFT clear and
+  were never seen: BPSK strobes settling about half a symbol off after a short
+  gap, and a lock that outlives a cut while the returning signal's timing
+  differs.
 
 ## More
 
