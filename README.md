@@ -157,6 +157,10 @@ issues:
   the specification's rate. None of them delivers a good frame with wrong
   data. Under Verilator's stimulus three frame sync unit tests fail as well,
   and `tb_relock_long` cannot end within the coverage run's two-hour limit.
+- In the release test `tb_relock_long` (large build, simulator) one
+  restart-path trial at OQPSK, F = 8 and +0.92% offset did not lock for 13
+  slots after the signal returned, past the recovery bound of 12 slots. It
+  was not traced.
 - Two weaknesses could deliver a wrong arrival time with TDRIFT clear and
   were never seen: BPSK strobes settling about half a symbol off after a short
   gap, and a lock that outlives a cut while the returning signal's timing
