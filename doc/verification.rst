@@ -831,7 +831,7 @@ release --seed <n>`` at seeds 1 to 8 with the first-frame and recovery tests:
    "formal proofs", "every proof complete at its stated depth", "5 of 5: job queue unbounded and bounded at 30 cycles, arbiter unbounded at 2, 3 and 4 ports", "``make formal``", "aa18d1f"
    "release regression, every test of both builds under Verilator", "every test apart from the known issues", "449 of 481 pairs passed and 10 failed as known issues; 16 model pairs run no simulation; ``tb_relock_long`` in both builds cannot end within the two-hour limit per test (known issue); the four random-start tests failed on a checker fault that aa18d1f mends, and pass there", "``make release-regress``, with the pairs that its longest tests kept waiting run beside it by ``dv/cov/run_cov.py``", "c522cc5"
    "CI on two cores, wall and processor time", "90 minutes", "met: 4,284 s, 8,233 s of processor time", "``taskset -c 0,1 bash .ci/run``", "aa18d1f"
-   "CI on eight cores, wall and processor time", "30 minutes", "not measured on this tree (1,337 s and 8,976 s of processor time at 3da84ec)", "``.ci/run``", "3da84ec"
+   "CI on eight cores, wall and processor time", "30 minutes", "met, with 6 s to spare: 1,794 s, 11,575 s of processor time (one other simulation ran on the same cores for most of it)", "``.ci/run``", "b0df3d1"
    "seed sweep, seeds 1 to 8, both builds", "every run passes", "missed: small 140 of 144, large 167 of 176 (known issues); not run on the present RTL", "``python3 dv/regress.py`` (above)", "86b7ac6"
    "``tb_rec_slip_cut`` at 300 trials per modulation and Eb/N0", "no packet with SYN_OK and UNCONF clear carries wrong data", "met in both builds: no slipped frame with SYN_OK and UNCONF clear in 600 per modulation; in the large build one failed packet was stamped 40 samples from the nearest frame, the known issue of that build", "``make run-tb_rec_slip_cut BUILD=small SLIP_CUT_ARGS=+trials=300`` (and ``BUILD=large``)", "c522cc5"
 
@@ -1020,6 +1020,10 @@ Weaknesses
   in the large build (``cvt_dec_rows.v`` line 298, the last stage of the row
   tree at sixteen lanes), and only ``make release-regress`` reaches them. Tests
   added since the last ranking stay in the coverage run until the next one.
+* CI on eight cores took 1,794 s, within 6 s of its 30 minutes. The coverage
+  run holds every test added since the last ranking, and a ranking from a
+  whole release regression run would shorten it; the release regression of
+  the present tree ran in parts, so none was made.
 * Verilator does not look into a task that it does not inline for the
   variables the task writes. Eight tests gave the same results with and
   without the pragma, but a later test could meet a timing difference there.

@@ -115,7 +115,7 @@ RTL (`rtl/dec`) has not changed since.
 | whole small build from the routed units, slow / fast corner | no negative slack | missed: setup -153.6 / +227.7 ps (register to register, from the receive port's active configuration into `cvt_fsync`), -100.0 ps from `rst` to `s_axil_bvalid`; hold -45.4 / -49.7 ps at the ADC input registers, which nothing repairs without a top layout | `make top-timing BUILD=small` | c522cc5 |
 | layout of the small build's top around the routed units, slow / fast corner | every net routed, no router violation, no negative slack | missed: setup -220.6 / +155.9 ps (from `rst` to `s_axil_bvalid`; -210.4 ps register to register, the receive port's active configuration into `cvt_rxfe`); hold met, +68.6 / +4.9 ps; every net routed, 12 router violations at the edges of `cvt_cfc` and `cvt_ffc`; the units' supplies not connected | `make top-layout BUILD=small` | c522cc5 |
 | gate level, small build | every control output known after reset, one test | met: 1,608 reset checks, `tb_smoke` and `tb_launch_one_ahead` pass (129,176 cells) | `make gate BUILD=small` | c522cc5 |
-| CI time | 30 minutes on eight cores, 90 on two | met on two cores: 4,284 s (8,233 s of processor time); eight cores not measured on this tree | `.ci/run` | aa18d1f |
+| CI time | 30 minutes on eight cores, 90 on two | met: 1,794 s on eight cores (11,575 s of processor time, with one other simulation running on the same cores for most of it), 4,284 s on two cores (8,233 s) | `.ci/run` | b0df3d1, aa18d1f |
 
 ## Release status
 
