@@ -77,6 +77,9 @@ module cvt_step_at_lock (
 
 endmodule
 
+// The front end's own step is rebuilt from its AGC here, because its output
+// port is the net that the force drives, and reading it would read the force
+// back. A change of that output's logic in cvt_rxfe must be made here too.
 bind cvt_rx_port cvt_step_at_lock u_step_at_lock (
     .clk          (clk),
     .rst          (rst),
