@@ -306,6 +306,8 @@ count starts once the modulator holds no earlier frame. A frame due in a later
 slot of the running stream is taken within 35 cycles of the start strobe of the
 slot before its own, and a frame of the stream's mode more than 2^22 samples
 ahead of G and off the grid is refused once G comes within 2^22 samples of it.
+A frame of another mode that leaves room for an idle frame of the old stream is
+taken within 35 cycles of the start strobe of the old stream's last slot.
 
 A frame needs time to be encoded and queued before its compare value can be
 loaded, so the ingest test uses the minimum lead ``LEAD_MIN = LEAD(mode) + 8``
@@ -317,8 +319,8 @@ waiting for the encoder behind other ports, is refused there. Refused frames are
 counted in TX_REFUSED and set IRQ_STATUS bit REFUSED of the port. A refusal
 known at ingest spends no encoder time.
 
-A frame waits for at most NUM_PORTS - 1 other encoder jobs of 80 cycles each (16
-samples in the large build). A frame launched at least LEAD_MIN + 80 samples
+A frame waits for at most NUM_PORTS other encoder jobs of 80 cycles each, the
+one in progress included (21.3 samples in the large build). A frame launched at least LEAD_MIN + 80 samples
 ahead is therefore never refused for want of the encoder, whatever the other
 ports send.
 

@@ -177,9 +177,11 @@ A port requests the encoder while the slot at its grant pointer waits and the
 port is enabled. ``cvt_txq_arb`` grants one port per cycle in which the request
 register is free or being taken, rotating from the port after the one granted
 last (port 0 first after reset). The granted slot's information bits go into
-the request register with the port number as tag. A request waits for at most
-``NUM_PORTS`` - 1 other jobs, about 240 cycles in the large build, and a frame
-at LEAD_MIN that waits that long reaches the head late and is refused there.
+the request register with the port number as tag. The register is granted
+again while a job runs, so a request can meet the job in progress and one
+already granted, and then the other ports in turn, ``NUM_PORTS`` jobs in all
+(320 cycles in the large build). A frame at LEAD_MIN that waits that long
+reaches the head late and is refused there.
 
 A port with ``tx_enable`` low holds ``tready`` (with no register between) and
 ``m_frame_valid`` low and its ring free. In the first disabled cycle every held
