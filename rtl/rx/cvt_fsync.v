@@ -341,7 +341,14 @@ module cvt_fsync (
   // about 0.1 % of windows, and a signal at 8 dB stays above it in under 0.05 %.
   localparam [WINDOW_W:0] SIGNAL_WINDOW_BPSK = 28'd5500000;
   wire signal_window = bpsk && ({1'b0, window_i} + {1'b0, window_q} < SIGNAL_WINDOW_BPSK);
-  wire silent = !signal_present && !signal_window;
+  // The measure also sees the end of a signal up to about 100 symbols late.
+  // One symbol off the slot a BPSK window above the bound therefore holds the
+  // header to the search threshold whatever the measure reads. At the slot
+  // itself the measure still counts, because a signal at 4 dB leaves a
+  // quarter of its windows above the bound and the hold there would miss
+  // about one header in eight.
+  wire shifted_silent = bpsk && !at_nominal;
+  wire silent = !signal_window && (!signal_present || shifted_silent);
   wire [METRIC_W-1:0] data_threshold = silent ? threshold_search :
       last_data_reg ? threshold_own : threshold_other;
   wire [METRIC_W-1:0] idle_threshold = silent ? threshold_search :
