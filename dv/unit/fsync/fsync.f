@@ -26,3 +26,4 @@ dv/checkers/cvt_fsync_drift_checker.sv
 dv/checkers/cvt_demap_checker.sv
 dv/unit/fsync/tb_fsync.sv
 dv/unit/fsync/tb_fsync_commit.sv
+dv/unit/fsync/tb_fsync_gap.sv

@@ -248,3 +248,34 @@ $(addprefix run-,$(FSYNC_REPEAT_TESTS)): run-%:
 	@mkdir -p $(OUT)/$*
 	$(PYTHON) dv/unit/fsync/repeat_frame.py $(OUT)/$*/frame.txt $(REPEAT_ARGS_$*) > $(OUT)/$*/frame.log
 	$(call sim,$*,dv/unit/fsync/fsync.f,tb_fsync,$(FSYNC_OPTIONS_$*) +repeat_file=$(OUT)/$*/frame.txt)
+
+# BPSK header positions in a gap shorter than the presence measure's delay,
+# so that the measure still reads a signal there. The gap's symbols agree
+# with the data header one symbol early or late in all but two symbols, at a
+# third of the signal's level. Their window reads silent, so the position
+# stays missing and the next header confirms the frame before. At the slot
+# itself three errors still pass the lock threshold and close the frame
+# before unconfirmed. A header sent one symbol off its slot with the same
+# two errors at full level is found there and confirms the frame before.
+FSYNC_GAP_TESTS := fsync_gap_early_bpsk fsync_gap_late_bpsk fsync_gap_nominal_bpsk \
+	fsync_gap_signal_early_bpsk fsync_gap_signal_late_bpsk
+TESTS += $(FSYNC_GAP_TESTS)
+FSYNC_OPTIONS_fsync_gap_early_bpsk := +gap_shift=-1 +gap_errors=36
+FSYNC_OPTIONS_fsync_gap_late_bpsk := +gap_shift=1 +gap_errors=264
+FSYNC_OPTIONS_fsync_gap_nominal_bpsk := +gap_shift=0 +gap_errors=19
+FSYNC_OPTIONS_fsync_gap_signal_early_bpsk := +gap_shift=-1 +gap_errors=36 +signal_shift=1
+FSYNC_OPTIONS_fsync_gap_signal_late_bpsk := +gap_shift=1 +gap_errors=264 +signal_shift=1
+
+$(addprefix run-,$(FSYNC_GAP_TESTS)): run-%:
+	$(call sim,$*,dv/unit/fsync/fsync.f,tb_fsync_gap,$(FSYNC_OPTIONS_$*))
+
+# Share of BPSK header positions in short gaps of Gaussian noise at which a
+# header passes the lock threshold, over GAP_POSITIONS positions. It prints
+# the counts and is not part of the regression.
+GAP_POSITIONS ?= 20000
+
+.PHONY: fsync-gap-rate
+
+fsync-gap-rate:
+	$(call sim,fsync_gap_rate,dv/unit/fsync/fsync.f,tb_fsync_gap,+positions=$(GAP_POSITIONS))
+	@grep "tb_fsync_gap:" $(OUT)/fsync_gap_rate/sim.log
