@@ -281,8 +281,8 @@ marks it (S) for the small build only or (L) for the large build only.
    "frame synchronizer, frame close", "``fsync_slip_miss_qpsk``, ``fsync_slip_miss_bpsk``,
    ``fsync_slip_miss2_oqpsk``, ``fsync_slip_miss3_qpsk``, ``fsync_split_*`` (three), ``fsync_noise_lock_*``,
    ``fsync_noise_split_*``, ``fsync_noise_loud_*``, ``fsync_noise_random_*`` (QPSK and BPSK each),
-   ``fsync_shift_*`` (three), ``fsync_bpsk_early_idle``, ``fsync_bpsk_three_errors``", "discard, confirmation,
-   the signal test, UNCONF"
+   ``fsync_shift_*`` (three), ``fsync_bpsk_early_idle``, ``fsync_bpsk_three_errors``, ``fsync_gap_*`` (five)",
+   "discard, confirmation, the signal test, UNCONF, BPSK header positions in a short gap"
    "demapper", "``demap_random``", "every LLR and the estimator state"
    "decoder", "``dec_random``, ``dec_jobq``, ``dec_slots``, ``dec_reset``, ``dec_rate``", "packets and
    internal state against the model, cycle budgets"
@@ -861,16 +861,6 @@ Failing tests
   after the loss has ended, as "Lock" requires, so the port locks a slot
   later. The release 1.0 RTL fails the same way with the present testbench's
   stimulus at seed 7, and the recovery bound of 12 slots is met.
-* ``tb_rules_decision_latency``, large build. In its BPSK round a noise window
-  at the position one symbol before a header, inside a 20-symbol gap, reaches
-  the lock threshold while the presence measure still reads signal, because
-  the BPSK header window decides silence only together with the presence
-  measure. The frame before it closes unconfirmed a slot early and a failed
-  packet is stamped a symbol off. This happens more often than the rate that
-  "Silent slots and gaps" gives. Letting the window alone decide silence at
-  the positions beside the nominal one passed this test and the silent-slot
-  and missing-header rule tests, but it was not run at low Eb/N0 and is not
-  taken.
 * ``tb_rec_slip_cut`` and ``tb_bpsk_gaps``, large build, in the simulator at
   seed 7. A failed BPSK packet at 4 dB is stamped 52 samples from the nearest
   frame sent (``tb_rec_slip_cut``), and a frame one slot after a time set
@@ -921,6 +911,19 @@ Missed targets
   are asked. The latest path lies inside the phase loop's power stage, which
   meets its clock after the unit's own layout. The estimate moves by tens of
   picoseconds with changes far from its latest path.
+* In a gap inside a BPSK stream shorter than the presence rule's 128 symbols,
+  noise passes the lock threshold at the slot of a header position at about
+  5.5e-2 of positions, where "Silent slots and gaps" gives about 1.4e-4. Such
+  a frame is numbered, fails its syndrome and closes the frame before it
+  unconfirmed. The BPSK header window holds the positions one symbol either
+  side of the slot, which pass no header below the search threshold. Over
+  20,000 positions of Gaussian noise at the model's rail deviation ``make
+  fsync-gap-rate`` gave 1,149 (5.7e-2, 95 % interval 5.4e-2 to 6.1e-2), all
+  at the slot, and ``dv/unit/fsync/gap_study.py`` gives 5.5e-2 from the
+  model's AGC and matched filter over 1,000,000 positions. The specification's
+  rate needs the window to decide at the slot too (7.4e-5 by the study), and
+  a header at its slot is then missed at 1.3e-1 at 4 dB and 5.5e-5 at 8 dB,
+  against the 1.0e-3 and 9.5e-8 of "Closing a frame".
 
 Weaknesses
 ~~~~~~~~~~
@@ -979,10 +982,13 @@ Weaknesses
   happens in 2.2e-3 of such events at 4 dB, about one in 450, and in none of
   30,000 for QPSK or at 8 dB. This is a residual rate of the frame format, and
   ``tb_rec_slip_cut`` at 300 trials measures it.
-* In a gap inside a BPSK stream shorter than the presence rule's 128 symbols,
-  noise can open a frame that is numbered and delivered with SYN_OK clear. Noise
-  passes the lock threshold through the BPSK header window at about 1.4e-4 of
-  silent positions (``dv/unit/fsync/window_study.py``).
+* In a short BPSK gap, noise that reaches the search threshold at the half
+  turn discards the frame before it, since a half turn discards without the
+  signal test ("Closing a frame"), and "Silent slots and gaps" says such a
+  header does not decide that frame unless its symbols carry signal. Over
+  20,000 gap positions of ``make fsync-gap-rate`` 13 good frames were
+  discarded so. A discard never delivers wrong data, but the frame is lost
+  and counted in RX_LOSS.
 * A good frame is left unconfirmed at the rates of the specification when its
   header fails the signal test, and also when that header carries a slip in its
   last symbols, sits a quarter turn off, lies 20 dB below its frame after a

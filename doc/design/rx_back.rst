@@ -73,8 +73,9 @@ verify or lock.
 threshold   QPSK  BPSK  used for (held metrics are in lock)
 =========== ===== ===== ===================================================
 search      20    26    search, a change of rotation or pairing, the held
-                        metric while no signal is present, the other kind's
-                        held metric one symbol early or late
+                        metric while no signal is present (for BPSK one symbol
+                        off the slot, while the window reads silent), the other
+                        kind's held metric one symbol early or late
 verify      20    18    the header one slot after a search hit
 lock        14    14    the last kind's held metric at the nominal position
 lock, other 14    18    the other kind's held metric at the nominal position
@@ -116,6 +117,35 @@ signal dips below the presence threshold now and then, and a perfect header is
 still taken there. A BPSK position also counts as carrying a signal when its
 13-symbol EVM window is below ``SIGNAL_WINDOW_BPSK`` (see the synchronization
 design, Signal presence).
+
+The BPSK measure sees the end of a signal up to about 100 symbols late, so in
+a short gap ``present`` is still high at the header positions. One symbol off
+the slot the window therefore decides alone, and a window above the bound
+holds the header there to the search threshold whatever ``present`` reads.
+Noise alone passes 18 at one of the two shifted positions in about 2.2 % of
+gaps, and a false frame opened there is stamped a symbol off. At the slot
+itself ``present`` still counts, because a signal at 4 dB leaves a quarter of
+its windows above the bound. ``dv/unit/fsync/gap_study.py`` judges positions
+with ``present`` high under the three rules, on noise from the model's AGC and
+matched filter (1,000,000 positions) and on resampled symbols of the model's
+BPSK channel (2,000,000 data headers after a data header per case):
+
+============================== ====== ============== ============== ==============
+case (BPSK, ``present`` high)  Eb/N0  presence alone window one off window at all
+                                                     (the design)   positions
+============================== ====== ============== ============== ==============
+noise, header below search     --     7.6e-2         5.5e-2         7.4e-5
+header at its slot, missed     4 dB   1.02e-3        1.03e-3        1.3e-1
+header at its slot, missed     8 dB   none           none           5.5e-5
+header one symbol off, lost    4 dB   7.4e-3, 9.4e-3 1.3e-1         1.3e-1
+header one symbol off, lost    8 dB   1.5e-6, 8.5e-6 5.1e-5, 5.6e-5 5.1e-5, 5.6e-5
+============================== ====== ============== ============== ==============
+
+A header at its slot keeps the rates of the interface specification (Receive).
+A BPSK header arrives one symbol off only after a timing slip, and at low
+Eb/N0 one in eight of those is now lost and found again in a later slot.
+Noise in a short gap still passes the lock threshold at the slot, the
+limitation below.
 
 Rotation and rail pairing
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -640,6 +670,16 @@ mode is found. A stream of the new mode follows, with its headers at slot
 phase 50, and the test checks that it is locked within six slots of the loss
 and gives a good result within the 12 slots of recovery.
 
+``tb_fsync_gap`` locks on a BPSK stream with ``signal_present`` held high, as
+in a gap shorter than the presence measure's delay, and puts the 20 symbols
+around one header position into a gap of chosen signs at a third of the
+signal's level. It checks where the frame before the gap is closed and whether
+it is confirmed, and that no frame starts off a header that was sent. With
+``+positions=N`` it alternates a slot of signal with a slot whose header lies
+in a gap of Gaussian noise at the model's rail deviation, and prints the share
+of gap positions at which a header passes the lock threshold with its 95 %
+interval (``make fsync-gap-rate GAP_POSITIONS=N``).
+
 ``tb_fsync`` builds a stream of about 48 slots with noise, one carrier
 rotation, the OQPSK pairing and a tag and fraction for every interpolant. It
 holds idle runs, a header stamped just before the low word of the time base
@@ -707,6 +747,13 @@ fsync_commit_lock_*      (``tb_fsync_commit``) a BPSK lock whose frames all fail
 fsync_commit_rival_qpsk  (``tb_fsync_commit``) a rival at BPSK phase 181 at the
                          commit to QPSK, the new stream's headers ending the
                          lock as a rival grid within four slots
+fsync_gap_early_bpsk,    (``tb_fsync_gap``) a gap that agrees with the data header
+fsync_gap_late_bpsk      one symbol early or late in 11 of 13 symbols, the
+                         position missing, the frame before confirmed one slot on
+fsync_gap_nominal_bpsk   (``tb_fsync_gap``) such a gap at the slot with three
+                         errors, taken, the frame before closed unconfirmed
+fsync_gap_signal_*       (``tb_fsync_gap``) a header sent one symbol early or late
+                         with two errors at full level, found there
 ======================== ==========================================================
 
 Limitations
@@ -723,8 +770,14 @@ Limitations
   evidence from inside the frame, such as the phase of the loop's input,
   because the fourth-power loop does not follow a 180 degree step.
 * Noise at a header position in lock while the presence measure still reads a
-  signal passes the lock threshold with about 1.6 % per header kind, so a slot
-  in a short gap can start a false data frame that fails its syndrome.
+  signal passes the lock threshold, so a slot in a short gap can start a false
+  data frame that fails its syndrome and closes the frame before unconfirmed.
+  For BPSK the window holds the positions one symbol off, but at the slot
+  noise still passes at about 5.5e-2 of positions, far above the 1.4e-4 of
+  the interface specification (Silent slots and gaps). A window decision at
+  the slot too would meet that rate but miss one header in eight at 4 dB (see
+  Header correlators), and 13 symbols cannot tell a 4 dB signal from noise
+  well enough for both.
 * The rival grid follows one position at a time, so a rival header on noise
   that does not repeat can hold back the true one by a slot.
 * A port whose loops never settle, far below the specified Eb/N0, still
