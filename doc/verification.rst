@@ -861,12 +861,10 @@ Failing tests
   after the loss has ended, as "Lock" requires, so the port locks a slot
   later. The release 1.0 RTL fails the same way with the present testbench's
   stimulus at seed 7, and the recovery bound of 12 slots is met.
-* ``tb_rec_slip_cut`` and ``tb_bpsk_gaps``, large build, in the simulator at
-  seed 7. A failed BPSK packet at 4 dB is stamped 52 samples from the nearest
-  frame sent (``tb_rec_slip_cut``), and a frame one slot after a time set
-  fails its syndrome (``tb_bpsk_gaps``, which also lost frames after a gap at
-  seeds 1, 3, 4 and 6 on release 1.0). Neither was traced further, and neither
-  delivers a packet with SYN_OK that carries wrong data.
+* ``tb_bpsk_gaps``, large build, in the simulator at seed 7. A frame one slot
+  after a time set fails its syndrome (the test also lost frames after a gap
+  at seeds 1, 3, 4 and 6 on release 1.0). It was not traced further, and it
+  delivers no packet with SYN_OK that carries wrong data.
 * Under Verilator's stimulus only, both builds: ``fsync_noise_split_bpsk``
   (the split BPSK header below), and ``fsync_oqpsk_weak_header`` and
   ``fsync_bpsk_three_errors``, whose expected UNCONF flag leaves out the noise
