@@ -130,7 +130,11 @@ module cvt_cfc #(
       // verilator lint_on PINCONNECTEMPTY
       .z_valid     (z_valid),
       .z_i         (z_i),
-      .z_q         (z_q)
+      .z_q         (z_q),
+      // The phase error serves the phase loop alone
+      // verilator lint_off PINCONNECTEMPTY
+      .phase_error ()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   // Tag of the sample in flight

@@ -6,7 +6,9 @@
 // the power comes out a step ahead of the real part because the phase loop
 // needs it first.
 
-module cvt_cfc_power (
+module cvt_cfc_power #(
+    parameter PHASE_ERROR = 0
+) (
     input wire clk,
     input wire rst,
     input wire fourth,
@@ -23,13 +25,16 @@ module cvt_cfc_power (
     output wire                     z_imag_valid,
     output wire                     z_valid,
     output wire [`CVT_SAMPLE_W-1:0] z_i,
-    output wire [`CVT_SAMPLE_W-1:0] z_q
+    output wire [`CVT_SAMPLE_W-1:0] z_q,
+    output wire [`CVT_SAMPLE_W-1:0] phase_error
 );
 
   localparam SAMPLE_W = `CVT_SAMPLE_W;
   localparam STEPS = 12;
   localparam PRODUCT_W = 28;
   localparam COEF_W = 12;
+  localparam signed [PRODUCT_W:0] ERROR_MAX = {{(PRODUCT_W - SAMPLE_W + 2) {1'b0}}, {(SAMPLE_W - 1) {1'b1}}};
+  localparam signed [PRODUCT_W:0] ERROR_MIN = -ERROR_MAX;
 
   // Step sequence, step_reg[j] marks step j + 1 of the sample
   reg [STEPS-1:0] step_reg;
@@ -193,6 +198,28 @@ module cvt_cfc_power (
   assign z_i = z_r_reg;
   assign z_q = z_i_reg;
 
+  // Phase error for the phase loop, in step 10 beside z_i_reg
+  // The error is Im(z) held within +-32767, or a quarter of it for the square.
+  // It gets a register of its own so that the loop's multiplier starts from a
+  // register in the error's cycle. The coarse loop leaves it out, so synthesis
+  // builds the two uses of this module apart and drops from each what it does
+  // not use.
+  generate
+    if (PHASE_ERROR) begin : g_phase_error
+      reg signed [SAMPLE_W-1:0] error_reg;
+
+      always @(posedge clk) begin
+        if (step_reg[9]) begin
+          error_reg <= fourth ? saturate_symmetric($signed({p_first[PRODUCT_W-1], p_first}) >>> 10) : (u_i_reg >>> 3);
+        end
+      end
+
+      assign phase_error = error_reg;
+    end else begin : g_no_phase_error
+      assign phase_error = {SAMPLE_W{1'b0}};
+    end
+  endgenerate
+
   function signed [SAMPLE_W-1:0] saturate;
     input signed [PRODUCT_W:0] value;
     begin
@@ -204,6 +231,19 @@ module cvt_cfc_power (
         saturate = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
       end else begin
         saturate = value[SAMPLE_W-1:0];
+      end
+    end
+  endfunction
+
+  function signed [SAMPLE_W-1:0] saturate_symmetric;
+    input signed [PRODUCT_W:0] value;
+    begin
+      if (value > ERROR_MAX) begin
+        saturate_symmetric = ERROR_MAX[SAMPLE_W-1:0];
+      end else if (value < ERROR_MIN) begin
+        saturate_symmetric = ERROR_MIN[SAMPLE_W-1:0];
+      end else begin
+        saturate_symmetric = value[SAMPLE_W-1:0];
       end
     end
   endfunction

@@ -44,6 +44,7 @@ module cvt_ffc (
   localparam GAIN_LEFT = 9;
   localparam WIDE_W = PRODUCT_W + GAIN_LEFT + 1;
   localparam STEPS = 4;
+  localparam HALF_W = PHASE_W / 2;
 
   wire local_rst = rst || !enable;
   // The mode changes only at a commit, which restarts the loops a cycle after
@@ -78,14 +79,19 @@ module cvt_ffc (
   );
 
   // NCO
+  // The add is split in carry-select halves, so the upper half is summed for
+  // both carries while the lower half settles.
   reg [PHASE_W-1:0] phase_reg;
   reg signed [PHASE_W-1:0] step_reg;
+  wire [HALF_W:0] phase_low_sum = {1'b0, phase_reg[HALF_W-1:0]} + {1'b0, step_reg[HALF_W-1:0]};
+  wire [HALF_W-1:0] phase_high_sum = phase_reg[PHASE_W-1:HALF_W] + step_reg[PHASE_W-1:HALF_W];
+  wire [HALF_W-1:0] phase_high_carried = phase_reg[PHASE_W-1:HALF_W] + step_reg[PHASE_W-1:HALF_W] + 1'b1;
 
   always @(posedge clk) begin
     if (local_rst) begin
       phase_reg <= {PHASE_W{1'b0}};
     end else if (s_valid) begin
-      phase_reg <= phase_reg + step_reg;
+      phase_reg <= {phase_low_sum[HALF_W] ? phase_high_carried : phase_high_sum, phase_low_sum[HALF_W-1:0]};
     end
   end
 
@@ -94,9 +100,11 @@ module cvt_ffc (
   wire [SAMPLE_W-1:0] y_i;
   wire [SAMPLE_W-1:0] y_q;
   wire error_valid;
-  wire [SAMPLE_W-1:0] power_imag;
+  wire [SAMPLE_W-1:0] phase_error;
 
-  cvt_cfc_power u_power (
+  cvt_cfc_power #(
+      .PHASE_ERROR(1)
+  ) u_power (
       .clk         (clk),
       .rst         (local_rst),
       .fourth      (fourth),
@@ -108,12 +116,13 @@ module cvt_ffc (
       .y_i         (y_i),
       .y_q         (y_q),
       .z_imag_valid(error_valid),
-      // The phase error needs only the imaginary part of the power
+      // The loop takes the power stage's own copy of the phase error
       // verilator lint_off PINCONNECTEMPTY
       .z_valid     (),
       .z_i         (),
+      .z_q         (),
       // verilator lint_on PINCONNECTEMPTY
-      .z_q         (power_imag)
+      .phase_error (phase_error)
   );
 
   reg [TAG_W-1:0] tag_reg;
@@ -126,12 +135,9 @@ module cvt_ffc (
 
   // Phase error, -Im(y^4) or Im(y^2) / 4. The square has about four times the
   // slope of the fourth power at the AGC's level, so the quarter gives both
-  // modulations the same loop bandwidth for the same gain codes. The minus
-  // sign of the fourth power goes into the gains, and -32768 is taken as
-  // -32767 so that the product matches a saturated error.
-  wire signed [SAMPLE_W-1:0] power_imag_signed = power_imag;
-  wire signed [SAMPLE_W-1:0] error_magnitude = !fourth ? (power_imag_signed >>> 2) :
-      (power_imag_signed == -16'sd32768) ? -16'sd32767 : power_imag_signed;
+  // modulations the same loop bandwidth for the same gain codes. The power
+  // stage gives Im(y^4) within +-32767, so that the product matches a
+  // saturated error, and the minus sign of the fourth power goes into the gains.
   wire signed [11:0] kp_gain = {1'b0, kp[`CVT_GAIN_MANT]};
   wire signed [11:0] ki_gain = {1'b0, ki[`CVT_GAIN_MANT]};
   wire signed [11:0] kp_signed = fourth ? -kp_gain : kp_gain;
@@ -150,19 +156,21 @@ module cvt_ffc (
   end
 
   // Proportional product at the error, integral product a cycle later. The
-  // gain is loaded a cycle ahead and the power stays in its register through
-  // both products, whose other cycles are not used. While coasting the error
-  // is zero, so the phase turns at the integrator's frequency, and the coast
-  // flag of the error's cycle serves both products.
+  // gain is loaded a cycle ahead and the error stays in its register through
+  // both products, whose other cycles are not used. While coasting both
+  // products are zero, so the phase turns at the integrator's frequency. The
+  // coast flag of the error's cycle serves both: it clears the integral gain
+  // as that is loaded and the proportional product as that is stored, which
+  // keeps it off the multiplier's input.
   reg signed [11:0] mul_a_reg;
-  wire coast_now = error_valid ? coast : coast_reg;
-  wire signed [SAMPLE_W-1:0] mul_b = coast_now ? {SAMPLE_W{1'b0}} : error_magnitude;
   wire signed [PRODUCT_W-1:0] product;
 
   always @(posedge clk) begin
-    mul_a_reg <= error_valid ? ki_signed : kp_signed;
     if (error_valid) begin
+      mul_a_reg <= coast ? 12'sd0 : ki_signed;
       coast_reg <= coast;
+    end else begin
+      mul_a_reg <= kp_signed;
     end
   end
 
@@ -170,7 +178,7 @@ module cvt_ffc (
       .clk(clk),
       .en (1'b1),
       .a  (mul_a_reg),
-      .b  (mul_b),
+      .b  (phase_error),
       .p  (product)
   );
 
@@ -188,18 +196,12 @@ module cvt_ffc (
 
   always @(posedge clk) begin
     if (loop_reg[1]) begin
-      proportional_reg <= scaled;
+      proportional_reg <= coast_reg ? {PHASE_W{1'b0}} : scaled;
     end
     if (loop_reg[2]) begin
       increment_reg <= scaled;
     end
   end
-
-  // v(k) = kp e(k) + I(k-1), then I(k) = I(k-1) + ki e(k)
-  wire signed [PHASE_W:0] step_sum = {proportional_reg[PHASE_W-1], proportional_reg} +
-      {integral_reg[PHASE_W-1], integral_reg};
-  wire signed [PHASE_W:0] integral_sum = {increment_reg[PHASE_W-1], increment_reg} +
-      {integral_reg[PHASE_W-1], integral_reg};
 
   // Hand-over to the coarse word: 2^19 units is 1.2e-4 cycle per sample,
   // 0.05 % of the symbol rate
@@ -209,8 +211,6 @@ module cvt_ffc (
   reg transfer_pending_reg;
   reg signed [PHASE_W-1:0] transfer_amount_reg;
   wire integral_large = (integral_reg > TRANSFER_LIMIT) || (integral_reg < -TRANSFER_LIMIT);
-  wire signed [PHASE_W:0] integral_less = {integral_reg[PHASE_W-1], integral_reg} -
-      {transfer_amount_reg[PHASE_W-1], transfer_amount_reg};
 
   always @(posedge clk) begin
     if (local_rst) begin
@@ -233,22 +233,30 @@ module cvt_ffc (
     end
   end
 
+  // v(k) = kp e(k) + I(k-1), then I(k) = I(k-1) + ki e(k)
   // The amount leaves the integrator ahead of the sample's own update, so the
-  // step v(k) of the carrying sample is already lowered by it.
+  // step v(k) of the carrying sample is already lowered by it. Both changes of
+  // the integrator share one adder, the amount entering as its complement
+  // with a carry.
+  wire lowering = loop_reg[0] && transfer_pending_reg;
+  wire signed [PHASE_W:0] integral_wide = {integral_reg[PHASE_W-1], integral_reg};
+  wire signed [PHASE_W:0] integral_change = lowering ?
+      ~{transfer_amount_reg[PHASE_W-1], transfer_amount_reg} : {increment_reg[PHASE_W-1], increment_reg};
+  wire signed [PHASE_W-1:0] step_next = add_clip(integral_wide, {proportional_reg[PHASE_W-1], proportional_reg}, 1'b0);
+  wire signed [PHASE_W-1:0] integral_next = add_clip(integral_wide, integral_change, lowering);
+
   always @(posedge clk) begin
     if (local_rst) begin
       step_reg     <= {PHASE_W{1'b0}};
       integral_reg <= {PHASE_W{1'b0}};
     end else begin
       if (loop_reg[2]) begin
-        step_reg <= clip(step_sum);
+        step_reg <= step_next;
       end
       if (hold) begin
         integral_reg <= {PHASE_W{1'b0}};
-      end else if (loop_reg[0] && transfer_pending_reg) begin
-        integral_reg <= clip(integral_less);
-      end else if (loop_reg[3]) begin
-        integral_reg <= clip(integral_sum);
+      end else if (lowering || loop_reg[3]) begin
+        integral_reg <= integral_next;
       end
     end
   end
@@ -271,13 +279,26 @@ module cvt_ffc (
     end
   endfunction
 
-  function signed [PHASE_W-1:0] clip;
-    input signed [PHASE_W:0] value;
+  // Sum clipped to 32 bits, in carry-select halves. Only operands of one sign
+  // can overflow, so the clipped value takes the sign of the first.
+  function signed [PHASE_W-1:0] add_clip;
+    input signed [PHASE_W:0] first;
+    input signed [PHASE_W:0] second;
+    input carry;
+    reg [HALF_W:0] low;
+    reg [HALF_W:0] high_plain;
+    reg [HALF_W:0] high_carried;
+    reg overflow;
     begin
-      if (value[PHASE_W] != value[PHASE_W-1]) begin
-        clip = {value[PHASE_W], {(PHASE_W - 1) {~value[PHASE_W]}}};
+      low = {1'b0, first[HALF_W-1:0]} + {1'b0, second[HALF_W-1:0]} + {{HALF_W{1'b0}}, carry};
+      high_plain = first[PHASE_W:HALF_W] + second[PHASE_W:HALF_W];
+      high_carried = first[PHASE_W:HALF_W] + second[PHASE_W:HALF_W] + {{HALF_W{1'b0}}, 1'b1};
+      overflow = low[HALF_W] ? (high_carried[HALF_W] != high_carried[HALF_W-1]) :
+          (high_plain[HALF_W] != high_plain[HALF_W-1]);
+      if (overflow) begin
+        add_clip = {first[PHASE_W], {(PHASE_W - 1) {~first[PHASE_W]}}};
       end else begin
-        clip = value[PHASE_W-1:0];
+        add_clip = {low[HALF_W] ? high_carried[HALF_W-1:0] : high_plain[HALF_W-1:0], low[HALF_W-1:0]};
       end
     end
   endfunction
