@@ -324,6 +324,15 @@ package cvt_tb_pkg;
     longint gap_at[$];
     longint gap_length[$];
 
+    // Noise that a test chooses for some samples, in units of the noise sigma per rail
+    real script_i[longint];
+    real script_q[longint];
+
+    // ADC samples of the last HISTORY strobes, with the index each was taken for
+    int adc_history_i[HISTORY];
+    int adc_history_q[HISTORY];
+    longint adc_history_index[HISTORY];
+
     real history_i[HISTORY];
     real history_q[HISTORY];
     longint pushed = 0;
@@ -465,12 +474,23 @@ package cvt_tb_pkg;
       y_i = step_gain * (x_i * $cos(angle) - x_q * $sin(angle));
       y_q = step_gain * (x_i * $sin(angle) + x_q * $cos(angle));
       if (noise_on != 0 && signal_power() > 0.0) begin
+        real noise_i, noise_q;
         sigma = noise_sigma() * gain;
-        y_i += sigma * gauss();
-        y_q += sigma * gauss();
+        noise_i = gauss();
+        noise_q = gauss();
+        // A scripted sample still draws its two values, so the noise elsewhere stays that of the seed
+        if (script_i.exists(index)) begin
+          noise_i = script_i[index];
+          noise_q = script_q[index];
+        end
+        y_i += sigma * noise_i;
+        y_q += sigma * noise_q;
       end
       adc_i = quantize(y_i);
       adc_q = quantize(y_q);
+      adc_history_i[index%HISTORY] = adc_i;
+      adc_history_q[index%HISTORY] = adc_q;
+      adc_history_index[index%HISTORY] = index;
     endfunction
   endclass
 

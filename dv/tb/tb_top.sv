@@ -1035,6 +1035,7 @@ module tb_top #(
   `include "tb_tests_rules.svh"
   `include "tb_tests_stream_end.svh"
   `include "tb_tests_delivery.svh"
+  `include "tb_tests_gap_noise.svh"
   `include "tb_tests_defects_rx.svh"
   `include "tb_tests_launch_limit.svh"
   `include "tb_tests_checkers.svh"

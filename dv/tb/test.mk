@@ -299,6 +299,24 @@ $(addprefix run-,$(TB_DELIVERY)): run-%:
 	$(call tb_run,$*,)
 	$(call tb_check,$*,40)
 
+# Noise at header positions in short BPSK gaps at 4 dB: the rule at every gap and the
+# lock-threshold events against the specification's rate (+gaps=N, +ebn0=X), and the
+# reported case with chosen noise at the early window
+TB_GAP_NOISE := tb_bpsk_gap_noise tb_bpsk_gap_early_noise
+TESTS_small += $(TB_GAP_NOISE)
+TESTS_large += $(TB_GAP_NOISE)
+GAP_NOISE_ARGS ?=
+
+.PHONY: $(addprefix run-,$(TB_GAP_NOISE))
+
+run-tb_bpsk_gap_noise:
+	$(call tb_run,tb_bpsk_gap_noise,$(GAP_NOISE_ARGS))
+	$(call tb_check,tb_bpsk_gap_noise,40)
+
+run-tb_bpsk_gap_early_noise:
+	$(call tb_run,tb_bpsk_gap_early_noise,)
+	$(call tb_check,tb_bpsk_gap_early_noise,8)
+
 # Trials per modulation and Eb/N0, over all ports (+trials=N)
 SLIP_CUT_ARGS ?=
 
