@@ -17,6 +17,12 @@ import fer_table  # noqa: E402
 MODES = {"BPSK": 0, "QPSK": 1, "OQPSK": 2}
 FER_CHUNK = 250
 RANGE_CHUNK = 5
+GAP_CHUNK = 2000
+# Share of silent BPSK positions in a short gap at which noise passes the lock threshold
+# (interface specification, "Silent slots and gaps"), and the chance that a run at that
+# rate exceeds the bound printed with the result
+GAP_LOCK_RATE = 1.4e-4
+GAP_ALPHA = 1e-3
 BIAS_TARGET = 0.01
 RMS_TARGET = 0.03
 # A checked range run wants the first good frame among the first eight sent (the
@@ -73,6 +79,10 @@ def plan(args):
                              + ([f"+frames={args.frames}"] if args.frames else []))
     elif args.test == "throughput":
         parts.append([f"+frames={args.frames or 2000}"])
+    elif args.test == "gaps":
+        gaps = int(args.gaps or 20000)
+        for _, count in split(gaps, max(1, -(-gaps // GAP_CHUNK))):
+            parts.append([f"+gaps={count}", f"+ebn0={args.ebn0 or 4}"])
     return parts
 
 
@@ -235,6 +245,85 @@ def check_range(data, args, met):
     return not failures
 
 
+def interval(count, total, level=0.95):
+    """Clopper-Pearson interval of a rate."""
+    from scipy.stats import beta
+    low = 0.0 if count == 0 else float(beta.ppf((1 - level) / 2, count, total - count + 1))
+    high = 1.0 if count == total else float(beta.ppf(1 - (1 - level) / 2, count + 1, total - count))
+    return low, high
+
+
+def binomial_bound(total, rate, alpha):
+    """Smallest count c with P(X > c) <= alpha for X ~ Binomial(total, rate)."""
+    from scipy.stats import binom
+    count = 0
+    while binom.sf(count, total, rate) > alpha:
+        count += 1
+    return count
+
+
+def report_gaps(directories, args):
+    """Merged outcome of every gapped position judged, one line per gap in each part's gaps.txt."""
+    fields = ("port", "frame", "cut_before", "cut_after", "opened", "discard", "decided_at_gap", "unconf",
+              "earlier_delivered", "window", "noise_ok", "full_match", "agree_early", "agree_nominal", "agree_late",
+              "found")
+    rows, judged, lost, complete = [], 0, 0, True
+    for directory in directories:
+        summary = lines([directory], "tb_top: gap noise: ")
+        counted = [re.search(r"(\d+) gaps judged at [\d.]+ dB, (\d+) lost the lock", line) for line in summary]
+        counted = [match for match in counted if match]
+        if not counted or not (directory / "gaps.txt").exists():
+            print(f"gaps: no result from {directory}")
+            complete = False
+            continue
+        judged += int(counted[0].group(1))
+        lost += int(counted[0].group(2))
+        for line in open(directory / "gaps.txt"):
+            values = line.split()
+            if len(values) != len(fields):
+                print(f"gaps: unparsed line in {directory / 'gaps.txt'}: {line.strip()}")
+                complete = False
+                continue
+            rows.append(dict(zip(fields, (float(v) if "." in v else int(v) for v in values))))
+    if len(rows) != judged:
+        print(f"gaps: {len(rows)} gap lines for {judged} gaps judged")
+        complete = False
+    total = len(rows)
+    if total == 0:
+        print("gaps: no gap judged")
+        return False
+
+    def share(name, count):
+        low, high = interval(count, total)
+        print(f"gaps: {name:58s} {count:6d}   {count / total:.2e}   95% interval {low:.2e} to {high:.2e}")
+
+    opened = [r for r in rows if r["opened"]]
+    lock = [r for r in rows if r["found"] and not r["full_match"]]
+    print(f"gaps: BPSK at {args.ebn0 or 4} dB, {total} gapped header positions judged in lock, {lost} more lost "
+          f"the lock there, cut {min(r['cut_before'] for r in rows):.1f} to {max(r['cut_before'] for r in rows):.1f} "
+          f"symbols before the reference point to {min(r['cut_after'] for r in rows):.1f} to "
+          f"{max(r['cut_after'] for r in rows):.1f} after it")
+    share("data frames opened by noise", len(opened))
+    for window, name in enumerate(("early", "nominal", "late")):
+        share(f"  stamped at the {name} window", sum(1 for r in opened if r["window"] == window))
+    share("  with SYN_OK", sum(1 for r in opened if r["noise_ok"]))
+    share("  where no window could match a header in full", sum(1 for r in opened if not r["full_match"]))
+    share("frames before the gap discarded there", sum(1 for r in rows if r["discard"]))
+    share("frames before the gap confirmed there without a data header",
+          sum(1 for r in rows if r["decided_at_gap"] and not r["opened"] and not r["unconf"]))
+    share("positions whose noise could match a header in full", sum(1 for r in rows if r["full_match"]))
+    share("  with a header found there", sum(1 for r in rows if r["full_match"] and r["found"]))
+    share("headers found at the lock threshold (no full match possible)", len(lock))
+    bound = binomial_bound(total, GAP_LOCK_RATE, GAP_ALPHA)
+    met = len(lock) <= bound
+    print(f"gaps: {len(lock)} headers found at the lock threshold in {total} positions against the specification's "
+          f"{GAP_LOCK_RATE:.1e}, where Binomial({total}, {GAP_LOCK_RATE:.1e}) exceeds {bound} with probability at most "
+          f"{GAP_ALPHA:.0e}: {'met' if met else 'exceeded'}")
+    if args.check and not met:
+        return False
+    return complete
+
+
 def report_throughput(directories, args):
     found = lines(directories, "throughput:")
     for line in found:
@@ -244,7 +333,7 @@ def report_throughput(directories, args):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("test", choices=("acq", "fer", "range", "throughput"))
+    parser.add_argument("test", choices=("acq", "fer", "range", "throughput", "gaps"))
     parser.add_argument("--out", required=True)
     parser.add_argument("--build", required=True)
     parser.add_argument("--seed", type=int, default=7)
@@ -258,9 +347,11 @@ def main():
     parser.add_argument("--phase", default="-1")
     parser.add_argument("--seeds", default="")
     parser.add_argument("--frames", default="")
+    parser.add_argument("--gaps", default="", help="gaps: gapped header positions in all (default 20000)")
     parser.add_argument("--gain", default="", help="channel gain ahead of the converters (default: signal and noise at -12 dBFS RMS per rail)")
     parser.add_argument("--check", action="store_true", help="range: fail on a missed target, a frame "
-                        "that does not decode after the first good one, or too few timestamps")
+                        "that does not decode after the first good one, or too few timestamps; gaps: fail when "
+                        "the lock-threshold count exceeds its bound")
     parser.add_argument("--rx-late", default="", help="enable the receive half this many samples after the "
                         "first frame reaches the converter, rather than before the first launch")
     parser.add_argument("--dry-run", action="store_true", help="print the commands of the first "
@@ -306,7 +397,8 @@ def main():
             parts.extend(extra)
             run([(first + i, plusargs) for i, plusargs in enumerate(extra)])
     print(f"sim_run: simulator seeds {args.seed * 1000} to {args.seed * 1000 + len(parts) - 1}")
-    reporters = {"acq": report_acq, "fer": report_fer, "range": report_range, "throughput": report_throughput}
+    reporters = {"acq": report_acq, "fer": report_fer, "range": report_range, "throughput": report_throughput,
+                 "gaps": report_gaps}
     complete = reporters[args.test](directories, args)
     for index in failed:
         log = pathlib.Path(args.out) / f"part{index:03d}" / "make.log"
