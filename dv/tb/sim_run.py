@@ -267,10 +267,11 @@ def report_gaps(directories, args):
     fields = ("port", "frame", "cut_before", "cut_after", "opened", "discard", "decided_at_gap", "unconf",
               "earlier_delivered", "window", "noise_ok", "full_match", "agree_early", "agree_nominal", "agree_late",
               "found")
-    rows, judged, lost, complete = [], 0, 0, True
+    rows, judged, lost, false_grid, complete = [], 0, 0, 0, True
     for directory in directories:
         summary = lines([directory], "tb_top: gap noise: ")
-        counted = [re.search(r"(\d+) gaps judged at [\d.]+ dB, (\d+) lost the lock", line) for line in summary]
+        counted = [re.search(r"(\d+) gaps judged at [\d.]+ dB, (\d+) lost the lock, (\d+) in a lock not shown", line)
+                   for line in summary]
         counted = [match for match in counted if match]
         if not counted or not (directory / "gaps.txt").exists():
             print(f"gaps: no result from {directory}")
@@ -278,6 +279,7 @@ def report_gaps(directories, args):
             continue
         judged += int(counted[0].group(1))
         lost += int(counted[0].group(2))
+        false_grid += int(counted[0].group(3))
         for line in open(directory / "gaps.txt"):
             values = line.split()
             if len(values) != len(fields):
@@ -300,7 +302,8 @@ def report_gaps(directories, args):
     opened = [r for r in rows if r["opened"]]
     lock = [r for r in rows if r["found"] and not r["full_match"]]
     print(f"gaps: BPSK at {args.ebn0 or 4} dB, {total} gapped header positions judged in lock, {lost} more lost "
-          f"the lock there, cut {min(r['cut_before'] for r in rows):.1f} to {max(r['cut_before'] for r in rows):.1f} "
+          f"the lock there and {false_grid} came before a good packet showed the lock after a loss, cut "
+          f"{min(r['cut_before'] for r in rows):.1f} to {max(r['cut_before'] for r in rows):.1f} "
           f"symbols before the reference point to {min(r['cut_after'] for r in rows):.1f} to "
           f"{max(r['cut_after'] for r in rows):.1f} after it")
     share("data frames opened by noise", len(opened))

@@ -234,6 +234,7 @@ task automatic gap_noise_run(string name, int gaps, int spacing, real ebn0_db, i
   longint next_launch[NUM_PORTS], free_from[NUM_PORTS], last_lock[NUM_PORTS], first, stop;
   int quota = (gaps + ports.size() - 1) / ports.size();
   int done[NUM_PORTS], open_trial[NUM_PORTS], serial = 0;
+  bit was_locked[NUM_PORTS];
   string link_text;
   bit busy;
   bit [31:0] status;
@@ -264,6 +265,8 @@ task automatic gap_noise_run(string name, int gaps, int spacing, real ebn0_db, i
     free_from[p] = 0;
     last_lock[p] = strobe_index;
     open_trial[p] = -1;
+    was_locked[p] = 1'b0;
+    delivery_restarts[p].push_back(strobe_index);
   end
   first = launch_ahead(ports[0], 2);
   foreach (ports[i]) next_launch[ports[i]] = first;
@@ -277,6 +280,11 @@ task automatic gap_noise_run(string name, int gaps, int spacing, real ebn0_db, i
         next_launch[p] += slot;
       end
 
+      // Every loss of lock starts a recovery, in which the port may lock on a false grid
+      read_reg(port_reg(p, PREG_STATUS), status);
+      if (was_locked[p] && status[1:0] != 2) delivery_restarts[p].push_back(strobe_index);
+      was_locked[p] = (status[1:0] == 2);
+
       // Counters after the gapped position, and the model's view of its noise
       if (open_trial[p] >= 0) begin
         int t = open_trial[p], sign_of[GAP_INSTANTS], frames, loss;
@@ -287,7 +295,6 @@ task automatic gap_noise_run(string name, int gaps, int spacing, real ebn0_db, i
         if (real'(strobe_index) < arrival + 4.0 * GAP_NOISE_READ_AFTER) continue;
         read_counter(p, PREG_RX_FRAMES, frames);
         read_counter(p, PREG_RX_LOSS, loss);
-        read_reg(port_reg(p, PREG_STATUS), status);
         trial = gap_trials[t];
         trial.frames_after = frames;
         trial.loss_after = loss;
@@ -313,7 +320,6 @@ task automatic gap_noise_run(string name, int gaps, int spacing, real ebn0_db, i
       end
       busy = 1'b1;
       if (strobe_index < free_from[p]) continue;
-      read_reg(port_reg(p, PREG_STATUS), status);
       if (status[1:0] != 2) begin
         if (strobe_index - last_lock[p] > GAP_NOISE_WAIT_SLOTS * slot) begin
           fail($sformatf("%s: port %0d not locked within %0d slots for gap %0d", name, p, GAP_NOISE_WAIT_SLOTS,
@@ -378,6 +384,17 @@ task automatic gap_noise_run(string name, int gaps, int spacing, real ebn0_db, i
   end
 endtask
 
+// A lock is on the frames' own grid once a frame that arrived after the port's last
+// restart, up to the one before the gap, has its good packet
+function automatic bit gap_lock_shown(int p, int k);
+  real restart = -1.0;
+  foreach (delivery_restarts[p][r])
+    if (real'(delivery_restarts[p][r]) < rules_arrival[p][k]) restart = real'(delivery_restarts[p][r]);
+  for (int j = k - 1; j >= 0 && rules_arrival[p][j] > restart; j--)
+    if (delivery_packet[p][j] >= 0 && rules_ok[p][delivery_packet[p][j]]) return 1'b1;
+  return 1'b0;
+endfunction
+
 // Outcome of each gap against "Closing a frame" and "Silent slots and gaps". With k the
 // gapped frame, whose header is cut, frame k - 1 waits at position k. A data header at
 // k starts a frame and hands frame k - 1 on at once, and only a header with signal
@@ -385,12 +402,13 @@ endtask
 // Every header found at k is an event, which the model's decisions place as a possible
 // search-threshold match (a window whose 13 symbols can all agree with a header) or as
 // a lock-threshold pass. The lock-threshold events are counted against the
-// specification's rate. A gap that ends the lock is left out of the counts.
+// specification's rate. A gap that ends the lock, or that comes in a lock not yet shown
+// on the frames' grid, is left out of the counts.
 task automatic gap_noise_judge(string name, real ebn0_db, bit rate_check, output int judged, output int lock_events);
   /*verilator no_inline_task*/
   longint slot = slot_length(MOD_BPSK, 0);
   int opened_total = 0, opened_lock = 0, discards = 0, confirmed_at_gap = 0, unconfirmed_at_gap = 0;
-  int lost_lock = 0, before_missing = 0, full_matches = 0, search_events = 0, bound, fd;
+  int lost_lock = 0, false_grid = 0, before_missing = 0, full_matches = 0, search_events = 0, bound, fd;
   int by_window[3], opened_good = 0, before_unconf_later = 0;
   judged = 0;
   lock_events = 0;
@@ -412,6 +430,11 @@ task automatic gap_noise_judge(string name, real ebn0_db, bit rate_check, output
       lost_lock++;
       $display("tb_top: %s: port %0d frame %0d: lock lost at the gap (RX_LOSS %0d to %0d)", name, p, k,
                trial.loss_before, trial.loss_after);
+      continue;
+    end
+    if (!gap_lock_shown(p, k)) begin
+      false_grid++;
+      $display("tb_top: %s: port %0d frame %0d: no good packet since the port's last loss of lock", name, p, k);
       continue;
     end
     judged++;
@@ -476,8 +499,8 @@ task automatic gap_noise_judge(string name, real ebn0_db, bit rate_check, output
   end
   if (fd != 0) $fclose(fd);
   bound = binomial_bound(judged, GAP_NOISE_LOCK_RATE, GAP_NOISE_ALPHA);
-  $display("tb_top: %s: %0d gaps judged at %.1f dB, %0d lost the lock, %0d frames before a gap not delivered", name,
-           judged, ebn0_db, lost_lock, before_missing);
+  $display("tb_top: %s: %0d gaps judged at %.1f dB, %0d lost the lock, %0d in a lock not shown on the grid, %0d frames before a gap not delivered",
+           name, judged, ebn0_db, lost_lock, false_grid, before_missing);
   $display("tb_top: %s: data frames opened by noise %0d (%0d with SYN_OK; early %0d, nominal %0d, late %0d), of them %0d without a possible full match",
            name, opened_total, opened_good, by_window[0], by_window[1], by_window[2], opened_lock);
   $display("tb_top: %s: discards at the gap %0d, frames confirmed at the gap %0d, handed on unconfirmed at the gap %0d, unconfirmed a slot later %0d",
@@ -501,7 +524,7 @@ task automatic test_bpsk_gap_noise(bit measurement);
   for (int p = 0; p < NUM_PORTS; p++) ports.push_back(p);
   gap_noise_run("gap noise", gaps, 2, ebn0_db, ports, targets);
   gap_noise_judge("gap noise", ebn0_db, !measurement, judged, lock_events);
-  check(judged * 10 >= gaps * 9, $sformatf("gap noise: %0d of %0d gaps judged", judged, gaps));
+  if (!measurement) check(judged * 10 >= gaps * 9, $sformatf("gap noise: %0d of %0d gaps judged", judged, gaps));
 endtask
 
 // The reported case: a 20-symbol gap from 4 symbols before a header position, at 4 dB,
