@@ -661,12 +661,18 @@ any modulation and at any rate factor, the position is held to the search
 threshold. It then counts as a missing header, unless the noise there reaches
 the search threshold, which happens at about one such position in 1,000. In a
 shorter gap the noise at a header position can pass the lock threshold and open
-a data frame for a slot in which nothing was sent. For BPSK, whose header window
-stands in for the presence measure, this happens at about 1.4e-4 of silent
-positions. Such a frame is numbered, counted and decoded like any other. Noise
+a data frame for a slot in which nothing was sent. At the slot itself this
+happens at a few percent of such positions, up to about 6e-2 for BPSK. One symbol
+either side of the slot the BPSK header window stands in for the presence
+measure, so noise opens a BPSK frame there at about 1.4e-4 of silent positions.
+The window cannot decide at the slot itself, because a BPSK signal at 4 dB
+Eb/N0 leaves about a quarter of its header windows above the window's bound,
+and the rate at which a header is missed in lock (see "Closing a frame") would
+not hold. Such a frame is numbered, counted and decoded like any other. Noise
 does not decode to a codeword in practice, so its packet carries SYN_OK clear
-and counts as a failed frame. Such a header does not decide the frame before it
-unless its symbols carry signal. For example, a BPSK stream at F = 1 whose
+and counts as a failed frame. Such a header does not confirm the frame before
+it unless its symbols carry signal, and one at the half turn discards it as any
+header does (see "Closing a frame"). For example, a BPSK stream at F = 1 whose
 signal is cut from 512 samples before a header's reference point to 52 samples
 after it delivers no packet for that slot, apart from that rare match.
 

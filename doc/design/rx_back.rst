@@ -773,11 +773,10 @@ Limitations
   signal passes the lock threshold, so a slot in a short gap can start a false
   data frame that fails its syndrome and closes the frame before unconfirmed.
   For BPSK the window holds the positions one symbol off, but at the slot
-  noise still passes at about 5.5e-2 of positions, far above the 1.4e-4 of
-  the interface specification (Silent slots and gaps). A window decision at
-  the slot too would meet that rate but miss one header in eight at 4 dB (see
-  Header correlators), and 13 symbols cannot tell a 4 dB signal from noise
-  well enough for both.
+  noise still passes at about 5.5e-2 of positions. A window decision at the
+  slot too would bring that to 7.4e-5 but miss one header in eight at 4 dB
+  (see Header correlators), and 13 symbols cannot tell a 4 dB signal from
+  noise well enough for both.
 * The rival grid follows one position at a time, so a rival header on noise
   that does not repeat can hold back the true one by a slot.
 * A port whose loops never settle, far below the specified Eb/N0, still

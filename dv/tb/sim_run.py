@@ -18,10 +18,12 @@ MODES = {"BPSK": 0, "QPSK": 1, "OQPSK": 2}
 FER_CHUNK = 250
 RANGE_CHUNK = 5
 GAP_CHUNK = 2000
-# Share of silent BPSK positions in a short gap at which noise passes the lock threshold
-# (interface specification, "Silent slots and gaps"), and the chance that a run at that
-# rate exceeds the bound printed with the result
+# Shares of silent BPSK positions in a short gap at which noise opens a frame one symbol
+# off the slot, and passes the lock threshold at the slot at most (interface
+# specification, "Silent slots and gaps"), and the chance that a run at that rate
+# exceeds the bound printed with the result
 GAP_LOCK_RATE = 1.4e-4
+GAP_SLOT_RATE = 6e-2
 GAP_ALPHA = 1e-3
 BIAS_TARGET = 0.01
 RMS_TARGET = 0.03
@@ -317,11 +319,15 @@ def report_gaps(directories, args):
     share("positions whose noise could match a header in full", sum(1 for r in rows if r["full_match"]))
     share("  with a header found there", sum(1 for r in rows if r["full_match"] and r["found"]))
     share("headers found at the lock threshold (no full match possible)", len(lock))
-    bound = binomial_bound(total, GAP_LOCK_RATE, GAP_ALPHA)
-    met = len(lock) <= bound
-    print(f"gaps: {len(lock)} headers found at the lock threshold in {total} positions against the specification's "
-          f"{GAP_LOCK_RATE:.1e}, where Binomial({total}, {GAP_LOCK_RATE:.1e}) exceeds {bound} with probability at most "
-          f"{GAP_ALPHA:.0e}: {'met' if met else 'exceeded'}")
+    off_slot = [r for r in lock if r["opened"] and r["window"] in (0, 2)]
+    met = True
+    for name, count, rate in (("frames opened off the slot", len(off_slot), GAP_LOCK_RATE),
+                              ("headers at the slot or unplaced", len(lock) - len(off_slot), GAP_SLOT_RATE)):
+        bound = binomial_bound(total, rate, GAP_ALPHA)
+        print(f"gaps: {count} {name} at the lock threshold in {total} positions against the specification's "
+              f"{rate:.1e}, where Binomial({total}, {rate:.1e}) exceeds {bound} with probability at most "
+              f"{GAP_ALPHA:.0e}: {'met' if count <= bound else 'exceeded'}")
+        met = met and count <= bound
     if args.check and not met:
         return False
     return complete

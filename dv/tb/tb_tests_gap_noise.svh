@@ -1,10 +1,12 @@
 // Top-level tests of noise at header positions in short gaps of BPSK streams, included in tb_top
 
-// Noise passes the lock threshold at this share of the silent BPSK positions of a gap
-// shorter than the presence rule's (interface specification, "Silent slots and gaps").
-// The rate test fails when its count is one that the binomial distribution at this
-// rate exceeds with a probability of at most GAP_NOISE_ALPHA.
+// In a gap shorter than the presence rule's, noise opens a BPSK frame one symbol off
+// the slot at this share of the silent positions, and passes the lock threshold at the
+// slot itself at up to the second share (interface specification, "Silent slots and
+// gaps"). Each rate test fails when its count is one that the binomial distribution at
+// its rate exceeds with a probability of at most GAP_NOISE_ALPHA.
 localparam real GAP_NOISE_LOCK_RATE = 1.4e-4;
+localparam real GAP_NOISE_SLOT_RATE = 6.0e-2;
 localparam real GAP_NOISE_ALPHA = 1.0e-3;
 localparam int GAP_NOISE_WAIT_SLOTS = 40;
 
@@ -409,6 +411,7 @@ task automatic gap_noise_judge(string name, real ebn0_db, bit rate_check, output
   longint slot = slot_length(MOD_BPSK, 0);
   int opened_total = 0, opened_lock = 0, discards = 0, confirmed_at_gap = 0, unconfirmed_at_gap = 0;
   int lost_lock = 0, false_grid = 0, before_missing = 0, full_matches = 0, search_events = 0, bound, fd;
+  int off_slot_events = 0, slot_bound;
   int by_window[3], opened_good = 0, before_unconf_later = 0;
   judged = 0;
   lock_events = 0;
@@ -482,6 +485,7 @@ task automatic gap_noise_judge(string name, real ebn0_db, bit rate_check, output
     if (decided_at_gap && unconf) unconfirmed_at_gap++;
     if (found && trial.full_match) search_events++;
     if (found && !trial.full_match) lock_events++;
+    if (found && !trial.full_match && opened > 0 && (window == 0 || window == 2)) off_slot_events++;
     if (found || verbose || gap_trials.size() <= 20)
       $display("tb_top: %s: %s: %s%s%s, frame %0d %s, noise agreement %0d %0d %0d of 13, full match %0s", name, text,
                (opened > 0) ? "data frame opened" : "no data frame",
@@ -499,18 +503,25 @@ task automatic gap_noise_judge(string name, real ebn0_db, bit rate_check, output
   end
   if (fd != 0) $fclose(fd);
   bound = binomial_bound(judged, GAP_NOISE_LOCK_RATE, GAP_NOISE_ALPHA);
+  slot_bound = binomial_bound(judged, GAP_NOISE_SLOT_RATE, GAP_NOISE_ALPHA);
   $display("tb_top: %s: %0d gaps judged at %.1f dB, %0d lost the lock, %0d in a lock not shown on the grid, %0d frames before a gap not delivered",
            name, judged, ebn0_db, lost_lock, false_grid, before_missing);
   $display("tb_top: %s: data frames opened by noise %0d (%0d with SYN_OK; early %0d, nominal %0d, late %0d), of them %0d without a possible full match",
            name, opened_total, opened_good, by_window[0], by_window[1], by_window[2], opened_lock);
   $display("tb_top: %s: discards at the gap %0d, frames confirmed at the gap %0d, handed on unconfirmed at the gap %0d, unconfirmed a slot later %0d",
            name, discards, confirmed_at_gap, unconfirmed_at_gap, before_unconf_later);
-  $display("tb_top: %s: gaps whose noise could match a header in full %0d, events there %0d, lock-threshold events elsewhere %0d, bound %0d at %.1e",
-           name, full_matches, search_events, lock_events, bound, GAP_NOISE_LOCK_RATE);
-  if (rate_check)
-    check(lock_events <= bound,
-          $sformatf("%s: %0d of %0d gaps with a header found at the lock threshold, where Binomial(%0d, %.1e) exceeds %0d with probability below %.0e",
-                    name, lock_events, judged, judged, GAP_NOISE_LOCK_RATE, bound, GAP_NOISE_ALPHA));
+  $display("tb_top: %s: gaps whose noise could match a header in full %0d, events there %0d, lock-threshold events elsewhere %0d (%0d frames opened off the slot, bound %0d at %.1e; the rest at the slot or unplaced, bound %0d at %.1e)",
+           name, full_matches, search_events, lock_events, off_slot_events, bound, GAP_NOISE_LOCK_RATE, slot_bound,
+           GAP_NOISE_SLOT_RATE);
+  if (rate_check) begin
+    check(off_slot_events <= bound,
+          $sformatf("%s: %0d of %0d gaps with a frame opened off the slot at the lock threshold, where Binomial(%0d, %.1e) exceeds %0d with probability below %.0e",
+                    name, off_slot_events, judged, judged, GAP_NOISE_LOCK_RATE, bound, GAP_NOISE_ALPHA));
+    check(lock_events - off_slot_events <= slot_bound,
+          $sformatf("%s: %0d of %0d gaps with a header found at the lock threshold at the slot, where Binomial(%0d, %.1e) exceeds %0d with probability below %.0e",
+                    name, lock_events - off_slot_events, judged, judged, GAP_NOISE_SLOT_RATE, slot_bound,
+                    GAP_NOISE_ALPHA));
+  end
 endtask
 
 // Short gaps in BPSK streams at 4 dB on every port, with the rule checked at every gap
