@@ -331,6 +331,9 @@ package cvt_tb_pkg;
     longint power_count = 0;
     int clipped = 0;
     longint origin = 0;
+    // Strobe index from which the carrier and the interpolation count. A test moves it to
+    // make a stretch of stimulus independent of where the run has got.
+    longint index_origin = 0;
 
     function new();
       if (!taps_ready) build_taps();
@@ -436,9 +439,10 @@ package cvt_tb_pkg;
       real t, mu, frac, x_i, x_q, weight, angle, step_gain, sigma, y_i, y_q;
       longint base;
       int p;
-      t = real'(index) - delay_at(index);
+      t = real'(index - index_origin) - delay_at(index);
       base = longint'($floor(t));
       mu = t - real'(base);
+      base += index_origin;
       p = int'($floor(mu * PHASES));
       if (p >= PHASES) p = PHASES - 1;
       frac = mu * PHASES - real'(p);
@@ -454,7 +458,8 @@ package cvt_tb_pkg;
       end
 
       // Carrier, gain steps and slips
-      angle = phase * PI / 180.0 + 2.0 * PI * (freq * real'(index) + 0.5 * freq_ramp * real'(index) * real'(index));
+      angle = phase * PI / 180.0 + 2.0 * PI * (freq * real'(index - index_origin) +
+                                               0.5 * freq_ramp * real'(index - index_origin) * real'(index - index_origin));
       if (slip_at >= 0 && index >= slip_at) angle += slip_degrees * PI / 180.0;
       foreach (slips_at[j]) if (index >= slips_at[j]) angle += slips_degrees[j] * PI / 180.0;
       foreach (freq_step_at[j])

@@ -22,6 +22,15 @@ int relock_hold_slots = 2;
 // after the reference point of the fourth frame cut. In the others it returns at a
 // random point from the end of the third missing header to two slots later.
 bit relock_fixed_cut = 1'b0;
+// With relock_offset_high above zero, each plant's carrier offset has a magnitude from
+// relock_offset_low to relock_offset_high (fractions of the symbol rate) and either sign.
+// With relock_phase_here, the plant's random phase is that of the carrier at the sample
+// that sets it.
+real relock_offset_low = 0.0;
+real relock_offset_high = 0.0;
+bit relock_phase_here = 1'b0;
+// Added to the name of a stream round in its messages
+string relock_round_label = "";
 
 string relock_path_names[RELOCK_PATHS] = '{"loss of lock", "restart of the loops", "receive enable", "reset"};
 
@@ -35,6 +44,7 @@ real relock_second_worst[RELOCK_PATHS][3][5];
 real relock_slots_sum[RELOCK_PATHS][3][5];
 real relock_slots_max[RELOCK_PATHS][3][5];
 int relock_frames_max[RELOCK_PATHS][3][5];
+real relock_bound_max[RELOCK_PATHS][3][5];
 int relock_over_total = 0;
 
 // Trials of the current round per port: the first sample of the disturbance, the
@@ -53,13 +63,19 @@ function automatic void relock_clear_trials();
   end
 endfunction
 
+function automatic real relock_edge_offset();
+  real size = uniform(relock_offset_low, relock_offset_high);
+  return $urandom_range(1, 0) ? size : -size;
+endfunction
+
 // A fresh clock error, carrier offset and phase from now on. The delay stays
 // continuous, so no part of a frame already sent reaches the converter again, and the
 // clock error steers it back when it nears the ends of 20 to 400 samples.
 function automatic string relock_plant(int p, int log2f);
   real delay_now = channel[p].delay_at(strobe_index);
-  real offset = uniform(-0.01, 0.01);
+  real offset = (relock_offset_high > 0.0) ? relock_edge_offset() : uniform(-0.01, 0.01);
   real ppm = uniform(-200.0, 200.0);
+  real turns;
   if (delay_now < 60.0) ppm = magnitude(ppm);
   if (delay_now > 360.0) ppm = -magnitude(ppm);
   channel[p].delay = delay_now;
@@ -67,6 +83,10 @@ function automatic string relock_plant(int p, int log2f);
   channel[p].ppm = ppm;
   channel[p].freq = offset / real'(4 << log2f);
   channel[p].phase = uniform(0.0, 360.0);
+  if (relock_phase_here) begin
+    turns = channel[p].freq * real'(strobe_index - channel[p].index_origin);
+    channel[p].phase -= 360.0 * (turns - $floor(turns));
+  end
   return $sformatf("offset %.3f%% of the symbol rate, %.1f ppm, delay %.3f samples at sample %0d", 100.0 * offset,
                    ppm, delay_now, strobe_index);
 endfunction
@@ -113,7 +133,7 @@ function automatic void relock_judge(int p, int modulation, int log2f, string na
     longint limit = (t + 1 < relock_disturb[p].size()) ? relock_disturb[p][t+1] - slot :
                     longint'(rules_arrival[p][rules_arrival[p].size()-1]);
     int first = -1, found = -1, packet = -1, missing = 0;
-    real error, slots;
+    real error, slots, arrived;
     bit [31:0] status;
     string text;
     foreach (rules_frames[p][k]) if (first < 0 && rules_arrival[p][k] > real'(back) + 4.0 * samples) first = k;
@@ -139,9 +159,11 @@ function automatic void relock_judge(int p, int modulation, int log2f, string na
     status = rules_status[p][packet];
     error = (rules_stamp[p][packet] - delivery_plant_time(p, found)) / samples;
     slots = real'(rules_out_index[p][packet] - back) / real'(slot);
-    text = $sformatf("%s: port %0d trial %0d, %s (%s): back at sample %0d, first good frame is frame %0d after it (seq %0d, status %04x), arrival %.4f, plant %.4f, error %.4f symbols (%.3f samples), out %.2f slots after the return",
+    arrived = (real'(rules_out_index[p][packet]) - rules_arrival[p][first]) / real'(slot);
+    text = $sformatf("%s: port %0d trial %0d, %s (%s): back at sample %0d, first good frame is frame %0d after it (seq %0d, status %04x), arrival %.4f, plant %.4f, error %.4f symbols (%.3f samples), out %.2f slots after the return and %.2f after the first frame's arrival",
                      name, p, t, relock_path_names[path], relock_plant_text[p][t], back, found - first + 1, rules_seq[p][packet],
-                     status[15:0], rules_stamp[p][packet], delivery_plant_time(p, found), error, error * samples, slots);
+                     status[15:0], rules_stamp[p][packet], delivery_plant_time(p, found), error, error * samples, slots,
+                     arrived);
     $display("relock: %s", text);
     if (!stamp_exempt(status)) begin
       relock_judged[path][modulation][log2f]++;
@@ -159,6 +181,7 @@ function automatic void relock_judge(int p, int modulation, int log2f, string na
       relock_drift_first[path][modulation][log2f]++;
     end
     relock_slots_sum[path][modulation][log2f] += slots;
+    if (arrived > relock_bound_max[path][modulation][log2f]) relock_bound_max[path][modulation][log2f] = arrived;
     if (slots > relock_slots_max[path][modulation][log2f]) relock_slots_max[path][modulation][log2f] = slots;
     if (found - first + 1 > relock_frames_max[path][modulation][log2f])
       relock_frames_max[path][modulation][log2f] = found - first + 1;
@@ -208,6 +231,7 @@ task automatic relock_stream_round(int paths, int modulation, int log2f, int tri
   bit busy, locked, expired;
   string name;
   name = $sformatf("relock stream, %s F = %0d", mod_name(modulation), 1 << log2f);
+  if (relock_round_label != "") name = {name, ", ", relock_round_label};
   while (real'(restart_frames - 2) * real'(frame_symbols(modulation)) <
          real'(LOCK_WAIT_SYMBOLS + 3 * frame_symbols(modulation) + 100))
     restart_frames++;
@@ -410,10 +434,7 @@ endtask
 
 // Test sets: the cut of four headers at QPSK F = 1 over many trials, and every path at
 // each modulation, at F = 1 and 2, at F = 4, and over F = 1 to 16 in the long run
-task automatic test_relock(string name);
-  /*verilator no_inline_task*/
-  int modes[3] = '{MOD_BPSK, MOD_QPSK, MOD_OQPSK};
-  int trials, min_log2f, max_log2f;
+function automatic void relock_clear_results();
   foreach (relock_trials_run[a, m, f]) begin
     relock_trials_run[a][m][f] = 0;
     relock_judged[a][m][f] = 0;
@@ -424,7 +445,15 @@ task automatic test_relock(string name);
     relock_slots_sum[a][m][f] = 0.0;
     relock_slots_max[a][m][f] = 0.0;
     relock_frames_max[a][m][f] = 0;
+    relock_bound_max[a][m][f] = 0.0;
   end
+endfunction
+
+task automatic test_relock(string name);
+  /*verilator no_inline_task*/
+  int modes[3] = '{MOD_BPSK, MOD_QPSK, MOD_OQPSK};
+  int trials, min_log2f, max_log2f;
+  relock_clear_results();
   void'($value$plusargs("relock_change_every=%d", relock_change_every));
   void'($value$plusargs("relock_hold=%d", relock_hold_slots));
   relock_fixed_cut = $test$plusargs("relock_fixed_cut");
@@ -454,17 +483,18 @@ endtask
 function automatic void relock_report();
   /*verilator no_inline_task*/
   int total = 0;
-  $display("relock: first good frame in lock per path, modulation and F: trials, judged (TDRIFT and TSET clear), TDRIFT set, worst and second worst |error| in symbols, beyond 0.1, mean and worst slots from the return to its packet, worst frame number");
+  $display("relock: first good frame in lock per path, modulation and F: trials, judged (TDRIFT and TSET clear), TDRIFT set, worst and second worst |error| in symbols, beyond 0.1, mean and worst slots from the return to its packet, worst slots from the first frame's arrival to it (bound 12), worst frame number");
   for (int a = 0; a < RELOCK_PATHS; a++)
     for (int m = 0; m < 3; m++)
       for (int f = 0; f < 5; f++) begin
         int run = relock_trials_run[a][m][f];
         if (run == 0) continue;
         total += run;
-        $display("relock: %-20s %-5s F = %2d: %3d trials, %3d judged, %2d TDRIFT, worst %.4f, second %.4f, %2d beyond, slots mean %.2f max %.2f, frame max %0d",
+        $display("relock: %-20s %-5s F = %2d: %3d trials, %3d judged, %2d TDRIFT, worst %.4f, second %.4f, %2d beyond, slots mean %.2f max %.2f, from arrival max %.2f, frame max %0d",
                  relock_path_names[a], mod_name(m), 1 << f, run, relock_judged[a][m][f], relock_drift_first[a][m][f],
                  relock_worst[a][m][f], relock_second_worst[a][m][f], relock_over_first[a][m][f],
-                 relock_slots_sum[a][m][f] / real'(run), relock_slots_max[a][m][f], relock_frames_max[a][m][f]);
+                 relock_slots_sum[a][m][f] / real'(run), relock_slots_max[a][m][f], relock_bound_max[a][m][f],
+                 relock_frames_max[a][m][f]);
       end
   check(total > 0, "relock: no trial ran");
   $display("relock: %0d trials, %0d first good frames beyond %.2f of a symbol with TDRIFT and TSET clear", total,

@@ -297,9 +297,18 @@ module tb_top #(
     strobe_delayed <= strobe_seen;
   end
 
+  // A test can restart the channels' noise from a seed of its own at the next sample, so
+  // that a stretch of its stimulus does not depend on what ran before it
+  bit noise_reseed = 1'b0;
+  int noise_seed = 0;
+
   always @(posedge clk) begin
     if (strobe_delayed) begin
       int sample_i, sample_q, source_i, source_q;
+      if (noise_reseed) begin
+        process::self().srandom(noise_seed);
+        noise_reseed = 1'b0;
+      end
       for (int p = 0; p < NUM_PORTS; p++) begin
         source_i = $signed(dac_i[p*ADC_W+:ADC_W]);
         source_q = $signed(dac_q[p*ADC_W+:ADC_W]);
@@ -1039,6 +1048,7 @@ module tb_top #(
   `include "tb_tests_launch_limit.svh"
   `include "tb_tests_checkers.svh"
   `include "tb_tests_relock.svh"
+  `include "tb_tests_relock_restart.svh"
   `include "tb_tests_step_at_lock.svh"
 
   // Test selection

@@ -379,6 +379,18 @@ $(addprefix run-,$(TB_RELOCK)): run-%:
 	$(call tb_run,$*,$(RELOCK_ARGS))
 	$(call tb_check,$*,20)
 
+# Restart trials with the signal back at 0.85 to 1% of the symbol rate, in rounds that
+# each repeat alone (+rounds, +first_round, +trials per port, +mod, +min_log2f,
+# +max_log2f, +seed_base, given in RELOCK_ARGS)
+TB_RELOCK_RESTART := tb_relock_restart_edge tb_relock_restart_edge_long
+TESTS_large += $(TB_RELOCK_RESTART)
+
+.PHONY: $(addprefix run-,$(TB_RELOCK_RESTART))
+
+$(addprefix run-,$(TB_RELOCK_RESTART)): run-%:
+	$(call tb_run,$*,$(RELOCK_ARGS))
+	$(call tb_check,$*,20)
+
 # A signal step forced in the decision that verifies a lock, and a cycle before it
 TB_STEP_AT_LOCK := tb_step_at_lock tb_step_before_lock
 TB_STEP_AT_LOCK_FILES := dv/tb/tb_step_at_lock.f
