@@ -86,7 +86,9 @@ task automatic run_test(string name);
     "tb_step_at_lock": `TB_TEST_FORK(test_step_at_lock(1))
     "tb_step_before_lock": `TB_TEST_FORK(test_step_at_lock(2))
     "tb_relock_loss", "tb_relock_paths", "tb_relock_paths_f4", "tb_relock_long": `TB_TEST_FORK(test_relock(name))
-    "tb_relock_restart_edge", "tb_relock_restart_edge_long": `TB_TEST_FORK(test_relock_restart(name))
+    "tb_relock_restart_edge", "tb_relock_restart_edge_long", "tb_relock_restart_miss_port0",
+        "tb_relock_restart_miss_port3":
+      `TB_TEST_FORK(test_relock_restart(name))
     "sim_range": `TB_TEST_FORK(sim_range())
     "sim_acq": `TB_TEST_FORK(sim_acq())
     "sim_fer": `TB_TEST_FORK(sim_fer())

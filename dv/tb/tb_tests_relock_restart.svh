@@ -40,10 +40,10 @@ task automatic relock_restart_round(int modulation, int log2f, int trials, bit [
 endtask
 
 // Restart trials with the signal back at 0.85 to 1% of the symbol rate, either sign, at
-// 20 dB, QPSK and OQPSK at F = 4 and 8, every port on a plant of its own. Every round
-// runs +trials trials on each port. +rounds, +first_round, +mod, +min_log2f, +max_log2f
-// and +seed_base pick a part of the run, and +offset_low and +offset_high (percent of
-// the symbol rate) the range of the offset.
+// 20 dB, QPSK and OQPSK at F = 4 and 8 (and 16 in the long form), every port on a plant
+// of its own. Every round runs +trials trials on each port. +rounds, +first_round, +mod,
+// +min_log2f, +max_log2f and +seed_base pick a part of the run, and +offset_low and
+// +offset_high (percent of the symbol rate) the range of the offset.
 task automatic test_relock_restart(string name);
   /*verilator no_inline_task*/
   int modes[$];
@@ -52,7 +52,8 @@ task automatic test_relock_restart(string name);
   bit [31:0] seed_base, seed;
   string rerun;
   relock_clear_results();
-  rounds = (name == "tb_relock_restart_edge_long") ? 8 : 1;
+  rounds = (name == "tb_relock_restart_edge_long") ? 4 : (name == "tb_relock_restart_edge") ? 2 : 1;
+  if (name == "tb_relock_restart_edge_long") max_log2f = 4;
   seed_base = $urandom;
   void'($value$plusargs("seed_base=%d", seed_base));
   void'($value$plusargs("rounds=%d", rounds));

@@ -383,12 +383,23 @@ $(addprefix run-,$(TB_RELOCK)): run-%:
 # each repeat alone (+rounds, +first_round, +trials per port, +mod, +min_log2f,
 # +max_log2f, +seed_base, given in RELOCK_ARGS)
 TB_RELOCK_RESTART := tb_relock_restart_edge tb_relock_restart_edge_long
-TESTS_large += $(TB_RELOCK_RESTART)
+TB_RELOCK_RESTART_MISS := tb_relock_restart_miss_port0 tb_relock_restart_miss_port3
+TESTS_large += $(TB_RELOCK_RESTART) $(TB_RELOCK_RESTART_MISS)
 
-.PHONY: $(addprefix run-,$(TB_RELOCK_RESTART))
+.PHONY: $(addprefix run-,$(TB_RELOCK_RESTART) $(TB_RELOCK_RESTART_MISS))
 
 $(addprefix run-,$(TB_RELOCK_RESTART)): run-%:
 	$(call tb_run,$*,$(RELOCK_ARGS))
+	$(call tb_check,$*,20)
+
+# Single rounds fixed by their seeds, whatever SEED is, both OQPSK at F = 8: port 0's
+# first trial comes back at +0.931% of the symbol rate, and port 3's at +0.965%
+RELOCK_MISS_ARGS := +mod=2 +min_log2f=3 +max_log2f=3 +rounds=1 +trials=2
+RELOCK_MISS_ARGS_tb_relock_restart_miss_port0 := +seed_base=3118475694 +first_round=6
+RELOCK_MISS_ARGS_tb_relock_restart_miss_port3 := +seed_base=4211483732 +first_round=5
+
+$(addprefix run-,$(TB_RELOCK_RESTART_MISS)): run-%:
+	$(call tb_run,$*,$(RELOCK_MISS_ARGS) $(RELOCK_MISS_ARGS_$*))
 	$(call tb_check,$*,20)
 
 # A signal step forced in the decision that verifies a lock, and a cycle before it
