@@ -54,7 +54,8 @@ task automatic test_relock_restart(string name);
   relock_clear_results();
   rounds = (name == "tb_relock_restart_edge_long") ? 4 : (name == "tb_relock_restart_edge") ? 2 : 1;
   if (name == "tb_relock_restart_edge_long") max_log2f = 4;
-  seed_base = $urandom;
+  // The long form draws other rounds than the CI form at the same SEED
+  seed_base = $urandom ^ ((name == "tb_relock_restart_edge_long") ? 32'h4C4F_4E47 : 32'h0);
   void'($value$plusargs("seed_base=%d", seed_base));
   void'($value$plusargs("rounds=%d", rounds));
   void'($value$plusargs("first_round=%d", first_round));
