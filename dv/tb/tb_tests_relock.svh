@@ -31,6 +31,9 @@ real relock_offset_high = 0.0;
 bit relock_phase_here = 1'b0;
 // Added to the name of a stream round in its messages
 string relock_round_label = "";
+// With relock_last_waits, a stream round ends only once the last trial of each port has
+// its first good packet or the recovery bound has passed, not already at its lock
+bit relock_last_waits = 1'b0;
 
 string relock_path_names[RELOCK_PATHS] = '{"loss of lock", "restart of the loops", "receive enable", "reset"};
 
@@ -226,6 +229,7 @@ task automatic relock_stream_round(int paths, int modulation, int log2f, int tri
   longint next_launch[NUM_PORTS], free_from[NUM_PORTS], since[NUM_PORTS];
   longint change_at[NUM_PORTS], disable_at[NUM_PORTS], enable_at[NUM_PORTS], hold_until[NUM_PORTS];
   int state[NUM_PORTS], done[NUM_PORTS];
+  bit gave_up[NUM_PORTS];
   int quota = (trials + NUM_PORTS - 1) / NUM_PORTS;
   int restart_frames = 3, path, turn[NUM_PORTS];
   bit busy, locked, expired;
@@ -249,6 +253,7 @@ task automatic relock_stream_round(int paths, int modulation, int log2f, int tri
     delivery_scoreboard(p, 40 * quota + 40);
     state[p] = RELOCK_HOLD;
     done[p] = 0;
+    gave_up[p] = 1'b0;
     free_from[p] = 0;
     since[p] = strobe_index;
     change_at[p] = -1;
@@ -296,12 +301,18 @@ task automatic relock_stream_round(int paths, int modulation, int log2f, int tri
       end
 
       if (done[p] >= quota && strobe_index >= free_from[p] && change_at[p] < 0) begin
-        // The last trial needs its lock back before the round ends
+        // The last trial needs its lock back before the round ends. A wrong lock would
+        // otherwise end the stream before the recovery bound.
         if (since[p] >= 0) begin
           relock_locked(p, since[p], slot, name, locked, expired);
           if (locked || expired) since[p] = -1;
           else busy = 1'b1;
+          if (expired) gave_up[p] = 1'b1;
         end
+        if (since[p] < 0 && relock_last_waits && !gave_up[p] && relock_return[p].size() > 0 &&
+            !relock_good_since(p, relock_return[p][$]) &&
+            strobe_index < relock_return[p][$] + longint'(RECOVERY_SLOTS + 2) * slot)
+          busy = 1'b1;
         continue;
       end
       busy = 1'b1;

@@ -76,6 +76,7 @@ task automatic test_relock_restart(string name);
   relock_offset_low = low_percent / 100.0;
   relock_offset_high = high_percent / 100.0;
   relock_phase_here = 1'b1;
+  relock_last_waits = 1'b1;
   $display("relock: %s: base seed %0d, rounds %0d to %0d, %0d trials per port and round, offsets %.3f to %.3f%%", name,
            seed_base, first_round, first_round + rounds - 1, trials, low_percent, high_percent);
 
@@ -94,5 +95,6 @@ task automatic test_relock_restart(string name);
 
   relock_offset_high = 0.0;
   relock_phase_here = 1'b0;
+  relock_last_waits = 1'b0;
   relock_report();
 endtask
