@@ -86,9 +86,7 @@ task automatic run_test(string name);
     "tb_step_at_lock": `TB_TEST_FORK(test_step_at_lock(1))
     "tb_step_before_lock": `TB_TEST_FORK(test_step_at_lock(2))
     "tb_relock_loss", "tb_relock_paths", "tb_relock_paths_f4", "tb_relock_long": `TB_TEST_FORK(test_relock(name))
-    "tb_relock_restart_edge", "tb_relock_restart_edge_long", "tb_relock_restart_miss_port0",
-        "tb_relock_restart_miss_port3":
-      `TB_TEST_FORK(test_relock_restart(name))
+    "tb_relock_restart_edge", "tb_relock_restart_edge_long": `TB_TEST_FORK(test_relock_restart(name))
     "sim_range": `TB_TEST_FORK(sim_range())
     "sim_acq": `TB_TEST_FORK(sim_acq())
     "sim_fer": `TB_TEST_FORK(sim_fer())
@@ -98,6 +96,7 @@ task automatic run_test(string name);
       else if (name.substr(0, 8) == "tb_rules_") `TB_TEST_FORK(run_rules_test(name))
       else if (name.substr(0, 12) == "tb_fade_hold_") `TB_TEST_FORK(run_fade_hold_test(name))
       else if (name.substr(0, 11) == "tb_checkers_") `TB_TEST_FORK(run_checkers_test(name))
+      else if (name.substr(0, 22) == "tb_relock_restart_miss_") `TB_TEST_FORK(test_relock_restart(name))
       else fail($sformatf("unknown test %s", name));
     end
   endcase

@@ -383,7 +383,9 @@ $(addprefix run-,$(TB_RELOCK)): run-%:
 # each repeat alone (+rounds, +first_round, +trials per port, +mod, +min_log2f,
 # +max_log2f, +seed_base, given in RELOCK_ARGS)
 TB_RELOCK_RESTART := tb_relock_restart_edge tb_relock_restart_edge_long
-TB_RELOCK_RESTART_MISS := tb_relock_restart_miss_port0 tb_relock_restart_miss_port3
+TB_RELOCK_RESTART_MISS := tb_relock_restart_miss_f8_port0 tb_relock_restart_miss_f8_port3
+TB_RELOCK_RESTART_MISS += tb_relock_restart_miss_f8_port2 tb_relock_restart_miss_f4_port1
+TB_RELOCK_RESTART_MISS += tb_relock_restart_miss_f4_port3 tb_relock_restart_miss_f16_port0
 TESTS_large += $(TB_RELOCK_RESTART) $(TB_RELOCK_RESTART_MISS)
 
 .PHONY: $(addprefix run-,$(TB_RELOCK_RESTART) $(TB_RELOCK_RESTART_MISS))
@@ -392,11 +394,24 @@ $(addprefix run-,$(TB_RELOCK_RESTART)): run-%:
 	$(call tb_run,$*,$(RELOCK_ARGS))
 	$(call tb_check,$*,20)
 
-# Single rounds fixed by their seeds, whatever SEED is, both OQPSK at F = 8: port 0's
-# first trial comes back at +0.931% of the symbol rate, and port 3's at +0.965%
-RELOCK_MISS_ARGS := +mod=2 +min_log2f=3 +max_log2f=3 +rounds=1 +trials=2
-RELOCK_MISS_ARGS_tb_relock_restart_miss_port0 := +seed_base=3118475694 +first_round=6
-RELOCK_MISS_ARGS_tb_relock_restart_miss_port3 := +seed_base=4211483732 +first_round=5
+# Single OQPSK rounds fixed by their seeds, whatever SEED is, each with one trial on the
+# named port whose signal comes back at the offset given (percent of the symbol rate)
+RELOCK_MISS_ARGS := +mod=2 +rounds=1 +trials=2
+RELOCK_MISS_F8 := +min_log2f=3 +max_log2f=3
+RELOCK_MISS_F4 := +min_log2f=2 +max_log2f=2
+RELOCK_MISS_F16 := +min_log2f=4 +max_log2f=4
+# +0.931, fixed return
+RELOCK_MISS_ARGS_tb_relock_restart_miss_f8_port0 := $(RELOCK_MISS_F8) +seed_base=3118475694 +first_round=6
+# +0.965, fixed return
+RELOCK_MISS_ARGS_tb_relock_restart_miss_f8_port3 := $(RELOCK_MISS_F8) +seed_base=4211483732 +first_round=5
+# +0.879, random return
+RELOCK_MISS_ARGS_tb_relock_restart_miss_f8_port2 := $(RELOCK_MISS_F8) +seed_base=869918390 +first_round=3
+# +0.993, fixed return
+RELOCK_MISS_ARGS_tb_relock_restart_miss_f4_port1 := $(RELOCK_MISS_F4) +seed_base=869918390 +first_round=1
+# -0.928, random return
+RELOCK_MISS_ARGS_tb_relock_restart_miss_f4_port3 := $(RELOCK_MISS_F4) +seed_base=869918390 +first_round=9
+# -0.974, random return
+RELOCK_MISS_ARGS_tb_relock_restart_miss_f16_port0 := $(RELOCK_MISS_F16) +seed_base=1611454779 +first_round=2
 
 $(addprefix run-,$(TB_RELOCK_RESTART_MISS)): run-%:
 	$(call tb_run,$*,$(RELOCK_MISS_ARGS) $(RELOCK_MISS_ARGS_$*))
