@@ -1,4 +1,4 @@
-// Search assertions: candidates on distinct phases, none in lock, the barred positions and the codeword preference
+// Search assertions: candidates on distinct phases, none in lock, the barred positions, the codeword preference and the crowded pool
 
 module cvt_fsync_search_checker #(
     parameter POS_W = 9,
@@ -23,7 +23,8 @@ module cvt_fsync_search_checker #(
     input logic [CANDIDATES*POS_W-1:0] candidate_count,
     input logic [      CANDIDATES-1:0] candidate_due,
     input logic [      CANDIDATES-1:0] candidate_known_ok,
-    input logic [         SLOTS_W-1:0] exclude_slots
+    input logic [         SLOTS_W-1:0] exclude_slots,
+    input logic                        crowded
 );
 
   // The unit holds nothing before its first reset, which random-start runs
@@ -114,6 +115,36 @@ module cvt_fsync_search_checker #(
   else $error("cvt_fsync_search: lock verified by a candidate without a codeword, due %b, codeword %b",
               candidate_due, candidate_known_ok);
 
+  // Crowded pool, counted apart from the design
+  // A hit that finds every place taken by a candidate that is not due marks
+  // the pool crowded for two slots of decisions, and entering lock ends it.
+  // While crowded, only a candidate with a codeword can verify, and a due
+  // candidate without one gives up its place.
+  int crowded_left;
+
+  always_ff @(posedge clk) begin
+    if (rst || mode_changed) begin
+      crowded_left <= 0;
+    end else if (decide) begin
+      if (locked || lock_next) crowded_left <= 0;
+      else if (search_hit && candidate_valid == '1 && candidate_due == '0) crowded_left <= 2 * int'(slot_length);
+      else if (crowded_left > 0) crowded_left <= crowded_left - 1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (rst || !reset_seen || mode_changed) decide |-> crowded == (crowded_left > 0))
+  else $error("cvt_fsync_search: crowded %0b with %0d decisions left", crowded, crowded_left);
+
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+                   decide && !locked && lock_next && crowded |-> (candidate_due & candidate_known_ok) != '0)
+  else $error("cvt_fsync_search: lock verified in a crowded pool without a codeword, due %b, codeword %b",
+              $sampled(candidate_due), $sampled(candidate_known_ok));
+
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+                   decide && !locked && !lock_next && crowded && (candidate_due & ~candidate_known_ok) != '0
+                   |=> (candidate_valid & $past(candidate_due)) == '0)
+  else $error("cvt_fsync_search: candidate without a codeword kept in a crowded pool");
+
   assert property (@(posedge clk) disable iff (rst || !reset_seen) !duplicate)
   else $error("cvt_fsync_search: two candidates on one slot phase");
 
@@ -166,5 +197,6 @@ bind cvt_fsync_search cvt_fsync_search_checker #(
     .candidate_count(candidate_count_reg),
     .candidate_due  (candidate_due),
     .candidate_known_ok(candidate_known_ok),
-    .exclude_slots  (exclude_slots_reg)
+    .exclude_slots  (exclude_slots_reg),
+    .crowded        (crowded_reg)
 );

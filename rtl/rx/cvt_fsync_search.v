@@ -4,10 +4,12 @@
 // becomes a candidate that waits for its second header one slot later, and up
 // to four are verified side by side. Each candidate also divides the hard
 // decisions of the payload after its header by the code's generator
-// polynomial, and a candidate whose payload is no codeword is not verified
-// while another one holds a codeword. A lock that ends on failures or a rival
-// grid bars its header phase, two symbols either side, for four slots. A new
-// modulation or oversampling clears the candidates and the bar.
+// polynomial. A candidate whose payload is no codeword is not verified while
+// another one holds a codeword, nor for two slots after a hit found every place
+// taken, and in those two slots it gives up its place at its second header. A
+// lock that ends on failures or a rival grid bars its header phase, two
+// symbols either side, for four slots. A new modulation or oversampling clears
+// the candidates and the bar.
 
 module cvt_fsync_search #(
     parameter POS_W  = 9,
@@ -44,6 +46,7 @@ module cvt_fsync_search #(
   localparam SLOTS_W = 3;
   localparam [SLOTS_W-1:0] EXCLUDE_SLOTS = 3'd4;
   localparam [POS_W:0] BAR_REACH = 10'd2;
+  localparam CROWDED_W = POS_W + 1;
 
   // Cyclic code: 255 bits, generator of degree 80
   localparam SYNDROME_W = 80;
@@ -68,6 +71,8 @@ module cvt_fsync_search #(
   reg [CANDIDATES*SYNDROME_W-1:0] candidate_syndrome_reg;
   reg [CANDIDATES-1:0] candidate_match_reg;
   reg [CANDIDATES-1:0] candidate_ok_reg;
+  reg [CROWDED_W-1:0] crowded_count_reg;
+  reg crowded_reg;
 
   // Mode change
   // A commit taken out of lock restarts the search as an enable does. The
@@ -162,16 +167,41 @@ module cvt_fsync_search #(
     end
   end
 
+  // Places
+  // A repeated frame can hold more header-like windows than there are places.
+  // A hit that finds every place taken marks the pool crowded for two slots,
+  // which covers the refused header's next occurrence and its payload. While
+  // crowded, a due candidate without a codeword gives up its place instead of
+  // verifying, so the places pass along the windows in slot order until the
+  // true header has been tested. A place is never taken from a candidate
+  // before it is due, because that starves the windows late in the slot.
   wire [CANDIDATES-1:0] candidate_kept = candidate_valid_reg & ~candidate_due;
-  wire [CANDIDATES-1:0] candidate_failed = candidate_kept & candidate_complete & ~candidate_match_reg;
   wire [CANDIDATES-1:0] candidate_free = ~candidate_kept;
-  wire [CANDIDATES-1:0] candidate_pool = (candidate_free != {CANDIDATES{1'b0}}) ? candidate_free : candidate_failed;
-  wire [CANDIDATES-1:0] candidate_slot = candidate_pool & (~candidate_pool + 1'b1);
-  wire [CANDIDATES-1:0] candidate_renewed = candidate_due & {CANDIDATES{search_hit && !header}};
+  wire [CANDIDATES-1:0] candidate_slot = candidate_free & (~candidate_free + 1'b1);
+  wire [CANDIDATES-1:0] candidate_released = candidate_due & ~candidate_known_ok & {CANDIDATES{crowded_reg}};
+  wire [CANDIDATES-1:0] candidate_renewed = candidate_due & ~candidate_released & {CANDIDATES{search_hit && !header}};
   wire [CANDIDATES-1:0] candidate_taken = (candidate_due != {CANDIDATES{1'b0}}) ? candidate_renewed :
       (candidate_slot & {CANDIDATES{search_hit && !header}});
-  assign verify_due = ((candidate_due & ~candidate_blocked) != {CANDIDATES{1'b0}});
+  wire refused = search_hit && (candidate_kept == {CANDIDATES{1'b1}});
+  assign verify_due = ((candidate_due & ~candidate_blocked & ~candidate_released) != {CANDIDATES{1'b0}});
   assign candidates_waiting = (candidate_kept != {CANDIDATES{1'b0}});
+
+  // Crowded pool
+  // The flag is registered a cycle after the count, which is safe because
+  // the count moves only at a decision and decisions are far apart.
+  always @(posedge clk) begin
+    if (clear) begin
+      crowded_count_reg <= {CROWDED_W{1'b0}};
+      crowded_reg <= 1'b0;
+    end else begin
+      crowded_reg <= (crowded_count_reg != {CROWDED_W{1'b0}});
+      if (decide) begin
+        if (locked || lock_next) crowded_count_reg <= {CROWDED_W{1'b0}};
+        else if (refused) crowded_count_reg <= {slot_length, 1'b0};
+        else if (crowded_count_reg != {CROWDED_W{1'b0}}) crowded_count_reg <= crowded_count_reg - 1'b1;
+      end
+    end
+  end
 
   integer n;
 
