@@ -757,6 +757,14 @@ module tb_fsync;
       if (lock_state == `CVT_LOCK_LOCKED && first_lock_cycle < 0) first_lock_cycle = cycle;
       if (lock_state == `CVT_LOCK_LOCKED && last_lock_state != `CVT_LOCK_LOCKED)
         check(wait_symbols >= 512, $sformatf("lock %0d symbols after a reset, restart or loss", wait_symbols));
+      // Without noise the true header of a repeated frame is found in every slot
+      // and followed by a codeword, so by the search's codeword rule no window in
+      // its payload may be verified, however many there are
+      if (repeat_file != "" && noise >= 6 && driven >= 0 && lock_state == `CVT_LOCK_LOCKED &&
+          last_lock_state != `CVT_LOCK_LOCKED)
+        check(tx_pos[rx_tx[driven]] == 12, $sformatf(
+              "lock at symbol %0d of frame %0d of a repeated frame, not at its header", tx_pos[rx_tx[driven]],
+              tx_frame[rx_tx[driven]]));
       last_lock_state = lock_state;
       if (frame_start) begin
         int m = rx_tx[driven];

@@ -22,6 +22,54 @@ FSYNC_TESTS := fsync_qpsk_r0 fsync_qpsk_r1 fsync_qpsk_r2 fsync_qpsk_r3 \
 FSYNC_REPEAT_TESTS := fsync_repeat_copy_oqpsk fsync_repeat_copy_bpsk fsync_repeat_windows_qpsk \
 	fsync_repeat_idle_oqpsk fsync_repeat_twin_bpsk
 
+# Repeated frames whose payload carries five or more exact header copies, more
+# windows than the search has places. The stream starts either just after a
+# true header, so that every copy comes before the next one, or among the
+# copies with at least four of them ahead of the true header. The noisy runs
+# (+noise=4) are at about 10.7 dB Eb/N0.
+FSYNC_REPEAT_TESTS += fsync_repeat_six_qpsk_after fsync_repeat_six_qpsk_between \
+	fsync_repeat_six_qpsk_noisy fsync_repeat_five_oqpsk_after fsync_repeat_five_oqpsk_between \
+	fsync_repeat_five_oqpsk_noisy fsync_repeat_five_bpsk_after fsync_repeat_six_bpsk_after \
+	fsync_repeat_six_bpsk_between fsync_repeat_six_bpsk_noisy fsync_repeat_ten_qpsk fsync_repeat_eleven_bpsk
+# Copies at payload symbols 2, 16, 30, 44, 58 and 72, idle and data in turn
+REPEAT_SIX_QPSK := --mod 1 --words da12ed3f,e4ffb9ed,399275e6,06975b4c,28e17d5b,0000356d
+REPEAT_ARGS_fsync_repeat_six_qpsk_after := $(REPEAT_SIX_QPSK)
+FSYNC_OPTIONS_fsync_repeat_six_qpsk_after := +mod=1 +rotation=0 +first_tx=14 +loss_skip=1
+REPEAT_ARGS_fsync_repeat_six_qpsk_between := $(REPEAT_SIX_QPSK)
+FSYNC_OPTIONS_fsync_repeat_six_qpsk_between := +mod=1 +rotation=3 +first_tx=42 +loss_skip=1
+REPEAT_ARGS_fsync_repeat_six_qpsk_noisy := $(REPEAT_SIX_QPSK)
+FSYNC_OPTIONS_fsync_repeat_six_qpsk_noisy := +mod=1 +rotation=1 +first_tx=16 +noise=4 +loss_skip=1
+# Copies at payload symbols 2, 16, 30, 44 and 58, two data and three idle
+REPEAT_FIVE_OQPSK := --mod 2 --words 96de21fd,ecffb9ed,f55275e6,06939780,a2897d5b,000054f7
+REPEAT_ARGS_fsync_repeat_five_oqpsk_after := $(REPEAT_FIVE_OQPSK)
+FSYNC_OPTIONS_fsync_repeat_five_oqpsk_after := +mod=2 +rotation=1 +first_tx=13 +loss_skip=1
+REPEAT_ARGS_fsync_repeat_five_oqpsk_between := $(REPEAT_FIVE_OQPSK)
+FSYNC_OPTIONS_fsync_repeat_five_oqpsk_between := +mod=2 +rotation=2 +first_tx=26 +loss_skip=2
+REPEAT_ARGS_fsync_repeat_five_oqpsk_noisy := $(REPEAT_FIVE_OQPSK)
+FSYNC_OPTIONS_fsync_repeat_five_oqpsk_noisy := +mod=2 +rotation=3 +first_tx=15 +noise=4 +loss_skip=1
+# BPSK copies planted in a random payload
+REPEAT_ARGS_fsync_repeat_five_bpsk_after := --mod 0 --seed 23 --plant 13:idle:0 --plant 32:data:0 \
+	--plant 52:idle:0 --plant 92:data:0 --plant 135:data:0
+FSYNC_OPTIONS_fsync_repeat_five_bpsk_after := +mod=0 +rotation=2 +first_tx=30 +loss_skip=1
+REPEAT_SIX_BPSK := --mod 0 --seed 11 --plant 4:data:0 --plant 35:data:0 --plant 71:idle:0 \
+	--plant 112:data:0 --plant 147:data:0 --plant 160:idle:0
+REPEAT_ARGS_fsync_repeat_six_bpsk_after := $(REPEAT_SIX_BPSK)
+FSYNC_OPTIONS_fsync_repeat_six_bpsk_after := +mod=0 +rotation=0 +first_tx=14 +loss_skip=1
+REPEAT_ARGS_fsync_repeat_six_bpsk_between := $(REPEAT_SIX_BPSK)
+FSYNC_OPTIONS_fsync_repeat_six_bpsk_between := +mod=0 +rotation=2 +first_tx=80 +loss_skip=1
+REPEAT_ARGS_fsync_repeat_six_bpsk_noisy := $(REPEAT_SIX_BPSK)
+FSYNC_OPTIONS_fsync_repeat_six_bpsk_noisy := +mod=0 +rotation=2 +first_tx=15 +noise=4 +loss_skip=1
+# Ten copies eight symbols apart, data and idle in turn, which is as close as
+# two exact copies can lie
+REPEAT_ARGS_fsync_repeat_ten_qpsk := --mod 1 --seed 21 --plant 0:data:0 --plant 8:idle:0 --plant 16:data:0 \
+	--plant 24:idle:0 --plant 32:data:0 --plant 40:idle:0 --plant 48:data:0 --plant 56:idle:0 \
+	--plant 64:data:0 --plant 72:idle:0
+FSYNC_OPTIONS_fsync_repeat_ten_qpsk := +mod=1 +rotation=0 +first_tx=14 +loss_skip=1
+REPEAT_ARGS_fsync_repeat_eleven_bpsk := --mod 0 --seed 24 --plant 2:data:0 --plant 17:idle:0 --plant 30:data:0 \
+	--plant 46:data:0 --plant 60:idle:0 --plant 75:idle:0 --plant 90:data:0 --plant 106:idle:0 \
+	--plant 121:data:0 --plant 140:data:0 --plant 155:idle:0
+FSYNC_OPTIONS_fsync_repeat_eleven_bpsk := +mod=0 +rotation=0 +first_tx=14 +loss_skip=1
+
 TESTS += $(FSYNC_TESTS) $(FSYNC_REPEAT_TESTS)
 
 FSYNC_OPTIONS_fsync_qpsk_r0 := +mod=1 +rotation=0
