@@ -220,21 +220,53 @@ them against the RTL.
 A candidate whose payload is no codeword is not verified while another
 candidate holds a codeword. It stays in the list and is renewed by its next
 hit, and the result of its last payload is kept through the renewal, so in a
-repeated frame every window has a known result after one slot. By the end of
-the wait the true header holds its codeword and every false window waits.
-When the four places are full, a new hit replaces a candidate whose payload
-failed.
+repeated frame with up to three false windows every window has a known result
+after one slot. By the end of the wait the true header holds its codeword and
+every false window waits.
 
-The test only orders candidates and never stops a lock. At 10 dB a QPSK frame
-has all 255 hard decisions right with a probability of about 0.97, and at 6 dB
-only about 0.08, where the test rarely helps but costs nothing, since random
-payload windows do not repeat and hold no codeword either. Random bits pass
-the test with a probability of 2^-80.
+A repeated payload can carry more windows than there are places. Exact copies
+of the two headers can lie eight symbols apart, because the idle header agrees
+with the last five symbols of the Barker code, so the information bits of a
+QPSK payload can hold ten copies and those of a BPSK payload 21. A candidate
+keeps its place until it is due. A hit that finds all four places taken is
+refused and marks the pool crowded for two slots, which covers the refused
+header's next occurrence and its whole payload. While the pool is crowded, a
+due candidate without a codeword is neither verified nor renewed, and its
+place goes to the next hit. The places therefore move along the windows in
+slot order, and the true header is tested within a few slots. From then on it
+keeps its place and its codeword blocks every copy, while the copies share the
+other three places. For example, with six QPSK copies and the receive half
+enabled just after a header, the first four copies take the places and the
+last two and the true header are refused. A slot later the four give up their
+places, and the last two copies and the true header take them. The true
+header's codeword is known 128 symbols on, and it is verified at its first
+position after the wait.
 
-Each candidate holds 80 remainder bits, a 9-bit count and four flags. The
-division takes two bit steps per QPSK symbol (the last symbol carries bit 254
-and the pad bit, so it takes one) and one per BPSK symbol, and the remainder
-comparison is registered a cycle after each decision.
+A place is never taken from a candidate before it is due. When a hit may
+replace a candidate whose payload failed, the replaced copies come back
+untested and can keep the true header out slot after slot.
+``dv/unit/fsync/pool_study.py`` models the places symbol by symbol for every
+enable point of a noise-free repeated frame. Replacing a completed failed
+candidate misses the bound with four or more copies, and replacing a renewed
+failed candidate as well holds it for five or six QPSK copies but not for some
+sets of eight, and leaves false locks in BPSK. With the crowded pool no false
+lock was seen for up to 30 QPSK and 20 BPSK windows, and the first good result
+came within 9.4 slots (the model leaves out the restart of a port that has not
+locked three slots after the wait). In a random payload false hits do not
+repeat, and the pool is crowded only when three of them are alive beside the
+true header, which is rare even at 6 dB.
+
+Outside a crowded pool the test only orders candidates and never stops a lock.
+At 10 dB a QPSK frame has all 255 hard decisions right with a probability of
+about 0.97, and at 6 dB only about 0.08, where the test rarely helps but costs
+nothing, since random payload windows do not repeat and hold no codeword
+either. Random bits pass the test with a probability of 2^-80.
+
+Each candidate holds 80 remainder bits, a 9-bit count and four flags, and the
+crowded state is a 10-bit count of decisions. The division takes two bit steps
+per QPSK symbol (the last symbol carries bit 254 and the pad bit, so it takes
+one) and one per BPSK symbol, and the remainder comparison is registered a
+cycle after each decision.
 
 A lock that ends on a rival grid, or on four failures without a good frame,
 bars its header phase and two symbols either side for four slots. The count
@@ -398,8 +430,11 @@ gives the first good packet in slot 8. An unlocked port with loops on an
 earlier signal restarts in slot 3 and decodes in slot 9.
 
 The unit tests ``fsync_repeat_*`` repeat one model frame in every slot and
-start the stream so that the wait ends just ahead of a false window, and they
-check the first good result within 12 slots of the first header. The
+start the stream so that the wait ends just ahead of a false window, or so
+that four or more of five to eleven exact copies come ahead of the true
+header, and they check the first good result within 12 slots of the first
+header. Without noise they also check that every lock is entered at a true
+header. The
 ``fsync_beacon_*skip*`` tests bring the loops back one or two symbols early
 after the loss and check that the bar still holds the beacon out. The
 ``fsync_bar_discard_*`` tests end a lock whose frames all fail with a discard
@@ -625,7 +660,9 @@ slots after the last data header or entry into lock, and that a bar, and a
 rival kept past a decision, lie inside the slot in use. The search checker counts
 the slots of a bar itself and asserts that no position of the window is
 accepted in the next four, and that a lock from search is verified by a due
-candidate that holds a codeword, or while no other candidate holds one.
+candidate that holds a codeword, or while no other candidate holds one and the
+pool is not crowded. It counts the crowded state itself too, and asserts that
+a crowded pool keeps no due candidate without a codeword.
 
 ``tb_demap`` (test ``demap_random``) drives 60 random frames of all three
 modulations with random amplitudes and noise, full-scale, silent and tiny
@@ -689,8 +726,9 @@ fsync_silence_header_*   a silence ending shortly before a header, settling back
                          after it (late, limit) or before it (early), only the
                          frame opened by a header before the settling is flagged
 fsync_repeat_*           one frame repeated in every slot, its payload holding
-                         header copies or windows, the first good result within
-                         12 slots of the first header
+                         header copies or windows (up to eleven copies), the
+                         first good result within 12 slots of the first header,
+                         without noise every lock at a true header
 fsync_beacon_*skip*      a repeated beacon (data or idle header) whose loops come
                          back one or two symbols early after the loss, the bar
                          holding it out
