@@ -24,7 +24,8 @@ module cvt_fsync_search_checker #(
     input logic [      CANDIDATES-1:0] candidate_due,
     input logic [      CANDIDATES-1:0] candidate_known_ok,
     input logic [         SLOTS_W-1:0] exclude_slots,
-    input logic                        crowded
+    input logic                        crowded,
+    input logic [      CANDIDATES-1:0] candidate_tested
 );
 
   // The unit holds nothing before its first reset, which random-start runs
@@ -110,6 +111,20 @@ module cvt_fsync_search_checker #(
           (candidate_known_ok[a] || (candidate_valid & candidate_known_ok & ~(CANDIDATES'(1) << a)) == '0);
     end
   end
+
+  // Nor while another candidate is still on the first payload after its header
+  logic [CANDIDATES-1:0] pending;
+
+  always_comb begin
+    for (int a = 0; a < CANDIDATES; a++)
+      pending[a] = candidate_valid[a] && !candidate_tested[a] && candidate_count[a*POS_W+:POS_W] != (bpsk ? 255 : 128);
+  end
+
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+                   decide && !locked && lock_next && (candidate_due & candidate_known_ok) == '0 |->
+                   (pending & ~candidate_due) == '0)
+  else $error("cvt_fsync_search: lock verified without a codeword while candidate %b awaits its first result",
+              $sampled(pending));
 
   assert property (@(posedge clk) disable iff (rst || !reset_seen) decide && !locked && lock_next |-> may_verify != '0)
   else $error("cvt_fsync_search: lock verified by a candidate without a codeword, due %b, codeword %b",
@@ -198,5 +213,6 @@ bind cvt_fsync_search cvt_fsync_search_checker #(
     .candidate_due  (candidate_due),
     .candidate_known_ok(candidate_known_ok),
     .exclude_slots  (exclude_slots_reg),
-    .crowded        (crowded_reg)
+    .crowded        (crowded_reg),
+    .candidate_tested(candidate_tested_reg)
 );

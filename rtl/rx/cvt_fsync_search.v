@@ -5,11 +5,11 @@
 // to four are verified side by side. Each candidate also divides the hard
 // decisions of the payload after its header by the code's generator
 // polynomial. A candidate whose payload is no codeword is not verified while
-// another one holds a codeword, nor for two slots after a hit found every place
-// taken, and in those two slots it gives up its place at its second header. A
-// lock that ends on failures or a rival grid bars its header phase, two
-// symbols either side, for four slots. A new modulation or oversampling clears
-// the candidates and the bar.
+// another one holds a codeword or awaits its first result, nor for two slots
+// after a hit found every place taken, and in those two slots it gives up its
+// place at its second header. A lock that ends on failures or a rival grid
+// bars its header phase, two symbols either side, for four slots. A new
+// modulation or oversampling clears the candidates and the bar.
 
 module cvt_fsync_search #(
     parameter POS_W  = 9,
@@ -71,6 +71,7 @@ module cvt_fsync_search #(
   reg [CANDIDATES*SYNDROME_W-1:0] candidate_syndrome_reg;
   reg [CANDIDATES-1:0] candidate_match_reg;
   reg [CANDIDATES-1:0] candidate_ok_reg;
+  reg [CANDIDATES-1:0] candidate_tested_reg;
   reg [CROWDED_W-1:0] crowded_count_reg;
   reg crowded_reg;
 
@@ -156,14 +157,17 @@ module cvt_fsync_search #(
   // payload does not hide a true header that follows it in the same slot. A
   // repeated frame can carry an exact copy of a header in its payload, and
   // only the codeword tells the two apart, so a candidate without one waits
-  // while another candidate holds one.
+  // while another candidate holds one, or while another one is still on the
+  // first payload after its header, whose result is not known yet.
+  wire [CANDIDATES-1:0] candidate_pending = candidate_valid_reg & ~candidate_tested_reg & ~candidate_complete;
+  wire [CANDIDATES-1:0] candidate_preferred = (candidate_valid_reg & candidate_known_ok) | candidate_pending;
   reg [CANDIDATES-1:0] candidate_blocked;
   integer d;
 
   always @(*) begin
     for (d = 0; d < CANDIDATES; d = d + 1) begin
       candidate_blocked[d] = !candidate_known_ok[d] &&
-          ((candidate_valid_reg & candidate_known_ok & ~({{(CANDIDATES - 1) {1'b0}}, 1'b1} << d)) != {CANDIDATES{1'b0}});
+          ((candidate_preferred & ~({{(CANDIDATES - 1) {1'b0}}, 1'b1} << d)) != {CANDIDATES{1'b0}});
     end
   end
 
@@ -214,6 +218,7 @@ module cvt_fsync_search #(
       candidate_count_reg    <= {(CANDIDATES * POS_W) {1'b0}};
       candidate_syndrome_reg <= {(CANDIDATES * SYNDROME_W) {1'b0}};
       candidate_ok_reg       <= {CANDIDATES{1'b0}};
+      candidate_tested_reg   <= {CANDIDATES{1'b0}};
     end else if (decide) begin
       candidate_syndrome_reg <= syndrome_next;
       for (n = 0; n < CANDIDATES; n = n + 1) begin
@@ -231,6 +236,7 @@ module cvt_fsync_search #(
             candidate_count_reg[n*POS_W+:POS_W] <= {POS_W{1'b0}};
             candidate_syndrome_reg[n*SYNDROME_W+:SYNDROME_W] <= {SYNDROME_W{1'b0}};
             candidate_ok_reg[n] <= candidate_renewed[n] && candidate_known_ok[n];
+            candidate_tested_reg[n] <= candidate_renewed[n];
           end
         end
       end
