@@ -357,6 +357,24 @@ module tb_fsync;
         ideal_i = $urandom_range(1) ? 1 : -1;
         ideal_q = (mod == 0) ? 0 : ($urandom_range(1) ? 1 : -1);
       end
+      // Symbol errors in one slot of a repeated frame. +repeat_spoil=N inverts the symbol of
+      // code bit 254 in frame N, so that its payload alone is no codeword, as at 10 dB in about
+      // 3% of frames, while the decoder still corrects it. +repeat_miss_frame=N with
+      // +repeat_miss_end=K inverts both rails of symbols K - 8 and K - 4 of frame N, so that a
+      // window ending at K stays below the search threshold there.
+      begin
+        int spoiled;
+        int missed;
+        int missed_end;
+        if (repeat_file != "" && $value$plusargs("repeat_spoil=%d", spoiled) && number == spoiled &&
+            k == ((mod == 0) ? slot - 2 : slot - 1))
+          ideal_i = -ideal_i;
+        if (repeat_file != "" && $value$plusargs("repeat_miss_frame=%d", missed) && number == missed &&
+            $value$plusargs("repeat_miss_end=%d", missed_end) && (k == missed_end - 8 || k == missed_end - 4)) begin
+          ideal_i = -ideal_i;
+          ideal_q = -ideal_q;
+        end
+      end
       if (number == silence_frame && k >= silence_pos && k < silence_pos + silence_symbols) begin
         ideal_i = 0;
         ideal_q = 0;
@@ -759,12 +777,18 @@ module tb_fsync;
         check(wait_symbols >= 512, $sformatf("lock %0d symbols after a reset, restart or loss", wait_symbols));
       // Without noise the true header of a repeated frame is found in every slot
       // and followed by a codeword, so by the search's codeword rule no window in
-      // its payload may be verified, however many there are
+      // its payload may be verified, however many there are. Only a frame given
+      // symbol errors (see add_frame) may lose its codeword.
       if (repeat_file != "" && noise >= 6 && driven >= 0 && lock_state == `CVT_LOCK_LOCKED &&
-          last_lock_state != `CVT_LOCK_LOCKED)
-        check(tx_pos[rx_tx[driven]] == 12, $sformatf(
-              "lock at symbol %0d of frame %0d of a repeated frame, not at its header", tx_pos[rx_tx[driven]],
-              tx_frame[rx_tx[driven]]));
+          last_lock_state != `CVT_LOCK_LOCKED) begin
+        int spoiled = -1;
+        int missed = -1;
+        int f = tx_frame[rx_tx[driven]];
+        void'($value$plusargs("repeat_spoil=%d", spoiled));
+        void'($value$plusargs("repeat_miss_frame=%d", missed));
+        check(tx_pos[rx_tx[driven]] == 12 || f == spoiled || f == missed, $sformatf(
+              "lock at symbol %0d of frame %0d of a repeated frame, not at its header", tx_pos[rx_tx[driven]], f));
+      end
       last_lock_state = lock_state;
       if (frame_start) begin
         int m = rx_tx[driven];

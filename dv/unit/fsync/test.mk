@@ -30,7 +30,8 @@ FSYNC_REPEAT_TESTS := fsync_repeat_copy_oqpsk fsync_repeat_copy_bpsk fsync_repea
 FSYNC_REPEAT_TESTS += fsync_repeat_six_qpsk_after fsync_repeat_six_qpsk_between \
 	fsync_repeat_six_qpsk_noisy fsync_repeat_five_oqpsk_after fsync_repeat_five_oqpsk_between \
 	fsync_repeat_five_oqpsk_noisy fsync_repeat_five_bpsk_after fsync_repeat_six_bpsk_after \
-	fsync_repeat_six_bpsk_between fsync_repeat_six_bpsk_noisy fsync_repeat_ten_qpsk fsync_repeat_eleven_bpsk
+	fsync_repeat_six_bpsk_between fsync_repeat_six_bpsk_noisy fsync_repeat_ten_qpsk fsync_repeat_eleven_bpsk \
+	fsync_repeat_five_qpsk_spoiled
 # Copies at payload symbols 2, 16, 30, 44, 58 and 72, idle and data in turn
 REPEAT_SIX_QPSK := --mod 1 --words da12ed3f,e4ffb9ed,399275e6,06975b4c,28e17d5b,0000356d
 REPEAT_ARGS_fsync_repeat_six_qpsk_after := $(REPEAT_SIX_QPSK)
@@ -69,6 +70,14 @@ REPEAT_ARGS_fsync_repeat_eleven_bpsk := --mod 0 --seed 24 --plant 2:data:0 --pla
 	--plant 46:data:0 --plant 60:idle:0 --plant 75:idle:0 --plant 90:data:0 --plant 106:idle:0 \
 	--plant 121:data:0 --plant 140:data:0 --plant 155:idle:0
 FSYNC_OPTIONS_fsync_repeat_eleven_bpsk := +mod=0 +rotation=0 +first_tx=14 +loss_skip=1
+# Five copies at payload symbols 10, 23, 39, 54 and 70. The payload of frame 3,
+# which the true header's second test takes, is no codeword, and the copy
+# ending at symbol 48 is missed in frame 4, as at 10 dB. The places then pass
+# along the windows without a refused hit for two slots, and the true header
+# takes a place again while a copy comes due.
+REPEAT_ARGS_fsync_repeat_five_qpsk_spoiled := --mod 1 --words 96d2bbe3,180085e2,36d24cea,055b5e43,1bed7194,00005361
+FSYNC_OPTIONS_fsync_repeat_five_qpsk_spoiled := +mod=1 +rotation=0 +first_tx=223 +loss_skip=1 +repeat_spoil=3 \
+	+repeat_miss_frame=4 +repeat_miss_end=48
 
 TESTS += $(FSYNC_TESTS) $(FSYNC_REPEAT_TESTS)
 
