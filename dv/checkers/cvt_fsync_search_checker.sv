@@ -112,12 +112,21 @@ module cvt_fsync_search_checker #(
     end
   end
 
-  // Nor while another candidate is still on the first payload after its header
+  // Nor, once the pool has been crowded since the last lock, while another
+  // candidate is still on the first payload after its header
   logic [CANDIDATES-1:0] pending;
+  logic crowded_seen;
+
+  always_ff @(posedge clk) begin
+    if (rst || mode_changed) crowded_seen <= 1'b0;
+    else if (decide && (locked || lock_next)) crowded_seen <= 1'b0;
+    else if (decide && search_hit && candidate_valid == '1 && candidate_due == '0) crowded_seen <= 1'b1;
+  end
 
   always_comb begin
     for (int a = 0; a < CANDIDATES; a++)
-      pending[a] = candidate_valid[a] && !candidate_tested[a] && candidate_count[a*POS_W+:POS_W] != (bpsk ? 255 : 128);
+      pending[a] = crowded_seen && candidate_valid[a] && !candidate_tested[a] &&
+          candidate_count[a*POS_W+:POS_W] != (bpsk ? 255 : 128);
   end
 
   assert property (@(posedge clk) disable iff (rst || !reset_seen)

@@ -5,11 +5,12 @@
 // to four are verified side by side. Each candidate also divides the hard
 // decisions of the payload after its header by the code's generator
 // polynomial. A candidate whose payload is no codeword is not verified while
-// another one holds a codeword or awaits its first result, nor for two slots
-// after a hit found every place taken, and in those two slots it gives up its
-// place at its second header. A lock that ends on failures or a rival grid
-// bars its header phase, two symbols either side, for four slots. A new
-// modulation or oversampling clears the candidates and the bar.
+// another one holds a codeword. A hit that finds every place taken marks the
+// pool crowded: for two slots a candidate without a codeword then gives up its
+// place at its second header, and until the next lock it also waits for any
+// other candidate still on its first payload. A lock that ends on failures or
+// a rival grid bars its header phase, two symbols either side, for four slots.
+// A new modulation or oversampling clears the candidates and the bar.
 
 module cvt_fsync_search #(
     parameter POS_W  = 9,
@@ -74,6 +75,7 @@ module cvt_fsync_search #(
   reg [CANDIDATES-1:0] candidate_tested_reg;
   reg [CROWDED_W-1:0] crowded_count_reg;
   reg crowded_reg;
+  reg crowded_seen_reg;
 
   // Mode change
   // A commit taken out of lock restarts the search as an enable does. The
@@ -157,9 +159,13 @@ module cvt_fsync_search #(
   // payload does not hide a true header that follows it in the same slot. A
   // repeated frame can carry an exact copy of a header in its payload, and
   // only the codeword tells the two apart, so a candidate without one waits
-  // while another candidate holds one, or while another one is still on the
-  // first payload after its header, whose result is not known yet.
-  wire [CANDIDATES-1:0] candidate_pending = candidate_valid_reg & ~candidate_tested_reg & ~candidate_complete;
+  // while another candidate holds one. Once the pool has been crowded it also
+  // waits while another one is still on the first payload after its header,
+  // because that may be the true header coming back. Random payload windows
+  // do not repeat and rarely crowd the pool, so at low Eb/N0 a failing true
+  // header is not held back by a false hit that is still on its payload.
+  wire [CANDIDATES-1:0] candidate_pending = candidate_valid_reg & ~candidate_tested_reg & ~candidate_complete &
+      {CANDIDATES{crowded_seen_reg}};
   wire [CANDIDATES-1:0] candidate_preferred = (candidate_valid_reg & candidate_known_ok) | candidate_pending;
   reg [CANDIDATES-1:0] candidate_blocked;
   integer d;
@@ -196,13 +202,20 @@ module cvt_fsync_search #(
   always @(posedge clk) begin
     if (clear) begin
       crowded_count_reg <= {CROWDED_W{1'b0}};
-      crowded_reg <= 1'b0;
+      crowded_reg       <= 1'b0;
+      crowded_seen_reg  <= 1'b0;
     end else begin
       crowded_reg <= (crowded_count_reg != {CROWDED_W{1'b0}});
       if (decide) begin
-        if (locked || lock_next) crowded_count_reg <= {CROWDED_W{1'b0}};
-        else if (refused) crowded_count_reg <= {slot_length, 1'b0};
-        else if (crowded_count_reg != {CROWDED_W{1'b0}}) crowded_count_reg <= crowded_count_reg - 1'b1;
+        if (locked || lock_next) begin
+          crowded_count_reg <= {CROWDED_W{1'b0}};
+          crowded_seen_reg  <= 1'b0;
+        end else if (refused) begin
+          crowded_count_reg <= {slot_length, 1'b0};
+          crowded_seen_reg  <= 1'b1;
+        end else if (crowded_count_reg != {CROWDED_W{1'b0}}) begin
+          crowded_count_reg <= crowded_count_reg - 1'b1;
+        end
       end
     end
   end
