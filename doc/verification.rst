@@ -197,8 +197,10 @@ barred one is accepted for the next four slots. At a lock it asserts that the
 verified candidate holds a codeword whenever another candidate does. It also
 keeps its own count of the crowded pool, from every hit that finds all four
 places taken, and asserts that the design's crowded flag matches it, that a
-crowded pool verifies only a candidate with a codeword, and that a due
-candidate without one does not keep its place there. It is bound in the frame
+crowded pool verifies only a candidate with a codeword, that a due candidate
+without one does not keep its place there, and that once the pool has been
+crowded no candidate without a codeword verifies while another awaits the
+result of its first payload. It is bound in the frame
 synchronization unit tests and in every top-level test.
 
 The front end checker requires consecutive outputs to be F samples apart, plus
@@ -347,7 +349,7 @@ marks it (S) for the small build only or (L) for the large build only.
    "restart at the verifying header", "``tb_step_at_lock``, ``tb_step_before_lock``", "a signal step forced in
    the decision that verifies a lock or the one before it restarts the loops and the wait, and the port
    locks 512 symbols or more later"
-   "repeated frames", "``fsync_repeat_*`` (17 unit tests, 12 of them with five to eleven header copies),
+   "repeated frames", "``fsync_repeat_*`` (18 unit tests, 13 of them with five to eleven header copies),
    ``fsync_bar_discard_qpsk``,
    ``fsync_bar_discard_oqpsk``, ``fsync_beacon_skip_qpsk``,
    ``fsync_beacon_skip2_oqpsk``, ``fsync_beacon_idle_skip_qpsk``, ``tb_rec_repeat_oqpsk`` (L),

@@ -231,30 +231,40 @@ QPSK payload can hold ten copies and those of a BPSK payload 21. A candidate
 keeps its place until it is due. A hit that finds all four places taken is
 refused and marks the pool crowded for two slots, which covers the refused
 header's next occurrence and its whole payload. While the pool is crowded, a
-due candidate without a codeword is neither verified nor renewed, and its
-place goes to the next hit. The places therefore move along the windows in
-slot order, and the true header is tested within a few slots. From then on it
-keeps its place and its codeword blocks every copy, while the copies share the
-other three places. For example, with six QPSK copies and the receive half
-enabled just after a header, the first four copies take the places and the
-last two and the true header are refused. A slot later the four give up their
-places, and the last two copies and the true header take them. The true
-header's codeword is known 128 symbols on, and it is verified at its first
-position after the wait.
+due candidate without a codeword is neither verified nor renewed, and its place
+goes to the next hit. The places therefore move along the windows in slot
+order, and the true header is tested within a few slots. From then on it keeps
+its place and its codeword blocks every copy, while the copies share the other
+three places. For example, with six QPSK copies and the receive half enabled
+just after a header, the first four copies take the places and the last two and
+the true header are refused. A slot later the four give up their places, and
+the last two copies and the true header take them. The true header's codeword
+is known 128 symbols on, and it is verified at its first position after the
+wait.
+
+The places can also pass along the windows for two slots without a refused hit,
+so the crowded count can run out while the true header comes back after a
+payload that failed at 10 dB made it give up its place. Once the pool has been
+crowded, and until the next lock, a candidate without a codeword therefore also
+waits while another candidate is still on the first payload after its header. A
+renewed candidate keeps the result of its last payload and holds nobody back.
+Random payloads rarely crowd the pool, so at low Eb/N0 a true header that fails
+its own test is not held back by a false hit still on its payload.
 
 A place is never taken from a candidate before it is due. When a hit may
 replace a candidate whose payload failed, the replaced copies come back
 untested and can keep the true header out slot after slot.
 ``dv/unit/fsync/pool_study.py`` models the places symbol by symbol for every
-enable point of a noise-free repeated frame. Replacing a completed failed
+enable point of a repeated frame. Without noise, replacing a completed failed
 candidate misses the bound with four or more copies, and replacing a renewed
 failed candidate as well holds it for five or six QPSK copies but not for some
 sets of eight, and leaves false locks in BPSK. With the crowded pool no false
 lock was seen for up to 30 QPSK and 20 BPSK windows, and the first good result
 came within 9.4 slots (the model leaves out the restart of a port that has not
-locked three slots after the wait). In a random payload false hits do not
-repeat, and the pool is crowded only when three of them are alive beside the
-true header, which is rare even at 6 dB.
+locked three slots after the wait). With 3% of true payloads failing (``--true-
+fail 0.03``) it gave no false lock for five to eight windows either. In a
+random payload false hits do not repeat, and the pool is crowded only when
+three of them are alive beside the true header, which is rare even at 6 dB.
 
 Outside a crowded pool the test only orders candidates and never stops a lock.
 At 10 dB a QPSK frame has all 255 hard decisions right with a probability of
@@ -262,11 +272,11 @@ about 0.97, and at 6 dB only about 0.08, where the test rarely helps but costs
 nothing, since random payload windows do not repeat and hold no codeword
 either. Random bits pass the test with a probability of 2^-80.
 
-Each candidate holds 80 remainder bits, a 9-bit count and four flags, and the
-crowded state is a 10-bit count of decisions. The division takes two bit steps
-per QPSK symbol (the last symbol carries bit 254 and the pad bit, so it takes
-one) and one per BPSK symbol, and the remainder comparison is registered a
-cycle after each decision.
+Each candidate holds a 9-bit phase, 80 remainder bits, a 9-bit count and six
+flags, and the crowded state is a 10-bit count of decisions and a flag. The
+division takes two bit steps per QPSK symbol (the last symbol carries bit 254
+and the pad bit, so it takes one) and one per BPSK symbol, and the remainder
+comparison is registered a cycle after each decision.
 
 A lock that ends on a rival grid, or on four failures without a good frame,
 bars its header phase and two symbols either side for four slots. The count
@@ -434,7 +444,10 @@ start the stream so that the wait ends just ahead of a false window, or so
 that four or more of five to eleven exact copies come ahead of the true
 header, and they check the first good result within 12 slots of the first
 header. Without noise they also check that every lock is entered at a true
-header. The
+header, except in a frame that the test gives symbol errors.
+``fsync_repeat_five_qpsk_spoiled`` spoils one true payload and misses one
+copy a slot later, which lets the crowded count run out while the true
+header comes back. The
 ``fsync_beacon_*skip*`` tests bring the loops back one or two symbols early
 after the loss and check that the bar still holds the beacon out. The
 ``fsync_bar_discard_*`` tests end a lock whose frames all fail with a discard
@@ -662,7 +675,9 @@ the slots of a bar itself and asserts that no position of the window is
 accepted in the next four, and that a lock from search is verified by a due
 candidate that holds a codeword, or while no other candidate holds one and the
 pool is not crowded. It counts the crowded state itself too, and asserts that
-a crowded pool keeps no due candidate without a codeword.
+a crowded pool keeps no due candidate without a codeword and that, once
+crowded, no candidate without one verifies while another awaits its first
+result.
 
 ``tb_demap`` (test ``demap_random``) drives 60 random frames of all three
 modulations with random amplitudes and noise, full-scale, silent and tiny

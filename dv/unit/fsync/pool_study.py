@@ -17,6 +17,7 @@ class Candidate:
         self.match = False
         self.ok_before = ok_before
         self.failed_renewal = False
+        self.tested = False
 
     def complete(self, code):
         return self.count == code
@@ -31,6 +32,7 @@ def run(windows, slot, code, enable, rule, rng, true_fail=0.0, horizon=24):
     places = [None] * PLACES
     settled_at = enable + WAIT
     crowded = 0
+    crowded_seen = False
     bar_phase, bar_left = None, 0
     false_locks = 0
     locked_until = lock_phase = None
@@ -43,7 +45,7 @@ def run(windows, slot, code, enable, rule, rng, true_fail=0.0, horizon=24):
                 locked_until = None
                 bar_phase, bar_left = lock_phase, BAR_SLOTS
                 places = [None] * PLACES
-                settled_at, crowded = t + WAIT, 0
+                settled_at, crowded, crowded_seen = t + WAIT, 0, False
             t += 1
             continue
         barred = bar_left > 0 and min((phase - bar_phase) % slot, (bar_phase - phase) % slot) <= 2
@@ -54,7 +56,11 @@ def run(windows, slot, code, enable, rule, rng, true_fail=0.0, horizon=24):
         known = [c is not None and c.known_ok(code) for c in places]
         due = [c is not None and c.phase == phase for c in places]
         released = [rule == "crowded" and due[n] and crowded > 0 and not known[n] for n in range(PLACES)]
-        blocked = [not known[n] and any(known[m] for m in range(PLACES) if m != n) for n in range(PLACES)]
+        # Once crowded, a candidate without a codeword also waits for one still on its first payload
+        pending = [rule == "crowded" and crowded_seen and c is not None and not c.tested and not c.complete(code)
+                   for c in places]
+        blocked = [not known[n] and any(known[m] or pending[m] for m in range(PLACES) if m != n)
+                   for n in range(PLACES)]
         verify = hit and any(due[n] and not blocked[n] and not released[n] for n in range(PLACES))
         if verify and t >= settled_at:
             if phase == 0:
@@ -78,11 +84,12 @@ def run(windows, slot, code, enable, rule, rng, true_fail=0.0, horizon=24):
             if hit and not released[n]:
                 renewed = Candidate(phase, known[n])
                 renewed.failed_renewal = not known[n]
+                renewed.tested = True
                 new_places[n] = renewed
         elif hit and free:
             new_places[free[0]] = Candidate(phase, False)
         elif hit:
-            crowded = 2 * slot
+            crowded, crowded_seen = 2 * slot, True
         if crowded > 0:
             crowded -= 1
 
