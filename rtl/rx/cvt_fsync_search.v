@@ -4,8 +4,8 @@
 // becomes a candidate that waits for its second header one slot later, and up
 // to four are verified side by side. Each candidate also divides the hard
 // decisions of the payload after its header by the code's generator
-// polynomial. A candidate whose payload is no codeword is not verified while
-// another one holds a codeword. A hit that finds every place taken marks the
+// polynomial. A candidate that has not been followed by a codeword is not
+// verified while another one has been. A hit that finds every place taken marks the
 // pool crowded: for two slots a candidate without a codeword then gives up its
 // place at its second header, and until the next lock it also waits for any
 // other candidate still on its first payload. A lock that ends on failures or
@@ -117,7 +117,10 @@ module cvt_fsync_search #(
   // Each candidate takes the hard decisions of the payload after its header
   // at its own rotation and pairing, first bit first, as in the code's bit
   // order. A half turn complements every bit, and the complement of a
-  // codeword is a codeword, so only an odd rotation swaps the rails.
+  // codeword is a codeword, so only an odd rotation swaps the rails. A
+  // candidate that has once been followed by a codeword keeps that through
+  // its renewals, because at 10 dB a few percent of true payloads fail the
+  // hard decisions and a copy would otherwise be verified in that slot.
   wire [POS_W-1:0] code_symbols = bpsk ? CODE_SYMBOLS_BPSK : CODE_SYMBOLS_QPSK;
   reg [CANDIDATES-1:0] candidate_due;
   reg [CANDIDATES-1:0] candidate_complete;
@@ -135,7 +138,7 @@ module cvt_fsync_search #(
     for (c = 0; c < CANDIDATES; c = c + 1) begin
       candidate_due[c] = candidate_valid_reg[c] && (candidate_phase_reg[c*POS_W+:POS_W] == phase_next);
       candidate_complete[c] = (candidate_count_reg[c*POS_W+:POS_W] == code_symbols);
-      candidate_known_ok[c] = candidate_complete[c] ? candidate_match_reg[c] : candidate_ok_reg[c];
+      candidate_known_ok[c] = candidate_ok_reg[c] || (candidate_complete[c] && candidate_match_reg[c]);
 
       sign_pair_q = candidate_shifted_reg[c] ? sign_q_last : sign_q;
       bit_first = bpsk ? sign_i : (candidate_odd_reg[c] ? sign_pair_q : sign_i);
