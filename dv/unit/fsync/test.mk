@@ -31,7 +31,7 @@ FSYNC_REPEAT_TESTS += fsync_repeat_six_qpsk_after fsync_repeat_six_qpsk_between 
 	fsync_repeat_six_qpsk_noisy fsync_repeat_five_oqpsk_after fsync_repeat_five_oqpsk_between \
 	fsync_repeat_five_oqpsk_noisy fsync_repeat_five_bpsk_after fsync_repeat_six_bpsk_after \
 	fsync_repeat_six_bpsk_between fsync_repeat_six_bpsk_noisy fsync_repeat_ten_qpsk fsync_repeat_eleven_bpsk \
-	fsync_repeat_five_qpsk_spoiled
+	fsync_repeat_five_qpsk_spoiled fsync_repeat_copy_oqpsk_spoiled
 # Copies at payload symbols 2, 16, 30, 44, 58 and 72, idle and data in turn
 REPEAT_SIX_QPSK := --mod 1 --words da12ed3f,e4ffb9ed,399275e6,06975b4c,28e17d5b,0000356d
 REPEAT_ARGS_fsync_repeat_six_qpsk_after := $(REPEAT_SIX_QPSK)
@@ -78,6 +78,11 @@ FSYNC_OPTIONS_fsync_repeat_eleven_bpsk := +mod=0 +rotation=0 +first_tx=14 +loss_
 REPEAT_ARGS_fsync_repeat_five_qpsk_spoiled := --mod 1 --words 96d2bbe3,180085e2,36d24cea,055b5e43,1bed7194,00005361
 FSYNC_OPTIONS_fsync_repeat_five_qpsk_spoiled := +mod=1 +rotation=0 +first_tx=223 +loss_skip=1 +repeat_spoil=3 \
 	+repeat_miss_frame=4 +repeat_miss_end=48
+# One copy, and the true payload of frame 3 is no codeword. The true header
+# has been followed by a codeword in the slots before, so the copy must not
+# be verified in frame 4.
+REPEAT_ARGS_fsync_repeat_copy_oqpsk_spoiled := --mod 2 --words 893ba534,55fc4d8a,511e46ea,2e90a94f,d41c1b60,00006679
+FSYNC_OPTIONS_fsync_repeat_copy_oqpsk_spoiled := +mod=2 +rotation=1 +first_tx=80 +loss_skip=1 +repeat_spoil=3
 
 TESTS += $(FSYNC_TESTS) $(FSYNC_REPEAT_TESTS)
 
