@@ -953,11 +953,16 @@ Weaknesses
   true QPSK frames pass it, and a repeated frame with an exact header copy can
   still be locked falsely first there. In the third trial of
   ``tb_rec_repeat_bpsk`` the first good packet comes 10.08 slots after the
-  first frame, against the bound of 12. At 10 dB about 3% of true payloads
-  fail the test, and when the last one before the lock fails, a copy can be
-  verified and the bound is missed. ``dv/unit/fsync/pool_study.py`` with that
-  failure rate (``--true-fail 0.03``) and one to three QPSK copies gives such
-  a false lock at about 2% of enable points.
+  first frame, against the bound of 12. The search keeps a codeword once seen
+  after a candidate's header, so a true header whose payload fails now and
+  then still blocks the copies, but one that has not yet passed the test
+  does not. In one small-build run of the plant and payload of
+  ``tb_rec_repeat_copies_noisy`` (six QPSK copies at 10 dB, started alone
+  from reset at seed 3) the true payload failed all eight of its tests in 21
+  slots, the crowded pool released the true header each time, and the port
+  never locked. At that plant far more true payloads fail the hard decisions
+  than the 3% that 10 dB gives on its own, and the reason has not been
+  traced.
 * A crowded pool tests about four windows a slot, so a payload with many
   windows delays the lock. With the copies of ``fsync_repeat_eleven_bpsk``
   planted in the random payload of ``--seed 22``, which holds a twelfth window

@@ -217,12 +217,14 @@ so only an odd rotation matters, and it swaps the rails (``Q, -I``). The
 constants come from ``dv/unit/fsync/syndrome_constants.py``, which also checks
 them against the RTL.
 
-A candidate whose payload is no codeword is not verified while another
-candidate holds a codeword. It stays in the list and is renewed by its next
-hit, and the result of its last payload is kept through the renewal, so in a
-repeated frame with up to three false windows every window has a known result
-after one slot. By the end of the wait the true header holds its codeword and
-every false window waits.
+A candidate that has not been followed by a codeword is not verified while
+another candidate has been. It stays in the list and is renewed by its next
+hit. A codeword once seen after its header is kept through the renewals until
+the candidate gives up its place, because at 10 dB a few percent of true
+payloads fail the hard decisions, and a copy would otherwise be verified in the
+slot after such a failure. In a repeated frame with up to three false windows
+every window has a result after one slot, so by the end of the wait the true
+header holds its codeword and every false window waits.
 
 A repeated payload can carry more windows than there are places. Exact copies
 of the two headers can lie eight symbols apart, because the idle header agrees
@@ -247,9 +249,9 @@ so the crowded count can run out while the true header comes back after a
 payload that failed at 10 dB made it give up its place. Once the pool has been
 crowded, and until the next lock, a candidate without a codeword therefore also
 waits while another candidate is still on the first payload after its header. A
-renewed candidate keeps the result of its last payload and holds nobody back.
-Random payloads rarely crowd the pool, so at low Eb/N0 a true header that fails
-its own test is not held back by a false hit still on its payload.
+renewed candidate has a result already and holds nobody back. Random payloads
+rarely crowd the pool, so at low Eb/N0 a true header that fails its own test is
+not held back by a false hit still on its payload.
 
 A place is never taken from a candidate before it is due. When a hit may
 replace a candidate whose payload failed, the replaced copies come back
@@ -261,10 +263,12 @@ failed candidate as well holds it for five or six QPSK copies but not for some
 sets of eight, and leaves false locks in BPSK. With the crowded pool no false
 lock was seen for up to 30 QPSK and 20 BPSK windows, and the first good result
 came within 9.4 slots (the model leaves out the restart of a port that has not
-locked three slots after the wait). With 3% of true payloads failing (``--true-
-fail 0.03``) it gave no false lock for five to eight windows either. In a
-random payload false hits do not repeat, and the pool is crowded only when
-three of them are alive beside the true header, which is rare even at 6 dB.
+locked three slots after the wait). With 3% of true payloads failing
+(``--true-fail 0.03``) it gave no false lock for one to eight windows either,
+where keeping only the last payload's result missed the bound at about 2% of
+enable points with one to three copies. In a random payload false hits do not
+repeat, and the pool is crowded only when three of them are alive beside the
+true header, which is rare even at 6 dB.
 
 Outside a crowded pool the test only orders candidates and never stops a lock.
 At 10 dB a QPSK frame has all 255 hard decisions right with a probability of

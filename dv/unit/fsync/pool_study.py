@@ -22,7 +22,10 @@ class Candidate:
     def complete(self, code):
         return self.count == code
 
-    def known_ok(self, code):
+    def known_ok(self, code, kept):
+        # The search keeps a codeword through renewals; the rules before it kept the last payload's result
+        if kept:
+            return self.ok_before or (self.complete(code) and self.match)
         return self.match if self.complete(code) else self.ok_before
 
 
@@ -53,7 +56,7 @@ def run(windows, slot, code, enable, rule, rng, true_fail=0.0, horizon=24):
             bar_left -= 1
         hit = phase in windows and not barred
 
-        known = [c is not None and c.known_ok(code) for c in places]
+        known = [c is not None and c.known_ok(code, rule == "crowded") for c in places]
         due = [c is not None and c.phase == phase for c in places]
         released = [rule == "crowded" and due[n] and crowded > 0 and not known[n] for n in range(PLACES)]
         # Once crowded, a candidate without a codeword also waits for one still on its first payload
