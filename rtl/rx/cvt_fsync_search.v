@@ -73,6 +73,7 @@ module cvt_fsync_search #(
   reg [CANDIDATES-1:0] candidate_match_reg;
   reg [CANDIDATES-1:0] candidate_ok_reg;
   reg [CANDIDATES-1:0] candidate_tested_reg;
+  reg [CANDIDATES-1:0] candidate_complete_reg;
   reg [CROWDED_W-1:0] crowded_count_reg;
   reg crowded_reg;
   reg crowded_seen_reg;
@@ -123,7 +124,7 @@ module cvt_fsync_search #(
   // hard decisions and a copy would otherwise be verified in that slot.
   wire [POS_W-1:0] code_symbols = bpsk ? CODE_SYMBOLS_BPSK : CODE_SYMBOLS_QPSK;
   reg [CANDIDATES-1:0] candidate_due;
-  reg [CANDIDATES-1:0] candidate_complete;
+  wire [CANDIDATES-1:0] candidate_complete = candidate_complete_reg;
   reg [CANDIDATES-1:0] candidate_known_ok;
   reg [CANDIDATES*SYNDROME_W-1:0] syndrome_next;
   reg [SYNDROME_W-1:0] first_step;
@@ -137,7 +138,6 @@ module cvt_fsync_search #(
     syndrome_next = candidate_syndrome_reg;
     for (c = 0; c < CANDIDATES; c = c + 1) begin
       candidate_due[c] = candidate_valid_reg[c] && (candidate_phase_reg[c*POS_W+:POS_W] == phase_next);
-      candidate_complete[c] = (candidate_count_reg[c*POS_W+:POS_W] == code_symbols);
       candidate_known_ok[c] = candidate_ok_reg[c] || (candidate_complete[c] && candidate_match_reg[c]);
 
       sign_pair_q = candidate_shifted_reg[c] ? sign_q_last : sign_q;
@@ -153,6 +153,20 @@ module cvt_fsync_search #(
       if (!candidate_complete[c]) begin
         syndrome_next[c*SYNDROME_W+:SYNDROME_W] =
             (bpsk || candidate_count_reg[c*POS_W+:POS_W] == code_symbols - 1'b1) ? first_step : second_step;
+      end
+    end
+  end
+
+  // Complete payloads, registered a cycle after each decision to keep the
+  // count compare and the mode off the path of the decision
+  integer e;
+
+  always @(posedge clk) begin
+    if (clear) begin
+      candidate_complete_reg <= {CANDIDATES{1'b0}};
+    end else begin
+      for (e = 0; e < CANDIDATES; e = e + 1) begin
+        candidate_complete_reg[e] <= (candidate_count_reg[e*POS_W+:POS_W] == code_symbols);
       end
     end
   end
