@@ -349,7 +349,7 @@ marks it (S) for the small build only or (L) for the large build only.
    "restart at the verifying header", "``tb_step_at_lock``, ``tb_step_before_lock``", "a signal step forced in
    the decision that verifies a lock or the one before it restarts the loops and the wait, and the port
    locks 512 symbols or more later"
-   "repeated frames", "``fsync_repeat_*`` (18 unit tests, 13 of them with five to eleven header copies),
+   "repeated frames", "``fsync_repeat_*`` (19 unit tests, 13 of them with five to eleven header copies),
    ``fsync_bar_discard_qpsk``,
    ``fsync_bar_discard_oqpsk``, ``fsync_beacon_skip_qpsk``,
    ``fsync_beacon_skip2_oqpsk``, ``fsync_beacon_idle_skip_qpsk``, ``tb_rec_repeat_oqpsk`` (L),

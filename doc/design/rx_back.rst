@@ -451,7 +451,8 @@ header. Without noise they also check that every lock is entered at a true
 header, except in a frame that the test gives symbol errors.
 ``fsync_repeat_five_qpsk_spoiled`` spoils one true payload and misses one
 copy a slot later, which lets the crowded count run out while the true
-header comes back. The
+header comes back, and ``fsync_repeat_copy_oqpsk_spoiled`` spoils one true
+payload after the true header has passed the test, with one copy. The
 ``fsync_beacon_*skip*`` tests bring the loops back one or two symbols early
 after the loss and check that the bar still holds the beacon out. The
 ``fsync_bar_discard_*`` tests end a lock whose frames all fail with a discard
