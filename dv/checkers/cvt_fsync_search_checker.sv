@@ -1,4 +1,4 @@
-// Search assertions: candidates on distinct phases, none in lock, the barred positions and the codeword preference
+// Search assertions: candidates on distinct phases, none in lock, the barred positions, the codeword preference and the crowded pool
 
 module cvt_fsync_search_checker #(
     parameter POS_W = 9,
@@ -23,7 +23,9 @@ module cvt_fsync_search_checker #(
     input logic [CANDIDATES*POS_W-1:0] candidate_count,
     input logic [      CANDIDATES-1:0] candidate_due,
     input logic [      CANDIDATES-1:0] candidate_known_ok,
-    input logic [         SLOTS_W-1:0] exclude_slots
+    input logic [         SLOTS_W-1:0] exclude_slots,
+    input logic                        crowded,
+    input logic [      CANDIDATES-1:0] candidate_tested
 );
 
   // The unit holds nothing before its first reset, which random-start runs
@@ -110,9 +112,62 @@ module cvt_fsync_search_checker #(
     end
   end
 
+  // Nor, once the pool has been crowded since the last lock, while another
+  // candidate is still on the first payload after its header
+  logic [CANDIDATES-1:0] pending;
+  logic crowded_seen;
+
+  always_ff @(posedge clk) begin
+    if (rst || mode_changed) crowded_seen <= 1'b0;
+    else if (decide && (locked || lock_next)) crowded_seen <= 1'b0;
+    else if (decide && search_hit && candidate_valid == '1 && candidate_due == '0) crowded_seen <= 1'b1;
+  end
+
+  always_comb begin
+    for (int a = 0; a < CANDIDATES; a++)
+      pending[a] = crowded_seen && candidate_valid[a] && !candidate_tested[a] &&
+          candidate_count[a*POS_W+:POS_W] != (bpsk ? 255 : 128);
+  end
+
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+                   decide && !locked && lock_next && (candidate_due & candidate_known_ok) == '0 |->
+                   (pending & ~candidate_due) == '0)
+  else $error("cvt_fsync_search: lock verified without a codeword while candidate %b awaits its first result",
+              $sampled(pending));
+
   assert property (@(posedge clk) disable iff (rst || !reset_seen) decide && !locked && lock_next |-> may_verify != '0)
   else $error("cvt_fsync_search: lock verified by a candidate without a codeword, due %b, codeword %b",
               candidate_due, candidate_known_ok);
+
+  // Crowded pool, counted apart from the design
+  // A hit that finds every place taken by a candidate that is not due marks
+  // the pool crowded for two slots of decisions, and entering lock ends it.
+  // While crowded, only a candidate with a codeword can verify, and a due
+  // candidate without one gives up its place.
+  int crowded_left;
+
+  always_ff @(posedge clk) begin
+    if (rst || mode_changed) begin
+      crowded_left <= 0;
+    end else if (decide) begin
+      if (locked || lock_next) crowded_left <= 0;
+      else if (search_hit && candidate_valid == '1 && candidate_due == '0) crowded_left <= 2 * int'(slot_length);
+      else if (crowded_left > 0) crowded_left <= crowded_left - 1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (rst || !reset_seen || mode_changed) decide |-> crowded == (crowded_left > 0))
+  else $error("cvt_fsync_search: crowded %0b with %0d decisions left", crowded, crowded_left);
+
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+                   decide && !locked && lock_next && crowded |-> (candidate_due & candidate_known_ok) != '0)
+  else $error("cvt_fsync_search: lock verified in a crowded pool without a codeword, due %b, codeword %b",
+              $sampled(candidate_due), $sampled(candidate_known_ok));
+
+  assert property (@(posedge clk) disable iff (rst || !reset_seen)
+                   decide && !locked && !lock_next && crowded && (candidate_due & ~candidate_known_ok) != '0
+                   |=> (candidate_valid & $past(candidate_due)) == '0)
+  else $error("cvt_fsync_search: candidate without a codeword kept in a crowded pool");
 
   assert property (@(posedge clk) disable iff (rst || !reset_seen) !duplicate)
   else $error("cvt_fsync_search: two candidates on one slot phase");
@@ -166,5 +221,7 @@ bind cvt_fsync_search cvt_fsync_search_checker #(
     .candidate_count(candidate_count_reg),
     .candidate_due  (candidate_due),
     .candidate_known_ok(candidate_known_ok),
-    .exclude_slots  (exclude_slots_reg)
+    .exclude_slots  (exclude_slots_reg),
+    .crowded        (crowded_reg),
+    .candidate_tested(candidate_tested_reg)
 );

@@ -4,10 +4,13 @@
 // becomes a candidate that waits for its second header one slot later, and up
 // to four are verified side by side. Each candidate also divides the hard
 // decisions of the payload after its header by the code's generator
-// polynomial, and a candidate whose payload is no codeword is not verified
-// while another one holds a codeword. A lock that ends on failures or a rival
-// grid bars its header phase, two symbols either side, for four slots. A new
-// modulation or oversampling clears the candidates and the bar.
+// polynomial. A candidate that has not been followed by a codeword is not
+// verified while another one has been. A hit that finds every place taken marks the
+// pool crowded: for two slots a candidate without a codeword then gives up its
+// place at its second header, and until the next lock it also waits for any
+// other candidate still on its first payload. A lock that ends on failures or
+// a rival grid bars its header phase, two symbols either side, for four slots.
+// A new modulation or oversampling clears the candidates and the bar.
 
 module cvt_fsync_search #(
     parameter POS_W  = 9,
@@ -44,6 +47,7 @@ module cvt_fsync_search #(
   localparam SLOTS_W = 3;
   localparam [SLOTS_W-1:0] EXCLUDE_SLOTS = 3'd4;
   localparam [POS_W:0] BAR_REACH = 10'd2;
+  localparam CROWDED_W = POS_W + 1;
 
   // Cyclic code: 255 bits, generator of degree 80
   localparam SYNDROME_W = 80;
@@ -68,6 +72,11 @@ module cvt_fsync_search #(
   reg [CANDIDATES*SYNDROME_W-1:0] candidate_syndrome_reg;
   reg [CANDIDATES-1:0] candidate_match_reg;
   reg [CANDIDATES-1:0] candidate_ok_reg;
+  reg [CANDIDATES-1:0] candidate_tested_reg;
+  reg [CANDIDATES-1:0] candidate_complete_reg;
+  reg [CROWDED_W-1:0] crowded_count_reg;
+  reg crowded_reg;
+  reg crowded_seen_reg;
 
   // Mode change
   // A commit taken out of lock restarts the search as an enable does. The
@@ -109,10 +118,13 @@ module cvt_fsync_search #(
   // Each candidate takes the hard decisions of the payload after its header
   // at its own rotation and pairing, first bit first, as in the code's bit
   // order. A half turn complements every bit, and the complement of a
-  // codeword is a codeword, so only an odd rotation swaps the rails.
+  // codeword is a codeword, so only an odd rotation swaps the rails. A
+  // candidate that has once been followed by a codeword keeps that through
+  // its renewals, because at 10 dB a few percent of true payloads fail the
+  // hard decisions and a copy would otherwise be verified in that slot.
   wire [POS_W-1:0] code_symbols = bpsk ? CODE_SYMBOLS_BPSK : CODE_SYMBOLS_QPSK;
   reg [CANDIDATES-1:0] candidate_due;
-  reg [CANDIDATES-1:0] candidate_complete;
+  wire [CANDIDATES-1:0] candidate_complete = candidate_complete_reg;
   reg [CANDIDATES-1:0] candidate_known_ok;
   reg [CANDIDATES*SYNDROME_W-1:0] syndrome_next;
   reg [SYNDROME_W-1:0] first_step;
@@ -126,8 +138,7 @@ module cvt_fsync_search #(
     syndrome_next = candidate_syndrome_reg;
     for (c = 0; c < CANDIDATES; c = c + 1) begin
       candidate_due[c] = candidate_valid_reg[c] && (candidate_phase_reg[c*POS_W+:POS_W] == phase_next);
-      candidate_complete[c] = (candidate_count_reg[c*POS_W+:POS_W] == code_symbols);
-      candidate_known_ok[c] = candidate_complete[c] ? candidate_match_reg[c] : candidate_ok_reg[c];
+      candidate_known_ok[c] = candidate_ok_reg[c] || (candidate_complete[c] && candidate_match_reg[c]);
 
       sign_pair_q = candidate_shifted_reg[c] ? sign_q_last : sign_q;
       bit_first = bpsk ? sign_i : (candidate_odd_reg[c] ? sign_pair_q : sign_i);
@@ -146,32 +157,85 @@ module cvt_fsync_search #(
     end
   end
 
+  // Complete payloads, registered a cycle after each decision to keep the
+  // count compare and the mode off the path of the decision
+  integer e;
+
+  always @(posedge clk) begin
+    if (clear) begin
+      candidate_complete_reg <= {CANDIDATES{1'b0}};
+    end else begin
+      for (e = 0; e < CANDIDATES; e = e + 1) begin
+        candidate_complete_reg[e] <= (candidate_count_reg[e*POS_W+:POS_W] == code_symbols);
+      end
+    end
+  end
+
   // Candidates waiting for their second header
   // Several search hits are verified side by side, so a false hit in the
   // payload does not hide a true header that follows it in the same slot. A
   // repeated frame can carry an exact copy of a header in its payload, and
   // only the codeword tells the two apart, so a candidate without one waits
-  // while another candidate holds one.
+  // while another candidate holds one. Once the pool has been crowded it also
+  // waits while another one is still on the first payload after its header,
+  // because that may be the true header coming back. Random payload windows
+  // do not repeat and rarely crowd the pool, so at low Eb/N0 a failing true
+  // header is not held back by a false hit that is still on its payload.
+  wire [CANDIDATES-1:0] candidate_pending = candidate_valid_reg & ~candidate_tested_reg & ~candidate_complete &
+      {CANDIDATES{crowded_seen_reg}};
+  wire [CANDIDATES-1:0] candidate_preferred = (candidate_valid_reg & candidate_known_ok) | candidate_pending;
   reg [CANDIDATES-1:0] candidate_blocked;
   integer d;
 
   always @(*) begin
     for (d = 0; d < CANDIDATES; d = d + 1) begin
       candidate_blocked[d] = !candidate_known_ok[d] &&
-          ((candidate_valid_reg & candidate_known_ok & ~({{(CANDIDATES - 1) {1'b0}}, 1'b1} << d)) != {CANDIDATES{1'b0}});
+          ((candidate_preferred & ~({{(CANDIDATES - 1) {1'b0}}, 1'b1} << d)) != {CANDIDATES{1'b0}});
     end
   end
 
+  // Places
+  // A repeated frame can hold more header-like windows than there are places.
+  // A hit that finds every place taken marks the pool crowded for two slots,
+  // which covers the refused header's next occurrence and its payload. While
+  // crowded, a due candidate without a codeword gives up its place instead of
+  // verifying, so the places pass along the windows in slot order until the
+  // true header has been tested. A place is never taken from a candidate
+  // before it is due, because that starves the windows late in the slot.
   wire [CANDIDATES-1:0] candidate_kept = candidate_valid_reg & ~candidate_due;
-  wire [CANDIDATES-1:0] candidate_failed = candidate_kept & candidate_complete & ~candidate_match_reg;
   wire [CANDIDATES-1:0] candidate_free = ~candidate_kept;
-  wire [CANDIDATES-1:0] candidate_pool = (candidate_free != {CANDIDATES{1'b0}}) ? candidate_free : candidate_failed;
-  wire [CANDIDATES-1:0] candidate_slot = candidate_pool & (~candidate_pool + 1'b1);
-  wire [CANDIDATES-1:0] candidate_renewed = candidate_due & {CANDIDATES{search_hit && !header}};
+  wire [CANDIDATES-1:0] candidate_slot = candidate_free & (~candidate_free + 1'b1);
+  wire [CANDIDATES-1:0] candidate_released = candidate_due & ~candidate_known_ok & {CANDIDATES{crowded_reg}};
+  wire [CANDIDATES-1:0] candidate_renewed = candidate_due & ~candidate_released & {CANDIDATES{search_hit && !header}};
   wire [CANDIDATES-1:0] candidate_taken = (candidate_due != {CANDIDATES{1'b0}}) ? candidate_renewed :
       (candidate_slot & {CANDIDATES{search_hit && !header}});
-  assign verify_due = ((candidate_due & ~candidate_blocked) != {CANDIDATES{1'b0}});
+  wire refused = search_hit && (candidate_kept == {CANDIDATES{1'b1}});
+  assign verify_due = ((candidate_due & ~candidate_blocked & ~candidate_released) != {CANDIDATES{1'b0}});
   assign candidates_waiting = (candidate_kept != {CANDIDATES{1'b0}});
+
+  // Crowded pool
+  // The flag is registered a cycle after the count, which is safe because
+  // the count moves only at a decision and decisions are far apart.
+  always @(posedge clk) begin
+    if (clear) begin
+      crowded_count_reg <= {CROWDED_W{1'b0}};
+      crowded_reg       <= 1'b0;
+      crowded_seen_reg  <= 1'b0;
+    end else begin
+      crowded_reg <= (crowded_count_reg != {CROWDED_W{1'b0}});
+      if (decide) begin
+        if (locked || lock_next) begin
+          crowded_count_reg <= {CROWDED_W{1'b0}};
+          crowded_seen_reg  <= 1'b0;
+        end else if (refused) begin
+          crowded_count_reg <= {slot_length, 1'b0};
+          crowded_seen_reg  <= 1'b1;
+        end else if (crowded_count_reg != {CROWDED_W{1'b0}}) begin
+          crowded_count_reg <= crowded_count_reg - 1'b1;
+        end
+      end
+    end
+  end
 
   integer n;
 
@@ -184,6 +248,7 @@ module cvt_fsync_search #(
       candidate_count_reg    <= {(CANDIDATES * POS_W) {1'b0}};
       candidate_syndrome_reg <= {(CANDIDATES * SYNDROME_W) {1'b0}};
       candidate_ok_reg       <= {CANDIDATES{1'b0}};
+      candidate_tested_reg   <= {CANDIDATES{1'b0}};
     end else if (decide) begin
       candidate_syndrome_reg <= syndrome_next;
       for (n = 0; n < CANDIDATES; n = n + 1) begin
@@ -201,6 +266,7 @@ module cvt_fsync_search #(
             candidate_count_reg[n*POS_W+:POS_W] <= {POS_W{1'b0}};
             candidate_syndrome_reg[n*SYNDROME_W+:SYNDROME_W] <= {SYNDROME_W{1'b0}};
             candidate_ok_reg[n] <= candidate_renewed[n] && candidate_known_ok[n];
+            candidate_tested_reg[n] <= candidate_renewed[n];
           end
         end
       end

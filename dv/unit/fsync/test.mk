@@ -22,6 +22,68 @@ FSYNC_TESTS := fsync_qpsk_r0 fsync_qpsk_r1 fsync_qpsk_r2 fsync_qpsk_r3 \
 FSYNC_REPEAT_TESTS := fsync_repeat_copy_oqpsk fsync_repeat_copy_bpsk fsync_repeat_windows_qpsk \
 	fsync_repeat_idle_oqpsk fsync_repeat_twin_bpsk
 
+# Repeated frames whose payload carries five or more exact header copies, more
+# windows than the search has places. The stream starts either just after a
+# true header, so that every copy comes before the next one, or among the
+# copies with at least four of them ahead of the true header. The noisy runs
+# (+noise=4) are at about 10.7 dB Eb/N0.
+FSYNC_REPEAT_TESTS += fsync_repeat_six_qpsk_after fsync_repeat_six_qpsk_between \
+	fsync_repeat_six_qpsk_noisy fsync_repeat_five_oqpsk_after fsync_repeat_five_oqpsk_between \
+	fsync_repeat_five_oqpsk_noisy fsync_repeat_five_bpsk_after fsync_repeat_six_bpsk_after \
+	fsync_repeat_six_bpsk_between fsync_repeat_six_bpsk_noisy fsync_repeat_ten_qpsk fsync_repeat_eleven_bpsk \
+	fsync_repeat_five_qpsk_spoiled fsync_repeat_copy_oqpsk_spoiled
+# Copies at payload symbols 2, 16, 30, 44, 58 and 72, idle and data in turn
+REPEAT_SIX_QPSK := --mod 1 --words da12ed3f,e4ffb9ed,399275e6,06975b4c,28e17d5b,0000356d
+REPEAT_ARGS_fsync_repeat_six_qpsk_after := $(REPEAT_SIX_QPSK)
+FSYNC_OPTIONS_fsync_repeat_six_qpsk_after := +mod=1 +rotation=0 +first_tx=14 +loss_skip=1
+REPEAT_ARGS_fsync_repeat_six_qpsk_between := $(REPEAT_SIX_QPSK)
+FSYNC_OPTIONS_fsync_repeat_six_qpsk_between := +mod=1 +rotation=3 +first_tx=42 +loss_skip=1
+REPEAT_ARGS_fsync_repeat_six_qpsk_noisy := $(REPEAT_SIX_QPSK)
+FSYNC_OPTIONS_fsync_repeat_six_qpsk_noisy := +mod=1 +rotation=1 +first_tx=16 +noise=4 +loss_skip=1
+# Copies at payload symbols 2, 16, 30, 44 and 58, two data and three idle
+REPEAT_FIVE_OQPSK := --mod 2 --words 96de21fd,ecffb9ed,f55275e6,06939780,a2897d5b,000054f7
+REPEAT_ARGS_fsync_repeat_five_oqpsk_after := $(REPEAT_FIVE_OQPSK)
+FSYNC_OPTIONS_fsync_repeat_five_oqpsk_after := +mod=2 +rotation=1 +first_tx=13 +loss_skip=1
+REPEAT_ARGS_fsync_repeat_five_oqpsk_between := $(REPEAT_FIVE_OQPSK)
+FSYNC_OPTIONS_fsync_repeat_five_oqpsk_between := +mod=2 +rotation=2 +first_tx=26 +loss_skip=2
+REPEAT_ARGS_fsync_repeat_five_oqpsk_noisy := $(REPEAT_FIVE_OQPSK)
+FSYNC_OPTIONS_fsync_repeat_five_oqpsk_noisy := +mod=2 +rotation=3 +first_tx=15 +noise=4 +loss_skip=1
+# BPSK copies planted in a random payload
+REPEAT_ARGS_fsync_repeat_five_bpsk_after := --mod 0 --seed 23 --plant 13:idle:0 --plant 32:data:0 \
+	--plant 52:idle:0 --plant 92:data:0 --plant 135:data:0
+FSYNC_OPTIONS_fsync_repeat_five_bpsk_after := +mod=0 +rotation=2 +first_tx=30 +loss_skip=1
+REPEAT_SIX_BPSK := --mod 0 --seed 11 --plant 4:data:0 --plant 35:data:0 --plant 71:idle:0 \
+	--plant 112:data:0 --plant 147:data:0 --plant 160:idle:0
+REPEAT_ARGS_fsync_repeat_six_bpsk_after := $(REPEAT_SIX_BPSK)
+FSYNC_OPTIONS_fsync_repeat_six_bpsk_after := +mod=0 +rotation=0 +first_tx=14 +loss_skip=1
+REPEAT_ARGS_fsync_repeat_six_bpsk_between := $(REPEAT_SIX_BPSK)
+FSYNC_OPTIONS_fsync_repeat_six_bpsk_between := +mod=0 +rotation=2 +first_tx=80 +loss_skip=1
+REPEAT_ARGS_fsync_repeat_six_bpsk_noisy := $(REPEAT_SIX_BPSK)
+FSYNC_OPTIONS_fsync_repeat_six_bpsk_noisy := +mod=0 +rotation=2 +first_tx=15 +noise=4 +loss_skip=1
+# Ten copies eight symbols apart, data and idle in turn, which is as close as
+# two exact copies can lie
+REPEAT_ARGS_fsync_repeat_ten_qpsk := --mod 1 --seed 21 --plant 0:data:0 --plant 8:idle:0 --plant 16:data:0 \
+	--plant 24:idle:0 --plant 32:data:0 --plant 40:idle:0 --plant 48:data:0 --plant 56:idle:0 \
+	--plant 64:data:0 --plant 72:idle:0
+FSYNC_OPTIONS_fsync_repeat_ten_qpsk := +mod=1 +rotation=0 +first_tx=14 +loss_skip=1
+REPEAT_ARGS_fsync_repeat_eleven_bpsk := --mod 0 --seed 24 --plant 2:data:0 --plant 17:idle:0 --plant 30:data:0 \
+	--plant 46:data:0 --plant 60:idle:0 --plant 75:idle:0 --plant 90:data:0 --plant 106:idle:0 \
+	--plant 121:data:0 --plant 140:data:0 --plant 155:idle:0
+FSYNC_OPTIONS_fsync_repeat_eleven_bpsk := +mod=0 +rotation=0 +first_tx=14 +loss_skip=1
+# Five copies at payload symbols 10, 23, 39, 54 and 70. The payload of frame 3,
+# which the true header's second test takes, is no codeword, and the copy
+# ending at symbol 48 is missed in frame 4, as at 10 dB. The places then pass
+# along the windows without a refused hit for two slots, and the true header
+# takes a place again while a copy comes due.
+REPEAT_ARGS_fsync_repeat_five_qpsk_spoiled := --mod 1 --words 96d2bbe3,180085e2,36d24cea,055b5e43,1bed7194,00005361
+FSYNC_OPTIONS_fsync_repeat_five_qpsk_spoiled := +mod=1 +rotation=0 +first_tx=223 +loss_skip=1 +repeat_spoil=3 \
+	+repeat_miss_frame=4 +repeat_miss_end=48
+# One copy, and the true payload of frame 3 is no codeword. The true header
+# has been followed by a codeword in the slots before, so the copy must not
+# be verified in frame 4.
+REPEAT_ARGS_fsync_repeat_copy_oqpsk_spoiled := --mod 2 --words 893ba534,55fc4d8a,511e46ea,2e90a94f,d41c1b60,00006679
+FSYNC_OPTIONS_fsync_repeat_copy_oqpsk_spoiled := +mod=2 +rotation=1 +first_tx=80 +loss_skip=1 +repeat_spoil=3
+
 TESTS += $(FSYNC_TESTS) $(FSYNC_REPEAT_TESTS)
 
 FSYNC_OPTIONS_fsync_qpsk_r0 := +mod=1 +rotation=0
