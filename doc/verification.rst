@@ -338,8 +338,10 @@ marks it (S) for the small build only or (L) for the large build only.
    (S), ``tb_fade_hold_switch`` (S)", "lock and loops kept through a fade, the frames after it decoded, a new
    signal ending the lock by the lock rules"
    "first frames in lock after a loss, restart, enable or reset", "``tb_relock_loss`` (S), ``tb_relock_paths``
-   (S), ``tb_relock_paths_f4`` (S), ``tb_relock_long`` (release, both builds)", "every good packet with TDRIFT
-   clear within 0.1 symbol, the recovery bound"
+   (S), ``tb_relock_paths_f4`` (S), ``tb_relock_long`` (release, both builds), ``tb_relock_strong_return``",
+   "every good packet with TDRIFT clear within 0.1 symbol, the recovery bound, and in
+   ``tb_relock_strong_return`` (restart trials back at 30 dB and 0.9 to 1 % offset) the coarse word held
+   after each return within 0.21 % of the plant's offset"
    "restart at the verifying header", "``tb_step_at_lock``, ``tb_step_before_lock``", "a signal step forced in
    the decision that verifies a lock or the one before it restarts the loops and the wait, and the port
    locks 512 symbols or more later"

@@ -85,7 +85,8 @@ task automatic run_test(string name);
     "tb_launch_limit_queue": `TB_TEST_FORK(test_launch_limit_queue())
     "tb_step_at_lock": `TB_TEST_FORK(test_step_at_lock(1))
     "tb_step_before_lock": `TB_TEST_FORK(test_step_at_lock(2))
-    "tb_relock_loss", "tb_relock_paths", "tb_relock_paths_f4", "tb_relock_long": `TB_TEST_FORK(test_relock(name))
+    "tb_relock_loss", "tb_relock_paths", "tb_relock_paths_f4", "tb_relock_long", "tb_relock_strong_return":
+      `TB_TEST_FORK(test_relock(name))
     "sim_range": `TB_TEST_FORK(sim_range())
     "sim_acq": `TB_TEST_FORK(sim_acq())
     "sim_fer": `TB_TEST_FORK(sim_fer())

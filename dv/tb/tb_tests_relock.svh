@@ -22,6 +22,20 @@ int relock_hold_slots = 2;
 // after the reference point of the fourth frame cut. In the others it returns at a
 // random point from the end of the third missing header to two slots later.
 bit relock_fixed_cut = 1'b0;
+// Eb/N0 of every trial, and with relock_offset_range the magnitude of the carrier
+// offset drawn between two bounds in percent of the symbol rate
+real relock_ebn0 = RELOCK_EBN0;
+bit relock_offset_range = 1'b0;
+real relock_offset_min = 0.0;
+real relock_offset_max = 1.0;
+
+// The coarse word held after the first acquisition of each trial must lie within the
+// phase loop's lock-in range in its first gear (0.21 % of the symbol rate, from the
+// synchronization design). A bound module records every acquisition into these queues.
+localparam real RELOCK_WORD_BOUND = 0.0021;
+bit relock_check_word = 1'b0;
+longint relock_acquired_index[NUM_PORTS][$];
+longint relock_acquired_word[NUM_PORTS][$];
 
 string relock_path_names[RELOCK_PATHS] = '{"loss of lock", "restart of the loops", "receive enable", "reset"};
 
@@ -43,6 +57,7 @@ longint relock_disturb[NUM_PORTS][$];
 longint relock_return[NUM_PORTS][$];
 int relock_path[NUM_PORTS][$];
 string relock_plant_text[NUM_PORTS][$];
+real relock_offset_of[NUM_PORTS][$];
 
 function automatic void relock_clear_trials();
   for (int p = 0; p < NUM_PORTS; p++) begin
@@ -50,6 +65,9 @@ function automatic void relock_clear_trials();
     relock_return[p].delete();
     relock_path[p].delete();
     relock_plant_text[p].delete();
+    relock_offset_of[p].delete();
+    relock_acquired_index[p].delete();
+    relock_acquired_word[p].delete();
   end
 endfunction
 
@@ -60,6 +78,9 @@ function automatic string relock_plant(int p, int log2f);
   real delay_now = channel[p].delay_at(strobe_index);
   real offset = uniform(-0.01, 0.01);
   real ppm = uniform(-200.0, 200.0);
+  if (relock_offset_range)
+    offset = ((offset < 0.0) ? -0.01 : 0.01) *
+        (relock_offset_min + (relock_offset_max - relock_offset_min) * magnitude(offset) / 0.01);
   if (delay_now < 60.0) ppm = magnitude(ppm);
   if (delay_now > 360.0) ppm = -magnitude(ppm);
   channel[p].delay = delay_now;
@@ -86,11 +107,12 @@ task automatic relock_link(int p, int modulation, int log2f);
   channel[p].power_sum = 0.0;
   channel[p].power_count = 0;
   channel[p].noise_on = 1;
-  channel[p].ebn0_db = RELOCK_EBN0;
+  channel[p].ebn0_db = relock_ebn0;
   channel[p].ppm = 0.0;
   channel[p].origin = strobe_index;
   channel[p].delay = uniform(20.0, 200.0);
   relock_plant_text[p].push_back(relock_plant(p, log2f));
+  relock_offset_of[p].push_back(channel[p].freq * real'(4 << log2f));
   channel[p].gain = 512.0 / $sqrt(channel[p].signal_power() / 2.0 + channel[p].noise_sigma() ** 2);
   enable_port(p, 1'b1, 1'b1);
 endtask
@@ -167,7 +189,30 @@ function automatic void relock_judge(int p, int modulation, int log2f, string na
                     name, p, t, rules_out_index[p][packet], RECOVERY_SLOTS, rules_arrival[p][first]));
     check(missing == 0, $sformatf("%s: port %0d trial %0d: %0d frames after the first good one without a good packet",
                                   name, p, t, missing));
+    if (relock_check_word) relock_judge_word(p, t, back, limit, name);
   end
+endfunction
+
+// The first acquisition after the return of trial t, in cycles per symbol, against
+// the plant's carrier offset
+function automatic void relock_judge_word(int p, int t, longint back, longint limit, string name);
+  /*verilator no_inline_task*/
+  int found = -1;
+  real word, error;
+  foreach (relock_acquired_index[p][j])
+    if (found < 0 && relock_acquired_index[p][j] > back && relock_acquired_index[p][j] < limit) found = j;
+  if (found < 0) begin
+    fail($sformatf("%s: port %0d trial %0d: no acquisition of the coarse loop recorded after sample %0d", name, p, t,
+                   back));
+    return;
+  end
+  word = real'(relock_acquired_word[p][found]) / 4294967296.0 * 4.0;
+  error = word - relock_offset_of[p][t];
+  $display("relock: %s: port %0d trial %0d: coarse word %.4f%% at sample %0d, plant %.4f%%, error %.4f%%", name, p, t,
+           100.0 * word, relock_acquired_index[p][found], 100.0 * relock_offset_of[p][t], 100.0 * error);
+  check(magnitude(error) <= RELOCK_WORD_BOUND,
+        $sformatf("%s: port %0d trial %0d: coarse word %.4f%% of the symbol rate held after the return, %.4f%% from the plant's offset, beyond %.2f%%",
+                  name, p, t, 100.0 * word, 100.0 * error, 100.0 * RELOCK_WORD_BOUND));
 endfunction
 
 function automatic bit relock_good_since(int p, longint back);
@@ -222,6 +267,7 @@ task automatic relock_stream_round(int paths, int modulation, int log2f, int tri
     relock_link(p, modulation, log2f);
     $display("relock: %s: port %0d: %s", name, p, relock_plant_text[p][0]);
     relock_plant_text[p].delete();
+    relock_offset_of[p].delete();
     delivery_scoreboard(p, 40 * quota + 40);
     state[p] = RELOCK_HOLD;
     done[p] = 0;
@@ -245,6 +291,7 @@ task automatic relock_stream_round(int paths, int modulation, int log2f, int tri
       // Plant change inside a cut
       if (change_at[p] >= 0 && strobe_index >= change_at[p]) begin
         relock_plant_text[p].push_back(relock_plant(p, log2f));
+        relock_offset_of[p].push_back(channel[p].freq * real'(4 << log2f));
         relock_arrivals_from(p, strobe_index);
         change_at[p] = -1;
       end
@@ -255,6 +302,7 @@ task automatic relock_stream_round(int paths, int modulation, int log2f, int tri
         rx_listening[p] = 1'b1;
         relock_disturb[p].push_back(strobe_index);
         relock_plant_text[p].push_back(relock_plant(p, log2f));
+        relock_offset_of[p].push_back(channel[p].freq * real'(4 << log2f));
         relock_arrivals_from(p, strobe_index);
         enable_at[p] = strobe_index + 1 + longint'($urandom_range(int'(slot + slot / 2), 0));
         state[p] = RELOCK_DISABLED;
@@ -327,7 +375,10 @@ task automatic relock_stream_round(int paths, int modulation, int log2f, int tri
         channel[p].gap_at.push_back(cut);
         channel[p].gap_length.push_back(back - cut);
         if (relock_change_every > 0 && done[p] % relock_change_every == 0) change_at[p] = cut + (back - cut) / 2;
-        else relock_plant_text[p].push_back("plant kept");
+        else begin
+          relock_plant_text[p].push_back("plant kept");
+          relock_offset_of[p].push_back(channel[p].freq * real'(4 << log2f));
+        end
         relock_disturb[p].push_back(cut);
         relock_return[p].push_back(back);
         $display("relock: %s: port %0d trial %0d, %s: signal cut from sample %0d (frame %0d at %.3f) to %0d", name, p,
@@ -408,8 +459,10 @@ task automatic relock_reset_round(int modulation, int log2f, int trials);
   end
 endtask
 
-// Test sets: the cut of four headers at QPSK F = 1 over many trials, and every path at
-// each modulation, at F = 1 and 2, at F = 4, and over F = 1 to 16 in the long run
+// Test sets: the cut of four headers at QPSK F = 1 over many trials, every path at each
+// modulation, at F = 1 and 2, at F = 4, and over F = 1 to 16 in the long run, and the
+// restart path at OQPSK F = 1 with the signal back 30 dB above the noise at 0.9 to 1 %
+// offset, where the coarse word held after the return is judged too
 task automatic test_relock(string name);
   /*verilator no_inline_task*/
   int modes[3] = '{MOD_BPSK, MOD_QPSK, MOD_OQPSK};
@@ -428,6 +481,17 @@ task automatic test_relock(string name);
   void'($value$plusargs("relock_change_every=%d", relock_change_every));
   void'($value$plusargs("relock_hold=%d", relock_hold_slots));
   relock_fixed_cut = $test$plusargs("relock_fixed_cut");
+  // A strong return at the edge of the clean offset range
+  if (name == "tb_relock_strong_return") begin
+    relock_check_word = 1'b1;
+    relock_offset_range = 1'b1;
+    relock_offset_min = 0.9;
+    relock_offset_max = 1.0;
+    relock_ebn0 = 30.0;
+  end
+  void'($value$plusargs("relock_ebn0=%f", relock_ebn0));
+  if ($value$plusargs("relock_offset_min=%f", relock_offset_min)) relock_offset_range = 1'b1;
+  if ($value$plusargs("relock_offset_max=%f", relock_offset_max)) relock_offset_range = 1'b1;
   if (name == "tb_relock_loss") begin
     int rounds = 1;
     trials = 120;
@@ -435,17 +499,30 @@ task automatic test_relock(string name);
     void'($value$plusargs("rounds=%d", rounds));
     for (int round = 0; round < rounds; round++) relock_stream_round(1 << RELOCK_LOSS, MOD_QPSK, 0, trials);
   end else begin
-    trials = (name == "tb_relock_long") ? 8 : (name == "tb_relock_paths") ? 2 : 1;
+    // Paths as a mask of bits (the reset bit runs the reset rounds), modulations as
+    // a mask of MOD values
+    int paths = (1 << RELOCK_LOSS) | (1 << RELOCK_RESTART) | (1 << RELOCK_ENABLE) | (1 << RELOCK_RESET);
+    int modulations = (1 << MOD_BPSK) | (1 << MOD_QPSK) | (1 << MOD_OQPSK);
+    if (name == "tb_relock_strong_return") begin
+      paths = 1 << RELOCK_RESTART;
+      modulations = 1 << MOD_OQPSK;
+    end
+    void'($value$plusargs("relock_paths=%d", paths));
+    void'($value$plusargs("relock_mods=%d", modulations));
+    trials = (name == "tb_relock_long") ? 8 : (name == "tb_relock_paths") ? 2 :
+        (name == "tb_relock_strong_return") ? 8 : 1;
     min_log2f = (name == "tb_relock_paths_f4") ? 2 : 0;
-    max_log2f = (name == "tb_relock_long") ? 4 : (name == "tb_relock_paths_f4") ? 2 : 1;
+    max_log2f = (name == "tb_relock_long") ? 4 : (name == "tb_relock_paths_f4") ? 2 :
+        (name == "tb_relock_strong_return") ? 0 : 1;
     void'($value$plusargs("trials=%d", trials));
     void'($value$plusargs("min_log2f=%d", min_log2f));
     void'($value$plusargs("max_log2f=%d", max_log2f));
     for (int log2f = min_log2f; log2f <= max_log2f; log2f++)
       foreach (modes[m]) begin
-        relock_stream_round((1 << RELOCK_LOSS) | (1 << RELOCK_RESTART) | (1 << RELOCK_ENABLE), modes[m], log2f,
-                            3 * trials);
-        relock_reset_round(modes[m], log2f, trials);
+        if (!modulations[modes[m]]) continue;
+        if ((paths & ~(1 << RELOCK_RESET)) != 0)
+          relock_stream_round(paths & ~(1 << RELOCK_RESET), modes[m], log2f, 3 * trials);
+        if (paths[RELOCK_RESET]) relock_reset_round(modes[m], log2f, trials);
       end
   end
   relock_report();

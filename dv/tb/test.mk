@@ -379,6 +379,18 @@ $(addprefix run-,$(TB_RELOCK)): run-%:
 	$(call tb_run,$*,$(RELOCK_ARGS))
 	$(call tb_check,$*,20)
 
+# Restart trials whose signal returns 30 dB above the noise, where the coarse word held
+# after the return is recorded by a bound module and judged against the plant
+TB_RELOCK_WORD_FILES := dv/tb/tb_acquire_record.f
+TESTS_small += tb_relock_strong_return
+TESTS_large += tb_relock_strong_return
+
+.PHONY: run-tb_relock_strong_return
+
+run-tb_relock_strong_return:
+	$(call tb_run,tb_relock_strong_return,$(RELOCK_ARGS),$(TB_RELOCK_WORD_FILES))
+	$(call tb_check,tb_relock_strong_return,20)
+
 # A signal step forced in the decision that verifies a lock, and a cycle before it
 TB_STEP_AT_LOCK := tb_step_at_lock tb_step_before_lock
 TB_STEP_AT_LOCK_FILES := dv/tb/tb_step_at_lock.f
