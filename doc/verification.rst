@@ -261,7 +261,8 @@ marks it (S) for the small build only or (L) for the large build only.
    ``mod_tbase_timeset_take``, ``mod_limit``, ``mod_tbase_limit``, ``mod_limit_change``", "launch sample,
    grid, idle frames, stream end, the new-stream limit at the head and after a frame of another mode"
    "receive front end", "``rxfe_response``, ``rxfe_tag``, ``rxfe_dc``, ``rxfe_agc``, ``rxfe_agc_limit``,
-   ``rxfe_reset``, ``rxfe_loop``", "filter responses, time tags, DC removal, AGC"
+   ``rxfe_agc_settle``, ``rxfe_reset``, ``rxfe_loop``", "filter responses, time tags, DC removal, AGC, gain
+   settling after a rise"
    "coarse frequency, phase and timing loops", "``cfc_offset``, ``cfc_loop``, ``ffc_lock``, ``ffc_slip``,
    ``ffc_transfer``, ``tim_lock``, ``tim_stamp``, ``tim_oqpsk``, ``tim_acquire``, ``tim_presence``,
    ``tim_reset``, ``tim_farrow``, ``tim_settle``", "the synchronization design's bounds and fixed-point

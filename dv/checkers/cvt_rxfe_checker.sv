@@ -11,7 +11,8 @@ module cvt_rxfe_checker (
     input logic [`CVT_SAMPLE_W-1:0] m_i,
     input logic [`CVT_SAMPLE_W-1:0] m_q,
     input logic [   `CVT_TAG_W-1:0] m_tag,
-    input logic                     signal_step
+    input logic                     signal_step,
+    input logic                     gain_settling
 );
 
   // Nothing leaves while the chain is held in reset
@@ -31,6 +32,23 @@ module cvt_rxfe_checker (
 
   assert property (@(posedge clk) disable iff (rst || !enable) signal_step |=> !signal_step)
   else $error("cvt_rxfe: signal step longer than one cycle");
+
+  // Gain settling: low in reset, known, and never high for more than 256 outputs
+  logic [8:0] settling_outputs;
+
+  always_ff @(posedge clk) begin
+    if (rst || !enable || !gain_settling) settling_outputs <= '0;
+    else if (m_valid && settling_outputs != '1) settling_outputs <= settling_outputs + 1'b1;
+  end
+
+  assert property (@(posedge clk) rst || !enable |-> !gain_settling)
+  else $error("cvt_rxfe: gain settling while disabled");
+
+  assert property (@(posedge clk) disable iff (rst || !enable) !$isunknown(gain_settling))
+  else $error("cvt_rxfe: unknown gain settling");
+
+  assert property (@(posedge clk) disable iff (rst || !enable) settling_outputs <= 9'd256)
+  else $error("cvt_rxfe: gain settling for more than 256 outputs");
 
   assert property (@(posedge clk) disable iff (rst || !enable) !$isunknown(m_valid))
   else $error("cvt_rxfe: unknown valid");
@@ -150,15 +168,16 @@ module cvt_rxfe_checker (
 endmodule
 
 bind cvt_rxfe cvt_rxfe_checker u_cvt_rxfe_checker (
-    .clk        (clk),
-    .rst        (rst),
-    .enable     (enable),
-    .strobe     (strobe),
-    .time_now   (time_now),
-    .cfg        (cfg),
-    .m_valid    (m_valid),
-    .m_i        (m_i),
-    .m_q        (m_q),
-    .m_tag      (m_tag),
-    .signal_step(signal_step)
+    .clk          (clk),
+    .rst          (rst),
+    .enable       (enable),
+    .strobe       (strobe),
+    .time_now     (time_now),
+    .cfg          (cfg),
+    .m_valid      (m_valid),
+    .m_i          (m_i),
+    .m_q          (m_q),
+    .m_tag        (m_tag),
+    .signal_step  (signal_step),
+    .gain_settling(gain_settling)
 );

@@ -18,6 +18,7 @@ module cvt_cfc #(
     input wire enable,
     input wire restart,
     input wire hold,
+    input wire mask,
     // cfg carries the fields of every receive unit, and this one reads only its own
     // verilator lint_off UNUSEDSIGNAL
     input wire [`CVT_CFG_W-1:0] cfg,
@@ -142,6 +143,24 @@ module cvt_cfc #(
     end
   end
 
+  // Samples taken while the front end's gain settles after a rise enter the
+  // correlation as zero. They are too loud, and the correlation weighs each
+  // sample by about the eighth power of its level, so a few of them would
+  // outweigh the rest of the block. The flag is taken with the sample, and
+  // its power comes out 12 cycles later, before the next sample arrives.
+  reg mask_reg;
+
+  always @(posedge clk) begin
+    if (local_rst) begin
+      mask_reg <= 1'b0;
+    end else if (s_valid) begin
+      mask_reg <= mask;
+    end
+  end
+
+  wire [SAMPLE_W-1:0] corr_i = mask_reg ? {SAMPLE_W{1'b0}} : z_i;
+  wire [SAMPLE_W-1:0] corr_q = mask_reg ? {SAMPLE_W{1'b0}} : z_q;
+
   // Lag correlation over blocks
   wire block_valid;
   wire [ACC_W-1:0] block_i;
@@ -153,8 +172,8 @@ module cvt_cfc #(
       .clk        (clk),
       .rst        (grid_rst),
       .s_valid    (z_valid),
-      .s_i        (z_i),
-      .s_q        (z_q),
+      .s_i        (corr_i),
+      .s_q        (corr_q),
       .block_valid(block_valid),
       .block_i    (block_i),
       .block_q    (block_q)

@@ -84,6 +84,7 @@ module cvt_rx_port (
   wire [`CVT_SAMPLE_W-1:0] fe_q;
   wire [   `CVT_TAG_W-1:0] fe_tag;
   wire                     signal_step;
+  wire                     gain_settling;
 
   // The loops start acquisition again on a loss of lock, on a signal step out
   // of lock and when the port has not locked for a while, because a new signal
@@ -97,19 +98,20 @@ module cvt_rx_port (
       new_signal_restart;
 
   cvt_rxfe u_rxfe (
-      .clk        (clk),
-      .rst        (rst),
-      .enable     (enable),
-      .strobe     (strobe),
-      .adc_i      (adc_i),
-      .adc_q      (adc_q),
-      .time_now   (time_now),
-      .cfg        (active_cfg_reg),
-      .m_valid    (fe_valid),
-      .m_i        (fe_i),
-      .m_q        (fe_q),
-      .m_tag      (fe_tag),
-      .signal_step(signal_step)
+      .clk          (clk),
+      .rst          (rst),
+      .enable       (enable),
+      .strobe       (strobe),
+      .adc_i        (adc_i),
+      .adc_q        (adc_q),
+      .time_now     (time_now),
+      .cfg          (active_cfg_reg),
+      .m_valid      (fe_valid),
+      .m_i          (fe_i),
+      .m_q          (fe_q),
+      .m_tag        (fe_tag),
+      .signal_step  (signal_step),
+      .gain_settling(gain_settling)
   );
 
   // Signal step out of lock
@@ -154,6 +156,7 @@ module cvt_rx_port (
       .enable (enable),
       .restart(restart),
       .hold   (!signal_present),
+      .mask   (gain_settling),
       .cfg    (active_cfg_reg),
       .s_valid(fe_valid),
       .s_i    (fe_i),

@@ -21,7 +21,8 @@ module cvt_rxfe (
     output wire [`CVT_SAMPLE_W-1:0] m_q,
     output wire [   `CVT_TAG_W-1:0] m_tag,
 
-    output wire signal_step
+    output wire signal_step,
+    output wire gain_settling
 );
 
   localparam SAMPLE_W = `CVT_SAMPLE_W;
@@ -107,20 +108,22 @@ module cvt_rxfe (
   wire        [   TAG_W-1:0] agc_tag;
 
   wire                       agc_signal_step;
+  wire                       agc_gain_settling;
 
   cvt_rxfe_agc u_agc (
-      .clk        (clk),
-      .rst        (local_rst),
-      .gain_code  (agc_gain),
-      .s_valid    (dc_valid),
-      .s_i        (dc_i),
-      .s_q        (dc_q),
-      .s_tag      (dc_tag),
-      .m_valid    (agc_valid),
-      .m_i        (agc_i),
-      .m_q        (agc_q),
-      .m_tag      (agc_tag),
-      .signal_step(agc_signal_step)
+      .clk          (clk),
+      .rst          (local_rst),
+      .gain_code    (agc_gain),
+      .s_valid      (dc_valid),
+      .s_i          (dc_i),
+      .s_q          (dc_q),
+      .s_tag        (dc_tag),
+      .m_valid      (agc_valid),
+      .m_i          (agc_i),
+      .m_q          (agc_q),
+      .m_tag        (agc_tag),
+      .signal_step  (agc_signal_step),
+      .gain_settling(agc_gain_settling)
   );
 
   // Matched filter
@@ -142,5 +145,6 @@ module cvt_rxfe (
 
   assign m_valid = mf_valid && !local_rst;
   assign signal_step = agc_signal_step && !local_rst;
+  assign gain_settling = agc_gain_settling && !local_rst;
 
 endmodule

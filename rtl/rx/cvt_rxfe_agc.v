@@ -7,7 +7,8 @@
 // The update lands just after the next sample has taken its gain, so the loop
 // acts with a delay of two samples. A short average of the estimate flags a
 // large rise in input power with a pulse on signal_step, which restarts the
-// loops of a port that is not locked.
+// loops of a port that is not locked, and holds gain_settling high while the
+// output is still too loud after a smaller or larger rise.
 
 module cvt_rxfe_agc (
     input wire clk,
@@ -25,7 +26,8 @@ module cvt_rxfe_agc (
     output reg signed [`CVT_SAMPLE_W-1:0] m_q,
     output reg        [   `CVT_TAG_W-1:0] m_tag,
 
-    output reg signal_step
+    output reg signal_step,
+    output reg gain_settling
 );
 
   localparam SAMPLE_W = `CVT_SAMPLE_W;
@@ -231,6 +233,50 @@ module cvt_rxfe_agc (
           armed_reg   <= 1'b0;
           signal_step <= 1'b1;
         end
+      end
+    end
+  end
+
+  // Loud output after a rise
+  // A rise in input power leaves the output too loud, and often clipped,
+  // until the gain has come down, and the matched filter spreads those
+  // samples over its 33 taps. The coarse loop weighs each sample by the eighth
+  // power of its level, so a few of them would set the frequency of a block.
+  // gain_settling is high from an average above 1.25 times the reference
+  // until the average is back below the arming level and 40 more samples have
+  // passed. The detector arms as the step detector does, so a loud input under
+  // gain code 0, which freezes the gain, holds the flag once for 255 samples.
+  localparam [AVERAGE_W-1:0] LOUD = {18'd10240, {AVERAGE_SHIFT{1'b0}}};
+  localparam SETTLE_W = 8;
+  localparam [SETTLE_W-1:0] FLUSH_LAST = 8'd39;
+  localparam [SETTLE_W-1:0] SETTLE_LAST = 8'd254;
+
+  reg loud_armed_reg;
+  reg [SETTLE_W-1:0] settle_count_reg;
+  reg [SETTLE_W-1:0] flush_count_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      loud_armed_reg   <= 1'b0;
+      gain_settling    <= 1'b0;
+      settle_count_reg <= {SETTLE_W{1'b0}};
+      flush_count_reg  <= {SETTLE_W{1'b0}};
+    end else if (step_reg[9]) begin
+      if (gain_settling) begin
+        settle_count_reg <= settle_count_reg + 1'b1;
+        if (loud_armed_reg) flush_count_reg <= flush_count_reg + 1'b1;
+        if ((loud_armed_reg && flush_count_reg == FLUSH_LAST) || settle_count_reg == SETTLE_LAST) begin
+          gain_settling <= 1'b0;
+        end
+      end
+
+      if (average_reg < STEP_LOW) begin
+        loud_armed_reg <= 1'b1;
+      end else if (loud_armed_reg && (average_reg > LOUD)) begin
+        loud_armed_reg   <= 1'b0;
+        gain_settling    <= 1'b1;
+        settle_count_reg <= {SETTLE_W{1'b0}};
+        flush_count_reg  <= {SETTLE_W{1'b0}};
       end
     end
   end

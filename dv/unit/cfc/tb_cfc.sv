@@ -19,6 +19,7 @@ module tb_cfc;
       .enable (enable),
       .restart(1'b0),
       .hold   (1'b0),
+      .mask   (1'b0),
       .cfg    (cfg),
       .s_valid(s_valid),
       .s_i    (s_i),

@@ -31,6 +31,7 @@ module tb_ffc_transfer;
       .enable (enable),
       .restart(1'b0),
       .hold   (1'b0),
+      .mask   (1'b0),
       .cfg    (cfg),
       .s_valid(s_valid),
       .s_i    (s_i),

@@ -57,21 +57,23 @@ module tb_rxfe;
   logic [`CVT_SAMPLE_W-1:0] m_q;
   logic [`CVT_TAG_W-1:0] m_tag;
   logic signal_step;
+  logic gain_settling;
 
   cvt_rxfe u_dut (
-      .clk        (clk),
-      .rst        (rst),
-      .enable     (enable),
-      .strobe     (strobe),
-      .adc_i      (adc_i),
-      .adc_q      (adc_q),
-      .time_now   (time_now),
-      .cfg        (cfg),
-      .m_valid    (m_valid),
-      .m_i        (m_i),
-      .m_q        (m_q),
-      .m_tag      (m_tag),
-      .signal_step(signal_step)
+      .clk          (clk),
+      .rst          (rst),
+      .enable       (enable),
+      .strobe       (strobe),
+      .adc_i        (adc_i),
+      .adc_q        (adc_q),
+      .time_now     (time_now),
+      .cfg          (cfg),
+      .m_valid      (m_valid),
+      .m_i          (m_i),
+      .m_q          (m_q),
+      .m_tag        (m_tag),
+      .signal_step  (signal_step),
+      .gain_settling(gain_settling)
   );
 
   // Output capture
@@ -79,6 +81,7 @@ module tb_rxfe;
   int out_i[MAX_OUT];
   int out_q[MAX_OUT];
   longint out_tag[MAX_OUT];
+  bit out_settling[MAX_OUT];
   int agc_count = 0;
   real agc_level[MAX_OUT];
   // AGC input and output magnitudes, sample by sample, for the gain steps
@@ -98,6 +101,7 @@ module tb_rxfe;
       out_i[out_count]   = $signed(m_i);
       out_q[out_count]   = $signed(m_q);
       out_tag[out_count] = m_tag;
+      out_settling[out_count] = gain_settling;
       out_count++;
       if ((last_valid_cycle >= 0) && (cycle - last_valid_cycle != expected_spacing))
         spacing_errors++;
@@ -613,6 +617,81 @@ module tb_rxfe;
         label, limited_before, limited_after, lowest, highest, settled, level);
   endtask
 
+  // Gain settling after a rise: every matched-filter output above 1.25 times the
+  // largest that a settled QPSK signal gives (19,200 on a rail) comes while the
+  // flag is high, the flag never lasts more than 256 samples, and it stays low
+  // through the steady stretch before the step and after a step down. Gain code 0
+  // freezes the gain, so the output stays loud and only the flag's length counts.
+  localparam real SETTLED_PEAK = 1.25 * 19200.0;
+
+  task automatic scenario_agc_settle(input int log2f, input logic [15:0] gain, input real step_factor);
+    int factor;
+    longint first;
+    longint step_sample;
+    int step_index;
+    int loud_uncovered;
+    int loud_covered;
+    int settling_before;
+    int settling_after;
+    int rises;
+    int longest;
+    int run;
+    int first_rise;
+    int last_fall;
+    string label;
+    factor = 1 << log2f;
+    label  = $sformatf("agc settle LOG2F=%0d gain code %h step x%0.2f", log2f, gain, step_factor);
+    start(log2f, gain);
+    first = now_sample() + 40 * factor;
+    step_sample = first + 1200 * 4 * factor;
+    make_qpsk(log2f, first, 2400, (step_factor > 1.0) ? 110.0 : 1100.0, step_sample, step_factor);
+    while (now_sample() < step_sample) @(posedge clk);
+    step_index = out_count;
+    while (out_count < step_index + 1000) @(posedge clk);
+
+    settling_before = 0;
+    for (int k = step_index - 1000; k < step_index; k++) settling_before += out_settling[k];
+    loud_uncovered = 0;
+    loud_covered = 0;
+    settling_after = 0;
+    rises = 0;
+    longest = 0;
+    run = 0;
+    first_rise = -1;
+    last_fall = -1;
+    for (int k = step_index; k < step_index + 1000; k++) begin
+      bit loud;
+      loud = ($itor(out_i[k]) > SETTLED_PEAK) || ($itor(-out_i[k]) > SETTLED_PEAK) ||
+          ($itor(out_q[k]) > SETTLED_PEAK) || ($itor(-out_q[k]) > SETTLED_PEAK);
+      if (loud && out_settling[k]) loud_covered++;
+      if (loud && !out_settling[k]) loud_uncovered++;
+      settling_after += out_settling[k];
+      if (out_settling[k] && !out_settling[k-1]) begin
+        rises++;
+        if (first_rise < 0) first_rise = k - step_index;
+      end
+      if (!out_settling[k] && out_settling[k-1]) last_fall = k - step_index;
+      run = out_settling[k] ? run + 1 : 0;
+      if (run > longest) longest = run;
+    end
+    check(settling_before == 0, $sformatf("%s: flag high at %0d samples of the steady stretch", label,
+                                          settling_before));
+    if (gain != 16'h0000)
+      check(loud_uncovered == 0, $sformatf("%s: %0d outputs above %0.0f with the flag low", label, loud_uncovered,
+                                           SETTLED_PEAK));
+    check(longest <= 256, $sformatf("%s: flag high for %0d samples in a row", label, longest));
+    if (step_factor > 1.0) begin
+      check(loud_covered > 0, $sformatf("%s: no output above %0.0f after the step", label, SETTLED_PEAK));
+      check(rises == 1, $sformatf("%s: flag rose %0d times after the step", label, rises));
+      check(last_fall > first_rise, $sformatf("%s: flag still high 1000 samples after the step", label));
+    end else begin
+      check(settling_after == 0, $sformatf("%s: flag high at %0d samples after a step down", label,
+                                           settling_after));
+    end
+    $display("  %s: %0d loud outputs, all under the flag: %0d, flag from sample %0d to %0d after the step", label,
+             loud_covered + loud_uncovered, loud_uncovered == 0, first_rise, last_fall);
+  endtask
+
   initial begin
     #(2 * WATCHDOG_CYCLES);
     $fatal(1, "watchdog: simulation ran past %0d cycles", WATCHDOG_CYCLES);
@@ -653,6 +732,14 @@ module tb_rxfe;
       scenario_agc(0, 0.1);
       scenario_agc(2, 10.0);
       scenario_agc(2, 0.1);
+    end else if (scenario == "agc_settle") begin
+      scenario_agc_settle(0, GAIN_DEFAULT, 10.0);
+      scenario_agc_settle(0, GAIN_DEFAULT, 3.16);
+      scenario_agc_settle(0, GAIN_DEFAULT, 2.0);
+      scenario_agc_settle(2, GAIN_DEFAULT, 10.0);
+      scenario_agc_settle(2, GAIN_DEFAULT, 2.0);
+      scenario_agc_settle(0, GAIN_DEFAULT, 0.1);
+      scenario_agc_settle(0, 16'h0000, 10.0);
     end else if (scenario == "agc_limit") begin
       scenario_agc_limit(0, 16'h0200, 10.0);
       scenario_agc_limit(2, 16'h0200, 10.0);

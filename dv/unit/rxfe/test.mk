@@ -1,6 +1,6 @@
 # Receive front end: filter response and tags against a model, DC removal, AGC, reset, loopback from the modulator
 
-TESTS += rxfe_response rxfe_tag rxfe_dc rxfe_agc rxfe_agc_limit rxfe_reset rxfe_loop
+TESTS += rxfe_response rxfe_tag rxfe_dc rxfe_agc rxfe_agc_limit rxfe_agc_settle rxfe_reset rxfe_loop
 
 run-rxfe_response:
 	$(call sim,rxfe_response,dv/unit/rxfe/rxfe.f,tb_rxfe,+scenario=response)
@@ -19,6 +19,9 @@ run-rxfe_reset:
 
 run-rxfe_loop:
 	$(call sim,rxfe_loop,dv/unit/rxfe/rxfe_loop.f,tb_rxfe_loop,+delay=5)
+
+run-rxfe_agc_settle:
+	$(call sim,rxfe_agc_settle,dv/unit/rxfe/rxfe.f,tb_rxfe,+scenario=agc_settle)
 
 run-rxfe_agc_limit:
 	$(call sim,rxfe_agc_limit,dv/unit/rxfe/rxfe.f,tb_rxfe,+scenario=agc_limit)

@@ -43,6 +43,7 @@ module tb_tim;
       .enable (enable),
       .restart(restart),
       .hold   (!present),
+      .mask   (1'b0),
       .cfg    (cfg),
       .s_valid(s_valid),
       .s_i    (s_i),
