@@ -887,14 +887,6 @@ Failing tests
   defect, not fixed). In the large build ``tb_bpsk_gaps`` fails a frame after
   a transmit disable, as in the simulator. The unit testbenches take no seed
   from ``SEED``, so the two simulators always run different stimulus.
-* ``tb_relock_long``, large build, in the simulator at seed 7. In the OQPSK
-  round at F = 8, a restart-path trial of port 0 (the signal back at +0.92% of
-  the symbol rate, 20 dB) gives its first good packet on the 14th frame after
-  the return, 15.09 slots after it, past the recovery bound of 12 slots. The
-  port delivers no packet at all before that frame, so it does not lock for
-  13 slots. This breaks "Recovery" and was not traced. It is the run's one
-  failure among 82,538 checks, and none of its 480 first good frames with
-  TDRIFT and TSET clear lies beyond 0.1 of a symbol.
 * ``tb_relock_long`` cannot end under Verilator within the coverage run's
   limit of two hours per test, so the release regression fails it in both
   builds. It had judged about 480 trials without a failure when it reached
