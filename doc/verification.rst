@@ -267,7 +267,8 @@ marks it (S) for the small build only or (L) for the large build only.
    ``mod_tbase_timeset_take``, ``mod_limit``, ``mod_tbase_limit``, ``mod_limit_change``", "launch sample,
    grid, idle frames, stream end, the new-stream limit at the head and after a frame of another mode"
    "receive front end", "``rxfe_response``, ``rxfe_tag``, ``rxfe_dc``, ``rxfe_agc``, ``rxfe_agc_limit``,
-   ``rxfe_reset``, ``rxfe_loop``", "filter responses, time tags, DC removal, AGC"
+   ``rxfe_agc_settle``, ``rxfe_reset``, ``rxfe_loop``", "filter responses, time tags, DC removal, AGC, gain
+   settling after a rise"
    "coarse frequency, phase and timing loops", "``cfc_offset``, ``cfc_loop``, ``ffc_lock``, ``ffc_slip``,
    ``ffc_transfer``, ``tim_lock``, ``tim_stamp``, ``tim_oqpsk``, ``tim_acquire``, ``tim_presence``,
    ``tim_reset``, ``tim_farrow``, ``tim_settle``", "the synchronization design's bounds and fixed-point
@@ -344,8 +345,10 @@ marks it (S) for the small build only or (L) for the large build only.
    (S), ``tb_fade_hold_switch`` (S)", "lock and loops kept through a fade, the frames after it decoded, a new
    signal ending the lock by the lock rules"
    "first frames in lock after a loss, restart, enable or reset", "``tb_relock_loss`` (S), ``tb_relock_paths``
-   (S), ``tb_relock_paths_f4`` (S), ``tb_relock_long`` (release, both builds)", "every good packet with TDRIFT
-   clear within 0.1 symbol, the recovery bound"
+   (S), ``tb_relock_paths_f4`` (S), ``tb_relock_long`` (release, both builds), ``tb_relock_strong_return``",
+   "every good packet with TDRIFT clear within 0.1 symbol, the recovery bound, and in
+   ``tb_relock_strong_return`` (restart trials back at 30 dB and 0.9 to 1 % offset) the coarse word held
+   after each return within 0.21 % of the plant's offset"
    "restart at the verifying header", "``tb_step_at_lock``, ``tb_step_before_lock``", "a signal step forced in
    the decision that verifies a lock or the one before it restarts the loops and the wait, and the port
    locks 512 symbols or more later"
@@ -880,14 +883,6 @@ Failing tests
   defect, not fixed). In the large build ``tb_bpsk_gaps`` fails a frame after
   a transmit disable, as in the simulator. The unit testbenches take no seed
   from ``SEED``, so the two simulators always run different stimulus.
-* ``tb_relock_long``, large build, in the simulator at seed 7. In the OQPSK
-  round at F = 8, a restart-path trial of port 0 (the signal back at +0.92% of
-  the symbol rate, 20 dB) gives its first good packet on the 14th frame after
-  the return, 15.09 slots after it, past the recovery bound of 12 slots. The
-  port delivers no packet at all before that frame, so it does not lock for
-  13 slots. This breaks "Recovery" and was not traced. It is the run's one
-  failure among 82,538 checks, and none of its 480 first good frames with
-  TDRIFT and TSET clear lies beyond 0.1 of a symbol.
 * ``tb_relock_long`` cannot end under Verilator within the coverage run's
   limit of two hours per test, so the release regression fails it in both
   builds. It had judged about 480 trials without a failure when it reached
