@@ -44,6 +44,7 @@ set port_budgets {
         m_tag            { 870 register}
         m_transfer       { 710 register}
         m_valid          { 630 register}
+        mask             { 740 register}
         restart          {1060 logic}
         rst              {1460 glue}
         s_i              {1250 logic}
@@ -258,18 +259,19 @@ set port_budgets {
         tx_streaming         { 730 logic}
     }
     cvt_rxfe {
-        adc_i       {1460 glue}
-        adc_q       {1460 glue}
-        cfg         {1460 glue}
-        enable      {1230 feedthrough}
-        m_i         { 360 register}
-        m_q         { 360 register}
-        m_tag       { 860 register}
-        m_valid     { 710 feedthrough}
-        rst         {1460 feedthrough}
-        signal_step { 610 feedthrough}
-        strobe      {1460 glue}
-        time_now    {1210 register}
+        adc_i         {1460 glue}
+        adc_q         {1460 glue}
+        cfg           {1460 glue}
+        enable        {1230 feedthrough}
+        gain_settling { 860 feedthrough}
+        m_i           { 360 register}
+        m_q           { 360 register}
+        m_tag         { 860 register}
+        m_valid       { 710 feedthrough}
+        rst           {1460 feedthrough}
+        signal_step   { 610 feedthrough}
+        strobe        {1460 glue}
+        time_now      {1210 register}
     }
     cvt_tbase {
         cmp_armed    { 900 register}
