@@ -457,8 +457,17 @@ SYN_OK, the header position of the lock, and every position up to two symbols
 either side of it, is not accepted again for the next four slots. In search, a
 header after which the hard decisions of the 255 code bits, taken at the
 header's rotation and pairing and with the whitening removed, form no codeword
-is not verified while another header found in search is followed by a codeword. A loss of lock restarts the port's frequency, phase and timing loops, as
-a signal step does out of lock.
+is not verified while another header found in search is followed by a codeword.
+A header position counts as followed by a codeword from the first of its
+occurrences that is, until it drops out of the search. The search follows four
+header positions at a time. When more are found in a slot, as in a repeated
+frame that carries copies of a header in its payload, the positions without a
+codeword give way to the others in turn for the next two slots and, until the
+next lock, are not verified while another position still waits for its first
+result, so the true header is tested within a few slots.
+
+A loss of lock restarts the port's frequency, phase and timing loops, as a
+signal step does out of lock.
 
 A signal step is a rise of the receive input power by about 20 dB or more within
 a few symbols. A rise of 10 dB or less is not a signal step, and neither is a
