@@ -245,3 +245,160 @@ task automatic test_rec_repeat_random(int default_trials);
   end
   $display("tb_top: %0d of %0d repeated-frame trials missed a check", failed, trials);
 endtask
+
+// Repeated frames whose payload carries five or six header copies. Each copy is a
+// data or idle header on both rails (the I rail for BPSK) of 13 payload symbols in
+// the information bits, so the search meets one false window per copy in every slot.
+
+// Kinds of the copies in a payload
+localparam bit COPY_DATA = 1'b0;
+localparam bit COPY_IDLE = 1'b1;
+
+// Payload symbols that lie wholly in the information bits
+function automatic int copy_symbols(int modulation);
+  return (modulation == MOD_BPSK) ? INFO_BITS : INFO_BITS / 2;
+endfunction
+
+function automatic int copy_sign(bit kind, int k);
+  return (kind == COPY_IDLE && k % 2 == 1) ? -barker(k) : barker(k);
+endfunction
+
+// Information bits with a header of the given kind on payload symbols first to
+// first + 12, set through the whitening
+function automatic bit [INFO_BITS-1:0] plant_copy(bit [INFO_BITS-1:0] info, int modulation, int first, bit kind);
+  bit [FRAME_BITS-1:0] white = cvt_tb_code::whitening();
+  int rails = (modulation == MOD_BPSK) ? 1 : 2;
+  for (int k = 0; k < 13; k++) begin
+    for (int rail = 0; rail < rails; rail++) begin
+      int position = rails * (first + k) + rail;
+      if (position >= INFO_BITS) begin
+        fail($sformatf("a header copy at payload symbol %0d runs past the information bits", first));
+        return info;
+      end
+      info[position] = (copy_sign(kind, k) < 0) ^ white[position];
+    end
+  end
+  return info;
+endfunction
+
+// Rail values of the whitened frame, from the encoder, that agree with a header of
+// the given kind at payload symbol first
+function automatic int copy_agreement(bit [INFO_BITS-1:0] info, int modulation, int first, bit kind);
+  bit [FRAME_BITS-1:0] bits = cvt_tb_code::encode(info) ^ cvt_tb_code::whitening();
+  int rails = (modulation == MOD_BPSK) ? 1 : 2;
+  int agree = 0;
+  for (int k = 0; k < 13; k++) begin
+    for (int rail = 0; rail < rails; rail++) agree += int'((bits[rails*(first+k)+rail] ? -1 : 1) == copy_sign(kind, k));
+  end
+  return agree;
+endfunction
+
+// Fails unless the payload's whitened bits carry a whole header of either kind at
+// every listed payload symbol
+function automatic void check_copies(string name, bit [INFO_BITS-1:0] info, int modulation, int firsts[$]);
+  int rails = (modulation == MOD_BPSK) ? 1 : 2;
+  string places = "";
+  foreach (firsts[c]) begin
+    int data = copy_agreement(info, modulation, firsts[c], COPY_DATA);
+    int idle = copy_agreement(info, modulation, firsts[c], COPY_IDLE);
+    string kind;
+    check(data == 13 * rails || idle == 13 * rails,
+          $sformatf("%s: the payload carries %0d (data) and %0d (idle) of the %0d header values at payload symbol %0d",
+                    name, data, idle, 13 * rails, firsts[c]));
+    kind = (data == 13 * rails) ? "data" : (idle == 13 * rails) ? "idle" : "none";
+    places = {places, $sformatf(" %0d %s", firsts[c], kind)};
+  end
+  $display("tb_top: %s: header copies at payload symbols%s", name, places);
+endfunction
+
+// Samples from the reference point of a frame to the end of its header, where the
+// peak of its last header symbol reaches the ADC
+localparam longint HEADER_END_SAMPLES = 12 * 4;
+
+// QPSK at F = 1, noise-free at +0.59% of the symbol rate. The payload carries six
+// copies, and the receive half is enabled 5 samples after the end of a header, ahead
+// of the first copy.
+task automatic test_rec_repeat_copies_qpsk();
+  /*verilator no_inline_task*/
+  bit [31:0] words[6] = '{32'hda12ed3f, 32'he4ffb9ed, 32'h399275e6, 32'h06975b4c, 32'h28e17d5b, 32'h0000356d};
+  int firsts[$] = '{2, 16, 30, 44, 58, 72};
+  check_copies("six copies in a QPSK payload", repeat_info(words), MOD_QPSK, firsts);
+  repeat_trial("repeated QPSK frame, six header copies", MOD_QPSK, 0.0, 0.0059, repeat_info(words),
+               HEADER_END_SAMPLES + 5);
+endtask
+
+// OQPSK at F = 1, noise-free at +0.48% of the symbol rate, with five copies and the
+// receive half enabled 2 samples after the end of a header. Then the six QPSK copies
+// enabled the same way.
+task automatic test_rec_repeat_copies_oqpsk();
+  /*verilator no_inline_task*/
+  bit [31:0] words[6] = '{32'h96de21fd, 32'hecffb9ed, 32'hf55275e6, 32'h06939780, 32'ha2897d5b, 32'h000054f7};
+  bit [31:0] qpsk_words[6] = '{32'hda12ed3f, 32'he4ffb9ed, 32'h399275e6, 32'h06975b4c, 32'h28e17d5b, 32'h0000356d};
+  int firsts[$] = '{2, 16, 30, 44, 58};
+  int qpsk_firsts[$] = '{2, 16, 30, 44, 58, 72};
+  check_copies("five copies in an OQPSK payload", repeat_info(words), MOD_OQPSK, firsts);
+  repeat_trial("repeated OQPSK frame, five header copies", MOD_OQPSK, 0.0, 0.0048, repeat_info(words),
+               HEADER_END_SAMPLES + 2);
+  check_copies("six copies in a QPSK payload", repeat_info(qpsk_words), MOD_QPSK, qpsk_firsts);
+  repeat_trial("repeated QPSK frame, six header copies, enable 2 samples after a header", MOD_QPSK, 0.0, 0.0059,
+               repeat_info(qpsk_words), HEADER_END_SAMPLES + 2);
+endtask
+
+// Random places and kinds of count copies that do not overlap
+function automatic void place_copies(int modulation, int count, ref int firsts[$], ref bit kinds[$]);
+  int slack = copy_symbols(modulation) - 13 * count;
+  int draws[$];
+  firsts.delete();
+  kinds.delete();
+  for (int c = 0; c < count; c++) draws.push_back($urandom_range(slack, 0));
+  draws.sort();
+  foreach (draws[c]) begin
+    firsts.push_back(draws[c] + 13 * c);
+    kinds.push_back(1'($urandom_range(1, 0)));
+  end
+endfunction
+
+// Repeated frames of every modulation with five or six copies at random places,
+// noise-free or at 10 dB, at a random carrier offset within 1% of the symbol rate.
+// Half the trials enable the receive half anywhere in a slot, and half between the
+// end of a header and the first copy. The scoreboard's messages of a trial are
+// printed when the next trial starts.
+task automatic test_rec_repeat_copies_random(int default_trials);
+  /*verilator no_inline_task*/
+  int trials = default_trials;
+  int failed = 0;
+  cvt_tb_frame frame;
+  void'($value$plusargs("trials=%d", trials));
+  for (int trial = 0; trial < trials; trial++) begin
+    int modulation = trial % 3;
+    real ebn0 = ((trial / 3) % 2 == 1) ? 10.0 : 0.0;
+    int count = 5 + (trial / 6) % 2;
+    real foff = uniform(-0.01, 0.01);
+    int errors_before = errors + scoreboard[0].errors;
+    int firsts[$];
+    bit kinds[$];
+    bit [INFO_BITS-1:0] info;
+    longint enable_offset;
+    bit near_header = 1'($urandom_range(1, 0));
+    string name = $sformatf("repeated frame with %0d header copies, trial %0d", count, trial);
+    frame = new();
+    frame.randomize_info();
+    place_copies(modulation, count, firsts, kinds);
+    info = frame.info;
+    foreach (firsts[c]) info = plant_copy(info, modulation, firsts[c], kinds[c]);
+    check_copies(name, info, modulation, firsts);
+    if (near_header) enable_offset = longint'($urandom_range(4 * (13 + firsts[0]) - 1, int'(HEADER_END_SAMPLES)));
+    else enable_offset = longint'($urandom_range(int'(slot_length(modulation, 0)) - 1, 0));
+    recovery_slots = -1.0;
+    repeat_trial(name, modulation, ebn0, foff, info, enable_offset);
+    // The scoreboard's own errors join the totals only when it is replaced
+    if (errors + scoreboard[0].errors != errors_before) failed++;
+    $display("tb_top: trial %0d: %s, %s, %0d copies, offset %.4f, enable %0d samples after a reference point%s: %s, %s",
+             trial, mod_name(modulation), (ebn0 > 0.0) ? "10 dB" : "noise-free", count, foff, enable_offset,
+             near_header ? " (before the first copy)" : "",
+             (errors + scoreboard[0].errors != errors_before) ? "missed" : "met",
+             (recovery_slots < 0.0) ? "no good packet" :
+                                      $sformatf("first good packet %.2f slots after the first frame", recovery_slots));
+  end
+  $display("tb_top: %0d of %0d repeated-frame trials with header copies missed a check", failed, trials);
+endtask

@@ -354,6 +354,20 @@ run-tb_rec_repeat_oqpsk $(addprefix run-,$(TB_REPEAT)): run-%:
 	$(call tb_run,$*,)
 	$(call tb_check,$*,8)
 
+# Repeated frames whose payload carries five or six header copies, two directed and a
+# random sweep over every modulation (+trials=N)
+TB_REPEAT_COPIES := tb_rec_repeat_copies_qpsk tb_rec_repeat_copies_oqpsk
+TB_REPEAT_COPIES += tb_rec_repeat_copies_random tb_rec_repeat_copies_random_long
+TESTS_small += $(TB_REPEAT_COPIES)
+TESTS_large += $(TB_REPEAT_COPIES)
+REPEAT_COPIES_ARGS ?=
+
+.PHONY: $(addprefix run-,$(TB_REPEAT_COPIES))
+
+$(addprefix run-,$(TB_REPEAT_COPIES)): run-%:
+	$(call tb_run,$*,$(REPEAT_COPIES_ARGS))
+	$(call tb_check,$*,8)
+
 # Legal inputs at the edges of the receive checkers' rules, run with those checkers bound
 TB_CHECKER_FILES := dv/tb/tb_checkers.f
 TB_CHECKERS := tb_checkers_tset tb_checkers_log2f tb_checkers_spacing20 tb_checkers_mod
