@@ -4,6 +4,7 @@ import math
 
 import numpy as np
 
+import cvt_code
 import cvt_decoder
 import cvt_demap
 import cvt_fer
@@ -1178,6 +1179,15 @@ AMPLITUDE_BPSK = 16170
 SIGNAL_WINDOW_BPSK = 5500000
 SETTLE_SYMBOLS = 512
 ACQUIRE_WAIT_SYMBOLS = 192
+SEARCH_PLACES = 4
+_CODE_ROWS = []
+
+
+def is_codeword(bits):
+    """True when the first 255 of the bits have zero syndrome over the decoder's 80 rows."""
+    if not _CODE_ROWS:
+        _CODE_ROWS.append(np.array(cvt_code.reduced_h(), dtype=np.int64))
+    return not np.any((_CODE_ROWS[0] @ np.asarray(bits[:cvt_code.N], dtype=np.int64)) % 2)
 
 
 def _rail_correlation(signs, reference):
@@ -1323,6 +1333,22 @@ class FrameSync:
         count = 13 if self.mod == cvt_model.BPSK else 26
         return total >= MATCH_RATIO[self.mod] * count * frame["level"]
 
+    def candidate(self, symbols, n, rotation, shifted, before):
+        """A search candidate at the header ending at n. Its codeword result is known after the symbol that
+        carries code bit 254, and until then the result of the payload before it (before) stands."""
+        code_symbols = cvt_code.N if self.mod == cvt_model.BPSK else (cvt_code.N + 1) // 2
+        codeword = False
+        if n + self.slot - 13 < len(symbols):
+            rails = self.payload(symbols, n, rotation, shifted)
+            hard = rails.real < 0 if self.mod == cvt_model.BPSK else np.column_stack(
+                [rails.real < 0, rails.imag < 0]).ravel()
+            codeword = is_codeword(hard.astype(np.uint8) ^ cvt_model.whitening_sequence())
+        return {"n": n, "done": n + code_symbols, "codeword": codeword, "before": before}
+
+    @staticmethod
+    def known_codeword(candidate, n):
+        return candidate["codeword"] if n > candidate["done"] else candidate["before"]
+
     def payload(self, symbols, n, rotation, shifted):
         count = self.slot - 13
         rails = []
@@ -1353,15 +1379,25 @@ class FrameSync:
         the start, the last loss or restart (restarts) and the first block of the last acquisition
         (acquire_starts), and the fixed wait ends no earlier than 192 symbols after that block. Three slots
         without lock after the fixed wait, or after the loops settle if that is later, request a restart of
-        the loops, listed in restart_requests. With present (a flag at every symbol) a held metric in lock
-        needs the search threshold while no signal is present (for BPSK, while its EVM window is also at or
-        above SIGNAL_WINDOW_BPSK), and with holding (the coarse word held at
-        every symbol) a signal that appears out of lock after 16 symbols without one requests a restart.
+        the loops, listed in restart_requests.
+
+        In search a header outside a barred phase takes one of SEARCH_PLACES places until it is due a slot
+        later, when a header there verifies it or renews it. A candidate whose payload (the hard decisions
+        of its 255 code bits at its rotation and pairing, whitening removed) is no codeword is not verified
+        while another candidate holds one, and a renewal keeps the result of the payload before it. A hit
+        that finds every place taken is refused and marks the pool crowded for two slots, and while it is
+        crowded a due candidate without a codeword gives up its place, neither verified nor renewed.
+
+        With present (a flag at every symbol) a held metric in lock needs the search threshold while no
+        signal is present (for BPSK, while its EVM window is also at or above SIGNAL_WINDOW_BPSK), and with
+        holding (the coarse word held at every symbol) a signal that appears out of lock after 16 symbols
+        without one requests a restart.
         """
         metrics = self.metrics(symbols)
         signal_window = self.signal_windows(symbols)
         state = "search"
         candidates = []
+        crowded = 0
         barred = {}
         nominal = None
         missing = 0
@@ -1472,7 +1508,7 @@ class FrameSync:
                         split_seen = self.split(symbols, nominal, rotation, shifted) and split_signal(nominal)
                     if lost:
                         lose(nominal + 1)
-                        state, candidates = "search", []
+                        state, candidates, crowded = "search", [], 0
                         if missing < 3 and not decoded:
                             barred = {nominal % self.slot: 4}
                         n = nominal + 1
@@ -1506,7 +1542,7 @@ class FrameSync:
                         close(frame, True)
                 if failures >= 4:
                     lose(position + 1)
-                    state, candidates = "search", []
+                    state, candidates, crowded = "search", [], 0
                     if not decoded:
                         barred = {position % self.slot: 4}
                     n = position + 1
@@ -1520,9 +1556,13 @@ class FrameSync:
                 continue
 
             # search and verify, symbol by symbol
-            matured = [c for c in candidates if c + self.slot == n]
-            candidates = [c for c in candidates if c + self.slot > n]
-            verified = matured and self.header(metrics, n, "verify") is not None
+            due = next((c for c in candidates if c["n"] + self.slot == n), None)
+            candidates = [c for c in candidates if c["n"] + self.slot > n]
+            confirming = self.header(metrics, n, "verify") if due is not None else None
+            codeword = due is not None and self.known_codeword(due, n)
+            released = due is not None and crowded > 0 and not codeword
+            blocked = due is not None and not codeword and any(self.known_codeword(c, n) for c in candidates)
+            verified = confirming is not None and not released and not blocked
 
             # No lock within 512 symbols of the start or a loss, the verified header waits for the next slot
             if settled is None:
@@ -1541,10 +1581,8 @@ class FrameSync:
                 if n >= counting_from + 3 * self.slot or new_signal:
                     self.restart_requests.append(n)
                     own_waits.append(n)
-            if verified and settling:
-                candidates.append(n)
-            elif verified:
-                kind, rotation, shifted = self.header(metrics, n, "verify")
+            if verified and not settling:
+                kind, rotation, shifted = confirming
                 last_kind = kind
                 state, missing, failures, decoded = "locked", 0, 0, False
                 self.lock_spans.append((n, None))
@@ -1554,10 +1592,16 @@ class FrameSync:
                 nominal = n + self.slot
                 n = nominal
                 continue
+            if confirming is not None and not released:
+                candidates.append(self.candidate(symbols, n, confirming[1], confirming[2], codeword))
             phase = n % self.slot
-            if (self.header(metrics, n, "search") is not None and barred.get(phase, 0) == 0 and len(candidates) < 4
-                    and n not in candidates):
-                candidates.append(n)
+            found = self.header(metrics, n, "search") if due is None and barred.get(phase, 0) == 0 else None
+            if found is not None and len(candidates) < SEARCH_PLACES:
+                candidates.append(self.candidate(symbols, n, found[1], found[2], False))
+            elif found is not None:
+                crowded = 2 * self.slot
+            if crowded > 0:
+                crowded -= 1
             if phase == self.slot - 1:
                 barred = {p: s - 1 for p, s in barred.items() if s > 1}
             n += 1

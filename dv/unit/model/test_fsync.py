@@ -232,4 +232,61 @@ sync.run(symbols, lambda frame: True, present=present, settled=everywhere, holdi
 check(not sync.restart_requests and sync.losses == 0 and len(sync.lock_spans) == 1,
       f"a gap in lock: restarts {sync.restart_requests}, losses {sync.losses}")
 
+# Repeated frames whose payload carries five or six exact header copies, more windows than the search
+# has places. The receive half starts at every fourth symbol of the slot, the report's place just after
+# a header included, and the first good frame must be decided early enough to leave by 12 slots after
+# the first true header (the deciding header's reference point at most 11 slots after it, the packet
+# within a slot of that header's end). Every later frame must decode.
+REPEATED = [
+    ("six QPSK copies", cvt_model.QPSK, [0xda12ed3f, 0xe4ffb9ed, 0x399275e6, 0x06975b4c, 0x28e17d5b, 0x0000356d],
+     [2, 16, 30, 44, 58, 72]),
+    ("five OQPSK copies", cvt_model.OQPSK, [0x96de21fd, 0xecffb9ed, 0xf55275e6, 0x06939780, 0xa2897d5b, 0x000054f7],
+     [2, 16, 30, 44, 58]),
+    ("six BPSK copies", cvt_model.BPSK, [0xdd0347f1, 0x27c7d6ef, 0x5d521fd0, 0x60376e86, 0x8b2e323e, 0x00004da7],
+     [4, 35, 71, 112, 147, 160]),
+]
+
+
+def repeated_stream(symbols, frames, start):
+    values = np.tile(np.asarray(symbols, dtype=complex), frames)[start:] * 0.34
+    return [(z.real, z.imag, 0.0, 0.0) for z in values]
+
+
+for name, mod, words, copies in REPEATED:
+    payload = cvt_model.words_payload(words)
+    frame = cvt_model.frame_symbols(payload, mod)
+    slot = len(frame)
+    rails = 1 if mod == cvt_model.BPSK else 2
+    carried = []
+    for first in copies:
+        window = frame[13 + first:26 + first]
+        for reference in (cvt_model.BARKER, cvt_model.IDLE_HEADER):
+            agree = np.sum(np.sign(window.real) == reference) + (rails - 1) * np.sum(np.sign(window.imag) == reference)
+            if agree == 13 * rails:
+                carried.append(first)
+    check(carried == copies, f"{name}: the model's frame carries header copies at payload symbols {carried}")
+    codeword = cvt_model.frame_bits(payload)
+    misses = []
+    for start in list(range(13, slot, 4)) + [14]:
+        sync = cvt_chain.FrameSync(mod)
+
+        def good(frame):
+            rails_found = frame["rails"]
+            hard = ((rails_found.real < 0) if mod == cvt_model.BPSK else
+                    np.column_stack([rails_found.real < 0, rails_found.imag < 0]).ravel())
+            return np.array_equal(hard.astype(np.uint8)[:255], codeword[:255])
+
+        delivered = sync.run(repeated_stream(frame, 24, start), good)
+        first_true = slot - start
+        results = [(f["n"], good(f)) for f in delivered]
+        first_good = next((k for k, (_, ok) in enumerate(results) if ok), None)
+        in_time = first_good is not None and results[first_good][0] + slot - 12 <= first_true + 11 * slot
+        later = first_good is not None and all(ok for _, ok in results[first_good:]) and all(
+            results[k + 1][0] - results[k][0] == slot for k in range(first_good, len(results) - 1))
+        if not (in_time and later):
+            after = None if first_good is None else round((results[first_good][0] - first_true) / slot, 2)
+            misses.append((start, after, sync.losses))
+    check(not misses, f"{name}: first good frame decided within 11 slots of the first true header and every later "
+          f"frame good, from every fourth start in the slot: misses (start, header slots after, losses) {misses[:8]}")
+
 selftest.finish()
