@@ -1333,9 +1333,10 @@ class FrameSync:
         count = 13 if self.mod == cvt_model.BPSK else 26
         return total >= MATCH_RATIO[self.mod] * count * frame["level"]
 
-    def candidate(self, symbols, n, rotation, shifted, before):
+    def candidate(self, symbols, n, rotation, shifted, before=None):
         """A search candidate at the header ending at n. Its codeword result is known after the symbol that
-        carries code bit 254, and until then the result of the payload before it (before) stands."""
+        carries code bit 254, and until then the result of the payload before it (before) stands. A new
+        candidate (before None) is pending until its own result is known."""
         code_symbols = cvt_code.N if self.mod == cvt_model.BPSK else (cvt_code.N + 1) // 2
         codeword = False
         if n + self.slot - 13 < len(symbols):
@@ -1347,7 +1348,11 @@ class FrameSync:
 
     @staticmethod
     def known_codeword(candidate, n):
-        return candidate["codeword"] if n > candidate["done"] else candidate["before"]
+        return candidate["codeword"] if n > candidate["done"] else bool(candidate["before"])
+
+    @staticmethod
+    def pending(candidate, n):
+        return candidate["before"] is None and n <= candidate["done"]
 
     def payload(self, symbols, n, rotation, shifted):
         count = self.slot - 13
@@ -1386,7 +1391,9 @@ class FrameSync:
         of its 255 code bits at its rotation and pairing, whitening removed) is no codeword is not verified
         while another candidate holds one, and a renewal keeps the result of the payload before it. A hit
         that finds every place taken is refused and marks the pool crowded for two slots, and while it is
-        crowded a due candidate without a codeword gives up its place, neither verified nor renewed.
+        crowded a due candidate without a codeword gives up its place, neither verified nor renewed. Once a
+        hit has been refused since the last lock, a candidate without a codeword is also not verified while
+        a new candidate is still pending on its first payload.
 
         With present (a flag at every symbol) a held metric in lock needs the search threshold while no
         signal is present (for BPSK, while its EVM window is also at or above SIGNAL_WINDOW_BPSK), and with
@@ -1398,6 +1405,7 @@ class FrameSync:
         state = "search"
         candidates = []
         crowded = 0
+        refused = False
         barred = {}
         nominal = None
         missing = 0
@@ -1561,7 +1569,8 @@ class FrameSync:
             confirming = self.header(metrics, n, "verify") if due is not None else None
             codeword = due is not None and self.known_codeword(due, n)
             released = due is not None and crowded > 0 and not codeword
-            blocked = due is not None and not codeword and any(self.known_codeword(c, n) for c in candidates)
+            blocked = due is not None and not codeword and any(
+                self.known_codeword(c, n) or (refused and self.pending(c, n)) for c in candidates)
             verified = confirming is not None and not released and not blocked
 
             # No lock within 512 symbols of the start or a loss, the verified header waits for the next slot
@@ -1584,7 +1593,7 @@ class FrameSync:
             if verified and not settling:
                 kind, rotation, shifted = confirming
                 last_kind = kind
-                state, missing, failures, decoded = "locked", 0, 0, False
+                state, missing, failures, decoded, refused = "locked", 0, 0, False, False
                 self.lock_spans.append((n, None))
                 if kind == "data":
                     waiting = self._frame(symbols, n, rotation, shifted)
@@ -1597,9 +1606,9 @@ class FrameSync:
             phase = n % self.slot
             found = self.header(metrics, n, "search") if due is None and barred.get(phase, 0) == 0 else None
             if found is not None and len(candidates) < SEARCH_PLACES:
-                candidates.append(self.candidate(symbols, n, found[1], found[2], False))
+                candidates.append(self.candidate(symbols, n, found[1], found[2]))
             elif found is not None:
-                crowded = 2 * self.slot
+                crowded, refused = 2 * self.slot, True
             if crowded > 0:
                 crowded -= 1
             if phase == self.slot - 1:
