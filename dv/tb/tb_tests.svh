@@ -84,6 +84,7 @@ task automatic run_test(string name);
     "tb_rec_repeat_random_long": `TB_TEST_FORK(test_rec_repeat_random(120))
     "tb_rec_repeat_copies_qpsk": `TB_TEST_FORK(test_rec_repeat_copies_qpsk())
     "tb_rec_repeat_copies_oqpsk": `TB_TEST_FORK(test_rec_repeat_copies_oqpsk())
+    "tb_rec_repeat_copies_noisy": `TB_TEST_FORK(test_rec_repeat_copies_noisy())
     "tb_rec_repeat_copies_random": `TB_TEST_FORK(test_rec_repeat_copies_random(12))
     "tb_rec_repeat_copies_random_long": `TB_TEST_FORK(test_rec_repeat_copies_random(240))
     "tb_launch_limit_queue": `TB_TEST_FORK(test_launch_limit_queue())

@@ -344,6 +344,27 @@ task automatic test_rec_repeat_copies_oqpsk();
                repeat_info(qpsk_words), HEADER_END_SAMPLES + 2);
 endtask
 
+// QPSK at 10 dB with six copies, whose channel decisions fail the codeword test in
+// about half the frames at this plant, so that the true header often loses its place
+// in a crowded pool. The trial runs several times over the same plant, each time with
+// its own noise (+trials=N).
+task automatic test_rec_repeat_copies_noisy();
+  /*verilator no_inline_task*/
+  bit [31:0] words[6] = '{32'ha912e1c5, 32'h070375ec, 32'h08e175ea, 32'hc68794b3, 32'h182d7da4, 32'h000041ae};
+  int firsts[$] = '{3, 17, 31, 45, 60, 74};
+  int trials = 8;
+  int failed = 0;
+  void'($value$plusargs("trials=%d", trials));
+  check_copies("six copies in a QPSK payload at 10 dB", repeat_info(words), MOD_QPSK, firsts);
+  for (int trial = 0; trial < trials; trial++) begin
+    int errors_before = errors + scoreboard[0].errors;
+    repeat_trial($sformatf("repeated QPSK frame at 10 dB, six header copies, run %0d", trial), MOD_QPSK, 10.0,
+                 0.000147, repeat_info(words), 61, 182.129725, 157.816162);
+    if (errors + scoreboard[0].errors != errors_before) failed++;
+  end
+  $display("tb_top: %0d of %0d runs of the 10 dB six-copy trial missed a check", failed, trials);
+endtask
+
 // Random places and kinds of count copies that do not overlap
 function automatic void place_copies(int modulation, int count, ref int firsts[$], ref bit kinds[$]);
   int slack = copy_symbols(modulation) - 13 * count;

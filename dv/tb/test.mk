@@ -354,9 +354,9 @@ run-tb_rec_repeat_oqpsk $(addprefix run-,$(TB_REPEAT)): run-%:
 	$(call tb_run,$*,)
 	$(call tb_check,$*,8)
 
-# Repeated frames whose payload carries five or six header copies, two directed and a
+# Repeated frames whose payload carries five or six header copies, three directed and a
 # random sweep over every modulation (+trials=N)
-TB_REPEAT_COPIES := tb_rec_repeat_copies_qpsk tb_rec_repeat_copies_oqpsk
+TB_REPEAT_COPIES := tb_rec_repeat_copies_qpsk tb_rec_repeat_copies_oqpsk tb_rec_repeat_copies_noisy
 TB_REPEAT_COPIES += tb_rec_repeat_copies_random tb_rec_repeat_copies_random_long
 TESTS_small += $(TB_REPEAT_COPIES)
 TESTS_large += $(TB_REPEAT_COPIES)
