@@ -1335,8 +1335,8 @@ class FrameSync:
 
     def candidate(self, symbols, n, rotation, shifted, before=None):
         """A search candidate at the header ending at n. Its codeword result is known after the symbol that
-        carries code bit 254, and until then the result of the payload before it (before) stands. A new
-        candidate (before None) is pending until its own result is known."""
+        carries code bit 254. A renewed candidate holds a codeword when its earlier payloads did (before)
+        or its own payload does, and a new one (before None) is pending until its own result is known."""
         code_symbols = cvt_code.N if self.mod == cvt_model.BPSK else (cvt_code.N + 1) // 2
         codeword = False
         if n + self.slot - 13 < len(symbols):
@@ -1348,7 +1348,7 @@ class FrameSync:
 
     @staticmethod
     def known_codeword(candidate, n):
-        return candidate["codeword"] if n > candidate["done"] else bool(candidate["before"])
+        return bool(candidate["before"]) or (n > candidate["done"] and candidate["codeword"])
 
     @staticmethod
     def pending(candidate, n):
@@ -1389,11 +1389,12 @@ class FrameSync:
         In search a header outside a barred phase takes one of SEARCH_PLACES places until it is due a slot
         later, when a header there verifies it or renews it. A candidate whose payload (the hard decisions
         of its 255 code bits at its rotation and pairing, whitening removed) is no codeword is not verified
-        while another candidate holds one, and a renewal keeps the result of the payload before it. A hit
-        that finds every place taken is refused and marks the pool crowded for two slots, and while it is
-        crowded a due candidate without a codeword gives up its place, neither verified nor renewed. Once a
-        hit has been refused since the last lock, a candidate without a codeword is also not verified while
-        a new candidate is still pending on its first payload.
+        while another candidate holds one, and a codeword once seen after a candidate's header is kept
+        through its renewals until it gives up its place. A hit that finds every place taken is refused and
+        marks the pool crowded for two slots, and while it is crowded a due candidate without a codeword
+        gives up its place, neither verified nor renewed. Once a hit has been refused since the last lock,
+        a candidate without a codeword is also not verified while a new candidate is still pending on its
+        first payload.
 
         With present (a flag at every symbol) a held metric in lock needs the search threshold while no
         signal is present (for BPSK, while its EVM window is also at or above SIGNAL_WINDOW_BPSK), and with

@@ -289,4 +289,32 @@ for name, mod, words, copies in REPEATED:
     check(not misses, f"{name}: first good frame decided within 11 slots of the first true header and every later "
           f"frame good, from every fourth start in the slot: misses (start, header slots after, losses) {misses[:8]}")
 
+# One OQPSK copy and a true payload that fails the hard decisions once, as a few percent do at 10 dB: the
+# symbol of code bit 254 is inverted in one frame. The true header keeps the codeword of its earlier
+# payloads, so the copy is never verified, wherever the receive half starts.
+words = [0x893ba534, 0x55fc4d8a, 0x511e46ea, 0x2e90a94f, 0xd41c1b60, 0x00006679]
+payload = cvt_model.words_payload(words)
+frame = cvt_model.frame_symbols(payload, cvt_model.OQPSK)
+codeword = cvt_model.frame_bits(payload)
+misses = []
+for start in range(13, SLOT, 2):
+    for spoiled in range(1, 6):
+        values = np.tile(np.asarray(frame, dtype=complex), 24)
+        bit_254 = spoiled * SLOT + 13 + 127
+        values[bit_254] = complex(-values[bit_254].real, values[bit_254].imag)
+        symbols = [(z.real, z.imag, 0.0, 0.0) for z in values[start:] * 0.34]
+
+        def good(frame):
+            hard = np.column_stack([frame["rails"].real < 0, frame["rails"].imag < 0]).ravel()
+            return np.array_equal(hard.astype(np.uint8)[:255], codeword[:255])
+
+        sync = cvt_chain.FrameSync(cvt_model.OQPSK)
+        results = [(f["n"], good(f)) for f in sync.run(symbols, good)]
+        first_good = next((k for k, (_, ok) in enumerate(results) if ok), None)
+        in_time = first_good is not None and results[first_good][0] + SLOT - 12 <= SLOT - start + 11 * SLOT
+        if not in_time or sync.losses:
+            misses.append((start, spoiled, sync.losses))
+check(not misses, f"one OQPSK copy, one true payload spoiled: no false lock and the first good frame in time "
+      f"from every second start: misses (start, spoiled frame, losses) {misses[:8]}")
+
 selftest.finish()
