@@ -27,7 +27,7 @@ bind cvt_regs_counter cvt_regs_counter_checker #(
     .STEP_W(STEP_W)
 ) u_cvt_regs_counter_checker (
     .clk      (clk),
-    .rst      (rst),
+    .rst      (rst_sampled),
     .step     (step),
     .carry    (carry),
     .high_full(high_full_reg)

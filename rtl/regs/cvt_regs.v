@@ -104,6 +104,22 @@ module cvt_regs #(
     end
   endfunction
 
+  // Reset copies
+  // Only these copies and the handshake gates load rst, to keep the path from
+  // the pin to the gated outputs short. The registers below have no reset of
+  // their own. Each is read through a wire that gives its reset value while
+  // its copy is high and is loaded from that wire, so the file behaves exactly
+  // as if rst reset every register. The channel state and CTRL reach the
+  // outputs in the same cycle, the enables through the transmit queue's ready,
+  // so they take a copy of their own with few loads.
+  (* keep *)reg rst_sampled_reg;
+  (* keep *)reg rst_quick_reg;
+
+  always @(posedge clk) begin
+    rst_sampled_reg <= rst;
+    rst_quick_reg   <= rst;
+  end
+
   // Write channels
   reg               aw_full_reg;
   reg  [ADDR_W-1:0] aw_addr_reg;
@@ -115,14 +131,21 @@ module cvt_regs #(
   reg               bvalid_reg;
   reg  [       1:0] bresp_reg;
 
+  wire              aw_full = aw_full_reg && !rst_quick_reg;
+  wire              aw_ready = aw_ready_reg || rst_quick_reg;
+  wire              w_full = w_full_reg && !rst_quick_reg;
+  wire              w_ready = w_ready_reg || rst_quick_reg;
+  wire              bvalid = bvalid_reg && !rst_quick_reg;
+  wire [       1:0] bresp = rst_quick_reg ? RESP_OKAY : bresp_reg;
+
   wire              aw_accept = s_axil_awvalid && s_axil_awready;
   wire              w_accept = s_axil_wvalid && s_axil_wready;
-  wire              aw_have = aw_full_reg || aw_accept;
-  wire              w_have = w_full_reg || w_accept;
+  wire              aw_have = aw_full || aw_accept;
+  wire              w_have = w_full || w_accept;
   wire              write_go = aw_have && w_have;
-  wire [ADDR_W-1:0] write_addr = aw_full_reg ? aw_addr_reg : s_axil_awaddr;
-  wire [      31:0] write_data = w_full_reg ? w_data_reg : s_axil_wdata;
-  wire [       3:0] write_strb = w_full_reg ? w_strb_reg : s_axil_wstrb;
+  wire [ADDR_W-1:0] write_addr = aw_full ? aw_addr_reg : s_axil_awaddr;
+  wire [      31:0] write_data = w_full ? w_data_reg : s_axil_wdata;
+  wire [       3:0] write_strb = w_full ? w_strb_reg : s_axil_wstrb;
   wire [ADDR_W-1:0] write_word = {write_addr[ADDR_W-1:2], 2'b00};
   wire              write_hit = address_mapped(write_word);
 
@@ -131,25 +154,18 @@ module cvt_regs #(
   // nothing is taken in the cycle that samples reset.
   wire              aw_full_next = aw_have && !write_go;
   wire              w_full_next = w_have && !write_go;
-  wire              bvalid_next = write_go || (bvalid_reg && !s_axil_bready);
+  wire              bvalid_next = write_go || (bvalid && !s_axil_bready);
 
   always @(posedge clk) begin
-    if (rst) begin
-      aw_full_reg  <= 1'b0;
-      aw_ready_reg <= 1'b1;
-      w_full_reg   <= 1'b0;
-      w_ready_reg  <= 1'b1;
-      bvalid_reg   <= 1'b0;
-      bresp_reg    <= RESP_OKAY;
+    aw_full_reg  <= aw_full_next;
+    aw_ready_reg <= !aw_full_next && !bvalid_next;
+    w_full_reg   <= w_full_next;
+    w_ready_reg  <= !w_full_next && !bvalid_next;
+    bvalid_reg   <= bvalid_next;
+    if (write_go) begin
+      bresp_reg <= write_hit ? RESP_OKAY : RESP_SLVERR;
     end else begin
-      aw_full_reg  <= aw_full_next;
-      aw_ready_reg <= !aw_full_next && !bvalid_next;
-      w_full_reg   <= w_full_next;
-      w_ready_reg  <= !w_full_next && !bvalid_next;
-      bvalid_reg   <= bvalid_next;
-      if (write_go) begin
-        bresp_reg <= write_hit ? RESP_OKAY : RESP_SLVERR;
-      end
+      bresp_reg <= bresp;
     end
   end
 
@@ -163,10 +179,10 @@ module cvt_regs #(
     end
   end
 
-  assign s_axil_awready = aw_ready_reg && !rst;
-  assign s_axil_wready  = w_ready_reg && !rst;
-  assign s_axil_bvalid  = bvalid_reg && !rst;
-  assign s_axil_bresp   = bresp_reg;
+  assign s_axil_awready = aw_ready && !rst;
+  assign s_axil_wready  = w_ready && !rst;
+  assign s_axil_bvalid  = bvalid && !rst;
+  assign s_axil_bresp   = bresp;
 
   // Write decode
   wire [PAGE_W-1:0] write_page = write_word[ADDR_W-1:OFFSET_W];
@@ -192,34 +208,35 @@ module cvt_regs #(
   reg  [         1:0] rresp_reg;
   reg  [        31:0] read_value;
 
+  wire                ar_ready = ar_ready_reg || rst_quick_reg;
+  wire                rvalid = rvalid_reg && !rst_quick_reg;
+  wire [        31:0] rdata = rst_sampled_reg ? 32'd0 : rdata_reg;
+  wire [         1:0] rresp = rst_quick_reg ? RESP_OKAY : rresp_reg;
+
   wire                ar_accept = s_axil_arvalid && s_axil_arready;
   wire [  ADDR_W-1:0] read_word = {s_axil_araddr[ADDR_W-1:2], 2'b00};
   wire [  PAGE_W-1:0] read_page = read_word[ADDR_W-1:OFFSET_W];
   wire [OFFSET_W-1:0] read_offset = read_word[OFFSET_W-1:0];
   wire                read_hit = address_mapped(read_word);
-  wire                rvalid_next = ar_accept || (rvalid_reg && !s_axil_rready);
+  wire                rvalid_next = ar_accept || (rvalid && !s_axil_rready);
 
   always @(posedge clk) begin
-    if (rst) begin
-      ar_ready_reg <= 1'b1;
-      rvalid_reg   <= 1'b0;
-      rresp_reg    <= RESP_OKAY;
-      rdata_reg    <= 32'd0;
+    ar_ready_reg <= !rvalid_next;
+    rvalid_reg   <= rvalid_next;
+    if (ar_accept) begin
+      rresp_reg <= read_hit ? RESP_OKAY : RESP_SLVERR;
+      // An unmapped word already reads as zero through the mux
+      rdata_reg <= read_value;
     end else begin
-      ar_ready_reg <= !rvalid_next;
-      rvalid_reg   <= rvalid_next;
-      if (ar_accept) begin
-        rresp_reg <= read_hit ? RESP_OKAY : RESP_SLVERR;
-        // An unmapped word already reads as zero through the mux
-        rdata_reg <= read_value;
-      end
+      rresp_reg <= rresp;
+      rdata_reg <= rdata;
     end
   end
 
-  assign s_axil_arready = ar_ready_reg && !rst;
-  assign s_axil_rvalid  = rvalid_reg && !rst;
-  assign s_axil_rdata   = rdata_reg;
-  assign s_axil_rresp   = rresp_reg;
+  assign s_axil_arready = ar_ready && !rst;
+  assign s_axil_rvalid  = rvalid && !rst;
+  assign s_axil_rdata   = rdata;
+  assign s_axil_rresp   = rresp;
 
   wire                   capture_time = ar_accept && (read_word == `CVT_REG_TIME_LO);
   wire                   capture_pps = ar_accept && (read_word == `CVT_REG_PPS_LO);
@@ -232,41 +249,30 @@ module cvt_regs #(
   reg  [     HALF_W-1:0] time_hi_reg;
   reg  [     HALF_W-1:0] pps_hi_reg;
 
+  wire [     HALF_W-1:0] tset_lo = rst_sampled_reg ? {HALF_W{1'b0}} : tset_lo_reg;
+  wire [     HALF_W-1:0] tset_hi = rst_sampled_reg ? {HALF_W{1'b0}} : tset_hi_reg;
+  wire [`CVT_TIME_W-1:0] set_value = rst_sampled_reg ? {`CVT_TIME_W{1'b0}} : time_set_value_reg;
+  wire [     HALF_W-1:0] time_hi = rst_sampled_reg ? {HALF_W{1'b0}} : time_hi_reg;
+  wire [     HALF_W-1:0] pps_hi = rst_sampled_reg ? {HALF_W{1'b0}} : pps_hi_reg;
+
   // Every write enable compares the whole word, which implies a mapped
   // address, so the map test only sets the response and stays off the
   // path from the address pins.
   wire                   write_tset_lo = write_go && (write_word == `CVT_REG_TSET_LO);
   wire                   write_tset_hi = write_go && (write_word == `CVT_REG_TSET_HI) && |write_strb;
-  wire [     HALF_W-1:0] tset_hi_next = merge(tset_hi_reg, byte_mask, write_ones);
+  wire [     HALF_W-1:0] tset_hi_next = merge(tset_hi, byte_mask, write_ones);
 
   always @(posedge clk) begin
-    if (rst) begin
-      tset_lo_reg          <= {HALF_W{1'b0}};
-      tset_hi_reg          <= {HALF_W{1'b0}};
-      time_set_value_reg   <= {`CVT_TIME_W{1'b0}};
-      time_set_request_reg <= 1'b0;
-      time_hi_reg          <= {HALF_W{1'b0}};
-      pps_hi_reg           <= {HALF_W{1'b0}};
-    end else begin
-      time_set_request_reg <= write_tset_hi;
-      if (write_tset_lo) begin
-        tset_lo_reg <= merge(tset_lo_reg, byte_mask, write_ones);
-      end
-      if (write_tset_hi) begin
-        tset_hi_reg        <= tset_hi_next;
-        time_set_value_reg <= {tset_hi_next, tset_lo_reg};
-      end
-      if (capture_time) begin
-        time_hi_reg <= time_now[`CVT_TIME_W-1:HALF_W];
-      end
-      if (capture_pps) begin
-        pps_hi_reg <= pps_time[`CVT_TIME_W-1:HALF_W];
-      end
-    end
+    time_set_request_reg <= write_tset_hi;
+    tset_lo_reg          <= write_tset_lo ? merge(tset_lo, byte_mask, write_ones) : tset_lo;
+    tset_hi_reg          <= write_tset_hi ? tset_hi_next : tset_hi;
+    time_set_value_reg   <= write_tset_hi ? {tset_hi_next, tset_lo} : set_value;
+    time_hi_reg          <= capture_time ? time_now[`CVT_TIME_W-1:HALF_W] : time_hi;
+    pps_hi_reg           <= capture_pps ? pps_time[`CVT_TIME_W-1:HALF_W] : pps_hi;
   end
 
-  assign time_set_value   = time_set_value_reg;
-  assign time_set_request = time_set_request_reg;
+  assign time_set_value   = set_value;
+  assign time_set_request = time_set_request_reg && !rst_sampled_reg;
 
   // Port pages
   wire [NUM_PORTS*32-1:0] port_read_data;
@@ -281,7 +287,8 @@ module cvt_regs #(
 
       cvt_regs_port u_port (
           .clk                 (clk),
-          .rst                 (rst),
+          .rst_sampled         (rst_sampled_reg),
+          .rst_quick           (rst_quick_reg),
           .write_en            (write_go && (write_page == PAGE[PAGE_W-1:0])),
           .write_offset        (write_offset),
           .write_data          (write_data),
@@ -326,15 +333,19 @@ module cvt_regs #(
   reg [IRQ_W-1:0] irq_enable_reg;
   reg irq_reg;
 
+  wire [ERROR_W-1:0] error = rst_sampled_reg ? {ERROR_W{1'b0}} : error_reg;
+  wire [IRQ_W-1:0] irq_status = rst_sampled_reg ? {IRQ_W{1'b0}} : irq_status_reg;
+  wire [IRQ_W-1:0] irq_enable = rst_sampled_reg ? {IRQ_W{1'b0}} : irq_enable_reg;
+
   wire write_irq_status = write_go && (write_word == `CVT_REG_IRQ_STATUS);
   wire write_irq_enable = write_go && (write_word == `CVT_REG_IRQ_ENABLE);
   wire write_error = write_go && (write_word == `CVT_REG_ERROR);
 
   wire [ERROR_W-1:0] error_events;
   wire [ERROR_W-1:0] error_clear = write_error ? write_ones[ERROR_W-1:0] : {ERROR_W{1'b0}};
-  wire error_newly_set = |(error_events & ~error_reg);
+  wire error_newly_set = |(error_events & ~error);
   wire [IRQ_W-1:0] irq_events;
-  wire [  IRQ_W-1:0] irq_enable_next = (irq_enable_reg & ~byte_mask[IRQ_W-1:0]) | write_ones[IRQ_W-1:0];
+  wire [  IRQ_W-1:0] irq_enable_next = (irq_enable & ~byte_mask[IRQ_W-1:0]) | write_ones[IRQ_W-1:0];
   wire [IRQ_W-1:0] irq_clear = write_irq_status ? write_ones[IRQ_W-1:0] : {IRQ_W{1'b0}};
 
   assign error_events[`CVT_ERR_STROBE] = strobe_error;
@@ -345,22 +356,13 @@ module cvt_regs #(
                       ({{(IRQ_W - 1) {1'b0}}, error_newly_set} << `CVT_IRQ_ERROR);
 
   always @(posedge clk) begin
-    if (rst) begin
-      error_reg      <= {ERROR_W{1'b0}};
-      irq_status_reg <= {IRQ_W{1'b0}};
-      irq_enable_reg <= {IRQ_W{1'b0}};
-      irq_reg        <= 1'b0;
-    end else begin
-      error_reg      <= (error_reg & ~error_clear) | error_events;
-      irq_status_reg <= (irq_status_reg & ~irq_clear) | irq_events;
-      if (write_irq_enable) begin
-        irq_enable_reg <= irq_enable_next & IRQ_MASK;
-      end
-      irq_reg <= |(irq_status_reg & irq_enable_reg);
-    end
+    error_reg      <= (error & ~error_clear) | error_events;
+    irq_status_reg <= (irq_status & ~irq_clear) | irq_events;
+    irq_enable_reg <= write_irq_enable ? irq_enable_next & IRQ_MASK : irq_enable;
+    irq_reg        <= |(irq_status & irq_enable);
   end
 
-  assign irq = irq_reg;
+  assign irq = irq_reg && !rst_sampled_reg;
 
   // Protection, the byte address bits and the time-set completion have no
   // register function.
@@ -389,14 +391,14 @@ module cvt_regs #(
         `CVT_REG_VERSION: read_value = `CVT_VERSION_VALUE;
         `CVT_REG_BUILD: read_value = BUILD_VALUE;
         `CVT_REG_TIME_LO: read_value = time_now[HALF_W-1:0];
-        `CVT_REG_TIME_HI: read_value = time_hi_reg;
-        `CVT_REG_TSET_LO: read_value = tset_lo_reg;
-        `CVT_REG_TSET_HI: read_value = tset_hi_reg;
+        `CVT_REG_TIME_HI: read_value = time_hi;
+        `CVT_REG_TSET_LO: read_value = tset_lo;
+        `CVT_REG_TSET_HI: read_value = tset_hi;
         `CVT_REG_PPS_LO: read_value = pps_time[HALF_W-1:0];
-        `CVT_REG_PPS_HI: read_value = pps_hi_reg;
-        `CVT_REG_IRQ_STATUS: read_value[IRQ_W-1:0] = irq_status_reg;
-        `CVT_REG_IRQ_ENABLE: read_value[IRQ_W-1:0] = irq_enable_reg;
-        `CVT_REG_ERROR: read_value[ERROR_W-1:0] = error_reg;
+        `CVT_REG_PPS_HI: read_value = pps_hi;
+        `CVT_REG_IRQ_STATUS: read_value[IRQ_W-1:0] = irq_status;
+        `CVT_REG_IRQ_ENABLE: read_value[IRQ_W-1:0] = irq_enable;
+        `CVT_REG_ERROR: read_value[ERROR_W-1:0] = error;
         default: read_value = 32'd0;
       endcase
     end

@@ -5,7 +5,7 @@ module cvt_regs_counter #(
     parameter STEP_W = 1
 ) (
     input  wire              clk,
-    input  wire              rst,
+    input  wire              rst_sampled,
     input  wire [STEP_W-1:0] step,
     output wire [ WIDTH-1:0] count
 );
@@ -29,9 +29,14 @@ module cvt_regs_counter #(
   wire [HIGH_W-1:0] high;
   wire [ WIDTH-1:0] count_next;
 
-  assign low_sum = {1'b0, count_reg[LOW_W-1:0]} + {{(LOW_W + 1 - STEP_W) {1'b0}}, step};
+  // Cleared count
+  // The count reads as zero in the cycle after an edge that sampled rst, and
+  // the next count is formed from that, as a reset of count_reg would give.
+  assign count = rst_sampled ? {WIDTH{1'b0}} : count_reg;
+
+  assign low_sum = {1'b0, count[LOW_W-1:0]} + {{(LOW_W + 1 - STEP_W) {1'b0}}, step};
   assign carry = low_sum[LOW_W];
-  assign high = count_reg[WIDTH-1:LOW_W];
+  assign high = count[WIDTH-1:LOW_W];
 
   // Each byte of the upper part steps when every byte below it is full
   integer index;
@@ -50,15 +55,11 @@ module cvt_regs_counter #(
                       {carry ? high_inc_reg : high, low_sum[LOW_W-1:0]};
 
   always @(posedge clk) begin
-    if (rst) begin
-      count_reg <= {WIDTH{1'b0}};
-    end else begin
-      count_reg <= count_next;
-    end
+    count_reg <= count_next;
   end
 
-  // No reset here, to keep the load on the reset pin down. These settle
-  // within two cycles of the cleared count, long before the first carry.
+  // These settle within two cycles of the cleared count, long before the
+  // first carry
   always @(posedge clk) begin
     high_inc_reg <= high_inc;
     for (index = 0; index < BYTES; index = index + 1) begin
@@ -66,7 +67,5 @@ module cvt_regs_counter #(
     end
     high_full_reg <= &byte_full_reg;
   end
-
-  assign count = count_reg;
 
 endmodule

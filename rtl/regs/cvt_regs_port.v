@@ -7,7 +7,8 @@
 
 module cvt_regs_port (
     input wire clk,
-    input wire rst,
+    input wire rst_sampled,
+    input wire rst_quick,
 
     input wire        write_en,
     input wire [ 7:0] write_offset,
@@ -88,43 +89,48 @@ module cvt_regs_port (
   wire write_commit = write_en && (write_offset == `CVT_REG_P_COMMIT) && write_strb[0] && write_data[0];
 
   // Pending configuration
-  reg [31:0] mode_reg;
-  reg [31:0] agc_reg;
-  reg [31:0] cfc_reg;
-  reg [31:0] ffc_reg;
-  reg [31:0] tim_reg;
-  reg [31:0] ctrl_reg;
+  // Each register reads as its reset value in the cycle after an edge that
+  // sampled rst, and loads from what it reads, as a reset would leave it.
+  // CTRL takes the copy with few loads, as the enables leave the file.
+  localparam [31:0] MODE_DEFAULT = `CVT_DEF_MODE & MODE_MASK;
+  localparam [31:0] AGC_DEFAULT = {16'd0, `CVT_DEF_AGC_GAIN};
+  localparam [31:0] CFC_DEFAULT = {16'd0, `CVT_DEF_CFC_GAIN};
+
+  reg  [31:0] mode_reg;
+  reg  [31:0] agc_reg;
+  reg  [31:0] cfc_reg;
+  reg  [31:0] ffc_reg;
+  reg  [31:0] tim_reg;
+  reg  [31:0] ctrl_reg;
+
+  wire [31:0] mode = rst_sampled ? MODE_DEFAULT : mode_reg;
+  wire [31:0] agc = rst_sampled ? AGC_DEFAULT : agc_reg;
+  wire [31:0] cfc = rst_sampled ? CFC_DEFAULT : cfc_reg;
+  wire [31:0] ffc = rst_sampled ? FFC_DEFAULT : ffc_reg;
+  wire [31:0] tim = rst_sampled ? TIM_DEFAULT : tim_reg;
+  wire [31:0] ctrl = rst_quick ? 32'd0 : ctrl_reg;
 
   always @(posedge clk) begin
-    if (rst) begin
-      mode_reg <= `CVT_DEF_MODE & MODE_MASK;
-      agc_reg  <= {16'd0, `CVT_DEF_AGC_GAIN};
-      cfc_reg  <= {16'd0, `CVT_DEF_CFC_GAIN};
-      ffc_reg  <= FFC_DEFAULT;
-      tim_reg  <= TIM_DEFAULT;
-      ctrl_reg <= 32'd0;
-    end else begin
-      if (write_mode) mode_reg <= merge(mode_reg, byte_mask, write_ones, MODE_MASK);
-      if (write_agc) agc_reg <= merge(agc_reg, byte_mask, write_ones, GAIN_MASK);
-      if (write_cfc) cfc_reg <= merge(cfc_reg, byte_mask, write_ones, GAIN_MASK);
-      if (write_ffc) ffc_reg <= merge(ffc_reg, byte_mask, write_ones, PAIR_MASK);
-      if (write_tim) tim_reg <= merge(tim_reg, byte_mask, write_ones, PAIR_MASK);
-      if (write_ctrl) ctrl_reg <= merge(ctrl_reg, byte_mask, write_ones, CTRL_MASK);
-    end
+    mode_reg <= write_mode ? merge(mode, byte_mask, write_ones, MODE_MASK) : mode;
+    agc_reg  <= write_agc ? merge(agc, byte_mask, write_ones, GAIN_MASK) : agc;
+    cfc_reg  <= write_cfc ? merge(cfc, byte_mask, write_ones, GAIN_MASK) : cfc;
+    ffc_reg  <= write_ffc ? merge(ffc, byte_mask, write_ones, PAIR_MASK) : ffc;
+    tim_reg  <= write_tim ? merge(tim, byte_mask, write_ones, PAIR_MASK) : tim;
+    ctrl_reg <= write_ctrl ? merge(ctrl, byte_mask, write_ones, CTRL_MASK) : ctrl;
   end
 
-  assign tx_enable = ctrl_reg[CTRL_TX_EN];
-  assign rx_enable = ctrl_reg[CTRL_RX_EN];
+  assign tx_enable = ctrl[CTRL_TX_EN];
+  assign rx_enable = ctrl[CTRL_RX_EN];
 
   // Commit
-  wire [`CVT_MOD_W-1:0] pending_mod = mode_reg[`CVT_CFG_MOD];
-  wire [`CVT_LOG2F_W-1:0] pending_log2f = mode_reg[`CVT_CFG_LOG2F];
-  wire [`CVT_ITER_W-1:0] pending_max_iter = mode_reg[`CVT_CFG_MAX_ITER];
+  wire [`CVT_MOD_W-1:0] pending_mod = mode[`CVT_CFG_MOD];
+  wire [`CVT_LOG2F_W-1:0] pending_log2f = mode[`CVT_CFG_LOG2F];
+  wire [`CVT_ITER_W-1:0] pending_max_iter = mode[`CVT_CFG_MAX_ITER];
   wire mode_valid = (pending_mod != 2'd3) && (pending_log2f <= `CVT_LOG2F_MAX) &&
                     (pending_max_iter != 5'd0) && (pending_max_iter <= MAX_ITER_LIMIT);
 
   function [`CVT_CFG_W-1:0] bundle;
-    input [31:0] mode;
+    input [31:0] mode_word;
     input [15:0] agc_gain;
     input [15:0] cfc_gain;
     input [31:0] ffc_gains;
@@ -132,7 +138,7 @@ module cvt_regs_port (
     begin
       bundle = {`CVT_CFG_W{1'b0}};
       // The mode fields keep their MODE register positions
-      bundle[31:0] = mode & MODE_MASK;
+      bundle[31:0] = mode_word & MODE_MASK;
       bundle[`CVT_CFG_AGC_GAIN] = agc_gain;
       bundle[`CVT_CFG_CFC_GAIN] = cfc_gain;
       bundle[`CVT_CFG_FFC_KP] = ffc_gains[15:0];
@@ -149,20 +155,18 @@ module cvt_regs_port (
   reg [`CVT_CFG_W-1:0] cfg_reg;
   reg cfg_commit_reg;
 
+  assign cfg = rst_sampled ? CFG_DEFAULT : cfg_reg;
+  assign cfg_commit = cfg_commit_reg && !rst_sampled;
+
   always @(posedge clk) begin
-    if (rst) begin
-      cfg_reg        <= CFG_DEFAULT;
-      cfg_commit_reg <= 1'b0;
+    cfg_commit_reg <= write_commit && mode_valid;
+    if (write_commit && mode_valid) begin
+      cfg_reg <= bundle(mode, agc[15:0], cfc[15:0], ffc, tim);
     end else begin
-      cfg_commit_reg <= write_commit && mode_valid;
-      if (write_commit && mode_valid) begin
-        cfg_reg <= bundle(mode_reg, agc_reg[15:0], cfc_reg[15:0], ffc_reg, tim_reg);
-      end
+      cfg_reg <= cfg;
     end
   end
 
-  assign cfg = cfg_reg;
-  assign cfg_commit = cfg_commit_reg;
   assign mode_error = write_commit && !mode_valid;
 
   // Event counters
@@ -180,75 +184,75 @@ module cvt_regs_port (
   wire [COUNT_W-1:0] rx_unconfirmed_count;
 
   cvt_regs_counter u_tx_sent (
-      .clk  (clk),
-      .rst  (rst),
-      .step (ev_tx_sent),
-      .count(tx_sent_count)
+      .clk        (clk),
+      .rst_sampled(rst_sampled),
+      .step       (ev_tx_sent),
+      .count      (tx_sent_count)
   );
 
   cvt_regs_counter u_tx_malformed (
-      .clk  (clk),
-      .rst  (rst),
-      .step (ev_tx_malformed),
-      .count(tx_malformed_count)
+      .clk        (clk),
+      .rst_sampled(rst_sampled),
+      .step       (ev_tx_malformed),
+      .count      (tx_malformed_count)
   );
 
   cvt_regs_counter #(
       .STEP_W(REFUSED_STEP_W)
   ) u_tx_refused (
-      .clk  (clk),
-      .rst  (rst),
-      .step (refused_step),
-      .count(tx_refused_count)
+      .clk        (clk),
+      .rst_sampled(rst_sampled),
+      .step       (refused_step),
+      .count      (tx_refused_count)
   );
 
   cvt_regs_counter u_rx_frames (
-      .clk  (clk),
-      .rst  (rst),
-      .step (ev_rx_frame),
-      .count(rx_frames_count)
+      .clk        (clk),
+      .rst_sampled(rst_sampled),
+      .step       (ev_rx_frame),
+      .count      (rx_frames_count)
   );
 
   cvt_regs_counter u_rx_loss (
-      .clk  (clk),
-      .rst  (rst),
-      .step (ev_rx_loss),
-      .count(rx_loss_count)
+      .clk        (clk),
+      .rst_sampled(rst_sampled),
+      .step       (ev_rx_loss),
+      .count      (rx_loss_count)
   );
 
   cvt_regs_counter u_rx_overflow (
-      .clk  (clk),
-      .rst  (rst),
-      .step (ev_rx_overflow),
-      .count(rx_overflow_count)
+      .clk        (clk),
+      .rst_sampled(rst_sampled),
+      .step       (ev_rx_overflow),
+      .count      (rx_overflow_count)
   );
 
   cvt_regs_counter u_dec_frames (
-      .clk  (clk),
-      .rst  (rst),
-      .step (ev_dec_frame),
-      .count(dec_frames_count)
+      .clk        (clk),
+      .rst_sampled(rst_sampled),
+      .step       (ev_dec_frame),
+      .count      (dec_frames_count)
   );
 
   cvt_regs_counter u_dec_synfail (
-      .clk  (clk),
-      .rst  (rst),
-      .step (ev_dec_synfail),
-      .count(dec_synfail_count)
+      .clk        (clk),
+      .rst_sampled(rst_sampled),
+      .step       (ev_dec_synfail),
+      .count      (dec_synfail_count)
   );
 
   cvt_regs_counter u_dec_hostdrop (
-      .clk  (clk),
-      .rst  (rst),
-      .step (ev_dec_hostdrop),
-      .count(dec_hostdrop_count)
+      .clk        (clk),
+      .rst_sampled(rst_sampled),
+      .step       (ev_dec_hostdrop),
+      .count      (dec_hostdrop_count)
   );
 
   cvt_regs_counter u_rx_unconfirmed (
-      .clk  (clk),
-      .rst  (rst),
-      .step (ev_rx_unconfirmed),
-      .count(rx_unconfirmed_count)
+      .clk        (clk),
+      .rst_sampled(rst_sampled),
+      .step       (ev_rx_unconfirmed),
+      .count      (rx_unconfirmed_count)
   );
 
   // Interrupt events
@@ -261,13 +265,13 @@ module cvt_regs_port (
   always @(*) begin
     read_data = 32'd0;
     case (read_offset)
-      `CVT_REG_P_MODE: read_data = mode_reg;
-      `CVT_REG_P_AGC: read_data = agc_reg;
-      `CVT_REG_P_CFC: read_data = cfc_reg;
-      `CVT_REG_P_FFC: read_data = ffc_reg;
-      `CVT_REG_P_TIM: read_data = tim_reg;
+      `CVT_REG_P_MODE: read_data = mode;
+      `CVT_REG_P_AGC: read_data = agc;
+      `CVT_REG_P_CFC: read_data = cfc;
+      `CVT_REG_P_FFC: read_data = ffc;
+      `CVT_REG_P_TIM: read_data = tim;
       `CVT_REG_P_COMMIT: read_data = 32'd0;
-      `CVT_REG_P_CTRL: read_data = ctrl_reg;
+      `CVT_REG_P_CTRL: read_data = ctrl;
       `CVT_REG_P_STATUS: begin
         read_data[`CVT_LOCK_W-1:0]  = lock_state;
         read_data[STATUS_STREAMING] = tx_streaming;
