@@ -55,18 +55,25 @@ copy                feeds                          count
 ``rst_rx_reg``      ``cvt_rx_port`` of the port    one per port
 =================== ============================== ==============================
 
-The register file stays on ``rst`` itself, and so do the strobe registers at the
-pins and the stream handshakes at the pins, where ``cvt_top`` gates every
-``tready`` and ``m_axis_rx_tvalid`` with ``rst``. The transmit queue and the
-decoder see the host's ``tvalid`` and ``tready`` ungated, so in the cycle that
-first samples reset they can take a word that the pins do not show. Their own
-reset clears it at the next edge, before anything else sees it, and the
-decoder's data outputs can change under a low ``tvalid``. Gating them too would
-put the ``rst`` pin in front of their handshake logic, a path that the units'
-port budgets do not plan for. The units clear one edge after the register
-file, which is why the specification asks for a reset of two cycles or more.
-After a single-cycle pulse the register file could count the last events of
-units still in their old state.
+The pin itself feeds only these copies and what must act on ``rst`` in the same
+cycle: the strobe registers at the pins, the gates with which ``cvt_top`` holds
+every ``tready`` and ``m_axis_rx_tvalid`` low, and in the register file the
+gates on its readies and valids and its own two copies. The register file shows
+its reset values from the edge that samples ``rst`` (see Register file and
+shared primitives, "Reset"), so it follows the pin as the specification asks
+while its registers stay off the pin's net. A net from the pin to every
+register would put its buffer tree on the path from ``rst`` to the handshake
+outputs, which has only what the two port delays leave of the cycle.
+
+The transmit queue and the decoder see the host's ``tvalid`` and ``tready``
+ungated, so in the cycle that first samples reset they can take a word that the
+pins do not show. Their own reset clears it at the next edge, before anything
+else sees it, and the decoder's data outputs can change under a low ``tvalid``.
+Gating them too would put the ``rst`` pin in front of their handshake logic, a
+path that the units' port budgets do not plan for. The units clear one edge
+after the register file, which is why the specification asks for a reset of
+two cycles or more. After a single-cycle pulse the register file could count
+the last events of units still in their old state.
 
 The strobe is registered in the same way, once for the time base and once for
 each half of each port. The top level's bound checker checks that the strobe

@@ -54,10 +54,11 @@ module cvt_top #(
   // Reset distribution
   // The units take rst through registered copies, one for each shared unit and
   // one for each half of each port, so that no net carries the pin's reset to
-  // the whole chip. The copies are kept apart in synthesis. The register file,
-  // the strobe registers and the stream handshake outputs stay on rst itself,
-  // so the handshake rules of the pins follow rst, and the units clear one edge
-  // later.
+  // the whole chip. The copies are kept apart in synthesis. The strobe
+  // registers and the stream handshake gates take rst itself. The register
+  // file gates its own handshakes with rst and keeps two copies of its own, so
+  // the pin has few loads. The file shows its reset values from the edge that
+  // samples rst, and the units clear one edge later.
   (* keep *)reg rst_tbase_reg;
   (* keep *)reg rst_txq_reg;
   (* keep *)reg rst_enc_reg;

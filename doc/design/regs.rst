@@ -14,8 +14,9 @@ edge, so a read never sees half of a cycle's updates.
 Bus timing
 ----------
 
-All readies are registered and gated with ``rst``, and their registers reset to
-one, so the first edge that samples ``rst`` low can accept a transfer.
+All readies are registered and gated with ``rst``, and their registers read as
+one after a reset, so the first edge that samples ``rst`` low can accept a
+transfer.
 
 =================================== ==========================================================
 event                               effect
@@ -76,8 +77,8 @@ from registered flags that say which upper bytes are all ones, so it is up to
 two cycles old when a carry picks it. No carry can come in those two cycles,
 because the low byte has just wrapped to less than the largest step and every
 step is below 64. Saturation is a low-byte carry while the flags say that the
-upper bits are all ones. The flags and the increment take no reset, to keep
-them off the reset tree, and settle within two cycles of a cleared count.
+upper bits are all ones. The flags and the increment are formed from the count
+as it reads, so they settle within two cycles of a cleared count.
 
 In IRQ_STATUS and ERROR the clear is applied first and the events are ORed in
 after it, so an event in the cycle of a clear of the same bit leaves it set.
@@ -86,6 +87,32 @@ its value before the cycle, so a strobe error while STROBE is already set, even
 in the cycle of its clear, leaves it alone. REFUSED of port p is set by
 ``ev_tx_refused_count[p] != 0`` or ``ev_tx_refused_launch[p]``. ``irq`` is a
 register loaded with ``|(IRQ_STATUS & IRQ_ENABLE)``.
+
+Reset
+-----
+
+Within the register file only two registers and the gates on the handshake
+outputs load ``rst``. The gates hold ``awready``, ``wready``, ``arready``,
+``bvalid`` and ``rvalid`` low in every cycle in which ``rst`` is high. The two
+registers are copies of ``rst`` with ``(* keep *)``, high in the cycle after an
+edge that sampled ``rst``.
+
+=================== ================================================================
+copy                registers it covers
+=================== ================================================================
+``rst_quick_reg``   channel state (AW, W, B, AR and R) and CTRL
+``rst_sampled_reg`` all others: pending and committed configuration, counters,
+                    TSET, the time captures, read data, ERROR and the interrupts
+=================== ================================================================
+
+No other register has a reset. Each is read through a mux that gives its reset
+value while its copy is high, and its next value is formed from what the mux
+gives, so the file behaves exactly as if ``rst`` reset every register. For
+example, TX_SENT reads as zero in the cycle after an edge that sampled ``rst``,
+and an event at the first edge that samples ``rst`` low adds to that zero. The
+outputs of the file leave through these muxes too. The channel state and CTRL
+reach the pins in the same cycle (the enables through the transmit queue's
+``tready``), so they take the copy with few loads, which leaves them early.
 
 Shared primitives
 -----------------
