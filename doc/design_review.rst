@@ -502,3 +502,57 @@ known issues of the verification plan say which of the covering tests fail.
      - The stream control keeps a count to the end of the last data frame
        and tests the head against it after such a stop.
      - mod_limit_change, the stream control checker's limit reference
+   * - 60
+     - A repeated frame whose payload held five or more header copies filled
+       the search's four candidates with copies. Each copy was renewed at its
+       own position every slot before its payload had a result, so the true
+       header found no free or failed candidate and was dropped, and a copy
+       was verified after the wait. The bar of its false lock freed one
+       window only.
+     - high
+     - A candidate keeps its place until it is due. A refused hit marks the
+       pool crowded for two slots, in which a due candidate without a
+       codeword gives up its place. Once the pool has been crowded, a
+       candidate without a codeword also waits for one still on its first
+       payload, and a codeword once seen is kept through renewals.
+     - fsync_repeat_* (19 tests), tb_rec_repeat_copies_qpsk,
+       tb_rec_repeat_copies_oqpsk, tb_rec_repeat_copies_noisy,
+       tb_rec_repeat_copies_random, tb_rec_repeat_copies_random_long
+       (release), model_fsync
+   * - 61
+     - After a cut longer than the fixed wait and three slots, a strong
+       return left the AGC several times too loud for a few tens of samples,
+       and the coarse loop's first block, which weighs each sample by about
+       the eighth power of its level, read far off. The held word then lay
+       past the phase loop's range, and OQPSK restart trials near 1% offset
+       gave their first good packet 12 to 16 slots after the return.
+     - high
+     - The AGC raises gain_settling while its average is above 1.25 times
+       the reference after a rise, and the coarse loop enters the power of
+       those samples into its correlation as zero.
+     - tb_relock_strong_return, tb_relock_restart_miss_* (six tests),
+       tb_relock_restart_edge and tb_relock_restart_edge_long (release),
+       rxfe_agc_settle, tb_relock_long (release)
+   * - 62
+     - In a short BPSK gap, with the presence measure still reading a
+       signal, noise one symbol off a header position passed the lock
+       threshold, opened a data frame stamped a symbol off and handed the
+       frame before on unconfirmed a slot early.
+     - medium
+     - One symbol either side of the slot a BPSK window that reads silent
+       holds the header to the search threshold whatever the presence
+       measure reads. At the slot the presence measure still decides,
+       because the window would miss a header at 4 dB in one case in eight.
+     - fsync_gap_* (five tests), tb_bpsk_gap_early_noise,
+       tb_bpsk_gap_noise, tb_rules_decision_latency, make sim TEST=gaps
+   * - 63
+     - The rst pin drove every synchronous reset of the register file as
+       well as the gates that hold the handshake outputs low in reset, so
+       the path from rst to the pins ran through a fan-out tree of six
+       stages and missed the clock in the large build's estimate.
+     - medium
+     - rst feeds only the handshake gates and two registered copies. The
+       register file loads and shows the reset values through a select on
+       those copies, so its behaviour at every port is as before.
+     - regs_random, regs_races, tb_reset_halves, tb_probe_reset_traffic,
+       the random-start tests, make gate, make synth BUILD=large
