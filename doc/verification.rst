@@ -866,16 +866,10 @@ Failing tests
   to 0.26% of the symbol rate, above the bound of 0.2%, and the floating-point
   estimator spreads as much on the same noise (``dv/unit/cfc/offset_study.py``).
   The bound stays.
-* ``tb_fer_short``, both builds. At 4.15 dB it gives 3 errors in about 300
+* ``tb_fer_short``, large build. At 4.15 dB it gives 3 errors in about 300
   frames (FER 0.0101, limit 0.01). For a receiver whose 1e-2 point lies near
   4.1 dB, 300 frames cannot show 1e-2 either way. The FER runs of the results
   measure the target.
-* ``tb_rec_slip_last_frame``, small build. The first good frame of the stream
-  after the time set comes after 5 frames, where the test allows 4. The header
-  that would verify the lock on the fourth frame comes before the fixed wait
-  after the loss has ended, as "Lock" requires, so the port locks a slot
-  later. The release 1.0 RTL fails the same way with the present testbench's
-  stimulus at seed 7, and the recovery bound of 12 slots is met.
 * ``tb_bpsk_gaps``, large build, in the simulator at seed 7. A frame one slot
   after a time set fails its syndrome (the test also lost frames after a gap
   at seeds 1, 3, 4 and 6 on release 1.0). It was not traced further, and it
