@@ -153,6 +153,19 @@ from each rail, ``y = x - d`` and ``d <- d + y / 4096``, a time constant of
 4,096 samples or about seven frames. d wanders by about 2 % of the RMS of a
 QPSK signal.
 
+DC removal cannot tell a converter offset from the signal's own mean. A
+stream that carries the same frame in every slot has a line at its carrier
+offset as large as the mean of that frame's symbols, and d follows the line in
+proportion to 1 / (1 + j 2π 1024 f), f being the carrier offset as a fraction of
+the symbol rate. What d takes out is missing from every symbol. For example, a
+QPSK frame whose symbols have a mean of 0.36 on I and 0.28 on Q (its header and
+six upright header copies in the payload give most of it), repeated at 0.0147 %
+of the symbol rate, settles with its symbols 0.35 of their amplitude off on I.
+At 10 dB about 45 % of its payloads then hold a hard-decision error, against 3 %
+without the offset. From 0.1 % of the symbol rate on, less than a sixth of the
+line is removed. ``dv/unit/rxfe/dc_study.py`` gives the offset from the model's
+waveform and the failure it causes.
+
 AGC
 ~~~
 
