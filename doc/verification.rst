@@ -957,9 +957,16 @@ Weaknesses
   ``tb_rec_repeat_copies_noisy`` (six QPSK copies at 10 dB, started alone
   from reset at seed 3) the true payload failed all eight of its tests in 21
   slots, the crowded pool released the true header each time, and the port
-  never locked. At that plant far more true payloads fail the hard decisions
-  than the 3% that 10 dB gives on its own, and the reason has not been
-  traced.
+  never locked. That frame's symbols have a mean of 0.36 on I and 0.28 on Q,
+  and because the frame repeats in every slot at a carrier offset of 0.0147%
+  of the symbol rate, DC removal takes most of that mean out and leaves the
+  symbols 0.35 of their amplitude off on I (see "Receive front end" in the
+  front end's design description). The symbols on I that share the sign of
+  the mean then fail at about 8e-3, and about 45% of the true payloads fail
+  the hard decisions. In runs at the same plant with a carrier offset of
+  0.5%, or with a random payload, 4% to 7% failed. The timing and phase loops, the AGC and
+  the coarse loop settle there as on other plants. "Recovery" counts such a
+  signal as clean, while "Whitening" says that no payload has DC.
 * A crowded pool tests about four windows a slot, so a payload with many
   windows delays the lock. With the copies of ``fsync_repeat_eleven_bpsk``
   planted in the random payload of ``--seed 22``, which holds a twelfth window
