@@ -459,12 +459,13 @@ header after which the hard decisions of the 255 code bits, taken at the
 header's rotation and pairing and with the whitening removed, form no codeword
 is not verified while another header found in search is followed by a codeword.
 A header position counts as followed by a codeword from the first of its
-occurrences that is, until it drops out of the search. The search follows four
-header positions at a time. When more are found in a slot, as in a repeated
-frame that carries copies of a header in its payload, the positions without a
-codeword give way to the others in turn for the next two slots and, until the
-next lock, are not verified while another position still waits for its first
-result, so the true header is tested within a few slots.
+occurrences that is, until two of its occurrences in a row are not followed by
+one or it drops out of the search. The search follows four header positions at
+a time. When more are found in a slot, as in a repeated frame that carries
+copies of a header in its payload, the positions without a codeword give way to
+the others in turn for the next two slots and, until the next lock, are not
+verified while another position still waits for its first result, so the true
+header is tested within a few slots.
 
 A loss of lock restarts the port's frequency, phase and timing loops, as a
 signal step does out of lock.

@@ -249,12 +249,19 @@ them against the RTL.
 
 A candidate that has not been followed by a codeword is not verified while
 another candidate has been. It stays in the list and is renewed by its next
-hit. A codeword once seen after its header is kept through the renewals until
-the candidate gives up its place, because at 10 dB a few percent of true
-payloads fail the hard decisions, and a copy would otherwise be verified in the
-slot after such a failure. In a repeated frame with up to three false windows
-every window has a result after one slot, so by the end of the wait the true
-header holds its codeword and every false window waits.
+hit. A codeword once seen after its header is kept through a renewal whose
+payload fails, because at 10 dB a few percent of true payloads fail the hard
+decisions, and a copy would otherwise be verified in the slot after such a
+failure. Two failed payloads in a row drop it. The place is renewed by any hit
+at its phase, so without that limit a copy on a new signal that lands on the
+phase of the old true header would inherit the old codeword for as long as it
+is renewed. For example, a QPSK port that has followed a true header at slot
+phase 12 during the wait and then sees a repeated frame with a copy at phase 12
+and its true header at phase 140 keeps the old codeword for the copy's first
+two payloads only. By then the new true header has its own, so the copy waits
+and the lock is taken at phase 140. In a repeated frame with up to three false
+windows every window has a result after one slot, so by the end of the wait the
+true header holds its codeword and every false window waits.
 
 A repeated payload can carry more windows than there are places. Exact copies
 of the two headers can lie eight symbols apart, because the idle header agrees
@@ -306,8 +313,8 @@ about 0.97, and at 6 dB only about 0.08, where the test rarely helps but costs
 nothing, since random payload windows do not repeat and hold no codeword
 either. Random bits pass the test with a probability of 2^-80.
 
-Each candidate holds a 9-bit phase, 80 remainder bits, a 9-bit count and six
-flags, and the crowded state is a 10-bit count of decisions and a flag. The
+Each candidate holds a 9-bit phase, 80 remainder bits, a 9-bit count and eight
+flags, and the crowded state is a 10-bit count of decisions and two flags. The
 division takes two bit steps per QPSK symbol (the last symbol carries bit 254
 and the pad bit, so it takes one) and one per BPSK symbol, and the remainder
 comparison is registered a cycle after each decision.

@@ -4,13 +4,14 @@
 // becomes a candidate that waits for its second header one slot later, and up
 // to four are verified side by side. Each candidate also divides the hard
 // decisions of the payload after its header by the code's generator
-// polynomial. A candidate that has not been followed by a codeword is not
-// verified while another one has been. A hit that finds every place taken marks the
-// pool crowded: for two slots a candidate without a codeword then gives up its
-// place at its second header, and until the next lock it also waits for any
-// other candidate still on its first payload. A lock that ends on failures or
-// a rival grid bars its header phase, two symbols either side, for four slots.
-// A new modulation or oversampling clears the candidates and the bar.
+// polynomial. A candidate that has not been followed by a codeword, or whose
+// last two payloads failed, is not verified while another one has been. A hit
+// that finds every place taken marks the pool crowded: for two slots a
+// candidate without a codeword then gives up its place at its second header,
+// and until the next lock it also waits for any other candidate still on its
+// first payload. A lock that ends on failures or a rival grid bars its header
+// phase, two symbols either side, for four slots. A new modulation or
+// oversampling clears the candidates and the bar.
 
 module cvt_fsync_search #(
     parameter POS_W  = 9,
@@ -72,6 +73,7 @@ module cvt_fsync_search #(
   reg [CANDIDATES*SYNDROME_W-1:0] candidate_syndrome_reg;
   reg [CANDIDATES-1:0] candidate_match_reg;
   reg [CANDIDATES-1:0] candidate_ok_reg;
+  reg [CANDIDATES-1:0] candidate_failed_reg;
   reg [CANDIDATES-1:0] candidate_tested_reg;
   reg [CANDIDATES-1:0] candidate_complete_reg;
   reg [CROWDED_W-1:0] crowded_count_reg;
@@ -120,8 +122,11 @@ module cvt_fsync_search #(
   // order. A half turn complements every bit, and the complement of a
   // codeword is a codeword, so only an odd rotation swaps the rails. A
   // candidate that has once been followed by a codeword keeps that through
-  // its renewals, because at 10 dB a few percent of true payloads fail the
-  // hard decisions and a copy would otherwise be verified in that slot.
+  // a single failed payload, because at 10 dB a few percent of true payloads
+  // fail the hard decisions and a copy would otherwise be verified in that
+  // slot. Two failures in a row drop it, so a copy that renews the place of
+  // a true header on a signal that has since changed does not inherit its
+  // codeword for long.
   wire [POS_W-1:0] code_symbols = bpsk ? CODE_SYMBOLS_BPSK : CODE_SYMBOLS_QPSK;
   reg [CANDIDATES-1:0] candidate_due;
   wire [CANDIDATES-1:0] candidate_complete = candidate_complete_reg;
@@ -138,7 +143,8 @@ module cvt_fsync_search #(
     syndrome_next = candidate_syndrome_reg;
     for (c = 0; c < CANDIDATES; c = c + 1) begin
       candidate_due[c] = candidate_valid_reg[c] && (candidate_phase_reg[c*POS_W+:POS_W] == phase_next);
-      candidate_known_ok[c] = candidate_ok_reg[c] || (candidate_complete[c] && candidate_match_reg[c]);
+      candidate_known_ok[c] = candidate_complete[c] ?
+          (candidate_match_reg[c] || (candidate_ok_reg[c] && !candidate_failed_reg[c])) : candidate_ok_reg[c];
 
       sign_pair_q = candidate_shifted_reg[c] ? sign_q_last : sign_q;
       bit_first = bpsk ? sign_i : (candidate_odd_reg[c] ? sign_pair_q : sign_i);
@@ -248,6 +254,7 @@ module cvt_fsync_search #(
       candidate_count_reg    <= {(CANDIDATES * POS_W) {1'b0}};
       candidate_syndrome_reg <= {(CANDIDATES * SYNDROME_W) {1'b0}};
       candidate_ok_reg       <= {CANDIDATES{1'b0}};
+      candidate_failed_reg   <= {CANDIDATES{1'b0}};
       candidate_tested_reg   <= {CANDIDATES{1'b0}};
     end else if (decide) begin
       candidate_syndrome_reg <= syndrome_next;
@@ -266,6 +273,7 @@ module cvt_fsync_search #(
             candidate_count_reg[n*POS_W+:POS_W] <= {POS_W{1'b0}};
             candidate_syndrome_reg[n*SYNDROME_W+:SYNDROME_W] <= {SYNDROME_W{1'b0}};
             candidate_ok_reg[n] <= candidate_renewed[n] && candidate_known_ok[n];
+            candidate_failed_reg[n] <= candidate_renewed[n] && candidate_complete[n] && !candidate_match_reg[n];
             candidate_tested_reg[n] <= candidate_renewed[n];
           end
         end

@@ -27,3 +27,4 @@ dv/checkers/cvt_demap_checker.sv
 dv/unit/fsync/tb_fsync.sv
 dv/unit/fsync/tb_fsync_commit.sv
 dv/unit/fsync/tb_fsync_gap.sv
+dv/unit/fsync/tb_fsync_search.sv

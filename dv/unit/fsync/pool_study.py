@@ -16,6 +16,7 @@ class Candidate:
         self.count = 0
         self.match = False
         self.ok_before = ok_before
+        self.failed_before = False
         self.failed_renewal = False
         self.tested = False
 
@@ -23,9 +24,12 @@ class Candidate:
         return self.count == code
 
     def known_ok(self, code, kept):
-        # The search keeps a codeword through renewals; the rules before it kept the last payload's result
+        # The search keeps a codeword through one failed payload; the rules before it kept the last
+        # payload's result
         if kept:
-            return self.ok_before or (self.complete(code) and self.match)
+            if self.complete(code):
+                return self.match or (self.ok_before and not self.failed_before)
+            return self.ok_before
         return self.match if self.complete(code) else self.ok_before
 
 
@@ -87,6 +91,7 @@ def run(windows, slot, code, enable, rule, rng, true_fail=0.0, horizon=24):
             if hit and not released[n]:
                 renewed = Candidate(phase, known[n])
                 renewed.failed_renewal = not known[n]
+                renewed.failed_before = places[n].complete(code) and not places[n].match
                 renewed.tested = True
                 new_places[n] = renewed
         elif hit and free:

@@ -341,3 +341,18 @@ GAP_POSITIONS ?= 20000
 fsync-gap-rate:
 	$(call sim,fsync_gap_rate,dv/unit/fsync/fsync.f,tb_fsync_gap,+positions=$(GAP_POSITIONS))
 	@grep "tb_fsync_gap:" $(OUT)/fsync_gap_rate/sim.log
+
+# The search alone on a QPSK stream of random data frames whose true header
+# at slot phase 12 has been followed by codewords, which changes three slots
+# before the loops settle to a repeated frame with an exact data header copy
+# at phase 12 and its true header at phase 140. The copy renews the old
+# header's place and must not lock on the codeword seen before the change.
+FSYNC_SEARCH_TESTS := fsync_search_change_qpsk
+TESTS += $(FSYNC_SEARCH_TESTS)
+SEARCH_ARGS_fsync_search_change_qpsk := --mod 1 --words 0ad1ddff,5569114d,2aa4d313,a9c08323,6ea83e34,00002baf
+
+$(addprefix run-,$(FSYNC_SEARCH_TESTS)): run-%:
+	@mkdir -p $(OUT)/$*
+	$(PYTHON) dv/unit/fsync/repeat_frame.py $(OUT)/$*/frame.txt $(SEARCH_ARGS_$*) > $(OUT)/$*/frame.log
+	$(PYTHON) dv/unit/fsync/signal_change.py $(OUT)/$*/stream.txt $(OUT)/$*/frame.txt >> $(OUT)/$*/frame.log
+	$(call sim,$*,dv/unit/fsync/fsync.f,tb_fsync_search,+stream_file=$(OUT)/$*/stream.txt)
