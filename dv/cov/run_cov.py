@@ -30,8 +30,10 @@ TARGET_PERCENT = 90.0
 SIM_TIMEOUT_S = 7200
 MARK = "COVSIM"
 
+# Functions are not split, because a fork inside a split part of the top-level
+# testbench's initial block does not build (its process handle is not passed on).
 VERILATE = ["verilator", "--main", "--exe", "--timing", "--assert", "--coverage-line",
-            "--coverage-user", "-Wno-fatal"]
+            "--coverage-user", "-Wno-fatal", "--output-split-cfuncs", "0"]
 
 
 # At -O1 the testbenches simulate seven to ten times faster than at -O0 for a few minutes more
