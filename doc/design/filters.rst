@@ -210,16 +210,21 @@ held word).
 
 A second detector on the same average drives ``gain_settling``, which keeps
 the samples that are still too loud after a rise out of the coarse frequency
-estimate (see the synchronization design, Acquisition and the held word). It arms below
-8,704, as the step detector does, and raises the flag when a exceeds 10,240
-(1.25 times the reference), so it also covers rises of 6 to 13 dB that give no
-step. The flag falls once a is back below 8,704 and 40 more samples have
-passed, so that the loud samples have left the matched filter's 33 taps. A 20
-dB step holds it for about 100 samples and a 6 dB step for about 90. Gain code
-0 freezes the gain, and a loud input would then keep a up, so the flag ends
-255 samples after it rose whatever a does, and the detector stays disarmed.
-On steady OQPSK it rises at the 157 and 67 times per million samples counted
-above, and each such rise only leaves some 50 samples out of a block.
+estimate (see the synchronization design, Acquisition and the held word). It
+raises the flag when a exceeds 10,240 (1.25 times the reference), so it also
+covers rises of 6 to 13 dB that give no step. The flag falls once a is back
+below 8,704 and 40 more samples have passed, so that the loud samples have
+left the matched filter's 33 taps, and it is never high for more than 255
+samples. A 20 dB step holds it for about 100 samples and a 6 dB step for about
+90. On steady OQPSK it rises at the 157 and 67 times per million samples
+counted above, and each such rise only leaves some 50 samples out of a block.
+
+The detector arms below 8,704, as the step detector does, and disarms when
+the flag rises. Gain code 0 freezes the gain, so nothing can settle, and the
+detector is then held disarmed. A steady level that sits between the two
+thresholds would otherwise raise the flag again and again, and the samples
+that it masks are the loudest, which the coarse loop weighs most. A loud input
+under gain code 0 stays loud, and the flag stays low.
 
 Matched filter
 ~~~~~~~~~~~~~~
@@ -297,7 +302,11 @@ rxfe_agc        level within 5 % of 8,192, 20 dB steps up and down at F = 1 and 
 rxfe_agc_settle 20, 10 and 6 dB steps up at F = 1 and 20 and 6 dB at F = 4: every matched-filter
                 output above 24,000 (1.25 times the settled QPSK peak) under ``gain_settling``,
                 one rise, at most 256 samples high, none in the 1,000 samples before a step or
-                after a 20 dB step down, and with gain code 0 one rise that ends
+                after a 20 dB step down, and none with gain code 0
+rxfe_agc_steady steady QPSK at F = 1 with a carrier offset of 1 % of the symbol rate, at 0.9,
+                1.0, 1.1 and 1.2 times the reference, 6 and 10 dB, gain code 0 and the reset
+                code: ``gain_settling`` rises at most once and holds at most 2 % of the
+                outputs (about one rise), and never with gain code 0
 rxfe_agc_limit  a 20 dB step up at mu = 0.5 and down at mu = 1.25, at F = 1 and 4: no change
                 beyond half the gain, a change of exactly half within 20 samples, and the
                 128-sample mean within 1 dB of its target after at most 200 samples

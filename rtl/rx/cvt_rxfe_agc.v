@@ -244,8 +244,8 @@ module cvt_rxfe_agc (
   // power of its level, so a few of them would set the frequency of a block.
   // gain_settling is high from an average above 1.25 times the reference
   // until the average is back below the arming level and 40 more samples have
-  // passed. The detector arms as the step detector does, so a loud input under
-  // gain code 0, which freezes the gain, holds the flag once for 255 samples.
+  // passed, and never longer than 255 samples. The detector arms as the step
+  // detector does.
   localparam [AVERAGE_W-1:0] LOUD = {18'd10240, {AVERAGE_SHIFT{1'b0}}};
   localparam SETTLE_W = 8;
   localparam [SETTLE_W-1:0] FLUSH_LAST = 8'd39;
@@ -254,6 +254,19 @@ module cvt_rxfe_agc (
   reg loud_armed_reg;
   reg [SETTLE_W-1:0] settle_count_reg;
   reg [SETTLE_W-1:0] flush_count_reg;
+
+  // Gain code 0 freezes the gain, so nothing settles and we keep the detector
+  // disarmed. Armed, it would see a steady level between the two thresholds
+  // as one rise after another and mask the loudest samples.
+  reg gain_running_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      gain_running_reg <= 1'b0;
+    end else begin
+      gain_running_reg <= (mu_mantissa_reg != 11'd0);
+    end
+  end
 
   always @(posedge clk) begin
     if (rst) begin
@@ -270,7 +283,9 @@ module cvt_rxfe_agc (
         end
       end
 
-      if (average_reg < STEP_LOW) begin
+      if (!gain_running_reg) begin
+        loud_armed_reg <= 1'b0;
+      end else if (average_reg < STEP_LOW) begin
         loud_armed_reg <= 1'b1;
       end else if (loud_armed_reg && (average_reg > LOUD)) begin
         loud_armed_reg   <= 1'b0;

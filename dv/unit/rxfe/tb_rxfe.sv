@@ -621,7 +621,8 @@ module tb_rxfe;
   // largest that a settled QPSK signal gives (19,200 on a rail) comes while the
   // flag is high, the flag never lasts more than 256 samples, and it stays low
   // through the steady stretch before the step and after a step down. Gain code 0
-  // freezes the gain, so the output stays loud and only the flag's length counts.
+  // freezes the gain, so the output stays loud, nothing settles and the flag
+  // stays low.
   localparam real SETTLED_PEAK = 1.25 * 19200.0;
 
   task automatic scenario_agc_settle(input int log2f, input logic [15:0] gain, input real step_factor);
@@ -680,16 +681,122 @@ module tb_rxfe;
       check(loud_uncovered == 0, $sformatf("%s: %0d outputs above %0.0f with the flag low", label, loud_uncovered,
                                            SETTLED_PEAK));
     check(longest <= 256, $sformatf("%s: flag high for %0d samples in a row", label, longest));
-    if (step_factor > 1.0) begin
+    if ((step_factor > 1.0) && (gain != 16'h0000)) begin
       check(loud_covered > 0, $sformatf("%s: no output above %0.0f after the step", label, SETTLED_PEAK));
       check(rises == 1, $sformatf("%s: flag rose %0d times after the step", label, rises));
       check(last_fall > first_rise, $sformatf("%s: flag still high 1000 samples after the step", label));
     end else begin
-      check(settling_after == 0, $sformatf("%s: flag high at %0d samples after a step down", label,
+      check(settling_after == 0, $sformatf("%s: flag high at %0d samples after the step", label,
                                            settling_after));
     end
     $display("  %s: %0d loud outputs, all under the flag: %0d, flag from sample %0d to %0d after the step", label,
              loud_covered + loud_uncovered, loud_uncovered == 0, first_rise, last_fall);
+  endtask
+
+  // Steady signal with noise: QPSK at F = 1 with a carrier offset of 1 % of the
+  // symbol rate, scaled so that the mean of |L| + 0.3125 |S| at the AGC input
+  // (eight times the ADC code at F = 1) is level times the reference. The
+  // noise is set from Eb/N0 per information bit as the model sets it (a rail
+  // symbol carries Eb * 175/256).
+  function automatic real gaussian();
+    real u1;
+    real u2;
+    u1 = (real'($urandom) + 1.0) / 4294967296.0;
+    u2 = real'($urandom) / 4294967296.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(2.0 * PI * u2);
+  endfunction
+
+  task automatic make_steady(input longint first, input int symbols, input real level, input real ebn0_db,
+                             output real input_level);
+    real value_i[MAX_SAMPLES];
+    real value_q[MAX_SAMPLES];
+    real energy;
+    real sigma;
+    real scale;
+    real total;
+    longint stop;
+    stop = first + symbols * 4;
+    make_qpsk(0, first, symbols, 500.0, -1, 1.0);
+
+    // Rail energy per symbol, then noise and the carrier offset
+    energy = 0.0;
+    for (longint t = first; t < stop; t++) energy += real'(stimulus_i[t%MAX_SAMPLES]) ** 2 / symbols;
+    sigma = $sqrt(energy / (10.0 ** (ebn0_db / 10.0) * 175.0 / 256.0) / 2.0);
+    for (int n = 0; n < MAX_SAMPLES; n++) begin
+      value_i[n] = 0.0;
+      value_q[n] = 0.0;
+    end
+    for (longint t = first - 32; t < stop + 32; t++) begin
+      int  n;
+      real a;
+      real b;
+      real phase;
+      n = t % MAX_SAMPLES;
+      a = stimulus_i[n] + sigma * gaussian();
+      b = stimulus_q[n] + sigma * gaussian();
+      phase = 2.0 * PI * 0.0025 * t;
+      value_i[n] = a * $cos(phase) - b * $sin(phase);
+      value_q[n] = a * $sin(phase) + b * $cos(phase);
+    end
+
+    // Scale, correct twice for the ADC's clipping, then measure
+    scale = 1.0;
+    for (int pass = 0; pass < 3; pass++) begin
+      total = 0.0;
+      for (longint t = first; t < stop; t++) begin
+        real a;
+        real b;
+        a = 8.0 * clip_adc($rtoi(scale * value_i[t%MAX_SAMPLES]));
+        b = 8.0 * clip_adc($rtoi(scale * value_q[t%MAX_SAMPLES]));
+        if (a < 0) a = -a;
+        if (b < 0) b = -b;
+        total += ((a > b) ? a + 0.3125 * b : b + 0.3125 * a) / (stop - first);
+      end
+      input_level = total / 8192.0;
+      if (pass < 2) scale = scale * level / input_level;
+    end
+    for (longint t = first - 32; t < stop + 32; t++) begin
+      int n;
+      n = t % MAX_SAMPLES;
+      stimulus_i[n] = $rtoi(scale * value_i[n]);
+      stimulus_q[n] = $rtoi(scale * value_q[n]);
+    end
+  endtask
+
+  // Gain settling on a steady signal: the flag may rise once, for the start,
+  // and may hold at most 2 % of the outputs, about one rise of 50 to 100
+  // samples. With gain code 0 nothing settles and the flag stays low.
+  localparam int STEADY_SYMBOLS = 1600;
+  localparam logic [15:0] STEADY_GAINS[2] = '{16'h0000, GAIN_DEFAULT};
+  localparam real STEADY_LEVELS[4] = '{0.9, 1.0, 1.1, 1.2};
+  localparam real STEADY_SHARE = 0.02;
+
+  task automatic scenario_agc_steady(input logic [15:0] gain, input real level, input real ebn0_db);
+    longint first;
+    int count;
+    int flagged;
+    int rises;
+    real input_level;
+    string label;
+    label = $sformatf("agc steady gain code %h level x%0.2f %0.0f dB", gain, level, ebn0_db);
+    start(0, gain);
+    first = now_sample() + 40;
+    make_steady(first, STEADY_SYMBOLS, level, ebn0_db, input_level);
+    count = STEADY_SYMBOLS * 4 - 64;
+    while (out_count < count) @(posedge clk);
+
+    flagged = 0;
+    rises   = 0;
+    for (int k = 0; k < count; k++) begin
+      flagged += out_settling[k];
+      if (out_settling[k] && ((k == 0) || !out_settling[k-1])) rises++;
+    end
+    check(rises <= 1, $sformatf("%s: flag rose %0d times", label, rises));
+    check(flagged <= STEADY_SHARE * count, $sformatf(
+          "%s: flag high at %0d of %0d outputs, bound %0.0f", label, flagged, count, STEADY_SHARE * count));
+    if (gain == 16'h0000) check(flagged == 0, $sformatf("%s: flag high with the gain frozen", label));
+    $display("  %s: input level x%0.3f, flag high at %0d of %0d outputs, %0d rises", label, input_level, flagged,
+             count, rises);
   endtask
 
   initial begin
@@ -740,6 +847,13 @@ module tb_rxfe;
       scenario_agc_settle(2, GAIN_DEFAULT, 2.0);
       scenario_agc_settle(0, GAIN_DEFAULT, 0.1);
       scenario_agc_settle(0, 16'h0000, 10.0);
+    end else if (scenario == "agc_steady") begin
+      foreach (STEADY_GAINS[g]) begin
+        foreach (STEADY_LEVELS[l]) begin
+          scenario_agc_steady(STEADY_GAINS[g], STEADY_LEVELS[l], 10.0);
+          scenario_agc_steady(STEADY_GAINS[g], STEADY_LEVELS[l], 6.0);
+        end
+      end
     end else if (scenario == "agc_limit") begin
       scenario_agc_limit(0, 16'h0200, 10.0);
       scenario_agc_limit(2, 16'h0200, 10.0);

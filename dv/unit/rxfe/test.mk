@@ -1,6 +1,6 @@
 # Receive front end: filter response and tags against a model, DC removal, AGC, reset, loopback from the modulator
 
-TESTS += rxfe_response rxfe_tag rxfe_dc rxfe_agc rxfe_agc_limit rxfe_agc_settle rxfe_reset rxfe_loop
+TESTS += rxfe_response rxfe_tag rxfe_dc rxfe_agc rxfe_agc_limit rxfe_agc_settle rxfe_agc_steady rxfe_reset rxfe_loop
 
 run-rxfe_response:
 	$(call sim,rxfe_response,dv/unit/rxfe/rxfe.f,tb_rxfe,+scenario=response)
@@ -25,3 +25,6 @@ run-rxfe_agc_settle:
 
 run-rxfe_agc_limit:
 	$(call sim,rxfe_agc_limit,dv/unit/rxfe/rxfe.f,tb_rxfe,+scenario=agc_limit)
+
+run-rxfe_agc_steady:
+	$(call sim,rxfe_agc_steady,dv/unit/rxfe/rxfe.f,tb_rxfe,+scenario=agc_steady)
