@@ -959,7 +959,32 @@ Weaknesses
   the hard decisions. In runs at the same plant with a carrier offset of
   0.5%, or with a random payload, 4% to 7% failed. The timing and phase loops, the AGC and
   the coarse loop settle there as on other plants. "Recovery" counts such a
-  signal as clean, while "Whitening" says that no payload has DC.
+  signal as clean, and "Whitening" states the mean. Meeting the bound there
+  would take a DC estimate from the symbol decisions in place of the linear
+  DC removal.
+* A true header whose first two payload tests both fail, in a repeated frame
+  with ten copies, can miss the recovery bound: the crowded pool releases it
+  at each failure and takes three to four slots to come round to it again.
+  The unit testbench gave 12.32 slots with two spoiled true payloads, and a
+  symbol-level model of the pool with 3% of true payloads failing misses in
+  about 1 of 2,820 trials with ten copies and in none with five or six.
+* The search keeps a codeword through one failed payload of the same
+  candidate and drops it after two in a row. A new signal whose header copy
+  lands exactly on the slot phase of the old signal's true header less than
+  two slots before the end of the wait can still inherit the old codeword
+  through its first failure and be verified.
+* With a slow AGC loop (mu/16 or mu/32) at 1.1 to 1.2 times the reference,
+  ``gain_settling`` rises two to seven times in 16,000 samples while the gain
+  settles after the start, and the coarse loop then drops those samples from
+  its correlation. No test covers it.
+* One symbol either side of the slot a silent BPSK window holds a header to
+  the search threshold, so a BPSK header that arrives a symbol off after a
+  timing slip is lost at 4 dB in about one case in eight (7.4e-3 before) and
+  found again in a later slot.
+* The delivery check fails every packet with SYN_OK whose payload was not
+  sent, also when it is the code's undetected error. A long run at low Eb/N0
+  meets it: the gap measurement at 4 dB met one such packet, whose LLRs the
+  model's decoder ended on the same word.
 * A crowded pool tests about four windows a slot, so a payload with many
   windows delays the lock. With the copies of ``fsync_repeat_eleven_bpsk``
   planted in the random payload of ``--seed 22``, which holds a twelfth window
@@ -1001,8 +1026,7 @@ Weaknesses
   ``tb_rec_slip_cut`` at 300 trials measures it.
 * In a short BPSK gap, noise that reaches the search threshold at the half
   turn discards the frame before it, since a half turn discards without the
-  signal test ("Closing a frame"), and "Silent slots and gaps" says such a
-  header does not decide that frame unless its symbols carry signal. Over
+  signal test ("Closing a frame", "Silent slots and gaps"). Over
   20,000 gap positions of ``make fsync-gap-rate`` 13 good frames were
   discarded so. A discard never delivers wrong data, but the frame is lost
   and counted in RX_LOSS.
