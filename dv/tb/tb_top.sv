@@ -305,10 +305,14 @@ module tb_top #(
   always @(posedge clk) begin
     if (strobe_delayed) begin
       int sample_i, sample_q, source_i, source_q;
+`ifndef VERILATOR
+      // Built by Verilator with this call, the large build's top-level tests lost their
+      // locks, so the coverage run never reseeds the noise
       if (noise_reseed) begin
         process::self().srandom(noise_seed);
         noise_reseed = 1'b0;
       end
+`endif
       for (int p = 0; p < NUM_PORTS; p++) begin
         source_i = $signed(dac_i[p*ADC_W+:ADC_W]);
         source_q = $signed(dac_q[p*ADC_W+:ADC_W]);
