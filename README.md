@@ -60,7 +60,7 @@ SystemVerilog and the reference model is Python.
 | `make coverage` | line and branch coverage and the test plan's cover points, over the tests that `dv/cov/left_out.txt` keeps |
 | `make release-regress` | the coverage run over every test of both builds |
 | `make tables` | checks the generated constant tables against their generators |
-| `make sim TEST=range\|acq\|fer\|throughput ...` | measurement runs of the top-level testbench (options in `dv/tb/sim.mk`) |
+| `make sim TEST=range\|acq\|fer\|throughput\|gaps ...` | measurement runs of the top-level testbench (options in `dv/tb/sim.mk`) |
 | `make synth BUILD=large` | synthesis of the whole large build at the ASAP7 slow corner |
 | `make pnr BUILD=small` | synthesis, layout and equivalence of the small build, unit by unit |
 | `make top-timing BUILD=small` | after `make pnr`, timing of the whole small build from the routed units and the logic between them |
@@ -87,35 +87,38 @@ gives, and prints each step's wall and processor time.
 
 ## Measured results
 
-Each row was measured at the commit it names. The RTL of ebbb8d6 and c522cc5
-is that of the present tree; d8864ba lacks only the hold-off of the lock while
-a restart of the loops is pending, and 86b7ac6 is release 1.0, whose decoder
-RTL (`rtl/dec`) has not changed since.
+Each row was measured at the commit it names. The RTL of babfdeb is that of
+the present tree, and 86b7ac6 is release 1.0, whose decoder RTL (`rtl/dec`)
+has not changed since.
 
 | quantity | target | measured | make target | commit |
 |---|---|---|---|---|
 | decoder cycles per iteration, large / small | about 100 / 340 | 89 / 331 | `make run-dec_random` | 86b7ac6 |
 | decoder cycles per frame at 16 iterations, large / small | 2,115 / 8,460 | 1,696 / 5,568 | `make run-dec_random` | 86b7ac6 |
-| four ports of back-to-back frames at 16 iterations, 2,000 frames | no drop | met: 1,997 of 2,000 per port decoded (the first three come before lock), no overflow, no host drop | `make sim BUILD=large TEST=throughput JOBS=1` | c522cc5 |
-| headers on their programmed sample | every frame | met: 450 frames in the small build | `make run-tb_launch_sweep BUILD=small` | aa18d1f |
-| arrival-time bias / RMS error at 8 dB, ±200 ppm, random delay, loop bandwidth 0.5% of the symbol rate | 1% / 3% of a symbol | met: 0.002% / 1.71% over 5,391 stamps at -200, -180, 0 and +200 ppm (3 with TDRIFT left out), every port within | `make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200 SEEDS=20` | c522cc5 |
-| first good frame within eight frames at ±1% offset, 6 dB | 95% of 200 trials | met: 96.5% at +1%, 98.0% at -1% | `make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200` and `FOFF=-0.01` | c522cc5 |
-| FER 1e-2 against the model with ideal sync, OQPSK, small / large | within 0.3 dB | met: 4.11 dB, 0.24 dB from the model's 3.86 dB / 4.16 dB, 0.29 dB | `make sim BUILD=small TEST=fer EBN0=3.75:0.25:4.5 FRAMES=2000` (and `BUILD=large`) | c522cc5 |
-| FER 1e-2 against the model with ideal sync, QPSK, small / large | within 0.3 dB | met: 4.02 dB, 0.16 dB / 4.11 dB, 0.25 dB | `make sim BUILD=small TEST=fer MOD=QPSK EBN0=3.75:0.25:4.25 FRAMES=2000` (and `BUILD=large`) | c522cc5 / d8864ba |
-| FER 1e-2 against the model with ideal sync, BPSK, small / large | within 0.3 dB | met: 3.98 dB, 0.11 dB / 3.95 dB, 0.09 dB | `make sim BUILD=small TEST=fer MOD=BPSK EBN0=3.75:0.25:4.25 FRAMES=2000` (and `BUILD=large`) | d8864ba |
-| undetected frames (SYN_OK on a codeword not sent) per Eb/N0 | no target, stated as a rate | 1 in 12,003 frames at 3.75 dB; none in 12,013 at 4.0, 11,997 at 4.25 and 3,997 at 4.5 dB | the six FER runs above, together | c522cc5, d8864ba |
-| regression, small / large | every test, apart from the known issues | 254 / 87 passed, 3 / 4 known issues | `make test BUILD=small SEED=7` (and `BUILD=large`), in `.ci/run` | aa18d1f |
-| proofs of the encoder arbiter and the decoder job queue | every property | 5 of 5 proved | `make formal` | aa18d1f |
-| mutants caught | 30, at most two waived | 28 killed, 2 waived | `make mutants` | aa18d1f |
-| line / branch coverage, cover points | 90% / 90%, every bin | 98.4% / 98.8%, 55 of 55 (CI's set) | `make coverage` | aa18d1f |
-| release regression, every test of both builds under coverage | every test, apart from the known issues | 449 of 481 pairs passed, 10 failed as known issues, 16 model pairs run no simulation; `tb_relock_long` cannot end within the two-hour limit per test under Verilator (known issue); the four random-start tests failed on a checker fault that aa18d1f mends, and pass there | `make release-regress` | c522cc5 |
-| clock, whole large build, synthesis estimate | 600 MHz, no negative slack | missed by 47 ps (369,624 cells), latest path inside the phase loop's power stage | `make synth BUILD=large` | c522cc5 |
-| every unit after layout, slow and fast corners, with its own port budgets | every net routed, no router violation, no negative slack | met by all twelve: worst setup 5.1 ps (`cvt_demap`, slow), worst hold 6.0 ps (`cvt_mod`, fast) | `make pnr BUILD=small` | ebbb8d6 |
-| routed units equal to their RTL, each with its instance's parameters | 12 of 12 | 12 of 12 | `make pnr BUILD=small`, `make check-params` | ebbb8d6 |
-| whole small build from the routed units, slow / fast corner | no negative slack | missed: setup -153.6 / +227.7 ps (register to register, from the receive port's active configuration into `cvt_fsync`), -100.0 ps from `rst` to `s_axil_bvalid`; hold -45.4 / -49.7 ps at the ADC input registers, which nothing repairs without a top layout | `make top-timing BUILD=small` | c522cc5 |
-| layout of the small build's top around the routed units, slow / fast corner | every net routed, no router violation, no negative slack | missed: setup -220.6 / +155.9 ps (from `rst` to `s_axil_bvalid`; -210.4 ps register to register, the receive port's active configuration into `cvt_rxfe`); hold met, +68.6 / +4.9 ps; every net routed, 12 router violations at the edges of `cvt_cfc` and `cvt_ffc`; the units' supplies not connected | `make top-layout BUILD=small` | c522cc5 |
-| gate level, small build | every control output known after reset, one test | met: 1,608 reset checks, `tb_smoke` and `tb_launch_one_ahead` pass (129,176 cells) | `make gate BUILD=small` | c522cc5 |
-| CI time | 30 minutes on eight cores, 90 on two | met: 1,794 s on eight cores (11,575 s of processor time, with one other simulation running on the same cores for most of it), 4,284 s on two cores (8,233 s) | `.ci/run` | b0df3d1, aa18d1f |
+| four ports of back-to-back frames at 16 iterations, 2,000 frames | no drop | met: 1,997 of 2,000 per port decoded (the first three come before lock), no overflow, no host drop | `make sim BUILD=large TEST=throughput JOBS=1` | babfdeb |
+| headers on their programmed sample | every frame | met: 450 frames in the small build | `make run-tb_launch_sweep BUILD=small` | babfdeb |
+| arrival-time bias / RMS error at 8 dB, ±200 ppm, random delay, loop bandwidth 0.5% of the symbol rate | 1% / 3% of a symbol | met: 0.000% / 1.71% over 5,393 stamps at -200, -180, 0 and +200 ppm (5 with TDRIFT left out), every port within | `make sim BUILD=large TEST=range EBN0=8 PPM=-200,-180,0,200 SEEDS=20` | babfdeb |
+| first good frame within eight frames at ±1% offset, 6 dB | 95% of 200 trials | met: 97.0% at +1%, 98.0% at -1% | `make sim BUILD=large TEST=acq FOFF=0.01 SEEDS=200` and `FOFF=-0.01` | babfdeb |
+| FER 1e-2 against the model with ideal sync, OQPSK, small / large | within 0.3 dB | met: 4.11 dB, 0.24 dB from the model's 3.86 dB / 4.16 dB, 0.29 dB | `make sim BUILD=small TEST=fer EBN0=3.75:0.25:4.5 FRAMES=2000` (and `BUILD=large`) | babfdeb |
+| FER 1e-2 against the model with ideal sync, QPSK, small / large | within 0.3 dB | met: 4.16 dB, 0.29 dB / 4.12 dB, 0.26 dB | `make sim BUILD=small TEST=fer MOD=QPSK EBN0=3.75:0.25:4.25 FRAMES=2000` (and `BUILD=large`) | babfdeb |
+| FER 1e-2 against the model with ideal sync, BPSK, small / large | within 0.3 dB | met: 3.99 dB, 0.12 dB / 3.95 dB, 0.09 dB | `make sim BUILD=small TEST=fer MOD=BPSK EBN0=3.75:0.25:4.25 FRAMES=2000` (and `BUILD=large`) | babfdeb |
+| undetected frames (SYN_OK on a codeword not sent) per Eb/N0 | no target, stated as a rate | none in 11,997 frames at 3.75 dB, 12,014 at 4.0, 12,000 at 4.25 and 3,999 at 4.5 dB | the six FER runs above, together | babfdeb |
+| BPSK frames opened by noise in short gaps at 4 dB, off the slot / at the slot | about 1.4e-4 / up to about 6e-2 of positions (interface specification, "Silent slots and gaps") | met: 1 (5.1e-5) / 556 (2.8e-2) of 19,619 gapped positions; the run exits with an error on 2 frames whose tails the gap cut and which the decoder, like the model's, ended on a codeword not sent | `make sim BUILD=large TEST=gaps GAPS=20000 EBN0=4` | babfdeb |
+| regression, small / large | every test, apart from the known issues | CI_REGRESSION | `make test BUILD=small SEED=7` (and `BUILD=large`), in `.ci/run` | CI_COMMIT |
+| proofs of the encoder arbiter and the decoder job queue | every property | CI_FORMAL | `make formal` | CI_COMMIT |
+| mutants caught | 30, at most two waived | CI_MUTANTS | `make mutants` | CI_COMMIT |
+| line / branch coverage, cover points | 90% / 90%, every bin | CI_COVERAGE | `make coverage` | CI_COMMIT |
+| release tests of the recovery bound in the simulator | every trial within 12 slots | met: `tb_relock_long` in both builds, `tb_relock_restart_edge_long`, and `tb_rec_repeat_copies_random_long` in both builds (240 trials each) | `make run-<test> BUILD=small\|large` | babfdeb |
+| clock, whole large build, synthesis estimate | 600 MHz, no negative slack | met by 2 ps (374,209 cells), latest path inside a coarse loop's power stage | `make synth BUILD=large` | babfdeb |
+| every unit after layout, slow and fast corners, with its own port budgets | every net routed, no router violation, no negative slack | met by all twelve: worst setup 5.1 ps (`cvt_demap`, slow), worst hold 6.0 ps (`cvt_mod`, fast) | `make pnr BUILD=small` | babfdeb |
+| routed units equal to their RTL, each with its instance's parameters | 12 of 12 | 12 of 12 | `make pnr BUILD=small`, `make check-params` | babfdeb |
+| whole small build from the routed units, slow / fast corner | no negative slack | missed: setup -241.8 / +219.3 ps (register to register, from the register file's sampled reset through the configuration into `cvt_fsync`), -126.7 ps from `rst` to `s_axil_bvalid`; hold -45.4 / -49.7 ps at the ADC input registers, which nothing repairs without a top layout | `make top-timing BUILD=small` | babfdeb |
+| layout of the small build's top around the routed units, slow / fast corner | every net routed, no router violation, no negative slack | missed: setup -276.9 / +123.5 ps (from `rst` to `s_axil_bvalid`; -201.9 ps register to register); hold -23.6 / -67.3 ps from `rst` to the reset copies; every net routed, 15 router violations, the units' supplies not connected, 28 untimed ports | `make top-layout BUILD=small` | babfdeb |
+| gate level, small build | every control output known after reset, one test | met: 1,608 reset checks, `tb_smoke` and `tb_launch_one_ahead` pass (131,172 cells) | `make gate BUILD=small` | babfdeb |
+| CI time | 30 minutes on eight cores, 90 on two | CI_TIME | `.ci/run` | CI_COMMIT |
+
+The release regression (`make release-regress`, every test of both builds
+under coverage) and the seed sweep were not run on the present RTL.
 
 ## Release status
 
@@ -123,44 +126,46 @@ Release 1.0 is commit 86b7ac6. The present main is not a release. It mends
 these defects of release 1.0: a locked port restarted its loops at the end of
 a fade; the first frame in lock after a loss could carry an arrival time 0.14
 symbol off with TDRIFT clear; a repeated frame with header copies in its
-payload could hold a port in false locks past the recovery bound; a frame
-failing the new-stream limit blocked the frame behind it, and after a refused
-frame of another mode the limit counted from the last idle frame; a bar could
-last three slots instead of four, and a commit from BPSK left the search, a
-bar or a rival at positions past the shorter slot; and a restart cause in the
-cycle of the verifying header let a port lock while its loops restarted. The
-units are laid out with the parameters of their instances and with port
-budgets that add up to the period, the logic between the units is timed, and
-the top is laid out around them.
+payload, up to two and then five or more, could hold a port in false locks
+past the recovery bound; a strong return after a long cut could spoil the
+coarse loop's first block, so that OQPSK restarts near 1% offset missed the
+recovery bound; BPSK noise one symbol off a header position in a short gap
+could open a frame stamped a symbol off; a frame failing the new-stream limit
+blocked the frame behind it, and after a refused frame of another mode the
+limit counted from the last idle frame; a bar could last three slots instead
+of four, and a commit from BPSK left the search, a bar or a rival at positions
+past the shorter slot; and a restart cause in the cycle of the verifying
+header let a port lock while its loops restarted. The units are laid out with
+the parameters of their instances and with port budgets that add up to the
+period, the logic between the units is timed, and the top is laid out around
+them.
 
 No frame delivered as good with wrong data by a mechanism of the design is
 known. Two mechanisms of the frame format can still deliver wrong data with
 good status, and both are stated as rates: the decoder can end on a codeword
-that was not sent, and a BPSK frame slipped by half a turn at its start, with
-the link cut right after it, is confirmed as its complement about once in 450
-such events at 4 dB.
+that was not sent (also on a frame that a gap cut short), and a BPSK frame
+slipped by half a turn at its start, with the link cut right after it, is
+confirmed as its complement about once in 450 such events at 4 dB.
 
 What keeps it from being a release, each in the verification plan's known
 issues:
 
-- The whole small build misses setup by 150 to 220 ps, in the timing of the
-  routed units and in the layout of its top, on the fan-out of the receive
-  port's configuration register and on the `rst` paths to the register
-  interface. The top layout leaves router violations and unconnected unit
-  supplies. The whole large build misses its clock by 47 ps in the synthesis
-  estimate.
-- In the simulator `cfc_offset`, `tb_fer_short` and `tb_rec_slip_last_frame`
-  fail as known issues in the small build, and `tb_fer_short`,
-  `tb_rules_decision_latency`, `tb_rec_slip_cut` and `tb_bpsk_gaps` in the
-  large build. In `tb_rules_decision_latency` a BPSK noise window beside a
-  header position, in a short gap, reaches the lock threshold more often than
-  the specification's rate. None of them delivers a good frame with wrong
-  data. Under Verilator's stimulus three frame sync unit tests fail as well,
-  and `tb_relock_long` cannot end within the coverage run's two-hour limit.
-- In the release test `tb_relock_long` (large build, simulator) one
-  restart-path trial at OQPSK, F = 8 and +0.92% offset did not lock for 13
-  slots after the signal returned, past the recovery bound of 12 slots. It
-  was not traced.
+- The whole small build misses setup by 127 to 277 ps, in the timing of the
+  routed units and in the layout of its top, on the paths from the register
+  file's sampled reset through the receive configuration and on the `rst`
+  paths to the register interface, and the top layout misses hold on `rst`
+  into the reset copies. The top layout leaves router violations and
+  unconnected unit supplies.
+- In the simulator `cfc_offset` fails as a known issue in both builds, and
+  `tb_fer_short` and `tb_bpsk_gaps` in the large build. None of them delivers
+  a good frame with wrong data. Under Verilator's stimulus three frame sync
+  unit tests fail as well, and `tb_relock_long` cannot end within the
+  coverage run's two-hour limit.
+- A repeated frame whose payload carries header copies and so has a large
+  mean can still miss the recovery bound at 10 dB below a carrier offset of
+  about 0.1% of the symbol rate, where DC removal takes out the frame's own
+  mean, and one with ten copies can miss it when the true payload fails the
+  codeword test twice.
 - Two weaknesses could deliver a wrong arrival time with TDRIFT clear and
   were never seen: BPSK strobes settling about half a symbol off after a short
   gap, and a lock that outlives a cut while the returning signal's timing
