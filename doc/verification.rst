@@ -1067,12 +1067,9 @@ Weaknesses
   RTL.
 * No test under coverage in CI runs more than one port. Three points exist only
   in the large build (``cvt_dec_rows.v`` line 298, the last stage of the row
-  tree at sixteen lanes), and only ``make release-regress`` reaches them. Tests
-  added since the last ranking stay in the coverage run until the next one.
-* CI on eight cores took 1,794 s, within 6 s of its 30 minutes. The coverage
-  run holds every test added since the last ranking, and a ranking from a
-  whole release regression run would shorten it; the release regression of
-  the present tree ran in parts, so none was made.
+  tree at sixteen lanes), and only ``make release-regress`` reaches them. The
+  coverage run's list was ranked from a coverage run of the CI set, not of
+  every test, so tests left out of CI earlier were not ranked again.
 * Verilator does not look into a task that it does not inline for the
   variables the task writes. Eight tests gave the same results with and
   without the pragma, but a later test could meet a timing difference there.
