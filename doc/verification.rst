@@ -881,8 +881,14 @@ Failing tests
   ``fsync_bpsk_three_errors``, whose expected UNCONF flag leaves out the noise
   that moves their weak headers across the signal test's floor (a testbench
   defect, not fixed). In the large build ``tb_bpsk_gaps`` fails a frame after
-  a transmit disable, as in the simulator. The unit testbenches take no seed
-  from ``SEED``, so the two simulators always run different stimulus.
+  a transmit disable, as in the simulator. In the small build
+  ``tb_bpsk_gap_noise`` meets a packet with SYN_OK whose payload was not sent,
+  on which the decoder and the model's decoder agree (the code's undetected
+  error, which the delivery check counts as data corruption), and run 5 of
+  ``tb_rec_repeat_copies_noisy`` gives its first good packet 0.09 slot after
+  the recovery bound (the weakness of a repeated frame's own mean below). The
+  unit testbenches take no seed from ``SEED``, so the two simulators always
+  run different stimulus.
 * ``tb_relock_long`` cannot end under Verilator within the coverage run's
   limit of two hours per test, so the release regression fails it in both
   builds. It had judged about 480 trials without a failure when it reached
