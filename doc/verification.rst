@@ -637,7 +637,9 @@ computed sample, but only a computed sample latches the output and the next
 window restarts the accumulator. Row 30 runs against ``tim_lock``, because
 ``cfc_loop`` measures one held coarse word. Row 29 holds the I rail of the
 coarse unit's lag line at zero, which the lag sum survives at half magnitude
-from the Q rail, so it runs against ``tb_zero_payload``. Row 23 left the
+from the Q rail. It runs against ``tb_relock_strong_return``, which judges
+each coarse word held after a return and finds words 0.28% to 0.43% off with
+it. Row 23 left the
 table when its line of the phase loop's NCO was split into two halves, and row
 36 was drawn in its place. Row 36 makes the AGC's Q-rail shift logical, which
 ``rxfe_response`` survives, so it runs against ``rxfe_agc``, which catches
