@@ -104,10 +104,10 @@ has not changed since.
 | FER 1e-2 against the model with ideal sync, BPSK, small / large | within 0.3 dB | met: 3.99 dB, 0.12 dB / 3.95 dB, 0.09 dB | `make sim BUILD=small TEST=fer MOD=BPSK EBN0=3.75:0.25:4.25 FRAMES=2000` (and `BUILD=large`) | babfdeb |
 | undetected frames (SYN_OK on a codeword not sent) per Eb/N0 | no target, stated as a rate | none in 11,997 frames at 3.75 dB, 12,014 at 4.0, 12,000 at 4.25 and 3,999 at 4.5 dB | the six FER runs above, together | babfdeb |
 | BPSK frames opened by noise in short gaps at 4 dB, off the slot / at the slot | about 1.4e-4 / up to about 6e-2 of positions (interface specification, "Silent slots and gaps") | met: 1 (5.1e-5) / 556 (2.8e-2) of 19,619 gapped positions; the run exits with an error on 2 frames whose tails the gap cut and which the decoder, like the model's, ended on a codeword not sent | `make sim BUILD=large TEST=gaps GAPS=20000 EBN0=4` | babfdeb |
-| regression, small / large | every test, apart from the known issues | CI_REGRESSION | `make test BUILD=small SEED=7` (and `BUILD=large`), in `.ci/run` | CI_COMMIT |
-| proofs of the encoder arbiter and the decoder job queue | every property | CI_FORMAL | `make formal` | CI_COMMIT |
-| mutants caught | 30, at most two waived | CI_MUTANTS | `make mutants` | CI_COMMIT |
-| line / branch coverage, cover points | 90% / 90%, every bin | CI_COVERAGE | `make coverage` | CI_COMMIT |
+| regression, small / large | every test, apart from the known issues | 285 / 122 passed, 1 / 2 known issues | `make test BUILD=small SEED=7` (and `BUILD=large`), in `.ci/run` | 4011466 |
+| proofs of the encoder arbiter and the decoder job queue | every property | 5 of 5 proved | `make formal`, in `.ci/run` | 4011466 |
+| mutants caught | 30, at most two waived | 28 killed, 2 waived: 27 in `.ci/run` at 4011466, and row 29, which survived its earlier test there, killed by `tb_relock_strong_return` at e341766 (`python3 dv/mutants/run.py --ids 29`) | `make mutants` | 4011466, e341766 |
+| line / branch coverage, cover points | 90% / 90%, every bin | 98.1% / 98.8%, 55 of 55 over the 194 tests of the CI set before its ranking; the 20 tests that CI now runs reach 97.4% / 97.6% and 55 of 55 | `make coverage`, `python3 dv/cov/rank.py --run build/cov_fin2` | 4c194ae |
 | release tests of the recovery bound in the simulator | every trial within 12 slots | met: `tb_relock_long` in both builds, `tb_relock_restart_edge_long`, and `tb_rec_repeat_copies_random_long` in both builds (240 trials each) | `make run-<test> BUILD=small\|large` | babfdeb |
 | clock, whole large build, synthesis estimate | 600 MHz, no negative slack | met by 2 ps (374,209 cells), latest path inside a coarse loop's power stage | `make synth BUILD=large` | babfdeb |
 | every unit after layout, slow and fast corners, with its own port budgets | every net routed, no router violation, no negative slack | met by all twelve: worst setup 5.1 ps (`cvt_demap`, slow), worst hold 6.0 ps (`cvt_mod`, fast) | `make pnr BUILD=small` | babfdeb |
@@ -115,7 +115,7 @@ has not changed since.
 | whole small build from the routed units, slow / fast corner | no negative slack | missed: setup -241.8 / +219.3 ps (register to register, from the register file's sampled reset through the configuration into `cvt_fsync`), -126.7 ps from `rst` to `s_axil_bvalid`; hold -45.4 / -49.7 ps at the ADC input registers, which nothing repairs without a top layout | `make top-timing BUILD=small` | babfdeb |
 | layout of the small build's top around the routed units, slow / fast corner | every net routed, no router violation, no negative slack | missed: setup -276.9 / +123.5 ps (from `rst` to `s_axil_bvalid`; -201.9 ps register to register); hold -23.6 / -67.3 ps from `rst` to the reset copies; every net routed, 15 router violations, the units' supplies not connected, 28 untimed ports | `make top-layout BUILD=small` | babfdeb |
 | gate level, small build | every control output known after reset, one test | met: 1,608 reset checks, `tb_smoke` and `tb_launch_one_ahead` pass (131,172 cells) | `make gate BUILD=small` | babfdeb |
-| CI time | 30 minutes on eight cores, 90 on two | CI_TIME | `.ci/run` | CI_COMMIT |
+| CI time | 30 minutes on eight cores, 90 on two | not measured on the present tree: the run on six cores at 4011466 stopped at the mutant step after 16 minutes, and the runs at e341766 did not end before this landing | `.ci/run` | 4011466 |
 
 The release regression (`make release-regress`, every test of both builds
 under coverage) and the seed sweep were not run on the present RTL.
