@@ -840,17 +840,17 @@ release --seed <n>`` at seeds 1 to 8 with the first-frame and recovery tests:
    "gate level, small build", "control outputs known after reset, one top-level test passes", "met: 1,608 reset checks, tb_smoke and tb_launch_one_ahead pass (131,172 cells)", "``make gate BUILD=small``", "babfdeb"
    "every header on its programmed sample, small build", "every frame", "met: 450 frames, 225 steps", "``make run-tb_launch_sweep BUILD=small``", "babfdeb"
    "every header on its programmed sample, large build", "every frame", "met: 270 frames, 135 steps (the coverage run's shortened sweep)", "``make release-regress``", "c522cc5"
-   "regression, small build", "every test apart from the known issues", "254 passed, 3 known issues", "``make test BUILD=small SEED=7``", "aa18d1f"
-   "regression, large build", "every test apart from the known issues", "87 passed, 4 known issues", "``make test BUILD=large SEED=7``", "aa18d1f"
-   "line coverage", "90%", "98.4% in CI", "``make coverage``", "aa18d1f"
-   "branch coverage", "90%", "98.8% in CI", "``make coverage``", "aa18d1f"
-   "cover-point bins", "every bin (55)", "55 of 55", "``make coverage``", "aa18d1f"
-   "mutants", "30 rows, at most two waived", "28 killed, 2 waived (rows 26 and 35)", "``make mutants``", "aa18d1f"
-   "formal proofs", "every proof complete at its stated depth", "5 of 5: job queue unbounded and bounded at 30 cycles, arbiter unbounded at 2, 3 and 4 ports", "``make formal``", "aa18d1f"
+   "regression, small build", "every test apart from the known issues", "285 passed, 1 known issue", "``make test BUILD=small SEED=7`` in ``.ci/run``", "4011466"
+   "regression, large build", "every test apart from the known issues", "122 passed, 2 known issues", "``make test BUILD=large SEED=7`` in ``.ci/run``", "4011466"
+   "line coverage", "90%", "98.1% over the CI set before its ranking, 97.4% over the 20 ranked tests", "``make coverage``, ``dv/cov/rank.py``", "4c194ae"
+   "branch coverage", "90%", "98.8% over the CI set before its ranking, 97.6% over the 20 ranked tests", "``make coverage``, ``dv/cov/rank.py``", "4c194ae"
+   "cover-point bins", "every bin (55)", "55 of 55", "``make coverage``", "4c194ae"
+   "mutants", "30 rows, at most two waived", "28 killed, 2 waived (rows 26 and 35): 27 in ``.ci/run`` at 4011466, and row 29 killed by ``tb_relock_strong_return`` at e341766", "``make mutants``, ``python3 dv/mutants/run.py --ids 29``", "4011466, e341766"
+   "formal proofs", "every proof complete at its stated depth", "5 of 5: job queue unbounded and bounded at 30 cycles, arbiter unbounded at 2, 3 and 4 ports", "``make formal`` in ``.ci/run``", "4011466"
    "release regression, every test of both builds under Verilator", "every test apart from the known issues", "not run on the present RTL; last run on c522cc5, before the mends of the search pool, the coarse loop, the BPSK gap window and the register file's reset", "``make release-regress``", "c522cc5"
    "release tests of the recovery bound in the simulator", "every trial within 12 slots", "met: ``tb_relock_long`` in both builds, ``tb_relock_restart_edge_long``, ``tb_rec_repeat_copies_random_long`` in both builds (0 of 240 missed in each)", "``make run-<test>``", "babfdeb"
-   "CI on two cores, wall and processor time", "90 minutes", "met: 4,284 s, 8,233 s of processor time", "``taskset -c 0,1 bash .ci/run``", "aa18d1f"
-   "CI on eight cores, wall and processor time", "30 minutes", "met, with 6 s to spare: 1,794 s, 11,575 s of processor time (one other simulation ran on the same cores for most of it)", "``.ci/run``", "b0df3d1"
+   "CI on two cores, wall and processor time", "90 minutes", "not measured on the present tree (the run at e341766 did not end before the landing); last measured 4,284 s at aa18d1f, before the coverage run was ranked again", "``taskset -c 0,1 bash .ci/run``", "aa18d1f"
+   "CI on eight cores, wall and processor time", "30 minutes", "not measured on the present tree; on six cores at 4011466 the run reached the mutant step in 16 minutes (test-large 324 s, test-small 404 s) and stopped there on row 29", "``taskset -c 2-7 bash .ci/run``", "4011466"
    "seed sweep, seeds 1 to 8, both builds", "every run passes", "missed: small 140 of 144, large 167 of 176 (known issues); not run on the present RTL", "``python3 dv/regress.py`` (above)", "86b7ac6"
    "``tb_rec_slip_cut`` at 300 trials per modulation and Eb/N0", "no packet with SYN_OK and UNCONF clear carries wrong data", "met in both builds: no slipped frame with SYN_OK and UNCONF clear in 600 per modulation; in the large build one failed packet was stamped 40 samples from the nearest frame, the known issue of that build", "``make run-tb_rec_slip_cut BUILD=small SLIP_CUT_ARGS=+trials=300`` (and ``BUILD=large``)", "c522cc5"
 
